@@ -1,0 +1,108 @@
+// Benson-L2 fabric messages, response ranks, combined responses and flit formats
+
+// FABRIC COMMANDS (broadcast on region 1)
+localparam [2:0] FC_READ_RO  = 3'd0;                 // FETCH_RO miss
+localparam [2:0] FC_READ_EX  = 3'd1;                 // FETCH_EX miss or upgrade
+localparam [2:0] FC_READ_CEX = 3'd2;                 // FETCH_CEX
+localparam [2:0] FC_PREFETCH = 3'd3;                 // read, no core ownership
+localparam [2:0] FC_IO_READ  = 3'd4;                 // DMA read, no allocation
+localparam [2:0] FC_IO_WRITE = 3'd5;                 // DMA write, takes the line exclusive
+localparam [2:0] FC_CASTOUT  = 3'd6;                 // changed line to its home
+
+// PARTIAL RESPONSES, value is rank minus one (lower value wins)
+localparam [2:0] PR_IM_HIT_XI = 3'd0;                // rank 1
+localparam [2:0] PR_IM_HIT    = 3'd1;                // rank 2
+localparam [2:0] PR_IM_REJ    = 3'd2;                // rank 3
+localparam [2:0] PR_MM_REJ    = 3'd3;                // rank 4
+localparam [2:0] PR_RO_HIT_XI = 3'd4;                // rank 5
+localparam [2:0] PR_RO_HIT    = 3'd5;                // rank 6
+localparam [2:0] PR_LOCAL_IM  = 3'd6;                // rank 7, requester's own entry
+localparam [2:0] PR_MISS      = 3'd7;                // rank 8
+
+// RESPONSE FLAGS
+localparam integer RF_LC = 0;                        // locally changed, for CEX promotion
+localparam integer RF_CH = 1;                        // changed
+localparam integer RF_FV = 2;                        // fairness flag of the request
+localparam integer RF_W  = 3;
+
+// COMBINED RESPONSE CODE: the winning rank, or abort
+localparam [3:0] CR_IM_HIT_XI = 4'd0;
+localparam [3:0] CR_IM_HIT    = 4'd1;
+localparam [3:0] CR_IM_REJ    = 4'd2;                // reject
+localparam [3:0] CR_MM_REJ    = 4'd3;                // reject
+localparam [3:0] CR_RO_HIT_XI = 4'd4;
+localparam [3:0] CR_RO_HIT    = 4'd5;
+localparam [3:0] CR_LOCAL_IM  = 4'd6;
+localparam [3:0] CR_MISS      = 4'd7;
+localparam [3:0] CR_ABORT     = 4'd8;                // inconsistent set, every die treats it as reject
+
+// DATA SOURCE OF A COMBINED RESPONSE: kind and die
+localparam [1:0] DSRC_NONE      = 2'd0;              // reject or abort
+localparam [1:0] DSRC_IM_DIE    = 2'd1;
+localparam [1:0] DSRC_REQUESTER = 2'd2;              // requester keeps its data and CH
+localparam [1:0] DSRC_MEMORY    = 2'd3;              // home memory
+
+// FINAL AND CAST-OUT RESPONSES
+localparam [1:0] FR_DONE        = 2'd0;
+localparam [1:0] FR_CO_INSTALL  = 2'd1;              // cast-out installed in the home cache
+localparam [1:0] FR_CO_MEMORY   = 2'd2;              // cast-out written to memory
+localparam [1:0] FR_CO_REJECT   = 2'd3;              // home busy on the line, sender retries
+
+// REGION 1 MESSAGE TYPES (command, address and data)
+localparam [2:0] R1_IDLE    = 3'd0;
+localparam [2:0] R1_BCAST   = 3'd1;                  // broadcast, one flit
+localparam [2:0] R1_CO      = 3'd2;                  // cast-out command, one flit, data follows by tag
+localparam [2:0] R1_DATA    = 3'd3;                  // data beat
+localparam [2:0] R1_INIT    = 3'd7;                  // link-init handshake
+
+// REGION 2 MESSAGE TYPES (responses and data tags)
+localparam [2:0] R2_IDLE    = 3'd0;
+localparam [2:0] R2_PRESP   = 3'd1;                  // partial response
+localparam [2:0] R2_CRESP   = 3'd2;                  // combined response
+localparam [2:0] R2_FRESP   = 3'd3;                  // final response, returns the snoop credit
+localparam [2:0] R2_DTAG    = 3'd4;                  // data tag, two region-1 beats follow in tag order
+localparam [2:0] R2_QUERY   = 3'd5;                  // snooper asks for the combined response
+localparam [2:0] R2_INIT    = 3'd7;                  // link-init handshake
+
+// IDENTITY
+localparam integer FB_RTAG_W    = 10;                // requester tag {die, slice, tracker}
+localparam integer FB_SEQ_W     = 8;                 // per-tracker broadcast sequence number
+localparam integer FB_LOW_ADR_W = 8;                 // PA[13:6] quoted in every response
+
+// REGION 1 BROADCAST PAYLOAD (256 bits, low bits first)
+localparam integer B1_RTAG_LSB  = 0;                 // 10
+localparam integer B1_SEQ_LSB   = 10;                // 8
+localparam integer B1_CMD_LSB   = 18;                // 3
+localparam integer B1_FLAG_LSB  = 21;                // 4, RF_*
+localparam integer B1_LINE_LSB  = 25;                // 42, PA[47:6]
+localparam integer B1_USED_W    = 67;
+
+// REGION 2 PAYLOAD (64 bits, low bits first)
+localparam integer R2_PAY_W     = 64;
+localparam integer B2_RTAG_LSB  = 0;                 // 10
+localparam integer B2_SEQ_LSB   = 10;                // 8
+localparam integer B2_ADR_LSB   = 18;                // 8, PA[13:6]
+localparam integer B2_SRC_LSB   = 26;                // 2, responding die
+localparam integer B2_CODE_LSB  = 28;                // 4, PR_*, CR_* or FR_*
+localparam integer B2_FLAG_LSB  = 32;                // 4, RF_*
+localparam integer B2_DSRC_LSB  = 36;                // 2, DSRC_*
+localparam integer B2_DDIE_LSB  = 38;                // 2, data source die
+localparam integer B2_POISON    = 40;                // data tag: line poisoned
+localparam integer B2_USED_W    = 41;
+
+// FLIT HEADER SIDEBAND, both regions (low bits first)
+localparam integer FH_TYPE_LSB  = 0;                 // 3, R1_* or R2_*
+localparam integer FH_MSEQ_LSB  = 3;                 // 8, link message number of this region
+localparam integer FH_LAST      = 11;                // last flit of the message
+localparam integer FH_ACKV      = 12;
+localparam integer FH_ACK_LSB   = 13;                // 8, cumulative ack of the other direction
+localparam integer FH_NAKV      = 21;
+localparam integer FH_NAK_LSB   = 22;                // 8, the one message to resend
+localparam integer FH_CRDV      = 30;                // credit return for one receive buffer entry
+localparam integer FH_CRC_LSB   = 31;                // 16, CRC of the message, valid on the last flit
+localparam integer FH_W         = 47;
+
+localparam integer FB_MSEQ_W    = 8;
+localparam integer FB_CRC_W     = 16;
+localparam integer FB_WINDOW    = 64;                // selective-repeat window
+localparam integer FB_R1_ECC_W  = 32;                // SECDED per 8 bytes of the region-1 payload

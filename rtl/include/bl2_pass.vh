@@ -1,0 +1,48 @@
+// Benson-L2 slice pipeline pass classes, pass types and pass result codes
+
+// PASS CLASSES, one arbiter input each
+localparam [2:0] PC_NEW    = 3'd0;                   // first pass of an LFC list head
+localparam [2:0] PC_STORE  = 3'd1;                   // store, demote, untouch from ingress
+localparam [2:0] PC_REPASS = 3'd2;                   // LFC re-pass, XI follow-up, fill
+localparam [2:0] PC_SNOOP  = 3'd3;                   // snoop queue and snoop trackers
+localparam [2:0] PC_IO     = 3'd4;                   // I/O trackers
+localparam [2:0] PC_CO     = 3'd5;                   // incoming cast-out install
+localparam [2:0] PC_MAINT  = 3'd6;                   // scrub and line delete
+localparam integer PC_NUM  = 7;
+
+// PASS TYPES
+localparam [3:0] PT_FETCH      = 4'd0;               // lookup for FETCH_RO, FETCH_EX, FETCH_CEX, PREFETCH
+localparam [3:0] PT_FINISH     = 4'd1;               // after XI acks: write final state, send data
+localparam [3:0] PT_FILL       = 4'd2;               // victim read, new line write, response
+localparam [3:0] PT_STORE      = 4'd3;
+localparam [3:0] PT_DEMOTE     = 4'd4;
+localparam [3:0] PT_UNTOUCH    = 4'd5;
+localparam [3:0] PT_SNOOP      = 4'd6;
+localparam [3:0] PT_SNP_APPLY  = 4'd7;               // combined response applied by a snoop tracker
+localparam [3:0] PT_IO_READ    = 4'd8;
+localparam [3:0] PT_IO_WRITE   = 4'd9;
+localparam [3:0] PT_CO_INSTALL = 4'd10;
+localparam [3:0] PT_SCRUB      = 4'd11;
+localparam [3:0] PT_DELETE     = 4'd12;
+localparam [3:0] PT_DIRECT_RD  = 4'd13;              // bank read by a tracker that holds line and way
+localparam [3:0] PT_RESPOND    = 4'd14;              // response from a tracker buffer, no array access
+
+// PASS RESULTS, reported at P4 to the pass owner
+localparam [3:0] RC_GRANT      = 4'd0;               // hit granted, data leaves P6 for the core
+localparam [3:0] RC_DONE       = 4'd1;               // finished, one-beat response if a core asked
+localparam [3:0] RC_MISS       = 4'd2;               // miss, victim chosen and protected
+localparam [3:0] RC_NO_WAY     = 4'd3;               // miss with every way unavailable, choose again later
+localparam [3:0] RC_XI         = 4'd4;               // XIs needed first, re-pass after completion
+localparam [3:0] RC_CONFLICT   = 4'd5;               // another active tracker holds the line or victim
+localparam [3:0] RC_FABRIC     = 4'd6;               // local state cannot satisfy, broadcast needed
+localparam [3:0] RC_ILLEGAL    = 4'd7;               // store from a core that is not the owner
+localparam [3:0] RC_FILLED     = 4'd8;               // fill written
+localparam [3:0] RC_POISON     = 4'd9;               // data uncorrectable, poisoned response
+localparam [3:0] RC_TAG_ERROR  = 4'd10;              // uncorrectable directory entry, way deleted
+localparam [3:0] RC_HOLD       = 4'd11;              // no egress slot or bank slot, pass again
+
+// PASS DATA DESTINATIONS at P6
+localparam [1:0] PD_NONE  = 2'd0;
+localparam [1:0] PD_CORE  = 2'd1;                    // core response egress
+localparam [1:0] PD_TRK   = 2'd2;                    // owning tracker's buffer
+localparam [1:0] PD_CO    = 2'd3;                    // cast-out tracker buffer (victim)
