@@ -1,0 +1,2 @@
+../../../rtl/common/bl2_crc16.v
+tb_crc16.sv

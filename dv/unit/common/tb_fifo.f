@@ -1,0 +1,3 @@
+../../../rtl/common/bl2_fifo.v
+../../../rtl/common/bl2_fifo_chk.sv
+tb_fifo.sv

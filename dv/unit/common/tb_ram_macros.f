@@ -1,0 +1,3 @@
++define+SYNTHESIS
+asap7_macro_models.sv
+-F tb_ram.f

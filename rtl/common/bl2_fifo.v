@@ -1,0 +1,67 @@
+// Flop-based FIFO whose read data is the head entry
+module bl2_fifo #(
+    parameter integer DEPTH = 4,
+    parameter integer WIDTH = 8
+) (
+    clk,
+    rst_n,
+    push,
+    wdata,
+    pop,
+    rdata,
+    full,
+    empty,
+    count
+);
+
+  localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer CNT_W = $clog2(DEPTH + 1);
+  localparam [31:0] LAST_INDEX = DEPTH - 1;
+  localparam [31:0] DEPTH_WORD = DEPTH;
+  localparam [PTR_W-1:0] PTR_LAST = LAST_INDEX[PTR_W-1:0];
+  localparam [CNT_W-1:0] CNT_FULL = DEPTH_WORD[CNT_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire push;
+  input wire [WIDTH-1:0] wdata;
+  input wire pop;
+  output wire [WIDTH-1:0] rdata;
+  output wire full;
+  output wire empty;
+  output wire [CNT_W-1:0] count;
+
+  // STORAGE
+  // The entries stay in flops so that the head is readable in the cycle it arrives.
+  reg [WIDTH-1:0] entry[0:DEPTH-1];
+  reg [PTR_W-1:0] wr_ptr;
+  reg [PTR_W-1:0] rd_ptr;
+  reg [CNT_W-1:0] count_q;
+
+  wire do_pop = pop & (count_q != {CNT_W{1'b0}});
+  wire do_push = push & ((count_q != CNT_FULL) | do_pop);
+
+  always @(posedge clk) begin
+    if (do_push) entry[wr_ptr] <= wdata;
+  end
+
+  // POINTERS AND COUNT
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr <= {PTR_W{1'b0}};
+      rd_ptr <= {PTR_W{1'b0}};
+      count_q <= {CNT_W{1'b0}};
+    end else begin
+      if (do_push) wr_ptr <= (wr_ptr == PTR_LAST) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
+      if (do_pop) rd_ptr <= (rd_ptr == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
+      if (do_push & ~do_pop) count_q <= count_q + 1'b1;
+      else if (do_pop & ~do_push) count_q <= count_q - 1'b1;
+    end
+  end
+
+  assign rdata = entry[rd_ptr];
+  assign full = (count_q == CNT_FULL);
+  assign empty = (count_q == {CNT_W{1'b0}});
+  assign count = count_q;
+
+endmodule

@@ -1,0 +1,29 @@
+// Reset synchronizer with asynchronous assertion and synchronous release
+module bl2_rst_sync (
+    clk,
+    rst_n_in,
+    rst_n_out
+);
+
+  input wire clk;
+  input wire rst_n_in;
+  output wire rst_n_out;
+
+  // SYNCHRONIZER STAGES
+  // The stages are separate registers so that only the last one fans out as a reset.
+  reg meta_q;
+  reg sync_q;
+
+  always @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
+    end else begin
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign rst_n_out = sync_q;
+
+endmodule
