@@ -1,0 +1,93 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+include tools/tools.mk
+include syn/asap7.mk
+
+BUILD_DIR ?= build
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+# SHIPPED BUILDS
+BUILDS   ?= mp up
+TOP_mp   ?= bl2_mp_top
+LIST_mp  ?= rtl/bl2_mp.f
+TOP_up   ?= bl2_up_top
+LIST_up  ?= rtl/bl2_up.f
+
+# REDUCED BUILDS
+TOP_pnr  ?= bl2_pnr_top
+LIST_pnr ?= rtl/bl2_pnr.f
+
+# SHARED INPUTS
+CHECKERS      = rtl/bl2_chk.f
+LINT_WAIVERS  = rtl/bl2_lint.vlt
+CHECK_WAIVERS = rtl/bl2_lint_chk.vlt
+SLANG_OPTIONS = rtl/bl2_slang.f
+MACRO_PORTS   = syn/asap7_macro_ports.v
+SDC           = syn/bl2.sdc
+SDC_SYNTH     = syn/bl2.sdc syn/bl2_synth.sdc
+PNR_CONFIG    = syn/pnr/config.mk
+
+SYNTH_LIBS     = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+SYNTH_DONT_USE    = $(ASAP7_DONT_USE)
+SYNTH_TIE_HIGH    = $(ASAP7_TIE_HIGH)
+SYNTH_TIE_LOW     = $(ASAP7_TIE_LOW)
+SYNTH_PORT_BUFFER = $(ASAP7_PORT_BUFFER)
+
+.PHONY: all lint test elab model synth pnr clean
+
+all: lint test elab
+
+# LINT
+# Each build is read twice: as simulated, with the bound checkers, and as synthesized, with the
+# memory macros in place of the behavioural RAM models.
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "== lint $(TOP_$*) simulation view"
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(CHECK_WAIVERS) -F $(LIST_$*) -F $(CHECKERS) --top-module $(TOP_$*)
+	$(SLANG) --quiet -f $(SLANG_OPTIONS) -F $(LIST_$*) -F $(CHECKERS) --top $(TOP_$*)
+	@echo "== lint $(TOP_$*) synthesis view"
+	$(VERILATOR) --lint-only -Wall -DSYNTHESIS $(LINT_WAIVERS) $(MACRO_PORTS) -F $(LIST_$*) --top-module $(TOP_$*)
+	$(SLANG) --quiet -f $(SLANG_OPTIONS) -DSYNTHESIS $(MACRO_PORTS) -F $(LIST_$*) --top $(TOP_$*)
+	@echo "== lint $(TOP_$*) passed"
+
+# TESTS
+test:
+	$(PYTHON) dv/run_tests.py
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@echo "== elab $(TOP_$*)"
+	$(call synth_lint,$(TOP_$*),$(LIST_$*))
+	@echo "== elab $(TOP_$*) passed"
+
+# PROTOCOL MODELS
+model:
+	$(MAKE) -C model
+
+# FULL-SIZE SYNTHESIS
+synth:
+	mkdir -p $(BUILD_DIR)
+	$(call synth_run,$(TOP_mp),$(LIST_mp),$(BUILD_DIR)/synth,$(SDC_SYNTH)) 2>&1 | tee $(BUILD_DIR)/synth.log
+
+# REDUCED LAYOUT
+# Synthesis writes the netlist that the flow scripts take in place of their own synthesis step.
+# The flow gets an empty MAKEFLAGS so that variables given to this make do not leak into it.
+PNR_DIR = $(abspath $(BUILD_DIR)/pnr)
+
+pnr:
+	mkdir -p $(PNR_DIR)
+	$(call synth_run,$(TOP_pnr),$(LIST_pnr),$(PNR_DIR)/synth,$(SDC_SYNTH)) 2>&1 | tee $(PNR_DIR).synth.log
+	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+		WORK_HOME=$(PNR_DIR) BL2_ROOT=$(CURDIR) DESIGN_NAME=$(TOP_pnr) \
+		SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/$(TOP_pnr).v \
+		OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(shell nproc) 2>&1 | tee $(PNR_DIR).flow.log
+	$(PYTHON) syn/pnr/check_metrics.py $(PNR_DIR)/logs/asap7/bl2_pnr/base
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,10 @@
+`verilator_config
+
+// The macro port declarations only stand in for the library cells, so nothing drives or reads them.
+lint_off -rule UNDRIVEN -file "*syn/asap7_macro_ports.v"
+lint_off -rule UNUSEDSIGNAL -file "*syn/asap7_macro_ports.v"
+lint_off -rule DECLFILENAME -file "*syn/asap7_macro_ports.v"
+
+// Every module includes the shared constant files whole, so most of their localparams go unused in
+// any one module. A file pattern cannot single out included files, so the rule is off everywhere.
+lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used*"

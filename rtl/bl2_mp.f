@@ -1,0 +1,2 @@
+-F bl2_core.f
+top/bl2_mp_top.v

@@ -1,0 +1,24 @@
+include $(BL2_ROOT)/syn/asap7.mk
+
+# DESIGN
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= bl2_pnr_top
+export DESIGN_NICKNAME = bl2_pnr
+export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
+export SDC_FILE        = $(BL2_ROOT)/syn/bl2.sdc
+
+# MEMORY MACROS
+export ADDITIONAL_LEFS  = $(ASAP7_MACRO_LEFS)
+export ADDITIONAL_LIBS  = $(ASAP7_MACRO_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
