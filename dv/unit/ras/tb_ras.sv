@@ -1,0 +1,596 @@
+// Unit testbench of bl2_ras with an APB master, event sources and its own register model
+module tb_ras;
+
+  `include "bl2_defs.vh"
+  `include "bl2_regs.vh"
+
+  // PARAMETERS
+  parameter int CORES = 4;
+  parameter int SLICES = 2;
+  parameter int LINKS = 3;
+  parameter int EVT_PORTS = 8;
+  parameter int WATCHDOG = 100000;
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycle = 0;
+  int errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "tb_ras: watchdog expired at cycle %0d", cycle);
+  end
+
+  // DUT SIGNALS
+  logic [1:0] die_id = 2'd2;
+  logic init_done = 1'b0;
+  logic [LINKS-1:0] lnk_up = '0;
+  logic fab_partition = 1'b0;
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [11:0] apb_paddr = '0;
+  logic [31:0] apb_pwdata = '0;
+  logic [3:0] apb_pstrb = '0;
+  logic [2:0] apb_pprot = '0;
+  wire [31:0] apb_prdata;
+  wire apb_pready;
+  wire apb_pslverr;
+  logic [EVT_PORTS-1:0] evt_valid = '0;
+  logic [EVT_PORTS*4-1:0] evt_unit = '0;
+  logic [EVT_PORTS*8-1:0] evt_code = '0;
+  logic [EVT_PORTS*48-1:0] evt_addr = '0;
+  logic [EVT_PORTS*16-1:0] evt_syndrome = '0;
+  logic [EVT_PORTS-1:0] evt_fatal = '0;
+  logic [SLICES-1:0] xi_timeout_valid = '0;
+  logic [SLICES*4-1:0] xi_timeout_core = '0;
+  wire ras_enable;
+  wire [5:0] ras_home_shift;
+  wire [7:0] ras_home_map;
+  wire [41:0] ras_addr_lo;
+  wire [42:0] ras_addr_hi;
+  wire [41:0] ras_rsv_base;
+  wire [42:0] ras_rsv_size;
+  wire [42:0] ras_rsv_end;
+  wire [15:0] ras_rsv_ways;
+  wire [15:0] ras_to_xi;
+  wire [15:0] ras_to_mem;
+  wire [15:0] ras_to_presp;
+  wire [15:0] ras_to_cresp;
+  wire [15:0] ras_to_fresp;
+  wire [15:0] ras_to_snp;
+  wire [15:0] ras_to_link;
+  wire [15:0] ras_to_fv;
+  wire [7:0] ras_reject_limit;
+  wire [7:0] ras_backoff;
+  wire [7:0] ras_replay_limit;
+  wire [7:0] ras_query_limit;
+  wire [5:0] ras_snp_credits;
+  wire [5:0] ras_core_cap;
+  wire [5:0] ras_pf_thresh;
+  wire [LINKS-1:0] ras_link_en;
+  wire [LINKS-1:0] ras_link_rst;
+  wire [CORES-1:0] ras_core_fence;
+  wire ras_partition_clr;
+  wire irq_error;
+  wire irq_fatal;
+
+  bl2_ras #(
+      .CORES(CORES),
+      .SLICES(SLICES),
+      .LINKS(LINKS),
+      .EVT_PORTS(EVT_PORTS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_id(die_id),
+      .init_done(init_done),
+      .lnk_up(lnk_up),
+      .fab_partition(fab_partition),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .evt_valid(evt_valid),
+      .evt_unit(evt_unit),
+      .evt_code(evt_code),
+      .evt_addr(evt_addr),
+      .evt_syndrome(evt_syndrome),
+      .evt_fatal(evt_fatal),
+      .xi_timeout_valid(xi_timeout_valid),
+      .xi_timeout_core(xi_timeout_core),
+      .ras_enable(ras_enable),
+      .ras_home_shift(ras_home_shift),
+      .ras_home_map(ras_home_map),
+      .ras_addr_lo(ras_addr_lo),
+      .ras_addr_hi(ras_addr_hi),
+      .ras_rsv_base(ras_rsv_base),
+      .ras_rsv_size(ras_rsv_size),
+      .ras_rsv_end(ras_rsv_end),
+      .ras_rsv_ways(ras_rsv_ways),
+      .ras_to_xi(ras_to_xi),
+      .ras_to_mem(ras_to_mem),
+      .ras_to_presp(ras_to_presp),
+      .ras_to_cresp(ras_to_cresp),
+      .ras_to_fresp(ras_to_fresp),
+      .ras_to_snp(ras_to_snp),
+      .ras_to_link(ras_to_link),
+      .ras_to_fv(ras_to_fv),
+      .ras_reject_limit(ras_reject_limit),
+      .ras_backoff(ras_backoff),
+      .ras_replay_limit(ras_replay_limit),
+      .ras_query_limit(ras_query_limit),
+      .ras_snp_credits(ras_snp_credits),
+      .ras_core_cap(ras_core_cap),
+      .ras_pf_thresh(ras_pf_thresh),
+      .ras_link_en(ras_link_en),
+      .ras_link_rst(ras_link_rst),
+      .ras_core_fence(ras_core_fence),
+      .ras_partition_clr(ras_partition_clr),
+      .irq_error(irq_error),
+      .irq_fatal(irq_fatal)
+  );
+
+  // REGISTER MODEL
+  // Offsets, writable bits and reset values of the plain read-write registers.
+  typedef struct {
+    logic [11:0] offset;
+    logic [31:0] writable;
+    logic [31:0] reset;
+    bit locked;
+  } reg_t;
+
+  reg_t plain[$];
+  logic [31:0] value[int];
+  int unit_count[16];
+  longint err_count;
+  longint fatal_count;
+  bit log_valid;
+  bit log_fatal;
+  bit log_overflow;
+  logic [3:0] log_unit;
+  logic [7:0] log_code;
+  logic [47:0] log_addr;
+  logic [15:0] log_synd;
+  bit int_err;
+  bit int_fatal;
+  logic [CORES-1:0] fence_model;
+  int clr_pulses;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("tb_ras: cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void add_plain(logic [11:0] offset, logic [31:0] writable, logic [31:0] reset,
+                                    bit locked);
+    reg_t r;
+    r.offset = offset;
+    r.writable = writable;
+    r.reset = reset;
+    r.locked = locked;
+    plain.push_back(r);
+  endfunction
+
+  function automatic void build_model();
+    plain.delete();
+    add_plain(BL2_REG_CTRL, 32'h1, 32'h0, 0);
+    add_plain(BL2_REG_HOME, 32'h0000FF3F, 32'd30, 1);
+    add_plain(BL2_REG_ADDR_LO_L, 32'hFFFFFFFF, 32'h0, 1);
+    add_plain(BL2_REG_ADDR_LO_H, 32'h000003FF, 32'h0, 1);
+    add_plain(BL2_REG_ADDR_HI_L, 32'hFFFFFFFF, 32'h0, 1);
+    add_plain(BL2_REG_ADDR_HI_H, 32'h000007FF, 32'h400, 1);
+    add_plain(BL2_REG_RSV_BASE_L, 32'hFFFFFFFF, 32'h0, 1);
+    add_plain(BL2_REG_RSV_BASE_H, 32'h000003FF, 32'h0, 1);
+    add_plain(BL2_REG_RSV_SIZE_L, 32'hFFFFFFFF, 32'h0, 1);
+    add_plain(BL2_REG_RSV_SIZE_H, 32'h000007FF, 32'h0, 1);
+    add_plain(BL2_REG_RSV_WAYS, 32'h0000FFFF, 32'h0, 1);
+    add_plain(BL2_REG_TO_XI, 32'h0000FFFF, 32'd4096, 0);
+    add_plain(BL2_REG_TO_MEM, 32'h0000FFFF, 32'd2048, 0);
+    add_plain(BL2_REG_TO_PRESP, 32'h0000FFFF, 32'd512, 0);
+    add_plain(BL2_REG_TO_CRESP, 32'h0000FFFF, 32'd256, 0);
+    add_plain(BL2_REG_TO_FRESP, 32'h0000FFFF, 32'd2048, 0);
+    add_plain(BL2_REG_TO_SNP, 32'h0000FFFF, 32'd1024, 0);
+    add_plain(BL2_REG_TO_LINK, 32'h0000FFFF, 32'd256, 0);
+    add_plain(BL2_REG_TO_FV, 32'h0000FFFF, 32'd4096, 0);
+    add_plain(BL2_REG_LIMITS, 32'hFFFFFFFF, {8'd4, 8'd16, 8'd16, 8'd64}, 0);
+    add_plain(BL2_REG_SNP_CRD, 32'h3F, 32'd24, 0);
+    add_plain(BL2_REG_CORE_CAP, 32'h3F, 32'd8, 0);
+    add_plain(BL2_REG_PF_THRESH, 32'h3F, 32'd8, 0);
+    add_plain(BL2_REG_LINK_CTRL, ((32'h1 << LINKS) - 32'h1) | (((32'h1 << LINKS) - 32'h1) << 8),
+              32'h0, 0);
+    add_plain(BL2_REG_INT_ENABLE, 32'h3, 32'h0, 0);
+    foreach (plain[i]) value[plain[i].offset] = plain[i].reset;
+    for (int u = 0; u < 16; u++) unit_count[u] = 0;
+    err_count = 0;
+    fatal_count = 0;
+    log_valid = 0;
+    log_fatal = 0;
+    log_overflow = 0;
+    log_unit = '0;
+    log_code = '0;
+    log_addr = '0;
+    log_synd = '0;
+    int_err = 0;
+    int_fatal = 0;
+    fence_model = '0;
+  endfunction
+
+  function automatic int plain_index(logic [11:0] offset);
+    foreach (plain[i]) if (plain[i].offset == offset) return i;
+    return -1;
+  endfunction
+
+  // APB MASTER
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = data;
+    apb_pstrb = write ? strb : 4'd0;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    rdata  = apb_prdata;
+    slverr = apb_pslverr;
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic write_reg(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
+                           bit expect_err = 0);
+    logic [31:0] rdata;
+    bit slverr;
+    apb_access(1, addr, data, strb, rdata, slverr);
+    if (slverr != expect_err)
+      fail($sformatf("write %03h: pslverr %0d, expected %0d", addr, slverr, expect_err));
+  endtask
+
+  task automatic read_reg(logic [11:0] addr, output logic [31:0] rdata, input bit expect_err = 0);
+    bit slverr;
+    apb_access(0, addr, 32'd0, 4'd0, rdata, slverr);
+    if (slverr != expect_err)
+      fail($sformatf("read %03h: pslverr %0d, expected %0d", addr, slverr, expect_err));
+  endtask
+
+  task automatic expect_reg(logic [11:0] addr, logic [31:0] want, string what);
+    logic [31:0] got;
+    read_reg(addr, got);
+    if (got !== want) fail($sformatf("%s (%03h) read %08h, expected %08h", what, addr, got, want));
+  endtask
+
+  // Writes a plain register through the model, with byte strobes.
+  task automatic model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    int i = plain_index(addr);
+    logic [31:0] lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    bit refused = plain[i].locked && value[BL2_REG_CTRL][0];
+    write_reg(addr, data, strb, refused);
+    if (!refused)
+      value[addr] = (value[addr] & ~(lanes & plain[i].writable)) | (data & lanes & plain[i].writable);
+  endtask
+
+  // The reserved window end is registered, so outputs are checked one cycle after a write.
+  task automatic check_outputs();
+    @(posedge clk);
+    #1;
+    begin
+      automatic
+      logic [42:0]
+      base = {
+        1'b0, value[BL2_REG_RSV_BASE_H][9:0], value[BL2_REG_RSV_BASE_L]
+      };
+      automatic logic [42:0] size = {value[BL2_REG_RSV_SIZE_H][10:0], value[BL2_REG_RSV_SIZE_L]};
+      if (ras_enable !== value[BL2_REG_CTRL][0]) fail("ras_enable");
+      if (ras_home_shift !== value[BL2_REG_HOME][5:0] || ras_home_map !== value[BL2_REG_HOME][15:8])
+        fail("home outputs");
+      if (ras_addr_lo !== {value[BL2_REG_ADDR_LO_H][9:0], value[BL2_REG_ADDR_LO_L]})
+        fail("ras_addr_lo");
+      if (ras_addr_hi !== {value[BL2_REG_ADDR_HI_H][10:0], value[BL2_REG_ADDR_HI_L]})
+        fail("ras_addr_hi");
+      if (ras_rsv_base !== base[41:0] || ras_rsv_size !== size) fail("reserved window outputs");
+      if (ras_rsv_end !== base + size)
+        fail($sformatf("ras_rsv_end %h, expected %h", ras_rsv_end, base + size));
+      if (ras_rsv_ways !== value[BL2_REG_RSV_WAYS][15:0]) fail("ras_rsv_ways");
+      if (ras_to_xi !== value[BL2_REG_TO_XI][15:0] || ras_to_mem !== value[BL2_REG_TO_MEM][15:0] ||
+        ras_to_presp !== value[BL2_REG_TO_PRESP][15:0] || ras_to_cresp !== value[BL2_REG_TO_CRESP][15:0] ||
+        ras_to_fresp !== value[BL2_REG_TO_FRESP][15:0] || ras_to_snp !== value[BL2_REG_TO_SNP][15:0] ||
+        ras_to_link !== value[BL2_REG_TO_LINK][15:0] || ras_to_fv !== value[BL2_REG_TO_FV][15:0])
+        fail("timeout outputs");
+      if ({ras_query_limit, ras_replay_limit, ras_backoff, ras_reject_limit} !== value[BL2_REG_LIMITS])
+        fail("limit outputs");
+      if (ras_snp_credits !== value[BL2_REG_SNP_CRD][5:0] || ras_core_cap !== value[BL2_REG_CORE_CAP][5:0] ||
+        ras_pf_thresh !== value[BL2_REG_PF_THRESH][5:0])
+        fail("credit, cap or threshold outputs");
+      if (ras_link_en !== value[BL2_REG_LINK_CTRL][LINKS-1:0] || ras_link_rst !== value[BL2_REG_LINK_CTRL][8+:LINKS])
+        fail("link outputs");
+      if (ras_core_fence !== fence_model)
+        fail($sformatf("fence %b, expected %b", ras_core_fence, fence_model));
+      if (irq_error !== (int_err & value[BL2_REG_INT_ENABLE][0]) || irq_fatal !== (int_fatal & value[BL2_REG_INT_ENABLE][1]))
+        fail($sformatf(
+             "irq %0d%0d, expected %0d%0d",
+             irq_fatal,
+             irq_error,
+             int_fatal & value[BL2_REG_INT_ENABLE][1],
+             int_err & value[BL2_REG_INT_ENABLE][0]
+             ));
+    end
+  endtask
+
+  task automatic check_all_registers(string when);
+    logic [31:0] status;
+    foreach (plain[i]) expect_reg(plain[i].offset, value[plain[i].offset], when);
+    expect_reg(BL2_REG_ID, 32'h424C3200, "ID");
+    expect_reg(BL2_REG_VERSION, 32'h00010000, "VERSION");
+    status = '0;
+    status[0] = init_done;
+    status[1] = value[BL2_REG_CTRL][0];
+    status[2] = fab_partition;
+    status[4+:LINKS] = lnk_up;
+    status[9:8] = die_id;
+    expect_reg(BL2_REG_STATUS, status, "STATUS");
+    expect_reg(BL2_REG_FENCE, {{(32 - CORES) {1'b0}}, fence_model}, "FENCE");
+    expect_reg(BL2_REG_INT_STATUS, {30'd0, int_fatal, int_err}, "INT_STATUS");
+    expect_reg(BL2_REG_INT_CLEAR, 32'd0, "INT_CLEAR");
+    expect_reg(BL2_REG_ERR_CNT, err_count[31:0], "ERR_CNT");
+    expect_reg(BL2_REG_FATAL_CNT, fatal_count[31:0], "FATAL_CNT");
+    for (int u = 0; u < 16; u++)
+      expect_reg(BL2_REG_UNIT_CNT + 4 * u, unit_count[u], $sformatf("UNIT_CNT[%0d]", u));
+    expect_reg(BL2_REG_LOG_STATUS, {
+               16'd0, log_code, log_unit, 1'b0, log_overflow, log_fatal, log_valid}, "LOG_STATUS");
+    if (log_valid) begin
+      expect_reg(BL2_REG_LOG_ADDR_L, log_addr[31:0], "LOG_ADDR_L");
+      expect_reg(BL2_REG_LOG_ADDR_H, {16'd0, log_addr[47:32]}, "LOG_ADDR_H");
+      expect_reg(BL2_REG_LOG_SYND, {16'd0, log_synd}, "LOG_SYND");
+    end
+    check_outputs();
+  endtask
+
+  // EVENT SOURCES
+  // One burst of random events, driven for one cycle each, applied to the model as it goes.
+  task automatic event_burst(int cycles, int density);
+    repeat (cycles) begin
+      @(negedge clk);
+      for (int p = 0; p < EVT_PORTS; p++) begin
+        evt_valid[p] = ($urandom_range(99) < density);
+        evt_unit[p*4+:4] = $urandom_range(15);
+        evt_code[p*8+:8] = $urandom;
+        evt_addr[p*48+:48] = {$urandom, $urandom};
+        evt_syndrome[p*16+:16] = $urandom;
+        evt_fatal[p] = ($urandom_range(9) == 0);
+      end
+      for (int p = 0; p < EVT_PORTS; p++) begin
+        if (!evt_valid[p]) continue;
+        unit_count[evt_unit[p*4+:4]]++;
+        if (evt_fatal[p]) begin
+          fatal_count++;
+          int_fatal = 1;
+        end else begin
+          err_count++;
+          int_err = 1;
+        end
+        if (!log_valid) begin
+          log_valid = 1;
+          log_fatal = evt_fatal[p];
+          log_overflow = 0;
+          log_unit = evt_unit[p*4+:4];
+          log_code = evt_code[p*8+:8];
+          log_addr = evt_addr[p*48+:48];
+          log_synd = evt_syndrome[p*16+:16];
+        end else begin
+          log_overflow = 1;
+        end
+      end
+    end
+    @(negedge clk);
+    evt_valid = '0;
+    evt_fatal = '0;
+    repeat (4) @(negedge clk);  // counting finishes three cycles after the last event
+  endtask
+
+  // PARTITION CLEAR PULSES
+  always @(posedge clk) if (ras_partition_clr) clr_pulses++;
+
+  // MAIN SEQUENCE
+  initial begin
+    int seed;
+    logic [31:0] got;
+    // +seed=N overrides; otherwise the seed follows the simulator seed
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    void'($urandom(seed));
+    build_model();
+    #1 rst_n = 1'b0;
+
+    // the port is not ready while in reset
+    repeat (3) @(posedge clk);
+    if (apb_pready !== 1'b0) fail("pready high during reset");
+
+    // an access whose setup phase is the first cycle after reset ends
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = BL2_REG_ID;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    if (apb_prdata !== 32'h424C3200 || apb_pslverr)
+      fail($sformatf("first read after reset returned %08h", apb_prdata));
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+
+    // reset values
+    init_done = 1'b1;
+    lnk_up = 3'b101;
+    check_all_registers("reset value");
+
+    // writes with random data and byte strobes
+    repeat (300) begin
+      automatic int i = $urandom_range(plain.size() - 1);
+      automatic logic [3:0] strb = $urandom_range(15);
+      if (strb == 0) strb = 4'hF;
+      model_write(plain[i].offset, $urandom, strb);
+      check_outputs();
+    end
+    check_all_registers("after random writes");
+
+    // locked registers while enabled
+    model_write(BL2_REG_CTRL, 32'h1, 4'hF);
+    model_write(BL2_REG_HOME, 32'h0000_1234, 4'hF);
+    model_write(BL2_REG_RSV_SIZE_L, 32'hFFFF_0000, 4'hF);
+    model_write(BL2_REG_TO_XI, 32'h0000_0777, 4'hF);
+    check_all_registers("while enabled");
+    model_write(BL2_REG_CTRL, 32'h0, 4'hF);
+    model_write(BL2_REG_HOME, 32'h0000_1234, 4'hF);
+    check_all_registers("after disable");
+
+    // unmapped offsets answer with an error and change nothing
+    read_reg(12'h03C, got, 1);
+    read_reg(12'h140, got, 1);
+    read_reg(12'hFFC, got, 1);
+    write_reg(12'h0B0, 32'hFFFF_FFFF, 4'hF, 1);
+    write_reg(BL2_REG_ID, 32'h0, 4'hF, 0);
+    check_all_registers("after unmapped accesses");
+
+    // partition clear is a pulse and reads back as zero
+    clr_pulses = 0;
+    write_reg(BL2_REG_CTRL, 32'h2);
+    repeat (2) @(posedge clk);
+    if (clr_pulses != 1) fail($sformatf("partition clear gave %0d pulses", clr_pulses));
+    check_all_registers("after partition clear");
+
+    // events, log, counters and interrupts
+    model_write(BL2_REG_INT_ENABLE, 32'h3, 4'hF);
+    event_burst(1, 100);
+    check_all_registers("after a full burst");
+    repeat (20) begin
+      event_burst($urandom_range(1, 30), $urandom_range(5, 60));
+      check_all_registers("after events");
+      if ($urandom_range(1)) begin
+        write_reg(BL2_REG_LOG_STATUS, 32'h1);
+        log_valid = 0;
+        log_overflow = 0;
+      end
+      if ($urandom_range(1)) begin
+        automatic logic [1:0] which = $urandom_range(3);
+        write_reg(BL2_REG_INT_CLEAR, {30'd0, which});
+        if (which[0]) int_err = 0;
+        if (which[1]) int_fatal = 0;
+      end
+      check_all_registers("after clears");
+    end
+
+    // status stays pending while the interrupt outputs are disabled
+    model_write(BL2_REG_INT_ENABLE, 32'h0, 4'hF);
+    event_burst(2, 100);
+    check_all_registers("with interrupts disabled");
+    model_write(BL2_REG_INT_ENABLE, 32'h2, 4'hF);
+    check_all_registers("with the fatal interrupt enabled");
+    model_write(BL2_REG_INT_ENABLE, 32'h1, 4'hF);
+    check_all_registers("with the error interrupt enabled");
+    model_write(BL2_REG_INT_ENABLE, 32'h3, 4'hF);
+
+    // a log clear in the same cycle as a new event keeps the new event
+    write_reg(BL2_REG_LOG_STATUS, 32'h1);
+    log_valid = 0;
+    event_burst(1, 100);
+    fork
+      write_reg(BL2_REG_LOG_STATUS, 32'h1);
+      begin
+        // the event is sampled at the same edge as the access phase of the clear
+        @(negedge clk);
+        @(negedge clk);
+        evt_valid = 1;
+        evt_unit[3:0] = 4'd5;
+        evt_code[7:0] = 8'h77;
+        evt_addr[47:0] = 48'h1234_5678_9ABC;
+        evt_syndrome[15:0] = 16'hBEEF;
+        evt_fatal[0] = 1'b0;
+        @(negedge clk);
+        evt_valid = '0;
+      end
+    join
+    unit_count[5]++;
+    err_count++;
+    int_err = 1;
+    log_valid = 1;
+    log_fatal = 0;
+    log_overflow = 0;
+    log_unit = 4'd5;
+    log_code = 8'h77;
+    log_addr = 48'h1234_5678_9ABC;
+    log_synd = 16'hBEEF;
+    repeat (4) @(negedge clk);
+    check_all_registers("after clear racing an event");
+
+    // counters are writable and saturate
+    write_reg(BL2_REG_ERR_CNT, 32'hFFFF_FFFE);
+    write_reg(BL2_REG_UNIT_CNT + 4 * 3, 32'h10);
+    err_count = 32'hFFFF_FFFE;
+    unit_count[3] = 32'h10;
+    @(negedge clk);
+    for (int p = 0; p < EVT_PORTS; p++) begin
+      evt_valid[p] = (p < 3);
+      evt_unit[p*4+:4] = 4'd3;
+      evt_fatal[p] = 1'b0;
+    end
+    @(negedge clk);
+    evt_valid = '0;
+    repeat (4) @(negedge clk);
+    err_count = 32'hFFFF_FFFF;
+    unit_count[3] += 3;
+    log_overflow = 1;
+    check_all_registers("after saturation");
+
+    // XI ack timeouts fence cores, software may also fence and unfence
+    @(negedge clk);
+    xi_timeout_valid = '1;
+    xi_timeout_core  = {4'd1, 4'd2} & {(SLICES * 4) {1'b1}};
+    @(negedge clk);
+    xi_timeout_valid = '0;
+    fence_model[1]   = 1;
+    fence_model[2]   = 1;
+    @(negedge clk);
+    check_all_registers("after XI timeouts");
+    write_reg(BL2_REG_FENCE, 32'h1);
+    fence_model = 1;
+    check_all_registers("after fence write");
+
+    // reset in the middle of a register write
+    // The held transfer completes once the reset ends, so its value is the only one changed.
+    fork
+      write_reg(BL2_REG_TO_MEM, 32'h1111);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+        build_model();
+        init_done = 1'b0;
+        repeat (2) @(negedge clk);
+        if (apb_pready !== 1'b0) fail("pready high during the second reset");
+        rst_n = 1'b1;
+      end
+    join
+    value[BL2_REG_TO_MEM] = 32'h1111;
+    check_all_registers("after second reset");
+
+    if (errors != 0) $fatal(1, "tb_ras: FAIL with %0d errors", errors);
+    $display("tb_ras: PASS after %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,328 @@
+// Assertions on the core interface ports and queues, bound to every bl2_cif
+module bl2_cif_chk #(
+    parameter integer CORES = 16,
+    parameter integer SLICES = 4,
+    parameter integer EGR_SLOTS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire init_done,
+    input wire [CORES-1:0] core_req_valid,
+    input wire [CORES-1:0] core_req_ready,
+    input wire [CORES*4-1:0] core_req_cmd,
+    input wire [CORES*48-1:0] core_req_addr,
+    input wire [CORES*SLICES-1:0] core_crd_fetch,
+    input wire [CORES*SLICES-1:0] core_crd_store,
+    input wire [CORES-1:0] core_rsp_valid,
+    input wire [CORES-1:0] core_rsp_ready,
+    input wire [CORES*6-1:0] core_rsp_tag,
+    input wire [CORES*3-1:0] core_rsp_status,
+    input wire [CORES-1:0] core_rsp_beat,
+    input wire [CORES*256-1:0] core_rsp_data,
+    input wire [CORES-1:0] core_xi_valid,
+    input wire [CORES-1:0] core_xi_ready,
+    input wire [CORES*6-1:0] core_xi_id,
+    input wire [CORES*42-1:0] core_xi_line,
+    input wire [CORES-1:0] core_xia_valid,
+    input wire [CORES*6-1:0] core_xia_id,
+    input wire [CORES-1:0] ras_core_fence,
+    input wire [SLICES-1:0] pipe_rsp_valid,
+    input wire [SLICES*4-1:0] pipe_rsp_core,
+    input wire [SLICES*3-1:0] pipe_rsp_status,
+    input wire [SLICES-1:0] pipe_rsp_beat,
+    input wire [SLICES*42-1:0] pipe_rsp_line,
+    input wire [SLICES*CORES-1:0] cif_rsp_free,
+    input wire [SLICES*CORES-1:0] xi_out_valid,
+    input wire [SLICES*42-1:0] xi_out_line,
+    input wire [SLICES*CORES-1:0] cif_xi_take,
+    input wire [SLICES*CORES-1:0] cif_xia_valid,
+    input wire [SLICES*CORES*4-1:0] cif_xia_slot,
+    input wire [SLICES-1:0] cif_fch_valid,
+    input wire [SLICES-1:0] cif_st_valid
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_cmd.vh"
+
+  localparam int SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+
+  function automatic bit is_store_class(input logic [3:0] cmd);
+    return (cmd == CMD_STORE) || (cmd == CMD_DEMOTE) || (cmd == CMD_UNTOUCH);
+  endfunction
+
+  function automatic bit is_line_status(input logic [2:0] status);
+    return (status == ST_GRANT_RO) || (status == ST_GRANT_EX) || (status == ST_POISON);
+  endfunction
+
+  // INIT
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> (core_req_ready == '0))
+  else $error("bl2_cif: request ready during reset");
+
+  a_ready_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |=> (core_req_ready == '0))
+  else $error("bl2_cif: request ready before the init sweep ended");
+
+  a_no_x :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        core_req_ready,
+        core_crd_fetch,
+        core_crd_store,
+        core_rsp_valid,
+        core_xi_valid,
+        cif_xi_take,
+        cif_xia_valid,
+        cif_rsp_free,
+        cif_fch_valid,
+        cif_st_valid
+      }
+  ))
+  else $error("bl2_cif: unknown control output");
+
+  // CREDITS HELD BY EACH CORE
+  // The count follows the port rules alone: a return pulse gives a credit back in the cycle it
+  // is seen, and a defined command spends one of its slice and class when the core holds one.
+  int fetch_held[CORES][SLICES];
+  int store_held[CORES][SLICES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CORES; c++) begin
+        for (int s = 0; s < SLICES; s++) begin
+          fetch_held[c][s] <= BL2_DEF_FETCH_CREDITS;
+          store_held[c][s] <= BL2_DEF_STORE_CREDITS;
+        end
+      end
+    end else begin
+      for (int c = 0; c < CORES; c++) begin
+        for (int s = 0; s < SLICES; s++) begin
+          automatic logic [3:0] cmd = core_req_cmd[c*4+:4];
+          automatic int slice = (SLICES > 1) ? int'(core_req_addr[c*48+6+:SLICE_W]) : 0;
+          automatic
+          bit
+          xfer = core_req_valid[c] && core_req_ready[c] && (cmd <= CMD_LAST) && (slice == s);
+          automatic int fetch_next = fetch_held[c][s];
+          automatic int store_next = store_held[c][s];
+          if (core_crd_fetch[c*SLICES+s]) fetch_next++;
+          if (core_crd_store[c*SLICES+s]) store_next++;
+          if (xfer && !is_store_class(cmd) && fetch_next > 0) fetch_next--;
+          if (xfer && is_store_class(cmd) && store_next > 0) store_next--;
+          fetch_held[c][s] <= fetch_next;
+          store_held[c][s] <= store_next;
+        end
+      end
+    end
+  end
+
+  // GRANTS WAITING IN EACH EGRESS
+  // Lines of two-beat responses written by a slice and not yet freed back to it, per core.
+  logic [41:0] grant_line[CORES][SLICES][$];
+  bit grant_kept[CORES][SLICES][$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CORES; c++) begin
+        for (int s = 0; s < SLICES; s++) begin
+          grant_line[c][s].delete();
+          grant_kept[c][s].delete();
+        end
+      end
+    end else begin
+      for (int c = 0; c < CORES; c++) begin
+        for (int s = 0; s < SLICES; s++) begin
+          if (cif_rsp_free[s*CORES+c] && grant_line[c][s].size() > 0) begin
+            void'(grant_line[c][s].pop_front());
+            void'(grant_kept[c][s].pop_front());
+          end
+          if (pipe_rsp_valid[s] && !pipe_rsp_beat[s] && (int'(pipe_rsp_core[s*4+:4]) == c)) begin
+            grant_line[c][s].push_back(pipe_rsp_line[s*42+:42]);
+            grant_kept[c][s].push_back(is_line_status(pipe_rsp_status[s*3+:3]));
+          end
+        end
+      end
+    end
+  end
+
+  // The free pulse comes one cycle after the last beat left, so the head it names is no longer
+  // in the egress in the cycle of the pulse.
+  function automatic bit grant_waiting(int c, int s, logic [41:0] line);
+    int first = cif_rsp_free[s*CORES+c] ? 1 : 0;
+    for (int k = first; k < grant_line[c][s].size(); k++) begin
+      if (grant_kept[c][s][k] && grant_line[c][s][k] == line) return 1;
+    end
+    return 0;
+  endfunction
+
+  genvar gc;
+  genvar gs;
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : gen_core_chk
+      wire [SLICES-1:0] acks_routed;
+
+      for (gs = 0; gs < SLICES; gs = gs + 1) begin : gen_routed
+        assign acks_routed[gs] = cif_xia_valid[gs*CORES+gc];
+      end
+
+      // response beats
+      a_beats_back_to_back :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          core_rsp_valid[gc] && core_rsp_ready[gc] && !core_rsp_beat[gc] && is_line_status(
+          core_rsp_status[gc*3+:3]
+      ) |=> core_rsp_valid[gc] && core_rsp_beat[gc] && $stable(
+          core_rsp_tag[gc*6+:6]
+      ))
+      else $error("bl2_cif: core %0d second beat not back to back", gc);
+
+      a_rsp_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          core_rsp_valid[gc] && !core_rsp_ready[gc]
+          |=> core_rsp_valid[gc] && $stable(
+          {core_rsp_tag[gc*6+:6], core_rsp_status[gc*3+:3], core_rsp_beat[gc],
+                                            core_rsp_data[gc*256+:256]}
+      ))
+      else $error("bl2_cif: core %0d response changed before it was taken", gc);
+
+      a_one_beat_status :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          core_rsp_valid[gc] && core_rsp_beat[gc] |-> is_line_status(
+          core_rsp_status[gc*3+:3]
+      ))
+      else $error("bl2_cif: core %0d second beat of a one-beat status", gc);
+
+      // XI port
+      a_xi_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          core_xi_valid[gc] && !core_xi_ready[gc]
+          |=> ras_core_fence[gc] || core_xi_valid[gc] && $stable(
+          {core_xi_id[gc*6+:6], core_xi_line[gc*42+:42]}
+      ))
+      else $error("bl2_cif: core %0d XI changed before it was taken", gc);
+
+      a_xi_not_fenced :
+      assert property (@(posedge clk) disable iff (!rst_n) ras_core_fence[gc] |-> !core_xi_valid[gc])
+      else $error("bl2_cif: XI offered to fenced core %0d", gc);
+
+      a_ack_routed_once :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(acks_routed))
+      else $error("bl2_cif: core %0d ack routed to several slices", gc);
+
+      a_ack_from_core :
+      assert property (@(posedge clk) disable iff (!rst_n) (acks_routed != '0) |-> $past(
+          core_xia_valid[gc]
+      ))
+      else $error("bl2_cif: core %0d ack routed without an ack at the port", gc);
+
+      for (gs = 0; gs < SLICES; gs = gs + 1) begin : gen_slice_chk
+
+        // credits
+        a_fetch_credit_overflow :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            core_crd_fetch[gc*SLICES+gs] |-> fetch_held[gc][gs] < BL2_DEF_FETCH_CREDITS)
+        else $error("bl2_cif: core %0d slice %0d fetch credit returned beyond the limit", gc, gs);
+
+        a_store_credit_overflow :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            core_crd_store[gc*SLICES+gs] |-> store_held[gc][gs] < BL2_DEF_STORE_CREDITS)
+        else $error("bl2_cif: core %0d slice %0d store credit returned beyond the limit", gc, gs);
+
+        // ingress queues
+        a_fetch_queue_overflow :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            gen_core[gc].u_ingress.gen_slice[gs].fch_push |->
+            !gen_core[gc].u_ingress.gen_slice[gs].fch_used[gen_core[gc].u_ingress.gen_slice[gs].fch_wr])
+        else $error("bl2_cif: core %0d slice %0d fetch queue overflow", gc, gs);
+
+        a_store_queue_overflow :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            gen_core[gc].u_ingress.gen_slice[gs].st_push |->
+            !gen_core[gc].u_ingress.gen_slice[gs].st_used[gen_core[gc].u_ingress.gen_slice[gs].st_wr])
+        else $error("bl2_cif: core %0d slice %0d store queue overflow", gc, gs);
+
+        // egress slots
+        a_slot_overflow :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            gen_core[gc].u_egress.gen_slice[gs].in_first |->
+            !gen_core[gc].u_egress.gen_slice[gs].used[gen_core[gc].u_egress.gen_slice[gs].wr_slot])
+        else $error("bl2_cif: core %0d slice %0d response slot overrun by the slice", gc, gs);
+
+        // XI hold behind a grant
+        a_xi_behind_grant :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            cif_xi_take[gs*CORES+gc] |-> !grant_waiting(
+            gc, gs, xi_out_line[gs*42+:42]
+        ))
+        else
+          $error(
+              "bl2_cif: core %0d took an XI from slice %0d for a line with a grant in its egress",
+              gc,
+              gs
+          );
+
+        a_ack_slot :
+        assert property (@(posedge clk) disable iff (!rst_n) cif_xia_valid[gs*CORES+gc] |-> ($past(
+            core_xia_id[gc*6+:6]
+        ) == {gs[1:0], cif_xia_slot[(gs*CORES+gc)*4+:4]}))
+        else $error("bl2_cif: core %0d ack routed to slice %0d with another id", gc, gs);
+
+        a_xi_take_fenced :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            ras_core_fence[gc] |-> !cif_xi_take[gs*CORES+gc])
+        else $error("bl2_cif: fenced core %0d took an XI from slice %0d", gc, gs);
+
+        a_xi_take_offered :
+        assert property (@(posedge clk) disable iff (!rst_n) cif_xi_take[gs*CORES+gc] |-> xi_out_valid[gs*CORES+gc])
+        else $error("bl2_cif: core %0d took an XI that slice %0d did not offer", gc, gs);
+      end
+
+      a_own_answer_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          gen_core[gc].u_ingress.answer_push |-> !gen_core[gc].u_ingress.answer_full)
+      else $error("bl2_cif: core %0d answer queue overflow", gc);
+    end
+  endgenerate
+
+
+endmodule
+
+bind bl2_cif bl2_cif_chk #(
+    .CORES(CORES),
+    .SLICES(SLICES),
+    .EGR_SLOTS(EGR_SLOTS)
+) u_bl2_cif_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .core_req_valid(core_req_valid),
+    .core_req_ready(core_req_ready),
+    .core_req_cmd(core_req_cmd),
+    .core_req_addr(core_req_addr),
+    .core_crd_fetch(core_crd_fetch),
+    .core_crd_store(core_crd_store),
+    .core_rsp_valid(core_rsp_valid),
+    .core_rsp_ready(core_rsp_ready),
+    .core_rsp_tag(core_rsp_tag),
+    .core_rsp_status(core_rsp_status),
+    .core_rsp_beat(core_rsp_beat),
+    .core_rsp_data(core_rsp_data),
+    .core_xi_valid(core_xi_valid),
+    .core_xi_ready(core_xi_ready),
+    .core_xi_id(core_xi_id),
+    .core_xi_line(core_xi_line),
+    .core_xia_valid(core_xia_valid),
+    .core_xia_id(core_xia_id),
+    .ras_core_fence(ras_core_fence),
+    .pipe_rsp_valid(pipe_rsp_valid),
+    .pipe_rsp_core(pipe_rsp_core),
+    .pipe_rsp_status(pipe_rsp_status),
+    .pipe_rsp_beat(pipe_rsp_beat),
+    .pipe_rsp_line(pipe_rsp_line),
+    .cif_rsp_free(cif_rsp_free),
+    .xi_out_valid(xi_out_valid),
+    .xi_out_line(xi_out_line),
+    .cif_xi_take(cif_xi_take),
+    .cif_xia_valid(cif_xia_valid),
+    .cif_xia_slot(cif_xia_slot),
+    .cif_fch_valid(cif_fch_valid),
+    .cif_st_valid(cif_st_valid)
+);

@@ -1,0 +1,240 @@
+// Response egress of one core: line slots per slice, the core's own answers and the response port
+module bl2_cif_egress #(
+    parameter integer SLICES = 4,
+    parameter integer EGR_SLOTS = 2
+) (
+    clk,
+    rst_n,
+    wr_valid,
+    rsp_tag,
+    rsp_status,
+    rsp_beat,
+    rsp_last,
+    rsp_data,
+    rsp_line,
+    err_valid,
+    err_tag,
+    err_status,
+    err_pop,
+    spare_valid,
+    spare_tag,
+    spare_pop,
+    core_rsp_valid,
+    core_rsp_ready,
+    core_rsp_tag,
+    core_rsp_status,
+    core_rsp_beat,
+    core_rsp_data,
+    rsp_free,
+    xi_line,
+    xi_hold
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_cmd.vh"
+
+  localparam integer SRC = SLICES + 2;  // slices, answers with a credit, answers without
+  localparam integer SLOT_W = (EGR_SLOTS > 1) ? $clog2(EGR_SLOTS) : 1;
+  localparam [31:0] SLOT_LAST_WORD = EGR_SLOTS - 1;
+  localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_WORD[SLOT_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SLICES-1:0] wr_valid;
+  input wire [SLICES*BL2_TAG_W-1:0] rsp_tag;
+  input wire [SLICES*BL2_STAT_W-1:0] rsp_status;
+  input wire [SLICES-1:0] rsp_beat;
+  input wire [SLICES-1:0] rsp_last;
+  input wire [SLICES*BL2_BEAT_W-1:0] rsp_data;
+  input wire [SLICES*BL2_LINE_W-1:0] rsp_line;
+  input wire err_valid;
+  input wire [BL2_TAG_W-1:0] err_tag;
+  input wire [BL2_STAT_W-1:0] err_status;
+  output wire err_pop;
+  input wire spare_valid;
+  input wire [BL2_TAG_W-1:0] spare_tag;
+  output wire spare_pop;
+  output wire core_rsp_valid;
+  input wire core_rsp_ready;
+  output wire [BL2_TAG_W-1:0] core_rsp_tag;
+  output wire [BL2_STAT_W-1:0] core_rsp_status;
+  output wire core_rsp_beat;
+  output wire [BL2_BEAT_W-1:0] core_rsp_data;
+  output wire [SLICES-1:0] rsp_free;
+  input wire [SLICES*BL2_LINE_W-1:0] xi_line;
+  output wire [SLICES-1:0] xi_hold;
+
+  // SOURCE HEADS
+  wire [SRC-1:0] head_valid;
+  wire [SRC-1:0] head_pair;
+  wire [SRC-1:0] head_second;
+  wire [SRC*BL2_TAG_W-1:0] head_tag;
+  wire [SRC*BL2_STAT_W-1:0] head_status;
+  wire [SRC*BL2_BEAT_W-1:0] head_data0;
+  wire [SRC*BL2_BEAT_W-1:0] head_data1;
+
+  // PORT ARBITRATION
+  // The grant moves between lines only. A response that is shown and not taken stays chosen,
+  // and after the first beat of a two-beat line the source stays chosen for its second beat.
+  reg held_q;
+  reg second_q;
+  reg [SRC-1:0] held_src_q;
+  wire [SRC-1:0] grant;
+  wire [SRC-1:0] pick = held_q ? held_src_q : grant;
+  wire first_hs;
+  wire done_hs;
+
+  bl2_rr_arb #(
+      .N(SRC)
+  ) u_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (head_valid),
+      .adv  (first_hs),
+      .grant(grant)
+  );
+
+  reg port_valid;
+  reg [BL2_TAG_W-1:0] port_tag;
+  reg [BL2_STAT_W-1:0] port_status;
+  reg [BL2_BEAT_W-1:0] port_data;
+  reg port_pair;
+  integer i;
+  always @(*) begin
+    port_valid = 1'b0;
+    port_tag = {BL2_TAG_W{1'b0}};
+    port_status = {BL2_STAT_W{1'b0}};
+    port_data = {BL2_BEAT_W{1'b0}};
+    port_pair = 1'b0;
+    for (i = 0; i < SRC; i = i + 1) begin
+      if (pick[i]) begin
+        port_valid = second_q ? head_second[i] : head_valid[i];
+        port_tag = head_tag[i*BL2_TAG_W+:BL2_TAG_W];
+        port_status = head_status[i*BL2_STAT_W+:BL2_STAT_W];
+        port_data = second_q ? head_data1[i*BL2_BEAT_W+:BL2_BEAT_W] :
+            head_data0[i*BL2_BEAT_W+:BL2_BEAT_W];
+        port_pair = head_pair[i];
+      end
+    end
+  end
+
+  wire port_hs = port_valid & core_rsp_ready;
+  assign first_hs = port_hs & ~second_q;
+  assign done_hs  = port_hs & (second_q | ~port_pair);
+  wire [SRC-1:0] done_src = done_hs ? pick : {SRC{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+      second_q <= 1'b0;
+      held_src_q <= {SRC{1'b0}};
+    end else begin
+      if (done_hs) second_q <= 1'b0;
+      else if (first_hs & port_pair) second_q <= 1'b1;
+      held_q <= ~done_hs & (held_q | port_valid);
+      if (~held_q) held_src_q <= grant;
+    end
+  end
+
+  assign core_rsp_valid = port_valid;
+  assign core_rsp_tag = port_tag;
+  assign core_rsp_status = port_status;
+  assign core_rsp_beat = second_q;
+  assign core_rsp_data = port_data;
+
+  // OWN ANSWERS
+  assign head_valid[SLICES+:2] = {spare_valid, err_valid};
+  assign head_pair[SLICES+:2] = 2'b00;
+  assign head_second[SLICES+:2] = 2'b00;
+  assign head_tag[SLICES*BL2_TAG_W+:2*BL2_TAG_W] = {spare_tag, err_tag};
+  assign head_status[SLICES*BL2_STAT_W+:2*BL2_STAT_W] = {ST_ERROR, err_status};
+  assign head_data0[SLICES*BL2_BEAT_W+:2*BL2_BEAT_W] = {(2 * BL2_BEAT_W) {1'b0}};
+  assign head_data1[SLICES*BL2_BEAT_W+:2*BL2_BEAT_W] = {(2 * BL2_BEAT_W) {1'b0}};
+  assign err_pop = done_src[SLICES];
+  assign spare_pop = done_src[SLICES+1];
+
+  // SLICE SLOTS
+  genvar s;
+  genvar k;
+  generate
+    for (s = 0; s < SLICES; s = s + 1) begin : gen_slice
+      wire [BL2_STAT_W-1:0] in_status = rsp_status[s*BL2_STAT_W+:BL2_STAT_W];
+      wire [BL2_LINE_W-1:0] in_line = rsp_line[s*BL2_LINE_W+:BL2_LINE_W];
+      wire [BL2_LINE_W-1:0] probe_line = xi_line[s*BL2_LINE_W+:BL2_LINE_W];
+      wire in_first = wr_valid[s] & ~rsp_beat[s];
+      wire in_second = wr_valid[s] & rsp_beat[s];
+      wire in_grant = (in_status == ST_GRANT_RO) | (in_status == ST_GRANT_EX) |
+          (in_status == ST_POISON);
+
+      reg [EGR_SLOTS-1:0] used;
+      reg [EGR_SLOTS-1:0] pair;
+      reg [EGR_SLOTS-1:0] second;
+      reg [EGR_SLOTS-1:0] grant_line;
+      reg [BL2_TAG_W-1:0] tag[0:EGR_SLOTS-1];
+      reg [BL2_STAT_W-1:0] status[0:EGR_SLOTS-1];
+      reg [BL2_LINE_W-1:0] line[0:EGR_SLOTS-1];
+      reg [BL2_BEAT_W-1:0] data0[0:EGR_SLOTS-1];
+      reg [BL2_BEAT_W-1:0] data1[0:EGR_SLOTS-1];
+      reg [SLOT_W-1:0] wr_slot;
+      reg [SLOT_W-1:0] rd_slot;
+      reg free_q;
+      wire leave = done_src[s];
+      wire [EGR_SLOTS-1:0] hold_match;
+
+      always @(posedge clk) begin
+        if (in_first) begin
+          tag[wr_slot] <= rsp_tag[s*BL2_TAG_W+:BL2_TAG_W];
+          status[wr_slot] <= in_status;
+          line[wr_slot] <= in_line;
+          data0[wr_slot] <= rsp_data[s*BL2_BEAT_W+:BL2_BEAT_W];
+        end
+        if (in_second) data1[wr_slot] <= rsp_data[s*BL2_BEAT_W+:BL2_BEAT_W];
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          used <= {EGR_SLOTS{1'b0}};
+          pair <= {EGR_SLOTS{1'b0}};
+          second <= {EGR_SLOTS{1'b0}};
+          grant_line <= {EGR_SLOTS{1'b0}};
+          wr_slot <= {SLOT_W{1'b0}};
+          rd_slot <= {SLOT_W{1'b0}};
+          free_q <= 1'b0;
+        end else begin
+          free_q <= leave;
+          if (leave) begin
+            used[rd_slot] <= 1'b0;
+            second[rd_slot] <= 1'b0;
+            rd_slot <= (rd_slot == SLOT_LAST) ? {SLOT_W{1'b0}} : rd_slot + 1'b1;
+          end
+          if (in_first) begin
+            used[wr_slot] <= 1'b1;
+            pair[wr_slot] <= ~rsp_last[s];
+            grant_line[wr_slot] <= in_grant;
+          end
+          if (in_second) second[wr_slot] <= 1'b1;
+          if (wr_valid[s] & rsp_last[s]) begin
+            wr_slot <= (wr_slot == SLOT_LAST) ? {SLOT_W{1'b0}} : wr_slot + 1'b1;
+          end
+        end
+      end
+
+      // A grant still in a slot, or arriving now, holds back this slice's XI to the same line.
+      for (k = 0; k < EGR_SLOTS; k = k + 1) begin : gen_hold
+        assign hold_match[k] = used[k] & grant_line[k] & (line[k] == probe_line);
+      end
+      assign xi_hold[s] = (hold_match != {EGR_SLOTS{1'b0}}) |
+          (in_first & in_grant & (in_line == probe_line));
+
+      assign head_valid[s] = used[rd_slot];
+      assign head_pair[s] = pair[rd_slot];
+      assign head_second[s] = second[rd_slot];
+      assign head_tag[s*BL2_TAG_W+:BL2_TAG_W] = tag[rd_slot];
+      assign head_status[s*BL2_STAT_W+:BL2_STAT_W] = status[rd_slot];
+      assign head_data0[s*BL2_BEAT_W+:BL2_BEAT_W] = data0[rd_slot];
+      assign head_data1[s*BL2_BEAT_W+:BL2_BEAT_W] = data1[rd_slot];
+      assign rsp_free[s] = free_q;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,198 @@
+// Cross-interrogate egress and acknowledgment bookkeeping of one core
+module bl2_cif_xi #(
+    parameter integer SLICES = 4,
+    parameter [3:0] CORE_ID = 4'd0
+) (
+    clk,
+    rst_n,
+    fence,
+    xi_valid,
+    xi_slot,
+    xi_kind,
+    xi_line,
+    xi_hold,
+    xi_take,
+    xi_dlv,
+    xia_valid,
+    xia_slot,
+    core_xi_valid,
+    core_xi_ready,
+    core_xi_id,
+    core_xi_kind,
+    core_xi_line,
+    core_xia_valid,
+    core_xia_id,
+    evt_valid,
+    evt_code,
+    evt_syndrome
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_regs.vh"
+
+  localparam integer SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+  localparam integer IDS = 1 << BL2_XI_ID_W;  // ids of absent slices are never set
+  localparam integer SLICE_FIELD_W = BL2_XI_ID_W - BL2_XI_SLOT_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fence;
+  input wire [SLICES-1:0] xi_valid;
+  input wire [SLICES*BL2_XI_SLOT_W-1:0] xi_slot;
+  input wire [SLICES-1:0] xi_kind;
+  input wire [SLICES*BL2_LINE_W-1:0] xi_line;
+  input wire [SLICES-1:0] xi_hold;
+  output wire [SLICES-1:0] xi_take;
+  output wire [SLICES-1:0] xi_dlv;
+  output wire [SLICES-1:0] xia_valid;
+  output wire [BL2_XI_SLOT_W-1:0] xia_slot;
+  output wire core_xi_valid;
+  input wire core_xi_ready;
+  output wire [BL2_XI_ID_W-1:0] core_xi_id;
+  output wire core_xi_kind;
+  output wire [BL2_LINE_W-1:0] core_xi_line;
+  input wire core_xia_valid;
+  input wire [BL2_XI_ID_W-1:0] core_xia_id;
+  output reg evt_valid;
+  output reg [7:0] evt_code;
+  output reg [15:0] evt_syndrome;
+
+  // OUTPUT REGISTER
+  reg out_valid;
+  reg [SLICE_W-1:0] out_slice;
+  reg [BL2_XI_SLOT_W-1:0] out_slot;
+  reg out_kind;
+  reg [BL2_LINE_W-1:0] out_line;
+
+  wire deliver = core_xi_valid & core_xi_ready;
+  wire room = ~fence & (~out_valid | core_xi_ready);
+  wire [SLICES-1:0] offer = xi_valid & ~xi_hold;
+  wire [SLICES-1:0] grant;
+
+  bl2_rr_arb #(
+      .N(SLICES)
+  ) u_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (offer),
+      .adv  (room),
+      .grant(grant)
+  );
+
+  assign xi_take = room ? grant : {SLICES{1'b0}};
+
+  reg [SLICE_W-1:0] take_slice;
+  reg [BL2_XI_SLOT_W-1:0] take_slot;
+  reg take_kind;
+  reg [BL2_LINE_W-1:0] take_line;
+  integer i;
+  always @(*) begin
+    take_slice = {SLICE_W{1'b0}};
+    take_slot  = {BL2_XI_SLOT_W{1'b0}};
+    take_kind  = 1'b0;
+    take_line  = {BL2_LINE_W{1'b0}};
+    for (i = 0; i < SLICES; i = i + 1) begin
+      if (grant[i]) begin
+        take_slice = i[SLICE_W-1:0];
+        take_slot  = xi_slot[i*BL2_XI_SLOT_W+:BL2_XI_SLOT_W];
+        take_kind  = xi_kind[i];
+        take_line  = xi_line[i*BL2_LINE_W+:BL2_LINE_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_slice <= {SLICE_W{1'b0}};
+      out_slot  <= {BL2_XI_SLOT_W{1'b0}};
+      out_kind  <= 1'b0;
+      out_line  <= {BL2_LINE_W{1'b0}};
+    end else if (fence) begin
+      out_valid <= 1'b0;
+    end else if (xi_take != {SLICES{1'b0}}) begin
+      out_valid <= 1'b1;
+      out_slice <= take_slice;
+      out_slot  <= take_slot;
+      out_kind  <= take_kind;
+      out_line  <= take_line;
+    end else if (deliver) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  wire [SLICE_FIELD_W-1:0] out_slice_field = {{(SLICE_FIELD_W - SLICE_W) {1'b0}}, out_slice};
+  assign core_xi_valid = out_valid & ~fence;
+  assign core_xi_id = {out_slice_field, out_slot};
+  assign core_xi_kind = out_kind;
+  assign core_xi_line = out_line;
+
+  // OUTSTANDING XI IDS
+  reg [IDS-1:0] pending;
+  wire [SLICE_FIELD_W-1:0] ack_slice = core_xia_id[BL2_XI_ID_W-1:BL2_XI_SLOT_W];
+  wire [BL2_XI_SLOT_W-1:0] ack_slot = core_xia_id[BL2_XI_SLOT_W-1:0];
+  wire ack_known = pending[core_xia_id];
+  wire ack_ok = core_xia_valid & ~fence & ack_known;
+  wire ack_bad = core_xia_valid & (fence | ~ack_known);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= {IDS{1'b0}};
+    end else if (fence) begin
+      pending <= {IDS{1'b0}};
+    end else begin
+      if (ack_ok) pending[core_xia_id] <= 1'b0;
+      if (deliver) pending[core_xi_id] <= 1'b1;
+    end
+  end
+
+  // SLICE NOTICES
+  reg [SLICES-1:0] dlv_q;
+  reg [SLICES-1:0] routed_q;
+  reg [BL2_XI_SLOT_W-1:0] routed_slot_q;
+  reg [SLICES-1:0] deliver_from;
+  reg [SLICES-1:0] ack_to;
+  integer j;
+  always @(*) begin
+    for (j = 0; j < SLICES; j = j + 1) begin
+      deliver_from[j] = deliver & (out_slice == j[SLICE_W-1:0]);
+      ack_to[j] = ack_ok & (ack_slice == j[SLICE_FIELD_W-1:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dlv_q <= {SLICES{1'b0}};
+      routed_q <= {SLICES{1'b0}};
+      routed_slot_q <= {BL2_XI_SLOT_W{1'b0}};
+    end else begin
+      dlv_q <= deliver_from;
+      routed_q <= ack_to;
+      if (ack_ok) routed_slot_q <= ack_slot;
+    end
+  end
+
+  assign xi_dlv = dlv_q;
+  // An ack taken in the cycle before a fence would reach the slice after its XI engine has
+  // already completed the fenced core, so it is dropped there.
+  assign xia_valid = routed_q & {SLICES{~fence}};
+  assign xia_slot = routed_slot_q;
+
+  // EVENT
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_valid <= 1'b0;
+      evt_code <= 8'd0;
+      evt_syndrome <= 16'd0;
+    end else begin
+      evt_valid <= ack_bad;
+      if (ack_bad) begin
+        evt_code <= fence ? BL2_CIF_EVT_XIA_FENCED : BL2_CIF_EVT_XIA_STRAY;
+        evt_syndrome <= 16'd0;
+        evt_syndrome[BL2_CIF_SYN_XI_ID_LSB+:BL2_XI_ID_W] <= core_xia_id;
+        evt_syndrome[BL2_CIF_SYN_CORE_LSB+:4] <= CORE_ID;
+      end
+    end
+  end
+
+endmodule

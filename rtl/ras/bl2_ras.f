@@ -1,0 +1,3 @@
++incdir+../include
+bl2_ras_count.v
+bl2_ras.v

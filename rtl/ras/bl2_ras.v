@@ -1,0 +1,669 @@
+// Configuration registers, error log, event counters and interrupts behind the APB4 slave
+module bl2_ras #(
+    parameter integer CORES = 16,
+    parameter integer SLICES = 4,
+    parameter integer LINKS = 3,
+    parameter integer EVT_PORTS = 32
+) (
+    clk,
+    rst_n,
+    die_id,
+    init_done,
+    lnk_up,
+    fab_partition,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    evt_valid,
+    evt_unit,
+    evt_code,
+    evt_addr,
+    evt_syndrome,
+    evt_fatal,
+    xi_timeout_valid,
+    xi_timeout_core,
+    ras_enable,
+    ras_home_shift,
+    ras_home_map,
+    ras_addr_lo,
+    ras_addr_hi,
+    ras_rsv_base,
+    ras_rsv_size,
+    ras_rsv_end,
+    ras_rsv_ways,
+    ras_to_xi,
+    ras_to_mem,
+    ras_to_presp,
+    ras_to_cresp,
+    ras_to_fresp,
+    ras_to_snp,
+    ras_to_link,
+    ras_to_fv,
+    ras_reject_limit,
+    ras_backoff,
+    ras_replay_limit,
+    ras_query_limit,
+    ras_snp_credits,
+    ras_core_cap,
+    ras_pf_thresh,
+    ras_link_en,
+    ras_link_rst,
+    ras_core_fence,
+    ras_partition_clr,
+    irq_error,
+    irq_fatal
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_regs.vh"
+
+  localparam integer UNITS = BL2_UNIT_CNT_NUM;
+  localparam integer PORT_CNT_W = $clog2(EVT_PORTS + 1);
+  localparam integer WAYS_W = 16;
+  localparam [9:0] UNIT_CNT_WORD = BL2_REG_UNIT_CNT[11:2];
+  localparam [31:0] UNITS_WORD = UNITS;
+  localparam [9:0] UNIT_CNT_END = UNIT_CNT_WORD + UNITS_WORD[9:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BL2_DIE_W-1:0] die_id;
+  input wire init_done;
+  input wire [LINKS-1:0] lnk_up;
+  input wire fab_partition;
+
+  // APB
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  // Registers are whole words, so the low address bits are not decoded.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BL2_APB_ADDR_W-1:0] apb_paddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BL2_APB_DATA_W-1:0] apb_pwdata;
+  input wire [3:0] apb_pstrb;
+  // Protection attributes are accepted and not checked.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [2:0] apb_pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [BL2_APB_DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+
+  // EVENTS
+  input wire [EVT_PORTS-1:0] evt_valid;
+  input wire [EVT_PORTS*4-1:0] evt_unit;
+  input wire [EVT_PORTS*8-1:0] evt_code;
+  input wire [EVT_PORTS*BL2_PA_W-1:0] evt_addr;
+  input wire [EVT_PORTS*16-1:0] evt_syndrome;
+  input wire [EVT_PORTS-1:0] evt_fatal;
+  input wire [SLICES-1:0] xi_timeout_valid;
+  input wire [SLICES*4-1:0] xi_timeout_core;
+
+  // CONFIGURATION OUT
+  output wire ras_enable;
+  output wire [BL2_HOME_SHIFT_W-1:0] ras_home_shift;
+  output wire [BL2_HOME_MAP_W-1:0] ras_home_map;
+  output wire [BL2_LINE_W-1:0] ras_addr_lo;
+  output wire [BL2_LINE_W:0] ras_addr_hi;
+  output wire [BL2_LINE_W-1:0] ras_rsv_base;
+  output wire [BL2_LINE_W:0] ras_rsv_size;
+  output reg [BL2_LINE_W:0] ras_rsv_end;
+  output wire [WAYS_W-1:0] ras_rsv_ways;
+  output wire [BL2_TO_W-1:0] ras_to_xi;
+  output wire [BL2_TO_W-1:0] ras_to_mem;
+  output wire [BL2_TO_W-1:0] ras_to_presp;
+  output wire [BL2_TO_W-1:0] ras_to_cresp;
+  output wire [BL2_TO_W-1:0] ras_to_fresp;
+  output wire [BL2_TO_W-1:0] ras_to_snp;
+  output wire [BL2_TO_W-1:0] ras_to_link;
+  output wire [BL2_TO_W-1:0] ras_to_fv;
+  output wire [BL2_LIMITS_FIELD_W-1:0] ras_reject_limit;
+  output wire [BL2_LIMITS_FIELD_W-1:0] ras_backoff;
+  output wire [BL2_LIMITS_FIELD_W-1:0] ras_replay_limit;
+  output wire [BL2_LIMITS_FIELD_W-1:0] ras_query_limit;
+  output wire [BL2_SNP_CRD_W-1:0] ras_snp_credits;
+  output wire [BL2_CORE_CAP_W-1:0] ras_core_cap;
+  output wire [BL2_PF_THRESH_W-1:0] ras_pf_thresh;
+  output wire [LINKS-1:0] ras_link_en;
+  output wire [LINKS-1:0] ras_link_rst;
+  output wire [CORES-1:0] ras_core_fence;
+  output reg ras_partition_clr;
+  output wire irq_error;
+  output wire irq_fatal;
+
+  // WRITE MASKS
+  localparam [31:0] M_CTRL = 32'h00000001;
+  localparam [31:0] M_HOME = 32'h0000FF3F;
+  localparam [31:0] M_LINE_L = 32'hFFFFFFFF;
+  localparam [31:0] M_LINE_H = 32'h000003FF;
+  localparam [31:0] M_LIMIT_H = 32'h000007FF;
+  localparam [31:0] M_WAYS = 32'h0000FFFF;
+  localparam [31:0] M_TO = 32'h0000FFFF;
+  localparam [31:0] M_LIMITS = 32'hFFFFFFFF;
+  localparam [31:0] M_SIX = 32'h0000003F;
+  localparam [31:0] LINK_BITS = (32'h1 << LINKS) - 32'h1;
+  localparam [31:0] M_LINK = LINK_BITS | (LINK_BITS << BL2_LINK_CTRL_RST_LSB);
+  localparam [31:0] M_FENCE = (CORES >= 32) ? 32'hFFFFFFFF : ((32'h1 << CORES) - 32'h1);
+  localparam [31:0] M_INT = 32'h00000003;
+  localparam [31:0] M_ALL = 32'hFFFFFFFF;
+
+  // APB PHASES
+  // The read data and the error answer are decoded in the setup phase and registered, so
+  // every access completes in its first access cycle with no wait state.
+  reg ready_q;
+  reg [31:0] rdata_q;
+  reg slverr_q;
+  wire setup = apb_psel & ~apb_penable;
+  wire access = apb_psel & apb_penable & ready_q;
+  wire [9:0] word = apb_paddr[11:2];
+  wire [31:0] byte_mask = {
+    {8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
+
+  assign apb_pready  = ready_q;
+  assign apb_prdata  = rdata_q;
+  assign apb_pslverr = access & slverr_q;
+
+  // REGISTERS
+  reg [31:0] r_ctrl;
+  reg [31:0] r_home;
+  reg [31:0] r_addr_lo_l;
+  reg [31:0] r_addr_lo_h;
+  reg [31:0] r_addr_hi_l;
+  reg [31:0] r_addr_hi_h;
+  reg [31:0] r_rsv_base_l;
+  reg [31:0] r_rsv_base_h;
+  reg [31:0] r_rsv_size_l;
+  reg [31:0] r_rsv_size_h;
+  reg [31:0] r_rsv_ways;
+  reg [31:0] r_to_xi;
+  reg [31:0] r_to_mem;
+  reg [31:0] r_to_presp;
+  reg [31:0] r_to_cresp;
+  reg [31:0] r_to_fresp;
+  reg [31:0] r_to_snp;
+  reg [31:0] r_to_link;
+  reg [31:0] r_to_fv;
+  reg [31:0] r_limits;
+  reg [31:0] r_snp_crd;
+  reg [31:0] r_core_cap;
+  reg [31:0] r_pf_thresh;
+  reg [31:0] r_link_ctrl;
+  reg [31:0] r_fence;
+  reg [31:0] r_int_enable;
+  reg [1:0] int_status;
+  reg log_valid;
+  reg log_fatal;
+  reg log_overflow;
+  reg [3:0] log_unit;
+  reg [7:0] log_code;
+  reg [BL2_PA_W-1:0] log_addr;
+  reg [15:0] log_synd;
+  reg [31:0] err_cnt;
+  reg [31:0] fatal_cnt;
+  wire [UNITS*32-1:0] unit_cnt;
+
+  function [31:0] merge;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [31:0] lanes;
+    begin
+      merge = (old_value & ~lanes) | (new_value & lanes);
+    end
+  endfunction
+
+  // DECODE
+  reg mapped;
+  reg locked;
+  reg [31:0] read_value;
+  always @(*) begin
+    mapped = 1'b1;
+    locked = 1'b0;
+    read_value = 32'd0;
+    case (word)
+      BL2_REG_ID[11:2]: read_value = BL2_ID_VALUE;
+      BL2_REG_VERSION[11:2]: read_value = BL2_VERSION_VALUE;
+      BL2_REG_STATUS[11:2]: begin
+        read_value[BL2_STATUS_INIT_DONE_BIT] = init_done;
+        read_value[BL2_STATUS_ENABLE_BIT] = r_ctrl[BL2_CTRL_ENABLE_BIT];
+        read_value[BL2_STATUS_PARTITION_BIT] = fab_partition;
+        read_value[BL2_STATUS_LINK_UP_LSB+:LINKS] = lnk_up;
+        read_value[BL2_STATUS_DIE_LSB+:BL2_DIE_W] = die_id;
+      end
+      BL2_REG_CTRL[11:2]: read_value = r_ctrl;
+      BL2_REG_HOME[11:2]: begin
+        read_value = r_home;
+        locked = 1'b1;
+      end
+      BL2_REG_ADDR_LO_L[11:2]: begin
+        read_value = r_addr_lo_l;
+        locked = 1'b1;
+      end
+      BL2_REG_ADDR_LO_H[11:2]: begin
+        read_value = r_addr_lo_h;
+        locked = 1'b1;
+      end
+      BL2_REG_ADDR_HI_L[11:2]: begin
+        read_value = r_addr_hi_l;
+        locked = 1'b1;
+      end
+      BL2_REG_ADDR_HI_H[11:2]: begin
+        read_value = r_addr_hi_h;
+        locked = 1'b1;
+      end
+      BL2_REG_RSV_BASE_L[11:2]: begin
+        read_value = r_rsv_base_l;
+        locked = 1'b1;
+      end
+      BL2_REG_RSV_BASE_H[11:2]: begin
+        read_value = r_rsv_base_h;
+        locked = 1'b1;
+      end
+      BL2_REG_RSV_SIZE_L[11:2]: begin
+        read_value = r_rsv_size_l;
+        locked = 1'b1;
+      end
+      BL2_REG_RSV_SIZE_H[11:2]: begin
+        read_value = r_rsv_size_h;
+        locked = 1'b1;
+      end
+      BL2_REG_RSV_WAYS[11:2]: begin
+        read_value = r_rsv_ways;
+        locked = 1'b1;
+      end
+      BL2_REG_TO_XI[11:2]: read_value = r_to_xi;
+      BL2_REG_TO_MEM[11:2]: read_value = r_to_mem;
+      BL2_REG_TO_PRESP[11:2]: read_value = r_to_presp;
+      BL2_REG_TO_CRESP[11:2]: read_value = r_to_cresp;
+      BL2_REG_TO_FRESP[11:2]: read_value = r_to_fresp;
+      BL2_REG_TO_SNP[11:2]: read_value = r_to_snp;
+      BL2_REG_TO_LINK[11:2]: read_value = r_to_link;
+      BL2_REG_TO_FV[11:2]: read_value = r_to_fv;
+      BL2_REG_LIMITS[11:2]: read_value = r_limits;
+      BL2_REG_SNP_CRD[11:2]: read_value = r_snp_crd;
+      BL2_REG_CORE_CAP[11:2]: read_value = r_core_cap;
+      BL2_REG_PF_THRESH[11:2]: read_value = r_pf_thresh;
+      BL2_REG_LINK_CTRL[11:2]: read_value = r_link_ctrl;
+      BL2_REG_FENCE[11:2]: read_value = r_fence;
+      BL2_REG_LOG_STATUS[11:2]: begin
+        read_value[BL2_LOG_VALID_BIT] = log_valid;
+        read_value[BL2_LOG_FATAL_BIT] = log_fatal;
+        read_value[BL2_LOG_OVERFLOW_BIT] = log_overflow;
+        read_value[BL2_LOG_UNIT_LSB+:4] = log_unit;
+        read_value[BL2_LOG_CODE_LSB+:8] = log_code;
+      end
+      BL2_REG_LOG_ADDR_L[11:2]: read_value = log_addr[31:0];
+      BL2_REG_LOG_ADDR_H[11:2]: read_value[BL2_PA_W-33:0] = log_addr[BL2_PA_W-1:32];
+      BL2_REG_LOG_SYND[11:2]: read_value[15:0] = log_synd;
+      BL2_REG_INT_STATUS[11:2]: read_value[1:0] = int_status;
+      BL2_REG_INT_ENABLE[11:2]: read_value = r_int_enable;
+      BL2_REG_INT_CLEAR[11:2]: read_value = 32'd0;
+      BL2_REG_ERR_CNT[11:2]: read_value = err_cnt;
+      BL2_REG_FATAL_CNT[11:2]: read_value = fatal_cnt;
+      default: begin
+        if ((word >= UNIT_CNT_WORD) && (word < UNIT_CNT_END)) begin
+          read_value = unit_cnt[{word[3:0], 5'd0}+:32];
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // Writes to the home map, the address range and the reserved window are refused while
+  // the block is enabled, because units read them as static.
+  wire refuse = ~mapped | (apb_pwrite & locked & r_ctrl[BL2_CTRL_ENABLE_BIT]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q  <= 32'd0;
+      slverr_q <= 1'b0;
+    end else if (setup) begin
+      rdata_q  <= apb_pwrite ? 32'd0 : read_value;
+      slverr_q <= refuse;
+    end
+  end
+
+  wire wr = access & apb_pwrite & ~slverr_q;
+  wire [31:0] wd = apb_pwdata;
+
+
+  // WRITE STROBES
+  wire wr_ctrl = wr & (word == BL2_REG_CTRL[11:2]);
+  wire wr_home = wr & (word == BL2_REG_HOME[11:2]);
+  wire wr_addr_lo_l = wr & (word == BL2_REG_ADDR_LO_L[11:2]);
+  wire wr_addr_lo_h = wr & (word == BL2_REG_ADDR_LO_H[11:2]);
+  wire wr_addr_hi_l = wr & (word == BL2_REG_ADDR_HI_L[11:2]);
+  wire wr_addr_hi_h = wr & (word == BL2_REG_ADDR_HI_H[11:2]);
+  wire wr_rsv_base_l = wr & (word == BL2_REG_RSV_BASE_L[11:2]);
+  wire wr_rsv_base_h = wr & (word == BL2_REG_RSV_BASE_H[11:2]);
+  wire wr_rsv_size_l = wr & (word == BL2_REG_RSV_SIZE_L[11:2]);
+  wire wr_rsv_size_h = wr & (word == BL2_REG_RSV_SIZE_H[11:2]);
+  wire wr_rsv_ways = wr & (word == BL2_REG_RSV_WAYS[11:2]);
+  wire wr_to_xi = wr & (word == BL2_REG_TO_XI[11:2]);
+  wire wr_to_mem = wr & (word == BL2_REG_TO_MEM[11:2]);
+  wire wr_to_presp = wr & (word == BL2_REG_TO_PRESP[11:2]);
+  wire wr_to_cresp = wr & (word == BL2_REG_TO_CRESP[11:2]);
+  wire wr_to_fresp = wr & (word == BL2_REG_TO_FRESP[11:2]);
+  wire wr_to_snp = wr & (word == BL2_REG_TO_SNP[11:2]);
+  wire wr_to_link = wr & (word == BL2_REG_TO_LINK[11:2]);
+  wire wr_to_fv = wr & (word == BL2_REG_TO_FV[11:2]);
+  wire wr_limits = wr & (word == BL2_REG_LIMITS[11:2]);
+  wire wr_snp_crd = wr & (word == BL2_REG_SNP_CRD[11:2]);
+  wire wr_core_cap = wr & (word == BL2_REG_CORE_CAP[11:2]);
+  wire wr_pf_thresh = wr & (word == BL2_REG_PF_THRESH[11:2]);
+  wire wr_link_ctrl = wr & (word == BL2_REG_LINK_CTRL[11:2]);
+  wire wr_int_enable = wr & (word == BL2_REG_INT_ENABLE[11:2]);
+  wire wr_fence = wr & (word == BL2_REG_FENCE[11:2]);
+  wire wr_log_status = wr & (word == BL2_REG_LOG_STATUS[11:2]);
+  wire wr_err_cnt = wr & (word == BL2_REG_ERR_CNT[11:2]);
+  wire wr_fatal_cnt = wr & (word == BL2_REG_FATAL_CNT[11:2]);
+  wire wr_int_clear = wr & (word == BL2_REG_INT_CLEAR[11:2]);
+
+  // CONFIGURATION REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_ctrl <= BL2_CTRL_RESET;
+      r_home <= BL2_HOME_RESET;
+      r_addr_lo_l <= BL2_ADDR_LO_L_RESET;
+      r_addr_lo_h <= BL2_ADDR_LO_H_RESET;
+      r_addr_hi_l <= BL2_ADDR_HI_L_RESET;
+      r_addr_hi_h <= BL2_ADDR_HI_H_RESET;
+      r_rsv_base_l <= BL2_RSV_BASE_L_RESET;
+      r_rsv_base_h <= BL2_RSV_BASE_H_RESET;
+      r_rsv_size_l <= BL2_RSV_SIZE_L_RESET;
+      r_rsv_size_h <= BL2_RSV_SIZE_H_RESET;
+      r_rsv_ways <= BL2_RSV_WAYS_RESET;
+      r_to_xi <= BL2_TO_XI_RESET;
+      r_to_mem <= BL2_TO_MEM_RESET;
+      r_to_presp <= BL2_TO_PRESP_RESET;
+      r_to_cresp <= BL2_TO_CRESP_RESET;
+      r_to_fresp <= BL2_TO_FRESP_RESET;
+      r_to_snp <= BL2_TO_SNP_RESET;
+      r_to_link <= BL2_TO_LINK_RESET;
+      r_to_fv <= BL2_TO_FV_RESET;
+      r_limits <= BL2_LIMITS_RESET;
+      r_snp_crd <= BL2_SNP_CRD_RESET;
+      r_core_cap <= BL2_CORE_CAP_RESET;
+      r_pf_thresh <= BL2_PF_THRESH_RESET;
+      r_link_ctrl <= BL2_LINK_CTRL_RESET;
+      r_int_enable <= BL2_INT_ENABLE_RESET;
+      ras_partition_clr <= 1'b0;
+    end else begin
+      ras_partition_clr <= wr_ctrl & apb_pstrb[0] & wd[BL2_CTRL_PART_CLR_BIT];
+      if (wr_ctrl) r_ctrl <= merge(r_ctrl, wd, byte_mask & M_CTRL);
+      if (wr_home) r_home <= merge(r_home, wd, byte_mask & M_HOME);
+      if (wr_addr_lo_l) r_addr_lo_l <= merge(r_addr_lo_l, wd, byte_mask & M_LINE_L);
+      if (wr_addr_lo_h) r_addr_lo_h <= merge(r_addr_lo_h, wd, byte_mask & M_LINE_H);
+      if (wr_addr_hi_l) r_addr_hi_l <= merge(r_addr_hi_l, wd, byte_mask & M_LINE_L);
+      if (wr_addr_hi_h) r_addr_hi_h <= merge(r_addr_hi_h, wd, byte_mask & M_LIMIT_H);
+      if (wr_rsv_base_l) r_rsv_base_l <= merge(r_rsv_base_l, wd, byte_mask & M_LINE_L);
+      if (wr_rsv_base_h) r_rsv_base_h <= merge(r_rsv_base_h, wd, byte_mask & M_LINE_H);
+      if (wr_rsv_size_l) r_rsv_size_l <= merge(r_rsv_size_l, wd, byte_mask & M_LINE_L);
+      if (wr_rsv_size_h) r_rsv_size_h <= merge(r_rsv_size_h, wd, byte_mask & M_LIMIT_H);
+      if (wr_rsv_ways) r_rsv_ways <= merge(r_rsv_ways, wd, byte_mask & M_WAYS);
+      if (wr_to_xi) r_to_xi <= merge(r_to_xi, wd, byte_mask & M_TO);
+      if (wr_to_mem) r_to_mem <= merge(r_to_mem, wd, byte_mask & M_TO);
+      if (wr_to_presp) r_to_presp <= merge(r_to_presp, wd, byte_mask & M_TO);
+      if (wr_to_cresp) r_to_cresp <= merge(r_to_cresp, wd, byte_mask & M_TO);
+      if (wr_to_fresp) r_to_fresp <= merge(r_to_fresp, wd, byte_mask & M_TO);
+      if (wr_to_snp) r_to_snp <= merge(r_to_snp, wd, byte_mask & M_TO);
+      if (wr_to_link) r_to_link <= merge(r_to_link, wd, byte_mask & M_TO);
+      if (wr_to_fv) r_to_fv <= merge(r_to_fv, wd, byte_mask & M_TO);
+      if (wr_limits) r_limits <= merge(r_limits, wd, byte_mask & M_LIMITS);
+      if (wr_snp_crd) r_snp_crd <= merge(r_snp_crd, wd, byte_mask & M_SIX);
+      if (wr_core_cap) r_core_cap <= merge(r_core_cap, wd, byte_mask & M_SIX);
+      if (wr_pf_thresh) r_pf_thresh <= merge(r_pf_thresh, wd, byte_mask & M_SIX);
+      if (wr_link_ctrl) r_link_ctrl <= merge(r_link_ctrl, wd, byte_mask & M_LINK);
+      if (wr_int_enable) r_int_enable <= merge(r_int_enable, wd, byte_mask & M_INT);
+    end
+  end
+
+  // RESERVED WINDOW END
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ras_rsv_end <= {(BL2_LINE_W + 1) {1'b0}};
+    else ras_rsv_end <= {1'b0, ras_rsv_base} + ras_rsv_size;
+  end
+
+  // CORE FENCE
+  // An XI ack timeout in any slice fences its core. A software write in the same cycle
+  // does not undo the hardware fence.
+  reg [CORES-1:0] fence_set;
+  integer f;
+  integer g;
+  always @(*) begin
+    fence_set = {CORES{1'b0}};
+    for (f = 0; f < SLICES; f = f + 1) begin
+      for (g = 0; g < CORES; g = g + 1) begin
+        if (xi_timeout_valid[f] && (xi_timeout_core[f*4+:4] == g[3:0])) fence_set[g] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_fence <= BL2_FENCE_RESET;
+    end else begin
+      r_fence <= (wr_fence ? merge(r_fence, wd, byte_mask & M_FENCE) : r_fence) |
+          ({{(32 - CORES) {1'b0}}, fence_set} & M_FENCE);
+    end
+  end
+
+  // ERROR LOG
+  // The first event is kept. Within one cycle the lowest event port wins, and every other
+  // event that arrives while the log is full sets the overflow flag.
+  reg first_found;
+  reg [3:0] first_unit;
+  reg [7:0] first_code;
+  reg [BL2_PA_W-1:0] first_addr;
+  reg [15:0] first_synd;
+  reg first_fatal;
+  integer p;
+  always @(*) begin
+    first_found = 1'b0;
+    first_unit  = 4'd0;
+    first_code  = 8'd0;
+    first_addr  = {BL2_PA_W{1'b0}};
+    first_synd  = 16'd0;
+    first_fatal = 1'b0;
+    for (p = EVT_PORTS - 1; p >= 0; p = p - 1) begin
+      if (evt_valid[p]) begin
+        first_found = 1'b1;
+        first_unit  = evt_unit[p*4+:4];
+        first_code  = evt_code[p*8+:8];
+        first_addr  = evt_addr[p*BL2_PA_W+:BL2_PA_W];
+        first_synd  = evt_syndrome[p*16+:16];
+        first_fatal = evt_fatal[p];
+      end
+    end
+  end
+
+  wire several = ((evt_valid & (evt_valid - 1'b1)) != {EVT_PORTS{1'b0}});
+  wire log_clear = wr_log_status & apb_pstrb[0] & wd[BL2_LOG_VALID_BIT];
+  wire log_held = log_valid & ~log_clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_valid <= 1'b0;
+      log_fatal <= 1'b0;
+      log_overflow <= 1'b0;
+      log_unit <= 4'd0;
+      log_code <= 8'd0;
+      log_addr <= {BL2_PA_W{1'b0}};
+      log_synd <= 16'd0;
+    end else if (log_held) begin
+      if (first_found) log_overflow <= 1'b1;
+    end else if (first_found) begin
+      log_valid <= 1'b1;
+      log_fatal <= first_fatal;
+      log_overflow <= several;
+      log_unit <= first_unit;
+      log_code <= first_code;
+      log_addr <= first_addr;
+      log_synd <= first_synd;
+    end else if (log_clear) begin
+      log_valid <= 1'b0;
+      log_overflow <= 1'b0;
+    end
+  end
+
+  // EVENT COUNTING
+  // Stage one registers the events, stage two counts them per unit and kind, and stage
+  // three adds the counts. Every event is counted three cycles after it arrives.
+  reg [  EVT_PORTS-1:0] cnt_valid_q;
+  reg [  EVT_PORTS-1:0] cnt_fatal_q;
+  reg [EVT_PORTS*4-1:0] cnt_unit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_valid_q <= {EVT_PORTS{1'b0}};
+      cnt_fatal_q <= {EVT_PORTS{1'b0}};
+      cnt_unit_q  <= {(EVT_PORTS * 4) {1'b0}};
+    end else begin
+      cnt_valid_q <= evt_valid;
+      cnt_fatal_q <= evt_fatal & evt_valid;
+      cnt_unit_q  <= evt_unit;
+    end
+  end
+
+  wire [PORT_CNT_W-1:0] err_n;
+  wire [PORT_CNT_W-1:0] fatal_n;
+  reg  [PORT_CNT_W-1:0] err_n_q;
+  reg  [PORT_CNT_W-1:0] fatal_n_q;
+
+  bl2_ras_count #(
+      .N(EVT_PORTS)
+  ) u_count_err (
+      .bits (cnt_valid_q & ~cnt_fatal_q),
+      .count(err_n)
+  );
+
+  bl2_ras_count #(
+      .N(EVT_PORTS)
+  ) u_count_fatal (
+      .bits (cnt_fatal_q),
+      .count(fatal_n)
+  );
+
+  function [31:0] bump;
+    input [31:0] value;
+    input [PORT_CNT_W-1:0] amount;
+    reg [32:0] sum;
+    begin
+      sum  = {1'b0, value} + {{(33 - PORT_CNT_W) {1'b0}}, amount};
+      bump = sum[32] ? 32'hFFFFFFFF : sum[31:0];
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_n_q   <= {PORT_CNT_W{1'b0}};
+      fatal_n_q <= {PORT_CNT_W{1'b0}};
+      err_cnt   <= 32'd0;
+      fatal_cnt <= 32'd0;
+    end else begin
+      err_n_q   <= err_n;
+      fatal_n_q <= fatal_n;
+      err_cnt   <= bump(wr_err_cnt ? merge(err_cnt, wd, byte_mask) : err_cnt, err_n_q);
+      fatal_cnt <= bump(wr_fatal_cnt ? merge(fatal_cnt, wd, byte_mask) : fatal_cnt, fatal_n_q);
+    end
+  end
+
+  genvar u;
+  genvar q;
+  generate
+    for (u = 0; u < UNITS; u = u + 1) begin : gen_unit
+      localparam [3:0] UNIT_NUM = u;
+      localparam [11:0] UNIT_STEP = 4 * u;
+      localparam [11:0] UNIT_OFFSET = BL2_REG_UNIT_CNT + UNIT_STEP;
+      wire wr_unit = wr & (word == UNIT_OFFSET[11:2]);
+      wire [EVT_PORTS-1:0] mine;
+      wire [PORT_CNT_W-1:0] mine_n;
+      reg [PORT_CNT_W-1:0] mine_n_q;
+      reg [31:0] total_q;
+
+      for (q = 0; q < EVT_PORTS; q = q + 1) begin : gen_port
+        assign mine[q] = cnt_valid_q[q] & (cnt_unit_q[q*4+:4] == UNIT_NUM);
+      end
+
+      bl2_ras_count #(
+          .N(EVT_PORTS)
+      ) u_count (
+          .bits (mine),
+          .count(mine_n)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mine_n_q <= {PORT_CNT_W{1'b0}};
+          total_q  <= 32'd0;
+        end else begin
+          mine_n_q <= mine_n;
+          total_q  <= bump(wr_unit ? merge(total_q, wd, byte_mask) : total_q, mine_n_q);
+        end
+      end
+
+      assign unit_cnt[u*32+:32] = total_q;
+    end
+  endgenerate
+
+  // INTERRUPTS
+  wire int_clear_err = wr_int_clear & apb_pstrb[0] & wd[BL2_INT_ERROR_BIT];
+  wire int_clear_fatal = wr_int_clear & apb_pstrb[0] & wd[BL2_INT_FATAL_BIT];
+  wire any_err = ((cnt_valid_q & ~cnt_fatal_q) != {EVT_PORTS{1'b0}});
+  wire any_fatal = (cnt_fatal_q != {EVT_PORTS{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_status <= 2'b00;
+    end else begin
+      int_status[BL2_INT_ERROR_BIT] <= any_err | (int_status[BL2_INT_ERROR_BIT] & ~int_clear_err);
+      int_status[BL2_INT_FATAL_BIT] <= any_fatal |
+          (int_status[BL2_INT_FATAL_BIT] & ~int_clear_fatal);
+    end
+  end
+
+  assign irq_error = int_status[BL2_INT_ERROR_BIT] & r_int_enable[BL2_INT_ERROR_BIT];
+  assign irq_fatal = int_status[BL2_INT_FATAL_BIT] & r_int_enable[BL2_INT_FATAL_BIT];
+
+  // OUTPUTS
+  assign ras_enable = r_ctrl[BL2_CTRL_ENABLE_BIT];
+  assign ras_home_shift = r_home[BL2_HOME_SHIFT_LSB+:BL2_HOME_SHIFT_W];
+  assign ras_home_map = r_home[BL2_HOME_MAP_LSB+:BL2_HOME_MAP_W];
+  assign ras_addr_lo = {r_addr_lo_h[BL2_LINE_H_W-1:0], r_addr_lo_l};
+  assign ras_addr_hi = {r_addr_hi_h[BL2_LIMIT_H_W-1:0], r_addr_hi_l};
+  assign ras_rsv_base = {r_rsv_base_h[BL2_LINE_H_W-1:0], r_rsv_base_l};
+  assign ras_rsv_size = {r_rsv_size_h[BL2_LIMIT_H_W-1:0], r_rsv_size_l};
+  assign ras_rsv_ways = r_rsv_ways[WAYS_W-1:0];
+  assign ras_to_xi = r_to_xi[BL2_TO_W-1:0];
+  assign ras_to_mem = r_to_mem[BL2_TO_W-1:0];
+  assign ras_to_presp = r_to_presp[BL2_TO_W-1:0];
+  assign ras_to_cresp = r_to_cresp[BL2_TO_W-1:0];
+  assign ras_to_fresp = r_to_fresp[BL2_TO_W-1:0];
+  assign ras_to_snp = r_to_snp[BL2_TO_W-1:0];
+  assign ras_to_link = r_to_link[BL2_TO_W-1:0];
+  assign ras_to_fv = r_to_fv[BL2_TO_W-1:0];
+  assign ras_reject_limit = r_limits[BL2_LIMITS_REJECT_LSB+:BL2_LIMITS_FIELD_W];
+  assign ras_backoff = r_limits[BL2_LIMITS_BACKOFF_LSB+:BL2_LIMITS_FIELD_W];
+  assign ras_replay_limit = r_limits[BL2_LIMITS_REPLAY_LSB+:BL2_LIMITS_FIELD_W];
+  assign ras_query_limit = r_limits[BL2_LIMITS_QUERY_LSB+:BL2_LIMITS_FIELD_W];
+  assign ras_snp_credits = r_snp_crd[BL2_SNP_CRD_W-1:0];
+  assign ras_core_cap = r_core_cap[BL2_CORE_CAP_W-1:0];
+  assign ras_pf_thresh = r_pf_thresh[BL2_PF_THRESH_W-1:0];
+  assign ras_link_en = r_link_ctrl[BL2_LINK_CTRL_EN_LSB+:LINKS];
+  assign ras_link_rst = r_link_ctrl[BL2_LINK_CTRL_RST_LSB+:LINKS];
+  assign ras_core_fence = r_fence[CORES-1:0];
+
+endmodule

@@ -1,0 +1,83 @@
+// Assertions on the APB slave, the error log and the counters, bound to every bl2_ras
+module bl2_ras_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire apb_psel,
+    input wire apb_penable,
+    input wire apb_pready,
+    input wire apb_pslverr,
+    input wire irq_error,
+    input wire irq_fatal,
+    input wire [1:0] int_status,
+    input wire [1:0] int_enable,
+    input wire log_valid,
+    input wire log_clear,
+    input wire [31:0] err_cnt,
+    input wire [31:0] fatal_cnt,
+    input wire wr_err_cnt,
+    input wire wr_fatal_cnt
+);
+
+  // APB
+  a_not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !apb_pready)
+  else $error("bl2_ras: pready high during reset");
+
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> apb_pready)
+  else $error("bl2_ras: pready low outside reset");
+
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable)
+  else $error("bl2_ras: pslverr outside an access phase");
+
+  a_no_x :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {apb_pready, apb_pslverr, irq_error, irq_fatal}
+  ))
+  else $error("bl2_ras: unknown APB or interrupt output");
+
+  // INTERRUPTS
+  a_irq_error :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_error == (int_status[0] & int_enable[0]))
+  else $error("bl2_ras: irq_error does not follow status and enable");
+
+  a_irq_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_fatal == (int_status[1] & int_enable[1]))
+  else $error("bl2_ras: irq_fatal does not follow status and enable");
+
+  // LOG AND COUNTERS
+  a_log_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) log_valid && !log_clear |=> log_valid)
+  else $error("bl2_ras: error log lost without a clear");
+
+  a_err_cnt_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_err_cnt |=> err_cnt >= $past(err_cnt))
+  else $error("bl2_ras: error counter fell without a write");
+
+  a_fatal_cnt_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) !wr_fatal_cnt |=> fatal_cnt >= $past(
+      fatal_cnt
+  ))
+  else $error("bl2_ras: fatal counter fell without a write");
+
+endmodule
+
+bind bl2_ras bl2_ras_chk u_bl2_ras_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .apb_psel(apb_psel),
+    .apb_penable(apb_penable),
+    .apb_pready(apb_pready),
+    .apb_pslverr(apb_pslverr),
+    .irq_error(irq_error),
+    .irq_fatal(irq_fatal),
+    .int_status(int_status),
+    .int_enable(r_int_enable[1:0]),
+    .log_valid(log_valid),
+    .log_clear(log_clear),
+    .err_cnt(err_cnt),
+    .fatal_cnt(fatal_cnt),
+    .wr_err_cnt(wr_err_cnt),
+    .wr_fatal_cnt(wr_fatal_cnt)
+);
