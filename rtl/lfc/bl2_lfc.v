@@ -1,0 +1,768 @@
+// Local fetch trackers of one slice with per-address lists, miss handling and line buffers
+module bl2_lfc #(
+    parameter integer CORES = 16,
+    parameter integer LFC_TRK = 48,
+    parameter integer EGR_SLOTS = 2,
+    parameter integer BACKOFF = 8
+) (
+    clk,
+    rst_n,
+    ras_core_cap,
+    ras_pf_thresh,
+    cif_fch_valid,
+    cif_fch_core,
+    cif_fch_cmd,
+    cif_fch_tag,
+    cif_fch_line,
+    lfc_fch_pop,
+    lfc_fch_block,
+    lfc_pf_ok,
+    lfc_new_valid,
+    lfc_new_trk,
+    lfc_new_cmd,
+    lfc_new_core,
+    lfc_new_tag,
+    lfc_new_line,
+    pipe_new_ready,
+    lfc_rep_valid,
+    lfc_rep_trk,
+    lfc_rep_type,
+    lfc_rep_cmd,
+    lfc_rep_core,
+    lfc_rep_tag,
+    lfc_rep_line,
+    lfc_rep_way,
+    lfc_rep_xi_vec,
+    lfc_rep_xi_kind,
+    lfc_rep_poison,
+    lfc_rep_status,
+    pipe_rep_ready,
+    pipe_res_valid,
+    pipe_res_class,
+    pipe_res_trk,
+    pipe_res_code,
+    pipe_res_way,
+    pipe_res_state,
+    pipe_res_xi_vec,
+    pipe_res_xi_kind,
+    pipe_res_vic_valid,
+    pipe_res_vic_line,
+    pipe_res_vic_way,
+    pipe_res_vic_state,
+    pipe_res_vic_vec,
+    pipe_rsp_valid,
+    pipe_rsp_core,
+    pipe_rsp_tag,
+    pipe_rsp_last,
+    cif_rsp_free,
+    pipe_tb_rd_en,
+    pipe_tb_rd_class,
+    pipe_tb_rd_trk,
+    pipe_tb_rd_beat,
+    lfc_tb_rd_data,
+    lfc_tb_rd_poison,
+    lfc_xi_valid,
+    lfc_xi_trk,
+    lfc_xi_vec,
+    lfc_xi_kind,
+    lfc_xi_ro,
+    lfc_xi_line,
+    xi_job_ready_lfc,
+    xi_done_valid,
+    xi_done_class,
+    xi_done_trk,
+    xi_early_valid,
+    xi_early_class,
+    xi_early_trk,
+    home_rd_valid,
+    home_rd_class,
+    home_rd_trk,
+    home_rd_line,
+    home_rd_ready,
+    home_rdat_valid,
+    home_rdat_class,
+    home_rdat_trk,
+    home_rdat_beat,
+    home_rdat_data,
+    home_rdat_poison,
+    lfc_act_valid,
+    lfc_act_line,
+    lfc_vic_valid,
+    lfc_vic_line,
+    lfc_pin_valid,
+    lfc_pin_way,
+    lfc_evt_valid,
+    lfc_evt_code,
+    lfc_evt_addr,
+    lfc_evt_syndrome
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_cmd.vh"
+  `include "bl2_pass.vh"
+  `include "bl2_regs.vh"
+
+  localparam integer TRK_W = $clog2(LFC_TRK);
+  localparam integer CORE_W = 4;
+  localparam integer WAY_W = 4;
+  localparam integer CNT_W = 6;
+  localparam integer TOK_W = TRK_W + 1;
+  localparam [31:0] LFC_TRK_WORD = LFC_TRK;
+  localparam [CNT_W-1:0] FREE_ALL = LFC_TRK_WORD[CNT_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CNT_W-1:0] ras_core_cap;  // zero disables the cap
+  input wire [CNT_W-1:0] ras_pf_thresh;
+  input wire cif_fch_valid;
+  input wire [CORE_W-1:0] cif_fch_core;
+  input wire [BL2_CMD_W-1:0] cif_fch_cmd;
+  input wire [BL2_TAG_W-1:0] cif_fch_tag;
+  input wire [BL2_LINE_W-1:0] cif_fch_line;
+  output wire lfc_fch_pop;
+  output wire [CORES-1:0] lfc_fch_block;
+  output wire lfc_pf_ok;
+  output wire lfc_new_valid;
+  output wire [BL2_TRK_ID_W-1:0] lfc_new_trk;
+  output wire [BL2_CMD_W-1:0] lfc_new_cmd;
+  output wire [CORE_W-1:0] lfc_new_core;
+  output wire [BL2_TAG_W-1:0] lfc_new_tag;
+  output wire [BL2_LINE_W-1:0] lfc_new_line;
+  input wire pipe_new_ready;
+  output wire lfc_rep_valid;
+  output wire [BL2_TRK_ID_W-1:0] lfc_rep_trk;
+  output wire [3:0] lfc_rep_type;
+  output wire [BL2_CMD_W-1:0] lfc_rep_cmd;
+  output wire [CORE_W-1:0] lfc_rep_core;
+  output wire [BL2_TAG_W-1:0] lfc_rep_tag;
+  output wire [BL2_LINE_W-1:0] lfc_rep_line;
+  output wire [WAY_W-1:0] lfc_rep_way;
+  output wire [CORES-1:0] lfc_rep_xi_vec;
+  output wire lfc_rep_xi_kind;
+  output wire lfc_rep_poison;
+  output wire [BL2_STAT_W-1:0] lfc_rep_status;
+  input wire pipe_rep_ready;
+  input wire pipe_res_valid;
+  input wire [2:0] pipe_res_class;
+  input wire [BL2_TRK_ID_W-1:0] pipe_res_trk;
+  input wire [3:0] pipe_res_code;
+  input wire [WAY_W-1:0] pipe_res_way;
+  input wire [BL2_STATE_W-1:0] pipe_res_state;
+  input wire [CORES-1:0] pipe_res_xi_vec;
+  input wire pipe_res_xi_kind;
+  input wire pipe_res_vic_valid;
+  input wire [BL2_LINE_W-1:0] pipe_res_vic_line;
+  input wire [WAY_W-1:0] pipe_res_vic_way;
+  input wire [BL2_STATE_W-1:0] pipe_res_vic_state;
+  input wire [CORES-1:0] pipe_res_vic_vec;
+  input wire pipe_rsp_valid;
+  input wire [CORE_W-1:0] pipe_rsp_core;
+  input wire [BL2_TAG_W-1:0] pipe_rsp_tag;
+  input wire pipe_rsp_last;
+  input wire [CORES-1:0] cif_rsp_free;
+  input wire pipe_tb_rd_en;
+  input wire [2:0] pipe_tb_rd_class;
+  input wire [BL2_TRK_ID_W-1:0] pipe_tb_rd_trk;
+  input wire pipe_tb_rd_beat;
+  output wire [BL2_BEAT_W-1:0] lfc_tb_rd_data;
+  output wire lfc_tb_rd_poison;
+  output wire lfc_xi_valid;
+  output wire [BL2_TRK_ID_W-1:0] lfc_xi_trk;
+  output wire [CORES-1:0] lfc_xi_vec;
+  output wire lfc_xi_kind;
+  output wire lfc_xi_ro;
+  output wire [BL2_LINE_W-1:0] lfc_xi_line;
+  input wire xi_job_ready_lfc;
+  input wire xi_done_valid;
+  input wire [2:0] xi_done_class;
+  input wire [BL2_TRK_ID_W-1:0] xi_done_trk;
+  input wire xi_early_valid;
+  input wire [2:0] xi_early_class;
+  input wire [BL2_TRK_ID_W-1:0] xi_early_trk;
+  output wire home_rd_valid;
+  output wire [2:0] home_rd_class;
+  output wire [BL2_TRK_ID_W-1:0] home_rd_trk;
+  output wire [BL2_LINE_W-1:0] home_rd_line;
+  input wire home_rd_ready;
+  input wire home_rdat_valid;
+  input wire [2:0] home_rdat_class;
+  input wire [BL2_TRK_ID_W-1:0] home_rdat_trk;
+  input wire home_rdat_beat;
+  input wire [BL2_BEAT_W-1:0] home_rdat_data;
+  input wire home_rdat_poison;
+  output wire [LFC_TRK-1:0] lfc_act_valid;
+  output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
+  output wire [LFC_TRK-1:0] lfc_vic_valid;
+  output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_vic_line;
+  output wire [LFC_TRK-1:0] lfc_pin_valid;
+  output wire [LFC_TRK*WAY_W-1:0] lfc_pin_way;
+  output wire lfc_evt_valid;
+  output wire [7:0] lfc_evt_code;
+  output wire [BL2_PA_W-1:0] lfc_evt_addr;
+  output wire [15:0] lfc_evt_syndrome;
+
+  // TRACKER OUTPUTS
+  wire [LFC_TRK-1:0] trk_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  wire [LFC_TRK-1:0] trk_head;
+  wire [LFC_TRK-1:0] rsp_emitted;
+  wire [LFC_TRK-1:0] next_valid;
+  wire [LFC_TRK*TRK_W-1:0] next_trk;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LFC_TRK-1:0] trk_active;
+  wire [LFC_TRK*CORE_W-1:0] trk_core;
+  wire [LFC_TRK*BL2_CMD_W-1:0] trk_cmd;
+  wire [LFC_TRK*BL2_TAG_W-1:0] trk_tag;
+  wire [LFC_TRK*BL2_LINE_W-1:0] trk_line;
+  wire [LFC_TRK-1:0] want_new;
+  wire [LFC_TRK-1:0] want_rep;
+  wire [LFC_TRK*4-1:0] rep_type;
+  wire [LFC_TRK*WAY_W-1:0] rep_way;
+  wire [LFC_TRK*CORES-1:0] rep_xi_vec;
+  wire [LFC_TRK-1:0] rep_xi_kind;
+  wire [LFC_TRK-1:0] rep_poison;
+  wire [LFC_TRK*BL2_STAT_W-1:0] rep_status;
+  wire [LFC_TRK-1:0] want_xi;
+  wire [LFC_TRK*CORES-1:0] xi_vec;
+  wire [LFC_TRK-1:0] xi_kind;
+  wire [LFC_TRK-1:0] xi_ro;
+  wire [LFC_TRK*BL2_LINE_W-1:0] xi_line;
+  wire [LFC_TRK-1:0] want_rd;
+  wire [LFC_TRK-1:0] wait_rsp;
+
+  // ADMISSION
+  // The fetch head is taken into a free tracker at once and compared against
+  // the lists in the next cycle, when the entry is visible to every compare.
+  wire [LFC_TRK-1:0] free_vec = ~trk_valid;
+  wire [LFC_TRK-1:0] alloc_onehot = free_vec & (~free_vec + 1'b1);
+  wire have_free = (free_vec != {LFC_TRK{1'b0}});
+  wire admit = cif_fch_valid && have_free;
+
+  reg [TRK_W-1:0] alloc_idx;
+  integer scan;
+
+  always @(*) begin
+    alloc_idx = {TRK_W{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      if (alloc_onehot[scan]) alloc_idx = alloc_idx | scan[TRK_W-1:0];
+    end
+  end
+
+  reg link_q;
+  reg [TRK_W-1:0] link_trk_q;
+  reg [BL2_LINE_W-1:0] link_line_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_q <= 1'b0;
+      link_trk_q <= {TRK_W{1'b0}};
+      link_line_q <= {BL2_LINE_W{1'b0}};
+    end else begin
+      link_q <= admit;
+      if (admit) begin
+        link_trk_q <= alloc_idx;
+        link_line_q <= cif_fch_line;
+      end
+    end
+  end
+
+  assign lfc_fch_pop = admit;
+
+  // PER-CORE CAP AND PREFETCH THRESHOLD
+  // The block flags are computed from the next counts, which keeps them exact and
+  // lets the core interface take them from flops. The prefetch threshold uses the
+  // free count of the previous cycle.
+  wire [CORES-1:0] core_done;
+  reg [CNT_W-1:0] core_cnt_q[0:CORES-1];
+  reg [CNT_W-1:0] core_cnt_next[0:CORES-1];
+  reg [CORES-1:0] block_q;
+  reg [CNT_W-1:0] free_cnt_q;
+  reg [CNT_W-1:0] free_count;
+  integer core;
+
+  always @(*) begin
+    free_count = {CNT_W{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      free_count = free_count + {{(CNT_W - 1) {1'b0}}, free_vec[scan]};
+    end
+    for (core = 0; core < CORES; core = core + 1) begin
+      case ({
+        admit && (cif_fch_core == core[CORE_W-1:0]), core_done[core]
+      })
+        2'b10:   core_cnt_next[core] = core_cnt_q[core] + 1'b1;
+        2'b01:   core_cnt_next[core] = core_cnt_q[core] - 1'b1;
+        default: core_cnt_next[core] = core_cnt_q[core];
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_cnt_q <= FREE_ALL;
+      block_q <= {CORES{1'b0}};
+      for (core = 0; core < CORES; core = core + 1) core_cnt_q[core] <= {CNT_W{1'b0}};
+    end else begin
+      free_cnt_q <= free_count;
+      for (core = 0; core < CORES; core = core + 1) begin
+        core_cnt_q[core] <= core_cnt_next[core];
+        block_q[core] <= (ras_core_cap != {CNT_W{1'b0}}) && (core_cnt_next[core] >= ras_core_cap);
+      end
+    end
+  end
+
+  assign lfc_fch_block = block_q;
+  assign lfc_pf_ok = (free_cnt_q >= ras_pf_thresh);
+
+  // LISTS
+  wire link_head;
+  wire [LFC_TRK-1:0] promote;
+  wire [LFC_TRK-1:0] trk_done;
+
+  bl2_lfc_list #(
+      .LFC_TRK(LFC_TRK)
+  ) u_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .trk_valid(trk_valid),
+      .trk_line(trk_line),
+      .trk_done(trk_done),
+      .link(link_q),
+      .link_trk(link_trk_q),
+      .link_line(link_line_q),
+      .link_head(link_head),
+      .promote(promote),
+      .next_valid(next_valid),
+      .next_trk(next_trk)
+  );
+
+  // PASS, XI AND MEMORY PORTS
+  // Each port holds one tracker's request in a register until it is taken. A head
+  // found at linking goes straight to the new-pass port when no older head waits.
+  localparam integer NEW_W = TRK_W + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W;
+  localparam integer REP_W = TRK_W + 4 + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W + WAY_W +
+      CORES + 2 + BL2_STAT_W;
+  localparam integer XI_W = TRK_W + CORES + 2 + BL2_LINE_W;
+  localparam integer RD_W = TRK_W + BL2_LINE_W;
+
+  wire [LFC_TRK*NEW_W-1:0] new_fields;
+  wire [LFC_TRK*REP_W-1:0] rep_fields;
+  wire [ LFC_TRK*XI_W-1:0] xi_fields;
+  wire [ LFC_TRK*RD_W-1:0] rd_fields;
+
+  genvar gf;
+  generate
+    for (gf = 0; gf < LFC_TRK; gf = gf + 1) begin : g_fields
+      localparam [TRK_W-1:0] TRK_ID = gf;
+      wire [BL2_CMD_W-1:0] cmd = trk_cmd[gf*BL2_CMD_W+:BL2_CMD_W];
+      wire [CORE_W-1:0] core_id = trk_core[gf*CORE_W+:CORE_W];
+      wire [BL2_TAG_W-1:0] tag = trk_tag[gf*BL2_TAG_W+:BL2_TAG_W];
+      wire [BL2_LINE_W-1:0] line = trk_line[gf*BL2_LINE_W+:BL2_LINE_W];
+
+      assign new_fields[gf*NEW_W+:NEW_W] = {TRK_ID, cmd, core_id, tag, line};
+      assign rep_fields[gf*REP_W+:REP_W] = {
+        TRK_ID,
+        rep_type[gf*4+:4],
+        cmd,
+        core_id,
+        tag,
+        line,
+        rep_way[gf*WAY_W+:WAY_W],
+        rep_xi_vec[gf*CORES+:CORES],
+        rep_xi_kind[gf],
+        rep_poison[gf],
+        rep_status[gf*BL2_STAT_W+:BL2_STAT_W]
+      };
+      assign xi_fields[gf*XI_W+:XI_W] = {
+        TRK_ID, xi_vec[gf*CORES+:CORES], xi_kind[gf], xi_ro[gf], xi_line[gf*BL2_LINE_W+:BL2_LINE_W]
+      };
+      assign rd_fields[gf*RD_W+:RD_W] = {TRK_ID, line};
+    end
+  endgenerate
+
+  // The linking tracker's fields are read straight from its entry.
+  reg [BL2_CMD_W-1:0] link_cmd;
+  reg [CORE_W-1:0] link_core;
+  reg [BL2_TAG_W-1:0] link_tag;
+
+  always @(*) begin
+    link_cmd = {BL2_CMD_W{1'b0}};
+    link_core = {CORE_W{1'b0}};
+    link_tag = {BL2_TAG_W{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      if (link_trk_q == scan[TRK_W-1:0]) begin
+        link_cmd = trk_cmd[scan*BL2_CMD_W+:BL2_CMD_W];
+        link_core = trk_core[scan*CORE_W+:CORE_W];
+        link_tag = trk_tag[scan*BL2_TAG_W+:BL2_TAG_W];
+      end
+    end
+  end
+
+  wire [NEW_W-1:0] new_out;
+  wire [REP_W-1:0] rep_out;
+  wire [XI_W-1:0] xi_out;
+  wire [RD_W-1:0] rd_out;
+  wire [LFC_TRK-1:0] new_pick;
+  wire [LFC_TRK-1:0] rep_pick;
+  wire [LFC_TRK-1:0] xi_pick;
+  wire [LFC_TRK-1:0] rd_pick;
+  wire new_bypass;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the new-pass port has a second source
+  wire rep_alt_pick;
+  wire xi_alt_pick;
+  wire rd_alt_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bl2_lfc_pick #(
+      .N(LFC_TRK),
+      .W(NEW_W)
+  ) u_new_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(want_new),
+      .fields(new_fields),
+      .alt_valid(link_q && link_head),
+      .alt_fields({link_trk_q, link_cmd, link_core, link_tag, link_line_q}),
+      .ready(pipe_new_ready),
+      .out_valid(lfc_new_valid),
+      .out_fields(new_out),
+      .pick(new_pick),
+      .alt_pick(new_bypass)
+  );
+
+  bl2_lfc_pick #(
+      .N(LFC_TRK),
+      .W(REP_W)
+  ) u_rep_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(want_rep),
+      .fields(rep_fields),
+      .alt_valid(1'b0),
+      .alt_fields({REP_W{1'b0}}),
+      .ready(pipe_rep_ready),
+      .out_valid(lfc_rep_valid),
+      .out_fields(rep_out),
+      .pick(rep_pick),
+      .alt_pick(rep_alt_pick)
+  );
+
+  bl2_lfc_pick #(
+      .N(LFC_TRK),
+      .W(XI_W)
+  ) u_xi_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(want_xi),
+      .fields(xi_fields),
+      .alt_valid(1'b0),
+      .alt_fields({XI_W{1'b0}}),
+      .ready(xi_job_ready_lfc),
+      .out_valid(lfc_xi_valid),
+      .out_fields(xi_out),
+      .pick(xi_pick),
+      .alt_pick(xi_alt_pick)
+  );
+
+  bl2_lfc_pick #(
+      .N(LFC_TRK),
+      .W(RD_W)
+  ) u_rd_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(want_rd),
+      .fields(rd_fields),
+      .alt_valid(1'b0),
+      .alt_fields({RD_W{1'b0}}),
+      .ready(home_rd_ready),
+      .out_valid(home_rd_valid),
+      .out_fields(rd_out),
+      .pick(rd_pick),
+      .alt_pick(rd_alt_pick)
+  );
+
+  // PORT FIELDS
+  wire [TRK_W-1:0] new_trk;
+  wire [TRK_W-1:0] rep_trk;
+  wire [TRK_W-1:0] xi_trk;
+  wire [TRK_W-1:0] rd_trk;
+
+  assign {new_trk, lfc_new_cmd, lfc_new_core, lfc_new_tag, lfc_new_line} = new_out;
+  assign {
+    rep_trk,
+    lfc_rep_type,
+    lfc_rep_cmd,
+    lfc_rep_core,
+    lfc_rep_tag,
+    lfc_rep_line,
+    lfc_rep_way,
+    lfc_rep_xi_vec,
+    lfc_rep_xi_kind,
+    lfc_rep_poison,
+    lfc_rep_status
+  } = rep_out;
+  assign {xi_trk, lfc_xi_vec, lfc_xi_kind, lfc_xi_ro, lfc_xi_line} = xi_out;
+  assign {rd_trk, home_rd_line} = rd_out;
+
+  assign lfc_new_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, new_trk};
+  assign lfc_rep_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, rep_trk};
+  assign lfc_xi_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, xi_trk};
+  assign home_rd_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, rd_trk};
+  assign home_rd_class = PC_REPASS;
+
+  // RETURNS FOR THIS UNIT
+  // Other classes share the return buses, and a tracker number above this unit's
+  // range is never taken.
+  wire rdat_mine = home_rdat_valid && (home_rdat_class == PC_REPASS) &&
+      ((home_rdat_trk >> TRK_W) == 0);
+  wire done_mine = xi_done_valid && (xi_done_class == PC_REPASS) && ((xi_done_trk >> TRK_W) == 0);
+  wire early_mine = xi_early_valid && (xi_early_class == PC_REPASS) &&
+      ((xi_early_trk >> TRK_W) == 0);
+  wire tb_rd_mine = pipe_tb_rd_en &&
+      ((pipe_tb_rd_class == PC_NEW) || (pipe_tb_rd_class == PC_REPASS)) &&
+      ((pipe_tb_rd_trk >> TRK_W) == 0);
+  wire [TRK_W-1:0] rdat_trk = home_rdat_trk[TRK_W-1:0];
+  wire [TRK_W-1:0] done_trk = xi_done_trk[TRK_W-1:0];
+  wire [TRK_W-1:0] early_trk = xi_early_trk[TRK_W-1:0];
+
+  // RESULTS
+  wire res_mine = pipe_res_valid && ((pipe_res_class == PC_NEW) || (pipe_res_class == PC_REPASS)) &&
+      ((pipe_res_trk >> TRK_W) == 0);
+  wire [TRK_W-1:0] res_trk = pipe_res_trk[TRK_W-1:0];
+
+  // RESPONSE ORDER
+  // Slots come back in response order per core. Each core keeps a queue of the
+  // responses in its egress and the owning tracker, if any. The slot return is
+  // registered first to keep the core interface's logic out of the completion and
+  // list paths, at the cost of one cycle of tracker occupancy.
+  reg [CORES-1:0] rsp_free_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_free_q <= {CORES{1'b0}};
+    else rsp_free_q <= cif_rsp_free;
+  end
+
+  wire rsp_end = pipe_rsp_valid && pipe_rsp_last;
+  reg [LFC_TRK-1:0] rsp_match;
+
+  always @(*) begin
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      rsp_match[scan] = rsp_end && wait_rsp[scan] &&
+          (trk_core[scan*CORE_W+:CORE_W] == pipe_rsp_core) &&
+          (trk_tag[scan*BL2_TAG_W+:BL2_TAG_W] == pipe_rsp_tag);
+    end
+  end
+
+  reg [TRK_W-1:0] rsp_trk;
+
+  always @(*) begin
+    rsp_trk = {TRK_W{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      if (rsp_match[scan]) rsp_trk = rsp_trk | scan[TRK_W-1:0];
+    end
+  end
+
+  wire [TOK_W-1:0] rsp_token = {(rsp_match != {LFC_TRK{1'b0}}), rsp_trk};
+  wire [CORES*TOK_W-1:0] head_token;
+  wire [CORES-1:0] tok_empty;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < CORES; gc = gc + 1) begin : g_egress
+      localparam [CORE_W-1:0] CORE_ID = gc;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire tok_full;
+      wire [$clog2(EGR_SLOTS+1)-1:0] tok_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      bl2_fifo #(
+          .DEPTH(EGR_SLOTS),
+          .WIDTH(TOK_W)
+      ) u_tok (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .push (rsp_end && (pipe_rsp_core == CORE_ID)),
+          .wdata(rsp_token),
+          .pop  (rsp_free_q[gc]),
+          .rdata(head_token[gc*TOK_W+:TOK_W]),
+          .full (tok_full),
+          .empty(tok_empty[gc]),
+          .count(tok_count)
+      );
+
+      assign core_done[gc] = rsp_free_q[gc] && !tok_empty[gc] && head_token[gc*TOK_W+TRK_W];
+    end
+  endgenerate
+
+  reg [LFC_TRK-1:0] done_c;
+
+  always @(*) begin
+    done_c = {LFC_TRK{1'b0}};
+    for (core = 0; core < CORES; core = core + 1) begin
+      if (core_done[core]) done_c[head_token[core*TOK_W+:TRK_W]] = 1'b1;
+    end
+  end
+
+  assign trk_done = done_c;
+
+  // TRACKERS
+  genvar gt;
+  generate
+    for (gt = 0; gt < LFC_TRK; gt = gt + 1) begin : g_trk
+      localparam [TRK_W-1:0] TRK_ID = gt;
+
+      bl2_lfc_trk #(
+          .CORES  (CORES),
+          .BACKOFF(BACKOFF)
+      ) u_trk (
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc(admit && alloc_onehot[gt]),
+          .alloc_core(cif_fch_core),
+          .alloc_cmd(cif_fch_cmd),
+          .alloc_tag(cif_fch_tag),
+          .alloc_line(cif_fch_line),
+          .link(link_q && (link_trk_q == TRK_ID)),
+          .link_head(link_head),
+          .link_pick(new_bypass),
+          .promote(promote[gt]),
+          .new_pick(new_pick[gt]),
+          .rep_pick(rep_pick[gt]),
+          .res_valid(res_mine && (res_trk == TRK_ID)),
+          .res_code(pipe_res_code),
+          .res_way(pipe_res_way),
+          .res_state(pipe_res_state),
+          .res_xi_vec(pipe_res_xi_vec),
+          .res_xi_kind(pipe_res_xi_kind),
+          .res_vic_valid(pipe_res_vic_valid),
+          .res_vic_line(pipe_res_vic_line),
+          .res_vic_way(pipe_res_vic_way),
+          .res_vic_state(pipe_res_vic_state),
+          .res_vic_vec(pipe_res_vic_vec),
+          .xi_pick(xi_pick[gt]),
+          .xi_cpl((done_mine && (done_trk == TRK_ID)) || (early_mine && (early_trk == TRK_ID))),
+          .rd_pick(rd_pick[gt]),
+          .rdat_valid(rdat_mine && (rdat_trk == TRK_ID)),
+          .rdat_beat(home_rdat_beat),
+          .rdat_poison(home_rdat_poison),
+          .rsp_seen(rsp_match[gt]),
+          .complete(trk_done[gt]),
+          .trk_valid(trk_valid[gt]),
+          .trk_head(trk_head[gt]),
+          .trk_active(trk_active[gt]),
+          .trk_core(trk_core[gt*CORE_W+:CORE_W]),
+          .trk_cmd(trk_cmd[gt*BL2_CMD_W+:BL2_CMD_W]),
+          .trk_tag(trk_tag[gt*BL2_TAG_W+:BL2_TAG_W]),
+          .trk_line(trk_line[gt*BL2_LINE_W+:BL2_LINE_W]),
+          .want_new(want_new[gt]),
+          .want_rep(want_rep[gt]),
+          .rep_type(rep_type[gt*4+:4]),
+          .rep_way(rep_way[gt*WAY_W+:WAY_W]),
+          .rep_xi_vec(rep_xi_vec[gt*CORES+:CORES]),
+          .rep_xi_kind(rep_xi_kind[gt]),
+          .rep_poison(rep_poison[gt]),
+          .rep_status(rep_status[gt*BL2_STAT_W+:BL2_STAT_W]),
+          .want_xi(want_xi[gt]),
+          .xi_vec(xi_vec[gt*CORES+:CORES]),
+          .xi_kind(xi_kind[gt]),
+          .xi_ro(xi_ro[gt]),
+          .xi_line(xi_line[gt*BL2_LINE_W+:BL2_LINE_W]),
+          .want_rd(want_rd[gt]),
+          .vic_valid(lfc_vic_valid[gt]),
+          .vic_line(lfc_vic_line[gt*BL2_LINE_W+:BL2_LINE_W]),
+          .pin_valid(lfc_pin_valid[gt]),
+          .pin_way(lfc_pin_way[gt*WAY_W+:WAY_W]),
+          .wait_rsp(wait_rsp[gt]),
+          .rsp_emitted(rsp_emitted[gt])
+      );
+    end
+  endgenerate
+
+  assign lfc_act_valid = trk_active;
+  assign lfc_act_line = trk_line;
+
+  // LINE BUFFERS
+  bl2_lfc_buf #(
+      .LFC_TRK(LFC_TRK)
+  ) u_buf (
+      .clk(clk),
+      .wr_en(rdat_mine),
+      .wr_trk(rdat_trk),
+      .wr_beat(home_rdat_beat),
+      .wr_data(home_rdat_data),
+      .wr_poison(home_rdat_poison),
+      .rd_en(tb_rd_mine),
+      .rd_trk(pipe_tb_rd_trk[TRK_W-1:0]),
+      .rd_beat(pipe_tb_rd_beat),
+      .rd_data(lfc_tb_rd_data),
+      .rd_poison(lfc_tb_rd_poison)
+  );
+
+  // EVENTS
+  reg [BL2_LINE_W-1:0] res_line;
+  reg [CORE_W-1:0] res_core;
+  reg [BL2_TAG_W-1:0] res_tag;
+  reg [15:0] fabric_syndrome;
+  reg [15:0] stray_syndrome;
+  wire ev_fabric = res_mine && (pipe_res_code == RC_FABRIC);
+  wire [CORES-1:0] stray_free = rsp_free_q & tok_empty;
+  wire ev_free = (stray_free != {CORES{1'b0}});
+
+  reg [CORE_W-1:0] stray_core;
+
+  always @(*) begin
+    res_line = {BL2_LINE_W{1'b0}};
+    res_core = {CORE_W{1'b0}};
+    res_tag = {BL2_TAG_W{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      if (res_trk == scan[TRK_W-1:0]) begin
+        res_line = trk_line[scan*BL2_LINE_W+:BL2_LINE_W];
+        res_core = trk_core[scan*CORE_W+:CORE_W];
+        res_tag = trk_tag[scan*BL2_TAG_W+:BL2_TAG_W];
+      end
+    end
+    stray_core = {CORE_W{1'b0}};
+    for (core = CORES - 1; core >= 0; core = core - 1) begin
+      if (stray_free[core]) stray_core = core[CORE_W-1:0];
+    end
+    fabric_syndrome = 16'd0;
+    fabric_syndrome[BL2_LFC_SYN_TRK_LSB+:BL2_TRK_ID_W] = pipe_res_trk;
+    fabric_syndrome[BL2_LFC_SYN_TAG_LSB+:BL2_TAG_W] = res_tag;
+    fabric_syndrome[BL2_LFC_SYN_CORE_LSB+:CORE_W] = res_core;
+    stray_syndrome = 16'd0;
+    stray_syndrome[BL2_LFC_SYN_CORE_LSB+:CORE_W] = stray_core;
+  end
+
+  reg evt_valid_q;
+  reg [7:0] evt_code_q;
+  reg [BL2_PA_W-1:0] evt_addr_q;
+  reg [15:0] evt_syndrome_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_valid_q <= 1'b0;
+      evt_code_q <= 8'd0;
+      evt_addr_q <= {BL2_PA_W{1'b0}};
+      evt_syndrome_q <= 16'd0;
+    end else begin
+      evt_valid_q <= ev_fabric || ev_free;
+      if (ev_fabric) begin
+        evt_code_q <= BL2_LFC_EVT_FABRIC;
+        evt_addr_q <= {res_line, {BL2_LINE_OFF_W{1'b0}}};
+        evt_syndrome_q <= fabric_syndrome;
+      end else if (ev_free) begin
+        evt_code_q <= BL2_LFC_EVT_FREE_STRAY;
+        evt_addr_q <= {BL2_PA_W{1'b0}};
+        evt_syndrome_q <= stray_syndrome;
+      end
+    end
+  end
+
+  assign lfc_evt_valid = evt_valid_q;
+  assign lfc_evt_code = evt_code_q;
+  assign lfc_evt_addr = evt_addr_q;
+  assign lfc_evt_syndrome = evt_syndrome_q;
+
+endmodule

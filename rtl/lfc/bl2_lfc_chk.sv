@@ -1,0 +1,137 @@
+// Assertions on the local fetch trackers, bound to every bl2_lfc
+module bl2_lfc_chk #(
+    parameter integer CORES   = 16,
+    parameter integer LFC_TRK = 48,
+    parameter integer TRK_W   = 6,
+    parameter integer LINE_W  = 42
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [LFC_TRK-1:0] trk_valid,
+    input wire [LFC_TRK-1:0] trk_head,
+    input wire [LFC_TRK-1:0] trk_active,
+    input wire [LFC_TRK*LINE_W-1:0] trk_line,
+    input wire [LFC_TRK-1:0] trk_done,
+    input wire [LFC_TRK-1:0] rsp_emitted,
+    input wire [LFC_TRK-1:0] next_valid,
+    input wire [LFC_TRK*TRK_W-1:0] next_trk,
+    input wire link_q,
+    input wire [TRK_W-1:0] link_trk_q,
+    input wire admit,
+    input wire [3:0] cif_fch_core,
+    input wire [CORES-1:0] lfc_fch_block,
+    input wire pipe_res_valid,
+    input wire [2:0] pipe_res_class,
+    input wire [TRK_W-1:0] pipe_res_trk,
+    input wire [CORES-1:0] rsp_free_q,
+    input wire [CORES-1:0] tok_empty
+);
+
+  `include "bl2_pass.vh"
+
+  function automatic [LINE_W-1:0] line_of(input integer index);
+    line_of = trk_line[index*LINE_W+:LINE_W];
+  endfunction
+
+  // ONE ACTIVE TRACKER PER LINE
+  logic dup_active;
+  always_comb begin
+    dup_active = 1'b0;
+    for (int i = 0; i < LFC_TRK; i++) begin
+      for (int j = i + 1; j < LFC_TRK; j++) begin
+        if (trk_active[i] && trk_active[j] && (line_of(i) == line_of(j))) dup_active = 1'b1;
+      end
+    end
+  end
+
+  a_one_active_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_active)
+  else $error("bl2_lfc: two active trackers on one line");
+
+  a_active_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_active & ~trk_head) == '0)
+  else $error("bl2_lfc: active tracker that is not a list head");
+
+  // LIST LINKS
+  logic links_bad;
+  int   pred_count[LFC_TRK];
+  always_comb begin
+    links_bad = 1'b0;
+    for (int j = 0; j < LFC_TRK; j++) pred_count[j] = 0;
+    for (int i = 0; i < LFC_TRK; i++) begin
+      if (next_valid[i]) begin
+        automatic int n = int'(next_trk[i*TRK_W+:TRK_W]);
+        pred_count[n]++;
+        if (!trk_valid[i] || !trk_valid[n] || trk_head[n] || (line_of(i) != line_of(n)) || (n == i))
+          links_bad = 1'b1;
+      end
+    end
+    for (int j = 0; j < LFC_TRK; j++) begin
+      if (pred_count[j] > 1) links_bad = 1'b1;
+      if (trk_valid[j] && trk_head[j] && (pred_count[j] != 0)) links_bad = 1'b1;
+      if (trk_valid[j] && !trk_head[j] && (pred_count[j] != 1) &&
+          !(link_q && (int'(link_trk_q) == j)))
+        links_bad = 1'b1;
+    end
+  end
+
+  a_links_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) !links_bad)
+  else $error("bl2_lfc: list links inconsistent");
+
+  // COMPLETION
+  a_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_done & ~(trk_valid & trk_head & rsp_emitted)) == '0)
+  else $error("bl2_lfc: completion of a tracker with no response outstanding");
+
+  a_complete_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_done != '0) |=> ((trk_valid & $past(
+      trk_done
+  )) == '0))
+  else $error("bl2_lfc: completed tracker still valid");
+
+  // RESULTS AND CREDITS
+  a_result_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pipe_res_valid && ((pipe_res_class == PC_NEW) || (pipe_res_class == PC_REPASS)))
+      |-> (int'(pipe_res_trk) < LFC_TRK) && trk_valid[pipe_res_trk])
+  else $error("bl2_lfc: pass result for a tracker that is not in use");
+
+  a_no_free_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (rsp_free_q & tok_empty) == '0)
+  else $error("bl2_lfc: response slot returned with none outstanding");
+
+  a_core_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> !lfc_fch_block[cif_fch_core])
+  else $error("bl2_lfc: fetch admitted for core %0d at its cap", cif_fch_core);
+
+endmodule
+
+bind bl2_lfc bl2_lfc_chk #(
+    .CORES  (CORES),
+    .LFC_TRK(LFC_TRK),
+    .TRK_W  (TRK_W),
+    .LINE_W (BL2_LINE_W)
+) u_bl2_lfc_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .trk_valid(trk_valid),
+    .trk_head(trk_head),
+    .trk_active(trk_active),
+    .trk_line(trk_line),
+    .trk_done(trk_done),
+    .rsp_emitted(rsp_emitted),
+    .next_valid(next_valid),
+    .next_trk(next_trk),
+    .link_q(link_q),
+    .link_trk_q(link_trk_q),
+    .admit(admit),
+    .cif_fch_core(cif_fch_core),
+    .lfc_fch_block(lfc_fch_block),
+    .pipe_res_valid(pipe_res_valid),
+    .pipe_res_class(pipe_res_class),
+    .pipe_res_trk(pipe_res_trk),
+    .rsp_free_q(rsp_free_q),
+    .tok_empty(tok_empty)
+);

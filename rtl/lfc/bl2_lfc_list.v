@@ -1,0 +1,95 @@
+// Per-address linked lists of the local fetch trackers
+module bl2_lfc_list #(
+    parameter integer LFC_TRK = 48
+) (
+    clk,
+    rst_n,
+    trk_valid,
+    trk_line,
+    trk_done,
+    link,
+    link_trk,
+    link_line,
+    link_head,
+    promote,
+    next_valid,
+    next_trk
+);
+
+  `include "bl2_defs.vh"
+
+  localparam integer TRK_W = $clog2(LFC_TRK);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [LFC_TRK-1:0] trk_valid;
+  input wire [LFC_TRK*BL2_LINE_W-1:0] trk_line;
+  input wire [LFC_TRK-1:0] trk_done;  // completes this cycle
+  input wire link;
+  input wire [TRK_W-1:0] link_trk;
+  input wire [BL2_LINE_W-1:0] link_line;
+  output wire link_head;
+  output wire [LFC_TRK-1:0] promote;
+  output wire [LFC_TRK-1:0] next_valid;
+  output wire [LFC_TRK*TRK_W-1:0] next_trk;
+
+  reg [LFC_TRK-1:0] next_valid_q;
+  wire [LFC_TRK-1:0] link_tail;
+  reg [TRK_W-1:0] next_trk_q[0:LFC_TRK-1];
+
+  // TAIL COMPARE
+  // A tail that completes in the linking cycle is skipped, and the new tracker
+  // becomes head instead of waiting behind a tracker that is gone.
+  genvar index;
+  generate
+    for (index = 0; index < LFC_TRK; index = index + 1) begin : g_tail
+      localparam [TRK_W-1:0] SELF = index;
+      assign link_tail[index] = link && trk_valid[index] && !trk_done[index] &&
+          !next_valid_q[index] && (link_trk != SELF) &&
+          (trk_line[index*BL2_LINE_W+:BL2_LINE_W] == link_line);
+    end
+  endgenerate
+
+  assign link_head = (link_tail == {LFC_TRK{1'b0}});
+
+  // SUCCESSION
+  reg [LFC_TRK-1:0] promote_c;
+  integer from;
+
+  always @(*) begin
+    promote_c = {LFC_TRK{1'b0}};
+    for (from = 0; from < LFC_TRK; from = from + 1) begin
+      if (trk_done[from] && next_valid_q[from]) promote_c[next_trk_q[from]] = 1'b1;
+    end
+  end
+
+  assign promote = promote_c;
+
+  // LINKS
+  integer slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= {LFC_TRK{1'b0}};
+      for (slot = 0; slot < LFC_TRK; slot = slot + 1) next_trk_q[slot] <= {TRK_W{1'b0}};
+    end else begin
+      for (slot = 0; slot < LFC_TRK; slot = slot + 1) begin
+        if (trk_done[slot]) begin
+          next_valid_q[slot] <= 1'b0;
+        end else if (link_tail[slot]) begin
+          next_valid_q[slot] <= 1'b1;
+          next_trk_q[slot] <= link_trk;
+        end
+      end
+    end
+  end
+
+  generate
+    for (index = 0; index < LFC_TRK; index = index + 1) begin : g_export
+      assign next_trk[index*TRK_W+:TRK_W] = next_trk_q[index];
+    end
+  endgenerate
+
+  assign next_valid = next_valid_q;
+
+endmodule

@@ -1,0 +1,413 @@
+// State of one local fetch tracker from admission until its core takes the last beat
+module bl2_lfc_trk #(
+    parameter integer CORES   = 16,
+    parameter integer BACKOFF = 8
+) (
+    clk,
+    rst_n,
+    alloc,
+    alloc_core,
+    alloc_cmd,
+    alloc_tag,
+    alloc_line,
+    link,
+    link_head,
+    link_pick,
+    promote,
+    new_pick,
+    rep_pick,
+    res_valid,
+    res_code,
+    res_way,
+    res_state,
+    res_xi_vec,
+    res_xi_kind,
+    res_vic_valid,
+    res_vic_line,
+    res_vic_way,
+    res_vic_state,
+    res_vic_vec,
+    xi_pick,
+    xi_cpl,
+    rd_pick,
+    rdat_valid,
+    rdat_beat,
+    rdat_poison,
+    rsp_seen,
+    complete,
+    trk_valid,
+    trk_head,
+    trk_active,
+    trk_core,
+    trk_cmd,
+    trk_tag,
+    trk_line,
+    want_new,
+    want_rep,
+    rep_type,
+    rep_way,
+    rep_xi_vec,
+    rep_xi_kind,
+    rep_poison,
+    rep_status,
+    want_xi,
+    xi_vec,
+    xi_kind,
+    xi_ro,
+    xi_line,
+    want_rd,
+    vic_valid,
+    vic_line,
+    pin_valid,
+    pin_way,
+    wait_rsp,
+    rsp_emitted
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_cmd.vh"
+  `include "bl2_dir_state.vh"
+  `include "bl2_pass.vh"
+
+  localparam integer WAY_W = 4;
+  localparam integer BO_W = $clog2(BACKOFF + 1);
+  localparam [BO_W-1:0] BO_START = BACKOFF[BO_W-1:0];
+
+  // TRACKER STATES
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_LINK = 4'd1;  // compare against the lists this cycle
+  localparam [3:0] S_QUEUED = 4'd2;  // behind a predecessor on the line
+  localparam [3:0] S_NEW = 4'd3;  // head, first pass not yet picked
+  localparam [3:0] S_PASS = 4'd4;  // pass picked, result not yet back
+  localparam [3:0] S_BACKOFF = 4'd5;
+  localparam [3:0] S_REP = 4'd6;  // wants a re-pass of rep_type
+  localparam [3:0] S_XI = 4'd7;  // XI job posted or to post
+  localparam [3:0] S_MISS = 4'd8;  // memory read and victim XIs
+  localparam [3:0] S_RSP = 4'd9;  // response owed or in the egress
+
+  input wire clk;
+  input wire rst_n;
+  input wire alloc;
+  input wire [3:0] alloc_core;
+  input wire [BL2_CMD_W-1:0] alloc_cmd;
+  input wire [BL2_TAG_W-1:0] alloc_tag;
+  input wire [BL2_LINE_W-1:0] alloc_line;
+  input wire link;
+  input wire link_head;
+  input wire link_pick;
+  input wire promote;
+  input wire new_pick;
+  input wire rep_pick;
+  input wire res_valid;
+  input wire [3:0] res_code;
+  input wire [WAY_W-1:0] res_way;
+  input wire [BL2_STATE_W-1:0] res_state;
+  input wire [CORES-1:0] res_xi_vec;
+  input wire res_xi_kind;
+  input wire res_vic_valid;
+  input wire [BL2_LINE_W-1:0] res_vic_line;
+  input wire [WAY_W-1:0] res_vic_way;
+  input wire [BL2_STATE_W-1:0] res_vic_state;
+  input wire [CORES-1:0] res_vic_vec;
+  input wire xi_pick;
+  input wire xi_cpl;
+  input wire rd_pick;
+  input wire rdat_valid;
+  input wire rdat_beat;
+  input wire rdat_poison;
+  input wire rsp_seen;
+  input wire complete;
+  output wire trk_valid;
+  output wire trk_head;
+  output wire trk_active;
+  output wire [3:0] trk_core;
+  output wire [BL2_CMD_W-1:0] trk_cmd;
+  output wire [BL2_TAG_W-1:0] trk_tag;
+  output wire [BL2_LINE_W-1:0] trk_line;
+  output wire want_new;
+  output wire want_rep;
+  output wire [3:0] rep_type;
+  output wire [WAY_W-1:0] rep_way;
+  output wire [CORES-1:0] rep_xi_vec;
+  output wire rep_xi_kind;
+  output wire rep_poison;
+  output wire [BL2_STAT_W-1:0] rep_status;
+  output wire want_xi;
+  output wire [CORES-1:0] xi_vec;
+  output wire xi_kind;
+  output wire xi_ro;
+  output wire [BL2_LINE_W-1:0] xi_line;
+  output wire want_rd;
+  output wire vic_valid;
+  output wire [BL2_LINE_W-1:0] vic_line;
+  output wire pin_valid;
+  output wire [WAY_W-1:0] pin_way;
+  output wire wait_rsp;
+  output wire rsp_emitted;
+
+  // REQUEST FIELDS
+  reg [3:0] core_q;
+  reg [BL2_CMD_W-1:0] cmd_q;
+  reg [BL2_TAG_W-1:0] tag_q;
+  reg [BL2_LINE_W-1:0] line_q;
+
+  always @(posedge clk) begin
+    if (alloc) begin
+      core_q <= alloc_core;
+      cmd_q <= alloc_cmd;
+      tag_q <= alloc_tag;
+      line_q <= alloc_line;
+    end
+  end
+
+  // CONTROL STATE
+  reg [3:0] state_q;
+  reg head_q;
+  reg active_q;
+  reg [3:0] type_q;  // pass type of the next or current pass
+  reg [BO_W-1:0] backoff_q;
+  reg [WAY_W-1:0] way_q;
+  reg way_valid_q;
+  reg [CORES-1:0] xi_vec_q;
+  reg xi_kind_q;
+  reg xi_ro_q;
+  reg xi_need_q;  // a job is still to be posted
+  reg xi_wait_q;  // a posted job has not completed
+  reg vic_valid_q;
+  reg [BL2_LINE_W-1:0] vic_line_q;
+  reg rd_need_q;
+  reg [1:0] beats_q;
+  reg poison_q;
+  reg [BL2_STAT_W-1:0] status_q;
+  reg emitted_q;
+
+  // RESULT DECODE
+  wire res_rsp = (res_code == RC_GRANT) || (res_code == RC_DONE) || (res_code == RC_POISON) ||
+      (res_code == RC_FILLED) || (res_code == RC_ILLEGAL);
+  wire res_retry = (res_code == RC_NO_WAY) || (res_code == RC_CONFLICT) ||
+      (res_code == RC_HOLD) || (res_code == RC_TAG_ERROR);
+  wire vic_owned = (res_vic_state == DS_IM_CX) || (res_vic_state == DS_IM_CX_CH) ||
+      (res_vic_state == DS_IM_CX_LC);
+  wire line_owned = (res_state == DS_IM_CX) || (res_state == DS_IM_CX_CH) ||
+      (res_state == DS_IM_CX_LC);
+  wire vic_xi = res_vic_valid && (res_vic_vec != {CORES{1'b0}});
+  wire xi_empty = (res_xi_vec == {CORES{1'b0}});
+  wire fill_ready = (beats_q == 2'b11) && !rd_need_q && !xi_need_q && !xi_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= S_IDLE;
+      head_q <= 1'b0;
+      active_q <= 1'b0;
+      type_q <= PT_FETCH;
+      backoff_q <= {BO_W{1'b0}};
+      way_q <= {WAY_W{1'b0}};
+      way_valid_q <= 1'b0;
+      xi_vec_q <= {CORES{1'b0}};
+      xi_kind_q <= XI_INV;
+      xi_ro_q <= 1'b0;
+      xi_need_q <= 1'b0;
+      xi_wait_q <= 1'b0;
+      vic_valid_q <= 1'b0;
+      vic_line_q <= {BL2_LINE_W{1'b0}};
+      rd_need_q <= 1'b0;
+      beats_q <= 2'b00;
+      poison_q <= 1'b0;
+      status_q <= ST_ERROR;
+      emitted_q <= 1'b0;
+    end else begin
+      case (state_q)
+
+        // ADMISSION AND LIST
+        S_IDLE: begin
+          if (alloc) begin
+            state_q <= S_LINK;
+            head_q <= 1'b0;
+            active_q <= 1'b0;
+            type_q <= PT_FETCH;
+            way_valid_q <= 1'b0;
+            vic_valid_q <= 1'b0;
+            xi_need_q <= 1'b0;
+            xi_wait_q <= 1'b0;
+            rd_need_q <= 1'b0;
+            beats_q <= 2'b00;
+            poison_q <= 1'b0;
+            emitted_q <= 1'b0;
+          end
+        end
+        S_LINK: begin
+          if (link && link_head) begin
+            head_q <= 1'b1;
+            state_q <= link_pick ? S_PASS : S_NEW;
+            active_q <= link_pick;
+          end else if (link) begin
+            state_q <= S_QUEUED;
+          end
+        end
+        S_QUEUED: begin
+          if (promote) begin
+            head_q <= 1'b1;
+            state_q <= S_NEW;
+          end
+        end
+        S_NEW: begin
+          if (new_pick) begin
+            state_q <= S_PASS;
+            active_q <= 1'b1;
+          end
+        end
+        S_REP: begin
+          if (rep_pick) begin
+            state_q <= S_PASS;
+            active_q <= 1'b1;
+          end
+        end
+        S_BACKOFF: begin
+          if (backoff_q == {BO_W{1'b0}}) state_q <= S_REP;
+          else backoff_q <= backoff_q - 1'b1;
+        end
+
+        // PASS RESULT
+        S_PASS: begin
+          if (res_valid) begin
+            // A filled victim stays protected until completion, because the cast-out
+            // tracker covers it only from its first beat, a few cycles after the result.
+            if (res_rsp) begin
+              state_q <= S_RSP;
+              emitted_q <= 1'b0;
+              // A granted line stays pinned until its last beat is taken, which
+              // keeps a miss in the same set from choosing it as victim meanwhile.
+              if ((res_code == RC_GRANT) || (res_code == RC_POISON)) begin
+                way_q <= res_way;
+                way_valid_q <= 1'b1;
+              end
+            end else if (res_code == RC_XI) begin
+              way_q <= res_way;
+              way_valid_q <= 1'b1;
+              xi_vec_q <= res_xi_vec;
+              xi_kind_q <= res_xi_kind;
+              xi_ro_q <= (res_xi_kind == XI_INV) && !line_owned;
+              type_q <= PT_FINISH;
+              if (xi_empty) begin
+                state_q <= S_REP;
+              end else begin
+                state_q <= S_XI;
+                xi_need_q <= 1'b1;
+              end
+            end else if (res_code == RC_MISS) begin
+              state_q <= S_MISS;
+              type_q <= PT_FILL;
+              way_q <= res_vic_valid ? res_vic_way : res_way;
+              way_valid_q <= 1'b1;
+              vic_valid_q <= res_vic_valid;
+              vic_line_q <= res_vic_line;
+              xi_vec_q <= res_vic_vec;
+              xi_kind_q <= XI_INV;
+              xi_ro_q <= !vic_owned;
+              xi_need_q <= vic_xi;
+              rd_need_q <= 1'b1;
+              beats_q <= 2'b00;
+              poison_q <= 1'b0;
+            end else if (res_retry) begin
+              state_q <= S_BACKOFF;
+              backoff_q <= BO_START;
+              // Only a lookup gives up its claim on the line, so that a tracker of
+              // another class that holds the line is not refused in turn.
+              if ((res_code == RC_CONFLICT) && (type_q == PT_FETCH)) active_q <= 1'b0;
+
+              // A victim way that was deleted or locked before the fill is given up,
+              // and a new lookup chooses another victim and reads memory again.
+              if ((type_q == PT_FILL) && ((res_code == RC_NO_WAY) || (res_code == RC_TAG_ERROR))) begin
+                type_q <= PT_FETCH;
+                vic_valid_q <= 1'b0;
+                way_valid_q <= 1'b0;
+              end
+            end else begin
+              // There is no fabric requester in this build, and the core gets ERROR
+              // for a fabric result, or DROPPED for a prefetch.
+              state_q <= S_REP;
+              type_q <= PT_RESPOND;
+              status_q <= (cmd_q == CMD_PREFETCH) ? ST_DROPPED : ST_ERROR;
+            end
+          end
+        end
+
+        // CROSS-INTERROGATE
+        S_XI: begin
+          if (xi_pick) begin
+            xi_need_q <= 1'b0;
+            xi_wait_q <= 1'b1;
+          end
+          if (xi_cpl) begin
+            xi_wait_q <= 1'b0;
+            state_q <= S_REP;
+          end
+        end
+
+        // MISS
+        S_MISS: begin
+          if (rd_pick) rd_need_q <= 1'b0;
+          if (xi_pick) begin
+            xi_need_q <= 1'b0;
+            xi_wait_q <= 1'b1;
+          end
+          if (xi_cpl) xi_wait_q <= 1'b0;
+          if (rdat_valid) begin
+            if (rdat_beat) beats_q[1] <= 1'b1;
+            else beats_q[0] <= 1'b1;
+            if (rdat_poison) poison_q <= 1'b1;
+          end
+          if (fill_ready) state_q <= S_REP;
+        end
+
+        // RESPONSE
+        S_RSP: begin
+          if (rsp_seen) emitted_q <= 1'b1;
+          if (complete) begin
+            state_q <= S_IDLE;
+            head_q <= 1'b0;
+            active_q <= 1'b0;
+            way_valid_q <= 1'b0;
+            vic_valid_q <= 1'b0;
+          end
+        end
+
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  // OUTPUTS
+  assign trk_valid = (state_q != S_IDLE);
+  assign trk_head = head_q;
+  assign trk_active = active_q;
+  assign trk_core = core_q;
+  assign trk_cmd = cmd_q;
+  assign trk_tag = tag_q;
+  assign trk_line = line_q;
+
+  assign want_new = (state_q == S_NEW);
+  assign want_rep = (state_q == S_REP);
+  assign rep_type = type_q;
+  assign rep_way = way_q;
+  assign rep_xi_vec = xi_vec_q;
+  assign rep_xi_kind = xi_kind_q;
+  assign rep_poison = poison_q;
+  assign rep_status = status_q;
+
+  assign want_xi = ((state_q == S_XI) || (state_q == S_MISS)) && xi_need_q;
+  assign xi_vec = xi_vec_q;
+  assign xi_kind = xi_kind_q;
+  assign xi_ro = xi_ro_q;
+  assign xi_line = (state_q == S_MISS) ? vic_line_q : line_q;
+  assign want_rd = (state_q == S_MISS) && rd_need_q;
+
+  assign vic_valid = vic_valid_q;
+  assign vic_line = vic_line_q;
+  assign pin_valid = way_valid_q;
+  assign pin_way = way_q;
+
+  assign wait_rsp = (state_q == S_RSP) && !emitted_q;
+  assign rsp_emitted = (state_q == S_RSP) && emitted_q;
+
+endmodule
