@@ -1,0 +1,12 @@
++incdir+../../../rtl/include
+../../../rtl/common/bl2_fifo.v
+../../../rtl/common/bl2_rr_arb.v
+../../../rtl/common/bl2_ram_1r1w.v
+../../../rtl/common/bl2_fifo_chk.sv
+../../../rtl/common/bl2_rr_arb_chk.sv
+../../../rtl/common/bl2_ram_1r1w_chk.sv
+../../../rtl/home/bl2_home_pwb.v
+../../../rtl/home/bl2_home_pwb_chk.sv
+../../../rtl/home/bl2_home_axi.v
+../../../rtl/home/bl2_home_axi_chk.sv
+tb_home_axi.sv

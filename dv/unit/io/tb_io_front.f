@@ -1,0 +1,10 @@
++incdir+../../../rtl/include
+../../../rtl/common/bl2_fifo.v
+../../../rtl/common/bl2_rr_arb.v
+../../../rtl/common/bl2_ram_1r1w.v
+../../../rtl/common/bl2_fifo_chk.sv
+../../../rtl/common/bl2_rr_arb_chk.sv
+../../../rtl/common/bl2_ram_1r1w_chk.sv
+../../../rtl/io/bl2_io_front.v
+../../../rtl/io/bl2_io_front_chk.sv
+tb_io_front.sv

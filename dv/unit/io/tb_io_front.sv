@@ -1,0 +1,670 @@
+// Unit test of the DMA slave front end against slice models that answer out of order
+`timescale 1ns / 1ps
+module tb_io_front;
+
+  localparam int SLICES = 4;
+  localparam int LINE_W = 42;
+  localparam int POOL = 64;
+  localparam int IDS = 4;
+  localparam int MAX_OUT = 8;
+  localparam int WATCHDOG = 300000;
+
+`include "bl2_regs.vh"
+
+  reg clk = 1'b0;
+  reg rst_n;
+  reg init_done;
+
+  always #1 clk = !clk;
+
+  // DUT PORTS
+  reg s_axi_awvalid;
+  wire s_axi_awready;
+  reg [7:0] s_axi_awid;
+  reg [47:0] s_axi_awaddr;
+  reg [7:0] s_axi_awlen;
+  reg [2:0] s_axi_awsize;
+  reg [1:0] s_axi_awburst;
+  reg s_axi_wvalid;
+  wire s_axi_wready;
+  reg [255:0] s_axi_wdata;
+  reg [31:0] s_axi_wstrb;
+  reg s_axi_wlast;
+  wire s_axi_bvalid;
+  reg s_axi_bready;
+  wire [7:0] s_axi_bid;
+  wire [1:0] s_axi_bresp;
+  reg s_axi_arvalid;
+  wire s_axi_arready;
+  reg [7:0] s_axi_arid;
+  reg [47:0] s_axi_araddr;
+  reg [7:0] s_axi_arlen;
+  reg [2:0] s_axi_arsize;
+  reg [1:0] s_axi_arburst;
+  wire s_axi_rvalid;
+  reg s_axi_rready;
+  wire [7:0] s_axi_rid;
+  wire [255:0] s_axi_rdata;
+  wire [1:0] s_axi_rresp;
+  wire s_axi_rlast;
+  wire [0:0] s_axi_ruser;
+  wire [SLICES-1:0] iof_req_valid;
+  reg [SLICES-1:0] iot_req_ready;
+  wire iof_req_write;
+  wire [4:0] iof_req_tag;
+  wire [LINE_W-1:0] iof_req_line;
+  wire [511:0] iof_req_data;
+  reg [SLICES-1:0] iot_ret_valid;
+  wire [SLICES-1:0] iof_ret_ready;
+  reg [SLICES-1:0] iot_ret_write;
+  reg [SLICES*5-1:0] iot_ret_tag;
+  reg [SLICES-1:0] iot_ret_beat;
+  reg [SLICES*256-1:0] iot_ret_data;
+  reg [SLICES-1:0] iot_ret_poison;
+  wire io_evt_valid;
+  wire [7:0] io_evt_code;
+  wire [47:0] io_evt_addr;
+  wire [15:0] io_evt_syndrome;
+
+  bl2_io_front #(
+      .SLICES(SLICES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_ruser(s_axi_ruser),
+      .iof_req_valid(iof_req_valid),
+      .iot_req_ready(iot_req_ready),
+      .iof_req_write(iof_req_write),
+      .iof_req_tag(iof_req_tag),
+      .iof_req_line(iof_req_line),
+      .iof_req_data(iof_req_data),
+      .iot_ret_valid(iot_ret_valid),
+      .iof_ret_ready(iof_ret_ready),
+      .iot_ret_write(iot_ret_write),
+      .iot_ret_tag(iot_ret_tag),
+      .iot_ret_beat(iot_ret_beat),
+      .iot_ret_data(iot_ret_data),
+      .iot_ret_poison(iot_ret_poison),
+      .io_evt_valid(io_evt_valid),
+      .io_evt_code(io_evt_code),
+      .io_evt_addr(io_evt_addr),
+      .io_evt_syndrome(io_evt_syndrome)
+  );
+
+  // KNOBS
+  int mode_rd_rate;
+  int mode_wr_rate;
+  int mode_bad_pct;  // bursts of the wrong shape
+  int mode_strb_pct;  // write lines with a strobe hole
+  int mode_ready_pct;  // slice request ready, R and B ready
+  int mode_lat_max;  // slice answer latency
+  int mode_max_lines;
+  bit mode_traffic;
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic bit [41:0] pool_line(int k);
+    return 42'h0_2000 + 42'(k);
+  endfunction
+
+  function automatic bit [511:0] init_line(bit [41:0] line);
+    return {16{line[31:0] ^ 32'hC3C3_0000}};
+  endfunction
+
+  task automatic fail(string msg);
+    errors = errors + 1;
+    $error("tb_io_front: %s (cycle %0d)", msg, cycle);
+  endtask
+
+  // MEMORY BEHIND THE SLICES, AND THE TEST'S OWN MODEL OF IT
+  bit [511:0] mem[bit [41:0]];
+  bit mem_poison[bit [41:0]];
+  bit [511:0] ref_data[bit [41:0]];
+  bit ref_poison[bit [41:0]];
+
+  function automatic bit [511:0] mem_line(bit [41:0] line);
+    return mem.exists(line) ? mem[line] : init_line(line);
+  endfunction
+
+  function automatic bit [511:0] ref_line(bit [41:0] line);
+    return ref_data.exists(line) ? ref_data[line] : init_line(line);
+  endfunction
+
+  // SLICE MODELS
+  typedef struct {
+    bit write;
+    bit [4:0] tag;
+    bit [41:0] line;
+    bit [511:0] data;
+    longint ready_at;
+    int beat;  // next read beat to return
+    int burst;  // write burst number in the test, for the visibility check
+  } op_t;
+  op_t ops[SLICES][$];
+  bit ret_busy[SLICES];
+  int ret_op[SLICES];
+
+  // AXI MASTER STATE
+  typedef struct {
+    bit [7:0] id;
+    bit [41:0] line;
+    int lines;
+    int beats;
+    bit bad;
+    int uid;
+    bit [511:0] exp[$];
+    bit exp_p[$];
+  } rd_t;
+  rd_t rd_all[int];
+  bit rd_acc[int];
+  int rd_issued[$];  // handles, offered or accepted, in order
+  int rd_beat_seen[int];
+
+  typedef struct {
+    bit [7:0] id;
+    bit [41:0] line;
+    int lines;
+    int beats;
+    bit bad;
+    int uid;
+    bit strb_bad;
+    bit [255:0] beat_data[$];
+    bit [31:0] beat_strb[$];
+  } wr_t;
+  wr_t wr_all[int];
+  bit wr_acc[int];
+  int wr_issued[$];  // handles waiting for B, in order
+  int wr_data_q[$];  // handles with data still to send, in address order
+  int h_next = 0;
+  int wr_uid_next = 0;
+  int w_beat;
+  int wr_lines_pending[int];  // lines at the slices not yet visible, by burst
+  int line_rd_busy[bit [41:0]];
+  int line_wr_busy[bit [41:0]];
+  int line_wr_id[bit [41:0]];
+  int max_rd_out = 0;
+  int max_wr_out = 0;
+  int n_rd_bursts = 0;
+  int n_wr_bursts = 0;
+  int n_bad = 0;
+  int n_strb = 0;
+  int exp_events = 0;
+  int events = 0;
+  int rd_accepted_open = 0;
+  int wr_accepted_open = 0;
+
+  // ONE CYCLE
+  bit in_reset = 0;
+
+  always @(posedge clk) in_reset <= !rst_n;
+
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (!rst_n) begin
+      // Checked from the second cycle of reset, so that the reset edge itself is not raced.
+      if (in_reset && (s_axi_arready || s_axi_awready || s_axi_wready || s_axi_rvalid || s_axi_bvalid)) fail("AXI handshake open in reset");
+      s_axi_arvalid <= 1'b0;
+      s_axi_awvalid <= 1'b0;
+      s_axi_wvalid <= 1'b0;
+      iot_ret_valid <= '0;
+    end else begin
+      if (!init_done && (s_axi_arready || s_axi_awready || s_axi_wready)) fail("ready during the init sweep");
+      if (io_evt_valid) events = events + 1;
+      step_slices();
+      step_r();
+      step_b();
+      step_master();
+    end
+  end
+
+  // SLICE MODELS: ACCEPT, APPLY IN ORDER PER LINE, ANSWER OUT OF ORDER
+  task automatic step_slices();
+    for (int s = 0; s < SLICES; s++) begin
+      if (iof_req_valid[s] && iot_req_ready[s]) begin
+        op_t o;
+        o.write = iof_req_write;
+        o.tag = iof_req_tag;
+        o.line = iof_req_line;
+        o.data = iof_req_data;
+        o.ready_at = cycle + 2 + $urandom_range(mode_lat_max);
+        o.beat = 0;
+        o.burst = -1;
+        if (iof_req_line[1:0] != s[1:0]) fail($sformatf("line %0h sent to slice %0d", iof_req_line, s));
+        if (o.write) begin
+          int found = 0;
+          foreach (wr_issued[i]) begin
+            wr_t w = wr_all[wr_issued[i]];
+            if (!found && wr_acc[wr_issued[i]] && iof_req_tag[2:0] == w.uid % MAX_OUT &&
+                iof_req_line >= w.line && iof_req_line < w.line + w.lines) begin
+              o.burst = w.uid;
+              found = 1;
+            end
+          end
+          if (!found) fail($sformatf("write line %0h matches no open burst", iof_req_line));
+          else wr_lines_pending[o.burst] = wr_lines_pending[o.burst] + 1;
+        end
+        ops[s].push_back(o);
+      end
+      if (iot_ret_valid[s] && iof_ret_ready[s]) begin
+        int i = ret_op[s];
+        iot_ret_valid[s] <= 1'b0;
+        ret_busy[s] = 0;
+        if (ops[s][i].write) begin
+          ops[s].delete(i);
+        end else if (ops[s][i].beat == 2) begin
+          ops[s].delete(i);
+        end
+      end
+      if (!ret_busy[s]) begin
+        int cand[$];
+        for (int i = 0; i < ops[s].size(); i++) begin
+          bit older_same = 0;
+          for (int j = 0; j < i; j++) if (ops[s][j].line == ops[s][i].line) older_same = 1;
+          if (!older_same && ops[s][i].ready_at <= cycle && ops[s][i].beat < 2) cand.push_back(i);
+        end
+        if (cand.size() > 0) begin
+          int i = cand[$urandom_range(cand.size() - 1)];
+          op_t o = ops[s][i];
+          ret_busy[s] = 1;
+          ret_op[s] = i;
+          iot_ret_valid[s] <= 1'b1;
+          iot_ret_write[s] <= o.write;
+          iot_ret_tag[s*5+:5] <= o.tag;
+          if (o.write) begin
+            mem[o.line] = o.data;
+            mem_poison[o.line] = 0;
+            wr_lines_pending[o.burst] = wr_lines_pending[o.burst] - 1;
+            iot_ret_beat[s] <= 1'b0;
+            ops[s][i].beat = 2;
+          end else begin
+            bit [511:0] d = mem_line(o.line);
+            iot_ret_beat[s] <= o.beat[0];
+            iot_ret_data[s*256+:256] <= o.beat ? d[511:256] : d[255:0];
+            iot_ret_poison[s] <= mem_poison.exists(o.line) ? mem_poison[o.line] : 1'b0;
+            ops[s][i].beat = ops[s][i].beat + 1;
+          end
+        end
+      end
+      iot_req_ready[s] <= (ops[s].size() < 6) && ($urandom_range(99) < mode_ready_pct);
+    end
+  endtask
+
+  // READ DATA CHECK, IN ORDER PER ID
+  task automatic step_r();
+    if (s_axi_rvalid && s_axi_rready) begin
+      int hit = -1;
+      foreach (rd_issued[i]) begin
+        if (hit < 0 && rd_acc[rd_issued[i]] && rd_all[rd_issued[i]].id == s_axi_rid) hit = i;
+      end
+      if (hit < 0) begin
+        fail($sformatf("read data for ID %0d with no burst open", s_axi_rid));
+      end else begin
+        rd_t b = rd_all[rd_issued[hit]];
+        int n = rd_beat_seen.exists(b.uid) ? rd_beat_seen[b.uid] : 0;
+        bit is_last = (n == b.beats - 1);
+        if (s_axi_rlast != is_last) fail($sformatf("RLAST %0d on beat %0d of %0d, ID %0d", s_axi_rlast, n, b.beats, b.id));
+        if (b.bad) begin
+          if (s_axi_rresp != 2'b10) fail($sformatf("bad read burst answered %0d", s_axi_rresp));
+        end else begin
+          bit [511:0] e = b.exp[n / 2];
+          if (s_axi_rresp != 2'b00) fail($sformatf("good read burst answered %0d", s_axi_rresp));
+          if (s_axi_ruser[0] != b.exp_p[n / 2]) fail($sformatf("ID %0d beat %0d poison %0d", b.id, n, s_axi_ruser[0]));
+          if (s_axi_rdata !== ((n % 2) ? e[511:256] : e[255:0]))
+            fail($sformatf("ID %0d beat %0d data, line %0h", b.id, n, b.line + n / 2));
+        end
+        if (is_last) begin
+          if (!b.bad) for (int l = 0; l < b.lines; l++) line_rd_busy[b.line + l] = line_rd_busy[b.line + l] - 1;
+          rd_all.delete(rd_issued[hit]);
+          rd_issued.delete(hit);
+          rd_accepted_open = rd_accepted_open - 1;
+        end else begin
+          rd_beat_seen[b.uid] = n + 1;
+        end
+      end
+    end
+    s_axi_rready <= ($urandom_range(99) < mode_ready_pct);
+  endtask
+
+  // WRITE RESPONSE CHECK
+  task automatic step_b();
+    if (s_axi_bvalid && s_axi_bready) begin
+      int hit = -1;
+      foreach (wr_issued[i]) begin
+        if (hit < 0 && wr_acc[wr_issued[i]] && wr_all[wr_issued[i]].id == s_axi_bid) hit = i;
+      end
+      if (hit < 0) begin
+        fail($sformatf("write response for ID %0d with no burst open", s_axi_bid));
+      end else begin
+        wr_t b = wr_all[wr_issued[hit]];
+        bit exp_err = b.bad || b.strb_bad;
+        if (s_axi_bresp != (exp_err ? 2'b10 : 2'b00)) fail($sformatf("ID %0d write answered %0d", b.id, s_axi_bresp));
+        foreach (wr_data_q[i]) if (wr_data_q[i] == wr_issued[hit]) fail("write response before all its data");
+        if (wr_lines_pending.exists(b.uid) && wr_lines_pending[b.uid] != 0)
+          fail($sformatf("write response for ID %0d with %0d lines not visible", b.id, wr_lines_pending[b.uid]));
+        for (int l = 0; l < b.lines; l++) line_wr_busy[b.line + l] = line_wr_busy[b.line + l] - 1;
+        wr_issued.delete(hit);
+        wr_accepted_open = wr_accepted_open - 1;
+      end
+    end
+    s_axi_bready <= ($urandom_range(99) < mode_ready_pct);
+  endtask
+
+  // AXI MASTER
+  function automatic bit lines_free_for_read(bit [41:0] line, int lines);
+    for (int l = 0; l < lines; l++) if (line_wr_busy.exists(line + l) && line_wr_busy[line + l] > 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit lines_free_for_write(bit [41:0] line, int lines, bit [7:0] id);
+    for (int l = 0; l < lines; l++) begin
+      if (line_rd_busy.exists(line + l) && line_rd_busy[line + l] > 0) return 0;
+      if (line_wr_busy.exists(line + l) && line_wr_busy[line + l] > 0 && line_wr_id[line + l] != id) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic step_master();
+    // read address
+    if (s_axi_arvalid && s_axi_arready) begin
+      s_axi_arvalid <= 1'b0;
+      rd_accepted_open = rd_accepted_open + 1;
+      if (rd_accepted_open > max_rd_out) max_rd_out = rd_accepted_open;
+      rd_acc[rd_issued[$]] = 1;
+    end else if (!s_axi_arvalid && mode_traffic && ($urandom_range(99) < mode_rd_rate)) begin
+      rd_t b;
+      int lines = 1 + $urandom_range(mode_max_lines - 1);
+      int k = $urandom_range(POOL - lines);
+      b.id = $urandom_range(IDS - 1);
+      b.line = pool_line(k);
+      b.lines = lines;
+      b.bad = ($urandom_range(99) < mode_bad_pct);
+      b.beats = 2 * lines;
+      if (b.bad || lines_free_for_read(b.line, lines)) begin
+        s_axi_arvalid <= 1'b1;
+        s_axi_arid <= b.id;
+        s_axi_araddr <= {b.line, 6'd0};
+        s_axi_arlen <= 8'(2 * lines - 1);
+        s_axi_arsize <= 3'd5;
+        s_axi_arburst <= 2'b01;
+        if (b.bad) begin
+          int kind = $urandom_range(2);
+          n_bad = n_bad + 1;
+          exp_events = exp_events + 1;
+          if (kind == 0) begin
+            s_axi_arsize <= 3'd4;
+          end else if (kind == 1) begin
+            s_axi_araddr <= {b.line, 6'd32};
+          end else begin
+            s_axi_arlen <= 8'(2 * lines - 2);
+            b.beats = 2 * lines - 1;
+          end
+        end else begin
+          for (int l = 0; l < lines; l++) begin
+            b.exp.push_back(ref_line(b.line + l));
+            b.exp_p.push_back(ref_poison.exists(b.line + l) ? ref_poison[b.line + l] : 1'b0);
+            line_rd_busy[b.line + l] = line_rd_busy.exists(b.line + l) ? line_rd_busy[b.line + l] + 1 : 1;
+          end
+        end
+        b.uid = h_next;
+        rd_all[h_next] = b;
+        rd_acc[h_next] = 0;
+        rd_issued.push_back(h_next);
+        h_next = h_next + 1;
+        n_rd_bursts = n_rd_bursts + 1;
+      end
+    end
+
+    // write address
+    if (s_axi_awvalid && s_axi_awready) begin
+      s_axi_awvalid <= 1'b0;
+      wr_accepted_open = wr_accepted_open + 1;
+      if (wr_accepted_open > max_wr_out) max_wr_out = wr_accepted_open;
+      // The front numbers write bursts by slot, in acceptance order from reset.
+      wr_acc[wr_issued[$]] = 1;
+      wr_all[wr_issued[$]].uid = wr_uid_next;
+      wr_uid_next = wr_uid_next + 1;
+    end else if (!s_axi_awvalid && mode_traffic && ($urandom_range(99) < mode_wr_rate)) begin
+      wr_t b;
+      int lines = 1 + $urandom_range(mode_max_lines - 1);
+      int k = $urandom_range(POOL - lines);
+      b.id = $urandom_range(IDS - 1);
+      b.line = pool_line(k);
+      b.lines = lines;
+      b.bad = ($urandom_range(99) < mode_bad_pct);
+      b.beats = 2 * lines;
+      b.strb_bad = 0;
+      if (lines_free_for_write(b.line, lines, b.id)) begin
+        s_axi_awvalid <= 1'b1;
+        s_axi_awid <= b.id;
+        s_axi_awaddr <= {b.line, 6'd0};
+        s_axi_awlen <= 8'(2 * lines - 1);
+        s_axi_awsize <= 3'd5;
+        s_axi_awburst <= 2'b01;
+        if (b.bad) begin
+          int kind = $urandom_range(2);
+          n_bad = n_bad + 1;
+          exp_events = exp_events + 1;
+          if (kind == 0) begin
+            s_axi_awburst <= 2'b00;
+          end else if (kind == 1) begin
+            s_axi_awaddr <= {b.line, 6'd8};
+          end else begin
+            s_axi_awlen <= 8'(2 * lines - 2);
+            b.beats = 2 * lines - 1;
+          end
+        end
+        for (int n = 0; n < b.beats; n++) begin
+          b.beat_data.push_back({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+          b.beat_strb.push_back(32'hFFFF_FFFF);
+        end
+        if (!b.bad) begin
+          for (int l = 0; l < lines; l++) begin
+            bit hole = ($urandom_range(99) < mode_strb_pct);
+            if (hole) begin
+              b.beat_strb[2 * l + $urandom_range(1)][$urandom_range(31)] = 1'b0;
+              b.strb_bad = 1;
+              n_strb = n_strb + 1;
+              exp_events = exp_events + 1;
+            end else begin
+              ref_data[b.line + l] = {b.beat_data[2*l+1], b.beat_data[2*l]};
+              ref_poison[b.line + l] = 0;
+            end
+          end
+        end
+        for (int l = 0; l < lines; l++) begin
+          line_wr_busy[b.line + l] = line_wr_busy.exists(b.line + l) ? line_wr_busy[b.line + l] + 1 : 1;
+          line_wr_id[b.line + l] = b.id;
+        end
+        b.uid = -1;
+        wr_all[h_next] = b;
+        wr_acc[h_next] = 0;
+        wr_data_q.push_back(h_next);
+        wr_issued.push_back(h_next);
+        h_next = h_next + 1;
+        n_wr_bursts = n_wr_bursts + 1;
+      end
+    end
+
+    // write data, in address order, possibly ahead of the address
+    if (s_axi_wvalid && s_axi_wready) begin
+      s_axi_wvalid <= 1'b0;
+      w_beat = w_beat + 1;
+      if (w_beat == wr_all[wr_data_q[0]].beats) begin
+        void'(wr_data_q.pop_front());
+        w_beat = 0;
+      end
+    end else if (!s_axi_wvalid && wr_data_q.size() > 0 && ($urandom_range(99) < mode_ready_pct)) begin
+      s_axi_wvalid <= 1'b1;
+      s_axi_wdata <= wr_all[wr_data_q[0]].beat_data[w_beat];
+      s_axi_wstrb <= wr_all[wr_data_q[0]].beat_strb[w_beat];
+      s_axi_wlast <= (w_beat == wr_all[wr_data_q[0]].beats - 1);
+    end
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) begin
+      $display("tb_io_front: FAIL watchdog at cycle %0d, %0d reads and %0d writes open", cycle, rd_issued.size(), wr_issued.size());
+      $fatal(1);
+    end
+  end
+
+  task automatic drain(int limit);
+    int n = 0;
+    mode_traffic = 0;
+    while ((rd_issued.size() > 0 || wr_issued.size() > 0 || s_axi_arvalid || s_axi_awvalid) && n < limit) begin
+      @(posedge clk);
+      n = n + 1;
+    end
+    if (n >= limit) fail($sformatf("drain did not finish, %0d reads and %0d writes open", rd_issued.size(), wr_issued.size()));
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic defaults();
+    mode_rd_rate = 30;
+    mode_wr_rate = 30;
+    mode_bad_pct = 0;
+    mode_strb_pct = 0;
+    mode_ready_pct = 80;
+    mode_lat_max = 60;
+    mode_max_lines = 4;
+    mode_traffic = 1;
+  endtask
+
+  task automatic final_check();
+    int bad = 0;
+    for (int k = 0; k < POOL; k++) begin
+      if (mem_line(pool_line(k)) !== ref_line(pool_line(k))) bad = bad + 1;
+    end
+    if (bad != 0) fail($sformatf("%0d lines differ from the model after the drain", bad));
+  endtask
+
+  // SEQUENCE
+  initial begin
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    s_axi_arvalid = 0;
+    s_axi_awvalid = 0;
+    s_axi_wvalid = 0;
+    s_axi_rready = 0;
+    s_axi_bready = 0;
+    iot_req_ready = '0;
+    iot_ret_valid = '0;
+    iot_ret_write = '0;
+    iot_ret_tag = '0;
+    iot_ret_beat = '0;
+    iot_ret_data = '0;
+    iot_ret_poison = '0;
+    w_beat = 0;
+    for (int s = 0; s < SLICES; s++) ret_busy[s] = 0;
+    for (int k = 0; k < POOL; k += 7) begin
+      mem_poison[pool_line(k)] = 1;
+      ref_poison[pool_line(k)] = 1;
+    end
+    defaults();
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // requests wait through the init sweep
+    repeat (40) @(posedge clk);
+    init_done = 1'b1;
+
+    // ordered traffic, many in flight
+    defaults();
+    mode_ready_pct = 95;
+    mode_rd_rate = 80;
+    mode_wr_rate = 80;
+    mode_max_lines = 2;
+    repeat (3000) @(posedge clk);
+    drain(40000);
+    if (max_rd_out != MAX_OUT || max_wr_out != MAX_OUT)
+      fail($sformatf("in flight reached %0d reads and %0d writes, expected %0d", max_rd_out, max_wr_out, MAX_OUT));
+
+    // longer bursts, backpressure everywhere
+    defaults();
+    mode_ready_pct = 50;
+    mode_max_lines = 12;
+    mode_lat_max = 200;
+    repeat (8000) @(posedge clk);
+    drain(60000);
+
+    // bursts of the wrong shape and strobe holes
+    defaults();
+    mode_bad_pct = 15;
+    mode_strb_pct = 10;
+    repeat (6000) @(posedge clk);
+    drain(60000);
+    final_check();
+
+    // reset under traffic, then a burst in the first cycle after the sweep ends
+    defaults();
+    repeat (500) @(posedge clk);
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    rd_issued.delete();
+    wr_issued.delete();
+    wr_data_q.delete();
+    wr_uid_next = 0;
+    w_beat = 0;
+    rd_accepted_open = 0;
+    wr_accepted_open = 0;
+    for (int s = 0; s < SLICES; s++) begin
+      ops[s].delete();
+      ret_busy[s] = 0;
+    end
+    line_rd_busy.delete();
+    line_wr_busy.delete();
+    foreach (mem[l]) ref_data[l] = mem[l];
+    foreach (mem_poison[l]) ref_poison[l] = mem_poison[l];
+    exp_events = events;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    defaults();
+    mode_rd_rate = 100;
+    mode_wr_rate = 100;
+    repeat (20) @(posedge clk);
+    init_done = 1'b1;
+    repeat (4000) @(posedge clk);
+    drain(60000);
+    final_check();
+
+    if (events != exp_events) fail($sformatf("%0d events, expected %0d", events, exp_events));
+    $display("tb_io_front: %0d read bursts, %0d write bursts, %0d bad shapes, %0d strobe holes, in flight up to %0d reads and %0d writes",
+             n_rd_bursts, n_wr_bursts, n_bad, n_strb, max_rd_out, max_wr_out);
+    if (errors == 0) $display("tb_io_front: PASS");
+    else $display("tb_io_front: FAIL with %0d errors", errors);
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,105 @@
+// Assertions on the read side of the die memory master, bound to bl2_home_axi
+module bl2_home_axi_chk #(
+    parameter integer SLICES = 4,
+    parameter integer LID_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [SLICES-1:0] home_mrd_valid,
+    input wire [SLICES-1:0] home_mrd_ready,
+    input wire [SLICES*LID_W-1:0] home_mrd_id,
+    input wire [SLICES-1:0] home_mwr_done_valid,
+    input wire [SLICES-1:0] home_mret_valid,
+    input wire [SLICES*LID_W-1:0] home_mret_id,
+    input wire [SLICES-1:0] home_mret_beat,
+    input wire m_axi_arvalid,
+    input wire m_axi_arready,
+    input wire [7:0] m_axi_arid,
+    input wire [47:0] m_axi_araddr
+);
+
+  // AXI MASTER HANDSHAKES
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable({m_axi_arid, m_axi_araddr}))
+  else $error("bl2_home_axi: AR dropped or changed before ready");
+
+  a_no_x :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({m_axi_arvalid, home_mret_valid, home_mwr_done_valid}))
+  else $error("bl2_home_axi: unknown valid");
+
+  // READ ID ROUTING
+  // A shadow of the outstanding reads per slice and ID checks that every returned beat goes
+  // to the slice and ID that asked, once per beat.
+  genvar gs;
+  generate
+    for (gs = 0; gs < SLICES; gs = gs + 1) begin : g_slice
+      reg [(1<<LID_W)-1:0] outstanding;
+      reg [(1<<LID_W)-1:0] got0;
+      reg [(1<<LID_W)-1:0] got1;
+      wire [LID_W-1:0] req_id = home_mrd_id[gs*LID_W+:LID_W];
+      wire [LID_W-1:0] ret_id = home_mret_id[gs*LID_W+:LID_W];
+      wire req_fire = home_mrd_valid[gs] && home_mrd_ready[gs];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          outstanding <= '0;
+          got0 <= '0;
+          got1 <= '0;
+        end else begin
+          if (home_mret_valid[gs]) begin
+            if (home_mret_beat[gs]) got1[ret_id] <= 1'b1;
+            else got0[ret_id] <= 1'b1;
+            if ((home_mret_beat[gs] && got0[ret_id]) || (!home_mret_beat[gs] && got1[ret_id])) begin
+              outstanding[ret_id] <= 1'b0;
+              got0[ret_id] <= 1'b0;
+              got1[ret_id] <= 1'b0;
+            end
+          end
+          if (req_fire) outstanding[req_id] <= 1'b1;
+        end
+      end
+
+      a_req_unique :
+      assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> !outstanding[req_id])
+      else $error("bl2_home_axi: slice %0d reused read ID %0d while outstanding", gs, req_id);
+
+      a_ret_routed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          home_mret_valid[gs] |-> outstanding[ret_id])
+      else $error("bl2_home_axi: slice %0d got data for ID %0d with no read outstanding", gs, ret_id);
+
+      a_ret_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          home_mret_valid[gs] |-> !(home_mret_beat[gs] ? got1[ret_id] : got0[ret_id]))
+      else $error("bl2_home_axi: slice %0d got beat %0d of ID %0d twice", gs, home_mret_beat[gs], ret_id);
+
+    end
+  endgenerate
+
+  a_arid_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> (int'(m_axi_arid[7:6]) < SLICES) && (int'(m_axi_arid[5:0]) < 56))
+  else $error("bl2_home_axi: read ID %0h outside the map", m_axi_arid);
+
+endmodule
+
+bind bl2_home_axi bl2_home_axi_chk #(
+    .SLICES(SLICES),
+    .LID_W(LID_W)
+) u_bl2_home_axi_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .home_mrd_valid(home_mrd_valid),
+    .home_mrd_ready(home_mrd_ready),
+    .home_mrd_id(home_mrd_id),
+    .home_mwr_done_valid(home_mwr_done_valid),
+    .home_mret_valid(home_mret_valid),
+    .home_mret_id(home_mret_id),
+    .home_mret_beat(home_mret_beat),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr)
+);

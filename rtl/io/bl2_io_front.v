@@ -1,0 +1,596 @@
+// AXI4 DMA slave front end that splits bursts into line operations for the slices
+module bl2_io_front #(
+    parameter integer SLICES = 4,
+    parameter integer ROB_LINES = 32
+) (
+    clk,
+    rst_n,
+    init_done,
+    s_axi_awvalid,
+    s_axi_awready,
+    s_axi_awid,
+    s_axi_awaddr,
+    s_axi_awlen,
+    s_axi_awsize,
+    s_axi_awburst,
+    s_axi_wvalid,
+    s_axi_wready,
+    s_axi_wdata,
+    s_axi_wstrb,
+    s_axi_wlast,
+    s_axi_bvalid,
+    s_axi_bready,
+    s_axi_bid,
+    s_axi_bresp,
+    s_axi_arvalid,
+    s_axi_arready,
+    s_axi_arid,
+    s_axi_araddr,
+    s_axi_arlen,
+    s_axi_arsize,
+    s_axi_arburst,
+    s_axi_rvalid,
+    s_axi_rready,
+    s_axi_rid,
+    s_axi_rdata,
+    s_axi_rresp,
+    s_axi_rlast,
+    s_axi_ruser,
+    iof_req_valid,
+    iot_req_ready,
+    iof_req_write,
+    iof_req_tag,
+    iof_req_line,
+    iof_req_data,
+    iot_ret_valid,
+    iof_ret_ready,
+    iot_ret_write,
+    iot_ret_tag,
+    iot_ret_beat,
+    iot_ret_data,
+    iot_ret_poison,
+    io_evt_valid,
+    io_evt_code,
+    io_evt_addr,
+    io_evt_syndrome
+);
+
+`include "bl2_defs.vh"
+`include "bl2_regs.vh"
+
+  localparam integer LINE_W = BL2_LINE_W;
+  localparam integer BEAT_W = BL2_BEAT_W;
+  localparam integer ID_W = BL2_AXIS_ID_W;
+  localparam integer TAG_W = 5;
+  localparam integer SEL_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+  localparam integer BQ = BL2_AXIS_RD_OUT;  // bursts in flight per direction
+  localparam integer BQ_W = $clog2(BL2_AXIS_RD_OUT);
+  localparam integer ROB_W = $clog2(ROB_LINES);
+  localparam integer NL_W = 8;  // lines per burst, up to 128
+  localparam integer RS_W = ID_W + BEAT_W + 1 + 2 + 1;
+  localparam [31:0] BQ_WORD = BL2_AXIS_RD_OUT;
+  localparam [31:0] ROB_WORD = ROB_LINES;
+  localparam [BQ_W:0] BQ_FULL = BQ_WORD[BQ_W:0];
+  localparam [ROB_W:0] ROB_FULL = ROB_WORD[ROB_W:0];
+
+  localparam [1:0] AXI_INCR = 2'b01;
+  localparam [2:0] AXI_SIZE_32 = 3'd5;
+  localparam [1:0] AXI_OKAY = 2'b00;
+  localparam [1:0] AXI_SLVERR = 2'b10;
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_done;
+  input wire s_axi_awvalid;
+  output wire s_axi_awready;
+  input wire [ID_W-1:0] s_axi_awid;
+  input wire [BL2_AXI_ADDR_W-1:0] s_axi_awaddr;
+  input wire [7:0] s_axi_awlen;
+  input wire [2:0] s_axi_awsize;
+  input wire [1:0] s_axi_awburst;
+  input wire s_axi_wvalid;
+  output wire s_axi_wready;
+  input wire [BL2_AXI_DATA_W-1:0] s_axi_wdata;
+  input wire [BL2_AXI_STRB_W-1:0] s_axi_wstrb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire s_axi_wlast;  // beats are counted from AWLEN instead
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire s_axi_bvalid;
+  input wire s_axi_bready;
+  output wire [ID_W-1:0] s_axi_bid;
+  output wire [1:0] s_axi_bresp;
+  input wire s_axi_arvalid;
+  output wire s_axi_arready;
+  input wire [ID_W-1:0] s_axi_arid;
+  input wire [BL2_AXI_ADDR_W-1:0] s_axi_araddr;
+  input wire [7:0] s_axi_arlen;
+  input wire [2:0] s_axi_arsize;
+  input wire [1:0] s_axi_arburst;
+  output wire s_axi_rvalid;
+  input wire s_axi_rready;
+  output wire [ID_W-1:0] s_axi_rid;
+  output wire [BL2_AXI_DATA_W-1:0] s_axi_rdata;
+  output wire [1:0] s_axi_rresp;
+  output wire s_axi_rlast;
+  output wire [BL2_AXI_USER_W-1:0] s_axi_ruser;
+  output wire [SLICES-1:0] iof_req_valid;
+  input wire [SLICES-1:0] iot_req_ready;
+  output wire iof_req_write;
+  output wire [TAG_W-1:0] iof_req_tag;
+  output wire [LINE_W-1:0] iof_req_line;
+  output wire [2*BEAT_W-1:0] iof_req_data;
+  input wire [SLICES-1:0] iot_ret_valid;
+  output wire [SLICES-1:0] iof_ret_ready;
+  input wire [SLICES-1:0] iot_ret_write;
+  input wire [SLICES*TAG_W-1:0] iot_ret_tag;
+  input wire [SLICES-1:0] iot_ret_beat;
+  input wire [SLICES*BEAT_W-1:0] iot_ret_data;
+  input wire [SLICES-1:0] iot_ret_poison;
+  output reg io_evt_valid;
+  output reg [7:0] io_evt_code;
+  output reg [BL2_PA_W-1:0] io_evt_addr;
+  output reg [15:0] io_evt_syndrome;
+
+  integer i;
+
+  function [SEL_W-1:0] line_slice;
+    input [BL2_SLICE_IDX_W-1:0] line_low;
+    begin
+      line_slice = {SEL_W{1'b0}};
+      if (SLICES > 1) line_slice = line_low[SEL_W-1:0];
+    end
+  endfunction
+
+  // SHAPE CHECKS
+  // Only bursts of whole aligned lines are carried, because the partial-line merge under I/O
+  // lock is not built. Anything else is answered SLVERR and logged.
+  wire ar_shape_ok = (s_axi_arburst == AXI_INCR) && (s_axi_arsize == AXI_SIZE_32) &&
+      (s_axi_araddr[BL2_LINE_OFF_W-1:0] == {BL2_LINE_OFF_W{1'b0}}) && s_axi_arlen[0];
+  wire aw_shape_ok = (s_axi_awburst == AXI_INCR) && (s_axi_awsize == AXI_SIZE_32) &&
+      (s_axi_awaddr[BL2_LINE_OFF_W-1:0] == {BL2_LINE_OFF_W{1'b0}}) && s_axi_awlen[0];
+
+  // PORT OPEN
+  // The port opens in the first cycle after reset, and only once the init sweep has ended.
+  reg open_q;
+  wire port_open = open_q && init_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_q <= 1'b0;
+    else open_q <= 1'b1;
+  end
+
+  // EVENT HOLDING
+  reg ev_ar_q;
+  reg ev_aw_q;
+  reg ev_strb_q;
+  reg [BL2_PA_W-1:0] ev_ar_addr_q;
+  reg [BL2_PA_W-1:0] ev_aw_addr_q;
+  reg [BL2_PA_W-1:0] ev_strb_addr_q;
+  reg [15:0] ev_ar_syn_q;
+  reg [15:0] ev_aw_syn_q;
+  reg [15:0] ev_strb_syn_q;
+
+  // READ BURSTS
+  reg [BQ*ID_W-1:0] rb_id_q;
+  reg [BQ*LINE_W-1:0] rb_line_q;
+  reg [BQ*NL_W-1:0] rb_lines_q;
+  reg [BQ*9-1:0] rb_beats_q;
+  reg [BQ-1:0] rb_err_q;
+  reg [BQ_W-1:0] rb_wp_q;
+  reg [BQ_W-1:0] rb_ip_q;
+  reg [BQ_W-1:0] rb_rp_q;
+  reg [BQ_W:0] rb_cnt_q;  // accepted, last R beat not yet taken
+  reg [BQ_W:0] rb_ocnt_q;  // accepted, last R beat not yet queued
+  reg [BQ_W:0] rb_icnt_q;  // accepted, lines not all issued
+  reg [NL_W-1:0] ri_off_q;
+
+  wire ar_fire = s_axi_arvalid && s_axi_arready;
+  wire r_last_fire = s_axi_rvalid && s_axi_rready && s_axi_rlast;
+
+  assign s_axi_arready = port_open && (rb_cnt_q < BQ_FULL) && !ev_ar_q;
+
+  // READ LINE ISSUE
+  wire [LINE_W-1:0] ri_line = rb_line_q[rb_ip_q*LINE_W+:LINE_W] + {{(LINE_W - NL_W) {1'b0}}, ri_off_q};
+  wire ri_err = rb_err_q[rb_ip_q];
+  wire ri_last = (ri_off_q + 1'b1) == rb_lines_q[rb_ip_q*NL_W+:NL_W];
+  reg [ROB_W:0] rob_cnt_q;
+  reg [ROB_W-1:0] rob_wp_q;
+  wire ri_want = (rb_icnt_q != 0) && !ri_err && (rob_cnt_q < ROB_FULL);
+  wire ri_skip = (rb_icnt_q != 0) && ri_err;
+
+  // WRITE BURSTS
+  reg [BQ*ID_W-1:0] wb_id_q;
+  reg [BQ*LINE_W-1:0] wb_line_q;
+  reg [BQ*9-1:0] wb_beats_q;
+  reg [BQ-1:0] wb_err_q;
+  reg [BQ-1:0] wb_strb_err_q;
+  reg [BQ*NL_W-1:0] wb_out_q;  // lines sent and not yet visible
+  reg [BQ_W-1:0] wb_wp_q;
+  reg [BQ_W-1:0] wb_dp_q;  // burst taking W beats
+  reg [BQ_W-1:0] wb_bp_q;
+  reg [BQ_W:0] wb_cnt_q;
+  reg [BQ_W:0] wb_dcnt_q;  // accepted, W not all taken
+  reg [8:0] wd_beat_q;
+
+  wire aw_fire = s_axi_awvalid && s_axi_awready;
+
+  assign s_axi_awready = port_open && (wb_cnt_q < BQ_FULL) && !ev_aw_q;
+
+  // WRITE DATA TO LINES
+  // Beat 0 waits in a holding register, and beat 1 completes the line into the line register,
+  // which then waits for its slice.
+  reg [BEAT_W-1:0] wd_hold_q;
+  reg wd_hold_strb_ok_q;
+  reg wl_valid_q;
+  reg [LINE_W-1:0] wl_line_q;
+  reg [2*BEAT_W-1:0] wl_data_q;
+  reg [BQ_W-1:0] wl_burst_q;
+  wire wl_fire;
+  wire wd_active = (wb_dcnt_q != 0) && port_open;
+  wire wd_err = wb_err_q[wb_dp_q];
+  wire wd_beat1 = wd_beat_q[0];
+  wire wd_last = (wd_beat_q + 1'b1) == wb_beats_q[wb_dp_q*9+:9];
+  wire strb_full = (s_axi_wstrb == {BL2_AXI_STRB_W{1'b1}});
+  wire wd_line_ok = wd_hold_strb_ok_q && strb_full;
+  wire wd_room = wd_err || !wd_beat1 || !wl_valid_q || wl_fire;
+
+  assign s_axi_wready = wd_active && wd_room && !(wd_beat1 && !wd_err && !wd_line_ok && ev_strb_q);
+
+  wire w_fire = s_axi_wvalid && s_axi_wready;
+  wire wd_line_done = w_fire && wd_beat1 && !wd_err;
+  wire [LINE_W-1:0] wd_line = wb_line_q[wb_dp_q*LINE_W+:LINE_W] + {{(LINE_W - 8) {1'b0}}, wd_beat_q[8:1]};
+
+  // REQUEST BUS
+  // Read and write line operations share one bus to the slices and alternate when both wait.
+  reg prefer_wr_q;
+  wire wr_go = wl_valid_q && (!ri_want || prefer_wr_q);
+  wire rd_go = ri_want && !wr_go;
+  wire [SEL_W-1:0] req_slice = wr_go ? line_slice(wl_line_q[BL2_SLICE_IDX_W-1:0]) :
+      line_slice(ri_line[BL2_SLICE_IDX_W-1:0]);
+  wire req_any = wr_go || rd_go;
+  wire req_fire = req_any && iot_req_ready[req_slice];
+  wire ri_fire = rd_go && req_fire;
+
+  assign wl_fire = wr_go && req_fire;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < SLICES; gs = gs + 1) begin : g_req
+      assign iof_req_valid[gs] = req_any && (req_slice == gs);
+    end
+  endgenerate
+
+  assign iof_req_write = wr_go;
+  assign iof_req_tag = wr_go ? {{(TAG_W - BQ_W) {1'b0}}, wl_burst_q} :
+      {{(TAG_W - ROB_W) {1'b0}}, rob_wp_q};
+  assign iof_req_line = wr_go ? wl_line_q : ri_line;
+  assign iof_req_data = wl_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prefer_wr_q <= 1'b0;
+    else if (req_fire) prefer_wr_q <= rd_go;
+  end
+
+  // RETURNS FROM THE SLICES
+  wire [SLICES-1:0] ret_grant;
+  reg [SEL_W-1:0] ret_sel;
+  wire ret_fire = (iot_ret_valid != {SLICES{1'b0}});
+
+  always @* begin
+    ret_sel = {SEL_W{1'b0}};
+    for (i = 0; i < SLICES; i = i + 1) begin
+      if (ret_grant[i]) ret_sel = i[SEL_W-1:0];
+    end
+  end
+
+  bl2_rr_arb #(
+      .N(SLICES)
+  ) u_ret_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(iot_ret_valid),
+      .adv(ret_fire),
+      .grant(ret_grant)
+  );
+
+  assign iof_ret_ready = ret_grant;
+
+  wire ret_write = iot_ret_write[ret_sel];
+  wire [TAG_W-1:0] ret_tag = iot_ret_tag[ret_sel*TAG_W+:TAG_W];
+  wire ret_beat = iot_ret_beat[ret_sel];
+  wire ret_rd = ret_fire && !ret_write;
+  wire ret_wr = ret_fire && ret_write;
+  wire [BQ_W-1:0] ret_burst = ret_tag[BQ_W-1:0];
+  wire [ROB_W-1:0] ret_slot = ret_tag[ROB_W-1:0];
+
+  // READ REORDER BUFFER
+  reg [ROB_LINES*2-1:0] rob_got_q;
+  reg [ROB_W-1:0] rob_rp_q;
+  wire rob_rd;
+  reg rob_rd_beat_q;
+  wire rob_free_slot = rob_rd && rob_rd_beat_q;
+  wire [BEAT_W:0] rob_rdata;
+
+  bl2_ram_1r1w #(
+      .DEPTH(ROB_LINES * 2),
+      .WIDTH(BEAT_W + 1)
+  ) u_rob (
+      .clk(clk),
+      .re(rob_rd),
+      .raddr({rob_rp_q, rob_rd_beat_q}),
+      .rdata(rob_rdata),
+      .we(ret_rd),
+      .waddr({ret_slot, ret_beat}),
+      .wdata({iot_ret_poison[ret_sel], iot_ret_data[ret_sel*BEAT_W+:BEAT_W]})
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_got_q <= {ROB_LINES * 2{1'b0}};
+      rob_wp_q <= {ROB_W{1'b0}};
+      rob_rp_q <= {ROB_W{1'b0}};
+      rob_cnt_q <= {(ROB_W + 1) {1'b0}};
+    end else begin
+      if (ret_rd) rob_got_q[{ret_slot, ret_beat}] <= 1'b1;
+      if (rob_free_slot) begin
+        rob_got_q[{rob_rp_q, 1'b0}] <= 1'b0;
+        rob_got_q[{rob_rp_q, 1'b1}] <= 1'b0;
+        rob_rp_q <= rob_rp_q + 1'b1;
+      end
+      if (ri_fire) rob_wp_q <= rob_wp_q + 1'b1;
+      if (ri_fire && !rob_free_slot) rob_cnt_q <= rob_cnt_q + 1'b1;
+      else if (rob_free_slot && !ri_fire) rob_cnt_q <= rob_cnt_q - 1'b1;
+    end
+  end
+
+  // READ RESPONSE
+  // Bursts answer in acceptance order, which keeps every ARID in order. A rejected burst
+  // still returns its full length, with SLVERR on every beat.
+  reg [8:0] ro_beat_q;
+  reg rs_inflight_q;
+  reg rs_inflight_last_q;
+  wire [2:0] rs_count;
+  wire rs_empty;
+  wire [RS_W-1:0] rs_head;
+  wire ro_active = (rb_ocnt_q != 0);
+  wire ro_err = rb_err_q[rb_rp_q];
+  wire [ID_W-1:0] ro_id = rb_id_q[rb_rp_q*ID_W+:ID_W];
+  wire ro_last = (ro_beat_q + 1'b1) == rb_beats_q[rb_rp_q*9+:9];
+  wire rs_room = (rs_count + {2'b00, rs_inflight_q}) < 3'd3;
+  wire ro_line_ready = (rob_got_q[{rob_rp_q, 1'b0}] && rob_got_q[{rob_rp_q, 1'b1}]);
+  wire ro_err_push = ro_active && ro_err && rs_room && !rs_inflight_q;
+
+  assign rob_rd = ro_active && !ro_err && rs_room && ro_line_ready;
+
+  wire ro_step = rob_rd || ro_err_push;
+  wire ro_done = ro_step && ro_last;
+  reg [ID_W-1:0] rs_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ro_beat_q <= 9'd0;
+      rob_rd_beat_q <= 1'b0;
+      rs_inflight_q <= 1'b0;
+      rs_inflight_last_q <= 1'b0;
+      rs_id_q <= {ID_W{1'b0}};
+    end else begin
+      rs_inflight_q <= rob_rd;
+      rs_inflight_last_q <= ro_last;
+      rs_id_q <= ro_id;
+      if (rob_rd) rob_rd_beat_q <= !rob_rd_beat_q;
+      if (ro_done) ro_beat_q <= 9'd0;
+      else if (ro_step) ro_beat_q <= ro_beat_q + 1'b1;
+    end
+  end
+
+  wire [RS_W-1:0] rs_in = rs_inflight_q ?
+      {rs_id_q, rob_rdata[BEAT_W-1:0], rob_rdata[BEAT_W], AXI_OKAY, rs_inflight_last_q} :
+      {ro_id, {BEAT_W{1'b0}}, 1'b0, AXI_SLVERR, ro_last};
+
+  // Queue status that nothing here needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rskid_full_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bl2_fifo #(
+      .DEPTH(4),
+      .WIDTH(RS_W)
+  ) u_rskid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(rs_inflight_q || ro_err_push),
+      .wdata(rs_in),
+      .pop(s_axi_rvalid && s_axi_rready),
+      .rdata(rs_head),
+      .full(rskid_full_unused),
+      .empty(rs_empty),
+      .count(rs_count)
+  );
+
+  assign s_axi_rvalid = !rs_empty;
+  assign s_axi_rid = rs_head[RS_W-1-:ID_W];
+  assign s_axi_rdata = rs_head[4+:BEAT_W];
+  assign s_axi_ruser = rs_head[3];
+  assign s_axi_rresp = rs_head[2:1];
+  assign s_axi_rlast = rs_head[0];
+
+  // READ BURST QUEUE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_id_q <= {BQ * ID_W{1'b0}};
+      rb_line_q <= {BQ * LINE_W{1'b0}};
+      rb_lines_q <= {BQ * NL_W{1'b0}};
+      rb_beats_q <= {BQ * 9{1'b0}};
+      rb_err_q <= {BQ{1'b0}};
+      rb_wp_q <= {BQ_W{1'b0}};
+      rb_ip_q <= {BQ_W{1'b0}};
+      rb_rp_q <= {BQ_W{1'b0}};
+      rb_cnt_q <= {(BQ_W + 1) {1'b0}};
+      rb_ocnt_q <= {(BQ_W + 1) {1'b0}};
+      rb_icnt_q <= {(BQ_W + 1) {1'b0}};
+      ri_off_q <= {NL_W{1'b0}};
+    end else begin
+      if (ar_fire) begin
+        rb_id_q[rb_wp_q*ID_W+:ID_W] <= s_axi_arid;
+        rb_line_q[rb_wp_q*LINE_W+:LINE_W] <= s_axi_araddr[BL2_PA_W-1:BL2_LINE_OFF_W];
+        rb_lines_q[rb_wp_q*NL_W+:NL_W] <= s_axi_arlen[7:1] + 1'b1;
+        rb_beats_q[rb_wp_q*9+:9] <= {1'b0, s_axi_arlen} + 1'b1;
+        rb_err_q[rb_wp_q] <= !ar_shape_ok;
+        rb_wp_q <= rb_wp_q + 1'b1;
+      end
+
+      if ((ri_fire && ri_last) || ri_skip) begin
+        rb_ip_q <= rb_ip_q + 1'b1;
+        ri_off_q <= {NL_W{1'b0}};
+      end else if (ri_fire) begin
+        ri_off_q <= ri_off_q + 1'b1;
+      end
+
+      if (ro_done) rb_rp_q <= rb_rp_q + 1'b1;
+
+      rb_cnt_q <= rb_cnt_q + {{BQ_W{1'b0}}, ar_fire} - {{BQ_W{1'b0}}, r_last_fire};
+      rb_ocnt_q <= rb_ocnt_q + {{BQ_W{1'b0}}, ar_fire} - {{BQ_W{1'b0}}, ro_done};
+      rb_icnt_q <= rb_icnt_q + {{BQ_W{1'b0}}, ar_fire} -
+          {{BQ_W{1'b0}}, (ri_fire && ri_last) || ri_skip};
+    end
+  end
+
+  // WRITE BURST QUEUE AND LINES
+  wire b_ready_now;
+  wire b_fire = s_axi_bvalid && s_axi_bready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_id_q <= {BQ * ID_W{1'b0}};
+      wb_line_q <= {BQ * LINE_W{1'b0}};
+      wb_beats_q <= {BQ * 9{1'b0}};
+      wb_err_q <= {BQ{1'b0}};
+      wb_strb_err_q <= {BQ{1'b0}};
+      wb_out_q <= {BQ * NL_W{1'b0}};
+      wb_wp_q <= {BQ_W{1'b0}};
+      wb_dp_q <= {BQ_W{1'b0}};
+      wb_bp_q <= {BQ_W{1'b0}};
+      wb_cnt_q <= {(BQ_W + 1) {1'b0}};
+      wb_dcnt_q <= {(BQ_W + 1) {1'b0}};
+      wd_beat_q <= 9'd0;
+      wd_hold_strb_ok_q <= 1'b0;
+      wl_valid_q <= 1'b0;
+      wl_line_q <= {LINE_W{1'b0}};
+      wl_burst_q <= {BQ_W{1'b0}};
+    end else begin
+      if (aw_fire) begin
+        wb_id_q[wb_wp_q*ID_W+:ID_W] <= s_axi_awid;
+        wb_line_q[wb_wp_q*LINE_W+:LINE_W] <= s_axi_awaddr[BL2_PA_W-1:BL2_LINE_OFF_W];
+        wb_beats_q[wb_wp_q*9+:9] <= {1'b0, s_axi_awlen} + 1'b1;
+        wb_err_q[wb_wp_q] <= !aw_shape_ok;
+        wb_strb_err_q[wb_wp_q] <= 1'b0;
+        wb_wp_q <= wb_wp_q + 1'b1;
+      end
+
+      if (w_fire) begin
+        if (!wd_beat1) wd_hold_strb_ok_q <= strb_full;
+        if (wd_last) begin
+          wd_beat_q <= 9'd0;
+          wb_dp_q <= wb_dp_q + 1'b1;
+        end else begin
+          wd_beat_q <= wd_beat_q + 1'b1;
+        end
+      end
+
+      if (wd_line_done && !wd_line_ok) wb_strb_err_q[wb_dp_q] <= 1'b1;
+
+      if (wl_fire) wl_valid_q <= 1'b0;
+      if (wd_line_done && wd_line_ok) begin
+        wl_valid_q <= 1'b1;
+        wl_line_q <= wd_line;
+        wl_burst_q <= wb_dp_q;
+      end
+
+      for (i = 0; i < BQ; i = i + 1) begin
+        if ((wl_fire && (wl_burst_q == i[BQ_W-1:0])) && !(ret_wr && (ret_burst == i[BQ_W-1:0]))) begin
+          wb_out_q[i*NL_W+:NL_W] <= wb_out_q[i*NL_W+:NL_W] + 1'b1;
+        end else if (!(wl_fire && (wl_burst_q == i[BQ_W-1:0])) && (ret_wr && (ret_burst == i[BQ_W-1:0]))) begin
+          wb_out_q[i*NL_W+:NL_W] <= wb_out_q[i*NL_W+:NL_W] - 1'b1;
+        end
+      end
+
+      if (b_fire) wb_bp_q <= wb_bp_q + 1'b1;
+
+      wb_cnt_q <= wb_cnt_q + {{BQ_W{1'b0}}, aw_fire} - {{BQ_W{1'b0}}, b_fire};
+      wb_dcnt_q <= wb_dcnt_q + {{BQ_W{1'b0}}, aw_fire} - {{BQ_W{1'b0}}, w_fire && wd_last};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_fire && !wd_beat1) wd_hold_q <= s_axi_wdata;
+    if (wd_line_done && wd_line_ok) wl_data_q <= {s_axi_wdata, wd_hold_q};
+  end
+
+  // WRITE RESPONSE
+  // The oldest burst answers once all its data is in and every line it sent is visible.
+  wire b_data_in = (wb_cnt_q != wb_dcnt_q);
+  wire b_line_pending = wl_valid_q && (wl_burst_q == wb_bp_q);
+
+  assign b_ready_now = (wb_cnt_q != 0) && b_data_in && !b_line_pending &&
+      (wb_out_q[wb_bp_q*NL_W+:NL_W] == {NL_W{1'b0}});
+  assign s_axi_bvalid = b_ready_now;
+  assign s_axi_bid = wb_id_q[wb_bp_q*ID_W+:ID_W];
+  assign s_axi_bresp = (wb_err_q[wb_bp_q] || wb_strb_err_q[wb_bp_q]) ? AXI_SLVERR : AXI_OKAY;
+
+  // EVENTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_ar_q <= 1'b0;
+      ev_aw_q <= 1'b0;
+      ev_strb_q <= 1'b0;
+      ev_ar_addr_q <= {BL2_PA_W{1'b0}};
+      ev_aw_addr_q <= {BL2_PA_W{1'b0}};
+      ev_strb_addr_q <= {BL2_PA_W{1'b0}};
+      ev_ar_syn_q <= 16'd0;
+      ev_aw_syn_q <= 16'd0;
+      ev_strb_syn_q <= 16'd0;
+      io_evt_valid <= 1'b0;
+      io_evt_code <= 8'd0;
+      io_evt_addr <= {BL2_PA_W{1'b0}};
+      io_evt_syndrome <= 16'd0;
+    end else begin
+      io_evt_valid <= 1'b0;
+      if (ev_ar_q) begin
+        ev_ar_q <= 1'b0;
+        io_evt_valid <= 1'b1;
+        io_evt_code <= BL2_IO_EVT_RD_SHAPE;
+        io_evt_addr <= ev_ar_addr_q;
+        io_evt_syndrome <= ev_ar_syn_q;
+      end else if (ev_aw_q) begin
+        ev_aw_q <= 1'b0;
+        io_evt_valid <= 1'b1;
+        io_evt_code <= BL2_IO_EVT_WR_SHAPE;
+        io_evt_addr <= ev_aw_addr_q;
+        io_evt_syndrome <= ev_aw_syn_q;
+      end else if (ev_strb_q) begin
+        ev_strb_q <= 1'b0;
+        io_evt_valid <= 1'b1;
+        io_evt_code <= BL2_IO_EVT_WR_STRB;
+        io_evt_addr <= ev_strb_addr_q;
+        io_evt_syndrome <= ev_strb_syn_q;
+      end
+
+      if (ar_fire && !ar_shape_ok) begin
+        ev_ar_q <= 1'b1;
+        ev_ar_addr_q <= s_axi_araddr;
+        ev_ar_syn_q <= {s_axi_arlen, s_axi_arid};
+      end
+      if (aw_fire && !aw_shape_ok) begin
+        ev_aw_q <= 1'b1;
+        ev_aw_addr_q <= s_axi_awaddr;
+        ev_aw_syn_q <= {s_axi_awlen, s_axi_awid};
+      end
+      if (wd_line_done && !wd_line_ok) begin
+        ev_strb_q <= 1'b1;
+        ev_strb_addr_q <= {wd_line, {BL2_LINE_OFF_W{1'b0}}};
+        ev_strb_syn_q <= {wb_beats_q[wb_dp_q*9+:8] - 1'b1, wb_id_q[wb_dp_q*ID_W+:ID_W]};
+      end
+    end
+  end
+
+endmodule
