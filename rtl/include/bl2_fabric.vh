@@ -106,3 +106,27 @@ localparam integer FB_MSEQ_W    = 8;
 localparam integer FB_CRC_W     = 16;
 localparam integer FB_WINDOW    = 64;                // selective-repeat window
 localparam integer FB_R1_ECC_W  = 32;                // SECDED per 8 bytes of the region-1 payload
+
+// LINK LAYER
+localparam integer LK_SLOT_W       = 6;              // receive and resend slot, low bits of the message number
+localparam integer LK_FLIT_CRC_W   = 31;             // header bits [30:0] enter the CRC of every flit
+localparam [15:0]  LK_CRC_INIT     = 16'hFFFF;
+localparam integer LK_INIT_DIE_LSB = 0;              // INIT payload: own die id
+localparam integer LK_INIT_ACK     = 2;              // INIT payload: an INIT has been received
+localparam [7:0]   LK_R1_TYPES     = 8'b1000_1111;   // defined region-1 types, one bit per code
+localparam [7:0]   LK_R2_TYPES     = 8'b1011_1111;   // defined region-2 types, one bit per code
+
+// LINK EVENT CODES AND SYNDROME
+localparam [7:0]   LK_EVT_CORRECTED = 8'd1;          // corrected region-1 beat
+localparam [7:0]   LK_EVT_BAD       = 8'd2;          // CRC failure, uncorrectable beat or undefined type
+localparam [7:0]   LK_EVT_GAP       = 8'd3;          // message numbers skipped
+localparam [7:0]   LK_EVT_DUP       = 8'd4;          // duplicate discarded
+localparam [7:0]   LK_EVT_TIMEOUT   = 8'd5;          // ack time-out resend
+localparam [7:0]   LK_EVT_DOWN      = 8'd6;          // link down
+localparam integer LK_SYN_LINK_LSB  = 0;             // 2 bits
+localparam integer LK_SYN_DIE_LSB   = 2;             // 2 bits, remote die
+localparam integer LK_SYN_REGION    = 4;             // 0 region 1, 1 region 2
+localparam integer LK_SYN_INFO_LSB  = 8;             // 8 bits, message number, or the down cause
+localparam [7:0]   LK_DOWN_REPLAY   = 8'd1;
+localparam [7:0]   LK_DOWN_INIT     = 8'd2;
+localparam [7:0]   LK_DOWN_CTRL     = 8'd3;          // per-link reset or cleared enable

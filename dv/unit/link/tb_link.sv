@@ -1,0 +1,781 @@
+// Unit test of two links joined back to back through faulty wires, against a message scoreboard
+
+module tb_link #(
+    parameter int SLICES = 4
+);
+
+`include "bl2_defs.vh"
+`include "bl2_fabric.vh"
+
+  localparam int DELAY = 24;
+  localparam int R1_FLIT_W = FH_W + BL2_BEAT_W + FB_R1_ECC_W;
+  localparam int R2_FLIT_W = FH_W + R2_PAY_W;
+  localparam int REPLAY_TARGET = 64;
+  localparam int DRAIN_LIMIT = 20000;
+  localparam int UP_LIMIT = 3000;
+
+  // RUN SETTINGS
+  int cycles = 40000;
+  int load = 100;
+  int ready_pct = 90;
+  int flip_ppm = 100;
+  int double_ppm = 0;
+  int drop_ppm = 0;
+  int dup_ppm = 0;
+  int dup_flit_ppm = 0;
+  int reset_at = 0;
+  int reset_len = 40;
+  int reset_side = 0;
+  int reset_enable = 0;  // clear the enable instead of setting the reset bit
+  int blackout_at = 0;
+  int blackout_len = 0;
+  int stall_at = 0;
+  int stall_len = 0;
+  int to_link = 256;
+  int replay_limit = 16;
+  int watchdog = 400000;
+  int seed = 1;
+  int strict_replay = 1;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT SIDE SIGNALS, index 0 is die 0 and index 1 is die 1
+  logic link_en[2];
+  logic link_rst[2];
+  logic init_done = 1'b0;
+  wire lnk_up[2];
+
+  wire tx_r1_valid[2];
+  wire [FH_W-1:0] tx_r1_hdr[2];
+  wire [BL2_BEAT_W-1:0] tx_r1_data[2];
+  wire [FB_R1_ECC_W-1:0] tx_r1_ecc[2];
+  wire tx_r2_valid[2];
+  wire [FH_W-1:0] tx_r2_hdr[2];
+  wire [R2_PAY_W-1:0] tx_r2_data[2];
+  wire rx_r1_valid[2];
+  wire [R1_FLIT_W-1:0] rx_r1_flit[2];
+  wire rx_r2_valid[2];
+  wire [R2_FLIT_W-1:0] rx_r2_flit[2];
+
+  logic [SLICES-1:0] fab_r1_valid[2];
+  logic [SLICES*3-1:0] fab_r1_type[2];
+  logic [SLICES*BL2_BEAT_W-1:0] fab_r1_data[2];
+  wire [SLICES-1:0] lnk_r1_ready[2];
+  logic [SLICES-1:0] fab_r2_valid[2];
+  logic [SLICES*3-1:0] fab_r2_type[2];
+  logic [SLICES*R2_PAY_W-1:0] fab_r2_data[2];
+  wire [SLICES-1:0] lnk_r2_ready[2];
+  wire [SLICES-1:0] lnk_r1_dlv_valid[2];
+  wire [2:0] lnk_r1_dlv_type[2];
+  wire lnk_r1_dlv_beat[2];
+  wire [BL2_BEAT_W-1:0] lnk_r1_dlv_data[2];
+  logic [SLICES-1:0] fab_r1_dlv_ready[2];
+  wire [SLICES-1:0] lnk_r2_dlv_valid[2];
+  wire [2:0] lnk_r2_dlv_type[2];
+  wire [R2_PAY_W-1:0] lnk_r2_dlv_data[2];
+  logic [SLICES-1:0] fab_r2_dlv_ready[2];
+  wire [3:0] lnk_evt_valid[2];
+  wire [15:0] lnk_evt_unit[2];
+  wire [31:0] lnk_evt_code[2];
+  wire [4*BL2_PA_W-1:0] lnk_evt_addr[2];
+  wire [63:0] lnk_evt_syndrome[2];
+  wire [3:0] lnk_evt_fatal[2];
+
+  // LINKS AND WIRES
+  // Die 0 uses its link 0 and die 1 its link 2, which face each other.
+  genvar die;
+  generate
+    for (die = 0; die < 2; die = die + 1) begin : g_die
+      bl2_link #(
+          .SLICES(SLICES),
+          .LINK_ID(die * 2)
+      ) u_link (
+          .clk(clk),
+          .rst_n(rst_n),
+          .die_id(2'(die)),
+          .init_done(init_done),
+          .ras_link_en(link_en[die]),
+          .ras_link_rst(link_rst[die]),
+          .ras_to_link(16'(to_link)),
+          .ras_replay_limit(8'(replay_limit)),
+          .lnk_up(lnk_up[die]),
+          .lnk_tx_r1_valid(tx_r1_valid[die]),
+          .lnk_tx_r1_hdr(tx_r1_hdr[die]),
+          .lnk_tx_r1_data(tx_r1_data[die]),
+          .lnk_tx_r1_ecc(tx_r1_ecc[die]),
+          .lnk_tx_r2_valid(tx_r2_valid[die]),
+          .lnk_tx_r2_hdr(tx_r2_hdr[die]),
+          .lnk_tx_r2_data(tx_r2_data[die]),
+          .lnk_rx_r1_valid(rx_r1_valid[die]),
+          .lnk_rx_r1_hdr(rx_r1_flit[die][FH_W-1:0]),
+          .lnk_rx_r1_data(rx_r1_flit[die][FH_W+:BL2_BEAT_W]),
+          .lnk_rx_r1_ecc(rx_r1_flit[die][FH_W+BL2_BEAT_W+:FB_R1_ECC_W]),
+          .lnk_rx_r2_valid(rx_r2_valid[die]),
+          .lnk_rx_r2_hdr(rx_r2_flit[die][FH_W-1:0]),
+          .lnk_rx_r2_data(rx_r2_flit[die][FH_W+:R2_PAY_W]),
+          .fab_r1_valid(fab_r1_valid[die]),
+          .fab_r1_type(fab_r1_type[die]),
+          .fab_r1_data(fab_r1_data[die]),
+          .lnk_r1_ready(lnk_r1_ready[die]),
+          .fab_r2_valid(fab_r2_valid[die]),
+          .fab_r2_type(fab_r2_type[die]),
+          .fab_r2_data(fab_r2_data[die]),
+          .lnk_r2_ready(lnk_r2_ready[die]),
+          .lnk_r1_dlv_valid(lnk_r1_dlv_valid[die]),
+          .lnk_r1_dlv_type(lnk_r1_dlv_type[die]),
+          .lnk_r1_dlv_beat(lnk_r1_dlv_beat[die]),
+          .lnk_r1_dlv_data(lnk_r1_dlv_data[die]),
+          .fab_r1_dlv_ready(fab_r1_dlv_ready[die]),
+          .lnk_r2_dlv_valid(lnk_r2_dlv_valid[die]),
+          .lnk_r2_dlv_type(lnk_r2_dlv_type[die]),
+          .lnk_r2_dlv_data(lnk_r2_dlv_data[die]),
+          .fab_r2_dlv_ready(fab_r2_dlv_ready[die]),
+          .lnk_evt_valid(lnk_evt_valid[die]),
+          .lnk_evt_unit(lnk_evt_unit[die]),
+          .lnk_evt_code(lnk_evt_code[die]),
+          .lnk_evt_addr(lnk_evt_addr[die]),
+          .lnk_evt_syndrome(lnk_evt_syndrome[die]),
+          .lnk_evt_fatal(lnk_evt_fatal[die])
+      );
+
+      tb_link_wire #(
+          .FLIT_W(R1_FLIT_W),
+          .DATA_LSB(FH_W),
+          .DATA_W(BL2_BEAT_W),
+          .LAST_BIT(FH_LAST),
+          .DELAY(DELAY),
+          .SEED(11 + die)
+      ) u_wire_r1 (
+          .clk(clk),
+          .in_valid(tx_r1_valid[die]),
+          .in_flit({tx_r1_ecc[die], tx_r1_data[die], tx_r1_hdr[die]}),
+          .out_valid(rx_r1_valid[1-die]),
+          .out_flit(rx_r1_flit[1-die])
+      );
+
+      tb_link_wire #(
+          .FLIT_W(R2_FLIT_W),
+          .DATA_LSB(FH_W),
+          .DATA_W(R2_PAY_W),
+          .LAST_BIT(FH_LAST),
+          .DELAY(DELAY),
+          .SEED(21 + die)
+      ) u_wire_r2 (
+          .clk(clk),
+          .in_valid(tx_r2_valid[die]),
+          .in_flit({tx_r2_data[die], tx_r2_hdr[die]}),
+          .out_valid(rx_r2_valid[1-die]),
+          .out_flit(rx_r2_flit[1-die])
+      );
+    end
+  endgenerate
+
+  // RANDOM NUMBERS
+  int unsigned rng_state;
+
+  function automatic int unsigned next_random();
+    rng_state = rng_state * 32'd1103515245 + 32'd12345;
+    return rng_state ^ (rng_state >> 16);
+  endfunction
+
+  function automatic bit chance_pct(int pct);
+    return (next_random() % 100) < pct;
+  endfunction
+
+  function automatic logic [255:0] random_beat();
+    logic [255:0] value;
+    for (int part = 0; part < 8; part++) value[part*32+:32] = next_random();
+    return value;
+  endfunction
+
+  // SCOREBOARD
+  // Every message taken by a link is queued per direction, region and destination slice. A
+  // delivery must match the head of its queue. Entries older than the latest link-down may be
+  // lost and are skipped, while no other entry may be skipped.
+  typedef struct {
+    logic [2:0] kind;
+    logic [255:0] beat0;
+    logic [255:0] beat1;
+    int downs;
+    longint taken;
+  } expect_t;
+
+  typedef struct {
+    logic [255:0] beat0;
+    logic [255:0] beat1;
+    int slice;
+  } data_item_t;
+
+  expect_t exp_r1[2][SLICES][$];
+  expect_t exp_r2[2][SLICES][$];
+  data_item_t pending_data[2][SLICES][$];
+
+  int downs = 0;
+  int errors = 0;
+  int sent_r1[2];
+  int sent_r2[2];
+  int got_r1[2];
+  int got_r2[2];
+  int lost = 0;
+  int got_after_reset = 0;
+  longint reset_done_at = 0;
+  longint last_progress = 0;
+  bit traffic_on = 1'b0;
+  bit stalled = 1'b0;
+  logic gen_up_q[2];
+  int first_cycle_takes = 0;
+  int downs_before_blackout = 0;
+  bit mid_data[2][SLICES];
+  logic up_q[2];
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $error("tb_link: cycle %0d: %s", cycle, text);
+  endfunction
+
+  // The head of a queue is checked in place, because the queues are indexed by direction and slice.
+  function automatic bit head_matches(expect_t entry, logic [2:0] kind, logic [255:0] beat0, int width);
+    logic [255:0] mask = (width >= 256) ? {256{1'b1}} : ((256'd1 << width) - 1);
+    return entry.kind == kind && ((entry.beat0 ^ beat0) & mask) == 0;
+  endfunction
+
+  function automatic bit match_r1(int source, int slice, logic [2:0] kind, logic [255:0] beat0);
+    while (exp_r1[source][slice].size() > 0) begin
+      if (head_matches(exp_r1[source][slice][0], kind, beat0, 256)) return 1'b1;
+      if (exp_r1[source][slice][0].downs >= downs) return 1'b0;
+      void'(exp_r1[source][slice].pop_front());
+      lost++;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit match_r2(int source, int slice, logic [2:0] kind, logic [255:0] beat0);
+    while (exp_r2[source][slice].size() > 0) begin
+      if (head_matches(exp_r2[source][slice][0], kind, beat0, 64)) return 1'b1;
+      if (exp_r2[source][slice][0].downs >= downs) return 1'b0;
+      void'(exp_r2[source][slice].pop_front());
+      lost++;
+    end
+    return 1'b0;
+  endfunction
+
+  // LANE STATE OF THE SENDING SLICES
+  logic r1_busy[2][SLICES];
+  logic r1_second[2][SLICES];
+  int r1_dst[2][SLICES];
+  logic [255:0] r1_beat1[2][SLICES];
+  logic r2_busy[2][SLICES];
+  int r2_dst[2][SLICES];
+  data_item_t r2_item[2][SLICES];
+
+  function automatic logic [255:0] r1_command(int dst);
+    logic [255:0] value = random_beat();
+    value[B1_RTAG_LSB+6+:2] = 2'(dst);
+    return value;
+  endfunction
+
+  function automatic logic [63:0] r2_message(int dst);
+    logic [63:0] value = {next_random(), next_random()};
+    value[B2_RTAG_LSB+6+:2] = 2'(dst);
+    return value;
+  endfunction
+
+  // TRAFFIC AND ACCEPTANCE
+  always @(posedge clk) begin
+    expect_t entry;
+    data_item_t item;
+    int dst;
+    logic [2:0] kind;
+
+    for (int side = 0; side < 2; side++) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        // region 2 taken
+        if (fab_r2_valid[side][slice] && lnk_r2_ready[side][slice]) begin
+          entry.kind = fab_r2_type[side][slice*3+:3];
+          entry.beat0 = '0;
+          entry.beat0[63:0] = fab_r2_data[side][slice*R2_PAY_W+:R2_PAY_W];
+          entry.beat1 = '0;
+          entry.downs = downs;
+          entry.taken = cycle;
+          exp_r2[side][r2_dst[side][slice]].push_back(entry);
+          if (entry.kind == R2_DTAG) pending_data[side][slice].push_back(r2_item[side][slice]);
+          r2_busy[side][slice] = 1'b0;
+          sent_r2[side]++;
+        end
+
+        // region 1 taken
+        if (fab_r1_valid[side][slice] && lnk_r1_ready[side][slice]) begin
+          kind = fab_r1_type[side][slice*3+:3];
+          if (r1_second[side][slice]) begin
+            r1_second[side][slice] = 1'b0;
+            r1_busy[side][slice] = 1'b0;
+          end else begin
+            entry.kind = kind;
+            entry.beat0 = fab_r1_data[side][slice*BL2_BEAT_W+:BL2_BEAT_W];
+            entry.beat1 = (kind == R1_DATA) ? r1_beat1[side][slice] : '0;
+            entry.downs = downs;
+            entry.taken = cycle;
+            exp_r1[side][r1_dst[side][slice]].push_back(entry);
+            sent_r1[side]++;
+            if (kind == R1_DATA) r1_second[side][slice] = 1'b1;
+            else r1_busy[side][slice] = 1'b0;
+          end
+        end else if (r1_second[side][slice]) begin
+          if (lnk_up[side]) fail($sformatf("die %0d slice %0d: beat 1 of a data message was not taken", side, slice));
+          r1_second[side][slice] = 1'b0;
+          r1_busy[side][slice] = 1'b0;
+        end
+
+        // When its link goes down a slice forgets the data owed for tags already sent, and
+        // keeps offering anything else, so that it is taken in the first cycle the link is up.
+        if (gen_up_q[side] && !lnk_up[side]) begin
+          if (r1_busy[side][slice] && fab_r1_type[side][slice*3+:3] == R1_DATA) r1_busy[side][slice] = 1'b0;
+          r1_second[side][slice] = 1'b0;
+          pending_data[side][slice].delete();
+        end
+        if (!gen_up_q[side] && lnk_up[side] &&
+            ((fab_r1_valid[side][slice] && lnk_r1_ready[side][slice]) ||
+             (fab_r2_valid[side][slice] && lnk_r2_ready[side][slice]))) begin
+          first_cycle_takes++;
+        end
+
+        // new region 2 message
+        if (!r2_busy[side][slice] && traffic_on && chance_pct(load)) begin
+          dst = (next_random() % 4 == 0) ? (next_random() % SLICES) : slice;
+          r2_dst[side][slice] = dst;
+          r2_busy[side][slice] = 1'b1;
+          case (next_random() % 5)
+            0: kind = R2_PRESP;
+            1: kind = R2_CRESP;
+            2: kind = R2_FRESP;
+            3: kind = R2_QUERY;
+            default: kind = R2_DTAG;
+          endcase
+          if (kind == R2_DTAG) begin
+            if (pending_data[side][slice].size() >= 6) kind = R2_FRESP;
+            item.beat0 = random_beat();
+            item.beat1 = random_beat();
+            item.slice = dst;
+            r2_item[side][slice] = item;
+          end
+          fab_r2_type[side][slice*3+:3] <= kind;
+          fab_r2_data[side][slice*R2_PAY_W+:R2_PAY_W] <= r2_message(dst);
+        end
+        fab_r2_valid[side][slice] <= r2_busy[side][slice];
+
+        // new region 1 message, data ahead of commands when a tag has gone
+        if (r1_second[side][slice]) begin
+          fab_r1_data[side][slice*BL2_BEAT_W+:BL2_BEAT_W] <= r1_beat1[side][slice];
+        end else if (!r1_busy[side][slice] && (traffic_on || pending_data[side][slice].size() > 0)) begin
+          if (pending_data[side][slice].size() > 0 && chance_pct(70)) begin
+            item = pending_data[side][slice].pop_front();
+            r1_dst[side][slice] = item.slice;
+            r1_beat1[side][slice] = item.beat1;
+            r1_busy[side][slice] = 1'b1;
+            fab_r1_type[side][slice*3+:3] <= R1_DATA;
+            fab_r1_data[side][slice*BL2_BEAT_W+:BL2_BEAT_W] <= item.beat0;
+          end else if (traffic_on && chance_pct(load)) begin
+            dst = (next_random() % 4 == 0) ? (next_random() % SLICES) : slice;
+            r1_dst[side][slice] = dst;
+            r1_busy[side][slice] = 1'b1;
+            fab_r1_type[side][slice*3+:3] <= (next_random() % 3 == 0) ? R1_CO : R1_BCAST;
+            fab_r1_data[side][slice*BL2_BEAT_W+:BL2_BEAT_W] <= r1_command(dst);
+          end
+        end
+        fab_r1_valid[side][slice] <= r1_busy[side][slice];
+
+        fab_r1_dlv_ready[side][slice] <= chance_pct(ready_pct) && !(side == 1 && stalled);
+        fab_r2_dlv_ready[side][slice] <= chance_pct(ready_pct) && !(side == 1 && stalled);
+      end
+      gen_up_q[side] = lnk_up[side];
+    end
+  end
+
+  // DELIVERY CHECK
+  always @(posedge clk) begin
+    int source;
+    int taken_r1;
+    int taken_r2;
+    expect_t entry;
+
+    for (int side = 0; side < 2; side++) begin
+      if (up_q[side] && !lnk_up[side]) begin
+        downs++;
+        for (int slice = 0; slice < SLICES; slice++) mid_data[side][slice] = 1'b0;
+      end
+      up_q[side] = lnk_up[side];
+    end
+
+    for (int side = 0; side < 2; side++) begin
+      source = 1 - side;
+      taken_r1 = 0;
+      taken_r2 = 0;
+
+      if (!lnk_up[side] && (lnk_r1_ready[side] != 0 || lnk_r2_ready[side] != 0 ||
+                            lnk_r1_dlv_valid[side] != 0 || lnk_r2_dlv_valid[side] != 0)) begin
+        fail($sformatf("die %0d: transfer offered while the link is down", side));
+      end
+      if ($countones(lnk_r1_dlv_valid[side]) > 1 || $countones(lnk_r2_dlv_valid[side]) > 1) begin
+        fail($sformatf("die %0d: delivery valid to more than one slice", side));
+      end
+
+      for (int slice = 0; slice < SLICES; slice++) begin
+        if (lnk_r2_dlv_valid[side][slice] && fab_r2_dlv_ready[side][slice]) begin
+          taken_r2++;
+          got_r2[side]++;
+          if (!match_r2(source, slice, lnk_r2_dlv_type[side], {192'd0, lnk_r2_dlv_data[side]})) begin
+            fail($sformatf("die %0d slice %0d: region 2 delivery type %0d data %h not expected (%0d queued)",
+                           side, slice, lnk_r2_dlv_type[side], lnk_r2_dlv_data[side],
+                           exp_r2[source][slice].size()));
+          end else begin
+            void'(exp_r2[source][slice].pop_front());
+          end
+        end
+
+        if (lnk_r1_dlv_valid[side][slice] && fab_r1_dlv_ready[side][slice]) begin
+          taken_r1++;
+          if (lnk_r1_dlv_type[side] == R1_DATA && lnk_r1_dlv_beat[side]) begin
+            if (!mid_data[side][slice] || exp_r1[source][slice].size() == 0) begin
+              fail($sformatf("die %0d slice %0d: data beat 1 without beat 0", side, slice));
+            end else begin
+              entry = exp_r1[source][slice].pop_front();
+              if (entry.beat1 !== lnk_r1_dlv_data[side]) begin
+                fail($sformatf("die %0d slice %0d: data beat 1 corrupted", side, slice));
+              end
+              got_r1[side]++;
+            end
+            mid_data[side][slice] = 1'b0;
+          end else begin
+            if (mid_data[side][slice]) fail($sformatf("die %0d slice %0d: data beat 1 missing", side, slice));
+            mid_data[side][slice] = 1'b0;
+            if (lnk_r1_dlv_beat[side]) fail($sformatf("die %0d slice %0d: beat 1 on a one-beat message", side, slice));
+            if (!match_r1(source, slice, lnk_r1_dlv_type[side], lnk_r1_dlv_data[side])) begin
+              fail($sformatf("die %0d slice %0d: region 1 delivery type %0d not expected (%0d queued)",
+                             side, slice, lnk_r1_dlv_type[side], exp_r1[source][slice].size()));
+            end else if (lnk_r1_dlv_type[side] == R1_DATA) begin
+              mid_data[side][slice] = 1'b1;
+            end else begin
+              void'(exp_r1[source][slice].pop_front());
+              got_r1[side]++;
+            end
+          end
+        end
+      end
+
+      if (taken_r1 + taken_r2 > 0) begin
+        last_progress = cycle;
+        if (reset_done_at != 0 && lnk_up[0] && lnk_up[1]) got_after_reset++;
+      end
+    end
+  end
+
+  // REPLAY MEASUREMENT
+  // A replay starts when the receiver queues a nak for a number it found missing and ends when it
+  // takes the good copy of that number. A number whose resend the sender queued on its ack timer
+  // is counted apart.
+  longint detect_at[4][256];
+  bit detect_on[4][256];
+  bit by_timer[4][256];
+  int replays[4];
+  int replay_max = 0;
+  int replay_over = 0;
+  int timer_replays = 0;
+  int timer_max = 0;
+  int timeouts = 0;
+
+  function automatic void replay_probe(int index, bit up, bit nak_push, logic [7:0] nak_seq,
+                                       bit timer_push, logic [7:0] timer_seq, bit accept,
+                                       logic [7:0] accept_seq);
+    int latency;
+    if (!up) begin
+      for (int seq = 0; seq < 256; seq++) begin
+        detect_on[index][seq] = 1'b0;
+        by_timer[index][seq] = 1'b0;
+      end
+      return;
+    end
+    if (timer_push) begin
+      by_timer[index][timer_seq] = 1'b1;
+      timeouts++;
+    end
+    if (nak_push && !detect_on[index][nak_seq]) begin
+      detect_on[index][nak_seq] = 1'b1;
+      detect_at[index][nak_seq] = cycle;
+    end
+    if (accept && detect_on[index][accept_seq]) begin
+      latency = int'(cycle - detect_at[index][accept_seq]);
+      if (by_timer[index][accept_seq]) begin
+        timer_replays++;
+        if (latency > timer_max) timer_max = latency;
+      end else begin
+        replays[index]++;
+        if (latency > replay_max) replay_max = latency;
+        if (latency > REPLAY_TARGET) replay_over++;
+      end
+      detect_on[index][accept_seq] = 1'b0;
+    end
+    if (accept) by_timer[index][accept_seq] = 1'b0;
+  endfunction
+
+`define TB_LINK_PROBE(INDEX, RX, TX) \
+  always @(posedge clk) begin \
+    replay_probe(INDEX, RX.up, RX.fresh_push, RX.fresh_push_seq, \
+                 TX.timeout_wants & TX.replay_taken, TX.seq_base_q, RX.m_accept, RX.m_seq_q); \
+  end
+
+  `TB_LINK_PROBE(0, g_die[1].u_link.u_rx_r1, g_die[0].u_link.u_tx_r1)
+  `TB_LINK_PROBE(1, g_die[1].u_link.u_rx_r2, g_die[0].u_link.u_tx_r2)
+  `TB_LINK_PROBE(2, g_die[0].u_link.u_rx_r1, g_die[1].u_link.u_tx_r1)
+  `TB_LINK_PROBE(3, g_die[0].u_link.u_rx_r2, g_die[1].u_link.u_tx_r2)
+
+  // EVENT COUNTS
+  int events[2][8];
+  int fatal_events = 0;
+
+  always @(posedge clk) begin
+    for (int side = 0; side < 2; side++) begin
+      for (int port = 0; port < 4; port++) begin
+        if (lnk_evt_valid[side][port]) begin
+          if (lnk_evt_unit[side][port*4+:4] != 4'd10) fail("event with a unit other than the link");
+          if (lnk_evt_code[side][port*8+:8] < 8) events[side][lnk_evt_code[side][port*8+:8]]++;
+          if (lnk_evt_fatal[side][port]) fatal_events++;
+        end
+      end
+    end
+  end
+
+  // SEQUENCE
+  function automatic bit queues_settled();
+    for (int side = 0; side < 2; side++) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        for (int index = 0; index < exp_r1[side][slice].size(); index++) begin
+          if (exp_r1[side][slice][index].downs >= downs) return 1'b0;
+        end
+        for (int index = 0; index < exp_r2[side][slice].size(); index++) begin
+          if (exp_r2[side][slice][index].downs >= downs) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_up(string what);
+    longint start = cycle;
+    while (!(lnk_up[0] && lnk_up[1])) begin
+      @(posedge clk);
+      if (cycle - start > UP_LIMIT) begin
+        fail($sformatf("links not up %0d cycles after %s", UP_LIMIT, what));
+        return;
+      end
+    end
+    $display("tb_link: links up %0d cycles after %s", cycle - start, what);
+  endtask
+
+  initial begin
+    longint drain_start;
+
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("load=%d", load));
+    void'($value$plusargs("ready=%d", ready_pct));
+    void'($value$plusargs("flip_ppm=%d", flip_ppm));
+    void'($value$plusargs("double_ppm=%d", double_ppm));
+    void'($value$plusargs("drop_ppm=%d", drop_ppm));
+    void'($value$plusargs("dup_ppm=%d", dup_ppm));
+    void'($value$plusargs("dup_flit_ppm=%d", dup_flit_ppm));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_len=%d", reset_len));
+    void'($value$plusargs("reset_side=%d", reset_side));
+    void'($value$plusargs("reset_enable=%d", reset_enable));
+    void'($value$plusargs("blackout_at=%d", blackout_at));
+    void'($value$plusargs("blackout_len=%d", blackout_len));
+    void'($value$plusargs("stall_at=%d", stall_at));
+    void'($value$plusargs("stall_len=%d", stall_len));
+    void'($value$plusargs("to_link=%d", to_link));
+    void'($value$plusargs("replay_limit=%d", replay_limit));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("strict_replay=%d", strict_replay));
+    // The simulator's seed reaches the test through $urandom unless +seed is given.
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom() % 1000000);
+    rng_state = 32'(seed) * 32'd2654435761 + 32'd7;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+
+    for (int side = 0; side < 2; side++) begin
+      link_en[side] = 1'b0;
+      link_rst[side] = 1'b0;
+      fab_r1_valid[side] = '0;
+      fab_r1_type[side] = '0;
+      fab_r1_data[side] = '0;
+      fab_r2_valid[side] = '0;
+      fab_r2_type[side] = '0;
+      fab_r2_data[side] = '0;
+      fab_r1_dlv_ready[side] = '0;
+      fab_r2_dlv_ready[side] = '0;
+      up_q[side] = 1'b0;
+      gen_up_q[side] = 1'b0;
+      sent_r1[side] = 0;
+      sent_r2[side] = 0;
+      got_r1[side] = 0;
+      got_r2[side] = 0;
+      for (int slice = 0; slice < SLICES; slice++) begin
+        r1_busy[side][slice] = 1'b0;
+        r1_second[side][slice] = 1'b0;
+        r2_busy[side][slice] = 1'b0;
+        mid_data[side][slice] = 1'b0;
+      end
+      for (int code = 0; code < 8; code++) events[side][code] = 0;
+    end
+    for (int index = 0; index < 4; index++) replays[index] = 0;
+
+    g_die[0].u_wire_r1.flip_ppm = flip_ppm;
+    g_die[1].u_wire_r1.flip_ppm = flip_ppm;
+    g_die[0].u_wire_r2.flip_ppm = flip_ppm;
+    g_die[1].u_wire_r2.flip_ppm = flip_ppm;
+    g_die[0].u_wire_r1.double_ppm = double_ppm;
+    g_die[1].u_wire_r1.double_ppm = double_ppm;
+    g_die[0].u_wire_r1.drop_ppm = drop_ppm;
+    g_die[1].u_wire_r1.drop_ppm = drop_ppm;
+    g_die[0].u_wire_r2.drop_ppm = drop_ppm;
+    g_die[1].u_wire_r2.drop_ppm = drop_ppm;
+    g_die[0].u_wire_r1.dup_flit_ppm = dup_flit_ppm;
+    g_die[1].u_wire_r1.dup_flit_ppm = dup_flit_ppm;
+    g_die[0].u_wire_r2.dup_flit_ppm = dup_flit_ppm;
+    g_die[1].u_wire_r2.dup_flit_ppm = dup_flit_ppm;
+    g_die[0].u_wire_r1.dup_ppm = dup_ppm;
+    g_die[1].u_wire_r1.dup_ppm = dup_ppm;
+    g_die[0].u_wire_r2.dup_ppm = dup_ppm;
+    g_die[1].u_wire_r2.dup_ppm = dup_ppm;
+
+    $display("tb_link: seed %0d, %0d cycles, load %0d%%, ready %0d%%, flips %0d ppm, double %0d ppm, drops %0d ppm, dups %0d ppm, flit dups %0d ppm, reset at %0d",
+             seed, cycles, load, ready_pct, flip_ppm, double_ppm, drop_ppm, dup_ppm, dup_flit_ppm, reset_at);
+
+    // Both ends leave reset, the enables are set, and the init sweep ends some cycles later at
+    // die 1, so the two handshakes start apart.
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    link_en[0] = 1'b1;
+    link_en[1] = 1'b1;
+    @(posedge clk);
+    init_done = 1'b1;
+    wait_up("reset");
+
+    traffic_on = 1'b1;
+    last_progress = cycle;
+
+    // Every region-1 flit from die 0 is lost for a while, which must end in a replay-limit
+    // link down and a new link init. Die 1 stops taking deliveries for a while.
+    if (blackout_at > 0) begin
+      fork
+        begin
+          repeat (blackout_at) @(posedge clk);
+          $display("tb_link: region 1 wire from die 0 dark at cycle %0d", cycle);
+          downs_before_blackout = downs;
+          g_die[0].u_wire_r1.blackout = 1'b1;
+          repeat (blackout_len) @(posedge clk);
+          g_die[0].u_wire_r1.blackout = 1'b0;
+          wait_up("the dark wire");
+          if (downs == downs_before_blackout) fail("the dark wire did not take the link down");
+          reset_done_at = cycle;
+        end
+      join_none
+    end
+    if (stall_at > 0) begin
+      fork
+        begin
+          repeat (stall_at) @(posedge clk);
+          $display("tb_link: die 1 stops taking deliveries at cycle %0d", cycle);
+          stalled = 1'b1;
+          repeat (stall_len) @(posedge clk);
+          stalled = 1'b0;
+        end
+      join_none
+    end
+    if (reset_at > 0) begin
+      repeat (reset_at) @(posedge clk);
+      $display("tb_link: %s of die %0d at cycle %0d", reset_enable ? "link disable" : "per-link reset",
+               reset_side, cycle);
+      if (reset_enable != 0) link_en[reset_side] = 1'b0;
+      else link_rst[reset_side] = 1'b1;
+      repeat (reset_len) @(posedge clk);
+      link_en[reset_side] = 1'b1;
+      link_rst[reset_side] = 1'b0;
+      wait_up("the per-link reset");
+      reset_done_at = cycle;
+      repeat (cycles - reset_at) @(posedge clk);
+    end else begin
+      repeat (cycles) @(posedge clk);
+    end
+
+    traffic_on = 1'b0;
+    drain_start = cycle;
+    while (!queues_settled() && cycle - drain_start < DRAIN_LIMIT) @(posedge clk);
+    repeat (200) @(posedge clk);
+
+    for (int side = 0; side < 2; side++) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
+        for (int index = 0; index < exp_r1[side][slice].size(); index++) begin
+          if (exp_r1[side][slice][index].downs >= downs) begin
+            fail($sformatf("die %0d to slice %0d: region 1 message taken at cycle %0d never delivered",
+                           side, slice, exp_r1[side][slice][index].taken));
+          end else begin
+            lost++;
+          end
+        end
+        for (int index = 0; index < exp_r2[side][slice].size(); index++) begin
+          if (exp_r2[side][slice][index].downs >= downs) begin
+            fail($sformatf("die %0d to slice %0d: region 2 message taken at cycle %0d never delivered",
+                           side, slice, exp_r2[side][slice][index].taken));
+          end else begin
+            lost++;
+          end
+        end
+      end
+    end
+
+    if ((reset_at > 0 || blackout_at > 0) && got_after_reset == 0) fail("no traffic after the link came back");
+    if (reset_at > 0 && load == 100 && first_cycle_takes == 0) fail("nothing taken in the first cycle after link init");
+    if (got_r1[0] + got_r1[1] + got_r2[0] + got_r2[1] == 0) fail("nothing delivered");
+
+    $display("tb_link: transfers taken in the first cycle of link up %0d", first_cycle_takes);
+    $display("tb_link: sent r1 %0d/%0d r2 %0d/%0d, delivered r1 %0d/%0d r2 %0d/%0d, lost at link down %0d, link downs %0d",
+             sent_r1[0], sent_r1[1], sent_r2[0], sent_r2[1], got_r1[1], got_r1[0], got_r2[1], got_r2[0], lost, downs);
+    $display("tb_link: wire faults r1 flips %0d/%0d doubles %0d/%0d drops %0d/%0d dups %0d/%0d flit dups %0d/%0d, r2 flips %0d/%0d drops %0d/%0d dups %0d/%0d flit dups %0d/%0d",
+             g_die[0].u_wire_r1.flips, g_die[1].u_wire_r1.flips, g_die[0].u_wire_r1.doubles,
+             g_die[1].u_wire_r1.doubles, g_die[0].u_wire_r1.drops, g_die[1].u_wire_r1.drops,
+             g_die[0].u_wire_r1.dups, g_die[1].u_wire_r1.dups, g_die[0].u_wire_r1.dup_flits,
+             g_die[1].u_wire_r1.dup_flits, g_die[0].u_wire_r2.flips, g_die[1].u_wire_r2.flips,
+             g_die[0].u_wire_r2.drops, g_die[1].u_wire_r2.drops, g_die[0].u_wire_r2.dups,
+             g_die[1].u_wire_r2.dups, g_die[0].u_wire_r2.dup_flits, g_die[1].u_wire_r2.dup_flits);
+    $display("tb_link: events corrected %0d bad %0d gap %0d duplicate %0d time-out %0d down %0d (fatal %0d)",
+             events[0][1] + events[1][1], events[0][2] + events[1][2], events[0][3] + events[1][3],
+             events[0][4] + events[1][4], events[0][5] + events[1][5], events[0][6] + events[1][6],
+             fatal_events);
+    $display("tb_link: nak replays %0d, over %0d cycles %0d, ack-timer recoveries %0d (max %0d cycles), time-out resends %0d",
+             replays[0] + replays[1] + replays[2] + replays[3], REPLAY_TARGET, replay_over,
+             timer_replays, timer_max, timeouts);
+    $display("replay max %0d cycles, target %0d", replay_max, REPLAY_TARGET);
+    $display("figure link_replay: measured %0d cycles, target %0d", replay_max, REPLAY_TARGET);
+    if (strict_replay != 0 && replay_max > REPLAY_TARGET) fail("a nak replay took longer than the target");
+
+    if (errors == 0) begin
+      $display("tb_link: PASS, %0d cycles", cycle);
+    end else begin
+      $fatal(1, "tb_link failed with %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > watchdog) $fatal(1, "tb_link: watchdog expired at cycle %0d", cycle);
+    if (traffic_on && !stalled && cycle - last_progress > 5000) begin
+      $fatal(1, "tb_link: no delivery for 5000 cycles at cycle %0d", cycle);
+    end
+  end
+
+endmodule

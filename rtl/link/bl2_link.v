@@ -1,0 +1,625 @@
+// Fabric link layer of one link with slice multiplexing on both regions
+module bl2_link #(
+    parameter integer SLICES = 4,
+    parameter integer LINK_ID = 0
+) (
+    clk,
+    rst_n,
+    die_id,
+    init_done,
+    ras_link_en,
+    ras_link_rst,
+    ras_to_link,
+    ras_replay_limit,
+    lnk_up,
+    lnk_tx_r1_valid,
+    lnk_tx_r1_hdr,
+    lnk_tx_r1_data,
+    lnk_tx_r1_ecc,
+    lnk_tx_r2_valid,
+    lnk_tx_r2_hdr,
+    lnk_tx_r2_data,
+    lnk_rx_r1_valid,
+    lnk_rx_r1_hdr,
+    lnk_rx_r1_data,
+    lnk_rx_r1_ecc,
+    lnk_rx_r2_valid,
+    lnk_rx_r2_hdr,
+    lnk_rx_r2_data,
+    fab_r1_valid,
+    fab_r1_type,
+    fab_r1_data,
+    lnk_r1_ready,
+    fab_r2_valid,
+    fab_r2_type,
+    fab_r2_data,
+    lnk_r2_ready,
+    lnk_r1_dlv_valid,
+    lnk_r1_dlv_type,
+    lnk_r1_dlv_beat,
+    lnk_r1_dlv_data,
+    fab_r1_dlv_ready,
+    lnk_r2_dlv_valid,
+    lnk_r2_dlv_type,
+    lnk_r2_dlv_data,
+    fab_r2_dlv_ready,
+    lnk_evt_valid,
+    lnk_evt_unit,
+    lnk_evt_code,
+    lnk_evt_addr,
+    lnk_evt_syndrome,
+    lnk_evt_fatal
+);
+
+`include "bl2_defs.vh"
+`include "bl2_fabric.vh"
+`include "bl2_regs.vh"
+
+  localparam integer SL_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+  localparam integer EVT_PORTS = 4;
+  localparam integer ORDER_DEPTH = 16;
+  localparam integer RTAG_SLICE_LSB = 6;  // rtag is {die, slice, tracker}
+  localparam [1:0] LINK_NUM = LINK_ID[1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [1:0] die_id;
+  input wire init_done;
+  input wire ras_link_en;
+  input wire ras_link_rst;
+  input wire [15:0] ras_to_link;
+  input wire [7:0] ras_replay_limit;
+  output wire lnk_up;
+
+  output wire lnk_tx_r1_valid;
+  output wire [FH_W-1:0] lnk_tx_r1_hdr;
+  output wire [BL2_BEAT_W-1:0] lnk_tx_r1_data;
+  output wire [FB_R1_ECC_W-1:0] lnk_tx_r1_ecc;
+  output wire lnk_tx_r2_valid;
+  output wire [FH_W-1:0] lnk_tx_r2_hdr;
+  output wire [R2_PAY_W-1:0] lnk_tx_r2_data;
+  input wire lnk_rx_r1_valid;
+  input wire [FH_W-1:0] lnk_rx_r1_hdr;
+  input wire [BL2_BEAT_W-1:0] lnk_rx_r1_data;
+  input wire [FB_R1_ECC_W-1:0] lnk_rx_r1_ecc;
+  input wire lnk_rx_r2_valid;
+  input wire [FH_W-1:0] lnk_rx_r2_hdr;
+  input wire [R2_PAY_W-1:0] lnk_rx_r2_data;
+
+  input wire [SLICES-1:0] fab_r1_valid;
+  input wire [SLICES*3-1:0] fab_r1_type;
+  input wire [SLICES*BL2_BEAT_W-1:0] fab_r1_data;
+  output wire [SLICES-1:0] lnk_r1_ready;
+  input wire [SLICES-1:0] fab_r2_valid;
+  input wire [SLICES*3-1:0] fab_r2_type;
+  input wire [SLICES*R2_PAY_W-1:0] fab_r2_data;
+  output wire [SLICES-1:0] lnk_r2_ready;
+
+  output wire [SLICES-1:0] lnk_r1_dlv_valid;
+  output wire [2:0] lnk_r1_dlv_type;
+  output wire lnk_r1_dlv_beat;
+  output wire [BL2_BEAT_W-1:0] lnk_r1_dlv_data;
+  input wire [SLICES-1:0] fab_r1_dlv_ready;
+  output wire [SLICES-1:0] lnk_r2_dlv_valid;
+  output wire [2:0] lnk_r2_dlv_type;
+  output wire [R2_PAY_W-1:0] lnk_r2_dlv_data;
+  input wire [SLICES-1:0] fab_r2_dlv_ready;
+
+  output wire [EVT_PORTS-1:0] lnk_evt_valid;
+  output wire [EVT_PORTS*4-1:0] lnk_evt_unit;
+  output wire [EVT_PORTS*8-1:0] lnk_evt_code;
+  output wire [EVT_PORTS*BL2_PA_W-1:0] lnk_evt_addr;
+  output wire [EVT_PORTS*16-1:0] lnk_evt_syndrome;
+  output wire [EVT_PORTS-1:0] lnk_evt_fatal;
+
+  // LINK STATE
+  wire go = ras_link_en & init_done & ~ras_link_rst;
+
+  // The limits are quasi-static, so a register copy takes them off the timer compare paths.
+  reg [15:0] to_link_q;
+  reg [7:0] replay_limit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      to_link_q <= 16'd0;
+      replay_limit_q <= 8'd0;
+    end else begin
+      to_link_q <= ras_to_link;
+      replay_limit_q <= ras_replay_limit;
+    end
+  end
+
+  wire r1_up;
+  wire r1_init_send;
+  wire r1_init_ack_out;
+  wire r1_init_seen;
+  wire r1_init_ack_in;
+  wire r1_init1_sent;
+  wire r1_replay_over;
+  wire r1_timeout;
+  wire r1_tx_clear;
+  wire r1_rx_clear;
+  wire r2_up;
+  wire r2_init_send;
+  wire r2_init_ack_out;
+  wire r2_init_seen;
+  wire r2_init_ack_in;
+  wire r2_init1_sent;
+  wire r2_replay_over;
+  wire r2_timeout;
+  wire r2_tx_clear;
+  wire r2_rx_clear;
+
+  // An INIT with bit 2 clear while up means that the peer has restarted. The peer's last INIT
+  // flits with bit 2 set still arrive after this end is up and are ignored.
+  wire link_up = r1_up & r2_up;
+  wire peer_restart = (r1_init_seen & ~r1_init_ack_in & r1_up) | (r2_init_seen & ~r2_init_ack_in & r2_up);
+  wire replay_over = r1_replay_over | r2_replay_over;
+  wire restart = replay_over | peer_restart;
+
+  assign lnk_up = link_up;
+
+  bl2_link_init u_init_r1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .go(go),
+      .restart(restart),
+      .clear_done(r1_tx_clear & r1_rx_clear),
+      .init_seen(r1_init_seen),
+      .init_ack_in(r1_init_ack_in),
+      .init1_sent(r1_init1_sent),
+      .up(r1_up),
+      .init_send(r1_init_send),
+      .init_ack_out(r1_init_ack_out)
+  );
+
+  bl2_link_init u_init_r2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .go(go),
+      .restart(restart),
+      .clear_done(r2_tx_clear & r2_rx_clear),
+      .init_seen(r2_init_seen),
+      .init_ack_in(r2_init_ack_in),
+      .init1_sent(r2_init1_sent),
+      .up(r2_up),
+      .init_send(r2_init_send),
+      .init_ack_out(r2_init_ack_out)
+  );
+
+  // SLICE INDEX HELPERS
+  function [SL_W-1:0] onehot_index;
+    input [SLICES-1:0] onehot;
+    integer index;
+    begin
+      onehot_index = {SL_W{1'b0}};
+      for (index = 0; index < SLICES; index = index + 1) begin
+        if (onehot[index]) onehot_index = index[SL_W-1:0];
+      end
+    end
+  endfunction
+
+  // With one slice the tag's slice field is ignored.
+  function [SL_W-1:0] tag_slice;
+    input [SL_W-1:0] field;
+    begin
+      if (SLICES > 1) tag_slice = field;
+      else tag_slice = {SL_W{1'b0}};
+    end
+  endfunction
+
+  // DATA ORDER ON TRANSMIT
+  // Data messages leave in the slice order of their data tags, so that the receiver can pair
+  // the k-th tag with the k-th data message.
+  wire order_push;
+  wire order_pop;
+  wire [SL_W-1:0] order_push_slice;
+  wire [SL_W-1:0] order_head;
+  wire order_full;
+  wire order_empty;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+  wire [$clog2(ORDER_DEPTH+1)-1:0] dtag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bl2_fifo #(
+      .DEPTH(ORDER_DEPTH),
+      .WIDTH(SL_W)
+  ) u_tx_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(order_push),
+      .wdata(order_push_slice),
+      .pop(order_pop),
+      .rdata(order_head),
+      .full(order_full),
+      .empty(order_empty),
+      .count(order_count)
+  );
+
+  // REGION 1 TRANSMIT MUX
+  wire r1_msg_ready;
+  wire r1_msg_second;
+  wire [SLICES-1:0] r1_eligible;
+  wire [SLICES-1:0] r1_grant;
+  reg [SL_W-1:0] r1_lock_q;
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_r1_elig
+      wire is_data = (fab_r1_type[slice*3+:3] == R1_DATA);
+      assign r1_eligible[slice] = fab_r1_valid[slice] &
+          (~is_data | (~order_empty & (order_head == slice[SL_W-1:0])));
+    end
+  endgenerate
+
+  wire r1_first_ok = link_up & r1_msg_ready & ~r1_msg_second;
+
+  bl2_rr_arb #(
+      .N(SLICES)
+  ) u_arb_r1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(r1_eligible & {SLICES{r1_first_ok}}),
+      .adv(1'b1),
+      .grant(r1_grant)
+  );
+
+  wire [SL_W-1:0] r1_grant_slice = onehot_index(r1_grant);
+  wire [SL_W-1:0] r1_sel = r1_msg_second ? r1_lock_q : r1_grant_slice;
+  wire [2:0] r1_sel_type = fab_r1_type[r1_sel*3+:3];
+  wire [BL2_BEAT_W-1:0] r1_sel_data = fab_r1_data[r1_sel*BL2_BEAT_W+:BL2_BEAT_W];
+  wire r1_first_take = |r1_grant;
+
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_r1_ready
+      assign lnk_r1_ready[slice] = r1_msg_second ? (r1_lock_q == slice[SL_W-1:0]) : r1_grant[slice];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r1_lock_q <= {SL_W{1'b0}};
+    else if (r1_first_take) r1_lock_q <= r1_grant_slice;
+  end
+
+  assign order_pop = r1_msg_second | (~link_up & ~order_empty);
+
+  // REGION 2 TRANSMIT MUX
+  wire r2_msg_ready;
+  wire [SLICES-1:0] r2_eligible;
+  wire [SLICES-1:0] r2_grant;
+
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_r2_elig
+      wire is_tag = (fab_r2_type[slice*3+:3] == R2_DTAG);
+      assign r2_eligible[slice] = fab_r2_valid[slice] & (~is_tag | ~order_full);
+    end
+  endgenerate
+
+  bl2_rr_arb #(
+      .N(SLICES)
+  ) u_arb_r2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(r2_eligible & {SLICES{link_up & r2_msg_ready}}),
+      .adv(1'b1),
+      .grant(r2_grant)
+  );
+
+  wire [SL_W-1:0] r2_sel = onehot_index(r2_grant);
+  wire [2:0] r2_sel_type = fab_r2_type[r2_sel*3+:3];
+  wire [R2_PAY_W-1:0] r2_sel_data = fab_r2_data[r2_sel*R2_PAY_W+:R2_PAY_W];
+  wire r2_take = |r2_grant;
+
+  assign lnk_r2_ready = r2_grant;
+  assign order_push = r2_take & (r2_sel_type == R2_DTAG);
+  assign order_push_slice = r2_sel;
+
+  // REGION 1
+  wire [FB_MSEQ_W-1:0] r1_ack_value;
+  wire r1_ack_req;
+  wire r1_ack_sent;
+  wire r1_nak_valid;
+  wire [FB_MSEQ_W-1:0] r1_nak_seq;
+  wire r1_nak_taken;
+  wire r1_peer_ack_valid;
+  wire [FB_MSEQ_W-1:0] r1_peer_ack;
+  wire r1_peer_nak_valid;
+  wire [FB_MSEQ_W-1:0] r1_peer_nak;
+  wire [LK_SLOT_W-1:0] r1_peer_nak_slot_early;
+  wire r1_dlv_valid;
+  wire [2:0] r1_dlv_type;
+  wire r1_dlv_beat;
+  wire r1_dlv_last;
+  wire r1_dlv_ready;
+  wire r1_evt_valid;
+  wire [7:0] r1_evt_code;
+  wire [FB_MSEQ_W-1:0] r1_evt_seq;
+  wire r1_evt_corrected;
+
+  bl2_link_tx #(
+      .PAY_W(BL2_BEAT_W),
+      .ECC_EN(1),
+      .ECC_OUT_W(FB_R1_ECC_W),
+      .MULTI_EN(1),
+      .MULTI_TYPE(R1_DATA),
+      .INIT_TYPE(R1_INIT)
+  ) u_tx_r1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .up(r1_up),
+      .init_send(r1_init_send),
+      .init_ack(r1_init_ack_out),
+      .die_id(die_id),
+      .clear_done(r1_tx_clear),
+      .msg_valid(r1_first_take),
+      .msg_type(r1_sel_type),
+      .msg_data(r1_sel_data),
+      .msg_ready(r1_msg_ready),
+      .msg_second(r1_msg_second),
+      .ack_value(r1_ack_value),
+      .ack_req(r1_ack_req),
+      .ack_sent(r1_ack_sent),
+      .nak_valid(r1_nak_valid),
+      .nak_seq(r1_nak_seq),
+      .nak_taken(r1_nak_taken),
+      .peer_ack_valid(r1_peer_ack_valid),
+      .peer_ack(r1_peer_ack),
+      .peer_nak_valid(r1_peer_nak_valid),
+      .peer_nak(r1_peer_nak),
+      .peer_nak_slot_early(r1_peer_nak_slot_early),
+      .to_link(to_link_q),
+      .replay_limit(replay_limit_q),
+      .tx_valid(lnk_tx_r1_valid),
+      .tx_hdr(lnk_tx_r1_hdr),
+      .tx_data(lnk_tx_r1_data),
+      .tx_ecc(lnk_tx_r1_ecc),
+      .init1_sent(r1_init1_sent),
+      .replay_over(r1_replay_over),
+      .timeout_resend(r1_timeout)
+  );
+
+  bl2_link_rx #(
+      .PAY_W(BL2_BEAT_W),
+      .ECC_EN(1),
+      .ECC_IN_W(FB_R1_ECC_W),
+      .MULTI_EN(1),
+      .MULTI_TYPE(R1_DATA),
+      .INIT_TYPE(R1_INIT),
+      .TYPES_OK(LK_R1_TYPES)
+  ) u_rx_r1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .listen(go),
+      .up(r1_up),
+      .dlv_en(link_up),
+      .rx_valid(lnk_rx_r1_valid),
+      .rx_hdr(lnk_rx_r1_hdr),
+      .rx_data(lnk_rx_r1_data),
+      .rx_ecc(lnk_rx_r1_ecc),
+      .init_seen(r1_init_seen),
+      .init_ack(r1_init_ack_in),
+      .peer_ack_valid(r1_peer_ack_valid),
+      .peer_ack(r1_peer_ack),
+      .peer_nak_valid(r1_peer_nak_valid),
+      .peer_nak(r1_peer_nak),
+      .peer_nak_slot_early(r1_peer_nak_slot_early),
+      .ack_value(r1_ack_value),
+      .ack_req(r1_ack_req),
+      .ack_sent(r1_ack_sent),
+      .nak_valid(r1_nak_valid),
+      .nak_seq(r1_nak_seq),
+      .nak_taken(r1_nak_taken),
+      .clear_done(r1_rx_clear),
+      .dlv_valid(r1_dlv_valid),
+      .dlv_type(r1_dlv_type),
+      .dlv_beat(r1_dlv_beat),
+      .dlv_last(r1_dlv_last),
+      .dlv_data(lnk_r1_dlv_data),
+      .dlv_ready(r1_dlv_ready),
+      .evt_msg_valid(r1_evt_valid),
+      .evt_msg_code(r1_evt_code),
+      .evt_msg_seq(r1_evt_seq),
+      .evt_corrected(r1_evt_corrected)
+  );
+
+  // REGION 2
+  wire [FB_MSEQ_W-1:0] r2_ack_value;
+  wire r2_ack_req;
+  wire r2_ack_sent;
+  wire r2_nak_valid;
+  wire [FB_MSEQ_W-1:0] r2_nak_seq;
+  wire r2_nak_taken;
+  wire r2_peer_ack_valid;
+  wire [FB_MSEQ_W-1:0] r2_peer_ack;
+  wire r2_peer_nak_valid;
+  wire [FB_MSEQ_W-1:0] r2_peer_nak;
+  wire [LK_SLOT_W-1:0] r2_peer_nak_slot_early;
+  wire r2_dlv_valid;
+  wire r2_dlv_ready;
+  wire r2_evt_valid;
+  wire [7:0] r2_evt_code;
+  wire [FB_MSEQ_W-1:0] r2_evt_seq;
+
+  // Region 2 has no check bits and one flit per message, so these outputs stay constant.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] r2_tx_ecc;
+  wire r2_dlv_beat;
+  wire r2_dlv_last;
+  wire r2_evt_corrected;
+  wire r2_msg_second;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bl2_link_tx #(
+      .PAY_W(R2_PAY_W),
+      .ECC_EN(0),
+      .ECC_OUT_W(8),
+      .MULTI_EN(0),
+      .MULTI_TYPE(R2_IDLE),
+      .INIT_TYPE(R2_INIT)
+  ) u_tx_r2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .up(r2_up),
+      .init_send(r2_init_send),
+      .init_ack(r2_init_ack_out),
+      .die_id(die_id),
+      .clear_done(r2_tx_clear),
+      .msg_valid(r2_take),
+      .msg_type(r2_sel_type),
+      .msg_data(r2_sel_data),
+      .msg_ready(r2_msg_ready),
+      .msg_second(r2_msg_second),
+      .ack_value(r2_ack_value),
+      .ack_req(r2_ack_req),
+      .ack_sent(r2_ack_sent),
+      .nak_valid(r2_nak_valid),
+      .nak_seq(r2_nak_seq),
+      .nak_taken(r2_nak_taken),
+      .peer_ack_valid(r2_peer_ack_valid),
+      .peer_ack(r2_peer_ack),
+      .peer_nak_valid(r2_peer_nak_valid),
+      .peer_nak(r2_peer_nak),
+      .peer_nak_slot_early(r2_peer_nak_slot_early),
+      .to_link(to_link_q),
+      .replay_limit(replay_limit_q),
+      .tx_valid(lnk_tx_r2_valid),
+      .tx_hdr(lnk_tx_r2_hdr),
+      .tx_data(lnk_tx_r2_data),
+      .tx_ecc(r2_tx_ecc),
+      .init1_sent(r2_init1_sent),
+      .replay_over(r2_replay_over),
+      .timeout_resend(r2_timeout)
+  );
+
+  bl2_link_rx #(
+      .PAY_W(R2_PAY_W),
+      .ECC_EN(0),
+      .ECC_IN_W(8),
+      .MULTI_EN(0),
+      .MULTI_TYPE(R2_IDLE),
+      .INIT_TYPE(R2_INIT),
+      .TYPES_OK(LK_R2_TYPES)
+  ) u_rx_r2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .listen(go),
+      .up(r2_up),
+      .dlv_en(link_up),
+      .rx_valid(lnk_rx_r2_valid),
+      .rx_hdr(lnk_rx_r2_hdr),
+      .rx_data(lnk_rx_r2_data),
+      .rx_ecc(8'd0),
+      .init_seen(r2_init_seen),
+      .init_ack(r2_init_ack_in),
+      .peer_ack_valid(r2_peer_ack_valid),
+      .peer_ack(r2_peer_ack),
+      .peer_nak_valid(r2_peer_nak_valid),
+      .peer_nak(r2_peer_nak),
+      .peer_nak_slot_early(r2_peer_nak_slot_early),
+      .ack_value(r2_ack_value),
+      .ack_req(r2_ack_req),
+      .ack_sent(r2_ack_sent),
+      .nak_valid(r2_nak_valid),
+      .nak_seq(r2_nak_seq),
+      .nak_taken(r2_nak_taken),
+      .clear_done(r2_rx_clear),
+      .dlv_valid(r2_dlv_valid),
+      .dlv_type(lnk_r2_dlv_type),
+      .dlv_beat(r2_dlv_beat),
+      .dlv_last(r2_dlv_last),
+      .dlv_data(lnk_r2_dlv_data),
+      .dlv_ready(r2_dlv_ready),
+      .evt_msg_valid(r2_evt_valid),
+      .evt_msg_code(r2_evt_code),
+      .evt_msg_seq(r2_evt_seq),
+      .evt_corrected(r2_evt_corrected)
+  );
+
+  // DATA TAG PAIRING ON RECEIVE
+  wire dtag_push;
+  wire dtag_pop;
+  wire [SL_W-1:0] dtag_head;
+  wire dtag_full;
+  wire dtag_empty;
+
+  wire r2_is_tag = (lnk_r2_dlv_type == R2_DTAG);
+  wire [SL_W-1:0] r2_slice = tag_slice(lnk_r2_dlv_data[B2_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
+  wire r1_is_data = (r1_dlv_type == R1_DATA);
+  wire [SL_W-1:0] r1_slice = r1_is_data ? dtag_head : tag_slice(lnk_r1_dlv_data[B1_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
+
+  bl2_fifo #(
+      .DEPTH(ORDER_DEPTH),
+      .WIDTH(SL_W)
+  ) u_rx_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(dtag_push),
+      .wdata(r2_slice),
+      .pop(dtag_pop),
+      .rdata(dtag_head),
+      .full(dtag_full),
+      .empty(dtag_empty),
+      .count(dtag_count)
+  );
+
+  // RECEIVE DEMUX
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_demux
+      assign lnk_r2_dlv_valid[slice] = r2_dlv_valid & (r2_slice == slice[SL_W-1:0]) & (~r2_is_tag | ~dtag_full);
+      assign lnk_r1_dlv_valid[slice] = r1_dlv_valid & (r1_slice == slice[SL_W-1:0]) & (~r1_is_data | ~dtag_empty);
+    end
+  endgenerate
+
+  assign r2_dlv_ready = |(lnk_r2_dlv_valid & fab_r2_dlv_ready);
+  assign r1_dlv_ready = |(lnk_r1_dlv_valid & fab_r1_dlv_ready);
+  assign lnk_r1_dlv_type = r1_dlv_type;
+  assign lnk_r1_dlv_beat = r1_dlv_beat;
+
+  assign dtag_push = r2_dlv_ready & r2_is_tag;
+  assign dtag_pop = (r1_dlv_ready & r1_is_data & r1_dlv_last) | (~link_up & ~dtag_empty);
+
+  // EVENTS
+  // Region 1 and region 2 message events and corrected region-1 beats each have a port of their
+  // own. Link down and the time-out resends of both regions share the last port, where time-outs
+  // in one cycle with a down or with each other are counted once.
+  wire [1:0] remote_die = die_id + LINK_NUM + 2'd1;
+  wire [7:0] syn_base = {3'b000, 1'b0, remote_die, LINK_NUM};
+
+  reg down_q;
+  reg [7:0] down_cause_q;
+  reg down_fatal_q;
+  reg time_q;
+  reg time_region_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_q <= 1'b0;
+      down_cause_q <= 8'd0;
+      down_fatal_q <= 1'b0;
+      time_q <= 1'b0;
+      time_region_q <= 1'b0;
+    end else begin
+      down_q <= link_up & (~go | restart);
+      down_cause_q <= ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY : LK_DOWN_INIT;
+      down_fatal_q <= ras_link_en;
+      time_q <= r1_timeout | r2_timeout;
+      time_region_q <= ~r1_timeout;
+    end
+  end
+
+  wire [15:0] r1_syn = {r1_evt_seq, syn_base};
+  wire [15:0] r2_syn = {r2_evt_seq, syn_base | (8'd1 << LK_SYN_REGION)};
+  wire [15:0] corr_syn = {8'd0, syn_base};
+  wire [15:0] link_syn = down_q ? {down_cause_q, syn_base} :
+                         {8'd0, syn_base | ({7'd0, time_region_q} << LK_SYN_REGION)};
+
+  assign lnk_evt_valid = {down_q | time_q, r1_evt_corrected, r2_evt_valid, r1_evt_valid};
+  assign lnk_evt_unit = {EVT_PORTS{BL2_UNIT_LINK}};
+  assign lnk_evt_code = {down_q ? LK_EVT_DOWN : LK_EVT_TIMEOUT, LK_EVT_CORRECTED, r2_evt_code, r1_evt_code};
+  assign lnk_evt_addr = {EVT_PORTS * BL2_PA_W{1'b0}};
+  assign lnk_evt_syndrome = {link_syn, corr_syn, r2_syn, r1_syn};
+  assign lnk_evt_fatal = {down_q & down_fatal_q, 3'b000};
+
+endmodule

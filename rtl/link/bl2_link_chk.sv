@@ -1,0 +1,247 @@
+// Assertions on the link layer windows, delivery order and slice handshakes, bound to every bl2_link
+module bl2_link_chk #(
+    parameter integer SLICES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire go,
+    input wire lnk_up,
+    input wire lnk_tx_r1_valid,
+    input wire lnk_tx_r2_valid,
+    input wire [SLICES-1:0] fab_r1_valid,
+    input wire [SLICES*3-1:0] fab_r1_type,
+    input wire [SLICES-1:0] lnk_r1_ready,
+    input wire [SLICES-1:0] lnk_r2_ready,
+    input wire [SLICES-1:0] lnk_r1_dlv_valid,
+    input wire [2:0] lnk_r1_dlv_type,
+    input wire lnk_r1_dlv_beat,
+    input wire [255:0] lnk_r1_dlv_data,
+    input wire [SLICES-1:0] fab_r1_dlv_ready,
+    input wire [SLICES-1:0] lnk_r2_dlv_valid,
+    input wire [63:0] lnk_r2_dlv_data,
+    input wire [SLICES-1:0] fab_r2_dlv_ready,
+    // region 1 window
+    input wire r1_up,
+    input wire [7:0] r1_tx_next,
+    input wire [7:0] r1_tx_base,
+    input wire r1_tx_we,
+    input wire [5:0] r1_tx_wslot,
+    input wire r1_rx_accept,
+    input wire [7:0] r1_rx_accept_seq,
+    input wire r1_rx_release,
+    input wire [7:0] r1_rx_expect,
+    input wire [7:0] r1_rx_newest,
+    // region 2 window
+    input wire r2_up,
+    input wire [7:0] r2_tx_next,
+    input wire [7:0] r2_tx_base,
+    input wire r2_tx_we,
+    input wire [5:0] r2_tx_wslot,
+    input wire r2_rx_accept,
+    input wire [7:0] r2_rx_accept_seq,
+    input wire r2_rx_release,
+    input wire [7:0] r2_rx_expect,
+    input wire [7:0] r2_rx_newest
+);
+
+  localparam [7:0] WINDOW = 8'd64;
+  localparam [2:0] TYPE_DATA = 3'd3;
+
+  // RECEIVE MODEL
+  // Each region's accepted numbers are tracked apart from the design, so that a number is taken
+  // at most once and released only after it was taken, one after another.
+  logic [255:0] r1_taken_q;
+  logic [255:0] r2_taken_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_taken_q <= '0;
+      r2_taken_q <= '0;
+    end else begin
+      if (!r1_up) begin
+        r1_taken_q <= '0;
+      end else begin
+        if (r1_rx_accept) r1_taken_q[r1_rx_accept_seq] <= 1'b1;
+        if (r1_rx_release) r1_taken_q[r1_rx_expect] <= 1'b0;
+      end
+      if (!r2_up) begin
+        r2_taken_q <= '0;
+      end else begin
+        if (r2_rx_accept) r2_taken_q[r2_rx_accept_seq] <= 1'b1;
+        if (r2_rx_release) r2_taken_q[r2_rx_expect] <= 1'b0;
+      end
+    end
+  end
+
+  a_r1_accept_once :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_rx_accept |-> !r1_taken_q[r1_rx_accept_seq])
+  else $error("bl2_link: region 1 message %0d taken twice", r1_rx_accept_seq);
+
+  a_r2_accept_once :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_rx_accept |-> !r2_taken_q[r2_rx_accept_seq])
+  else $error("bl2_link: region 2 message %0d taken twice", r2_rx_accept_seq);
+
+  a_r1_release_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_rx_release |-> r1_taken_q[r1_rx_expect])
+  else $error("bl2_link: region 1 message %0d delivered without being taken", r1_rx_expect);
+
+  a_r2_release_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_rx_release |-> r2_taken_q[r2_rx_expect])
+  else $error("bl2_link: region 2 message %0d delivered without being taken", r2_rx_expect);
+
+  a_r1_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_up && r1_rx_release |=> !r1_up || (r1_rx_expect == $past(r1_rx_expect) + 8'd1))
+  else $error("bl2_link: region 1 delivery out of order");
+
+  a_r2_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_up && r2_rx_release |=> !r2_up || (r2_rx_expect == $past(r2_rx_expect) + 8'd1))
+  else $error("bl2_link: region 2 delivery out of order");
+
+  a_r1_expect_still :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_up && !r1_rx_release |=> !r1_up || $stable(r1_rx_expect))
+  else $error("bl2_link: region 1 delivery pointer moved without a release");
+
+  a_r2_expect_still :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_up && !r2_rx_release |=> !r2_up || $stable(r2_rx_expect))
+  else $error("bl2_link: region 2 delivery pointer moved without a release");
+
+  // WINDOWS
+  wire [7:0] r1_unacked = r1_tx_next - r1_tx_base;
+  wire [7:0] r2_unacked = r2_tx_next - r2_tx_base;
+  wire [7:0] r1_held_span = r1_rx_newest - r1_rx_expect;
+  wire [7:0] r2_held_span = r2_rx_newest - r2_rx_expect;
+
+  a_r1_tx_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (r1_unacked <= WINDOW))
+  else $error("bl2_link: region 1 has more than 64 messages unacknowledged");
+
+  a_r2_tx_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (r2_unacked <= WINDOW))
+  else $error("bl2_link: region 2 has more than 64 messages unacknowledged");
+
+  a_r1_rx_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (r1_held_span <= WINDOW))
+  else $error("bl2_link: region 1 receive window overrun");
+
+  a_r2_rx_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (r2_held_span <= WINDOW))
+  else $error("bl2_link: region 2 receive window overrun");
+
+  a_r1_base_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_up |=> !r1_up ||
+                   (r1_tx_base - $past(r1_tx_base) <= $past(r1_unacked)))
+  else $error("bl2_link: region 1 acknowledged a message never sent");
+
+  a_r2_base_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_up |=> !r2_up ||
+                   (r2_tx_base - $past(r2_tx_base) <= $past(r2_unacked)))
+  else $error("bl2_link: region 2 acknowledged a message never sent");
+
+  // RESEND BUFFER
+  // A write goes only to the slot of the next new message, and only while that slot holds no
+  // unacknowledged message.
+  a_r1_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_tx_we |->
+                   (r1_tx_wslot == r1_tx_next[5:0]) && (r1_unacked < WINDOW))
+  else $error("bl2_link: region 1 resend slot overwritten while unacknowledged");
+
+  a_r2_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_tx_we |->
+                   (r2_tx_wslot == r2_tx_next[5:0]) && (r2_unacked < WINDOW))
+  else $error("bl2_link: region 2 resend slot overwritten while unacknowledged");
+
+  // SLICE HANDSHAKES
+  a_no_ready_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !lnk_up |-> (lnk_r1_ready == '0) && (lnk_r2_ready == '0))
+  else $error("bl2_link: a slice transfer accepted while the link is down");
+
+  a_no_delivery_down :
+  assert property (@(posedge clk) disable iff (!rst_n) !lnk_up |-> (lnk_r1_dlv_valid == '0) && (lnk_r2_dlv_valid == '0))
+  else $error("bl2_link: a delivery offered while the link is down");
+
+  // The flit already in the output stages still leaves when the enable falls.
+  a_no_flit_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !go [*4] |-> !lnk_tx_r1_valid && !lnk_tx_r2_valid)
+  else $error("bl2_link: a flit sent while the link is off");
+
+  a_one_delivery :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lnk_r1_dlv_valid) && $onehot0(lnk_r2_dlv_valid))
+  else $error("bl2_link: a delivery offered to two slices");
+
+  a_r1_dlv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (lnk_r1_dlv_valid != '0) && ((lnk_r1_dlv_valid & fab_r1_dlv_ready) == '0) |=>
+                   !lnk_up || ((lnk_r1_dlv_valid == $past(lnk_r1_dlv_valid)) && $stable(lnk_r1_dlv_data) &&
+                               $stable(lnk_r1_dlv_type) && $stable(lnk_r1_dlv_beat)))
+  else $error("bl2_link: a region 1 delivery changed before it was taken");
+
+  a_r2_dlv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (lnk_r2_dlv_valid != '0) && ((lnk_r2_dlv_valid & fab_r2_dlv_ready) == '0) |=>
+                   !lnk_up || ((lnk_r2_dlv_valid == $past(lnk_r2_dlv_valid)) && $stable(lnk_r2_dlv_data)))
+  else $error("bl2_link: a region 2 delivery changed before it was taken");
+
+  // DATA BEATS FROM THE SLICES
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire first_data = fab_r1_valid[slice] & lnk_r1_ready[slice] & (fab_r1_type[slice*3+:3] == TYPE_DATA);
+      logic beat1_due_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) beat1_due_q <= 1'b0;
+        else if (beat1_due_q) beat1_due_q <= 1'b0;
+        else beat1_due_q <= first_data;
+      end
+
+      a_beat1_follows :
+      assert property (@(posedge clk) disable iff (!rst_n) beat1_due_q && lnk_up |->
+                       fab_r1_valid[slice] && lnk_r1_ready[slice] && (fab_r1_type[slice*3+:3] == TYPE_DATA))
+      else $error("bl2_link: slice %0d did not send data beat 1 right after beat 0", slice);
+    end
+  endgenerate
+
+endmodule
+
+bind bl2_link bl2_link_chk #(
+    .SLICES(SLICES)
+) u_bl2_link_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .go(go),
+    .lnk_up(lnk_up),
+    .lnk_tx_r1_valid(lnk_tx_r1_valid),
+    .lnk_tx_r2_valid(lnk_tx_r2_valid),
+    .fab_r1_valid(fab_r1_valid),
+    .fab_r1_type(fab_r1_type),
+    .lnk_r1_ready(lnk_r1_ready),
+    .lnk_r2_ready(lnk_r2_ready),
+    .lnk_r1_dlv_valid(lnk_r1_dlv_valid),
+    .lnk_r1_dlv_type(lnk_r1_dlv_type),
+    .lnk_r1_dlv_beat(lnk_r1_dlv_beat),
+    .lnk_r1_dlv_data(lnk_r1_dlv_data),
+    .fab_r1_dlv_ready(fab_r1_dlv_ready),
+    .lnk_r2_dlv_valid(lnk_r2_dlv_valid),
+    .lnk_r2_dlv_data(lnk_r2_dlv_data),
+    .fab_r2_dlv_ready(fab_r2_dlv_ready),
+    .r1_up(r1_up),
+    .r1_tx_next(u_tx_r1.seq_next_q),
+    .r1_tx_base(u_tx_r1.seq_base_q),
+    .r1_tx_we(u_tx_r1.buf_we),
+    .r1_tx_wslot(u_tx_r1.buf_waddr[6:1]),
+    .r1_rx_accept(u_rx_r1.m_accept),
+    .r1_rx_accept_seq(u_rx_r1.m_seq_q),
+    .r1_rx_release(u_rx_r1.release_slot),
+    .r1_rx_expect(u_rx_r1.expect_q),
+    .r1_rx_newest(u_rx_r1.newest_q),
+    .r2_up(r2_up),
+    .r2_tx_next(u_tx_r2.seq_next_q),
+    .r2_tx_base(u_tx_r2.seq_base_q),
+    .r2_tx_we(u_tx_r2.buf_we),
+    .r2_tx_wslot(u_tx_r2.buf_waddr),
+    .r2_rx_accept(u_rx_r2.m_accept),
+    .r2_rx_accept_seq(u_rx_r2.m_seq_q),
+    .r2_rx_release(u_rx_r2.release_slot),
+    .r2_rx_expect(u_rx_r2.expect_q),
+    .r2_rx_newest(u_rx_r2.newest_q)
+);

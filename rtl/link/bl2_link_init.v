@@ -1,0 +1,66 @@
+// Link-init handshake of one region
+module bl2_link_init (
+    clk,
+    rst_n,
+    go,
+    restart,
+    clear_done,
+    init_seen,
+    init_ack_in,
+    init1_sent,
+    up,
+    init_send,
+    init_ack_out
+);
+
+  input wire clk;
+  input wire rst_n;
+  input wire go;
+  input wire restart;
+  input wire clear_done;
+  input wire init_seen;
+  input wire init_ack_in;
+  input wire init1_sent;
+  output wire up;
+  output wire init_send;
+  output wire init_ack_out;
+
+  // STATES
+  localparam [1:0] ST_OFF = 2'd0;
+  localparam [1:0] ST_SEND0 = 2'd1;  // INIT with bit 2 clear
+  localparam [1:0] ST_SEND1 = 2'd2;  // an INIT has been received
+  localparam [1:0] ST_UP = 2'd3;
+
+  reg [1:0] state_q;
+  reg sent1_q;
+
+  // The region comes up only once its queues have drained, because the drain and the handshake
+  // start together and a handshake over short wires can finish first.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_OFF;
+      sent1_q <= 1'b0;
+    end else if (!go) begin
+      state_q <= ST_OFF;
+      sent1_q <= 1'b0;
+    end else if (restart) begin
+      state_q <= ST_SEND0;
+      sent1_q <= 1'b0;
+    end else begin
+      case (state_q)
+        ST_OFF: state_q <= ST_SEND0;
+        ST_SEND0: if (init_seen) state_q <= ST_SEND1;
+        ST_SEND1: begin
+          if (init1_sent) sent1_q <= 1'b1;
+          if (init_seen & init_ack_in & sent1_q & clear_done) state_q <= ST_UP;
+        end
+        default: state_q <= ST_UP;
+      endcase
+    end
+  end
+
+  assign up = (state_q == ST_UP);
+  assign init_send = (state_q == ST_SEND0) | (state_q == ST_SEND1);
+  assign init_ack_out = (state_q == ST_SEND1);
+
+endmodule

@@ -1,0 +1,498 @@
+// Receive side of one link region with ECC and CRC checks, the selective-repeat window and naks
+module bl2_link_rx #(
+    parameter integer PAY_W = 256,
+    parameter integer ECC_EN = 1,
+    parameter integer ECC_IN_W = 32,
+    parameter integer MULTI_EN = 1,
+    parameter [2:0] MULTI_TYPE = 3'd3,
+    parameter [2:0] INIT_TYPE = 3'd7,
+    parameter [7:0] TYPES_OK = 8'b1000_1111,
+    parameter integer OUT_DEPTH = 4,
+    parameter integer NAK_DEPTH = 8
+) (
+    clk,
+    rst_n,
+    listen,
+    up,
+    dlv_en,
+    rx_valid,
+    rx_hdr,
+    rx_data,
+    rx_ecc,
+    init_seen,
+    init_ack,
+    peer_ack_valid,
+    peer_ack,
+    peer_nak_valid,
+    peer_nak,
+    peer_nak_slot_early,
+    ack_value,
+    ack_req,
+    ack_sent,
+    nak_valid,
+    nak_seq,
+    nak_taken,
+    clear_done,
+    dlv_valid,
+    dlv_type,
+    dlv_beat,
+    dlv_last,
+    dlv_data,
+    dlv_ready,
+    evt_msg_valid,
+    evt_msg_code,
+    evt_msg_seq,
+    evt_corrected
+);
+
+`include "bl2_fabric.vh"
+
+  localparam integer SLOTS = 1 << LK_SLOT_W;
+  localparam integer FLITS = (MULTI_EN != 0) ? 2 : 1;
+  localparam integer BUF_AW = (MULTI_EN != 0) ? LK_SLOT_W + 1 : LK_SLOT_W;
+  localparam integer WORDS = PAY_W / 64;
+  localparam integer OUT_W = PAY_W + 3 + 2;
+  localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  input wire clk;
+  input wire rst_n;
+  input wire listen;
+  input wire up;
+  input wire dlv_en;
+  input wire rx_valid;
+  input wire [FH_W-1:0] rx_hdr;
+  input wire [PAY_W-1:0] rx_data;
+  input wire [ECC_IN_W-1:0] rx_ecc;
+  output reg init_seen;
+  output reg init_ack;
+  output wire peer_ack_valid;
+  output wire [FB_MSEQ_W-1:0] peer_ack;
+  output wire peer_nak_valid;
+  output wire [FB_MSEQ_W-1:0] peer_nak;
+  output wire [LK_SLOT_W-1:0] peer_nak_slot_early;
+  output wire [FB_MSEQ_W-1:0] ack_value;
+  output reg ack_req;
+  input wire ack_sent;
+  output wire nak_valid;
+  output wire [FB_MSEQ_W-1:0] nak_seq;
+  input wire nak_taken;
+  output wire clear_done;
+  output wire dlv_valid;
+  output wire [2:0] dlv_type;
+  output wire dlv_beat;
+  output wire dlv_last;
+  output wire [PAY_W-1:0] dlv_data;
+  input wire dlv_ready;
+  output reg evt_msg_valid;
+  output reg [7:0] evt_msg_code;
+  output reg [FB_MSEQ_W-1:0] evt_msg_seq;
+  output reg evt_corrected;
+
+  // INPUT REGISTERS
+  reg in_valid_q;
+  reg [FH_W-1:0] in_hdr_q;
+  reg [PAY_W-1:0] in_data_q;
+
+  // Region 2 has no check bits and one flit per message, so some stage bits go unread there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ECC_IN_W-1:0] in_ecc_q;
+  reg w_beat_q;
+  wire [8*WORDS-1:0] word_syndrome;
+  wire [OUT_CNT_W-1:0] out_count;
+  wire out_full;
+  wire [$clog2(NAK_DEPTH+1)-1:0] fresh_count;
+  wire [$clog2(NAK_DEPTH+1)-1:0] repeat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_hdr_q <= {FH_W{1'b0}};
+    end else begin
+      in_valid_q <= listen & rx_valid;
+      in_hdr_q <= rx_hdr;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_data_q <= rx_data;
+    in_ecc_q <= rx_ecc;
+  end
+
+  // ECC CORRECTION
+  wire [PAY_W-1:0] fixed_data;
+  wire [WORDS-1:0] word_sbe;
+  wire [WORDS-1:0] word_dbe;
+
+  genvar word;
+  generate
+    if (ECC_EN != 0) begin : g_ecc
+      for (word = 0; word < WORDS; word = word + 1) begin : g_word
+        bl2_secded_dec #(
+            .DATA_W(64)
+        ) u_dec (
+            .data(in_data_q[word*64+:64]),
+            .check(in_ecc_q[word*8+:8]),
+            .data_out(fixed_data[word*64+:64]),
+            .syndrome(word_syndrome[word*8+:8]),
+            .sbe(word_sbe[word]),
+            .dbe(word_dbe[word])
+        );
+      end
+    end else begin : g_no_ecc
+      assign fixed_data = in_data_q;
+      assign word_sbe = {WORDS{1'b0}};
+      assign word_dbe = {WORDS{1'b0}};
+      assign word_syndrome = {8 * WORDS{1'b0}};
+    end
+  endgenerate
+
+  wire flit_sbe = in_valid_q & (|word_sbe);
+  wire flit_dbe = |word_dbe;
+
+  // FRAMING AND CRC
+  // Flits are framed by their last bit. A two-flit message must arrive in consecutive cycles with
+  // the same type and number, and anything else ends the message as bad.
+  reg in_msg_q;
+  reg [2:0] msg_type_q;
+  reg [FB_MSEQ_W-1:0] msg_seq_q;
+  reg msg_bad_q;
+  reg [15:0] crc_run_q;
+
+  wire [2:0] flit_type = in_hdr_q[FH_TYPE_LSB+:3];
+  wire [FB_MSEQ_W-1:0] flit_seq = in_hdr_q[FH_MSEQ_LSB+:FB_MSEQ_W];
+  wire flit_last = in_hdr_q[FH_LAST];
+  wire flit_multi = (MULTI_EN != 0) && (flit_type == MULTI_TYPE);
+  wire flit_type_ok = TYPES_OK[flit_type];
+
+  wire [15:0] crc_calc;
+
+  bl2_crc16 #(
+      .DATA_W(LK_FLIT_CRC_W + PAY_W)
+  ) u_crc (
+      .crc_in(in_msg_q ? crc_run_q : LK_CRC_INIT),
+      .data({in_hdr_q[LK_FLIT_CRC_W-1:0], fixed_data}),
+      .crc_out(crc_calc)
+  );
+
+  wire crc_match = (crc_calc == in_hdr_q[FH_CRC_LSB+:FB_CRC_W]);
+  wire first_single = in_valid_q & ~in_msg_q & flit_last;
+  wire first_open = in_valid_q & ~in_msg_q & ~flit_last & flit_multi;
+  wire first_stray = in_valid_q & ~in_msg_q & ~flit_last & ~flit_multi;
+  wire second_flit = in_valid_q & in_msg_q;
+  wire truncated = ~in_valid_q & in_msg_q;
+
+  wire done_now = first_single | first_stray | second_flit | truncated;
+  wire good_single = first_single & flit_type_ok & ~flit_multi & ~flit_dbe & crc_match;
+  wire good_second = second_flit & ~msg_bad_q & ~flit_dbe & crc_match & flit_last &
+                     (flit_type == msg_type_q) & (flit_seq == msg_seq_q);
+  wire good_now = good_single | good_second;
+
+  // A flit may be written to its slot before its message has checked. The slot is free, so a
+  // bad flit only leaves data that the good copy overwrites.
+  wire flit_numbered = (flit_type != 3'd0) & (flit_type != INIT_TYPE) & flit_type_ok;
+  wire flit_beat = in_msg_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_msg_q <= 1'b0;
+      msg_type_q <= 3'd0;
+      msg_seq_q <= {FB_MSEQ_W{1'b0}};
+      msg_bad_q <= 1'b0;
+      crc_run_q <= LK_CRC_INIT;
+    end else begin
+      in_msg_q <= first_open;
+      if (first_open) begin
+        msg_type_q <= flit_type;
+        msg_seq_q <= flit_seq;
+        msg_bad_q <= flit_dbe;
+        crc_run_q <= crc_calc;
+      end
+    end
+  end
+
+  // MESSAGE STAGE
+  reg m_done_q;
+  reg m_good_q;
+  reg [2:0] m_type_q;
+  reg [FB_MSEQ_W-1:0] m_seq_q;
+  reg [FH_W-1:0] m_hdr_q;
+  reg m_init_ack_q;
+  reg m_sbe_q;
+  reg w_valid_q;
+  reg [FB_MSEQ_W-1:0] w_seq_q;
+  reg [PAY_W-1:0] w_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_done_q <= 1'b0;
+      m_good_q <= 1'b0;
+      m_type_q <= 3'd0;
+      m_seq_q <= {FB_MSEQ_W{1'b0}};
+      m_hdr_q <= {FH_W{1'b0}};
+      m_init_ack_q <= 1'b0;
+      m_sbe_q <= 1'b0;
+      w_valid_q <= 1'b0;
+      w_beat_q <= 1'b0;
+      w_seq_q <= {FB_MSEQ_W{1'b0}};
+    end else begin
+      m_done_q <= done_now;
+      m_good_q <= good_now;
+      m_type_q <= flit_type;
+      m_seq_q <= flit_seq;
+      m_hdr_q <= in_hdr_q;
+      m_init_ack_q <= fixed_data[LK_INIT_ACK];
+      m_sbe_q <= flit_sbe;
+      w_valid_q <= in_valid_q & flit_numbered & (flit_beat | ~flit_last | ~flit_multi);
+      w_beat_q <= flit_beat;
+      w_seq_q <= in_msg_q ? msg_seq_q : flit_seq;
+    end
+  end
+
+  always @(posedge clk) begin
+    w_data_q <= fixed_data;
+  end
+
+  // WINDOW STATE
+  reg [FB_MSEQ_W-1:0] expect_q;  // next message to deliver
+  reg [FB_MSEQ_W-1:0] newest_q;  // one past the highest number taken
+  reg [FB_MSEQ_W-1:0] walk_q;  // next number to check for a nak
+  reg [SLOTS-1:0] held_q;
+  reg [2:0] slot_type_q[0:SLOTS-1];
+
+  wire m_numbered = (m_type_q != 3'd0) & (m_type_q != INIT_TYPE);
+  wire m_take = up & m_done_q & m_good_q & m_numbered;
+  wire [LK_SLOT_W-1:0] m_slot = m_seq_q[LK_SLOT_W-1:0];
+  wire [FB_MSEQ_W-1:0] m_offset = m_seq_q - expect_q;
+  wire m_in_window = (m_offset < SLOTS[FB_MSEQ_W-1:0]);
+  wire m_accept = m_take & m_in_window & ~held_q[m_slot];
+  wire m_dup = m_take & ~m_accept;
+  wire [FB_MSEQ_W-1:0] m_ahead = m_seq_q - newest_q;
+  wire m_new = m_accept & (m_ahead < SLOTS[FB_MSEQ_W-1:0]);
+  wire m_gap = m_new & (m_ahead != {FB_MSEQ_W{1'b0}});
+
+  assign peer_ack_valid = up & m_done_q & m_good_q & m_hdr_q[FH_ACKV];
+  assign peer_ack = m_hdr_q[FH_ACK_LSB+:FB_MSEQ_W];
+  assign peer_nak_valid = up & m_done_q & m_good_q & m_hdr_q[FH_NAKV];
+  assign peer_nak = m_hdr_q[FH_NAK_LSB+:FB_MSEQ_W];
+  assign peer_nak_slot_early = in_hdr_q[FH_NAK_LSB+:LK_SLOT_W];
+
+  wire [LK_SLOT_W-1:0] w_slot = w_seq_q[LK_SLOT_W-1:0];
+  wire w_write = up & w_valid_q & ~held_q[w_slot] & ((w_seq_q - expect_q) < SLOTS[FB_MSEQ_W-1:0]);
+
+  // RECEIVE BUFFER
+  wire [BUF_AW-1:0] buf_waddr;
+  wire [BUF_AW-1:0] buf_raddr;
+  wire buf_re;
+  wire [PAY_W-1:0] buf_rdata;
+  reg rd_beat_q;
+
+  generate
+    if (MULTI_EN != 0) begin : g_two_beats
+      assign buf_waddr = {w_slot, w_beat_q};
+      assign buf_raddr = {expect_q[LK_SLOT_W-1:0], rd_beat_q};
+    end else begin : g_one_beat
+      assign buf_waddr = w_slot;
+      assign buf_raddr = expect_q[LK_SLOT_W-1:0];
+    end
+  endgenerate
+
+  bl2_ram_1r1w #(
+      .DEPTH(SLOTS * FLITS),
+      .WIDTH(PAY_W)
+  ) u_recv_buf (
+      .clk(clk),
+      .re(buf_re),
+      .raddr(buf_raddr),
+      .rdata(buf_rdata),
+      .we(w_write),
+      .waddr(buf_waddr),
+      .wdata(w_data_q)
+  );
+
+  // DELIVERY READ
+  wire out_empty;
+  reg rd_pending_q;
+  reg [2:0] rd_type_q;
+  reg rd_beat_out_q;
+  reg rd_last_q;
+
+  wire [LK_SLOT_W-1:0] expect_slot = expect_q[LK_SLOT_W-1:0];
+  wire expect_multi = (MULTI_EN != 0) && (slot_type_q[expect_slot] == MULTI_TYPE);
+  localparam [OUT_CNT_W:0] OUT_LIMIT = OUT_DEPTH[OUT_CNT_W:0];
+  wire out_room = (({1'b0, out_count} + {{OUT_CNT_W{1'b0}}, rd_pending_q}) < OUT_LIMIT);
+  assign buf_re = up & dlv_en & held_q[expect_slot] & out_room;
+  wire rd_last = ~expect_multi | rd_beat_q;
+  wire release_slot = buf_re & rd_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_beat_q <= 1'b0;
+      rd_pending_q <= 1'b0;
+      rd_type_q <= 3'd0;
+      rd_beat_out_q <= 1'b0;
+      rd_last_q <= 1'b0;
+    end else begin
+      rd_pending_q <= buf_re;
+      rd_type_q <= slot_type_q[expect_slot];
+      rd_beat_out_q <= rd_beat_q;
+      rd_last_q <= rd_last;
+      if (!up) rd_beat_q <= 1'b0;
+      else if (buf_re) rd_beat_q <= ~rd_last;
+    end
+  end
+
+  // OUTPUT QUEUE
+  // The queue is emptied while the region is down, and the region does not come up before it is.
+  wire [OUT_W-1:0] out_head;
+  wire out_pop = (dlv_valid & dlv_ready) | (~up & ~out_empty);
+
+  bl2_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(OUT_W)
+  ) u_out_q (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(rd_pending_q & up),
+      .wdata({rd_type_q, rd_beat_out_q, rd_last_q, buf_rdata}),
+      .pop(out_pop),
+      .rdata(out_head),
+      .full(out_full),
+      .empty(out_empty),
+      .count(out_count)
+  );
+
+  assign dlv_valid = ~out_empty & up & dlv_en;
+  assign dlv_type = out_head[OUT_W-1-:3];
+  assign dlv_beat = out_head[PAY_W+1];
+  assign dlv_last = out_head[PAY_W];
+  assign dlv_data = out_head[PAY_W-1:0];
+
+  assign ack_value = expect_q - 1'b1;
+
+  // NAK QUEUES
+  // Fresh naks go ahead of repeats. Each number is sent once from the fresh queue and twice from
+  // the repeat queue, and an entry whose message has arrived meanwhile is dropped at the head.
+  wire fresh_push;
+  wire [FB_MSEQ_W-1:0] fresh_push_seq;
+  wire fresh_pop;
+  wire [FB_MSEQ_W-1:0] fresh_head;
+  wire fresh_full;
+  wire fresh_empty;
+  wire repeat_push;
+  wire [FB_MSEQ_W:0] repeat_push_entry;
+  wire repeat_pop;
+  wire [FB_MSEQ_W:0] repeat_head;
+  wire repeat_full;
+  wire repeat_empty;
+
+  bl2_fifo #(
+      .DEPTH(NAK_DEPTH),
+      .WIDTH(FB_MSEQ_W)
+  ) u_fresh_q (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(fresh_push),
+      .wdata(fresh_push_seq),
+      .pop(fresh_pop),
+      .rdata(fresh_head),
+      .full(fresh_full),
+      .empty(fresh_empty),
+      .count(fresh_count)
+  );
+
+  bl2_fifo #(
+      .DEPTH(NAK_DEPTH),
+      .WIDTH(FB_MSEQ_W + 1)
+  ) u_repeat_q (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(repeat_push),
+      .wdata(repeat_push_entry),
+      .pop(repeat_pop),
+      .rdata(repeat_head),
+      .full(repeat_full),
+      .empty(repeat_empty),
+      .count(repeat_count)
+  );
+
+  wire [FB_MSEQ_W-1:0] repeat_seq = repeat_head[FB_MSEQ_W-1:0];
+  wire repeat_twice = repeat_head[FB_MSEQ_W];
+  wire fresh_missing = ((fresh_head - expect_q) < SLOTS[FB_MSEQ_W-1:0]) &
+                       ~held_q[fresh_head[LK_SLOT_W-1:0]];
+  wire repeat_missing = ((repeat_seq - expect_q) < SLOTS[FB_MSEQ_W-1:0]) &
+                        ~held_q[repeat_seq[LK_SLOT_W-1:0]];
+  wire use_fresh = ~fresh_empty;
+
+  assign nak_valid = up & (use_fresh ? fresh_missing : (~repeat_empty & repeat_missing));
+  assign nak_seq = use_fresh ? fresh_head : repeat_seq;
+
+  assign fresh_pop = ~fresh_empty & (~up | ~fresh_missing | nak_taken);
+  assign repeat_pop = ~repeat_empty & (~up | (~use_fresh & (~repeat_missing | nak_taken)));
+  assign repeat_push = up & nak_taken & (use_fresh | repeat_twice) & (~repeat_full | repeat_pop);
+  assign repeat_push_entry = {use_fresh, nak_seq};
+
+  // GAP WALK
+  // The first missing number of a new gap is queued at once. The walk then steps one number a
+  // cycle behind the newest number taken and queues every other number that is still missing.
+  wire walk_behind = (walk_q != newest_q);
+  wire [LK_SLOT_W-1:0] walk_slot = walk_q[LK_SLOT_W-1:0];
+  wire walk_missing = ((walk_q - expect_q) < SLOTS[FB_MSEQ_W-1:0]) & ~held_q[walk_slot];
+  wire gap_fast = m_gap & ~walk_behind & ~fresh_full;
+  wire walk_push = walk_behind & walk_missing;
+  wire walk_step = walk_behind & (~walk_missing | ~fresh_full);
+
+  assign fresh_push = up & (gap_fast | (walk_push & ~fresh_full));
+  assign fresh_push_seq = gap_fast ? newest_q : walk_q;
+
+  assign clear_done = fresh_empty & repeat_empty & out_empty;
+
+  // WINDOW REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_q <= {FB_MSEQ_W{1'b0}};
+      newest_q <= {FB_MSEQ_W{1'b0}};
+      walk_q <= {FB_MSEQ_W{1'b0}};
+      held_q <= {SLOTS{1'b0}};
+      ack_req <= 1'b0;
+    end else if (!up) begin
+      expect_q <= {FB_MSEQ_W{1'b0}};
+      newest_q <= {FB_MSEQ_W{1'b0}};
+      walk_q <= {FB_MSEQ_W{1'b0}};
+      held_q <= {SLOTS{1'b0}};
+      ack_req <= 1'b0;
+    end else begin
+      if (release_slot) expect_q <= expect_q + 1'b1;
+      if (m_new) newest_q <= m_seq_q + 1'b1;
+      if (gap_fast) walk_q <= newest_q + 1'b1;
+      else if (walk_step) walk_q <= walk_q + 1'b1;
+      if (m_accept) held_q[m_slot] <= 1'b1;
+      if (release_slot) held_q[expect_slot] <= 1'b0;
+      ack_req <= (ack_req & ~ack_sent) | m_dup;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_accept) slot_type_q[m_slot] <= m_type_q;
+  end
+
+  // INIT AND EVENTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_seen <= 1'b0;
+      init_ack <= 1'b0;
+      evt_msg_valid <= 1'b0;
+      evt_msg_code <= 8'd0;
+      evt_msg_seq <= {FB_MSEQ_W{1'b0}};
+      evt_corrected <= 1'b0;
+    end else begin
+      init_seen <= m_done_q & m_good_q & (m_type_q == INIT_TYPE);
+      init_ack <= m_init_ack_q;
+      evt_corrected <= listen & m_sbe_q;
+      evt_msg_valid <= listen & m_done_q & (~m_good_q | m_gap | m_dup);
+      evt_msg_code <= ~m_good_q ? LK_EVT_BAD : m_gap ? LK_EVT_GAP : LK_EVT_DUP;
+      evt_msg_seq <= m_seq_q;
+    end
+  end
+
+endmodule
