@@ -1,5 +1,19 @@
 common/bl2_fifo_chk.sv
-common/bl2_rr_arb_chk.sv
-common/bl2_ram_sp_chk.sv
 common/bl2_ram_1r1w_chk.sv
+common/bl2_ram_sp_chk.sv
+common/bl2_rr_arb_chk.sv
 common/bl2_secded_chk.sv
+cif/bl2_cif_chk.sv
+pipe/bl2_pipe_arb_chk.sv
+pipe/bl2_pipe_chk.sv
+dir/bl2_dir_chk.sv
+data/bl2_data_chk.sv
+lfc/bl2_lfc_chk.sv
+xi/bl2_xi_chk.sv
+home/bl2_home_axi_chk.sv
+home/bl2_home_pwb_chk.sv
+home/bl2_home_slice_chk.sv
+io/bl2_io_front_chk.sv
+io/bl2_io_trk_chk.sv
+link/bl2_link_chk.sv
+ras/bl2_ras_chk.sv

@@ -1,42 +1,54 @@
 +incdir+include
 
 // COMMON
-common/bl2_rst_sync.v
-common/bl2_fifo.v
-common/bl2_rr_arb.v
-common/bl2_ram_sp.v
-common/bl2_ram_1r1w.v
-common/bl2_secded_enc.v
-common/bl2_secded_dec.v
 common/bl2_crc16.v
+common/bl2_fifo.v
+common/bl2_ram_1r1w.v
+common/bl2_ram_sp.v
+common/bl2_rr_arb.v
+common/bl2_rst_sync.v
+common/bl2_secded_dec.v
+common/bl2_secded_enc.v
 
 // CORE INTERFACE
 cif/bl2_cif.v
+cif/bl2_cif_egress.v
 cif/bl2_cif_ingress.v
+cif/bl2_cif_xi.v
 
 // SLICE PIPELINE, DIRECTORY AND DATA
 pipe/bl2_pipe.v
+pipe/bl2_pipe_arb.v
+pipe/bl2_pipe_cmp.v
+pipe/bl2_pipe_decide.v
+pipe/bl2_pipe_plru.v
 dir/bl2_dir.v
 data/bl2_data.v
 
-// TRACKERS
+// TRACKERS AND XI
 lfc/bl2_lfc.v
-lfc/bl2_lfc_trk.v
-lfc/bl2_lfc_list.v
 lfc/bl2_lfc_buf.v
+lfc/bl2_lfc_list.v
+lfc/bl2_lfc_pick.v
+lfc/bl2_lfc_trk.v
 xi/bl2_xi.v
-home/bl2_home_slice.v
+
+// MEMORY AND I/O
 home/bl2_home_axi.v
+home/bl2_home_pwb.v
+home/bl2_home_slice.v
 io/bl2_io_front.v
 io/bl2_io_trk.v
 
 // FABRIC
-freq/bl2_freq.v
-fsnp/bl2_fsnp.v
 link/bl2_link.v
+link/bl2_link_init.v
+link/bl2_link_rx.v
+link/bl2_link_tx.v
 
 // REGISTERS
 ras/bl2_ras.v
+ras/bl2_ras_count.v
 
 // SLICE AND DIE
 slice/bl2_slice.v
