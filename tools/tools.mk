@@ -5,7 +5,9 @@ SIM_TOP_OPT    ?= --top
 SIM_SEED_OPT   ?= --seed
 SIM_LIST_OPT   ?= -F
 SIM_DEFINE_OPT ?= +define+
-export SIM SIM_TOP_OPT SIM_SEED_OPT SIM_LIST_OPT SIM_DEFINE_OPT
+# Random start state of the design under test; the runner fills in {seed} and {dut}.
+SIM_RANDINIT   ?= --two-state=random:{seed} --two-state-module {dut}
+export SIM SIM_TOP_OPT SIM_SEED_OPT SIM_LIST_OPT SIM_DEFINE_OPT SIM_RANDINIT
 
 # ELABORATION CHECK
 # Refuses latches, combinational loops, undriven and multiply driven nets. The macro port
