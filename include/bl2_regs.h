@@ -106,11 +106,11 @@
 #define BL2_RSV_SIZE_L_RESET         0x00000000u /* no reserved window */
 #define BL2_RSV_SIZE_H_RESET         0x00000000u
 #define BL2_RSV_WAYS_RESET           0x00000000u
-#define BL2_TO_XI_RESET              0x00001000u /* 4096 */
+#define BL2_TO_XI_RESET              0x00000200u /* 512, below TO_SNP */
 #define BL2_TO_MEM_RESET             0x00000800u /* 2048 */
 #define BL2_TO_PRESP_RESET           0x00000200u /* 512 */
 #define BL2_TO_CRESP_RESET           0x00000100u /* 256, snooper query interval */
-#define BL2_TO_FRESP_RESET           0x00000800u /* 2048 */
+#define BL2_TO_FRESP_RESET           0x00001000u /* 4096 */
 #define BL2_TO_SNP_RESET             0x00000400u /* 1024, below TO_FRESP so the snooper gives up first */
 #define BL2_TO_LINK_RESET            0x00000100u /* 256 */
 #define BL2_TO_FV_RESET              0x00001000u /* 4096 */
