@@ -46,3 +46,10 @@ localparam [1:0] PD_NONE  = 2'd0;
 localparam [1:0] PD_CORE  = 2'd1;                    // core response egress
 localparam [1:0] PD_TRK   = 2'd2;                    // owning tracker's buffer
 localparam [1:0] PD_CO    = 2'd3;                    // cast-out tracker buffer (victim)
+
+// PIPE, DIRECTORY AND DATA EVENT CODES (pipe_evt_code to the RAS log)
+localparam [7:0] EV_DIR_CE       = 8'h10;             // directory entry corrected and written back
+localparam [7:0] EV_DIR_UE       = 8'h11;             // directory entry uncorrectable, way deleted
+localparam [7:0] EV_STORE_OWNER  = 8'h12;             // store from a core that is not the exclusive owner
+localparam [7:0] EV_DATA_CE      = 8'h20;             // data beat corrected on read
+localparam [7:0] EV_DATA_UE      = 8'h21;             // data beat uncorrectable, sent poisoned

@@ -1,0 +1,495 @@
+// P0 pass arbiter with set, directory bank, data bank, port and egress slot holds
+module bl2_pipe_arb #(
+    parameter integer CORES = 16,
+    parameter integer SETS = 4096,
+    parameter integer WAYS = 16,
+    parameter integer SLICES = 4,
+    parameter integer EGR_SLOTS = 2,
+    parameter integer SCRUB_GAP = 4096
+) (
+    clk,
+    rst_n,
+    dir_init_done,
+    lfc_new_valid,
+    lfc_new_trk,
+    lfc_new_cmd,
+    lfc_new_core,
+    lfc_new_tag,
+    lfc_new_line,
+    pipe_new_ready,
+    lfc_rep_valid,
+    lfc_rep_trk,
+    lfc_rep_type,
+    lfc_rep_cmd,
+    lfc_rep_core,
+    lfc_rep_tag,
+    lfc_rep_line,
+    lfc_rep_way,
+    lfc_rep_xi_vec,
+    lfc_rep_xi_kind,
+    lfc_rep_poison,
+    lfc_rep_status,
+    pipe_rep_ready,
+    cif_st_valid,
+    cif_st_core,
+    cif_st_cmd,
+    cif_st_tag,
+    cif_st_line,
+    cif_st_half,
+    pipe_st_pop,
+    io_pass_valid,
+    io_pass_trk,
+    io_pass_type,
+    io_pass_line,
+    io_pass_xi_vec,
+    pipe_io_ready,
+    fsnp_pass_valid,
+    fsnp_pass_trk,
+    fsnp_pass_type,
+    fsnp_pass_line,
+    pipe_snp_ready,
+    fsnp_cin_valid,
+    fsnp_cin_trk,
+    fsnp_cin_line,
+    pipe_cin_ready,
+    ras_mnt_valid,
+    ras_mnt_type,
+    ras_mnt_line,
+    ras_mnt_way,
+    pipe_mnt_ready,
+    home_co_free,
+    stage_valid,
+    stage_pass,
+    refund_valid,
+    refund_core,
+    cif_rsp_free,
+    grant_valid,
+    grant_pass
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_cmd.vh"
+  `include "bl2_pass.vh"
+  `include "bl2_pipe_fields.vh"
+
+  // SIZES
+  localparam integer SLICE_BITS = (SLICES > 1) ? $clog2(SLICES) : 0;
+  localparam integer SET_BITS = (SETS > 1) ? $clog2(SETS) : 0;
+  localparam integer SET_W = (SET_BITS > 0) ? SET_BITS : 1;
+  localparam integer DATA_BANKS = (SETS >= 8) ? 8 : SETS;
+  localparam integer DIR_BANKS = (SETS >= 4) ? 4 : SETS;
+  localparam integer DATA_BANK_LAST = DATA_BANKS - 1;
+  localparam integer DIR_BANK_LAST = DIR_BANKS - 1;
+  localparam [2:0] DATA_BANK_MASK = DATA_BANK_LAST[2:0];
+  localparam [1:0] DIR_BANK_MASK = DIR_BANK_LAST[1:0];
+  localparam integer CNT_W = $clog2(EGR_SLOTS + 1);
+  localparam integer GAP_W = (SCRUB_GAP > 1) ? $clog2(SCRUB_GAP + 1) : 1;
+  localparam [GAP_W-1:0] GAP_LOAD = SCRUB_GAP[GAP_W-1:0];
+  localparam integer LAST_WAY = WAYS - 1;
+  localparam [3:0] SCRUB_LAST_WAY = LAST_WAY[3:0];
+  localparam integer STAGES = 4;  // P1 to P4 seen by the holds
+  localparam integer CANDS = PC_NUM;
+
+  input wire clk;
+  input wire rst_n;
+  input wire dir_init_done;
+  input wire lfc_new_valid;
+  input wire [5:0] lfc_new_trk;
+  input wire [3:0] lfc_new_cmd;
+  input wire [3:0] lfc_new_core;
+  input wire [5:0] lfc_new_tag;
+  input wire [41:0] lfc_new_line;
+  output wire pipe_new_ready;
+  input wire lfc_rep_valid;
+  input wire [5:0] lfc_rep_trk;
+  input wire [3:0] lfc_rep_type;
+  input wire [3:0] lfc_rep_cmd;
+  input wire [3:0] lfc_rep_core;
+  input wire [5:0] lfc_rep_tag;
+  input wire [41:0] lfc_rep_line;
+  input wire [3:0] lfc_rep_way;
+  input wire [CORES-1:0] lfc_rep_xi_vec;
+  input wire lfc_rep_xi_kind;
+  input wire lfc_rep_poison;
+  input wire [2:0] lfc_rep_status;
+  output wire pipe_rep_ready;
+  input wire cif_st_valid;
+  input wire [3:0] cif_st_core;
+  input wire [3:0] cif_st_cmd;
+  input wire [5:0] cif_st_tag;
+  input wire [41:0] cif_st_line;
+  input wire cif_st_half;
+  output wire pipe_st_pop;
+  input wire io_pass_valid;
+  input wire [2:0] io_pass_trk;
+  input wire [3:0] io_pass_type;
+  input wire [41:0] io_pass_line;
+  input wire [CORES-1:0] io_pass_xi_vec;
+  output wire pipe_io_ready;
+  input wire fsnp_pass_valid;
+  input wire [5:0] fsnp_pass_trk;
+  input wire [3:0] fsnp_pass_type;
+  input wire [41:0] fsnp_pass_line;
+  output wire pipe_snp_ready;
+  input wire fsnp_cin_valid;
+  input wire [5:0] fsnp_cin_trk;
+  input wire [41:0] fsnp_cin_line;
+  output wire pipe_cin_ready;
+  input wire ras_mnt_valid;
+  input wire [3:0] ras_mnt_type;
+  input wire [41:0] ras_mnt_line;
+  input wire [3:0] ras_mnt_way;
+  output wire pipe_mnt_ready;
+  input wire home_co_free;
+  input wire [STAGES:1] stage_valid;
+  input wire [STAGES*PASS_W-1:0] stage_pass;  // P1 in the low record
+  input wire refund_valid;
+  input wire [3:0] refund_core;
+  input wire [CORES-1:0] cif_rsp_free;
+  output wire grant_valid;
+  output reg [PASS_W-1:0] grant_pass;
+
+  // SET AND BANK OF A LINE
+  // Address helpers take whole lines and keep only their set or tag bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [SET_W-1:0] set_of;
+    input [41:0] line;
+    begin
+      set_of = (SETS > 1) ? line[SLICE_BITS+:SET_W] : {SET_W{1'b0}};
+    end
+  endfunction
+
+  function [2:0] data_bank_of;
+    input [SET_W-1:0] set;
+    reg [SET_W+2:0] wide;
+    begin
+      wide = {3'b000, set};
+      data_bank_of = wide[2:0] & DATA_BANK_MASK;
+    end
+  endfunction
+
+  function [1:0] dir_bank_of;
+    input [SET_W-1:0] set;
+    reg [SET_W+1:0] wide;
+    begin
+      wide = {2'b00, set};
+      dir_bank_of = wide[1:0] & DIR_BANK_MASK;
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // PATROL SCRUB
+  // One scrub pass is offered every SCRUB_GAP cycles while no maintenance request waits, and the
+  // walk visits every way of every set. A gap of zero turns the scrub off.
+  reg [GAP_W-1:0] scrub_wait;
+  reg [SET_W-1:0] scrub_set;
+  reg [3:0] scrub_way;
+  wire scrub_due = (SCRUB_GAP != 0) && (scrub_wait == {GAP_W{1'b0}});
+  wire scrub_taken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_wait <= GAP_LOAD;
+      scrub_set  <= {SET_W{1'b0}};
+      scrub_way  <= 4'd0;
+    end else if (scrub_taken) begin
+      scrub_wait <= GAP_LOAD;
+      if (scrub_way == SCRUB_LAST_WAY) begin
+        scrub_way <= 4'd0;
+        scrub_set <= (SETS > 1) ? (scrub_set + 1'b1) : {SET_W{1'b0}};
+      end else begin
+        scrub_way <= scrub_way + 1'b1;
+      end
+    end else if (!scrub_due) begin
+      scrub_wait <= scrub_wait - 1'b1;
+    end
+  end
+
+  // CANDIDATE RECORDS
+  reg [PASS_W-1:0] cand[0:CANDS-1];
+  reg [CANDS-1:0] cand_valid;
+  reg [CANDS-1:0] cand_full_check;  // re-pass that must never meet a busy port at P3
+  reg [CANDS-1:0] cand_fill;
+  reg [PASS_W-1:0] scrub_rec;
+  reg [CANDS-1:0] cand_port;  // checks the response port at P0
+  reg [3:0] store_type;
+  reg respond_two;
+
+  always @* begin
+    case (cif_st_cmd)
+      CMD_STORE: store_type = PT_STORE;
+      CMD_DEMOTE: store_type = PT_DEMOTE;
+      CMD_UNTOUCH: store_type = PT_UNTOUCH;
+      default: store_type = 4'hf;
+    endcase
+    respond_two = (lfc_rep_status == ST_GRANT_RO) || (lfc_rep_status == ST_GRANT_EX) ||
+                  (lfc_rep_status == ST_POISON);
+  end
+
+  always @* begin
+    cand[PC_NEW] = {PASS_W{1'b0}};
+    cand[PC_NEW][PF_CLASS+:3] = PC_NEW;
+    cand[PC_NEW][PF_TRK+:6] = lfc_new_trk;
+    cand[PC_NEW][PF_TYPE+:4] = PT_FETCH;
+    cand[PC_NEW][PF_CMD+:4] = lfc_new_cmd;
+    cand[PC_NEW][PF_CORE+:4] = lfc_new_core;
+    cand[PC_NEW][PF_TAG+:6] = lfc_new_tag;
+    cand[PC_NEW][PF_LINE+:42] = lfc_new_line;
+    cand[PC_NEW][PF_BANK_MASK+:4] = 4'b0011;
+    cand[PC_NEW][PF_NEW_POT] = 1'b1;
+    cand[PC_NEW][PF_SPENT] = 1'b1;
+
+    cand[PC_STORE] = {PASS_W{1'b0}};
+    cand[PC_STORE][PF_CLASS+:3] = PC_STORE;
+    cand[PC_STORE][PF_TYPE+:4] = store_type;
+    cand[PC_STORE][PF_CMD+:4] = cif_st_cmd;
+    cand[PC_STORE][PF_CORE+:4] = cif_st_core;
+    cand[PC_STORE][PF_TAG+:6] = cif_st_tag;
+    cand[PC_STORE][PF_LINE+:42] = cif_st_line;
+    cand[PC_STORE][PF_HALF] = cif_st_half;
+    cand[PC_STORE][PF_BANK_MASK+:4] = (store_type == PT_STORE) ? 4'b0101 : 4'b0000;
+    cand[PC_STORE][PF_CLAIM+:3] = 3'b100;
+    cand[PC_STORE][PF_SPENT] = 1'b1;
+
+    cand[PC_REPASS] = {PASS_W{1'b0}};
+    cand[PC_REPASS][PF_CLASS+:3] = PC_REPASS;
+    cand[PC_REPASS][PF_TRK+:6] = lfc_rep_trk;
+    cand[PC_REPASS][PF_TYPE+:4] = lfc_rep_type;
+    cand[PC_REPASS][PF_CMD+:4] = lfc_rep_cmd;
+    cand[PC_REPASS][PF_CORE+:4] = lfc_rep_core;
+    cand[PC_REPASS][PF_TAG+:6] = lfc_rep_tag;
+    cand[PC_REPASS][PF_LINE+:42] = lfc_rep_line;
+    cand[PC_REPASS][PF_WAY+:4] = lfc_rep_way;
+    cand[PC_REPASS][PF_XI_KIND] = lfc_rep_xi_kind;
+    cand[PC_REPASS][PF_POISON] = lfc_rep_poison;
+    cand[PC_REPASS][PF_STATUS+:3] = lfc_rep_status;
+    cand[PC_REPASS][PF_XI_VEC+:CORES] = lfc_rep_xi_vec;
+    case (lfc_rep_type)
+      PT_FETCH, PT_FINISH: begin
+        cand[PC_REPASS][PF_BANK_MASK+:4] = 4'b0011;
+        cand[PC_REPASS][PF_CLAIM+:3] = 3'b011;
+        cand[PC_REPASS][PF_SPENT] = 1'b1;
+      end
+      PT_FILL: begin
+        cand[PC_REPASS][PF_BANK_MASK+:4] = 4'b1111;
+        cand[PC_REPASS][PF_CLAIM+:3] = 3'b011;
+        cand[PC_REPASS][PF_TB] = 1'b1;
+        cand[PC_REPASS][PF_SPENT] = 1'b1;
+      end
+      PT_RESPOND: begin
+        cand[PC_REPASS][PF_CLAIM+:3] = respond_two ? 3'b011 : 3'b001;
+        cand[PC_REPASS][PF_TB] = respond_two;
+        cand[PC_REPASS][PF_SPENT] = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+
+    cand[PC_IO] = {PASS_W{1'b0}};
+    cand[PC_IO][PF_CLASS+:3] = PC_IO;
+    cand[PC_IO][PF_TRK+:6] = {3'b000, io_pass_trk};
+    cand[PC_IO][PF_TYPE+:4] = io_pass_type;
+    cand[PC_IO][PF_LINE+:42] = io_pass_line;
+    cand[PC_IO][PF_XI_VEC+:CORES] = io_pass_xi_vec;
+    if (io_pass_type == PT_IO_READ) begin
+      cand[PC_IO][PF_BANK_MASK+:4] = 4'b0011;
+      cand[PC_IO][PF_DAT] = 1'b1;
+    end else if ((io_pass_type == PT_IO_WRITE) || (io_pass_type == PT_FINISH)) begin
+      cand[PC_IO][PF_BANK_MASK+:4] = 4'b1100;
+      cand[PC_IO][PF_TB] = 1'b1;
+    end
+
+    cand[PC_SNOOP] = {PASS_W{1'b0}};
+    cand[PC_SNOOP][PF_CLASS+:3] = PC_SNOOP;
+    cand[PC_SNOOP][PF_TRK+:6] = fsnp_pass_trk;
+    cand[PC_SNOOP][PF_TYPE+:4] = fsnp_pass_type;
+    cand[PC_SNOOP][PF_LINE+:42] = fsnp_pass_line;
+
+    cand[PC_CO] = {PASS_W{1'b0}};
+    cand[PC_CO][PF_CLASS+:3] = PC_CO;
+    cand[PC_CO][PF_TRK+:6] = fsnp_cin_trk;
+    cand[PC_CO][PF_TYPE+:4] = PT_CO_INSTALL;
+    cand[PC_CO][PF_LINE+:42] = fsnp_cin_line;
+
+    cand[PC_MAINT] = {PASS_W{1'b0}};
+    cand[PC_MAINT][PF_CLASS+:3] = PC_MAINT;
+    cand[PC_MAINT][PF_TYPE+:4] = ras_mnt_type;
+    cand[PC_MAINT][PF_LINE+:42] = ras_mnt_line;
+    cand[PC_MAINT][PF_WAY+:4] = ras_mnt_way;
+
+    scrub_rec = {PASS_W{1'b0}};
+    scrub_rec[PF_CLASS+:3] = PC_MAINT;
+    scrub_rec[PF_TRK+:6] = 6'd1;
+    scrub_rec[PF_TYPE+:4] = PT_SCRUB;
+    scrub_rec[PF_LINE+:42] = {{(42 - SET_W) {1'b0}}, scrub_set} << SLICE_BITS;
+    scrub_rec[PF_WAY+:4] = scrub_way;
+    scrub_rec[PF_BANK_MASK+:4] = 4'b1111;
+
+    cand_valid = {
+      ras_mnt_valid,
+      fsnp_cin_valid,
+      io_pass_valid,
+      fsnp_pass_valid,
+      lfc_rep_valid,
+      cif_st_valid,
+      lfc_new_valid
+    };
+    cand_full_check = {CANDS{1'b0}};
+    cand_full_check[PC_REPASS] = (lfc_rep_type == PT_FETCH) || (lfc_rep_type == PT_FINISH);
+    cand_port = {CANDS{1'b1}};
+    cand_port[PC_NEW] = 1'b0;
+    cand_fill = {CANDS{1'b0}};
+    cand_fill[PC_REPASS] = (lfc_rep_type == PT_FILL);
+  end
+
+  // EGRESS SLOTS
+  reg [CNT_W-1:0] egr_slots[0:CORES-1];
+  wire [CANDS-1:0] grant;
+  wire [PASS_W-1:0] granted = grant_pass;
+  wire spend = grant_valid && granted[PF_SPENT];
+  wire [3:0] spend_core = granted[PF_CORE+:4];
+
+  // Slot counts are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CORES*4-1:0] slot_counts;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar core;
+  generate
+    for (core = 0; core < CORES; core = core + 1) begin : g_egr
+      wire take = spend && (spend_core == core);
+      wire give = refund_valid && (refund_core == core);
+      wire back = cif_rsp_free[core];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) egr_slots[core] <= EGR_SLOTS[CNT_W-1:0];
+        else
+          egr_slots[core] <= egr_slots[core] - {{(CNT_W - 1) {1'b0}}, take} +
+                                {{(CNT_W - 1) {1'b0}}, give} + {{(CNT_W - 1) {1'b0}}, back};
+      end
+
+      assign slot_counts[core*4+:4] = {{(4 - CNT_W) {1'b0}}, egr_slots[core]};
+    end
+  endgenerate
+
+  // HOLDS
+  reg [15:0] slot_free;
+  integer pick_core;
+  integer index;
+
+  always @* begin
+    slot_free = 16'd0;
+    for (pick_core = 0; pick_core < CORES; pick_core = pick_core + 1) begin
+      slot_free[pick_core] = (egr_slots[pick_core] != {CNT_W{1'b0}});
+    end
+  end
+
+  // Every signal the check reads comes in as an argument, so that @* sees it.
+  function held;
+    input [PASS_W-1:0] rec;
+    input port_check;  // books the response port at P0
+    input full_check;  // also against the first passes in P1 and P2
+    input fill;
+    input [STAGES:1] live;
+    input [STAGES*PASS_W-1:0] flight;
+    input [15:0] slots;
+    input co_free;
+    reg [SET_W-1:0] rec_set;
+    reg [SET_W-1:0] flight_set;
+    reg [PASS_W-1:0] flight_rec;
+    reg [2:0] other;
+    reg same_bank;
+    reg slot_clash;
+    integer k;
+    begin
+      rec_set = set_of(rec[PF_LINE+:42]);
+      held = 1'b0;
+      for (k = 1; k <= STAGES; k = k + 1) begin
+        flight_rec = flight[(k-1)*PASS_W+:PASS_W];
+        flight_set = set_of(flight_rec[PF_LINE+:42]);
+
+        // Older pass on the set. A merge writes its beat at P7, and a later pass to the set
+        // reads the bank no earlier than five cycles after its own grant, so the hold through
+        // P4 also covers the merge.
+        if (live[k] && (flight_set == rec_set)) held = 1'b1;
+
+        // P1 read meets the P4 write of the pass now in P3
+        if ((k == 3) && live[k] && (dir_bank_of(flight_set) == dir_bank_of(rec_set))) held = 1'b1;
+
+        // data bank slots
+        same_bank  = (data_bank_of(flight_set) == data_bank_of(rec_set));
+        slot_clash = ((rec[PF_BANK_MASK+:4] & (flight_rec[PF_BANK_MASK+:4] >> k)) != 4'b0000);
+        if ((k <= 3) && live[k] && same_bank && slot_clash) held = 1'b1;
+
+        // response port, not checked by first passes, which yield at P3 instead
+        other = flight_rec[PF_CLAIM+:3];
+        if (full_check && flight_rec[PF_NEW_POT]) other = other | 3'b011;
+        if (port_check && (k <= 2) && live[k] && ((rec[PF_CLAIM+:3] & (other >> k)) != 3'b000))
+          held = 1'b1;
+
+        // tracker buffer read port and tracker data port
+        if ((k == 1) && live[k] && rec[PF_TB] && flight_rec[PF_TB]) held = 1'b1;
+        if ((k == 1) && live[k] && rec[PF_DAT] && flight_rec[PF_DAT]) held = 1'b1;
+      end
+
+      // egress slot and cast-out tracker
+      if (rec[PF_SPENT] && !slots[rec[PF_CORE+:4]]) held = 1'b1;
+      if (fill && !co_free) held = 1'b1;
+    end
+  endfunction
+
+  // The scrub has its own hold check, so that the maintenance request never waits on a mux.
+  reg [CANDS-1:0] eligible;
+  reg scrub_ok;
+
+  always @* begin
+    for (index = 0; index < CANDS; index = index + 1) begin
+      eligible[index] = cand_valid[index] && dir_init_done && !held(
+        cand[index],
+        cand_port[index],
+        cand_full_check[index],
+        cand_fill[index],
+        stage_valid,
+        stage_pass,
+        slot_free,
+        home_co_free
+      );
+    end
+    scrub_ok = scrub_due && dir_init_done &&
+        !held(scrub_rec, 1'b0, 1'b0, 1'b0, stage_valid, stage_pass, slot_free, home_co_free);
+    if (!ras_mnt_valid) eligible[PC_MAINT] = scrub_ok;
+  end
+
+  // ROUND ROBIN OVER CLASSES
+  // Each class waits for at most the other six, so no class starves while its holds clear.
+  bl2_rr_arb #(
+      .N(CANDS)
+  ) u_rr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (eligible),
+      .adv  (|eligible),
+      .grant(grant)
+  );
+
+  integer pick;
+
+  always @* begin
+    grant_pass = {PASS_W{1'b0}};
+    for (pick = 0; pick < CANDS; pick = pick + 1) begin
+      if (grant[pick]) grant_pass = grant_pass | cand[pick];
+    end
+    if (grant[PC_MAINT] && !ras_mnt_valid) grant_pass = scrub_rec;
+  end
+
+  assign grant_valid = |grant;
+  assign pipe_new_ready = grant[PC_NEW];
+  assign pipe_st_pop = grant[PC_STORE];
+  assign pipe_rep_ready = grant[PC_REPASS];
+  assign pipe_snp_ready = grant[PC_SNOOP];
+  assign pipe_io_ready = grant[PC_IO];
+  assign pipe_cin_ready = grant[PC_CO];
+  assign pipe_mnt_ready = grant[PC_MAINT] && ras_mnt_valid;
+  assign scrub_taken = grant[PC_MAINT] && !ras_mnt_valid;
+
+endmodule

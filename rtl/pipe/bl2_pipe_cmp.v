@@ -1,0 +1,146 @@
+// P1 address compare against every tracker's line and victim, with the pinned ways of the set
+module bl2_pipe_cmp #(
+    parameter integer SETS = 4096,
+    parameter integer WAYS = 16,
+    parameter integer SLICES = 4,
+    parameter integer LFC_TRK = 48,
+    parameter integer IO_TRK = 8,
+    parameter integer CO_TRK = 16
+) (
+    clk,
+    rst_n,
+    cmp_valid_p1,
+    cmp_class_p1,
+    cmp_trk_p1,
+    cmp_line_p1,
+    lfc_act_valid,
+    lfc_act_line,
+    lfc_vic_valid,
+    lfc_vic_line,
+    lfc_pin_valid,
+    lfc_pin_way,
+    io_act_valid,
+    io_act_line,
+    io_pin_valid,
+    io_pin_way,
+    home_co_act_valid,
+    home_co_act_line,
+    home_co_pin_valid,
+    home_co_pin_way,
+    cmp_conflict_p2,
+    cmp_pinned_p2
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_pass.vh"
+
+  // SIZES
+  localparam integer SLICE_BITS = (SLICES > 1) ? $clog2(SLICES) : 0;
+  localparam integer SET_BITS = (SETS > 1) ? $clog2(SETS) : 0;
+  localparam integer SET_W = (SET_BITS > 0) ? SET_BITS : 1;
+  localparam integer PINS = LFC_TRK + IO_TRK + CO_TRK;
+
+  input wire clk;
+  input wire rst_n;
+  input wire cmp_valid_p1;
+  input wire [2:0] cmp_class_p1;
+  input wire [5:0] cmp_trk_p1;
+  input wire [41:0] cmp_line_p1;
+  input wire [LFC_TRK-1:0] lfc_act_valid;
+  input wire [LFC_TRK*42-1:0] lfc_act_line;
+  input wire [LFC_TRK-1:0] lfc_vic_valid;
+  input wire [LFC_TRK*42-1:0] lfc_vic_line;
+  input wire [LFC_TRK-1:0] lfc_pin_valid;
+  input wire [LFC_TRK*4-1:0] lfc_pin_way;
+  input wire [IO_TRK-1:0] io_act_valid;
+  input wire [IO_TRK*42-1:0] io_act_line;
+  input wire [IO_TRK-1:0] io_pin_valid;
+  input wire [IO_TRK*4-1:0] io_pin_way;
+  input wire [CO_TRK-1:0] home_co_act_valid;
+  input wire [CO_TRK*42-1:0] home_co_act_line;
+  input wire [CO_TRK-1:0] home_co_pin_valid;
+  input wire [CO_TRK*4-1:0] home_co_pin_way;
+  output wire cmp_conflict_p2;
+  output reg [WAYS-1:0] cmp_pinned_p2;
+
+  // The helper takes whole lines and keeps only their set bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [SET_W-1:0] set_of;
+    input [41:0] line;
+    begin
+      set_of = (SETS > 1) ? line[SLICE_BITS+:SET_W] : {SET_W{1'b0}};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // P1 LINE COMPARE
+  // A pass never conflicts with its own tracker, which is active on the line it works on.
+  wire lfc_owner = (cmp_class_p1 == PC_NEW) || (cmp_class_p1 == PC_REPASS);
+  wire io_owner = (cmp_class_p1 == PC_IO);
+  wire [SET_W-1:0] set_p1 = set_of(cmp_line_p1);
+  wire [LFC_TRK-1:0] lfc_match;
+  wire [IO_TRK-1:0] io_match;
+  wire [CO_TRK-1:0] co_match;
+  wire [PINS-1:0] pin_match;
+  wire [PINS*4-1:0] pin_way = {home_co_pin_way, io_pin_way, lfc_pin_way};
+
+  genvar trk;
+  generate
+    for (trk = 0; trk < LFC_TRK; trk = trk + 1) begin : g_lfc
+      wire [41:0] line = lfc_act_line[trk*42+:42];
+      wire self = lfc_owner && (cmp_trk_p1 == trk);
+      assign lfc_match[trk] = !self && ((lfc_act_valid[trk] && (line == cmp_line_p1)) ||
+                                        (lfc_vic_valid[trk] && (lfc_vic_line[trk*42+:42] == cmp_line_p1)));
+      assign pin_match[trk] = lfc_pin_valid[trk] && (set_of(line) == set_p1);
+    end
+    for (trk = 0; trk < IO_TRK; trk = trk + 1) begin : g_io
+      wire [41:0] line = io_act_line[trk*42+:42];
+      wire self = io_owner && (cmp_trk_p1 == trk);
+      assign io_match[trk] = !self && io_act_valid[trk] && (line == cmp_line_p1);
+      assign pin_match[LFC_TRK+trk] = io_pin_valid[trk] && (set_of(line) == set_p1);
+    end
+    for (trk = 0; trk < CO_TRK; trk = trk + 1) begin : g_co
+      wire [41:0] line = home_co_act_line[trk*42+:42];
+      assign co_match[trk] = home_co_act_valid[trk] && (line == cmp_line_p1);
+      assign pin_match[LFC_TRK+IO_TRK+trk] = home_co_pin_valid[trk] && (set_of(line) == set_p1);
+    end
+  endgenerate
+
+  // P2 REDUCE
+  reg [LFC_TRK-1:0] lfc_match_p2;
+  reg [IO_TRK-1:0] io_match_p2;
+  reg [CO_TRK-1:0] co_match_p2;
+  reg [PINS-1:0] pin_match_p2;
+  reg [PINS*4-1:0] pin_way_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfc_match_p2 <= {LFC_TRK{1'b0}};
+      io_match_p2  <= {IO_TRK{1'b0}};
+      co_match_p2  <= {CO_TRK{1'b0}};
+      pin_match_p2 <= {PINS{1'b0}};
+      pin_way_p2   <= {(PINS * 4) {1'b0}};
+    end else if (cmp_valid_p1) begin
+      lfc_match_p2 <= lfc_match;
+      io_match_p2  <= io_match;
+      co_match_p2  <= co_match;
+      pin_match_p2 <= pin_match;
+      pin_way_p2   <= pin_way;
+    end
+  end
+
+  assign cmp_conflict_p2 = (|lfc_match_p2) || (|io_match_p2) || (|co_match_p2);
+
+  integer pin;
+  integer way;
+
+  always @* begin
+    cmp_pinned_p2 = {WAYS{1'b0}};
+    for (way = 0; way < WAYS; way = way + 1) begin
+      for (pin = 0; pin < PINS; pin = pin + 1) begin
+        if (pin_match_p2[pin] && (pin_way_p2[pin*4+:4] == way[3:0])) cmp_pinned_p2[way] = 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,457 @@
+// Coherence action of one pass at P3, from its type, the directory entry it found and the tracker compare
+module bl2_pipe_decide #(
+    parameter integer CORES  = 16,
+    parameter integer FABRIC = 1
+) (
+    pass_class,
+    pass_type,
+    pass_cmd,
+    pass_core,
+    pass_way,
+    pass_xi_vec,
+    pass_xi_kind,
+    pass_status,
+    pass_poison,
+    conflict,
+    hit,
+    hit_way,
+    hit_state,
+    hit_vec,
+    way_state,
+    way_vec,
+    way_bad,
+    way_pinned,
+    vic_found,
+    vic_way,
+    port_busy,
+    dec_code,
+    dec_we,
+    dec_way,
+    dec_state,
+    dec_vec,
+    dec_new_tag,
+    dec_xi_vec,
+    dec_xi_kind,
+    dec_rsp_beats,
+    dec_rsp_tb,
+    dec_rsp_late,
+    dec_rsp_status,
+    dec_rd_line,
+    dec_rd_half,
+    dec_wr_tb,
+    dec_wr_merge,
+    dec_dat_out,
+    dec_co_out,
+    dec_co_release,
+    dec_scrub,
+    dec_vic_valid,
+    dec_vic_from_way,
+    dec_plru_touch,
+    dec_illegal
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_cmd.vh"
+  `include "bl2_dir_state.vh"
+  `include "bl2_pass.vh"
+
+  input wire [2:0] pass_class;
+  input wire [3:0] pass_type;
+  input wire [3:0] pass_cmd;
+  input wire [3:0] pass_core;
+  input wire [3:0] pass_way;  // fill victim way or delete way
+  input wire [CORES-1:0] pass_xi_vec;
+  input wire pass_xi_kind;
+  input wire [2:0] pass_status;
+  input wire pass_poison;
+  input wire conflict;
+  input wire hit;
+  input wire [3:0] hit_way;
+  input wire [3:0] hit_state;
+  input wire [CORES-1:0] hit_vec;
+  input wire [3:0] way_state;  // entry at pass_way
+  input wire [CORES-1:0] way_vec;
+  input wire way_bad;
+  input wire way_pinned;
+  input wire vic_found;
+  input wire [3:0] vic_way;
+  input wire [1:0] port_busy;  // response port at offsets 6 and 7 from P0
+  output reg [3:0] dec_code;
+  output reg dec_we;
+  output reg [3:0] dec_way;
+  output reg [3:0] dec_state;
+  output reg [CORES-1:0] dec_vec;
+  output reg dec_new_tag;
+  output reg [CORES-1:0] dec_xi_vec;
+  output reg dec_xi_kind;
+  output reg [1:0] dec_rsp_beats;
+  output reg dec_rsp_tb;
+  output reg dec_rsp_late;
+  output reg [2:0] dec_rsp_status;
+  output reg dec_rd_line;
+  output reg dec_rd_half;
+  output reg dec_wr_tb;
+  output reg dec_wr_merge;
+  output reg dec_dat_out;
+  output reg dec_co_out;
+  output reg dec_co_release;
+  output reg dec_scrub;
+  output reg dec_vic_valid;
+  output reg dec_vic_from_way;
+  output reg dec_plru_touch;
+  output reg dec_illegal;
+
+  // STATE CLASSES
+  function is_cx;
+    input [3:0] state;
+    begin
+      is_cx = (state == DS_IM_CX) || (state == DS_IM_CX_CH) || (state == DS_IM_CX_LC);
+    end
+  endfunction
+
+  function is_changed;
+    input [3:0] state;
+    begin
+      is_changed = (state == DS_IM_RO_CH) || (state == DS_IM_MC_RO_CH) || (state == DS_IM_EX_CH) ||
+                   (state == DS_IM_CX_CH) || (state == DS_IM_CX_LC);
+    end
+  endfunction
+
+  function is_mc;
+    input [3:0] state;
+    begin
+      is_mc = (state == DS_MC_RO) || (state == DS_IM_MC_RO) || (state == DS_IM_MC_RO_CH);
+    end
+  endfunction
+
+  function is_free;
+    input [3:0] state;
+    begin
+      is_free = (state == DS_INV) || (state == DS_DEL) || (state == DS_RSV);
+    end
+  endfunction
+
+  // REQUESTER AND XI EFFECT
+  wire [CORES-1:0] me = {{(CORES - 1) {1'b0}}, 1'b1} << pass_core;
+  wire finish = (pass_type == PT_FINISH);
+  wire xi_hit_owner = is_cx(hit_state) && ((hit_vec & pass_xi_vec) != {CORES{1'b0}});
+
+  reg [3:0] eff_state;
+  reg [CORES-1:0] eff_vec;
+  reg promote;
+
+  // A finish pass writes the effect of the acknowledged XIs before it decides again.
+  always @* begin
+    eff_state = hit_state;
+    eff_vec   = hit_vec;
+    promote   = 1'b0;
+    if (finish) begin
+      if (pass_xi_kind == XI_INV) begin
+        eff_vec = hit_vec & ~pass_xi_vec;
+        if (xi_hit_owner) eff_state = is_changed(hit_state) ? DS_IM_EX_CH : DS_IM_EX;
+        promote = (pass_cmd == CMD_FETCH_CEX) && xi_hit_owner && (hit_state == DS_IM_CX_LC);
+      end else if (xi_hit_owner) begin
+        eff_state = is_changed(hit_state) ? DS_IM_RO_CH : DS_IM_RO;
+      end
+    end
+  end
+
+  wire e_cx = is_cx(eff_state);
+  wire e_owner = e_cx && ((eff_vec & me) != {CORES{1'b0}});
+  wire e_ch = is_changed(eff_state);
+  wire [CORES-1:0] others = eff_vec & ~me;
+  wire owner = is_cx(hit_state) && ((hit_vec & me) != {CORES{1'b0}});
+  wire fetch_class = (pass_class == PC_NEW) || (pass_class == PC_REPASS);
+  wire port_check = (pass_class == PC_NEW) ||
+                    ((pass_class == PC_REPASS) && ((pass_type == PT_FETCH) || finish));
+
+  // GRANT HELPERS
+  reg [3:0] ro_state;
+
+  always @* begin
+    if (e_cx) ro_state = e_ch ? DS_IM_RO_CH : DS_IM_RO;
+    else if ((eff_state == DS_IM_EX) || (eff_state == DS_IM_EX_CH))
+      ro_state = e_ch ? DS_IM_RO_CH : DS_IM_RO;
+    else ro_state = eff_state;
+  end
+
+  // DECISION TABLE
+  always @* begin
+    dec_code = RC_DONE;
+    dec_we = 1'b0;
+    dec_way = hit_way;
+    dec_state = hit_state;
+    dec_vec = hit_vec;
+    dec_new_tag = 1'b0;
+    dec_xi_vec = {CORES{1'b0}};
+    dec_xi_kind = XI_INV;
+    dec_rsp_beats = 2'd0;
+    dec_rsp_tb = 1'b0;
+    dec_rsp_late = 1'b0;
+    dec_rsp_status = ST_DONE;
+    dec_rd_line = 1'b0;
+    dec_rd_half = 1'b0;
+    dec_wr_tb = 1'b0;
+    dec_wr_merge = 1'b0;
+    dec_dat_out = 1'b0;
+    dec_co_out = 1'b0;
+    dec_co_release = 1'b0;
+    dec_scrub = 1'b0;
+    dec_vic_valid = 1'b0;
+    dec_vic_from_way = 1'b0;
+    dec_plru_touch = 1'b0;
+    dec_illegal = 1'b0;
+
+    case (pass_type)
+
+      // core lookups and the pass after XIs
+      PT_FETCH, PT_FINISH: begin
+        if (pass_class == PC_IO) begin
+          // I/O write completion after its XIs
+          if (conflict) begin
+            dec_code = RC_CONFLICT;
+          end else if (!hit) begin
+            dec_code = RC_MISS;
+          end else begin
+            dec_we = (eff_vec != hit_vec);
+            dec_state = eff_state;
+            dec_vec = eff_vec;
+            if ((FABRIC != 0) && is_mc(hit_state)) begin
+              dec_code = RC_FABRIC;
+            end else if (eff_vec != {CORES{1'b0}}) begin
+              dec_code   = RC_XI;
+              dec_xi_vec = eff_vec;
+            end else begin
+              dec_we = 1'b1;
+              dec_state = DS_IM_EX_CH;
+              dec_wr_tb = 1'b1;
+            end
+          end
+        end else if (conflict) begin
+          dec_code = RC_CONFLICT;
+        end else if (!hit) begin
+          dec_code = vic_found ? RC_MISS : RC_NO_WAY;
+          dec_way = vic_way;
+          dec_vic_valid = vic_found;
+        end else if (eff_state == DS_IOLOCK) begin
+          dec_code = RC_CONFLICT;
+        end else begin
+          dec_we = finish;
+          dec_state = eff_state;
+          dec_vec = eff_vec;
+          if (pass_cmd == CMD_PREFETCH) begin
+            dec_rsp_beats = 2'd1;
+          end else if ((pass_cmd == CMD_FETCH_EX) || promote) begin
+            if ((FABRIC != 0) && is_mc(eff_state)) begin
+              dec_code = RC_FABRIC;
+            end else if (others != {CORES{1'b0}}) begin
+              dec_code   = RC_XI;
+              dec_xi_vec = others;
+            end else begin
+              dec_code = RC_GRANT;
+              dec_we = 1'b1;
+              dec_state = e_ch ? DS_IM_CX_CH : DS_IM_CX;
+              dec_vec = me;
+              dec_rsp_beats = 2'd2;
+              dec_rsp_status = ST_GRANT_EX;
+              dec_rd_line = 1'b1;
+              dec_plru_touch = 1'b1;
+            end
+          end else if (e_cx && !e_owner) begin
+            // another core owns the line: demote it, or take it away from an LC owner
+            dec_code = RC_XI;
+            dec_xi_vec = eff_vec;
+            dec_xi_kind = ((pass_cmd == CMD_FETCH_CEX) && (eff_state == DS_IM_CX_LC)) ? XI_INV : XI_DEMOTE;
+          end else begin
+            dec_code = RC_GRANT;
+            dec_we = 1'b1;
+            dec_state = ro_state;
+            dec_vec = e_cx ? me : (eff_vec | me);
+            dec_rsp_beats = 2'd2;
+            dec_rsp_status = ST_GRANT_RO;
+            dec_rd_line = 1'b1;
+            dec_plru_touch = 1'b1;
+          end
+        end
+      end
+
+      // new line into the victim way
+      PT_FILL: begin
+        dec_way   = pass_way;
+        dec_state = way_state;
+        dec_vec   = way_vec;
+        if (way_bad || (way_state == DS_DEL) || (way_state == DS_RSV) || (way_state == DS_IOLOCK)) begin
+          dec_code = RC_NO_WAY;
+          dec_co_release = 1'b1;
+        end else begin
+          dec_code = RC_FILLED;
+          dec_we = 1'b1;
+          dec_new_tag = 1'b1;
+          dec_vic_valid = (way_state != DS_INV);
+          dec_vic_from_way = 1'b1;
+          // Only a changed victim is read, since a clean one leaves silently and an empty way
+          // may never have been written.
+          dec_co_out = is_changed(way_state);
+          dec_co_release = !is_changed(way_state);
+          dec_rd_line = is_changed(way_state);
+          dec_wr_tb = 1'b1;
+          dec_plru_touch = 1'b1;
+          dec_rsp_tb = 1'b1;
+          case (pass_cmd)
+            CMD_FETCH_EX: begin
+              dec_state = DS_IM_CX;
+              dec_vec = me;
+              dec_rsp_beats = 2'd2;
+              dec_rsp_status = ST_GRANT_EX;
+            end
+            CMD_PREFETCH: begin
+              dec_state = DS_IM_EX;
+              dec_vec = {CORES{1'b0}};
+              dec_rsp_beats = 2'd1;
+              dec_rsp_tb = 1'b0;
+            end
+            default: begin
+              dec_state = DS_IM_RO;
+              dec_vec = me;
+              dec_rsp_beats = 2'd2;
+              dec_rsp_status = ST_GRANT_RO;
+            end
+          endcase
+          if (pass_poison && (dec_rsp_beats == 2'd2)) dec_rsp_status = ST_POISON;
+        end
+      end
+
+      // answer from a tracker buffer
+      PT_RESPOND: begin
+        dec_rsp_status = pass_status;
+        if ((pass_status == ST_GRANT_RO) || (pass_status == ST_GRANT_EX) || (pass_status == ST_POISON)) begin
+          dec_rsp_beats = 2'd2;
+          dec_rsp_tb = 1'b1;
+        end else begin
+          dec_rsp_beats = 2'd1;
+        end
+      end
+
+      // store class, straight from the ingress queue
+      PT_STORE: begin
+        dec_rsp_beats = 2'd1;
+        dec_rsp_late  = 1'b1;
+        if (hit && owner) begin
+          dec_we = (hit_state != DS_IM_CX_LC);
+          dec_state = DS_IM_CX_LC;
+          dec_rd_half = 1'b1;
+          dec_wr_merge = 1'b1;
+        end else begin
+          dec_code = RC_ILLEGAL;
+          dec_rsp_status = ST_ERROR;
+          dec_illegal = 1'b1;
+        end
+      end
+
+      PT_DEMOTE: begin
+        dec_rsp_beats = 2'd1;
+        dec_rsp_late  = 1'b1;
+        if (hit && owner) begin
+          dec_we = 1'b1;
+          dec_state = is_changed(hit_state) ? DS_IM_RO_CH : DS_IM_RO;
+        end
+      end
+
+      PT_UNTOUCH: begin
+        dec_rsp_beats = 2'd1;
+        dec_rsp_late  = 1'b1;
+        if (hit && ((hit_vec & me) != {CORES{1'b0}})) begin
+          dec_we  = 1'b1;
+          dec_vec = hit_vec & ~me;
+          if (owner) dec_state = is_changed(hit_state) ? DS_IM_EX_CH : DS_IM_EX;
+        end
+      end
+
+      // DMA without allocation
+      PT_IO_READ: begin
+        if (conflict) begin
+          dec_code = RC_CONFLICT;
+        end else if (!hit) begin
+          dec_code = RC_MISS;
+        end else begin
+          dec_rd_line = 1'b1;
+          dec_dat_out = 1'b1;
+        end
+      end
+
+      PT_IO_WRITE: begin
+        if (conflict) begin
+          dec_code = RC_CONFLICT;
+        end else if (!hit) begin
+          dec_code = RC_MISS;
+        end else if ((FABRIC != 0) && is_mc(hit_state)) begin
+          dec_code = RC_FABRIC;
+        end else if (hit_vec != {CORES{1'b0}}) begin
+          dec_code   = RC_XI;
+          dec_xi_vec = hit_vec;
+        end else begin
+          dec_we = 1'b1;
+          dec_state = DS_IM_EX_CH;
+          dec_wr_tb = 1'b1;
+        end
+      end
+
+      // lookup only, until the snooper lands
+      PT_SNOOP: begin
+        if (conflict) dec_code = RC_CONFLICT;
+        else if (!hit) dec_code = RC_MISS;
+      end
+
+      // Both beats are read and written back corrected, or as poison when uncorrectable.
+      PT_SCRUB: begin
+        dec_way = pass_way;
+        dec_state = way_state;
+        dec_vec = way_vec;
+        dec_vic_from_way = 1'b1;
+        if (!way_bad && !way_pinned && !is_free(way_state) && (way_state != DS_IOLOCK)) begin
+          dec_rd_line = 1'b1;
+          dec_scrub = 1'b1;
+        end
+      end
+
+      // A valid line must be flushed before its way can be deleted.
+      PT_DELETE: begin
+        dec_way   = pass_way;
+        dec_state = way_state;
+        dec_vec   = way_vec;
+        if (way_pinned || !(is_free(way_state) || way_bad)) begin
+          dec_code = RC_CONFLICT;
+        end else begin
+          dec_we = 1'b1;
+          dec_state = DS_DEL;
+          dec_vec = {CORES{1'b0}};
+        end
+      end
+
+      // A store-class command the cif should have refused still gets its one answer.
+      default: begin
+        dec_code = RC_ILLEGAL;
+        if (pass_class == PC_STORE) begin
+          dec_rsp_beats = 2'd1;
+          dec_rsp_late = 1'b1;
+          dec_rsp_status = ST_ERROR;
+          dec_illegal = 1'b1;
+        end
+      end
+    endcase
+
+    // A first pass that hit gives way to the response port and comes back as a re-pass.
+    if (port_check && fetch_class && (dec_rsp_beats != 2'd0) &&
+        (port_busy[0] || ((dec_rsp_beats == 2'd2) && port_busy[1]))) begin
+      dec_code = RC_HOLD;
+      dec_we = finish;
+      dec_state = eff_state;
+      dec_vec = eff_vec;
+      dec_xi_vec = {CORES{1'b0}};
+      dec_rsp_beats = 2'd0;
+      dec_rd_line = 1'b0;
+      dec_plru_touch = 1'b0;
+    end
+  end
+
+endmodule
