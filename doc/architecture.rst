@@ -1,0 +1,361 @@
+============================
+Benson-L2 microarchitecture
+============================
+
+Benson-L2 is built as four independent slices with a thin layer of die-level units around them.
+A line maps to slice ``PA[7:6]``, and the same slice on every die handles it, so no message ever
+passes between slices. Each slice is its own coherence domain with its own pipeline, directory,
+data array and trackers. The die-level units only multiplex: core ports, links, the memory
+master, the DMA slave and the registers.
+
+This note describes how the block is built. What is seen at the ports, including the protocol
+rules, is in the Benson-L2 interface specification, and this note does not repeat it.
+
+Units
+=====
+
+::
+
+    bl2_mp_top / bl2_up_top
+      bl2_die
+        bl2_cif            16 core ports, ingress queues, credits, legality, egress, XI mux
+        bl2_slice x4
+          bl2_pipe         arbiter, P0..P6, tracker compare, holds
+            bl2_dir        directory, tag ECC, PLRU, init sweep, line delete
+            bl2_data       data banks, SECDED, merge, poison, scrub
+          bl2_lfc          48 core-request trackers, linked lists
+          bl2_xi           16 XI slots, ack collection
+          bl2_home_slice   16 cast-out trackers, memory requests of the slice
+          bl2_io_trk       8 I/O trackers
+          bl2_freq         fabric requester (MP)
+          bl2_fsnp         snoop queue and 16 snoop trackers (MP)
+        bl2_home_axi       AXI master, 48-line posted write buffer
+        bl2_io_front       AXI slave, burst split (one per slave port)
+        bl2_ras            APB registers, event log, counters, fence, link enables
+        bl2_link x3        link layer (MP)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - unit
+     - boundary
+   * - ``bl2_cif``
+     - Owns everything per core. It holds a two-entry queue per core, slice and class, checks
+       legality, and offers each slice one fetch and one store per cycle, chosen round-robin over
+       cores. A fetch is not offered while an older store-class request of the same core to the
+       same line is queued. On the way out it owns the response egress (two line slots per core and
+       slice) and the XI output register per core. It will not take a slice's XI for a core while a
+       grant of that line to that core sits in the egress.
+   * - ``bl2_pipe``
+     - One pass per cycle. Arbitrates seven pass classes (new request, store, re-pass, snoop, I/O,
+       cast-out install, maintenance), compares the pass's line and victim against every active
+       tracker, reads and writes the directory and drives the data banks. Each pass owner gets a
+       result at P4.
+   * - ``bl2_dir``
+     - Directory array, SECDED per way, state and vector encoding, PLRU and victim choice that
+       skips ``DEL``, ``RSV``, ``IOLOCK`` and pinned ways, and the init sweep.
+   * - ``bl2_data``
+     - Eight banks by ``set[2:0]``, SECDED per 64 bits, merge within a pass, poison as a stored
+       check pattern, patrol scrub.
+   * - ``bl2_lfc``
+     - Core-request trackers from admission to the core's last beat, per-address linked lists,
+       LC promotion, fill and response sequencing. Holds the tracker data buffers.
+   * - ``bl2_xi``
+     - Takes jobs with a core vector, sends one XI per core, collects acknowledgments, reports
+       completion and early-response eligibility, times out and asks for a fence.
+   * - ``bl2_freq``
+     - Broadcast, partial-response check, combine, retry, fairness token, snoop credits and FV
+       table for the LFC and I/O trackers of its slice.
+   * - ``bl2_fsnp``
+     - Snoop queue (24), snoop trackers (16), conflict rules, data sourcing, combined-response
+       apply, IM and home protection, incoming cast-outs.
+   * - ``bl2_home_slice``, ``bl2_home_axi``
+     - Cast-out trackers per slice, memory requests, the die's AXI master and posted write buffer.
+   * - ``bl2_io_trk``, ``bl2_io_front``
+     - DMA bursts split into line operations at the front, lines served by eight trackers per slice
+       under ``IOLOCK``, AXI ordering restored at the front.
+   * - ``bl2_link``
+     - Framing, ECC and CRC, message numbers, selective repeat, link init, and the multiplexing of
+       four slices onto one link.
+   * - ``bl2_ras``
+     - Registers, event arbiter and first-event log, counters, interrupts, core fence and link
+       control.
+
+Shared encodings live in the include files under ``rtl/include``: commands and status
+(``bl2_cmd.vh``), directory states (``bl2_dir_state.vh``), fabric messages and flits
+(``bl2_fabric.vh``), pass classes and results (``bl2_pass.vh``), sizes (``bl2_defs.vh``) and
+registers (``bl2_regs.vh``).
+
+Arrays and macros
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 46 34
+
+   * - array
+     - per slice at full size
+     - implementation
+   * - directory
+     - 4096 sets x 16 ways x 56 bits (28 tag, 4 state, 16 vector, 8 SECDED)
+     - single-port SRAM macros
+   * - PLRU
+     - 4096 x 15 bits, apart from the directory so that a hit never writes it
+     - 1R1W register-file macros
+   * - data
+     - 65,536 lines x 2 beats x 288 bits, 8 banks by set
+     - single-port SRAM macros
+   * - tracker buffers
+     - one line per LFC, snoop, cast-out and I/O tracker
+     - 1R1W register-file macros
+
+All RAMs sit behind two wrappers (``bl2_ram_sp``, ``bl2_ram_1r1w``). An array over 4096 bits maps
+to the ASAP7 fakeram macros and a smaller one stays in flops. Read data is valid only in the cycle
+after the read, as it is on the macros, so each reader captures it. The macros have no write
+mask. The data array therefore merges by reading the beat in the pass and writing it back, and
+the directory writes whole sets.
+
+A bank does one beat per cycle, and a line's two beats take two consecutive cycles of one bank.
+The data array is never read before it is written, so only the directory is swept after reset.
+
+Pipeline
+========
+
+A pass granted at P0 in cycle t is in stage Pk in cycle t+k. The directory work ends at P4, and
+the data work runs on to P8 for passes that write the array after reading it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - stage
+     - work
+   * - P0
+     - arbitration over the pass classes, holds, egress slot and cast-out tracker reservation
+   * - P1
+     - directory and PLRU read, compare against every tracker's line, victim and pinned way
+   * - P2
+     - SECDED check and correction of every way of the set
+   * - P3
+     - tag match, state decode, victim choice, decision, response port check
+   * - P4
+     - directory and PLRU write, result to the pass owner
+   * - P5
+     - first data beat read, first tracker buffer read
+   * - P6
+     - second beat read, first beat out (core egress, tracker buffer or cast-out), merge
+   * - P7
+     - second beat out, merge write or first fill beat written
+   * - P8
+     - second fill beat written, store-class answer
+
+Each pass books the data bank, the core response port and the tracker buffer read port at fixed
+offsets from P0 (a hit reads the bank at 5 and 6 and answers at 6 and 7, a fill reads the victim
+at 5 and 6 and writes the new line at 7 and 8, a store reads at 5 and writes at 7). A candidate is
+held at P0 while:
+
+* an older pass to the same set is in P1 to P4, so there is no directory bypass (a store's merge
+  write at P7 needs no longer hold, because a later pass to the set reaches the bank three cycles
+  after it at the earliest),
+* the pass in P3 uses the same directory bank, since its P4 write would meet the P1 read,
+* an older pass has booked the same data bank, response port or buffer port at an overlapping
+  offset,
+* the core has no egress slot left, for a pass that can answer a core,
+* no cast-out tracker is free, for a fill.
+
+The classes are served round-robin among the candidates that are not held, so a class waits for
+at most six other grants once its holds clear. A first pass does not book the response port at
+P0, because most first passes of a stream miss. If it hits and finds the port taken, it returns
+``RC_HOLD`` with no state change and the tracker comes back as a re-pass, which books the port
+and is never held at P3.
+
+A local hit sends its first beat out at P6, and the egress register drives it to the core one
+cycle later. A tracker that already holds its line protected and knows the way skips the
+directory (``PT_DIRECT_RD``). A snoop tracker sourcing data after its XI acknowledgments uses
+this. A response from a tracker buffer (``PT_RESPOND``) also touches no array.
+
+The directory keeps all ways of a set in one row of a single-port macro, in four banks by the low
+set bits, with eight check bits per way. A corrected way is written back by the pass. A way that
+is uncorrectable, or holds an undefined state code, becomes ``DEL``. Victim choice takes the
+lowest invalid way that is available, and otherwise walks the 15-bit PLRU tree of the set, turning
+away from any half with no available way. Grants and fills touch the tree, other passes leave
+it. Poison is stored as a beat whose check bits are all inverted, which decodes as uncorrectable
+in every word and is reported as poison rather than as a new error.
+
+Patrol scrub is a maintenance pass offered every ``SCRUB_GAP`` cycles (a parameter, 4096 by
+default, 0 for none) while no other maintenance waits. The passes walk every way of every set. A
+scrub of a valid way that no tracker pins reads both beats and writes them back corrected, or
+poisoned when a beat was uncorrectable, so that each error is logged once.
+
+Trackers and linked lists
+=========================
+
+Core requests on one line from local cores are served in arrival order. The P1 compare finds the
+tail of the line's list, the new tracker links behind it, and only the head makes passes. A tracker
+is active on its line from its first pass as head until it completes, and only active trackers
+protect a line.
+
+Two timing cases in the list needed care, and the pipeline model found the first:
+
+* A tail can complete between a new pass's P1 compare and its P4. Completions are therefore
+  compared against the new-request passes in P2 to P4, and a pass whose tail has gone becomes
+  head and passes again instead of linking. Otherwise nothing would wake it.
+* A head woken from its list is not active until its pass, and its pass compares only against
+  active trackers. A miss may choose its line as a victim meanwhile, and the head then links
+  behind that miss.
+
+Store-class requests take no tracker. A store, demote or untouch makes one pass from the head of
+its ingress queue, which keeps one core's stores in order and keeps stores from waiting behind
+fetches that wait for an XI. A store from the exclusive owner is performed even while other
+requesters wait on the line, because the owner must drain its stores before it can acknowledge
+the XI they are waiting for.
+
+A miss chooses its victim in its first pass, skipping every way pinned by an active tracker (each
+tracker on a resident line exports its set and way). It protects the victim line from local
+requests until its fill. Snoops of the victim are answered from the directory until the miss has
+combined non-reject, and the fill chooses again if a snoop took the line. The fill pass reads the
+victim's two beats, writes the new line's two beats in the same bank, and hands a CH victim to a
+cast-out tracker reserved at P0. A miss therefore costs two passes.
+
+Fill data goes to the core egress from the tracker buffer as soon as the combine allows, in
+parallel with the fill pass, and the tracker completes when both are done. The latency and
+streaming budgets below depend on this.
+
+XI engine
+=========
+
+The XI engine has 16 slots per slice. A job names a core vector and a kind (invalidate or
+demote). It sends one XI per core in the vector through the ingress unit's XI mux, collects the
+acknowledgments and reports completion to the tracker. It flags a job eligible for early response
+when the job only invalidates read-only copies and every XI has been accepted at its core port.
+The tracker then makes its next pass at once and writes the final state. A core's directory bit
+is cleared only by that pass. A job that is not complete within ``TO_XI`` reports the cores still
+missing to the RAS unit, which fences them, and the job completes.
+
+Fabric requester and snooper
+============================
+
+The requester (``bl2_freq``) serves the LFC and I/O trackers of its slice. It keeps per tracker
+the broadcast state, the 8-bit sequence number, the partial responses seen per die, and the
+credits owed. It checks the partial set for consistency, combines it, picks the data source and
+sends the combined response. It keeps the slice's fairness token, a queue of rejected requests in
+reject order and the FV table of the other dies. Snoop credits are counted per target die.
+
+The snooper (``bl2_fsnp``) takes broadcasts from the links into a 24-entry snoop queue, one entry
+per credit. A snoop makes one pipeline pass. If its answer needs no further action it leaves with a
+final partial response. Otherwise it takes a snoop tracker, which sends XIs through the XI
+engine, sources data by a direct bank read after the acknowledgments, waits for the combined
+response and applies it in a second pass. Three of the 16 trackers are reserved, one per other
+die, for that die's FV request. Incoming cast-outs also take a snoop tracker at the home.
+
+Every wait in the requester and snooper has a timer from the RAS registers. The timers are
+ordered so that a snooper gives up before the requester does.
+
+Cast-out path
+=============
+
+A CH victim leaves the fill pass into a cast-out tracker's buffer. When the line is homed locally
+the tracker hands it to the die-level posted write buffer (48 lines) and frees. Memory reads
+compare against that buffer and take its data, so a read never overtakes a buffered write. When
+the home is another die the tracker sends a cast-out command and the data, protects the line
+until the home answers, and retries after a backoff when the home is busy. A clean victim leaves
+silently.
+
+The AXI master arbitrates the slices' reads and the buffer's writes. Each read is one burst of two
+beats with an ID naming the slice and tracker, and responses return out of order across IDs.
+
+Link layer
+==========
+
+Each link runs two regions per direction. Region 1 carries broadcasts, cast-out commands and data
+with SECDED per 64 bits. Region 2 carries responses and data tags. Every message has a CRC-16 and
+a number per region. The receiver corrects single-bit errors, discards duplicates, and keeps good
+messages that arrive after a bad or missing one in a 64-entry window. It naks only the missing
+one, so only that message is resent. Data is forwarded to a slice only after its CRC checks.
+The sender keeps each message until it is acknowledged. The link multiplexes the four slices
+round-robin on transmit and routes by slice on receive.
+
+RAS
+===
+
+Each unit reports events (unit, code, address, syndrome) to an arbiter in ``bl2_ras``. The first
+event after a clear is logged, events are counted per unit, and the kind of event (error or
+fatal) sets the interrupt status. The RAS unit also drives the core fence, the link enables and
+resets, and the configuration fields, all quasi-static.
+
+Containment follows one pattern: correct and count where a code allows it, retry where the
+protocol allows it (link replay, reissued broadcast), and otherwise poison the line and report.
+Poison travels with the data to cores (``POISON``), DMA (``RUSER``), memory (``WUSER``) and the
+fabric (the data tag's poison bit).
+
+Budgets
+=======
+
+The budgets count every register on the path, admission to a tracker included. The targets
+are those of the requirements, with a 120-cycle memory model and 24-cycle links.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - target
+     - path
+     - cycles
+   * - local hit, first beat within 14
+     - ingress 1, admission 1, P0 to P6 7, egress 1
+     - 10, leaving 4
+   * - remote intervention, first beat within 80, line IM on another die with no core owner
+     - ingress 1, admission 1, P0 to P3 4, broadcast 1, link transmit 2, wire 24, receive 2,
+       snoop queue 1, P0 to P6 7, data transmit 2, wire 24, receive and CRC 3, buffer to egress 2
+     - 74
+   * - the same with a core owning the line on the other die
+     - above, plus XI out 1, core 2, acknowledgment in 1, completion 1, with a direct bank read of
+       3 in place of P4 to P6
+     - 79
+   * - streaming misses, 70% of 32 bytes per cycle per slice
+     - 0.35 lines per cycle with 48 trackers allows 137 cycles per tracker; admission 1, P0 to P3 4,
+       read issue 2, memory 120, second beat 1, buffer 1, then the fill pass up to its write 5, with
+       the response to the core (4) in parallel
+     - 134
+   * - replay within 64, from detection to the good copy
+     - nak 2, wire 24, receive and CRC 3, resend 3, wire 24, receive and CRC 3
+     - 59
+
+The streaming budget holds because the memory read of a locally homed line starts with the
+broadcast. The partial responses are back after about 63 cycles, well inside the memory latency,
+so the combine adds nothing. Snoop credits (24 per die and slice) cover the 62-cycle credit loop
+at 0.39 broadcasts per cycle. A streaming miss costs two passes, so one slice's own stream takes
+0.7 passes per cycle. One core can hold at most ``CORE_CAP`` trackers of a slice, so the stream is
+measured with enough cores to fill 48 trackers.
+
+Two budgets hold only under conditions:
+
+* Fill data that waits for the fill pass (P0 to P6 and egress) adds 6 cycles. The core-owned
+  intervention then takes 85 cycles and the streaming tracker 139. Both targets need the
+  direct path from the tracker buffer to the egress described above.
+* A slice whose neighbour on another die streams at the same rate must also snoop 0.35 lines per
+  cycle, which makes 1.05 passes per cycle. Two dies streaming at once on one slice therefore reach
+  about 67% each, not 70%. The streaming target is measured with the other dies idle.
+
+The slice as built does not yet meet the streaming budget on one slice. A fill books its data
+bank for four cycles even when its victim needs no read, and a streaming miss holds its tracker
+for about 31 cycles beyond the memory latency against 17 in the budget. The Benson-L2 design
+review keeps both as open findings (DR-29 and DR-30).
+
+Reset
+=====
+
+There is one clock domain and one reset. ``rst_n`` is asserted asynchronously and released through
+a two-flop synchroniser, and every control flop is reset. After release the directory sweep
+writes each entry and the PLRU, one set per cycle, while the ports stay closed. A per-link
+reset restarts one link layer only. The register file is not swept and is usable during the
+sweep.
+
+Builds
+======
+
+The MP build has three links and one AXI slave. The UP build has no links, requester or snooper,
+has two AXI slaves, and serves all misses from its own memory. Both are wrappers with their own
+port lists around ``bl2_die``. Reduced builds change only the parameters: the formal build uses one
+set, two ways and two cores, and the layout build two slices of 128 KB, four cores and one link.

@@ -1,0 +1,306 @@
+=======================
+Benson-L2 design review
+=======================
+
+Before design work the plan was reviewed against the requirements by reviewers who had no part in
+it. They worked concrete cases through it (operations meeting on one line, full queues, errors and
+resets in mid-operation) and recomputed its budgets. Each finding was checked before it was
+accepted. Where a row gives a fix, the architecture and the interface specification carry it,
+and a row without one stays open.
+
+* DR-01 to DR-16 come from the first review.
+* DR-17 to DR-22 come from a second pass over the fabric protocol, which is not built yet, so
+  their rules are in the interface specification and their cases in the test plan.
+* DR-23 to DR-26 and DR-33 were found while the budgets were recomputed and the specification was
+  written.
+* DR-27, DR-28, DR-31 and DR-32 come from the protocol models.
+* DR-29, DR-30 and DR-34 were found while the units were built and measured.
+
+A row's last column names the test or run that shows the fix. ``make model`` runs the protocol
+models, and a row names the model file where its run checks the case. Otherwise the column reads
+"not yet covered" until a test exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 36 32 18
+
+   * - id
+     - severity
+     - failing case
+     - fix, or reason for none
+     - covered by
+   * - DR-01
+     - high
+     - Die E holds a line ``IM_MC_RO_CH`` and die A holds ``MC_RO``. E's core asks for it
+       exclusive. The partial responses are RO Hit and XI Sent from A, Local IM Hit from E and
+       Miss from the home, so the highest rank is RO Hit and XI Sent and memory was named as the
+       source. E's fill overwrote its changed data with stale memory.
+     - The requester is the data source whenever its own entry is Local IM Hit, and keeps CH. The
+       combined response names its source explicitly.
+     - ``make model`` (``bl2_fabric.m``, with one ``MC_RO`` copy); two copies not yet covered
+   * - DR-02
+     - high
+     - Die B holds ``IM_RO_CH`` with a core copy. A reads the line, gets B's IM Hit, fills and
+       answers IM Hit to C's exclusive request while B still answers IM Reject. IM Hit outranks
+       IM Reject, so C proceeds, and B then applies A's combined response as ``MC_RO`` with its
+       core holding stale data.
+     - After a non-reject combined response the requester keeps rejecting snoops of the line until
+       it has the final response of every die that must act, the old master included, and has
+       written its directory (conflict rule 2).
+     - ``make model`` (``bl2_fabric.m``, three dies)
+   * - DR-03
+     - high
+     - Core 2 sends ``UNTOUCH`` X and then ``FETCH_RO`` X. The fetch overtakes the untouch, is
+       granted, and the late untouch clears bit 2 while core 2 holds X. A later ``FETCH_EX`` from
+       core 5 sends core 2 no XI. ``DEMOTE`` followed by ``FETCH_EX`` makes a later store illegal
+       in the same way.
+     - A fetch is not offered while an older store-class request of the same core to the same line
+       is queued.
+     - not yet covered
+   * - DR-04
+     - high
+     - A miss picks victim V (``IM_CX_CH``, owned by core 5). Before the cast-out, core 2's
+       ``FETCH_RO`` of V hits because nothing compares on V, and is granted. The fill then replaces
+       V while core 2 holds it.
+     - The miss protects its victim line from victim choice until the fill. Local requests wait
+       and the owner's stores still merge. Snoops are handled by DR-21.
+     - ``make model`` (``bl2_pipe.m``, local requests); the snoop not yet covered
+   * - DR-05
+     - high
+     - A asks for X exclusive, held IM at home B. C's snoop reaches A before A combines, so A
+       answers Miss. C's snoop reaches B after B applied A's combined response, so B answers Miss
+       as home, and C takes memory data and becomes a second master.
+     - A requester holds the line from its broadcast. A pending requester rejects a lower-priority
+       snoop or marks its own attempt lost (conflict rules 2 and 3). Priority is FV first, then the
+       lower die id.
+     - ``make model`` (``bl2_fabric.m``, channels delivered in any order)
+   * - DR-06
+     - high
+     - B sources IM data to A and waits for the combined response, which is delayed by replays or
+       lost to a link reset. B's timer fires and B returns to ``IM_EX_CH`` while A also took IM.
+       Two masters with exclusive cores follow.
+     - A snooper that sent IM data never returns to its old state. It queries the requester, and
+       past the limit or on link down it invalidates, writes a CH copy to memory marked poisoned,
+       and logs.
+     - not yet covered
+   * - DR-07
+     - high
+     - A's final-response timer fires for tracker 5, which completes and is reused for ``FETCH_EX``
+       Y with the same tag and attempt number. C's late final response for X is taken as the final
+       response for Y, so A grants Y exclusive while C's core still holds it, and C's credit comes
+       back twice.
+     - Each tracker has an 8-bit sequence number that is never reset on reuse, every response
+       quotes the low line-address bits, a missing final response makes the requester resend the
+       combined response, and credits come back only with the first final response or at link
+       init.
+     - not yet covered
+   * - DR-08
+     - high
+     - B's snoop tracker has sourced X and waits for the combined response. A local miss in X's set
+       picks X's way as victim, casts it out to home H, and H installs it as IM while A also becomes
+       IM.
+     - Victim choice skips every way pinned by an active tracker, and each tracker working on a
+       resident line exports its set and way.
+     - not yet covered
+   * - DR-09
+     - high
+     - Die D holds X changed. D's link is disabled, goes down, or D is reset. A's next fetch of X
+       gets Miss from the remaining dies and takes stale memory.
+     - A planned removal needs a software flush of the die first. An unplanned link loss enters the
+       fabric partition state, in which fills from memory are poisoned until software clears it,
+       with a fatal interrupt.
+     - not yet covered
+   * - DR-10
+     - high
+     - Every miss needs a snoop credit at every die and the credit loop is about 62 cycles. Five
+       credits give 0.08 lines per cycle (16% of the port), and sixteen give 52%.
+     - A snoop queue with 24 credits per die and slice. Only snoops that must act take one of the
+       16 snoop trackers, and a final partial response returns the credit.
+     - not yet covered
+   * - DR-11
+     - high
+     - A cast-out tracker for a locally homed line held until the write response takes about 132
+       cycles, so 16 trackers give 24% of the port. A changed victim also cost a third pass, 1.05
+       passes per cycle.
+     - A 48-line posted write buffer in front of the AXI master, and the victim read in the fill
+       pass, so a miss costs two passes.
+     - not yet covered
+   * - DR-12
+     - high
+     - Go-back-N resends every message after the bad one, so under load the last resent message
+       lands up to 118 cycles after detection, and a lost nak falls back to the ack timer.
+     - Selective repeat with a 64-entry receive window, the nak repeated in two later headers, and
+       the bound measured from detection to the good copy.
+     - not yet covered
+   * - DR-13
+     - high
+     - A remote line owned exclusive by a remote core needs an XI before the data: 82 cycles for
+       ``FETCH_RO``. ``FETCH_EX`` also waited for the final response of the rank-1 die, 131 cycles.
+     - An exclusive grant waits only for dies that answered RO Hit and XI Sent, because a rank-1
+       die sends data only after its acknowledgments. The data read after the acknowledgments goes
+       straight to the bank.
+     - not yet covered
+   * - DR-14
+     - medium
+     - A 3-bit attempt number wraps inside the reject limit of 64, so a response eight attempts old
+       is taken as current.
+     - The 8-bit sequence number of DR-07.
+     - not yet covered
+   * - DR-15
+     - medium
+     - An XI to a core for line X is accepted ahead of that core's grant of X still waiting in its
+       egress. The core acknowledges an XI for a line it does not yet hold, and then installs it.
+     - No XI is offered to a core while a grant of the same line to that core is in its egress, and
+       a tracker completes only when its core takes the last beat.
+     - not yet covered
+   * - DR-16
+     - high
+     - Found while the fixes were applied. Die D is IM and a lower-priority requester, and A is a
+       higher-priority FV requester. D's active tracker IM-rejects A while D waits for A's FV entry
+       to clear, so neither moves.
+     - A rejected request gives up its hold on the line while it waits, and is not active until it
+       rebroadcasts.
+     - ``make model`` (``bl2_fabric.m``, deadlock check)
+   * - DR-17
+     - high
+     - Shown by the fabric model at three dies. C combines H's IM Hit over A's IM Reject (conflict
+       rule 3), and A later reads memory. Two masters follow, and A's read is stale.
+     - Any IM Reject, else any MM Reject, makes the combined response a reject even beside an IM
+       Hit. The IM die keeps its state and the requester discards early data.
+     - ``make model`` (``bl2_fabric.m``)
+   * - DR-18
+     - high
+     - Shown by the fabric model at two and three dies. Home H installs A's cast-out of X while its
+       own broadcast for X is out, combines its stale Miss, and fills from old memory over the
+       installed line. A snoop of X that H answered before the cast-out fails the same way.
+     - The home holds the cast-out on its tracker, without installing or writing it, while its own
+       broadcast or a snoop of the line it answered is uncombined, and MM-rejects snoops of the
+       line meanwhile. The sender keeps IM-rejecting until the home answers. ``FR_CO_REJECT`` is
+       left for a home with no free snoop tracker.
+     - ``make model`` (``bl2_fabric.m``)
+   * - DR-19
+     - high
+     - Shown by the fabric model at two and three dies. A snooper answers RO Hit and XI Sent (or RO
+       Hit) to an exclusive request and times out before the combined response. It keeps
+       ``MC_RO`` and its core copy while the requester grants exclusive.
+     - On a time-out after either answer to an exclusive request, it collects its XI
+       acknowledgments and invalidates its copy before it releases.
+     - ``make model`` (``bl2_fabric.m``)
+   * - DR-20
+     - high
+     - Die A's snoop trackers are all held by snoops waiting for combined responses of die B's
+       requests. Those requests wait for A's partial responses to snoops queued behind one that
+       waits for a free tracker, so no combined response comes, and B is in the same state
+       toward A.
+     - A snoop that needs a tracker when none is free is answered IM Reject, and one tracker per
+       other die is reserved for that die's FV request.
+     - not yet covered
+   * - DR-21
+     - high
+     - Die A's miss on X picked victim V, and die B's miss on V picked victim X. Each protects its
+       victim and rejects the other's snoop, so neither combines.
+     - Until a miss has combined non-reject, a snoop of its victim is answered from the directory
+       state, and the miss chooses another victim before its fill if the snoop took the line. The
+       case is reasoned. The fabric model holds one line and cannot show it.
+     - not yet covered
+   * - DR-22
+     - medium
+     - The memory read of a locally homed line started after the combine puts about 63 cycles of
+       fabric round trip in series with memory, and the streaming budget does not close.
+     - The read starts with the broadcast. Its data is held until the combined response names
+       memory, and is discarded and read again if a cast-out or write to the line reaches the home
+       meanwhile.
+     - not yet covered
+   * - DR-23
+     - medium
+     - Fill data sent to the core through the fill pass (P0 to P6 and egress) takes 6 cycles more
+       than the 2 first budgeted. A core-owned remote intervention then takes 85 cycles against
+       80, and a streaming tracker 139 cycles against 137.
+     - Fill data goes from the tracker buffer to the egress once the combine allows it, in parallel
+       with the fill pass.
+     - not yet covered
+   * - DR-24
+     - medium
+     - With the same slice streaming on two dies, each slice makes 0.7 passes per cycle for its own
+       misses and 0.35 for the other die's snoops, 1.05 in all. Each die then reaches about 67% of
+       the port.
+     - None yet. The requirement's streaming figure is measured with the other dies idle, which the
+       budget meets. The two-die case stays open.
+     - not yet covered
+   * - DR-25
+     - medium
+     - With the XI time-out longer than the requester's data time-out, an IM die whose core is slow
+       but legal sends data after the requester has already poisoned the fill. With the memory
+       time-out equal to it, a slow memory read at a remote home is reissued instead of poisoned.
+     - The time-outs are ordered (XI below snooper below final response, memory below final
+       response) and the reset values keep that order.
+     - not yet covered
+   * - DR-26
+     - high
+     - A credit returned by a header bit rides a flit whose CRC fails. The flit is discarded, the
+       credit is lost for good, and after enough errors the link stops.
+     - The header credit bit is not used. The 64-message window is the link's flow control, and a
+       message is acknowledged only after it has left the receive buffer.
+     - not yet covered
+   * - DR-27
+     - high
+     - Shown by the pipeline model. A new request's tail completes between the new pass's P1
+       compare and its P4. The request links behind a tracker that has gone, and nothing wakes
+       it.
+     - Completions are compared against the new-request passes in P2 to P4, and a pass whose tail
+       has gone becomes head and passes again.
+     - ``make model`` (``bl2_pipe.m``)
+   * - DR-28
+     - high
+     - Shown by the pipeline model. A fill to one set and a pass to another set of the same data
+       bank use the single-port bank in one cycle, because the set and directory-bank holds do not
+       see it.
+     - A pass is held at P0 while one of its data-bank cycles would meet one of an older pass.
+     - ``make model`` (``bl2_pipe.m``)
+   * - DR-29
+     - medium
+     - A fill books its data bank for four cycles even when its victim is empty or clean and needs
+       no read. In a stream consecutive fills land in one bank, which then takes one fill every
+       four cycles, 0.25 lines per cycle or 50% of the port. The one-slice stream test under
+       ``make test`` ran at 51%.
+     - Proposed, not yet in the design: book the victim read only when the victim is changed or
+       owned by a core, and let a fill that finds a changed victim without the read yield and pass
+       again.
+     - not yet covered
+   * - DR-30
+     - medium
+     - A streaming miss as built holds its tracker about 31 cycles beyond the memory latency
+       (admission and first pass 10, miss to read 4, read data to buffer 3, fill pass 7, response
+       and acceptance 5), against 17 in the budget, so one slice cannot reach 70% even with the
+       DR-29 change.
+     - None yet. Closing it needs the memory read issued from the pipeline at P3 or P4, or more
+       trackers. Both change the architecture and need a review.
+     - not yet covered
+   * - DR-31
+     - medium
+     - Shown by the fabric model as an unfair schedule. A rejected request comes back before the
+       winner has made its fill pass, is rejected again, and passes the bound of 8 rejects.
+     - The bound is stated for a ``LIMITS.BACKOFF`` longer than the operation behind a reject,
+       and the contention measurement sets it so.
+     - ``make model`` (``bl2_fabric.m``, reject bound)
+   * - DR-32
+     - medium
+     - A core keeps storing to a line after it has accepted an XI for it. The acknowledgment waits
+       for every store sent, so it can be held back for good and the requester waits until the
+       XI time-out fences the core.
+     - The core contract forbids new stores to a line after an accepted XI for it. The block
+       cannot enforce it, and the fence contains a core that breaks it.
+     - not yet covered
+   * - DR-33
+     - high
+     - A rejected request moves on to its next attempt with a new sequence number. The final
+       responses of the dies that took a snoop tracker for the old attempt then match nothing,
+       are discarded, and their snoop credits are lost.
+     - A rejected request collects the final responses of its attempt before it passes again.
+     - not yet covered
+   * - DR-34
+     - high
+     - A link end comes up and then receives the last ``INIT`` flits of the other end's handshake.
+       Taking the link down on any ``INIT`` while up would restart the handshake again and again.
+     - Only an ``INIT`` with bit 2 clear takes an up link down. One with bit 2 set is ignored.
+     - not yet covered

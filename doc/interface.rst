@@ -1,0 +1,1894 @@
+=================================
+Benson-L2 interface specification
+=================================
+
+Benson-L2 is the shared L2 and system-coherence controller of one compute die. It holds
+16 MB in four slices of 16 ways, serves 16 cores, keeps up to four dies coherent over three
+fabric links, owns the die's memory through an AXI4 master and takes coherent DMA through an
+AXI4 slave. This document specifies what is seen at the ports and registers. It is written so
+that a reference model and tests can be built from it without reading the RTL. Where the RTL
+and this document disagree, this document decides which one is fixed.
+
+We ship two builds:
+
+* The MP build (``bl2_mp_top``) has three fabric links and one AXI slave.
+* The UP build (``bl2_up_top``) has no links and two AXI slaves, and serves all misses from its
+  own memory. Everything below about the fabric applies to the MP build only.
+
+Everything runs on one clock (``clk``, 360 MHz) with one active-low asynchronous reset
+(``rst_n``). All cycle counts in this document are cycles of ``clk``.
+
+Addresses and parameters
+========================
+
+A line is 64 bytes and a physical address (PA) is 48 bits. The line address is ``PA[47:6]``
+(42 bits). A line belongs to slice ``PA[7:6]``, and the same slice on every die handles it.
+The set index is ``PA[19:8]`` and the tag ``PA[47:20]`` at full size. The home die of a line,
+whose memory holds it, is ``home_map[PA[s+1:s]]``, where the shift ``s`` and the four-entry map
+are fields of the ``HOME`` register. In the UP build all lines are homed locally.
+
+The top levels take these parameters. Tests run at the defaults unless a test says otherwise.
+Reduced builds (formal, layout) change only these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - parameter
+     - default
+     - meaning
+   * - ``CORES``
+     - 16
+     - core ports; also the width of the core vector
+   * - ``SLICES``
+     - 4
+     - slices, interleaved by ``PA[7:6]``; with 2 slices only ``PA[6]`` selects
+   * - ``SETS``
+     - 4096
+     - sets per slice
+   * - ``WAYS``
+     - 16
+     - ways per set
+   * - ``LINKS``
+     - 3 (MP), 0 (UP)
+     - fabric links
+   * - ``AXIS_PORTS``
+     - 1 (MP), 2 (UP)
+     - AXI slave ports
+   * - ``LFC_TRK``
+     - 48
+     - core-request trackers per slice
+
+Each slice has ``LFC_TRK`` core-request trackers, 16 snoop trackers, 16 cast-out trackers,
+8 I/O trackers and a snoop queue of 24 entries.
+
+Vector ports carry one field per core, link or AXI slave port. Field ``i`` of a port of width
+``W`` per instance is bits ``[i*W +: W]``. The credit returns are indexed by core and slice,
+bit ``c*SLICES+s``.
+
+Port list
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - port
+     - dir
+     - width
+     - use
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``die_id``
+     - in
+     - 2
+     - this die's number, held stable while ``rst_n`` is high
+   * - ``core_req_*``
+     - 
+     - per core
+     - request channel, see `Core ports`_
+   * - ``core_crd_fetch``, ``core_crd_store``
+     - out
+     - ``CORES*SLICES``
+     - credit returns
+   * - ``core_rsp_*``
+     - 
+     - per core
+     - response channel
+   * - ``core_xi_*``, ``core_xia_*``
+     - 
+     - per core
+     - cross-interrogate (XI) channel and its acknowledgment
+   * - ``lnk_tx_r1_*``, ``lnk_tx_r2_*``
+     - out
+     - per link
+     - fabric transmit, regions 1 and 2 (MP only), see `Fabric links`_
+   * - ``lnk_rx_r1_*``, ``lnk_rx_r2_*``
+     - in
+     - per link
+     - fabric receive
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 master to memory, see `AXI master`_
+   * - ``s_axi_*``
+     - 
+     - per AXI slave port
+     - AXI4 slave for DMA, see `AXI slave`_
+   * - ``apb_*``
+     - 
+     - 
+     - APB4 register port, see `Registers`_
+   * - ``irq_error``, ``irq_fatal``
+     - out
+     - 1
+     - level interrupts, see `Interrupts`_
+
+Core ports
+==========
+
+Each core port has a request channel, a response channel and an XI channel. All three use
+valid and ready. Once valid is asserted the payload holds until the transfer. Beats are
+32 bytes with byte ``i`` in bits ``[8i+7:8i]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - signal
+     - dir
+     - bits
+     - meaning
+   * - ``core_req_valid``
+     - in
+     - 1
+     - request present
+   * - ``core_req_ready``
+     - out
+     - 1
+     - low during reset and the init sweep, then high
+   * - ``core_req_cmd``
+     - in
+     - 4
+     - command, table below
+   * - ``core_req_tag``
+     - in
+     - 6
+     - returned with the response, not interpreted
+   * - ``core_req_addr``
+     - in
+     - 48
+     - physical address, fetch-class and line commands use ``PA[47:6]``
+   * - ``core_req_mask``
+     - in
+     - 32
+     - STORE only: byte ``i`` of the half line ``PA[5]`` is written when bit ``i`` is set
+   * - ``core_req_data``
+     - in
+     - 256
+     - STORE only: byte ``i`` in bits ``[8i+7:8i]``
+   * - ``core_crd_fetch``
+     - out
+     - 1 per slice
+     - one-cycle pulse returns one fetch-class credit of that slice
+   * - ``core_crd_store``
+     - out
+     - 1 per slice
+     - one-cycle pulse returns one store-class credit of that slice
+   * - ``core_rsp_valid``
+     - out
+     - 1
+     - response beat present
+   * - ``core_rsp_ready``
+     - in
+     - 1
+     - core takes the beat
+   * - ``core_rsp_tag``
+     - out
+     - 6
+     - tag of the request
+   * - ``core_rsp_status``
+     - out
+     - 3
+     - status, table below
+   * - ``core_rsp_beat``
+     - out
+     - 1
+     - 0 for bytes 0 to 31, 1 for bytes 32 to 63
+   * - ``core_rsp_data``
+     - out
+     - 256
+     - line data for ``GRANT_RO`` and ``GRANT_EX``, unspecified otherwise
+   * - ``core_xi_valid``
+     - out
+     - 1
+     - XI present
+   * - ``core_xi_ready``
+     - in
+     - 1
+     - core takes the XI
+   * - ``core_xi_id``
+     - out
+     - 6
+     - ``{slice, slot}``, quoted in the acknowledgment
+   * - ``core_xi_kind``
+     - out
+     - 1
+     - 0 invalidate, 1 demote to read-only
+   * - ``core_xi_line``
+     - out
+     - 42
+     - line address ``PA[47:6]``
+   * - ``core_xia_valid``
+     - in
+     - 1
+     - acknowledgment of one XI, always accepted (no ready)
+   * - ``core_xia_id``
+     - in
+     - 6
+     - id of the acknowledged XI
+
+Commands and responses
+----------------------
+
+Requests travel in two classes. Fetch-class requests take a tracker and may wait for XIs and
+the fabric. Store-class requests execute in one pipeline pass each, in order per core and
+slice, and never wait behind fetches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 8 70
+
+   * - command
+     - code
+     - class
+     - response
+   * - ``FETCH_RO``
+     - 0
+     - fetch
+     - ``GRANT_RO`` with the line
+   * - ``FETCH_EX``
+     - 1
+     - fetch
+     - ``GRANT_EX`` with the line
+   * - ``FETCH_CEX``
+     - 2
+     - fetch
+     - ``GRANT_EX`` when the line's exclusive owner (local or on another die) holds it locally
+       changed (LC), the old owner being invalidated; ``GRANT_RO`` otherwise
+   * - ``PREFETCH``
+     - 3
+     - fetch
+     - ``DONE`` once the line is in the L2 with no core ownership, or ``DROPPED``
+   * - ``STORE``
+     - 4
+     - store
+     - ``DONE`` once the bytes are merged; ``ERROR`` if the core is not the exclusive owner
+   * - ``DEMOTE``
+     - 5
+     - store
+     - ``DONE``; the exclusive owner keeps a read-only copy, no change for any other core
+   * - ``UNTOUCH``
+     - 6
+     - store
+     - ``DONE``; the core's vector bit is cleared (the core drops its copy when it sends this)
+
+Codes 7 to 15 are undefined. Every request gets one response, except the one case noted under
+`Legality checks`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 8 70
+
+   * - status
+     - code
+     - beats
+     - meaning
+   * - ``GRANT_RO``
+     - 0
+     - 2
+     - read-only copy granted
+   * - ``GRANT_EX``
+     - 1
+     - 2
+     - exclusive copy granted; the core may store to the line
+   * - ``DONE``
+     - 2
+     - 1
+     - store-class request performed, or prefetch complete
+   * - ``DROPPED``
+     - 3
+     - 1
+     - prefetch not performed
+   * - ``POISON``
+     - 4
+     - 2
+     - the line is poisoned; data is unusable and the core does not install the line
+   * - ``ERROR``
+     - 5
+     - 1
+     - illegal or failed request, no state changed
+
+A two-beat response sends beat 0 (bytes 0 to 31) and then beat 1 (bytes 32 to 63). No other
+response to that core is placed between them. Beat 1 follows in the next cycle when
+``core_rsp_ready`` stays high. One-beat responses have ``core_rsp_beat`` low.
+
+The status of the last beat is the final one. Data is checked beat by beat, so a grant whose
+beat 1 turns out uncorrectable carries ``GRANT_RO`` or ``GRANT_EX`` on beat 0 and ``POISON`` on
+beat 1. The core must then treat the whole line as poisoned. Because the directory is written
+before the data is checked, it may still show the core's bit after a ``POISON`` response. The
+core acknowledges any XI that follows as usual, and the reference model must accept the bit
+either way.
+
+Responses carry no ordering between requests except these:
+
+* Store-class requests of one core to one slice are answered in request order.
+* A fetch is answered after every older store-class request of the same core to the same line
+  (see `Where requests meet`_).
+
+A core that needs to tell responses apart keeps its tags unique among its outstanding requests.
+The block does not check tags.
+
+Credits
+-------
+
+After reset each core holds, per slice, 2 fetch-class credits and 2 store-class credits. These
+counts are fixed. A transferred request uses one credit of its slice (``PA[7:6]``) and class.
+The credit comes back as a one-cycle pulse on ``core_crd_fetch[c*SLICES+s]`` or
+``core_crd_store[c*SLICES+s]``:
+
+* when a fetch-class request is admitted to a tracker,
+* when a store-class request makes its pipeline pass,
+* when the core takes the one-beat answer to a request that the ingress answers itself (``ERROR``,
+  or ``DROPPED`` for a prefetch refused at admission).
+
+A request with an undefined command uses no credit, because its class is unknown, and none comes
+back for it.
+
+A credit can therefore return long before the response. Several credits of one core can return
+in one cycle on different slices, and at most one per slice and class. The request channel does not
+block after the init sweep, so ``core_req_ready`` is high whenever the block is out of reset and
+initialised.
+
+Admission to the trackers is round-robin over cores. A core is not admitted while it holds
+``CORE_CAP`` trackers in that slice. A prefetch is answered ``DROPPED`` at admission when fewer
+than ``PF_THRESH`` trackers of its slice are free, and on its first fabric reject.
+
+Local results
+-------------
+
+The directory keeps a 4-bit state and an exact core vector per line. Every valid line is
+intervention master (IM), multicopy (MC) or both. CH means changed against memory. LC means the
+exclusive owner stored during its tenure, and implies CH.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 8 68
+
+   * - state
+     - code
+     - vector
+     - meaning
+   * - ``INV``
+     - 0
+     - 0
+     - invalid
+   * - ``DEL``
+     - 1
+     - 0
+     - way deleted, never allocated
+   * - ``RSV``
+     - 2
+     - 0
+     - way reserved for the DMA buffer window
+   * - ``MC_RO``
+     - 3
+     - any
+     - read-only copy, another die or memory holds the newest data
+   * - ``IM_RO``, ``IM_RO_CH``
+     - 4, 5
+     - any
+     - master and the only die with a copy, cores read-only
+   * - ``IM_MC_RO``, ``IM_MC_RO_CH``
+     - 6, 7
+     - any
+     - master, other dies may hold ``MC_RO``
+   * - ``IM_EX``, ``IM_EX_CH``
+     - 8, 9
+     - 0
+     - die-exclusive, no core copy
+   * - ``IM_CX``, ``IM_CX_CH``, ``IM_CX_LC``
+     - 10 to 12
+     - one-hot
+     - one core owns the line exclusive
+   * - ``IOLOCK``
+     - 13
+     - 0
+     - exclusive, locked by a DMA write in progress
+
+A request from core ``c`` that finds the line valid locally, and needs no fabric, ends as in
+the table below. A star stands for a state and its CH and LC variants (``IM_CX*`` is ``IM_CX``,
+``IM_CX_CH`` and ``IM_CX_LC``). "CH kept" means the result has CH when the old state had CH or
+LC. A row with
+XIs waits for them (see `Cross-interrogates and the core contract`_ for a grant that may go
+before the acknowledgments).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 30 30
+
+   * - command
+     - state found
+     - XIs
+     - result
+   * - ``FETCH_RO``
+     - ``MC_RO``, ``IM_RO*``, ``IM_MC_RO*``
+     - none
+     - state kept, bit ``c`` set
+   * - ``FETCH_RO``
+     - ``IM_EX*``
+     - none
+     - ``IM_RO``, CH kept, vector ``c``
+   * - ``FETCH_RO``
+     - ``IM_CX*`` owned by ``o``
+     - demote to ``o`` (none when ``o`` is ``c``)
+     - ``IM_RO``, CH kept, vector ``o|c``
+   * - ``FETCH_EX``
+     - ``IM_RO*``, ``IM_EX*``
+     - invalidate every other core in the vector
+     - ``IM_CX``, CH kept, vector ``c``
+   * - ``FETCH_EX``
+     - ``IM_CX*`` owned by ``o``
+     - invalidate ``o`` (none when ``o`` is ``c``)
+     - ``IM_CX``, CH kept, vector ``c``; unchanged when ``o`` is ``c``
+   * - ``FETCH_EX``
+     - ``MC_RO``, ``IM_MC_RO*``
+     - 
+     - fabric request, see `Resulting states`_
+   * - ``FETCH_CEX``
+     - ``IM_CX_LC`` owned by ``o`` other than ``c``
+     - invalidate ``o``
+     - ``IM_CX_CH``, vector ``c``, ``GRANT_EX``
+   * - ``FETCH_CEX``
+     - ``IM_CX*`` owned by ``c``
+     - none
+     - unchanged, ``GRANT_EX``
+   * - ``FETCH_CEX``
+     - any other valid state
+     - 
+     - as ``FETCH_RO``
+   * - ``PREFETCH``
+     - any valid state
+     - none
+     - unchanged, ``DONE``
+   * - ``STORE``
+     - ``IM_CX*`` owned by ``c``
+     - none
+     - ``IM_CX_LC``, ``DONE``
+   * - ``STORE``
+     - anything else
+     - none
+     - unchanged, ``ERROR``
+   * - ``DEMOTE``
+     - ``IM_CX*`` owned by ``c``
+     - none
+     - ``IM_RO``, CH kept, vector ``c``
+   * - ``UNTOUCH``
+     - ``IM_CX*`` owned by ``c``
+     - none
+     - ``IM_EX``, CH kept, vector 0
+   * - ``UNTOUCH``
+     - other valid state with bit ``c``
+     - none
+     - bit ``c`` cleared
+
+``DEMOTE`` and ``UNTOUCH`` in any other case leave the line unchanged and answer ``DONE``. A store
+into a poisoned line is merged and answered ``DONE``, and the line stays poisoned. A fetch of a
+poisoned line is answered ``POISON``.
+
+A fetch that misses (no valid way holds the line) chooses a victim way, reads the line
+(from the fabric in the MP build, from memory in the UP build) and installs it. A victim that is
+CH is cast out to its home, a clean victim leaves silently, and the cores in the victim's vector
+are sent an invalidate first. A miss that finds no usable way in the set waits and tries again.
+The victim is chosen by a pseudo-LRU that this document does not specify. The reference model
+accepts any victim that is not deleted, reserved, locked or in use by a tracker.
+
+A single-bit error in the data or the directory is corrected and logged. An uncorrectable data
+error poisons the line, and the poison then goes with the line to cores, DMA, memory and the
+fabric. An uncorrectable directory entry deletes its way (``DEL``) and raises a fatal event, and
+the line it held is lost.
+
+Cross-interrogates and the core contract
+----------------------------------------
+
+An XI asks the core to invalidate its copy of a line, or to demote an exclusive copy to
+read-only. Each slice has 16 XI slots, and ``core_xi_id`` is ``{slice, slot}``. A core acknowledges
+each XI once with ``core_xia_valid`` and the XI's id, whether or not it still holds the line. The
+acknowledgment is always accepted. An XI is outstanding from the cycle the core accepts it
+until its acknowledgment. Several XIs can be outstanding at one core, at most one per id. An
+acknowledgment for an id that is offered but not yet accepted is a stray.
+
+Private caches are store-through, so the L2 always holds the newest local data and
+acknowledgments carry none. A core may drop a read-only line silently. Its bit then stays set and
+later XIs for that line are acknowledged like any other.
+
+The block guarantees:
+
+* A grant that needs XIs which only invalidate read-only copies may be sent once every such XI has
+  been accepted at its core port, before the acknowledgments arrive. Every other grant waits for
+  the acknowledgments.
+* An XI for a line is not offered to a core while a grant of that line to the same core is
+  still waiting in the core's response path. The core therefore sees the grant first.
+* A tracker completes only when its core has taken the last beat of its response.
+
+A core must follow this contract (the core BFMs implement it):
+
+* It acknowledges an XI for a line only after every store it sent to that line has been
+  answered.
+* It processes XIs in acceptance order, and applies the XIs it accepted before using any
+  response it accepts later. It applies a grant only after it has acknowledged every XI it
+  accepted before the grant.
+* It stores only to a line it holds exclusive, and sends no new store to a line once it has
+  accepted an invalidate or demote for it. Otherwise the acknowledgment, which waits for the
+  stores, could be held back for good.
+
+An XI that is not acknowledged within ``TO_XI`` cycles of being offered fences the core (see
+`Core fence`_).
+
+Legality checks
+---------------
+
+Every illegal input is answered as below, logged with the unit and code of
+`Error codes`_, and changes no state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - illegal input
+     - answer
+   * - undefined command (7 to 15)
+     - ``ERROR`` from the ingress, no credit used or returned
+   * - address outside ``[ADDR_LO, ADDR_HI)`` or inside the DMA buffer window
+     - ``ERROR`` from the ingress, credit returned when the core takes it
+   * - ``STORE`` with an empty mask
+     - ``ERROR`` from the ingress, credit returned when the core takes it
+   * - ``STORE`` whose mask sets a byte below ``PA[4:0]``
+     - ``ERROR`` from the ingress, credit returned when the core takes it
+   * - request with no credit of its slice and class
+     - ``ERROR`` from the ingress, no credit returned; while one such answer is still waiting to
+       be sent to that core, a further request without a credit is dropped unanswered
+   * - ``STORE`` from a core that is not the exclusive owner
+     - ``ERROR`` from the slice, credit returned at the pass
+   * - acknowledgment with an id that has no outstanding XI at that core, or from a fenced core
+     - dropped
+   * - any request from a fenced core
+     - ``ERROR`` from the ingress, credit returned when the core takes it
+
+Core fence
+----------
+
+A core is fenced when its bit in ``FENCE`` is set, by software or by an XI time-out. While
+fenced, the requests it sends are answered ``ERROR`` (requests already queued are served), it is
+offered no new XIs, and the XIs outstanding
+to it count as acknowledged, so the requests waiting on it complete. Responses already on their
+way are still delivered. The directory bits of a fenced core no longer describe its cache, and
+the reference model must not check inclusion for it. Software clears the fence only after the
+core has been reset and holds no lines.
+
+Fabric links
+============
+
+Each link connects this die to one other die and carries, per direction, two regions. Region 1
+carries broadcasts, cast-out commands and data beats, with a 256-bit payload and SECDED per
+8 bytes. Region 2 carries responses and data tags, with a 64-bit payload. Both have a 47-bit
+header sideband. A flit is sent in each cycle its valid is high, with no ready. Flow control is
+the message window of the link layer.
+
+Link ``l`` of die ``d`` connects to die ``(d + l + 1) mod 4``, at that die's link ``2 - l``. A
+system of fewer than four dies leaves the links to absent dies disabled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - signal (``tx`` out, ``rx`` in)
+     - bits
+     - region
+     - meaning
+   * - ``lnk_*_r1_valid``
+     - 1
+     - 1
+     - flit present
+   * - ``lnk_*_r1_hdr``
+     - 47
+     - 1
+     - header sideband
+   * - ``lnk_*_r1_data``
+     - 256
+     - 1
+     - payload
+   * - ``lnk_*_r1_ecc``
+     - 32
+     - 1
+     - check byte ``k`` in bits ``[8k+7:8k]`` covers payload bits ``[64k+63:64k]``
+   * - ``lnk_*_r2_valid``
+     - 1
+     - 2
+     - flit present
+   * - ``lnk_*_r2_hdr``
+     - 47
+     - 2
+     - header sideband
+   * - ``lnk_*_r2_data``
+     - 64
+     - 2
+     - payload
+
+Header sideband
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - field
+     - bits
+     - meaning
+   * - type
+     - [2:0]
+     - message type, tables below
+   * - mseq
+     - [10:3]
+     - message number in this region and direction
+   * - last
+     - [11]
+     - last flit of the message
+   * - ackv, ack
+     - [12], [20:13]
+     - cumulative acknowledgment of the other direction of the same region
+   * - nakv, nak
+     - [21], [29:22]
+     - the one message of the other direction to resend
+   * - crdv
+     - [30]
+     - reserved, sent as 0 and ignored
+   * - crc
+     - [46:31]
+     - CRC of the message, on the last flit; 0 on other flits
+
+The ack, nak and crdv fields are meaningful on the last flit of a message only, and are 0 on
+its other flits. A receiver acts on them only after the message's CRC has checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 10 68
+
+   * - region 1 type
+     - code
+     - flits
+     - payload
+   * - ``R1_IDLE``
+     - 0
+     - 1
+     - none (zero); carries only the header, has no message number
+   * - ``R1_BCAST``
+     - 1
+     - 1
+     - broadcast, layout below
+   * - ``R1_CO``
+     - 2
+     - 1
+     - cast-out command, same layout as a broadcast with command ``FC_CASTOUT``
+   * - ``R1_DATA``
+     - 3
+     - 2
+     - one line, beat 0 (bytes 0 to 31) then beat 1
+   * - ``R1_INIT``
+     - 7
+     - 1
+     - link init, see `Link init and link down`_
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - region 2 type
+     - code
+     - message
+   * - ``R2_IDLE``
+     - 0
+     - header only, no message number
+   * - ``R2_PRESP``
+     - 1
+     - partial response
+   * - ``R2_CRESP``
+     - 2
+     - combined response
+   * - ``R2_FRESP``
+     - 3
+     - final response, or the home's answer to a cast-out
+   * - ``R2_DTAG``
+     - 4
+     - data tag of one line sent as ``R1_DATA``
+   * - ``R2_QUERY``
+     - 5
+     - a snooper asks the requester to resend the combined response
+   * - ``R2_INIT``
+     - 7
+     - link init
+
+Every region-2 message is one flit. The flits of one message are sent in consecutive cycles.
+Idle and init flits have mseq 0 and last set. Data tags and data messages are paired in order:
+the ``k``-th data tag delivered on a link and direction describes the ``k``-th ``R1_DATA``
+message delivered there.
+Types 4 to 6 on region 1 and 6 on region 2 are undefined, and a flit carrying one is treated as a
+CRC failure.
+
+Payload layouts
+---------------
+
+Fields are listed from bit 0. Unused bits are sent as 0 and ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - region 1 broadcast and cast-out field
+     - bits
+     - meaning
+   * - rtag
+     - [9:0]
+     - requester tag ``{die[1:0], slice[1:0], tracker[5:0]}``
+   * - seq
+     - [17:10]
+     - the tracker's sequence number
+   * - cmd
+     - [20:18]
+     - fabric command, see `Fabric commands`_
+   * - flags
+     - [24:21]
+     - bit 2 FV (fairness); other bits 0
+   * - line
+     - [66:25]
+     - ``PA[47:6]``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - region 2 field
+     - bits
+     - meaning
+   * - rtag
+     - [9:0]
+     - requester tag of the broadcast or cast-out answered
+   * - seq
+     - [17:10]
+     - its sequence number
+   * - adr
+     - [25:18]
+     - ``PA[13:6]`` of its line
+   * - src
+     - [27:26]
+     - die that sends this message
+   * - code
+     - [31:28]
+     - partial, combined or final response code; for a data tag 0 (data for a request) or 1
+       (cast-out data for the home)
+   * - flags
+     - [35:32]
+     - bit 0 LC, bit 1 CH, bit 2 FV, bit 3 FINAL (partial response) or NOTICE (combined
+       response)
+   * - dsrc
+     - [37:36]
+     - combined response only: data source kind
+   * - ddie
+     - [39:38]
+     - combined response only: data source die
+   * - poison
+     - [40]
+     - data tag only: the line is poisoned
+
+In messages about a cast-out (``R1_CO``, a data tag with code 1, a final response with an
+``FR_CO_*`` code) the tracker field of rtag names a cast-out tracker (0 to 15). In all other
+messages it names a core-request tracker (0 to 47) or an I/O tracker (48 to 55).
+
+ECC and CRC
+-----------
+
+Region 1 payloads carry SECDED per 64-bit word, the same code as the data array. It is an
+extended Hamming code. Data bit ``i`` of the word takes the ``i``-th codeword position, counting
+from 1, that is not a power of two (bit 0 at position 3, bit 1 at 5, bit 2 at 6, bit 3 at 7,
+bit 4 at 9). Check bit ``j`` (0 to 6) is the XOR of the data bits whose position has bit ``j``
+set. Check bit 7 is the XOR of all 64 data bits and check bits 0 to 6. The receiver corrects a
+single-bit error and counts it. A double-bit error makes the message bad.
+
+Every message has a CRC-16/CCITT (polynomial 0x1021, initial value 0xFFFF, no reflection, no
+final XOR). It is computed after ECC correction over, for each flit of the message in order,
+header bits 30 down to 0 and then the payload from its top bit down to bit 0. Region 1 check bits
+are not included. A sender computes the CRC again whenever it resends, because the ack fields
+change. ``R1_IDLE`` and ``R2_IDLE`` flits carry a CRC too.
+
+Link layer
+----------
+
+Each region numbers its messages from 0 after link init, modulo 256. Idle flits take no number.
+The receiver takes a message when its CRC checks and its ECC has no double-bit error. It then
+acts as follows:
+
+* A message whose number is the next expected one is delivered, and so are the messages held
+  behind it in the window.
+* A message ahead of the expected number, within 64, is held in the receive window. Each number
+  skipped is missing.
+* A message already delivered, or already held, is a duplicate. It is discarded and counted.
+* A bad message (CRC failure, double-bit error, undefined type) is discarded, and its number, when
+  it can be known from the next good message, is missing.
+
+For each missing number the receiver sends a nak in the next header of the same region, and
+repeats it in two later headers. A new nak goes ahead of the repeats of older ones.
+
+The cumulative ack names the newest message that has been delivered together with all before
+it, and has left the receive buffer. A sender keeps each message until
+it is acknowledged, and has at most 64 messages unacknowledged per region. It resends a message
+once when it is naked, and ignores further naks for that message for ``TO_LINK`` cycles. It
+also resends the oldest unacknowledged message when the ack has not advanced for ``TO_LINK``
+cycles. Only the named message is resent (selective repeat). A data message is delivered only
+after its CRC checks, so a bad beat does not reach a slice.
+
+When an ack or nak is due and the region has no message to send, the sender sends an idle flit.
+Otherwise ``lnk_tx_*_valid`` may stay low.
+
+A link that resends one message more than ``LIMITS.REPLAY`` times is declared down. Resends by
+the ack time-out count too, so a receiver whose slices stop taking messages for about
+(``LIMITS.REPLAY`` + 1) x ``TO_LINK`` cycles also brings the link down.
+
+Link init and link down
+-----------------------
+
+Link init runs when a link's enable bit in ``LINK_CTRL`` is set after the init sweep, and when its
+per-link reset bit is cleared. Each region runs it alone:
+
+1. Both ends send ``INIT`` flits in each cycle with payload bits ``[1:0]`` = own die id and
+   bit ``[2]`` = 0.
+2. An end that receives a good ``INIT`` flit sends ``INIT`` flits with bit ``[2]`` = 1.
+3. An end that has sent bit 1 and receives a good ``INIT`` flit with bit 1 is up.
+
+The link is up when both regions are up. Message numbers then start at 0, and the snoop credits
+toward that die (all slices) are reset to ``SNP_CRD``. The snooper has discarded that die's
+queued snoops when the link went down. An ``INIT`` flit with bit 2 clear received while the link
+is up takes the link down and starts link init again. One with bit 2 set is the tail of the other
+end's handshake and is ignored.
+
+A link goes down on a replay overflow, an ``INIT`` with bit 2 clear while up, a per-link reset,
+or a cleared enable bit. While down, its die is not snooped, broadcasts that still wait for its
+partial response combine as ``ABORT`` at once and are reissued to the remaining dies, and its
+snoop trackers time out under the rules of `Time-outs`_.
+
+A link that goes down while its enable bit is still set (unplanned) puts the die in the fabric
+partition state. It logs a fatal event, and fills with memory as their data source are answered
+``POISON`` until software writes ``CTRL.PART_CLR``. A planned removal of a die is done by
+software, which flushes that die's changed lines to memory first and then clears the link
+enable.
+
+Fabric protocol
+===============
+
+A core or DMA request needs the fabric when the local state cannot satisfy it: a miss, an
+exclusive request on ``MC_RO`` or ``IM_MC_RO*``, or a DMA access that needs the newest data or
+exclusive ownership. The sequence follows the reference document (IBM System z10 processor cache
+subsystem microarchitecture, section "Fabric topology and multibook coherency"):
+
+1. The requester broadcasts the command and line address to every enabled die.
+2. Each snooper compares against its trackers, reads its directory, sends XIs if needed and
+   returns a partial response. An IM die sources the data once its XI acknowledgments are in,
+   ahead of the combined response.
+3. The requester checks the partial responses, combines them and sends the combined response,
+   naming the data source, to every die whose partial response was not final. When the request
+   carried FV and the result is not a reject, the other enabled dies get a copy with NOTICE set.
+   They only clear their FV entry and send no final response.
+4. Every die that received a combined response applies it and answers with a final response,
+   which also returns its snoop credit.
+5. Data moves as a data tag on region 2 followed by a data message on region 1.
+
+Each link keeps order per region and direction. Nothing is ordered between the two regions or
+between links, and the protocol relies on no such order except the pairing of data tags with
+data messages. With no enabled die the request combines on its own entry at once, as in the UP
+build. A data
+tag with poison set makes the fill poisoned, and the core is answered ``POISON``.
+
+The requester sends data to its core only after it has issued a non-reject combined response.
+An exclusive grant also waits for the final response of every die that answered RO Hit and XI
+Sent. A die that answered IM Hit and XI Sent sends its data only after its acknowledgments, so
+the data shows that its XIs are done.
+
+Fabric commands
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 76
+
+   * - command
+     - code
+     - issued for
+   * - ``FC_READ_RO``
+     - 0
+     - ``FETCH_RO`` miss
+   * - ``FC_READ_EX``
+     - 1
+     - ``FETCH_EX`` miss, or upgrade from ``MC_RO`` or ``IM_MC_RO*``
+   * - ``FC_READ_CEX``
+     - 2
+     - ``FETCH_CEX`` miss
+   * - ``FC_PREFETCH``
+     - 3
+     - ``PREFETCH`` miss
+   * - ``FC_IO_READ``
+     - 4
+     - DMA read of a line not valid locally
+   * - ``FC_IO_WRITE``
+     - 5
+     - DMA write of a line not held ``IM_RO*``, ``IM_EX*`` or ``IM_CX*`` locally
+   * - ``FC_CASTOUT``
+     - 6
+     - cast-out of a CH line to a remote home (``R1_CO``, sent to the home only)
+
+Identity and snoop credits
+--------------------------
+
+Every broadcast carries the requester tag and an 8-bit sequence number. The sequence number
+advances on each broadcast of that tracker, including reissues, and is not reset when the
+tracker is reused. Every region-2 message quotes the tag, the sequence number and ``PA[13:6]``.
+A response that matches no outstanding broadcast, or matches a broadcast but not its line bits,
+is discarded and logged.
+
+The requester holds snoop credits per target die and slice, ``SNP_CRD`` of each after link
+init. It broadcasts only with a credit at every enabled die, so region 1 never blocks. A cast-out
+command takes one credit at the home. A credit comes back with the first final response of that
+die for that broadcast, either an ``R2_FRESP`` or a partial response with FINAL set. Later copies
+return nothing. Credits are never returned by a time-out. A credit owed by a request that
+completed without that die's final response stays owed. When a die owes all of a slice's
+credits and all of them are owed by completed requests, the event is logged and the link
+to that die is taken through link init, which restores the credits.
+
+Snoopers and partial responses
+------------------------------
+
+A snoop that only has to answer (for example Miss, or RO Hit on a read request) is answered in
+its pipeline pass. Its partial response has FINAL set and it takes no snoop tracker. A snoop that
+must act (XI, data, a memory read at the home, an IM or MM protection, a cast-out install) takes
+one of the 16 snoop trackers and answers with FINAL clear. Every reject answer (IM Reject,
+MM Reject) has FINAL set.
+
+One snoop tracker per other die is reserved for that die's FV request. A snoop that needs a
+tracker when none that it may use is free is answered IM Reject. Trackers on two dies therefore
+cannot wait on each other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - rank
+     - partial response
+     - sent when
+   * - 1
+     - IM Hit and XI Sent
+     - this die is IM and had to XI its cores first
+   * - 2
+     - IM Hit
+     - this die is IM, no XI needed
+   * - 3
+     - IM Reject
+     - conflict rules 1 to 3, or no snoop tracker
+   * - 4
+     - MM Reject
+     - conflict rule 4 (home only)
+   * - 5
+     - RO Hit and XI Sent
+     - this die holds ``MC_RO`` and had to invalidate its cores for an exclusive request
+   * - 6
+     - RO Hit
+     - this die holds ``MC_RO``
+   * - 7
+     - Local IM Hit
+     - the requester's own entry, when it holds ``IM_MC_RO*`` (upgrade)
+   * - 8
+     - Miss
+     - no valid copy
+
+The code field carries rank minus one. Flags carry CH when the answering state has CH or LC,
+and LC when it is ``IM_CX_LC``. A snooper with no conflict answers from its state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - snooper state
+     - read requests (RO, CEX, PREFETCH, IO_READ)
+     - exclusive requests (EX, IO_WRITE)
+   * - not valid
+     - Miss
+     - Miss
+   * - ``MC_RO``
+     - RO Hit
+     - RO Hit and XI Sent if the vector is not 0 (invalidate), else RO Hit
+   * - ``IM_RO*``, ``IM_MC_RO*``, ``IM_EX*``
+     - IM Hit
+     - IM Hit and XI Sent if the vector is not 0 (invalidate), else IM Hit
+   * - ``IM_CX*``
+     - IM Hit and XI Sent (demote the owner); for CEX on ``IM_CX_LC`` invalidate the owner and
+       set LC; ``IO_READ`` needs no XI and answers IM Hit
+     - IM Hit and XI Sent (invalidate the owner)
+
+A Miss or RO Hit answer is final unless the snooper is the line's home (it may owe memory data)
+or must invalidate (RO Hit on an exclusive request).
+
+Combining
+---------
+
+The requester's own entry counts as one response (Local IM Hit or Miss). It is read in the
+requester's broadcast pass, and conflict rule 2 keeps it from going stale before the combine.
+The requester combines as follows, first rule first:
+
+1. The set is inconsistent, and combines as ``ABORT``, when it holds two IM Hits (rank 1 or 2),
+   an IM Hit beside Local IM Hit, Local IM Hit from another die, an MM Reject from a die that is
+   not the home, or two responses from one die.
+2. Any IM Reject makes the result IM Reject, else any MM Reject makes it MM Reject. This holds
+   even when an IM Hit is present. The IM die then keeps its state, and the requester discards
+   any data it already received.
+3. A requester whose attempt was marked lost (conflict rule 3) combines as IM Reject.
+4. Otherwise the result is the highest rank present.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - combined response
+     - code
+     - data source (dsrc, ddie)
+   * - IM Hit and XI Sent, IM Hit
+     - 0, 1
+     - ``DSRC_IM_DIE`` (1), the IM die
+   * - IM Reject, MM Reject
+     - 2, 3
+     - ``DSRC_NONE`` (0), reject
+   * - RO Hit and XI Sent, RO Hit, Miss
+     - 4, 5, 7
+     - ``DSRC_MEMORY`` (3), the home die
+   * - Local IM Hit
+     - 6
+     - ``DSRC_REQUESTER`` (2), the requester keeps its data and its CH
+   * - ``ABORT``
+     - 8
+     - ``DSRC_NONE``, every die treats it as a reject
+
+The combined response carries in its flags the FV of the request and the CH and LC flags of the
+IM partial response.
+
+Resulting states
+----------------
+
+After a non-reject combined response the dies end as in this table (requester core ``c``).
+"IM Hit (XI)" stands for IM Hit and for IM Hit and XI Sent. "CH from IM" means CH when the IM
+partial response had CH set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 32 32
+
+   * - command
+     - combined
+     - requester
+     - other dies
+   * - ``FC_READ_RO``
+     - IM Hit (XI)
+     - ``IM_MC_RO``, CH from IM, vector ``c``
+     - IM die ``MC_RO`` (owner demoted), others unchanged
+   * - ``FC_READ_RO``
+     - RO Hit
+     - ``MC_RO``, vector ``c``
+     - unchanged
+   * - ``FC_READ_RO``
+     - Miss
+     - ``IM_RO``, vector ``c``
+     - unchanged
+   * - ``FC_READ_CEX``
+     - IM Hit (XI) with LC
+     - ``IM_CX_CH``, vector ``c``, ``GRANT_EX``
+     - IM die ``INV``
+   * - ``FC_READ_CEX``
+     - other
+     - as ``FC_READ_RO``, ``GRANT_RO``
+     - as ``FC_READ_RO``
+   * - ``FC_PREFETCH``
+     - any
+     - as ``FC_READ_RO`` with vector 0, except that Miss gives ``IM_EX``; ``DONE``
+     - as ``FC_READ_RO``
+   * - ``FC_READ_EX``
+     - any
+     - ``IM_CX``, vector ``c``; CH from IM, or kept on Local IM Hit
+     - other copies ``INV``
+   * - ``FC_IO_READ``
+     - any
+     - not allocated
+     - unchanged
+   * - ``FC_IO_WRITE``
+     - any
+     - ``IOLOCK`` during the merge, then ``IM_EX_CH``
+     - other copies ``INV``
+
+A rejected or aborted request leaves the directories as they were, except that cores already
+cross-interrogated stay invalidated or demoted. The requester gives up its hold on the line and
+waits for the final responses of the rejected attempt, so that their credits come back to it. It
+then waits ``LIMITS.BACKOFF`` cycles, makes a fresh directory pass and broadcasts again with the
+next sequence number. A request rejected more than ``LIMITS.REJECT`` times completes with
+``ERROR`` (core) or ``SLVERR`` (DMA) and is logged.
+
+Home memory
+-----------
+
+When the combined response names memory, the home die reads the line and sends it with a data
+tag. The home reads memory for another die's request once it receives the combined response.
+When the requester is itself the home, it starts the memory read with its broadcast. It holds
+the data until the combined response names memory, and discards it when the result is a reject
+or names another source. It also discards it and reads again when a cast-out or a write to the
+line reaches the home meanwhile. When the home is not reachable (link down) the fill is answered
+``POISON`` and logged.
+
+Conflict rules
+--------------
+
+A snooper answers a snoop of line X from request R by the first rule that applies:
+
+1. An active local tracker holds X as IM (a local operation, a victim after its miss has combined
+   non-reject, a cast-out in flight, a DMA lock): IM Reject.
+2. A local requester on X has issued a non-reject combined response and has not completed:
+   IM Reject.
+3. A local requester on X has broadcast but not yet combined. If its priority is above R's it
+   answers IM Reject. Otherwise it answers from the directory state and marks its own attempt
+   lost, so it will combine as a reject and retry.
+4. This die is X's home and owes memory data for X after a combined response, or holds an
+   incoming cast-out of X: MM Reject.
+5. Otherwise it answers from the directory state.
+
+Priority is the FV flag first, then the lower die id. A requester holds X from its broadcast.
+After a non-reject combined response it keeps rejecting until it has the final response of every
+die that must act, the old master included, and has written its directory. A snooper that sourced
+IM data keeps rejecting (rule 1) until it applies the combined response.
+
+A miss protects its victim line against local requests from victim choice until its fill. Until
+the miss has combined non-reject, a snoop of the victim line is answered from the directory
+state, and the miss chooses another victim before its fill if the snoop took the line. From the
+non-reject combine on, rule 1 applies to the victim.
+
+Fairness
+--------
+
+A slice lets one of its rejected requests at a time rebroadcast with FV set. Its other rejected
+requests wait, oldest reject first, and take the FV token in turn. Each slice keeps one FV entry
+per other die. An entry is set when an FV broadcast from that die is snooped, and cleared by that
+request's non-reject combined response or after ``TO_FV`` cycles (logged).
+
+While any entry is valid, or the slice's own FV request is out, the slice admits no new core
+request to its trackers. Admitted requests continue. A tracker whose line matches a valid entry
+neither starts as head of its list nor rebroadcasts until the entry clears, unless its own
+request carries FV with the higher priority.
+
+No request on a line contended by 64 requesters is rejected more than 8 times. The bound relies
+on ``LIMITS.BACKOFF`` being longer than the operation behind a reject, from the winner's combined
+response to its fill. Without that, a loser can come back before the winner has filled, and the
+protocol model finds an unfair schedule that passes the bound. The contention measurement sets
+``LIMITS.BACKOFF`` to 200, which covers a winner served from a remote home's memory (two link
+crossings, 120 cycles of memory and the fill). An FV entry that
+expires while its request is still out only weakens fairness, so the bound is counted with
+``TO_FV`` longer than the FV request takes.
+
+Cast-out
+--------
+
+A CH line that leaves the cache goes to its home. A clean line leaves silently. A locally homed
+line goes to the posted write buffer in front of the AXI master. A line homed on another die is
+sent to the home as ``R1_CO`` followed by a data tag (code 1) and the data message. The sender
+keeps the line protected (rule 1) until the home answers with a final response. The home takes
+the cast-out on a snoop tracker. While its own broadcast for the line, or a snoop of the line that
+it has answered, is not yet combined, it holds the cast-out without installing or writing it, and
+MM-rejects snoops of the line (rule 4). It then installs or writes the line and answers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - answer
+     - code
+     - home action
+   * - ``FR_CO_INSTALL``
+     - 1
+     - installed ``IM_MC_RO_CH`` in its own cache, in the way of a copy it holds (keeping that
+       copy's core vector) or in an ``INV`` way
+   * - ``FR_CO_MEMORY``
+     - 2
+     - no way free, written to memory
+   * - ``FR_CO_REJECT``
+     - 3
+     - no snoop tracker free at the home, data discarded; the sender retries after
+       ``LIMITS.BACKOFF`` cycles
+
+The sender keeps rejecting snoops of the line until it gets an install or memory answer.
+
+Time-outs
+---------
+
+Every wait has a timer, set in cycles by a register. A timer may count in quarters of its value,
+so it expires between three quarters of the value and the value. The reset values keep the
+order below with each value under three quarters of the next, and software must keep it too.
+Then a snooper gives up before the requester does, and a requester does not give up on data that a
+slow but legal core or memory is still producing:
+
+* ``TO_XI`` < ``TO_SNP`` < ``TO_FRESP``
+* ``TO_PRESP`` < ``TO_SNP``
+* ``TO_CRESP`` x ``LIMITS.QUERY`` <= ``TO_SNP``
+* ``TO_MEM`` < ``TO_FRESP``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - timer
+     - waits for
+     - on expiry
+   * - ``TO_XI``
+     - all acknowledgments of an XI job, from its start
+     - core fenced, its copy treated as gone
+   * - ``TO_PRESP``
+     - all partial responses
+     - ``ABORT``, reissue with the next sequence number
+   * - ``TO_FRESP``
+     - data after a non-reject combine
+     - memory source: reissue; IM source: ``POISON`` to the requester, nothing installed
+   * - ``TO_FRESP``
+     - all final responses
+     - combined response resent, at most twice, then complete and log; the credit waits for the
+       final response or link init
+   * - ``TO_CRESP``
+     - the combined response, at a snooper
+     - ``R2_QUERY`` sent, at most ``LIMITS.QUERY`` times
+   * - ``TO_SNP``
+     - the combined response, at a snooper, from its partial response
+     - the snooper gives up (below)
+   * - ``TO_MEM``
+     - an AXI read or write response
+     - read: fill poisoned; write: logged
+   * - ``TO_FV``
+     - clearing of an FV entry
+     - entry cleared, logged
+   * - ``TO_LINK``
+     - a link ack
+     - oldest unacknowledged message resent
+
+A snooper that gives up does so in a state that is safe whatever the requester decided:
+
+* If it sent IM data, it invalidates its copy, writes a CH copy to memory marked poisoned, and
+  logs. It never returns to its old state.
+* If it answered RO Hit, or RO Hit and XI Sent, to an exclusive request, it collects its XI
+  acknowledgments and invalidates its copy before it releases. The requester does not wait for
+  a plain RO Hit die before an exclusive grant, so this case needs the same care.
+* Otherwise (its answer leaves the line readable) it releases with its state unchanged.
+
+A snooper that gets a combined response for a snoop it no longer tracks answers with a final
+response again, without changing state. A query for a request that the requester no longer
+tracks is discarded and logged.
+
+Protocol model results
+----------------------
+
+The fabric protocol and the slice pipeline were model-checked (``make model``) before the fabric
+RTL was written. The fabric model holds one line on two dies without a request limit, and on
+three dies with three fetches, one store and one victim. The pipeline model holds one slice with
+two sets in one bank. What the models leave out is listed in the document "Protocol models",
+section "Size and what the models leave out". With each rule below put back as first written,
+the model reports a violation, except where the table says the case was reasoned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - case
+     - what the model showed with the first rule
+     - rule in this document
+   * - IM Hit beside IM Reject
+     - at three dies, C combined H's IM Hit over A's IM Reject, and A later read memory: two
+       masters and a stale read
+     - `Combining`_, rule 2
+   * - cast-out past an answered snoop
+     - the home installed a cast-out during its own broadcast, combined its stale Miss, and
+       filled from old memory over the installed line
+     - `Cast-out`_
+   * - snooper time-out after RO Hit
+     - the snooper kept ``MC_RO`` and its core copy while the requester granted exclusive
+     - `Time-outs`_
+   * - victims chosen crosswise
+     - not shown, since the fabric model holds one line (reasoned)
+     - `Conflict rules`_, last paragraph
+   * - list tail completes
+     - a new request linked behind a tracker that completed between its P1 compare and its P4,
+       and hung
+     - internal to the slice (see the Benson-L2 microarchitecture, section "Trackers and linked
+       lists")
+   * - data bank conflict
+     - a fill to one set and a pass to another set of the same data bank used the bank in one
+       cycle
+     - internal to the slice (section "Pipeline" of the same document)
+
+The model writer had to decide these points, and this document follows them: a rejected request
+collects the final responses of its attempt before it passes again, the reject bound relies on
+the backoff, a core sends no new store after accepting an XI for the line and applies no grant
+while an earlier XI is unacknowledged, the combined response goes to dies with a snoop tracker
+(and with NOTICE to the others for an FV request), the home takes a snoop tracker for every
+snoop it answers while not IM, and the requester's own entry is read in its broadcast pass.
+
+AXI master
+==========
+
+The AXI master reads and writes whole lines of the memory homed on this die. Every transfer is a
+burst of two 256-bit beats: ``AxLEN`` = 1, ``AxSIZE`` = 5, ``AxBURST`` = INCR, line-aligned
+address, beat 0 holding bytes 0 to 31. Writes have all ``WSTRB`` bits set. ``WUSER`` is 1 on both
+beats of a poisoned line, and ``RUSER`` = 1 on either beat poisons the fill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - ID bits
+     - meaning
+   * - ``ARID[7:6]``
+     - slice of the line
+   * - ``ARID[5:0]``
+     - reader: core-request tracker 0 to 47, I/O tracker 48 to 55, snoop tracker modulo 8 plus 56
+   * - ``AWID[7:6]``
+     - 0
+   * - ``AWID[5:0]``
+     - posted write buffer entry, 0 to 47
+
+The memory may return different IDs in any order, and returns one ID in order. The block keeps
+these rules toward memory:
+
+* It issues at most one write per line at a time, and issues no read of a line while a write of
+  it is in the posted write buffer or outstanding. Such a read takes the buffered data.
+* A cast-out frees its tracker when the posted write buffer (48 lines) takes the line. The write
+  is visible to later reads from then on.
+* ``SLVERR`` or ``DECERR`` on a read, or ``TO_MEM`` expiry, poisons the fill and is logged.
+  ``SLVERR`` or ``DECERR`` on a write is logged. A read that timed out keeps its ID until the late
+  response arrives, which is discarded. After a second ``TO_MEM`` the ID is freed and logged, and
+  a response arriving later is logged as stray and discarded.
+* The block may hold ``m_axi_rready`` and ``m_axi_bready`` low.
+
+AXI slave
+=========
+
+Each AXI slave port takes coherent DMA. It holds up to 8 read and 8 write bursts in flight,
+counted from address acceptance to the last R beat or the B response. ``s_axi_wready`` is
+asserted only for a burst whose address has been accepted. Bursts must be INCR with
+``AxSIZE`` = 5, start on a line (64-byte aligned) and have an even number of beats (2 to 256), so
+that they cover whole lines. Partial writes are made with ``WSTRB``. The slave splits a burst into
+line operations, one per line. ``RUSER`` is 1 on the beats of a poisoned line.
+The two slave ports of the UP build each keep these limits and orders, with no order between
+them.
+
+* A DMA read takes the newest data (the local copy, a remote IM die, or memory), allocates
+  nothing and sends no XI. A line operation is atomic, so both beats of one line come from one
+  version.
+* A DMA write takes the line exclusive, holds it ``IOLOCK`` while it merges the bytes whose
+  ``WSTRB`` bit is set, and leaves it ``IM_EX_CH``. Local cores holding the line are invalidated
+  first. A write of all 64 bytes of a line that misses may instead be written to memory without
+  allocating, when the line is homed locally and no other die holds it. The data seen afterwards
+  is the same. A line operation with no strobe set is skipped. A write that sets all 64 bytes of a
+  poisoned line clears the poison. A partial write into a poisoned line is merged, the line stays
+  poisoned and the burst is answered ``SLVERR``.
+* R data of one ARID returns in acceptance order. Bursts of different ARIDs may complete in any
+  order, and their beats are not interleaved.
+* B responses of one AWID return in acceptance order, each after all lines of its burst are
+  visible, so a later read from any agent sees it. Writes of one AWID take effect in acceptance
+  order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - DMA error
+     - answer
+   * - burst not INCR, size not 5, address not line-aligned, odd beat count
+     - ``SLVERR`` on each beat (read) or on B (write), no access, logged
+   * - address outside ``[ADDR_LO, ADDR_HI)`` and outside the buffer window
+     - ``DECERR``, no access, logged
+   * - poisoned line read
+     - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats
+   * - reject limit or memory error on a line
+     - ``SLVERR`` on its beats (read) or on B (write), logged
+
+The DMA buffer window is a non-coherent buffer in the ways named by ``RSV_WAYS``, reached only by
+DMA. It covers ``RSV_SIZE`` lines from line ``RSV_BASE``, and the size must not exceed the
+reserved ways (``SLICES`` x ``SETS`` lines per way). Window line ``n``, counted from the base, is
+held in slice ``n[1:0]``, set ``n[13:2]`` (at full size) and the ``n[17:14]``-th reserved way,
+counted from way 0. Window accesses take no part in coherence. A line of the window that has not
+been written since reset reads as undefined data and may be answered ``SLVERR``. The window
+registers may change only while the block is disabled and the cache holds no valid line in the
+ways that ``RSV_WAYS`` adds.
+
+Registers
+=========
+
+The APB4 port is 32 bits wide with a 12-bit byte address, and answers each access with no wait
+state. ``PSTRB`` selects the bytes written and ``PPROT`` is ignored. An access to an undefined
+address is answered ``PSLVERR``, and a read of one returns 0. Writes to read-only registers and
+fields are ignored. The register headers (``include/bl2_regs.h`` for
+software, ``rtl/include/bl2_regs.vh`` for the RTL) hold the same offsets, fields and reset
+values.
+
+Configuration
+-------------
+
+The block leaves reset disabled. Registers marked "disabled" can be written only while
+``CTRL.ENABLE`` is 0. A write to one of them while it is 1 is answered ``PSLVERR`` and ignored.
+While ``CTRL.ENABLE`` is 0 no new core request or DMA line operation is admitted.
+Requests wait in the ingress queues and their credits are not returned. Snoops from other dies
+are still answered. Software may program the block during the init sweep.
+
+Addresses in ``ADDR_*`` and ``RSV_*`` are line addresses (``PA[47:6]``), with bits [31:0] in the
+``_L`` register and the bits above in the ``_H`` register. Limits and sizes reach 2^42, so their
+``_H`` field is 11 bits wide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 12 14 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x424C3200
+     - identity
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - register map version
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] INIT_DONE, [1] ENABLE, [2] PARTITION, [4+l] link ``l`` up, [9:8] ``die_id``
+   * - 0x00C
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ENABLE; [1] PART_CLR, write 1 to leave the fabric partition state, reads 0
+   * - 0x010
+     - ``HOME``
+     - RW disabled
+     - 0x0000001E
+     - [5:0] home shift ``s``; [15:8] home map, die of entry ``i`` in bits ``[9+2i:8+2i]``
+   * - 0x014, 0x018
+     - ``ADDR_LO_L``, ``ADDR_LO_H``
+     - RW disabled
+     - 0
+     - lowest legal line address
+   * - 0x01C, 0x020
+     - ``ADDR_HI_L``, ``ADDR_HI_H``
+     - RW disabled
+     - 2^42
+     - first line address above the legal range (the reset value is the whole space)
+   * - 0x024, 0x028
+     - ``RSV_BASE_L``, ``RSV_BASE_H``
+     - RW disabled
+     - 0
+     - first line of the DMA buffer window
+   * - 0x02C, 0x030
+     - ``RSV_SIZE_L``, ``RSV_SIZE_H``
+     - RW disabled
+     - 0
+     - lines in the window, 0 for none
+   * - 0x034
+     - ``RSV_WAYS``
+     - RW disabled
+     - 0
+     - [15:0] ways reserved for the window
+   * - 0x040
+     - ``TO_XI``
+     - RW
+     - 512
+     - [15:0] cycles, see `Time-outs`_
+   * - 0x044
+     - ``TO_MEM``
+     - RW
+     - 2048
+     - [15:0] cycles
+   * - 0x048
+     - ``TO_PRESP``
+     - RW
+     - 512
+     - [15:0] cycles
+   * - 0x04C
+     - ``TO_CRESP``
+     - RW
+     - 256
+     - [15:0] cycles between a snooper's queries
+   * - 0x050
+     - ``TO_FRESP``
+     - RW
+     - 4096
+     - [15:0] cycles
+   * - 0x054
+     - ``TO_SNP``
+     - RW
+     - 1024
+     - [15:0] cycles
+   * - 0x058
+     - ``TO_LINK``
+     - RW
+     - 256
+     - [15:0] link ack time-out, cycles
+   * - 0x05C
+     - ``TO_FV``
+     - RW
+     - 4096
+     - [15:0] cycles
+   * - 0x060
+     - ``LIMITS``
+     - RW
+     - 0x04101040
+     - [7:0] REJECT (64), [15:8] BACKOFF cycles (16), [23:16] REPLAY (16), [31:24] QUERY (4)
+   * - 0x064
+     - ``SNP_CRD``
+     - RW
+     - 24
+     - [5:0] snoop credits per die and slice, 1 to 24, loaded at link init
+   * - 0x068
+     - ``CORE_CAP``
+     - RW
+     - 8
+     - [5:0] trackers per core and slice
+   * - 0x06C
+     - ``PF_THRESH``
+     - RW
+     - 8
+     - [5:0] free trackers needed to admit a prefetch
+   * - 0x070
+     - ``LINK_CTRL``
+     - RW
+     - 0
+     - [2:0] link enable; [10:8] link reset, held while set
+   * - 0x074
+     - ``FENCE``
+     - RW
+     - 0
+     - [15:0] fenced cores; an XI time-out sets bits
+
+A time-out value of 0 turns that timer off. This is meant for tests only, because a wait with
+no timer can hang on a faulty neighbour. A ``CORE_CAP`` of 0 means no cap.
+
+Error log, interrupts and counters
+----------------------------------
+
+Every unit reports events to the log with a unit number, a code, an address and a 16-bit
+syndrome. The log keeps the first event after it was last cleared, and counts all events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 12 10 56
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x080
+     - ``LOG_STATUS``
+     - RO, W1C
+     - 0
+     - [0] VALID (write 1 to clear, clears OVERFLOW too), [1] FATAL, [2] OVERFLOW (a later event
+       arrived), [7:4] unit, [15:8] code
+   * - 0x084, 0x088
+     - ``LOG_ADDR_L``, ``LOG_ADDR_H``
+     - RO
+     - 0
+     - PA bits [31:0] and [47:32], offset 0 where only the line is known
+   * - 0x08C
+     - ``LOG_SYND``
+     - RO
+     - 0
+     - [15:0] syndrome, layout per unit below
+   * - 0x090
+     - ``INT_STATUS``
+     - RO
+     - 0
+     - [0] ERROR, [1] FATAL, set by any event of that kind
+   * - 0x094
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - [0] ERROR, [1] FATAL
+   * - 0x098
+     - ``INT_CLEAR``
+     - WO
+     - 
+     - write 1 to clear the matching ``INT_STATUS`` bit
+   * - 0x0A0
+     - ``ERR_CNT``
+     - RW
+     - 0
+     - events logged, saturating; a write sets the value
+   * - 0x0A4
+     - ``FATAL_CNT``
+     - RW
+     - 0
+     - fatal events, saturating
+   * - 0x100 + 4u
+     - ``UNIT_CNT[u]``
+     - RW
+     - 0
+     - events of unit ``u`` (0 to 15), saturating
+
+Interrupts
+----------
+
+``irq_error`` is high while ``INT_STATUS.ERROR`` and ``INT_ENABLE.ERROR`` are both set, and
+``irq_fatal`` likewise for FATAL. Both are level outputs from flops.
+
+Error codes
+-----------
+
+Codes are numbered per unit. Events marked fatal set ``INT_STATUS.FATAL``, the others set
+``INT_STATUS.ERROR``. The register headers and the pass include file hold the codes of the units
+built so far. The codes of the requester, snooper and link below must be added to the register
+headers in the same form when those units land. The RAS unit (11) logs no events of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - unit
+     - code
+     - event
+   * - cif (0)
+     - 1
+     - undefined command
+   * - cif
+     - 2
+     - address outside ``[ADDR_LO, ADDR_HI)``
+   * - cif
+     - 3
+     - address inside the DMA buffer window
+   * - cif
+     - 4
+     - store with an empty mask
+   * - cif
+     - 5
+     - store mask sets a byte below ``PA[4:0]``
+   * - cif
+     - 6
+     - request without a credit
+   * - cif
+     - 7
+     - request from a fenced core
+   * - cif
+     - 8
+     - acknowledgment without an outstanding XI
+   * - cif
+     - 9
+     - acknowledgment from a fenced core
+   * - pipe (1)
+     - 0x12
+     - store from a core that is not the exclusive owner
+   * - dir (2)
+     - 0x10
+     - corrected directory entry, written back
+   * - dir
+     - 0x11
+     - uncorrectable directory entry, way deleted (fatal)
+   * - data (3)
+     - 0x20
+     - corrected data beat
+   * - data
+     - 0x21
+     - uncorrectable data beat, sent poisoned
+   * - lfc (4)
+     - 1
+     - request needs the fabric in a build without it, answered ``ERROR``
+   * - lfc
+     - 2
+     - response slot returned with no response outstanding
+   * - xi (5)
+     - 1
+     - XI time-out, core fenced
+   * - xi
+     - 2
+     - acknowledgment for an XI slot not outstanding at that core
+   * - freq (6)
+     - 1
+     - partial response time-out
+   * - freq
+     - 2
+     - inconsistent partial responses
+   * - freq
+     - 3
+     - final response time-out
+   * - freq
+     - 4
+     - data time-out
+   * - freq
+     - 5
+     - stray response discarded
+   * - freq
+     - 6
+     - reject limit
+   * - freq
+     - 7
+     - FV entry time-out
+   * - freq
+     - 8
+     - poisoned fill from the fabric
+   * - freq
+     - 9
+     - snoop credits of a die lost, link re-initialised
+   * - fsnp (7)
+     - 1
+     - combined response time-out, released
+   * - fsnp
+     - 2
+     - combined response time-out after IM data, poisoned write-back
+   * - fsnp
+     - 3
+     - combined response for a snoop not tracked
+   * - fsnp
+     - 4
+     - query for a request not tracked
+   * - home (8)
+     - 1
+     - ``SLVERR`` or ``DECERR`` on a memory read, fill poisoned
+   * - home
+     - 2
+     - memory read timed out, fill poisoned
+   * - home
+     - 3
+     - timed-out read still unanswered after a second ``TO_MEM``, its ID freed
+   * - home
+     - 4
+     - read data for an ID with no read outstanding
+   * - home
+     - 5
+     - ``SLVERR`` or ``DECERR`` on a memory write
+   * - home
+     - 6
+     - write response for no buffered write
+   * - home
+     - 7
+     - remote-homed cast-out in a build with no fabric, line dropped
+   * - io (9)
+     - 1
+     - illegal DMA read burst
+   * - io
+     - 2
+     - illegal DMA write burst
+   * - io
+     - 4
+     - DMA address outside the legal range and the window
+   * - io
+     - 5
+     - DMA line failed (reject limit, memory error or poison)
+   * - link (10)
+     - 1
+     - corrected beat
+   * - link
+     - 2
+     - CRC failure or uncorrectable beat
+   * - link
+     - 3
+     - message gap
+   * - link
+     - 4
+     - duplicate discarded
+   * - link
+     - 5
+     - ack time-out resend
+   * - link
+     - 6
+     - link down (fatal when unplanned)
+
+I/O code 3 is reserved.
+
+Syndromes: the core interface puts the command in [3:0] (the XI id in [5:0] for
+acknowledgments), the tag in [9:4], the core in [13:10], and sets [15] when no ``ERROR`` response
+was sent. The home and I/O units put the AXI ID in [7:0], and the home adds the AXI response in
+[9:8]. Data and tag errors carry the SECDED syndrome. Fabric and link events carry the link in [1:0]
+and the remote die in [3:2]. Link events add the region in [4] (1 for region 2) and in [15:8]
+the message number, or for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or
+disable).
+
+Reset and init
+==============
+
+``rst_n`` resets the whole block, which is one clock domain. It drops everything in flight. The
+other dies see this die's links go through link init, and their transactions with this die time
+out. While ``rst_n`` is low all output valids and readies are low, and the APB port answers nothing.
+
+After ``rst_n`` rises, the block sweeps its directory, writing each entry ``INV`` with good ECC
+and clearing the replacement state. The sweep takes at most 2 x ``SETS`` cycles. Until it ends,
+``core_req_ready``, ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` stay low, no XI, AXI
+master or link flit is sent, and link receive inputs are ignored. The APB port works during the
+sweep. ``STATUS.INIT_DONE`` rises in the cycle the ports open. A request presented in that cycle
+is taken in that cycle, and is served as soon as ``CTRL.ENABLE`` is set (software may set it
+during the sweep). Link init of each enabled link starts in the same cycle.
+
+A per-link reset (a ``LINK_CTRL`` reset bit, held while set) or a cleared link enable restarts
+only that link's layer. Transactions that waited on it finish by the time-out rules. Register
+values survive a per-link reset, and ``rst_n`` returns them to their reset values.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - meeting
+     - outcome
+   * - two cores fetch one line
+     - served one after the other in the order their requests are admitted at the slice; the
+       order between cores in one cycle is free
+   * - two fetches of one core to one line
+     - served in request order
+   * - fetch after the same core's older store-class request to the same line
+     - the fetch waits until the store-class request has made its pass
+   * - store-class request after the same core's older fetch
+     - free; a store sent before its ``GRANT_EX`` arrived breaks the core contract, and is
+       answered ``ERROR`` or performed depending on which pass came first
+   * - store from the owner while another core's fetch waits for the owner's XI
+     - the store is performed; the core acknowledges the XI only after the store's ``DONE``, so
+       the waiting fetch sees the stored bytes
+   * - XI and a grant of the same line to one core
+     - the grant reaches the core first; an XI the core accepted earlier applies to its older copy
+   * - local fetch and a snoop of the same line
+     - free order between their passes; once a local miss has broadcast, conflict rules 2 and 3
+       decide
+   * - snoop of the victim of a local miss
+     - answered from the directory until the miss combines non-reject, then IM Reject; the miss
+       chooses another victim if the snoop took the line
+   * - local fetch of a line being cast out
+     - waits until the cast-out completes, then misses
+   * - cast-out and a snoop of the same line
+     - the sender answers IM Reject until the home answers; the home holds the cast-out, and
+       MM-rejects snoops of the line, while it has an uncombined snoop answer or broadcast for it
+   * - snoops of one line from two dies
+     - served in snoop-queue order; the second meets the first's protection by rules 1 and 4,
+       otherwise it is answered from the directory
+   * - requests of two dies on one line, both broadcast
+     - the higher priority (FV, then lower die id) wins; the other combines as a reject and retries
+   * - DMA write and a core fetch of the same line
+     - free order; the fetch returns the whole line before or after the write, not a mix
+   * - DMA read and a core store to the same line
+     - free order; the read returns the line before or after each store
+   * - DMA write and a snoop of the same line
+     - IM Reject while the line is ``IOLOCK``
+   * - DMA reads and writes of one line with different IDs
+     - free order; each line operation is atomic
+   * - DMA writes with the same AWID
+     - take effect in acceptance order
+   * - memory read of a line in the posted write buffer
+     - takes the buffered data
+   * - speculative home read and a cast-out or write of the line
+     - read data discarded and the line read again
+   * - line delete (uncorrectable tag) and a miss whose victim is in that way
+     - the miss chooses another victim; a deleted way is never filled
+   * - responses from different slices to one core
+     - free order
