@@ -1425,7 +1425,9 @@ Registers
 =========
 
 The APB4 port is 32 bits wide with a 12-bit byte address, and answers each access with no wait
-state. ``PSTRB`` selects the bytes written and ``PPROT`` is ignored. An access to an undefined
+state. The one exception follows reset: ``PREADY`` rises at the third rising edge of ``clk`` after
+``rst_n`` rises, because the reset is released through a two-stage synchronizer, so an access in
+those cycles waits. ``PSTRB`` selects the bytes written and ``PPROT`` is ignored. An access to an undefined
 address is answered ``PSLVERR``, and a read of one returns 0. Writes to read-only registers and
 fields are ignored. The register headers (``include/bl2_regs.h`` for
 software, ``rtl/include/bl2_regs.vh`` for the RTL) hold the same offsets, fields and reset

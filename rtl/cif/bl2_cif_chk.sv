@@ -55,8 +55,14 @@ module bl2_cif_chk #(
   endfunction
 
   // INIT
+  // A random start state can begin with the synchronized reset already low, so no reset edge
+  // reaches the flops before the first clock; the first edge is not checked.
+  bit first_edge_seen = 1'b0;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> (core_req_ready == '0))
+  assert property (@(posedge clk) first_edge_seen && !rst_n |-> (core_req_ready == '0))
   else $error("bl2_cif: request ready during reset");
 
   a_ready_in_init :

@@ -10,25 +10,31 @@ module bl2_ram_1r1w_chk #(
     input wire [ADDR_W-1:0] waddr
 );
 
+  // A random start state can begin with the reset already low, so the RAM controls are only
+  // settled after the first clock; the first edge is not checked.
+  bit first_edge_seen = 1'b0;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   // ACCESS
   a_no_x_en :
-  assert property (@(posedge clk) !$isunknown({re, we}))
+  assert property (@(posedge clk) disable iff (!first_edge_seen) !$isunknown({re, we}))
   else $error("bl2_ram_1r1w: unknown enable");
 
   a_no_x_raddr :
-  assert property (@(posedge clk) re |-> !$isunknown(raddr))
+  assert property (@(posedge clk) disable iff (!first_edge_seen) re |-> !$isunknown(raddr))
   else $error("bl2_ram_1r1w: unknown read address");
 
   a_no_x_waddr :
-  assert property (@(posedge clk) we |-> !$isunknown(waddr))
+  assert property (@(posedge clk) disable iff (!first_edge_seen) we |-> !$isunknown(waddr))
   else $error("bl2_ram_1r1w: unknown write address");
 
   a_raddr_range :
-  assert property (@(posedge clk) re |-> int'(raddr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!first_edge_seen) re |-> int'(raddr) < DEPTH)
   else $error("bl2_ram_1r1w: read address %0d outside depth %0d", raddr, DEPTH);
 
   a_waddr_range :
-  assert property (@(posedge clk) we |-> int'(waddr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!first_edge_seen) we |-> int'(waddr) < DEPTH)
   else $error("bl2_ram_1r1w: write address %0d outside depth %0d", waddr, DEPTH);
 
 endmodule

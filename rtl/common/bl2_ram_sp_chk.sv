@@ -9,17 +9,23 @@ module bl2_ram_sp_chk #(
     input wire [ADDR_W-1:0] addr
 );
 
+  // A random start state can begin with the reset already low, so the RAM controls are only
+  // settled after the first clock; the first edge is not checked.
+  bit first_edge_seen = 1'b0;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   // ACCESS
   a_no_x_en :
-  assert property (@(posedge clk) !$isunknown(en))
+  assert property (@(posedge clk) disable iff (!first_edge_seen) !$isunknown(en))
   else $error("bl2_ram_sp: unknown enable");
 
   a_no_x_cmd :
-  assert property (@(posedge clk) en |-> !$isunknown({we, addr}))
+  assert property (@(posedge clk) disable iff (!first_edge_seen) en |-> !$isunknown({we, addr}))
   else $error("bl2_ram_sp: unknown write enable or address");
 
   a_addr_range :
-  assert property (@(posedge clk) en |-> int'(addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!first_edge_seen) en |-> int'(addr) < DEPTH)
   else $error("bl2_ram_sp: address %0d outside depth %0d", addr, DEPTH);
 
 endmodule

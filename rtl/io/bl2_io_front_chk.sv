@@ -48,9 +48,15 @@ module bl2_io_front_chk #(
                    iof_req_valid, iof_ret_ready}))
   else $error("bl2_io_front: unknown handshake output");
 
+  // A random start state can begin with the synchronized reset already low, so no reset edge
+  // reaches the flops before the first clock; the first edge is not checked.
+  bit first_edge_seen = 1'b0;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   // NOTHING ACCEPTED BEFORE THE INIT SWEEP ENDS
   a_closed_in_init :
-  assert property (@(posedge clk) !rst_n || !init_done |-> !s_axi_awready && !s_axi_wready && !s_axi_arready)
+  assert property (@(posedge clk) first_edge_seen && (!rst_n || !init_done) |-> !s_axi_awready && !s_axi_wready && !s_axi_arready)
   else $error("bl2_io_front: transfer accepted in reset or the init sweep");
 
   // IN-FLIGHT LIMITS

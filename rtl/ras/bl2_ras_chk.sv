@@ -19,8 +19,14 @@ module bl2_ras_chk (
 );
 
   // APB
+  // A random start state can begin with the synchronized reset already low, so no reset edge
+  // reaches the flops before the first clock; the first edge is not checked.
+  bit first_edge_seen = 1'b0;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   a_not_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready)
+  assert property (@(posedge clk) first_edge_seen && !rst_n |-> !apb_pready)
   else $error("bl2_ras: pready high during reset");
 
   a_ready_after_reset :
