@@ -336,9 +336,32 @@ module bl2_lfc #(
       .next_trk(next_trk)
   );
 
+  // RESULTS
+  wire res_mine = pipe_res_valid && ((pipe_res_class == PC_NEW) || (pipe_res_class == PC_REPASS)) &&
+      ((pipe_res_trk >> TRK_W) == 0);
+  wire [TRK_W-1:0] res_trk = pipe_res_trk[TRK_W-1:0];
+  wire res_miss = res_mine && (pipe_res_code == RC_MISS);
+  reg [BL2_LINE_W-1:0] res_line;
+  reg [CORE_W-1:0] res_core;
+  reg [BL2_TAG_W-1:0] res_tag;
+
+  always @(*) begin
+    res_line = {BL2_LINE_W{1'b0}};
+    res_core = {CORE_W{1'b0}};
+    res_tag = {BL2_TAG_W{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      if (res_trk == scan[TRK_W-1:0]) begin
+        res_line = trk_line[scan*BL2_LINE_W+:BL2_LINE_W];
+        res_core = trk_core[scan*CORE_W+:CORE_W];
+        res_tag = trk_tag[scan*BL2_TAG_W+:BL2_TAG_W];
+      end
+    end
+  end
+
   // PASS, XI AND MEMORY PORTS
   // Each port holds one tracker's request in a register until it is taken. A head
-  // found at linking goes straight to the new-pass port when no older head waits.
+  // found at linking goes straight to the new-pass port when no older head waits, and
+  // a miss result goes straight to the memory read port in the same way.
   localparam integer NEW_W = TRK_W + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W;
   localparam integer REP_W = TRK_W + 4 + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W + WAY_W +
       CORES + 2 + BL2_STAT_W;
@@ -409,11 +432,11 @@ module bl2_lfc #(
   wire new_bypass;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the new-pass port has a second source
+  // The new-pass and memory read ports have a second source
   wire rep_alt_pick;
   wire xi_alt_pick;
-  wire rd_alt_pick;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire rd_alt_pick;
 
   bl2_lfc_pick #(
       .N(LFC_TRK),
@@ -474,8 +497,8 @@ module bl2_lfc #(
       .rst_n(rst_n),
       .req(want_rd),
       .fields(rd_fields),
-      .alt_valid(1'b0),
-      .alt_fields({RD_W{1'b0}}),
+      .alt_valid(res_miss),
+      .alt_fields({res_trk, res_line}),
       .ready(home_rd_ready),
       .out_valid(home_rd_valid),
       .out_fields(rd_out),
@@ -526,11 +549,6 @@ module bl2_lfc #(
   wire [TRK_W-1:0] rdat_trk = home_rdat_trk[TRK_W-1:0];
   wire [TRK_W-1:0] done_trk = xi_done_trk[TRK_W-1:0];
   wire [TRK_W-1:0] early_trk = xi_early_trk[TRK_W-1:0];
-
-  // RESULTS
-  wire res_mine = pipe_res_valid && ((pipe_res_class == PC_NEW) || (pipe_res_class == PC_REPASS)) &&
-      ((pipe_res_trk >> TRK_W) == 0);
-  wire [TRK_W-1:0] res_trk = pipe_res_trk[TRK_W-1:0];
 
   // RESPONSE ORDER
   // Slots come back in response order per core. Each core keeps a queue of the
@@ -644,6 +662,7 @@ module bl2_lfc #(
           .xi_pick(xi_pick[gt]),
           .xi_cpl((done_mine && (done_trk == TRK_ID)) || (early_mine && (early_trk == TRK_ID))),
           .rd_pick(rd_pick[gt]),
+          .rd_bypass(rd_alt_pick),
           .rdat_valid(rdat_mine && (rdat_trk == TRK_ID)),
           .rdat_beat(home_rdat_beat),
           .rdat_poison(home_rdat_poison),
@@ -701,9 +720,6 @@ module bl2_lfc #(
   );
 
   // EVENTS
-  reg [BL2_LINE_W-1:0] res_line;
-  reg [CORE_W-1:0] res_core;
-  reg [BL2_TAG_W-1:0] res_tag;
   reg [15:0] fabric_syndrome;
   reg [15:0] stray_syndrome;
   wire ev_fabric = res_mine && (pipe_res_code == RC_FABRIC);
@@ -713,16 +729,6 @@ module bl2_lfc #(
   reg [CORE_W-1:0] stray_core;
 
   always @(*) begin
-    res_line = {BL2_LINE_W{1'b0}};
-    res_core = {CORE_W{1'b0}};
-    res_tag = {BL2_TAG_W{1'b0}};
-    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
-      if (res_trk == scan[TRK_W-1:0]) begin
-        res_line = trk_line[scan*BL2_LINE_W+:BL2_LINE_W];
-        res_core = trk_core[scan*CORE_W+:CORE_W];
-        res_tag = trk_tag[scan*BL2_TAG_W+:BL2_TAG_W];
-      end
-    end
     stray_core = {CORE_W{1'b0}};
     for (core = CORES - 1; core >= 0; core = core - 1) begin
       if (stray_free[core]) stray_core = core[CORE_W-1:0];

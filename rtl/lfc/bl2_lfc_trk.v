@@ -30,6 +30,7 @@ module bl2_lfc_trk #(
     xi_pick,
     xi_cpl,
     rd_pick,
+    rd_bypass,
     rdat_valid,
     rdat_beat,
     rdat_poison,
@@ -112,6 +113,7 @@ module bl2_lfc_trk #(
   input wire xi_pick;
   input wire xi_cpl;
   input wire rd_pick;
+  input wire rd_bypass;  // memory read taken straight from the miss result
   input wire rdat_valid;
   input wire rdat_beat;
   input wire rdat_poison;
@@ -192,7 +194,9 @@ module bl2_lfc_trk #(
       (res_state == DS_IM_CX_LC);
   wire vic_xi = res_vic_valid && (res_vic_vec != {CORES{1'b0}});
   wire xi_empty = (res_xi_vec == {CORES{1'b0}});
-  wire fill_ready = (beats_q == 2'b11) && !rd_need_q && !xi_need_q && !xi_wait_q;
+  // The beat arriving now counts, so the fill is asked for in the cycle after the last beat.
+  wire [1:0] beats_in = rdat_valid ? (rdat_beat ? 2'b10 : 2'b01) : 2'b00;
+  wire fill_ready = ((beats_q | beats_in) == 2'b11) && !rd_need_q && !xi_need_q && !xi_wait_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,7 +309,7 @@ module bl2_lfc_trk #(
               xi_kind_q <= XI_INV;
               xi_ro_q <= !vic_owned;
               xi_need_q <= vic_xi;
-              rd_need_q <= 1'b1;
+              rd_need_q <= !rd_bypass;
               beats_q <= 2'b00;
               poison_q <= 1'b0;
             end else if (res_retry) begin
