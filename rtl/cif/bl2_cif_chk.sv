@@ -57,7 +57,7 @@ module bl2_cif_chk #(
   // INIT
   // A random start state can begin with the synchronized reset already low, so no reset edge
   // reaches the flops before the first clock; the first edge is not checked.
-  bit first_edge_seen = 1'b0;
+  bit first_edge_seen;                                // two-state, starts at 0
 
   always @(posedge clk) first_edge_seen <= 1'b1;
 

@@ -11,7 +11,7 @@ module bl2_ram_sp_chk #(
 
   // A random start state can begin with the reset already low, so the RAM controls are only
   // settled after the first clock; the first edge is not checked.
-  bit first_edge_seen = 1'b0;
+  bit first_edge_seen;                                // two-state, starts at 0
 
   always @(posedge clk) first_edge_seen <= 1'b1;
 

@@ -387,6 +387,7 @@ module bl2_die #(
   wire [AXIS_PORTS*IO_TAG_W-1:0]            iof_req_tag;
   wire [AXIS_PORTS*BL2_LINE_W-1:0]          iof_req_line;
   wire [AXIS_PORTS*2*BL2_BEAT_W-1:0]        iof_req_data;
+  wire [AXIS_PORTS*2*BL2_AXI_STRB_W-1:0]    iof_req_strb;
   wire [AXIS_PORTS*SLICES-1:0]              iof_ret_ready;
   wire [SLICES*AXIS_PORTS-1:0]              iot_ret_valid;
   wire [SLICES-1:0]                         iot_ret_write;
@@ -630,6 +631,7 @@ module bl2_die #(
           .iof_req_tag(iof_req_tag),
           .iof_req_line(iof_req_line),
           .iof_req_data(iof_req_data),
+          .iof_req_strb(iof_req_strb),
           .iot_ret_valid(iot_ret_valid[s*AXIS_PORTS+:AXIS_PORTS]),
           .iof_ret_ready(slice_iof_ret_ready),
           .iot_ret_write(iot_ret_write[s]),
@@ -763,6 +765,7 @@ module bl2_die #(
           .iof_req_tag(iof_req_tag[p*IO_TAG_W+:IO_TAG_W]),
           .iof_req_line(iof_req_line[p*BL2_LINE_W+:BL2_LINE_W]),
           .iof_req_data(iof_req_data[p*2*BL2_BEAT_W+:2*BL2_BEAT_W]),
+          .iof_req_strb(iof_req_strb[p*2*BL2_AXI_STRB_W+:2*BL2_AXI_STRB_W]),
           .iot_ret_valid(port_iot_ret_valid),
           .iof_ret_ready(iof_ret_ready[p*SLICES+:SLICES]),
           .iot_ret_write(iot_ret_write),

@@ -42,6 +42,7 @@ module bl2_io_front #(
     iof_req_tag,
     iof_req_line,
     iof_req_data,
+    iof_req_strb,
     iot_ret_valid,
     iof_ret_ready,
     iot_ret_write,
@@ -119,6 +120,7 @@ module bl2_io_front #(
   output wire [TAG_W-1:0] iof_req_tag;
   output wire [LINE_W-1:0] iof_req_line;
   output wire [2*BEAT_W-1:0] iof_req_data;
+  output wire [2*BL2_AXI_STRB_W-1:0] iof_req_strb;
   input wire [SLICES-1:0] iot_ret_valid;
   output wire [SLICES-1:0] iof_ret_ready;
   input wire [SLICES-1:0] iot_ret_write;
@@ -142,8 +144,7 @@ module bl2_io_front #(
   endfunction
 
   // SHAPE CHECKS
-  // Only bursts of whole aligned lines are carried, because the partial-line merge under I/O
-  // lock is not built. Anything else is answered SLVERR and logged.
+  // Only bursts of whole aligned lines are carried. Anything else is answered SLVERR and logged.
   wire ar_shape_ok = (s_axi_arburst == AXI_INCR) && (s_axi_arsize == AXI_SIZE_32) &&
       (s_axi_araddr[BL2_LINE_OFF_W-1:0] == {BL2_LINE_OFF_W{1'b0}}) && s_axi_arlen[0];
   wire aw_shape_ok = (s_axi_awburst == AXI_INCR) && (s_axi_awsize == AXI_SIZE_32) &&
@@ -162,13 +163,10 @@ module bl2_io_front #(
   // EVENT HOLDING
   reg ev_ar_q;
   reg ev_aw_q;
-  reg ev_strb_q;
   reg [BL2_PA_W-1:0] ev_ar_addr_q;
   reg [BL2_PA_W-1:0] ev_aw_addr_q;
-  reg [BL2_PA_W-1:0] ev_strb_addr_q;
   reg [15:0] ev_ar_syn_q;
   reg [15:0] ev_aw_syn_q;
-  reg [15:0] ev_strb_syn_q;
 
   // READ BURSTS
   reg [BQ*ID_W-1:0] rb_id_q;
@@ -203,7 +201,7 @@ module bl2_io_front #(
   reg [BQ*LINE_W-1:0] wb_line_q;
   reg [BQ*9-1:0] wb_beats_q;
   reg [BQ-1:0] wb_err_q;
-  reg [BQ-1:0] wb_strb_err_q;
+  reg [BQ-1:0] wb_poison_q;  // a partial write met a poisoned line
   reg [BQ*NL_W-1:0] wb_out_q;  // lines sent and not yet visible
   reg [BQ_W-1:0] wb_wp_q;
   reg [BQ_W-1:0] wb_dp_q;  // burst taking W beats
@@ -218,23 +216,24 @@ module bl2_io_front #(
 
   // WRITE DATA TO LINES
   // Beat 0 waits in a holding register, and beat 1 completes the line into the line register,
-  // which then waits for its slice.
+  // which then waits for its slice. A line with no strobe set is skipped.
   reg [BEAT_W-1:0] wd_hold_q;
-  reg wd_hold_strb_ok_q;
+  reg [BL2_AXI_STRB_W-1:0] wd_hold_strb_q;
   reg wl_valid_q;
   reg [LINE_W-1:0] wl_line_q;
   reg [2*BEAT_W-1:0] wl_data_q;
+  reg [2*BL2_AXI_STRB_W-1:0] wl_strb_q;
   reg [BQ_W-1:0] wl_burst_q;
   wire wl_fire;
   wire wd_active = (wb_dcnt_q != 0) && port_open;
   wire wd_err = wb_err_q[wb_dp_q];
   wire wd_beat1 = wd_beat_q[0];
   wire wd_last = (wd_beat_q + 1'b1) == wb_beats_q[wb_dp_q*9+:9];
-  wire strb_full = (s_axi_wstrb == {BL2_AXI_STRB_W{1'b1}});
-  wire wd_line_ok = wd_hold_strb_ok_q && strb_full;
+  wire wd_line_ok = (wd_hold_strb_q != {BL2_AXI_STRB_W{1'b0}}) ||
+      (s_axi_wstrb != {BL2_AXI_STRB_W{1'b0}});
   wire wd_room = wd_err || !wd_beat1 || !wl_valid_q || wl_fire;
 
-  assign s_axi_wready = wd_active && wd_room && !(wd_beat1 && !wd_err && !wd_line_ok && ev_strb_q);
+  assign s_axi_wready = wd_active && wd_room;
 
   wire w_fire = s_axi_wvalid && s_axi_wready;
   wire wd_line_done = w_fire && wd_beat1 && !wd_err;
@@ -265,6 +264,7 @@ module bl2_io_front #(
       {{(TAG_W - ROB_W) {1'b0}}, rob_wp_q};
   assign iof_req_line = wr_go ? wl_line_q : ri_line;
   assign iof_req_data = wl_data_q;
+  assign iof_req_strb = wl_strb_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) prefer_wr_q <= 1'b0;
@@ -306,14 +306,15 @@ module bl2_io_front #(
   // READ REORDER BUFFER
   reg [ROB_LINES*2-1:0] rob_got_q;
   reg [ROB_W-1:0] rob_rp_q;
+  reg [ROB_LINES*2-1:0] rob_poison_q;
   wire rob_rd;
   reg rob_rd_beat_q;
   wire rob_free_slot = rob_rd && rob_rd_beat_q;
-  wire [BEAT_W:0] rob_rdata;
+  wire [BEAT_W-1:0] rob_rdata;
 
   bl2_ram_1r1w #(
       .DEPTH(ROB_LINES * 2),
-      .WIDTH(BEAT_W + 1)
+      .WIDTH(BEAT_W)
   ) u_rob (
       .clk(clk),
       .re(rob_rd),
@@ -321,17 +322,21 @@ module bl2_io_front #(
       .rdata(rob_rdata),
       .we(ret_rd),
       .waddr({ret_slot, ret_beat}),
-      .wdata({iot_ret_poison[ret_sel], iot_ret_data[ret_sel*BEAT_W+:BEAT_W]})
+      .wdata(iot_ret_data[ret_sel*BEAT_W+:BEAT_W])
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_got_q <= {ROB_LINES * 2{1'b0}};
+      rob_poison_q <= {ROB_LINES * 2{1'b0}};
       rob_wp_q <= {ROB_W{1'b0}};
       rob_rp_q <= {ROB_W{1'b0}};
       rob_cnt_q <= {(ROB_W + 1) {1'b0}};
     end else begin
-      if (ret_rd) rob_got_q[{ret_slot, ret_beat}] <= 1'b1;
+      if (ret_rd) begin
+        rob_got_q[{ret_slot, ret_beat}] <= 1'b1;
+        rob_poison_q[{ret_slot, ret_beat}] <= iot_ret_poison[ret_sel];
+      end
       if (rob_free_slot) begin
         rob_got_q[{rob_rp_q, 1'b0}] <= 1'b0;
         rob_got_q[{rob_rp_q, 1'b1}] <= 1'b0;
@@ -349,6 +354,7 @@ module bl2_io_front #(
   reg [8:0] ro_beat_q;
   reg rs_inflight_q;
   reg rs_inflight_last_q;
+  reg rs_inflight_poison_q;
   wire [2:0] rs_count;
   wire rs_empty;
   wire [RS_W-1:0] rs_head;
@@ -358,6 +364,7 @@ module bl2_io_front #(
   wire ro_last = (ro_beat_q + 1'b1) == rb_beats_q[rb_rp_q*9+:9];
   wire rs_room = (rs_count + {2'b00, rs_inflight_q}) < 3'd3;
   wire ro_line_ready = (rob_got_q[{rob_rp_q, 1'b0}] && rob_got_q[{rob_rp_q, 1'b1}]);
+  wire ro_line_poison = rob_poison_q[{rob_rp_q, 1'b0}] || rob_poison_q[{rob_rp_q, 1'b1}];
   wire ro_err_push = ro_active && ro_err && rs_room && !rs_inflight_q;
 
   assign rob_rd = ro_active && !ro_err && rs_room && ro_line_ready;
@@ -372,10 +379,12 @@ module bl2_io_front #(
       rob_rd_beat_q <= 1'b0;
       rs_inflight_q <= 1'b0;
       rs_inflight_last_q <= 1'b0;
+      rs_inflight_poison_q <= 1'b0;
       rs_id_q <= {ID_W{1'b0}};
     end else begin
       rs_inflight_q <= rob_rd;
       rs_inflight_last_q <= ro_last;
+      rs_inflight_poison_q <= ro_line_poison;
       rs_id_q <= ro_id;
       if (rob_rd) rob_rd_beat_q <= !rob_rd_beat_q;
       if (ro_done) ro_beat_q <= 9'd0;
@@ -383,8 +392,10 @@ module bl2_io_front #(
     end
   end
 
+  // Both beats of a poisoned line carry RUSER and SLVERR, even when only one beat was bad.
+  wire [1:0] rs_resp = rs_inflight_poison_q ? AXI_SLVERR : AXI_OKAY;
   wire [RS_W-1:0] rs_in = rs_inflight_q ?
-      {rs_id_q, rob_rdata[BEAT_W-1:0], rob_rdata[BEAT_W], AXI_OKAY, rs_inflight_last_q} :
+      {rs_id_q, rob_rdata, rs_inflight_poison_q, rs_resp, rs_inflight_last_q} :
       {ro_id, {BEAT_W{1'b0}}, 1'b0, AXI_SLVERR, ro_last};
 
   // Queue status that nothing here needs
@@ -465,7 +476,7 @@ module bl2_io_front #(
       wb_line_q <= {BQ * LINE_W{1'b0}};
       wb_beats_q <= {BQ * 9{1'b0}};
       wb_err_q <= {BQ{1'b0}};
-      wb_strb_err_q <= {BQ{1'b0}};
+      wb_poison_q <= {BQ{1'b0}};
       wb_out_q <= {BQ * NL_W{1'b0}};
       wb_wp_q <= {BQ_W{1'b0}};
       wb_dp_q <= {BQ_W{1'b0}};
@@ -473,7 +484,7 @@ module bl2_io_front #(
       wb_cnt_q <= {(BQ_W + 1) {1'b0}};
       wb_dcnt_q <= {(BQ_W + 1) {1'b0}};
       wd_beat_q <= 9'd0;
-      wd_hold_strb_ok_q <= 1'b0;
+      wd_hold_strb_q <= {BL2_AXI_STRB_W{1'b0}};
       wl_valid_q <= 1'b0;
       wl_line_q <= {LINE_W{1'b0}};
       wl_burst_q <= {BQ_W{1'b0}};
@@ -483,12 +494,12 @@ module bl2_io_front #(
         wb_line_q[wb_wp_q*LINE_W+:LINE_W] <= s_axi_awaddr[BL2_PA_W-1:BL2_LINE_OFF_W];
         wb_beats_q[wb_wp_q*9+:9] <= {1'b0, s_axi_awlen} + 1'b1;
         wb_err_q[wb_wp_q] <= !aw_shape_ok;
-        wb_strb_err_q[wb_wp_q] <= 1'b0;
+        wb_poison_q[wb_wp_q] <= 1'b0;
         wb_wp_q <= wb_wp_q + 1'b1;
       end
 
       if (w_fire) begin
-        if (!wd_beat1) wd_hold_strb_ok_q <= strb_full;
+        if (!wd_beat1) wd_hold_strb_q <= s_axi_wstrb;
         if (wd_last) begin
           wd_beat_q <= 9'd0;
           wb_dp_q <= wb_dp_q + 1'b1;
@@ -497,7 +508,7 @@ module bl2_io_front #(
         end
       end
 
-      if (wd_line_done && !wd_line_ok) wb_strb_err_q[wb_dp_q] <= 1'b1;
+      if (ret_wr && iot_ret_poison[ret_sel]) wb_poison_q[ret_burst] <= 1'b1;
 
       if (wl_fire) wl_valid_q <= 1'b0;
       if (wd_line_done && wd_line_ok) begin
@@ -523,7 +534,10 @@ module bl2_io_front #(
 
   always @(posedge clk) begin
     if (w_fire && !wd_beat1) wd_hold_q <= s_axi_wdata;
-    if (wd_line_done && wd_line_ok) wl_data_q <= {s_axi_wdata, wd_hold_q};
+    if (wd_line_done && wd_line_ok) begin
+      wl_data_q <= {s_axi_wdata, wd_hold_q};
+      wl_strb_q <= {s_axi_wstrb, wd_hold_strb_q};
+    end
   end
 
   // WRITE RESPONSE
@@ -535,20 +549,17 @@ module bl2_io_front #(
       (wb_out_q[wb_bp_q*NL_W+:NL_W] == {NL_W{1'b0}});
   assign s_axi_bvalid = b_ready_now;
   assign s_axi_bid = wb_id_q[wb_bp_q*ID_W+:ID_W];
-  assign s_axi_bresp = (wb_err_q[wb_bp_q] || wb_strb_err_q[wb_bp_q]) ? AXI_SLVERR : AXI_OKAY;
+  assign s_axi_bresp = (wb_err_q[wb_bp_q] || wb_poison_q[wb_bp_q]) ? AXI_SLVERR : AXI_OKAY;
 
   // EVENTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_ar_q <= 1'b0;
       ev_aw_q <= 1'b0;
-      ev_strb_q <= 1'b0;
       ev_ar_addr_q <= {BL2_PA_W{1'b0}};
       ev_aw_addr_q <= {BL2_PA_W{1'b0}};
-      ev_strb_addr_q <= {BL2_PA_W{1'b0}};
       ev_ar_syn_q <= 16'd0;
       ev_aw_syn_q <= 16'd0;
-      ev_strb_syn_q <= 16'd0;
       io_evt_valid <= 1'b0;
       io_evt_code <= 8'd0;
       io_evt_addr <= {BL2_PA_W{1'b0}};
@@ -567,12 +578,6 @@ module bl2_io_front #(
         io_evt_code <= BL2_IO_EVT_WR_SHAPE;
         io_evt_addr <= ev_aw_addr_q;
         io_evt_syndrome <= ev_aw_syn_q;
-      end else if (ev_strb_q) begin
-        ev_strb_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= BL2_IO_EVT_WR_STRB;
-        io_evt_addr <= ev_strb_addr_q;
-        io_evt_syndrome <= ev_strb_syn_q;
       end
 
       if (ar_fire && !ar_shape_ok) begin
@@ -584,11 +589,6 @@ module bl2_io_front #(
         ev_aw_q <= 1'b1;
         ev_aw_addr_q <= s_axi_awaddr;
         ev_aw_syn_q <= {s_axi_awlen, s_axi_awid};
-      end
-      if (wd_line_done && !wd_line_ok) begin
-        ev_strb_q <= 1'b1;
-        ev_strb_addr_q <= {wd_line, {BL2_LINE_OFF_W{1'b0}}};
-        ev_strb_syn_q <= {wb_beats_q[wb_dp_q*9+:8] - 1'b1, wb_id_q[wb_dp_q*ID_W+:ID_W]};
       end
     end
   end

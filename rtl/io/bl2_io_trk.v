@@ -1,4 +1,4 @@
-// Per-slice I/O trackers that carry full-line DMA reads and writes through the pipe
+// Per-slice I/O trackers that carry DMA line reads and writes through the pipe
 module bl2_io_trk #(
     parameter integer SLICE_ID = 0,
     parameter integer CORES = 16,
@@ -13,6 +13,7 @@ module bl2_io_trk #(
     iof_req_tag,
     iof_req_line,
     iof_req_data,
+    iof_req_strb,
     iot_ret_valid,
     iof_ret_ready,
     iot_ret_write,
@@ -26,6 +27,8 @@ module bl2_io_trk #(
     io_pass_type,
     io_pass_line,
     io_pass_xi_vec,
+    io_pass_way,
+    io_pass_merge,
     pipe_res_valid,
     pipe_res_class,
     pipe_res_trk,
@@ -33,6 +36,9 @@ module bl2_io_trk #(
     pipe_res_way,
     pipe_res_xi_vec,
     pipe_res_xi_kind,
+    pipe_res_vic_valid,
+    pipe_res_vic_line,
+    pipe_res_vic_vec,
     pipe_dat_valid,
     pipe_dat_class,
     pipe_dat_trk,
@@ -45,6 +51,7 @@ module bl2_io_trk #(
     pipe_tb_rd_beat,
     io_tb_rd_data,
     io_tb_rd_poison,
+    io_tb_rd_strb,
     io_rd_valid,
     home_io_rd_ready,
     io_rd_trk,
@@ -75,6 +82,8 @@ module bl2_io_trk #(
     xi_done_trk,
     io_act_valid,
     io_act_line,
+    io_vic_valid,
+    io_vic_line,
     io_pin_valid,
     io_pin_way
 );
@@ -88,6 +97,7 @@ module bl2_io_trk #(
   localparam integer TRK_W = $clog2(IO_TRK);
   localparam integer PORT_W = (AXIS_PORTS > 1) ? $clog2(AXIS_PORTS) : 1;
   localparam integer TAG_W = 5;  // front tag, read order slot or write burst
+  localparam integer STRB_W = 2 * BL2_BEAT_BYTES;
   localparam integer HQ_W = TRK_W + 1 + BEAT_W + 1;
   localparam integer OQ_W = 1 + PORT_W + TAG_W + TRK_W + LINE_W + 1 + BEAT_W + 1;
 
@@ -112,6 +122,7 @@ module bl2_io_trk #(
   input wire [AXIS_PORTS*TAG_W-1:0] iof_req_tag;
   input wire [AXIS_PORTS*LINE_W-1:0] iof_req_line;
   input wire [AXIS_PORTS*2*BEAT_W-1:0] iof_req_data;
+  input wire [AXIS_PORTS*STRB_W-1:0] iof_req_strb;
   output wire [AXIS_PORTS-1:0] iot_ret_valid;
   input wire [AXIS_PORTS-1:0] iof_ret_ready;
   output wire iot_ret_write;
@@ -125,6 +136,8 @@ module bl2_io_trk #(
   output wire [3:0] io_pass_type;
   output wire [LINE_W-1:0] io_pass_line;
   output wire [CORES-1:0] io_pass_xi_vec;
+  output wire [3:0] io_pass_way;
+  output wire io_pass_merge;
   input wire pipe_res_valid;
   input wire [2:0] pipe_res_class;
   input wire [BL2_TRK_ID_W-1:0] pipe_res_trk;
@@ -132,6 +145,9 @@ module bl2_io_trk #(
   input wire [3:0] pipe_res_way;
   input wire [CORES-1:0] pipe_res_xi_vec;
   input wire pipe_res_xi_kind;
+  input wire pipe_res_vic_valid;
+  input wire [LINE_W-1:0] pipe_res_vic_line;
+  input wire [CORES-1:0] pipe_res_vic_vec;
   input wire pipe_dat_valid;
   input wire [2:0] pipe_dat_class;
   input wire [BL2_TRK_ID_W-1:0] pipe_dat_trk;
@@ -144,6 +160,7 @@ module bl2_io_trk #(
   input wire pipe_tb_rd_beat;
   output wire [BEAT_W-1:0] io_tb_rd_data;
   output wire io_tb_rd_poison;
+  output reg [BL2_BEAT_BYTES-1:0] io_tb_rd_strb;
   output wire io_rd_valid;
   input wire home_io_rd_ready;
   output wire [TRK_W-1:0] io_rd_trk;
@@ -174,6 +191,8 @@ module bl2_io_trk #(
   input wire [BL2_TRK_ID_W-1:0] xi_done_trk;
   output wire [IO_TRK-1:0] io_act_valid;
   output wire [IO_TRK*LINE_W-1:0] io_act_line;
+  output wire [IO_TRK-1:0] io_vic_valid;
+  output wire [IO_TRK*LINE_W-1:0] io_vic_line;
   output wire [IO_TRK-1:0] io_pin_valid;
   output wire [IO_TRK*4-1:0] io_pin_way;
 
@@ -190,6 +209,12 @@ module bl2_io_trk #(
   wire [IO_TRK-1:0] trk_xi_kind;
   wire [IO_TRK*PORT_W-1:0] trk_port;
   wire [IO_TRK*TAG_W-1:0] trk_tag;
+  wire [IO_TRK*STRB_W-1:0] trk_strb;
+  wire [IO_TRK-1:0] trk_merge;
+  wire [IO_TRK-1:0] trk_err;
+  wire [IO_TRK*4-1:0] trk_way;
+  wire [IO_TRK-1:0] trk_vic_xi;
+  wire [IO_TRK*LINE_W-1:0] trk_vic_line;
 
   // ALLOCATION
   // A full-line write lands in the tracker buffer when it is accepted, so it waits for a cycle
@@ -204,6 +229,7 @@ module bl2_io_trk #(
   reg alloc_write;
   reg [TAG_W-1:0] alloc_tag;
   reg [2*BEAT_W-1:0] alloc_data;
+  reg [STRB_W-1:0] alloc_strb;
   reg [IO_TRK-1:0] alloc_dep;
 
   always @* begin
@@ -220,6 +246,7 @@ module bl2_io_trk #(
     alloc_write = iof_req_write[0];
     alloc_tag = iof_req_tag[TAG_W-1:0];
     alloc_data = iof_req_data[2*BEAT_W-1:0];
+    alloc_strb = iof_req_strb[STRB_W-1:0];
     for (i = 0; i < AXIS_PORTS; i = i + 1) begin
       if (port_grant[i]) begin
         port_sel = i[PORT_W-1:0];
@@ -227,6 +254,7 @@ module bl2_io_trk #(
         alloc_write = iof_req_write[i];
         alloc_tag = iof_req_tag[i*TAG_W+:TAG_W];
         alloc_data = iof_req_data[i*2*BEAT_W+:2*BEAT_W];
+        alloc_strb = iof_req_strb[i*STRB_W+:STRB_W];
       end
     end
     for (i = 0; i < IO_TRK; i = i + 1) begin
@@ -281,7 +309,16 @@ module bl2_io_trk #(
       .count(hq_count_unused)
   );
 
+  // A write buffer holds the DMA bytes from allocation on. Memory data of a write that missed
+  // fills only the bytes whose strobe is clear, and P6 data of a write only reports poison.
+  localparam integer LANES = BL2_BEAT_BYTES;
+
+  wire hq_write = trk_write[hq_trk];
+  wire dat_write = trk_write[pipe_dat_trk[TRK_W-1:0]];
+  wire [LANES-1:0] hq_keep = trk_strb[hq_trk*STRB_W+hq_beat*LANES+:LANES];
   reg [1:0] buf_we;
+  reg [LANES-1:0] buf_lanes0;
+  reg [LANES-1:0] buf_lanes1;
   reg [TRK_W-1:0] buf_waddr0;
   reg [TRK_W-1:0] buf_waddr1;
   reg [BEAT_W:0] buf_wdata0;
@@ -289,6 +326,8 @@ module bl2_io_trk #(
 
   always @* begin
     buf_we = 2'b00;
+    buf_lanes0 = {LANES{1'b1}};
+    buf_lanes1 = {LANES{1'b1}};
     buf_waddr0 = free_idx;
     buf_waddr1 = free_idx;
     buf_wdata0 = {1'b0, alloc_data[BEAT_W-1:0]};
@@ -299,19 +338,23 @@ module bl2_io_trk #(
       if (hq_beat) begin
         buf_waddr1 = hq_trk;
         buf_wdata1 = hq_head[BEAT_W:0];
+        if (hq_write) buf_lanes1 = ~hq_keep;
       end else begin
         buf_waddr0 = hq_trk;
         buf_wdata0 = hq_head[BEAT_W:0];
+        if (hq_write) buf_lanes0 = ~hq_keep;
       end
     end
-    if (dat_io) begin
+    if (dat_io && !dat_write) begin
       buf_we[pipe_dat_beat] = 1'b1;
       if (pipe_dat_beat) begin
         buf_waddr1 = pipe_dat_trk[TRK_W-1:0];
         buf_wdata1 = {pipe_dat_poison, pipe_dat_data};
+        buf_lanes1 = {LANES{1'b1}};
       end else begin
         buf_waddr0 = pipe_dat_trk[TRK_W-1:0];
         buf_wdata0 = {pipe_dat_poison, pipe_dat_data};
+        buf_lanes0 = {LANES{1'b1}};
       end
     end
   end
@@ -326,37 +369,76 @@ module bl2_io_trk #(
   wire buf_rbeat = tb_pipe_rd ? pipe_tb_rd_beat : drain_beat_q;
   wire [BEAT_W:0] buf_rdata0;
   wire [BEAT_W:0] buf_rdata1;
+  wire buf_re0 = (tb_pipe_rd || drain_rd) && !buf_rbeat;
+  wire buf_re1 = (tb_pipe_rd || drain_rd) && buf_rbeat;
   reg rbeat_q;
+
+  // One RAM per byte lane and beat gives the byte writes, and one more holds the poison bits.
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      bl2_ram_1r1w #(
+          .DEPTH(IO_TRK),
+          .WIDTH(8)
+      ) u_buf0 (
+          .clk(clk),
+          .re(buf_re0),
+          .raddr(buf_raddr),
+          .rdata(buf_rdata0[lane*8+:8]),
+          .we(buf_we[0] && buf_lanes0[lane]),
+          .waddr(buf_waddr0),
+          .wdata(buf_wdata0[lane*8+:8])
+      );
+
+      bl2_ram_1r1w #(
+          .DEPTH(IO_TRK),
+          .WIDTH(8)
+      ) u_buf1 (
+          .clk(clk),
+          .re(buf_re1),
+          .raddr(buf_raddr),
+          .rdata(buf_rdata1[lane*8+:8]),
+          .we(buf_we[1] && buf_lanes1[lane]),
+          .waddr(buf_waddr1),
+          .wdata(buf_wdata1[lane*8+:8])
+      );
+    end
+  endgenerate
 
   bl2_ram_1r1w #(
       .DEPTH(IO_TRK),
-      .WIDTH(BEAT_W + 1)
-  ) u_buf0 (
+      .WIDTH(1)
+  ) u_poison0 (
       .clk(clk),
-      .re((tb_pipe_rd || drain_rd) && !buf_rbeat),
+      .re(buf_re0),
       .raddr(buf_raddr),
-      .rdata(buf_rdata0),
+      .rdata(buf_rdata0[BEAT_W]),
       .we(buf_we[0]),
       .waddr(buf_waddr0),
-      .wdata(buf_wdata0)
+      .wdata(buf_wdata0[BEAT_W])
   );
 
   bl2_ram_1r1w #(
       .DEPTH(IO_TRK),
-      .WIDTH(BEAT_W + 1)
-  ) u_buf1 (
+      .WIDTH(1)
+  ) u_poison1 (
       .clk(clk),
-      .re((tb_pipe_rd || drain_rd) && buf_rbeat),
+      .re(buf_re1),
       .raddr(buf_raddr),
-      .rdata(buf_rdata1),
+      .rdata(buf_rdata1[BEAT_W]),
       .we(buf_we[1]),
       .waddr(buf_waddr1),
-      .wdata(buf_wdata1)
+      .wdata(buf_wdata1[BEAT_W])
   );
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rbeat_q <= 1'b0;
-    else rbeat_q <= buf_rbeat;
+    if (!rst_n) begin
+      rbeat_q <= 1'b0;
+      io_tb_rd_strb <= {LANES{1'b0}};
+    end else begin
+      rbeat_q <= buf_rbeat;
+      if (tb_pipe_rd) io_tb_rd_strb <= trk_strb[buf_raddr*STRB_W+buf_rbeat*LANES+:LANES];
+    end
   end
 
   wire [BEAT_W:0] buf_rdata = rbeat_q ? buf_rdata1 : buf_rdata0;
@@ -392,7 +474,9 @@ module bl2_io_trk #(
   assign io_pass_trk = pass_idx;
   assign io_pass_type = trk_ptype[pass_idx*4+:4];
   assign io_pass_line = trk_line[pass_idx*LINE_W+:LINE_W];
-  assign io_pass_xi_vec = {CORES{1'b0}};
+  assign io_pass_xi_vec = trk_xi_vec[pass_idx*CORES+:CORES];
+  assign io_pass_way = trk_way[pass_idx*4+:4];
+  assign io_pass_merge = trk_merge[pass_idx];
 
   // MEMORY READS
   reg [IO_TRK-1:0] mrd_req;
@@ -448,7 +532,8 @@ module bl2_io_trk #(
   assign io_xi_trk = xi_idx;
   assign io_xi_vec = trk_xi_vec[xi_idx*CORES+:CORES];
   assign io_xi_kind = trk_xi_kind[xi_idx];
-  assign io_xi_line = trk_line[xi_idx*LINE_W+:LINE_W];
+  assign io_xi_line = trk_vic_xi[xi_idx] ? trk_vic_line[xi_idx*LINE_W+:LINE_W] :
+      trk_line[xi_idx*LINE_W+:LINE_W];
 
   // DRAIN TO MEMORY OR TO THE FRONT
   // One tracker at a time has its buffer read out, either as a memory write of a missed DMA
@@ -524,7 +609,7 @@ module bl2_io_trk #(
     drain_trk_q,
     trk_line[drain_trk_q*LINE_W+:LINE_W],
     drain_nodata_push ? 1'b0 : drain_inflight_beat_q,
-    drain_nodata_push ? {(BEAT_W + 1) {1'b0}} : buf_rdata
+    drain_nodata_push ? {trk_err[drain_trk_q], {BEAT_W{1'b0}}} : buf_rdata
   };
 
   wire oq_mem = oq_head[OQ_W-1];
@@ -592,12 +677,18 @@ module bl2_io_trk #(
     for (gi = 0; gi < IO_TRK; gi = gi + 1) begin : g_trk
       reg [3:0] state_q;
       reg write_q;
+      reg merge_q;  // write with strobe holes
+      reg [STRB_W-1:0] strb_q;
+      reg err_q;  // answered SLVERR
       reg [LINE_W-1:0] line_q;
       reg [3:0] ptype_q;
       reg [IO_TRK-1:0] dep_q;
       reg [1:0] beats_q;
       reg [CORES-1:0] xi_vec_q;
       reg xi_kind_q;
+      reg vic_xi_q;  // XI job for the victim of a write that missed
+      reg vic_q;
+      reg [LINE_W-1:0] vic_line_q;
       reg [PORT_W-1:0] port_q;
       reg [TAG_W-1:0] tag_q;
       reg act_q;
@@ -611,17 +702,26 @@ module bl2_io_trk #(
           ({1'b0, dat_me && !pipe_dat_beat} | {dat_me && pipe_dat_beat, 1'b0}) |
           ({1'b0, hq_me && !hq_beat} | {hq_me && hq_beat, 1'b0});
       wire last_ret = ret_last && (ret_trk == gi);
+      wire vic_has_copies = pipe_res_vic_valid && (pipe_res_vic_vec != {CORES{1'b0}});
+      wire lookup = (ptype_q == PT_IO_READ) || (ptype_q == PT_IO_WRITE);
+      wire poison_in = (dat_me && pipe_dat_poison) || (hq_me && hq_head[BEAT_W]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_q <= T_FREE;
           write_q <= 1'b0;
+          merge_q <= 1'b0;
+          strb_q <= {STRB_W{1'b0}};
+          err_q <= 1'b0;
           line_q <= {LINE_W{1'b0}};
           ptype_q <= PT_IO_READ;
           dep_q <= {IO_TRK{1'b0}};
           beats_q <= 2'b00;
           xi_vec_q <= {CORES{1'b0}};
           xi_kind_q <= XI_INV;
+          vic_xi_q <= 1'b0;
+          vic_q <= 1'b0;
+          vic_line_q <= {LINE_W{1'b0}};
           port_q <= {PORT_W{1'b0}};
           tag_q <= {TAG_W{1'b0}};
           act_q <= 1'b0;
@@ -630,16 +730,23 @@ module bl2_io_trk #(
         end else begin
           dep_q <= dep_q & trk_busy;
           beats_q <= beats_next;
+          if (write_q && poison_in) err_q <= 1'b1;
 
           case (state_q)
             T_FREE: begin
               if (alloc_me) begin
                 state_q <= T_ORDER;
                 write_q <= alloc_write;
+                merge_q <= alloc_write && (alloc_strb != {STRB_W{1'b1}});
+                strb_q <= alloc_write ? alloc_strb : {STRB_W{1'b0}};
+                err_q <= 1'b0;
                 line_q <= alloc_line;
                 ptype_q <= alloc_write ? PT_IO_WRITE : PT_IO_READ;
                 dep_q <= alloc_dep;
                 beats_q <= 2'b00;
+                xi_vec_q <= {CORES{1'b0}};
+                vic_xi_q <= 1'b0;
+                vic_q <= 1'b0;
                 port_q <= port_sel;
                 tag_q <= alloc_tag;
                 act_q <= 1'b0;
@@ -650,26 +757,68 @@ module bl2_io_trk #(
               if ((dep_q & trk_busy) == {IO_TRK{1'b0}}) state_q <= T_PASS;
             end
             T_PASS: begin
-              if (pass_fire && (pass_idx == gi)) begin
-                state_q <= T_RESULT;
-                act_q <= 1'b1;
-              end
+              if (pass_fire && (pass_idx == gi)) state_q <= T_RESULT;
             end
             T_RESULT: begin
               if (res_me) begin
+                // A lookup that met another tracker holds nothing and claims nothing, so that
+                // a tracker of another class that holds the line is not refused in turn. The
+                // set hold at P0 makes a claim taken at the result visible to every later pass.
+                act_q <= !((pipe_res_code == RC_CONFLICT) && lookup);
                 case (pipe_res_code)
                   RC_DONE, RC_GRANT, RC_POISON: begin
-                    state_q <= write_q ? T_RET : T_DATA;
+                    // a merge reports the poison of both array beats on the data port
+                    state_q <= (!write_q || merge_q) ? T_DATA : T_RET;
                   end
-                  RC_MISS, RC_FABRIC: begin
-                    state_q <= write_q ? T_MEMWR : T_MEMRD;
+                  RC_FILLED: begin
+                    state_q <= T_RET;
+                  end
+                  RC_MISS: begin
+                    if (!write_q) begin
+                      state_q <= T_MEMRD;
+                    end else if (!merge_q) begin
+                      state_q <= T_MEMWR;
+                    end else begin
+                      // allocate as a fetch miss does, with the victim protected until the fill
+                      ptype_q <= PT_FILL;
+                      pin_q <= 1'b1;
+                      way_q <= pipe_res_way;
+                      vic_q <= pipe_res_vic_valid;
+                      vic_line_q <= pipe_res_vic_line;
+                      xi_vec_q <= pipe_res_vic_vec;
+                      xi_kind_q <= XI_INV;
+                      vic_xi_q <= vic_has_copies;
+                      state_q <= vic_has_copies ? T_XI : T_MEMRD;
+                    end
+                  end
+                  RC_FABRIC: begin
+                    // No fabric requester is built, so a partial write to a line that other
+                    // dies may hold is refused rather than written over.
+                    if (!write_q) begin
+                      state_q <= T_MEMRD;
+                    end else if (!merge_q) begin
+                      state_q <= T_MEMWR;
+                    end else begin
+                      err_q <= 1'b1;
+                      state_q <= T_RET;
+                    end
                   end
                   RC_XI: begin
                     pin_q <= 1'b1;
                     way_q <= pipe_res_way;
                     xi_vec_q <= pipe_res_xi_vec;
                     xi_kind_q <= pipe_res_xi_kind;
+                    vic_xi_q <= 1'b0;
                     state_q <= T_XI;
+                  end
+                  RC_NO_WAY, RC_TAG_ERROR: begin
+                    // a victim way lost before the fill is given up, and the lookup is redone
+                    if (ptype_q == PT_FILL) begin
+                      ptype_q <= PT_IO_WRITE;
+                      pin_q <= 1'b0;
+                      vic_q <= 1'b0;
+                    end
+                    state_q <= T_PASS;
                   end
                   default: begin
                     state_q <= T_PASS;
@@ -682,15 +831,20 @@ module bl2_io_trk #(
             end
             T_XIWAIT: begin
               if (xi_done_io && (xi_done_trk[TRK_W-1:0] == gi)) begin
-                if (write_q) ptype_q <= PT_FINISH;
-                state_q <= T_PASS;
+                if (vic_xi_q) begin
+                  vic_xi_q <= 1'b0;
+                  state_q  <= T_MEMRD;
+                end else begin
+                  if (write_q) ptype_q <= PT_FINISH;
+                  state_q <= T_PASS;
+                end
               end
             end
             T_MEMRD: begin
               if (io_rd_valid && home_io_rd_ready && (mrd_idx == gi)) state_q <= T_DATA;
             end
             T_DATA: begin
-              if (beats_next == 2'b11) state_q <= T_RET;
+              if (beats_next == 2'b11) state_q <= (write_q && (ptype_q == PT_FILL)) ? T_PASS : T_RET;
             end
             T_MEMWR, T_RET: begin
               if (drain_start && (drain_idx == gi)) state_q <= T_DRAIN;
@@ -700,6 +854,7 @@ module bl2_io_trk #(
                 state_q <= T_FREE;
                 act_q <= 1'b0;
                 pin_q <= 1'b0;
+                vic_q <= 1'b0;
               end else if (drain_mem_q && drain_done && (drain_trk_q == gi)) begin
                 state_q <= T_WRWAIT;
               end
@@ -727,8 +882,16 @@ module bl2_io_trk #(
       assign trk_xi_kind[gi] = xi_kind_q;
       assign trk_port[gi*PORT_W+:PORT_W] = port_q;
       assign trk_tag[gi*TAG_W+:TAG_W] = tag_q;
+      assign trk_strb[gi*STRB_W+:STRB_W] = strb_q;
+      assign trk_merge[gi] = merge_q;
+      assign trk_err[gi] = err_q;
+      assign trk_way[gi*4+:4] = way_q;
+      assign trk_vic_xi[gi] = vic_xi_q;
+      assign trk_vic_line[gi*LINE_W+:LINE_W] = vic_line_q;
       assign io_act_valid[gi] = act_q;
       assign io_act_line[gi*LINE_W+:LINE_W] = line_q;
+      assign io_vic_valid[gi] = vic_q;
+      assign io_vic_line[gi*LINE_W+:LINE_W] = vic_line_q;
       assign io_pin_valid[gi] = pin_q;
       assign io_pin_way[gi*4+:4] = way_q;
     end

@@ -52,6 +52,8 @@ module bl2_pipe #(
     io_pass_type,
     io_pass_line,
     io_pass_xi_vec,
+    io_pass_way,
+    io_pass_merge,
     pipe_io_ready,
     fsnp_pass_valid,
     fsnp_pass_trk,
@@ -111,6 +113,7 @@ module bl2_pipe #(
     pipe_tb_rd_beat,
     tb_rd_data,
     tb_rd_poison,
+    tb_rd_strb,
     lfc_act_valid,
     lfc_act_line,
     lfc_vic_valid,
@@ -119,6 +122,8 @@ module bl2_pipe #(
     lfc_pin_way,
     io_act_valid,
     io_act_line,
+    io_vic_valid,
+    io_vic_line,
     io_pin_valid,
     io_pin_way,
     home_co_act_valid,
@@ -162,7 +167,8 @@ module bl2_pipe #(
   localparam integer DF_USED = 17;  // 3, response port at offsets 6 to 8
   localparam integer DF_VIC_LINE = 20;  // 42
   localparam integer DF_SCRUB = 62;  // both beats written back from the read
-  localparam integer DEC_W = 63;
+  localparam integer DF_IO_MERGE = 63;  // both beats merged with an I/O write buffer
+  localparam integer DEC_W = 64;
 
   // PORTS
   input wire clk;
@@ -205,6 +211,8 @@ module bl2_pipe #(
   input wire [3:0] io_pass_type;
   input wire [41:0] io_pass_line;
   input wire [CORES-1:0] io_pass_xi_vec;
+  input wire [3:0] io_pass_way;  // fill victim way
+  input wire io_pass_merge;  // write with strobe holes
   output wire pipe_io_ready;
   input wire fsnp_pass_valid;
   input wire [5:0] fsnp_pass_trk;
@@ -264,6 +272,7 @@ module bl2_pipe #(
   output reg pipe_tb_rd_beat;
   input wire [255:0] tb_rd_data;
   input wire tb_rd_poison;
+  input wire [31:0] tb_rd_strb;  // bytes of an I/O write beat to merge
   input wire [LFC_TRK-1:0] lfc_act_valid;
   input wire [LFC_TRK*42-1:0] lfc_act_line;
   input wire [LFC_TRK-1:0] lfc_vic_valid;
@@ -272,6 +281,8 @@ module bl2_pipe #(
   input wire [LFC_TRK*4-1:0] lfc_pin_way;
   input wire [IO_TRK-1:0] io_act_valid;
   input wire [IO_TRK*42-1:0] io_act_line;
+  input wire [IO_TRK-1:0] io_vic_valid;
+  input wire [IO_TRK*42-1:0] io_vic_line;
   input wire [IO_TRK-1:0] io_pin_valid;
   input wire [IO_TRK*4-1:0] io_pin_way;
   input wire [CO_TRK-1:0] home_co_act_valid;
@@ -373,6 +384,8 @@ module bl2_pipe #(
       .io_pass_type(io_pass_type),
       .io_pass_line(io_pass_line),
       .io_pass_xi_vec(io_pass_xi_vec),
+      .io_pass_way(io_pass_way),
+      .io_pass_merge(io_pass_merge),
       .pipe_io_ready(pipe_io_ready),
       .fsnp_pass_valid(fsnp_pass_valid),
       .fsnp_pass_trk(fsnp_pass_trk),
@@ -456,8 +469,8 @@ module bl2_pipe #(
   // The reservation is reported from P1, off the arbitration path. Fills use the tracker
   // buffer port in two cycles, so the next fill comes two cycles later at the earliest and sees
   // home_co_free updated.
-  assign pipe_co_alloc = stage_valid[1] && (pass_p1[PF_CLASS+:3] == PC_REPASS) &&
-                         (pass_p1[PF_TYPE+:4] == PT_FILL);
+  assign pipe_co_alloc = stage_valid[1] && (pass_p1[PF_TYPE+:4] == PT_FILL) &&
+                         ((pass_p1[PF_CLASS+:3] == PC_REPASS) || (pass_p1[PF_CLASS+:3] == PC_IO));
 
   // P1 DIRECTORY READ AND COMPARE
   wire [41:0] line_p1 = pass_p1[PF_LINE+:42];
@@ -524,6 +537,8 @@ module bl2_pipe #(
       .lfc_pin_way(lfc_pin_way),
       .io_act_valid(io_act_valid),
       .io_act_line(io_act_line),
+      .io_vic_valid(io_vic_valid),
+      .io_vic_line(io_vic_line),
       .io_pin_valid(io_pin_valid),
       .io_pin_way(io_pin_way),
       .home_co_act_valid(home_co_act_valid),
@@ -657,6 +672,7 @@ module bl2_pipe #(
   wire dec_rd_half;
   wire dec_wr_tb;
   wire dec_wr_merge;
+  wire dec_io_merge;
   wire dec_dat_out;
   wire dec_co_out;
   wire dec_co_release;
@@ -702,6 +718,7 @@ module bl2_pipe #(
       .pass_xi_kind(pass_p3[PF_XI_KIND]),
       .pass_status(pass_p3[PF_STATUS+:3]),
       .pass_poison(pass_p3[PF_POISON]),
+      .pass_rd_booked(pass_p3[PF_BANK_MASK]),
       .conflict(conflict_p3),
       .hit(hit),
       .hit_way(hit_way),
@@ -730,6 +747,7 @@ module bl2_pipe #(
       .dec_rd_half(dec_rd_half),
       .dec_wr_tb(dec_wr_tb),
       .dec_wr_merge(dec_wr_merge),
+      .dec_io_merge(dec_io_merge),
       .dec_dat_out(dec_dat_out),
       .dec_co_out(dec_co_out),
       .dec_co_release(dec_co_release),
@@ -797,6 +815,7 @@ module bl2_pipe #(
     dec_next[DF_USED+:3] = dec_used;
     dec_next[DF_VIC_LINE+:42] = vic_line;
     dec_next[DF_SCRUB] = dec_scrub;
+    dec_next[DF_IO_MERGE] = dec_io_merge;
   end
 
   // P3 PASS EVENT
@@ -927,7 +946,7 @@ module bl2_pipe #(
   wire rd1_done = stage_valid[7] && dec_p7[DF_RD_LINE];
   wire wr0_en = stage_valid[6] && (dec_p6[DF_WR_TB] || dec_p6[DF_WR_MERGE] || dec_p6[DF_SCRUB]);
   wire wr1_en = stage_valid[7] && (dec_p7[DF_WR_TB] || dec_p7[DF_SCRUB]);
-  wire from_read_p7 = dec_p7[DF_WR_MERGE] || dec_p7[DF_SCRUB];
+  wire from_read_p7 = dec_p7[DF_WR_MERGE] || dec_p7[DF_SCRUB] || dec_p7[DF_IO_MERGE];
   wire [255:0] dat_rd0_data;
   wire dat_rd0_sbe;
   wire dat_rd0_ue;
@@ -947,6 +966,21 @@ module bl2_pipe #(
   reg [255:0] fill1_p8;
   reg fill1_poison_p8;
   reg beat0_poison_p7;
+
+  // An I/O write merges its buffer beats over the array beats read in the same pass, with the
+  // strobes that come with the buffer data.
+  wire io_merge_p6 = dec_p6[DF_IO_MERGE];
+  wire [31:0] mrg_mask_p6 = io_merge_p6 ? tb_rd_strb :
+                            ((pass_p6[PF_CLASS+:3] == PC_STORE) ? st_mask_p6 : 32'd0);
+  wire [255:0] mrg_data_p6 = io_merge_p6 ? tb_rd_data : st_data_p6;
+  reg [255:0] io_merge1;
+  integer lane;
+
+  always @* begin
+    for (lane = 0; lane < 32; lane = lane + 1) begin
+      io_merge1[lane*8+:8] = tb_rd_strb[lane] ? tb_rd_data[lane*8+:8] : dat_rd1_data[lane*8+:8];
+    end
+  end
 
   bl2_data #(
       .SETS(SETS),
@@ -984,8 +1018,8 @@ module bl2_pipe #(
       .dat_rd1_ue(dat_rd1_ue),
       .dat_rd1_poison(dat_rd1_poison),
       .dat_rd1_syndrome(dat_rd1_syndrome),
-      .mrg_mask((pass_p6[PF_CLASS+:3] == PC_STORE) ? st_mask_p6 : 32'd0),
-      .mrg_data(st_data_p6),
+      .mrg_mask(mrg_mask_p6),
+      .mrg_data(mrg_data_p6),
       .dat_mrg_data(dat_mrg_data),
       .dat_mrg_poison(dat_mrg_poison)
   );
@@ -1015,8 +1049,16 @@ module bl2_pipe #(
       beat0_poison_p7 <= beat0_poison;
     end
     if (stage_valid[7]) begin
-      fill1_p8 <= dec_p7[DF_SCRUB] ? dat_rd1_data : tb_rd_data;
-      fill1_poison_p8 <= dec_p7[DF_SCRUB] ? (dat_rd1_ue || dat_rd1_poison) : tb_rd_poison;
+      if (dec_p7[DF_SCRUB]) begin
+        fill1_p8 <= dat_rd1_data;
+        fill1_poison_p8 <= dat_rd1_ue || dat_rd1_poison;
+      end else if (dec_p7[DF_IO_MERGE]) begin
+        fill1_p8 <= io_merge1;
+        fill1_poison_p8 <= dat_rd1_ue || dat_rd1_poison || tb_rd_poison;
+      end else begin
+        fill1_p8 <= tb_rd_data;
+        fill1_poison_p8 <= tb_rd_poison;
+      end
     end
   end
 

@@ -42,6 +42,8 @@ module bl2_pipe_arb #(
     io_pass_type,
     io_pass_line,
     io_pass_xi_vec,
+    io_pass_way,
+    io_pass_merge,
     pipe_io_ready,
     fsnp_pass_valid,
     fsnp_pass_trk,
@@ -125,6 +127,8 @@ module bl2_pipe_arb #(
   input wire [3:0] io_pass_type;
   input wire [41:0] io_pass_line;
   input wire [CORES-1:0] io_pass_xi_vec;
+  input wire [3:0] io_pass_way;
+  input wire io_pass_merge;
   output wire pipe_io_ready;
   input wire fsnp_pass_valid;
   input wire [5:0] fsnp_pass_trk;
@@ -291,13 +295,25 @@ module bl2_pipe_arb #(
     cand[PC_IO][PF_TYPE+:4] = io_pass_type;
     cand[PC_IO][PF_LINE+:42] = io_pass_line;
     cand[PC_IO][PF_XI_VEC+:CORES] = io_pass_xi_vec;
-    if (io_pass_type == PT_IO_READ) begin
-      cand[PC_IO][PF_BANK_MASK+:4] = 4'b0011;
-      cand[PC_IO][PF_DAT] = 1'b1;
-    end else if ((io_pass_type == PT_IO_WRITE) || (io_pass_type == PT_FINISH)) begin
-      cand[PC_IO][PF_BANK_MASK+:4] = 4'b1100;
-      cand[PC_IO][PF_TB] = 1'b1;
-    end
+    cand[PC_IO][PF_WAY+:4] = io_pass_way;
+    case (io_pass_type)
+      PT_IO_READ: begin
+        cand[PC_IO][PF_BANK_MASK+:4] = 4'b0011;
+        cand[PC_IO][PF_DAT] = 1'b1;
+      end
+      // A write with strobe holes books the read slots too, and that booking marks the merge.
+      PT_IO_WRITE, PT_FINISH: begin
+        cand[PC_IO][PF_BANK_MASK+:4] = io_pass_merge ? 4'b1111 : 4'b1100;
+        cand[PC_IO][PF_TB] = 1'b1;
+        cand[PC_IO][PF_DAT] = io_pass_merge;
+      end
+      PT_FILL: begin
+        cand[PC_IO][PF_BANK_MASK+:4] = 4'b1111;
+        cand[PC_IO][PF_TB] = 1'b1;
+      end
+      default: begin
+      end
+    endcase
 
     cand[PC_SNOOP] = {PASS_W{1'b0}};
     cand[PC_SNOOP][PF_CLASS+:3] = PC_SNOOP;
@@ -340,6 +356,7 @@ module bl2_pipe_arb #(
     cand_port[PC_NEW] = 1'b0;
     cand_fill = {CANDS{1'b0}};
     cand_fill[PC_REPASS] = (lfc_rep_type == PT_FILL);
+    cand_fill[PC_IO] = (io_pass_type == PT_FILL);
   end
 
   // EGRESS SLOTS

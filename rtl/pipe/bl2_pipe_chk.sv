@@ -161,5 +161,6 @@ bind bl2_pipe bl2_pipe_chk #(
     .co6(co6),
     .co7(co7),
     .match_p3(match),
-    .fill_p3((pass_p3[PF_CLASS+:3] == PC_REPASS) && (pass_p3[PF_TYPE+:4] == PT_FILL))
+    .fill_p3(((pass_p3[PF_CLASS+:3] == PC_REPASS) || (pass_p3[PF_CLASS+:3] == PC_IO)) &&
+             (pass_p3[PF_TYPE+:4] == PT_FILL))
 );

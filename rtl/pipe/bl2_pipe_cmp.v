@@ -21,6 +21,8 @@ module bl2_pipe_cmp #(
     lfc_pin_way,
     io_act_valid,
     io_act_line,
+    io_vic_valid,
+    io_vic_line,
     io_pin_valid,
     io_pin_way,
     home_co_act_valid,
@@ -54,6 +56,8 @@ module bl2_pipe_cmp #(
   input wire [LFC_TRK*4-1:0] lfc_pin_way;
   input wire [IO_TRK-1:0] io_act_valid;
   input wire [IO_TRK*42-1:0] io_act_line;
+  input wire [IO_TRK-1:0] io_vic_valid;
+  input wire [IO_TRK*42-1:0] io_vic_line;
   input wire [IO_TRK-1:0] io_pin_valid;
   input wire [IO_TRK*4-1:0] io_pin_way;
   input wire [CO_TRK-1:0] home_co_act_valid;
@@ -96,7 +100,8 @@ module bl2_pipe_cmp #(
     for (trk = 0; trk < IO_TRK; trk = trk + 1) begin : g_io
       wire [41:0] line = io_act_line[trk*42+:42];
       wire self = io_owner && (cmp_trk_p1 == trk);
-      assign io_match[trk] = !self && io_act_valid[trk] && (line == cmp_line_p1);
+      assign io_match[trk] = !self && ((io_act_valid[trk] && (line == cmp_line_p1)) ||
+                                       (io_vic_valid[trk] && (io_vic_line[trk*42+:42] == cmp_line_p1)));
       assign pin_match[LFC_TRK+trk] = io_pin_valid[trk] && (set_of(line) == set_p1);
     end
     for (trk = 0; trk < CO_TRK; trk = trk + 1) begin : g_co

@@ -12,6 +12,7 @@ module bl2_pipe_decide #(
     pass_xi_kind,
     pass_status,
     pass_poison,
+    pass_rd_booked,
     conflict,
     hit,
     hit_way,
@@ -40,6 +41,7 @@ module bl2_pipe_decide #(
     dec_rd_half,
     dec_wr_tb,
     dec_wr_merge,
+    dec_io_merge,
     dec_dat_out,
     dec_co_out,
     dec_co_release,
@@ -64,6 +66,7 @@ module bl2_pipe_decide #(
   input wire pass_xi_kind;
   input wire [2:0] pass_status;
   input wire pass_poison;
+  input wire pass_rd_booked;  // bank booked at P0 for the reads at offsets 5 and 6
   input wire conflict;
   input wire hit;
   input wire [3:0] hit_way;
@@ -92,6 +95,7 @@ module bl2_pipe_decide #(
   output reg dec_rd_half;
   output reg dec_wr_tb;
   output reg dec_wr_merge;
+  output reg dec_io_merge;
   output reg dec_dat_out;
   output reg dec_co_out;
   output reg dec_co_release;
@@ -162,6 +166,8 @@ module bl2_pipe_decide #(
   wire [CORES-1:0] others = eff_vec & ~me;
   wire owner = is_cx(hit_state) && ((hit_vec & me) != {CORES{1'b0}});
   wire fetch_class = (pass_class == PC_NEW) || (pass_class == PC_REPASS);
+  wire io_write = (pass_class == PC_IO) && ((pass_type == PT_IO_WRITE) || finish);
+  wire lock_owner = (hit_state == DS_IOLOCK) && ((hit_vec & me) != {CORES{1'b0}});
   wire port_check = (pass_class == PC_NEW) ||
                     ((pass_class == PC_REPASS) && ((pass_type == PT_FETCH) || finish));
 
@@ -193,6 +199,7 @@ module bl2_pipe_decide #(
     dec_rd_half = 1'b0;
     dec_wr_tb = 1'b0;
     dec_wr_merge = 1'b0;
+    dec_io_merge = 1'b0;
     dec_dat_out = 1'b0;
     dec_co_out = 1'b0;
     dec_co_release = 1'b0;
@@ -202,243 +209,254 @@ module bl2_pipe_decide #(
     dec_plru_touch = 1'b0;
     dec_illegal = 1'b0;
 
-    case (pass_type)
-
-      // core lookups and the pass after XIs
-      PT_FETCH, PT_FINISH: begin
-        if (pass_class == PC_IO) begin
-          // I/O write completion after its XIs
-          if (conflict) begin
-            dec_code = RC_CONFLICT;
-          end else if (!hit) begin
-            dec_code = RC_MISS;
-          end else begin
-            dec_we = (eff_vec != hit_vec);
-            dec_state = eff_state;
-            dec_vec = eff_vec;
-            if ((FABRIC != 0) && is_mc(hit_state)) begin
-              dec_code = RC_FABRIC;
-            end else if (eff_vec != {CORES{1'b0}}) begin
-              dec_code   = RC_XI;
-              dec_xi_vec = eff_vec;
-            end else begin
-              dec_we = 1'b1;
-              dec_state = DS_IM_EX_CH;
-              dec_wr_tb = 1'b1;
-            end
-          end
-        end else if (conflict) begin
-          dec_code = RC_CONFLICT;
-        end else if (!hit) begin
+    if (io_write) begin
+      // DMA write. Copies are invalidated first under IOLOCK, and only an exclusive owner keeps
+      // its bit there, so that its stores sent before the XI still merge.
+      if (conflict || (!finish && (hit_state == DS_IOLOCK))) begin
+        dec_code = RC_CONFLICT;
+      end else if (!hit) begin
+        dec_code = RC_MISS;
+        if (pass_rd_booked) begin
           dec_code = vic_found ? RC_MISS : RC_NO_WAY;
           dec_way = vic_way;
           dec_vic_valid = vic_found;
-        end else if (eff_state == DS_IOLOCK) begin
-          dec_code = RC_CONFLICT;
-        end else begin
-          dec_we = finish;
-          dec_state = eff_state;
-          dec_vec = eff_vec;
-          if (pass_cmd == CMD_PREFETCH) begin
-            dec_rsp_beats = 2'd1;
-          end else if ((pass_cmd == CMD_FETCH_EX) || promote) begin
-            if ((FABRIC != 0) && is_mc(eff_state)) begin
-              dec_code = RC_FABRIC;
-            end else if (others != {CORES{1'b0}}) begin
-              dec_code   = RC_XI;
-              dec_xi_vec = others;
-            end else begin
+        end
+      end else if ((FABRIC != 0) && is_mc(hit_state)) begin
+        dec_code = RC_FABRIC;
+      end else if (eff_vec != {CORES{1'b0}}) begin
+        dec_code = RC_XI;
+        dec_xi_vec = eff_vec;
+        dec_we = 1'b1;
+        dec_state = DS_IOLOCK;
+        dec_vec = e_cx ? eff_vec : {CORES{1'b0}};
+      end else begin
+        dec_we = 1'b1;
+        dec_state = DS_IM_EX_CH;
+        dec_vec = {CORES{1'b0}};
+        dec_wr_tb = 1'b1;
+        dec_rd_line = pass_rd_booked;
+        dec_io_merge = pass_rd_booked;
+        dec_dat_out = pass_rd_booked;
+      end
+    end else begin
+      case (pass_type)
+
+        // core lookups and the pass after XIs
+        PT_FETCH, PT_FINISH: begin
+          if (conflict) begin
+            dec_code = RC_CONFLICT;
+          end else if (!hit) begin
+            dec_code = vic_found ? RC_MISS : RC_NO_WAY;
+            dec_way = vic_way;
+            dec_vic_valid = vic_found;
+          end else if (eff_state == DS_IOLOCK) begin
+            dec_code = RC_CONFLICT;
+          end else begin
+            dec_we = finish;
+            dec_state = eff_state;
+            dec_vec = eff_vec;
+            if (pass_cmd == CMD_PREFETCH) begin
+              dec_rsp_beats = 2'd1;
+            end else if ((pass_cmd == CMD_FETCH_EX) || promote) begin
+              if ((FABRIC != 0) && is_mc(eff_state)) begin
+                dec_code = RC_FABRIC;
+              end else if (others != {CORES{1'b0}}) begin
+                dec_code   = RC_XI;
+                dec_xi_vec = others;
+              end else begin
+                dec_code = RC_GRANT;
+                dec_we = 1'b1;
+                dec_state = e_owner ? eff_state : (e_ch ? DS_IM_CX_CH : DS_IM_CX);
+                dec_vec = me;
+                dec_rsp_beats = 2'd2;
+                dec_rsp_status = ST_GRANT_EX;
+                dec_rd_line = 1'b1;
+                dec_plru_touch = 1'b1;
+              end
+            end else if ((pass_cmd == CMD_FETCH_CEX) && e_owner) begin
               dec_code = RC_GRANT;
-              dec_we = 1'b1;
-              dec_state = e_ch ? DS_IM_CX_CH : DS_IM_CX;
-              dec_vec = me;
+              dec_we = finish;
               dec_rsp_beats = 2'd2;
               dec_rsp_status = ST_GRANT_EX;
               dec_rd_line = 1'b1;
               dec_plru_touch = 1'b1;
-            end
-          end else if (e_cx && !e_owner) begin
-            // another core owns the line: demote it, or take it away from an LC owner
-            dec_code = RC_XI;
-            dec_xi_vec = eff_vec;
-            dec_xi_kind = ((pass_cmd == CMD_FETCH_CEX) && (eff_state == DS_IM_CX_LC)) ? XI_INV : XI_DEMOTE;
-          end else begin
-            dec_code = RC_GRANT;
-            dec_we = 1'b1;
-            dec_state = ro_state;
-            dec_vec = e_cx ? me : (eff_vec | me);
-            dec_rsp_beats = 2'd2;
-            dec_rsp_status = ST_GRANT_RO;
-            dec_rd_line = 1'b1;
-            dec_plru_touch = 1'b1;
-          end
-        end
-      end
-
-      // new line into the victim way
-      PT_FILL: begin
-        dec_way   = pass_way;
-        dec_state = way_state;
-        dec_vec   = way_vec;
-        if (way_bad || (way_state == DS_DEL) || (way_state == DS_RSV) || (way_state == DS_IOLOCK)) begin
-          dec_code = RC_NO_WAY;
-          dec_co_release = 1'b1;
-        end else begin
-          dec_code = RC_FILLED;
-          dec_we = 1'b1;
-          dec_new_tag = 1'b1;
-          dec_vic_valid = (way_state != DS_INV);
-          dec_vic_from_way = 1'b1;
-          // Only a changed victim is read, since a clean one leaves silently and an empty way
-          // may never have been written.
-          dec_co_out = is_changed(way_state);
-          dec_co_release = !is_changed(way_state);
-          dec_rd_line = is_changed(way_state);
-          dec_wr_tb = 1'b1;
-          dec_plru_touch = 1'b1;
-          dec_rsp_tb = 1'b1;
-          case (pass_cmd)
-            CMD_FETCH_EX: begin
-              dec_state = DS_IM_CX;
-              dec_vec = me;
-              dec_rsp_beats = 2'd2;
-              dec_rsp_status = ST_GRANT_EX;
-            end
-            CMD_PREFETCH: begin
-              dec_state = DS_IM_EX;
-              dec_vec = {CORES{1'b0}};
-              dec_rsp_beats = 2'd1;
-              dec_rsp_tb = 1'b0;
-            end
-            default: begin
-              dec_state = DS_IM_RO;
-              dec_vec = me;
+            end else if (e_cx && !e_owner) begin
+              // another core owns the line: demote it, or take it away from an LC owner
+              dec_code = RC_XI;
+              dec_xi_vec = eff_vec;
+              dec_xi_kind = ((pass_cmd == CMD_FETCH_CEX) && (eff_state == DS_IM_CX_LC)) ? XI_INV : XI_DEMOTE;
+            end else begin
+              dec_code = RC_GRANT;
+              dec_we = 1'b1;
+              dec_state = ro_state;
+              dec_vec = e_cx ? me : (eff_vec | me);
               dec_rsp_beats = 2'd2;
               dec_rsp_status = ST_GRANT_RO;
+              dec_rd_line = 1'b1;
+              dec_plru_touch = 1'b1;
             end
-          endcase
-          if (pass_poison && (dec_rsp_beats == 2'd2)) dec_rsp_status = ST_POISON;
+          end
         end
-      end
 
-      // answer from a tracker buffer
-      PT_RESPOND: begin
-        dec_rsp_status = pass_status;
-        if ((pass_status == ST_GRANT_RO) || (pass_status == ST_GRANT_EX) || (pass_status == ST_POISON)) begin
-          dec_rsp_beats = 2'd2;
-          dec_rsp_tb = 1'b1;
-        end else begin
+        // new line into the victim way
+        PT_FILL: begin
+          dec_way   = pass_way;
+          dec_state = way_state;
+          dec_vec   = way_vec;
+          if (way_bad || (way_state == DS_DEL) || (way_state == DS_RSV) || (way_state == DS_IOLOCK)) begin
+            dec_code = RC_NO_WAY;
+            dec_co_release = 1'b1;
+          end else begin
+            dec_code = RC_FILLED;
+            dec_we = 1'b1;
+            dec_new_tag = 1'b1;
+            dec_vic_valid = (way_state != DS_INV);
+            dec_vic_from_way = 1'b1;
+            // Only a changed victim is read, since a clean one leaves silently and an empty way
+            // may never have been written.
+            dec_co_out = is_changed(way_state);
+            dec_co_release = !is_changed(way_state);
+            dec_rd_line = is_changed(way_state);
+            dec_wr_tb = 1'b1;
+            dec_plru_touch = 1'b1;
+            dec_rsp_tb = 1'b1;
+            case (pass_cmd)
+              CMD_FETCH_EX: begin
+                dec_state = DS_IM_CX;
+                dec_vec = me;
+                dec_rsp_beats = 2'd2;
+                dec_rsp_status = ST_GRANT_EX;
+              end
+              CMD_PREFETCH: begin
+                dec_state = DS_IM_EX;
+                dec_vec = {CORES{1'b0}};
+                dec_rsp_beats = 2'd1;
+                dec_rsp_tb = 1'b0;
+              end
+              default: begin
+                dec_state = DS_IM_RO;
+                dec_vec = me;
+                dec_rsp_beats = 2'd2;
+                dec_rsp_status = ST_GRANT_RO;
+              end
+            endcase
+            // a DMA write that missed installs its merged line with no core answer
+            if (pass_class == PC_IO) begin
+              dec_state = DS_IM_EX_CH;
+              dec_vec = {CORES{1'b0}};
+              dec_rsp_beats = 2'd0;
+              dec_rsp_tb = 1'b0;
+            end
+            if (pass_poison && (dec_rsp_beats == 2'd2)) dec_rsp_status = ST_POISON;
+          end
+        end
+
+        // answer from a tracker buffer
+        PT_RESPOND: begin
+          dec_rsp_status = pass_status;
+          if ((pass_status == ST_GRANT_RO) || (pass_status == ST_GRANT_EX) || (pass_status == ST_POISON)) begin
+            dec_rsp_beats = 2'd2;
+            dec_rsp_tb = 1'b1;
+          end else begin
+            dec_rsp_beats = 2'd1;
+          end
+        end
+
+        // store class, straight from the ingress queue
+        PT_STORE: begin
           dec_rsp_beats = 2'd1;
+          dec_rsp_late  = 1'b1;
+          if (hit && owner) begin
+            dec_we = (hit_state != DS_IM_CX_LC);
+            dec_state = DS_IM_CX_LC;
+            dec_rd_half = 1'b1;
+            dec_wr_merge = 1'b1;
+          end else if (hit && lock_owner) begin
+            // the owner of a line now locked for a DMA write has not yet taken its XI
+            dec_rd_half  = 1'b1;
+            dec_wr_merge = 1'b1;
+          end else begin
+            dec_code = RC_ILLEGAL;
+            dec_rsp_status = ST_ERROR;
+            dec_illegal = 1'b1;
+          end
         end
-      end
 
-      // store class, straight from the ingress queue
-      PT_STORE: begin
-        dec_rsp_beats = 2'd1;
-        dec_rsp_late  = 1'b1;
-        if (hit && owner) begin
-          dec_we = (hit_state != DS_IM_CX_LC);
-          dec_state = DS_IM_CX_LC;
-          dec_rd_half = 1'b1;
-          dec_wr_merge = 1'b1;
-        end else begin
+        PT_DEMOTE: begin
+          dec_rsp_beats = 2'd1;
+          dec_rsp_late  = 1'b1;
+          if (hit && owner) begin
+            dec_we = 1'b1;
+            dec_state = is_changed(hit_state) ? DS_IM_RO_CH : DS_IM_RO;
+          end
+        end
+
+        PT_UNTOUCH: begin
+          dec_rsp_beats = 2'd1;
+          dec_rsp_late  = 1'b1;
+          if (hit && ((hit_vec & me) != {CORES{1'b0}})) begin
+            dec_we  = 1'b1;
+            dec_vec = hit_vec & ~me;
+            if (owner) dec_state = is_changed(hit_state) ? DS_IM_EX_CH : DS_IM_EX;
+          end
+        end
+
+        // DMA without allocation
+        PT_IO_READ: begin
+          if (conflict || (hit_state == DS_IOLOCK)) begin
+            dec_code = RC_CONFLICT;
+          end else if (!hit) begin
+            dec_code = RC_MISS;
+          end else begin
+            dec_rd_line = 1'b1;
+            dec_dat_out = 1'b1;
+          end
+        end
+
+        // lookup only, until the snooper lands
+        PT_SNOOP: begin
+          if (conflict) dec_code = RC_CONFLICT;
+          else if (!hit) dec_code = RC_MISS;
+        end
+
+        // Both beats are read and written back corrected, or as poison when uncorrectable.
+        PT_SCRUB: begin
+          dec_way = pass_way;
+          dec_state = way_state;
+          dec_vec = way_vec;
+          dec_vic_from_way = 1'b1;
+          if (!way_bad && !way_pinned && !is_free(way_state) && (way_state != DS_IOLOCK)) begin
+            dec_rd_line = 1'b1;
+            dec_scrub = 1'b1;
+          end
+        end
+
+        // A valid line must be flushed before its way can be deleted.
+        PT_DELETE: begin
+          dec_way   = pass_way;
+          dec_state = way_state;
+          dec_vec   = way_vec;
+          if (way_pinned || !(is_free(way_state) || way_bad)) begin
+            dec_code = RC_CONFLICT;
+          end else begin
+            dec_we = 1'b1;
+            dec_state = DS_DEL;
+            dec_vec = {CORES{1'b0}};
+          end
+        end
+
+        // A store-class command the cif should have refused still gets its one answer.
+        default: begin
           dec_code = RC_ILLEGAL;
-          dec_rsp_status = ST_ERROR;
-          dec_illegal = 1'b1;
+          if (pass_class == PC_STORE) begin
+            dec_rsp_beats = 2'd1;
+            dec_rsp_late = 1'b1;
+            dec_rsp_status = ST_ERROR;
+            dec_illegal = 1'b1;
+          end
         end
-      end
-
-      PT_DEMOTE: begin
-        dec_rsp_beats = 2'd1;
-        dec_rsp_late  = 1'b1;
-        if (hit && owner) begin
-          dec_we = 1'b1;
-          dec_state = is_changed(hit_state) ? DS_IM_RO_CH : DS_IM_RO;
-        end
-      end
-
-      PT_UNTOUCH: begin
-        dec_rsp_beats = 2'd1;
-        dec_rsp_late  = 1'b1;
-        if (hit && ((hit_vec & me) != {CORES{1'b0}})) begin
-          dec_we  = 1'b1;
-          dec_vec = hit_vec & ~me;
-          if (owner) dec_state = is_changed(hit_state) ? DS_IM_EX_CH : DS_IM_EX;
-        end
-      end
-
-      // DMA without allocation
-      PT_IO_READ: begin
-        if (conflict) begin
-          dec_code = RC_CONFLICT;
-        end else if (!hit) begin
-          dec_code = RC_MISS;
-        end else begin
-          dec_rd_line = 1'b1;
-          dec_dat_out = 1'b1;
-        end
-      end
-
-      PT_IO_WRITE: begin
-        if (conflict) begin
-          dec_code = RC_CONFLICT;
-        end else if (!hit) begin
-          dec_code = RC_MISS;
-        end else if ((FABRIC != 0) && is_mc(hit_state)) begin
-          dec_code = RC_FABRIC;
-        end else if (hit_vec != {CORES{1'b0}}) begin
-          dec_code   = RC_XI;
-          dec_xi_vec = hit_vec;
-        end else begin
-          dec_we = 1'b1;
-          dec_state = DS_IM_EX_CH;
-          dec_wr_tb = 1'b1;
-        end
-      end
-
-      // lookup only, until the snooper lands
-      PT_SNOOP: begin
-        if (conflict) dec_code = RC_CONFLICT;
-        else if (!hit) dec_code = RC_MISS;
-      end
-
-      // Both beats are read and written back corrected, or as poison when uncorrectable.
-      PT_SCRUB: begin
-        dec_way = pass_way;
-        dec_state = way_state;
-        dec_vec = way_vec;
-        dec_vic_from_way = 1'b1;
-        if (!way_bad && !way_pinned && !is_free(way_state) && (way_state != DS_IOLOCK)) begin
-          dec_rd_line = 1'b1;
-          dec_scrub = 1'b1;
-        end
-      end
-
-      // A valid line must be flushed before its way can be deleted.
-      PT_DELETE: begin
-        dec_way   = pass_way;
-        dec_state = way_state;
-        dec_vec   = way_vec;
-        if (way_pinned || !(is_free(way_state) || way_bad)) begin
-          dec_code = RC_CONFLICT;
-        end else begin
-          dec_we = 1'b1;
-          dec_state = DS_DEL;
-          dec_vec = {CORES{1'b0}};
-        end
-      end
-
-      // A store-class command the cif should have refused still gets its one answer.
-      default: begin
-        dec_code = RC_ILLEGAL;
-        if (pass_class == PC_STORE) begin
-          dec_rsp_beats = 2'd1;
-          dec_rsp_late = 1'b1;
-          dec_rsp_status = ST_ERROR;
-          dec_illegal = 1'b1;
-        end
-      end
-    endcase
+      endcase
+    end
 
     // A first pass that hit gives way to the response port and comes back as a re-pass.
     if (port_check && fetch_class && (dec_rsp_beats != 2'd0) &&

@@ -82,6 +82,7 @@ module bl2_slice #(
     iof_req_tag,
     iof_req_line,
     iof_req_data,
+    iof_req_strb,
     iot_ret_valid,
     iof_ret_ready,
     iot_ret_write,
@@ -180,6 +181,7 @@ module bl2_slice #(
   input wire [AXIS_PORTS*IO_TAG_W-1:0] iof_req_tag;
   input wire [AXIS_PORTS*BL2_LINE_W-1:0] iof_req_line;
   input wire [AXIS_PORTS*2*BL2_BEAT_W-1:0] iof_req_data;
+  input wire [AXIS_PORTS*2*BL2_AXI_STRB_W-1:0] iof_req_strb;
   output wire [AXIS_PORTS-1:0] iot_ret_valid;
   input wire [AXIS_PORTS-1:0] iof_ret_ready;
   output wire iot_ret_write;
@@ -220,6 +222,8 @@ module bl2_slice #(
   wire [3:0] io_pass_type;
   wire [BL2_LINE_W-1:0] io_pass_line;
   wire [CORES-1:0] io_pass_xi_vec;
+  wire [WAY_W-1:0] io_pass_way;
+  wire io_pass_merge;
   wire pipe_io_ready;
 
   // PASS RESULTS AND DATA
@@ -252,6 +256,8 @@ module bl2_slice #(
   wire lfc_tb_rd_poison;
   wire [BL2_BEAT_W-1:0] io_tb_rd_data;
   wire io_tb_rd_poison;
+  wire [BL2_BEAT_BYTES-1:0] io_tb_rd_strb;
+  wire [BL2_BEAT_BYTES-1:0] tb_rd_strb;
 
   // CAST-OUT
   wire home_co_free;
@@ -273,6 +279,8 @@ module bl2_slice #(
   wire [IO_TRK-1:0] io_act_valid;
   wire [IO_TRK*BL2_LINE_W-1:0] io_act_line;
   wire [IO_TRK-1:0] io_pin_valid;
+  wire [IO_TRK-1:0] io_vic_valid;
+  wire [IO_TRK*BL2_LINE_W-1:0] io_vic_line;
   wire [IO_TRK*WAY_W-1:0] io_pin_way;
   wire [CO_TRK-1:0] home_co_act_valid;
   wire [CO_TRK*BL2_LINE_W-1:0] home_co_act_line;
@@ -427,6 +435,8 @@ module bl2_slice #(
       .io_pass_type(io_pass_type),
       .io_pass_line(io_pass_line),
       .io_pass_xi_vec(io_pass_xi_vec),
+      .io_pass_way(io_pass_way),
+      .io_pass_merge(io_pass_merge),
       .pipe_io_ready(pipe_io_ready),
       .fsnp_pass_valid(fsnp_pass_valid),
       .fsnp_pass_trk(fsnp_pass_trk),
@@ -486,6 +496,7 @@ module bl2_slice #(
       .pipe_tb_rd_beat(pipe_tb_rd_beat),
       .tb_rd_data(tb_rd_data),
       .tb_rd_poison(tb_rd_poison),
+      .tb_rd_strb(tb_rd_strb),
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_vic_valid(lfc_vic_valid),
@@ -494,6 +505,8 @@ module bl2_slice #(
       .lfc_pin_way(lfc_pin_way),
       .io_act_valid(io_act_valid),
       .io_act_line(io_act_line),
+      .io_vic_valid(io_vic_valid),
+      .io_vic_line(io_vic_line),
       .io_pin_valid(io_pin_valid),
       .io_pin_way(io_pin_way),
       .home_co_act_valid(home_co_act_valid),
@@ -742,6 +755,7 @@ module bl2_slice #(
       .iof_req_tag(iof_req_tag),
       .iof_req_line(iof_req_line),
       .iof_req_data(iof_req_data),
+      .iof_req_strb(iof_req_strb),
       .iot_ret_valid(iot_ret_valid),
       .iof_ret_ready(iof_ret_ready),
       .iot_ret_write(iot_ret_write),
@@ -755,6 +769,8 @@ module bl2_slice #(
       .io_pass_type(io_pass_type),
       .io_pass_line(io_pass_line),
       .io_pass_xi_vec(io_pass_xi_vec),
+      .io_pass_way(io_pass_way),
+      .io_pass_merge(io_pass_merge),
       .pipe_res_valid(pipe_res_valid),
       .pipe_res_class(pipe_res_class),
       .pipe_res_trk(pipe_res_trk),
@@ -762,6 +778,9 @@ module bl2_slice #(
       .pipe_res_way(pipe_res_way),
       .pipe_res_xi_vec(pipe_res_xi_vec),
       .pipe_res_xi_kind(pipe_res_xi_kind),
+      .pipe_res_vic_valid(pipe_res_vic_valid),
+      .pipe_res_vic_line(pipe_res_vic_line),
+      .pipe_res_vic_vec(pipe_res_vic_vec),
       .pipe_dat_valid(pipe_dat_valid),
       .pipe_dat_class(pipe_dat_class),
       .pipe_dat_trk(pipe_dat_trk),
@@ -774,6 +793,7 @@ module bl2_slice #(
       .pipe_tb_rd_beat(pipe_tb_rd_beat),
       .io_tb_rd_data(io_tb_rd_data),
       .io_tb_rd_poison(io_tb_rd_poison),
+      .io_tb_rd_strb(io_tb_rd_strb),
       .io_rd_valid(io_rd_valid),
       .home_io_rd_ready(home_io_rd_ready),
       .io_rd_trk(io_rd_trk),
@@ -804,6 +824,8 @@ module bl2_slice #(
       .xi_done_trk(xi_done_trk),
       .io_act_valid(io_act_valid),
       .io_act_line(io_act_line),
+      .io_vic_valid(io_vic_valid),
+      .io_vic_line(io_vic_line),
       .io_pin_valid(io_pin_valid),
       .io_pin_way(io_pin_way)
   );
@@ -820,6 +842,7 @@ module bl2_slice #(
 
   assign tb_rd_data = tb_rd_io_q ? io_tb_rd_data : lfc_tb_rd_data;
   assign tb_rd_poison = tb_rd_io_q ? io_tb_rd_poison : lfc_tb_rd_poison;
+  assign tb_rd_strb = tb_rd_io_q ? io_tb_rd_strb : {BL2_BEAT_BYTES{1'b1}};
 
   // EVENTS TO THE REGISTER BLOCK
   // Port order: pipe pass, pipe data lanes 0 and 1, LFC, XI, home.

@@ -54,6 +54,7 @@ module tb_io_front;
   wire [4:0] iof_req_tag;
   wire [LINE_W-1:0] iof_req_line;
   wire [511:0] iof_req_data;
+  wire [63:0] iof_req_strb;
   reg [SLICES-1:0] iot_ret_valid;
   wire [SLICES-1:0] iof_ret_ready;
   reg [SLICES-1:0] iot_ret_write;
@@ -108,6 +109,7 @@ module tb_io_front;
       .iof_req_tag(iof_req_tag),
       .iof_req_line(iof_req_line),
       .iof_req_data(iof_req_data),
+      .iof_req_strb(iof_req_strb),
       .iot_ret_valid(iot_ret_valid),
       .iof_ret_ready(iof_ret_ready),
       .iot_ret_write(iot_ret_write),
@@ -125,7 +127,7 @@ module tb_io_front;
   int mode_rd_rate;
   int mode_wr_rate;
   int mode_bad_pct;  // bursts of the wrong shape
-  int mode_strb_pct;  // write lines with a strobe hole
+  int mode_strb_pct;  // write lines with strobe holes, some with no strobe at all
   int mode_ready_pct;  // slice request ready, R and B ready
   int mode_lat_max;  // slice answer latency
   int mode_max_lines;
@@ -166,6 +168,7 @@ module tb_io_front;
     bit [4:0] tag;
     bit [41:0] line;
     bit [511:0] data;
+    bit [63:0] strb;
     longint ready_at;
     int beat;  // next read beat to return
     int burst;  // write burst number in the test, for the visibility check
@@ -197,7 +200,7 @@ module tb_io_front;
     int beats;
     bit bad;
     int uid;
-    bit strb_bad;
+    bit exp_slverr;  // a partial write meets a poisoned line
     bit [255:0] beat_data[$];
     bit [31:0] beat_strb[$];
   } wr_t;
@@ -218,6 +221,8 @@ module tb_io_front;
   int n_wr_bursts = 0;
   int n_bad = 0;
   int n_strb = 0;
+  int n_skip = 0;
+  int n_merge_poison = 0;
   int exp_events = 0;
   int events = 0;
   int rd_accepted_open = 0;
@@ -256,6 +261,8 @@ module tb_io_front;
         o.tag = iof_req_tag;
         o.line = iof_req_line;
         o.data = iof_req_data;
+        o.strb = iof_req_strb;
+        if (iof_req_write && iof_req_strb == '0) fail($sformatf("write line %0h with no strobe sent", iof_req_line));
         o.ready_at = cycle + 2 + $urandom_range(mode_lat_max);
         o.beat = 0;
         o.burst = -1;
@@ -301,9 +308,14 @@ module tb_io_front;
           iot_ret_write[s] <= o.write;
           iot_ret_tag[s*5+:5] <= o.tag;
           if (o.write) begin
-            mem[o.line] = o.data;
-            mem_poison[o.line] = 0;
+            bit [511:0] merged = mem_line(o.line);
+            bit full = (o.strb == '1);
+            bit was_poison = mem_poison.exists(o.line) ? mem_poison[o.line] : 1'b0;
+            for (int b = 0; b < 64; b++) if (o.strb[b]) merged[b*8+:8] = o.data[b*8+:8];
+            mem[o.line] = merged;
+            mem_poison[o.line] = !full && was_poison;
             wr_lines_pending[o.burst] = wr_lines_pending[o.burst] - 1;
+            iot_ret_poison[s] <= !full && was_poison;
             iot_ret_beat[s] <= 1'b0;
             ops[s][i].beat = 2;
           end else begin
@@ -337,7 +349,9 @@ module tb_io_front;
           if (s_axi_rresp != 2'b10) fail($sformatf("bad read burst answered %0d", s_axi_rresp));
         end else begin
           bit [511:0] e = b.exp[n / 2];
-          if (s_axi_rresp != 2'b00) fail($sformatf("good read burst answered %0d", s_axi_rresp));
+          bit [1:0] exp_resp = b.exp_p[n / 2] ? 2'b10 : 2'b00;
+          if (s_axi_rresp != exp_resp)
+            fail($sformatf("read burst ID %0d beat %0d answered %0d, expected %0d", b.id, n, s_axi_rresp, exp_resp));
           if (s_axi_ruser[0] != b.exp_p[n / 2]) fail($sformatf("ID %0d beat %0d poison %0d", b.id, n, s_axi_ruser[0]));
           if (s_axi_rdata !== ((n % 2) ? e[511:256] : e[255:0]))
             fail($sformatf("ID %0d beat %0d data, line %0h", b.id, n, b.line + n / 2));
@@ -366,7 +380,7 @@ module tb_io_front;
         fail($sformatf("write response for ID %0d with no burst open", s_axi_bid));
       end else begin
         wr_t b = wr_all[wr_issued[hit]];
-        bit exp_err = b.bad || b.strb_bad;
+        bit exp_err = b.bad || b.exp_slverr;
         if (s_axi_bresp != (exp_err ? 2'b10 : 2'b00)) fail($sformatf("ID %0d write answered %0d", b.id, s_axi_bresp));
         foreach (wr_data_q[i]) if (wr_data_q[i] == wr_issued[hit]) fail("write response before all its data");
         if (wr_lines_pending.exists(b.uid) && wr_lines_pending[b.uid] != 0)
@@ -462,7 +476,7 @@ module tb_io_front;
       b.lines = lines;
       b.bad = ($urandom_range(99) < mode_bad_pct);
       b.beats = 2 * lines;
-      b.strb_bad = 0;
+      b.exp_slverr = 0;
       if (lines_free_for_write(b.line, lines, b.id)) begin
         s_axi_awvalid <= 1'b1;
         s_axi_awid <= b.id;
@@ -489,15 +503,32 @@ module tb_io_front;
         end
         if (!b.bad) begin
           for (int l = 0; l < lines; l++) begin
-            bit hole = ($urandom_range(99) < mode_strb_pct);
-            if (hole) begin
-              b.beat_strb[2 * l + $urandom_range(1)][$urandom_range(31)] = 1'b0;
-              b.strb_bad = 1;
-              n_strb = n_strb + 1;
-              exp_events = exp_events + 1;
-            end else begin
-              ref_data[b.line + l] = {b.beat_data[2*l+1], b.beat_data[2*l]};
-              ref_poison[b.line + l] = 0;
+            bit [63:0] strb;
+            bit [511:0] merged = ref_line(b.line + l);
+            bit [511:0] data = {b.beat_data[2*l+1], b.beat_data[2*l]};
+            bit was_poison = ref_poison.exists(b.line + l) ? ref_poison[b.line + l] : 1'b0;
+            strb = '1;
+            if ($urandom_range(99) < mode_strb_pct) begin
+              case ($urandom_range(3))
+                0: strb = '0;
+                1: strb = {32'hFFFF_FFFF, $urandom};
+                2: strb = {$urandom, 32'h0000_0000};
+                default: strb = {$urandom, $urandom};
+              endcase
+              if (strb != '0) strb[$urandom_range(63)] = 1'b0;
+              if (strb == '0) n_skip = n_skip + 1;
+              else n_strb = n_strb + 1;
+            end
+            b.beat_strb[2*l] = strb[31:0];
+            b.beat_strb[2*l+1] = strb[63:32];
+            if (strb != '0) begin
+              for (int y = 0; y < 64; y++) if (strb[y]) merged[y*8+:8] = data[y*8+:8];
+              ref_data[b.line + l] = merged;
+              ref_poison[b.line + l] = (strb != '1) && was_poison;
+              if ((strb != '1) && was_poison) begin
+                b.exp_slverr = 1;
+                n_merge_poison = n_merge_poison + 1;
+              end
             end
           end
         end
@@ -564,7 +595,9 @@ module tb_io_front;
   task automatic final_check();
     int bad = 0;
     for (int k = 0; k < POOL; k++) begin
-      if (mem_line(pool_line(k)) !== ref_line(pool_line(k))) bad = bad + 1;
+      bit mp = mem_poison.exists(pool_line(k)) ? mem_poison[pool_line(k)] : 1'b0;
+      bit rp = ref_poison.exists(pool_line(k)) ? ref_poison[pool_line(k)] : 1'b0;
+      if (mem_line(pool_line(k)) !== ref_line(pool_line(k)) || mp != rp) bad = bad + 1;
     end
     if (bad != 0) fail($sformatf("%0d lines differ from the model after the drain", bad));
   endtask
@@ -618,10 +651,14 @@ module tb_io_front;
     repeat (8000) @(posedge clk);
     drain(60000);
 
-    // bursts of the wrong shape and strobe holes
+    // bursts of the wrong shape and strobe holes, with poisoned lines merged into
     defaults();
     mode_bad_pct = 15;
-    mode_strb_pct = 10;
+    mode_strb_pct = 30;
+    for (int k = 3; k < POOL; k += 5) begin
+      mem_poison[pool_line(k)] = 1;
+      ref_poison[pool_line(k)] = 1;
+    end
     repeat (6000) @(posedge clk);
     drain(60000);
     final_check();
@@ -659,8 +696,9 @@ module tb_io_front;
     final_check();
 
     if (events != exp_events) fail($sformatf("%0d events, expected %0d", events, exp_events));
-    $display("tb_io_front: %0d read bursts, %0d write bursts, %0d bad shapes, %0d strobe holes, in flight up to %0d reads and %0d writes",
-             n_rd_bursts, n_wr_bursts, n_bad, n_strb, max_rd_out, max_wr_out);
+    if (n_merge_poison == 0 || n_skip == 0) fail("no partial write into a poisoned line, or no line without strobes");
+    $display("tb_io_front: %0d read bursts, %0d write bursts, %0d bad shapes, %0d partial lines (%0d poisoned), %0d skipped, in flight up to %0d reads and %0d writes",
+             n_rd_bursts, n_wr_bursts, n_bad, n_strb, n_merge_poison, n_skip, max_rd_out, max_wr_out);
     if (errors == 0) $display("tb_io_front: PASS");
     else $display("tb_io_front: FAIL with %0d errors", errors);
     if (errors != 0) $fatal(1);

@@ -1,5 +1,6 @@
 // Test of the DMA path from the AXI slave through the I/O trackers, the home agents and the
-// memory master, with a scripted pipe that hits, misses, sends XIs and casts lines out
+// memory master, with a scripted pipe that hits, misses, merges, allocates, sends XIs and casts
+// lines out
 `timescale 1ns / 1ps
 module tb_io_path;
 
@@ -28,6 +29,7 @@ module tb_io_path;
   reg s_axi_wvalid;
   wire s_axi_wready;
   reg [255:0] s_axi_wdata;
+  reg [31:0] s_axi_wstrb;
   reg s_axi_wlast;
   wire s_axi_bvalid;
   reg s_axi_bready;
@@ -53,6 +55,7 @@ module tb_io_path;
   wire [4:0] iof_req_tag;
   wire [LINE_W-1:0] iof_req_line;
   wire [511:0] iof_req_data;
+  wire [63:0] iof_req_strb;
   wire [SLICES-1:0] iot_ret_valid;
   wire [SLICES-1:0] iof_ret_ready;
   wire [SLICES-1:0] iot_ret_write;
@@ -67,11 +70,19 @@ module tb_io_path;
   wire [SLICES*3-1:0] io_pass_trk;
   wire [SLICES*4-1:0] io_pass_type;
   wire [SLICES*LINE_W-1:0] io_pass_line;
+  wire [SLICES*CORES-1:0] io_pass_xi_vec;
+  wire [SLICES*4-1:0] io_pass_way;
+  wire [SLICES-1:0] io_pass_merge;
   reg [SLICES-1:0] pipe_res_valid;
   reg [SLICES*6-1:0] pipe_res_trk;
   reg [SLICES*4-1:0] pipe_res_code;
+  reg [SLICES*4-1:0] pipe_res_way;
   reg [SLICES*CORES-1:0] pipe_res_xi_vec;
+  reg [SLICES-1:0] pipe_res_vic_valid;
+  reg [SLICES*LINE_W-1:0] pipe_res_vic_line;
+  reg [SLICES*CORES-1:0] pipe_res_vic_vec;
   reg [SLICES-1:0] pipe_dat_valid;
+  reg [SLICES-1:0] pipe_dat_poison;
   reg [SLICES*6-1:0] pipe_dat_trk;
   reg [SLICES-1:0] pipe_dat_beat;
   reg [SLICES*256-1:0] pipe_dat_data;
@@ -79,6 +90,8 @@ module tb_io_path;
   reg [SLICES*6-1:0] pipe_tb_rd_trk;
   reg [SLICES-1:0] pipe_tb_rd_beat;
   wire [SLICES*256-1:0] io_tb_rd_data;
+  wire [SLICES-1:0] io_tb_rd_poison;
+  wire [SLICES*32-1:0] io_tb_rd_strb;
   wire [SLICES-1:0] io_xi_valid;
   reg [SLICES-1:0] xi_job_ready_io;
   wire [SLICES*3-1:0] io_xi_trk;
@@ -88,6 +101,10 @@ module tb_io_path;
   reg [SLICES*6-1:0] xi_done_trk;
   wire [SLICES*8-1:0] io_act_valid;
   wire [SLICES*8*LINE_W-1:0] io_act_line;
+  wire [SLICES*8-1:0] io_vic_valid;
+  wire [SLICES*8*LINE_W-1:0] io_vic_line;
+  wire [SLICES*8-1:0] io_pin_valid;
+  wire [SLICES*8*4-1:0] io_pin_way;
   wire [SLICES-1:0] home_co_free;
   reg [SLICES-1:0] pipe_co_alloc;
   reg [SLICES-1:0] pipe_co_release;
@@ -95,6 +112,7 @@ module tb_io_path;
   reg [SLICES-1:0] pipe_co_beat;
   reg [SLICES*LINE_W-1:0] pipe_co_line;
   reg [SLICES*256-1:0] pipe_co_data;
+  reg [SLICES-1:0] pipe_co_poison;
   wire [SLICES*16-1:0] home_co_act_valid;
   wire [SLICES*16*LINE_W-1:0] home_co_act_line;
 
@@ -140,6 +158,7 @@ module tb_io_path;
   reg [7:0] m_axi_rid;
   reg [255:0] m_axi_rdata;
   reg m_axi_rlast;
+  reg [0:0] m_axi_ruser;
 
   bl2_io_front #(
       .SLICES(SLICES)
@@ -157,7 +176,7 @@ module tb_io_path;
       .s_axi_wvalid(s_axi_wvalid),
       .s_axi_wready(s_axi_wready),
       .s_axi_wdata(s_axi_wdata),
-      .s_axi_wstrb(32'hFFFF_FFFF),
+      .s_axi_wstrb(s_axi_wstrb),
       .s_axi_wlast(s_axi_wlast),
       .s_axi_bvalid(s_axi_bvalid),
       .s_axi_bready(s_axi_bready),
@@ -183,6 +202,7 @@ module tb_io_path;
       .iof_req_tag(iof_req_tag),
       .iof_req_line(iof_req_line),
       .iof_req_data(iof_req_data),
+      .iof_req_strb(iof_req_strb),
       .iot_ret_valid(iot_ret_valid),
       .iof_ret_ready(iof_ret_ready),
       .iot_ret_write(iot_ret_write),
@@ -233,6 +253,7 @@ module tb_io_path;
           .iof_req_tag(iof_req_tag),
           .iof_req_line(iof_req_line),
           .iof_req_data(iof_req_data),
+      .iof_req_strb(iof_req_strb),
           .iot_ret_valid(iot_ret_valid[gs]),
           .iof_ret_ready(iof_ret_ready[gs]),
           .iot_ret_write(iot_ret_write[gs]),
@@ -245,26 +266,32 @@ module tb_io_path;
           .io_pass_trk(io_pass_trk[gs*3+:3]),
           .io_pass_type(io_pass_type[gs*4+:4]),
           .io_pass_line(io_pass_line[gs*LINE_W+:LINE_W]),
-          .io_pass_xi_vec(),
+          .io_pass_xi_vec(io_pass_xi_vec[gs*CORES+:CORES]),
+          .io_pass_way(io_pass_way[gs*4+:4]),
+          .io_pass_merge(io_pass_merge[gs]),
           .pipe_res_valid(pipe_res_valid[gs]),
           .pipe_res_class(PC_IO),
           .pipe_res_trk(pipe_res_trk[gs*6+:6]),
           .pipe_res_code(pipe_res_code[gs*4+:4]),
-          .pipe_res_way(4'd3),
+          .pipe_res_way(pipe_res_way[gs*4+:4]),
           .pipe_res_xi_vec(pipe_res_xi_vec[gs*CORES+:CORES]),
           .pipe_res_xi_kind(1'b0),
+          .pipe_res_vic_valid(pipe_res_vic_valid[gs]),
+          .pipe_res_vic_line(pipe_res_vic_line[gs*LINE_W+:LINE_W]),
+          .pipe_res_vic_vec(pipe_res_vic_vec[gs*CORES+:CORES]),
           .pipe_dat_valid(pipe_dat_valid[gs]),
           .pipe_dat_class(PC_IO),
           .pipe_dat_trk(pipe_dat_trk[gs*6+:6]),
           .pipe_dat_beat(pipe_dat_beat[gs]),
           .pipe_dat_data(pipe_dat_data[gs*256+:256]),
-          .pipe_dat_poison(1'b0),
+          .pipe_dat_poison(pipe_dat_poison[gs]),
           .pipe_tb_rd_en(pipe_tb_rd_en[gs]),
           .pipe_tb_rd_class(PC_IO),
           .pipe_tb_rd_trk(pipe_tb_rd_trk[gs*6+:6]),
           .pipe_tb_rd_beat(pipe_tb_rd_beat[gs]),
           .io_tb_rd_data(io_tb_rd_data[gs*256+:256]),
-          .io_tb_rd_poison(),
+          .io_tb_rd_poison(io_tb_rd_poison[gs]),
+          .io_tb_rd_strb(io_tb_rd_strb[gs*32+:32]),
           .io_rd_valid(io_rd_valid),
           .home_io_rd_ready(home_io_rd_ready),
           .io_rd_trk(io_rd_trk),
@@ -295,8 +322,10 @@ module tb_io_path;
           .xi_done_trk(xi_done_trk[gs*6+:6]),
           .io_act_valid(io_act_valid[gs*8+:8]),
           .io_act_line(io_act_line[gs*8*LINE_W+:8*LINE_W]),
-          .io_pin_valid(),
-          .io_pin_way()
+          .io_vic_valid(io_vic_valid[gs*8+:8]),
+          .io_vic_line(io_vic_line[gs*8*LINE_W+:8*LINE_W]),
+          .io_pin_valid(io_pin_valid[gs*8+:8]),
+          .io_pin_way(io_pin_way[gs*8*4+:8*4])
       );
 
       bl2_home_slice #(
@@ -341,7 +370,7 @@ module tb_io_path;
           .pipe_co_beat(pipe_co_beat[gs]),
           .pipe_co_line(pipe_co_line[gs*LINE_W+:LINE_W]),
           .pipe_co_data(pipe_co_data[gs*256+:256]),
-          .pipe_co_poison(1'b0),
+          .pipe_co_poison(pipe_co_poison[gs]),
           .home_co_act_valid(home_co_act_valid[gs*16+:16]),
           .home_co_act_line(home_co_act_line[gs*16*LINE_W+:16*LINE_W]),
           .home_co_pin_valid(),
@@ -432,7 +461,7 @@ module tb_io_path;
       .m_axi_rdata(m_axi_rdata),
       .m_axi_rresp(2'b00),
       .m_axi_rlast(m_axi_rlast),
-      .m_axi_ruser(1'b0),
+      .m_axi_ruser(m_axi_ruser),
       .home_evt_valid(),
       .home_evt_code(),
       .home_evt_addr(),
@@ -445,6 +474,7 @@ module tb_io_path;
   int mode_install_pct;
   int mode_evict_pct;
   bit mode_flush;
+  int mode_partial_pct;
   int errors = 0;
   longint cycle = 0;
   int n_hits = 0;
@@ -454,6 +484,13 @@ module tb_io_path;
   int n_releases = 0;
   int n_rd = 0;
   int n_wr = 0;
+  int n_merge_hit = 0;
+  int n_alloc = 0;
+  int n_vic_xi = 0;
+  int n_fill = 0;
+  int n_poison_rd = 0;
+  int n_poison_merge = 0;
+  int n_skip = 0;
 
   task automatic fail(string msg);
     errors = errors + 1;
@@ -470,11 +507,16 @@ module tb_io_path;
 
   // REFERENCE: NEWEST VALUE OF EVERY LINE, WHEREVER IT LIVES
   bit [511:0] ref_data[bit [41:0]];
+  bit ref_poison[bit [41:0]];
   int line_rd_busy[bit [41:0]];
   int line_wr_busy[bit [41:0]];
 
   function automatic bit [511:0] ref_line(bit [41:0] line);
     return ref_data.exists(line) ? ref_data[line] : init_line(line);
+  endfunction
+
+  function automatic bit ref_p(bit [41:0] line);
+    return ref_poison.exists(line) ? ref_poison[line] : 1'b0;
   endfunction
 
   function automatic bit line_dma_busy(bit [41:0] line);
@@ -483,6 +525,7 @@ module tb_io_path;
 
   // MEMORY MODEL
   bit [511:0] mem[bit [41:0]];
+  bit mem_p[bit [41:0]];
   typedef struct {
     bit [7:0] id;
     bit [41:0] line;
@@ -494,12 +537,14 @@ module tb_io_path;
     bit [7:0] id;
     bit [41:0] line;
     bit [511:0] data;
+    bit poison;
     longint ready_at;
   } wr_burst_t;
   wr_burst_t maw_pend[$];
   bit [255:0] mw_beat0;
   bit mw_half;
   bit [511:0] mw_lines[$];
+  bit mw_poison[$];
   wr_burst_t mb_pend[$];
 
   function automatic bit [511:0] mem_line(bit [41:0] line);
@@ -527,6 +572,7 @@ module tb_io_path;
         m_axi_rvalid <= 1'b1;
         m_axi_rid <= mrd_pend[i].id;
         m_axi_rdata <= mrd_pend[i].beat ? d[511:256] : d[255:0];
+        m_axi_ruser <= mem_p.exists(mrd_pend[i].line) ? mem_p[mrd_pend[i].line] : 1'b0;
         m_axi_rlast <= mrd_pend[i].beat[0];
         if (mrd_pend[i].beat) mrd_pend.delete(i);
         else mrd_pend[i].beat = 1;
@@ -544,12 +590,14 @@ module tb_io_path;
         mw_half = 1;
       end else begin
         mw_lines.push_back({m_axi_wdata, mw_beat0});
+        mw_poison.push_back(m_axi_wuser[0]);
         mw_half = 0;
       end
     end
     while (maw_pend.size() > 0 && mw_lines.size() > 0) begin
       wr_burst_t w = maw_pend.pop_front();
       w.data = mw_lines.pop_front();
+      w.poison = mw_poison.pop_front();
       w.ready_at = cycle + 5 + $urandom_range(60);
       mb_pend.push_back(w);
     end
@@ -560,6 +608,7 @@ module tb_io_path;
       if (cand.size() > 0) begin
         int i = cand[$urandom_range(cand.size() - 1)];
         mem[mb_pend[i].line] = mb_pend[i].data;
+        mem_p[mb_pend[i].line] = mb_pend[i].poison;
         m_axi_bvalid <= 1'b1;
         m_axi_bid <= mb_pend[i].id;
         mb_pend.delete(i);
@@ -573,21 +622,30 @@ module tb_io_path;
   // PIPE MODEL
   // Each slice keeps its own cache of lines. Installed lines are changed, so they always
   // leave through a cast-out. The fill that evicts a line protects it until the cast-out
-  // tracker has taken it, as the miss tracker does in the slice.
+  // tracker has taken it, as the miss tracker does in the slice. A write with strobe holes
+  // merges into a hit, and on a miss allocates with a victim that the I/O tracker protects.
   bit [511:0] cache[SLICES][bit [41:0]];
   bit [CORES-1:0] cache_vec[SLICES][bit [41:0]];
+  bit cache_p[SLICES][bit [41:0]];
   longint protect_until[SLICES][bit [41:0]];
+  bit [41:0] vic_of[SLICES][int];  // victim chosen for an I/O tracker's fill
   typedef struct {
     int trk;
     int kind;
+    bit merge;
+    bit [3:0] way;
+    bit [CORES-1:0] xi_vec;
     bit [41:0] line;
     longint due;
   } pass_t;
   pass_t passes[SLICES][$];
   typedef struct {
-    int kind;  // 0 data beat to the tracker, 1 buffer read, 2 buffer sample, 3 cast-out beat
+    // 0 data beat to the tracker, 1 buffer read, 2 buffer sample installing the line,
+    // 3 cast-out beat, 4 buffer sample merged into the line by its strobes
+    int kind;
     int trk;
     int beat;
+    bit poison;
     bit [41:0] line;
     bit [255:0] data;
     longint due;
@@ -601,26 +659,85 @@ module tb_io_path;
   xi_t xis[SLICES][$];
   longint last_pass[SLICES];
   bit [511:0] tb_line[SLICES];
+  bit tb_poison[SLICES];
   bit co_busy[SLICES];
   longint release_at[SLICES];
 
-  function automatic bit line_protected(int s, bit [41:0] line);
-    if (protect_until[s].exists(line) && protect_until[s][line] >= cycle) return 1;
-    for (int t = 0; t < 16; t++) begin
-      if (home_co_act_valid[s*16+t] && home_co_act_line[(s*16+t)*LINE_W+:LINE_W] == line) return 1;
+  function automatic bit is_victim(int s, bit [41:0] line);
+    int t;
+    if (vic_of[s].first(t)) begin
+      do begin
+        if (vic_of[s][t] == line) return 1;
+      end while (vic_of[s].next(t));
     end
     return 0;
   endfunction
 
+  function automatic bit line_protected(int s, bit [41:0] line);
+    if (protect_until[s].exists(line) && protect_until[s][line] >= cycle) return 1;
+    if (is_victim(s, line)) return 1;
+    for (int t = 0; t < 16; t++) begin
+      if (home_co_act_valid[s*16+t] && home_co_act_line[(s*16+t)*LINE_W+:LINE_W] == line) return 1;
+    end
+    for (int t = 0; t < 8; t++) begin
+      if (io_vic_valid[s*8+t] && io_vic_line[(s*8+t)*LINE_W+:LINE_W] == line) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A tracker claims its line from its pass result on, and the set hold of the slice keeps other
+  // passes off the line while the pass is in flight.
   function automatic bit line_io_active(int s, bit [41:0] line);
+    for (int i = 0; i < passes[s].size(); i++) if (passes[s][i].line == line) return 1;
+    for (int i = 0; i < acts[s].size(); i++) if (acts[s][i].kind != 3 && acts[s][i].line == line) return 1;
     for (int t = 0; t < 8; t++) begin
       if (io_act_valid[s*8+t] && io_act_line[(s*8+t)*LINE_W+:LINE_W] == line) return 1;
     end
     return 0;
   endfunction
 
+  // A changed line leaves through a cast-out, from the cycle of the pass that evicts it.
+  task automatic cast_out(int s, bit [41:0] victim, int delay);
+    act_t a;
+    bit [511:0] d = cache[s][victim];
+    a.kind = 3;
+    a.trk = 0;
+    a.line = victim;
+    a.poison = cache_p[s][victim];
+    a.beat = 0;
+    a.data = d[255:0];
+    a.due = cycle + delay;
+    acts[s].push_back(a);
+    a.beat = 1;
+    a.data = d[511:256];
+    a.due = cycle + delay + 1;
+    acts[s].push_back(a);
+    cache[s].delete(victim);
+    cache_vec[s].delete(victim);
+    cache_p[s].delete(victim);
+    protect_until[s][victim] = cycle + delay + 4;
+    n_castouts = n_castouts + 1;
+  endtask
+
+  task automatic buffer_reads(int s, int trk, bit [41:0] line, int sample_kind);
+    act_t a;
+    a.trk = trk;
+    a.line = line;
+    a.poison = 0;
+    for (int b = 0; b < 2; b++) begin
+      a.kind = 1;
+      a.beat = b;
+      a.due = cycle + 1 + b;
+      acts[s].push_back(a);
+      a.kind = sample_kind;
+      a.due = cycle + 3 + b;
+      acts[s].push_back(a);
+    end
+  endtask
+
   task automatic step_pipe(int s);
     pipe_res_valid[s] <= 1'b0;
+    pipe_res_vic_valid[s] <= 1'b0;
     pipe_dat_valid[s] <= 1'b0;
     pipe_tb_rd_en[s] <= 1'b0;
     pipe_co_alloc[s] <= 1'b0;
@@ -633,6 +750,9 @@ module tb_io_path;
       pass_t p;
       p.trk = io_pass_trk[s*3+:3];
       p.kind = io_pass_type[s*4+:4];
+      p.merge = io_pass_merge[s];
+      p.way = io_pass_way[s*4+:4];
+      p.xi_vec = io_pass_xi_vec[s*CORES+:CORES];
       p.line = io_pass_line[s*LINE_W+:LINE_W];
       p.due = cycle + 3;
       passes[s].push_back(p);
@@ -645,7 +765,35 @@ module tb_io_path;
       pass_t p = passes[s].pop_front();
       bit hit = cache[s].exists(p.line);
       int code;
-      if (line_protected(s, p.line) || ($urandom_range(99) < 4)) begin
+      if (p.kind == PT_FILL) begin
+        // The slice reserves a cast-out tracker for every fill, and a victim way can be
+        // lost before its fill, which sends the tracker back to a lookup.
+        if (hit) fail($sformatf("fill of line %0h, which is present", p.line));
+        if (!vic_of[s].exists(p.trk)) fail($sformatf("fill from tracker %0d with no victim", p.trk));
+        if (!p.merge) fail("fill of a write without strobe holes");
+        if (co_busy[s] || !home_co_free[s] || ($urandom_range(99) < 4)) begin
+          code = RC_HOLD;
+        end else if ($urandom_range(99) < 5) begin
+          code = RC_NO_WAY;
+          vic_of[s].delete(p.trk);
+        end else begin
+          bit [41:0] victim;
+          victim = vic_of[s][p.trk];
+          code = RC_FILLED;
+          n_fill = n_fill + 1;
+          pipe_co_alloc[s] <= 1'b1;
+          co_busy[s] = 1;
+          if (cache[s].exists(victim)) begin
+            if (cache_vec[s][victim] != 0) fail($sformatf("victim %0h filled over with cores holding it", victim));
+            cast_out(s, victim, 6);
+          end else begin
+            n_releases = n_releases + 1;
+            release_at[s] = cycle + 4;
+          end
+          vic_of[s].delete(p.trk);
+          buffer_reads(s, p.trk, p.line, 2);
+        end
+      end else if (line_protected(s, p.line) || ($urandom_range(99) < 4)) begin
         code = RC_HOLD;
       end else if (p.kind == PT_IO_READ) begin
         if (hit) begin
@@ -653,9 +801,11 @@ module tb_io_path;
           act_t a;
           code = RC_DONE;
           n_hits = n_hits + 1;
+          if (cache_p[s][p.line]) n_poison_rd = n_poison_rd + 1;
           a.kind = 0;
           a.trk = p.trk;
           a.line = p.line;
+          a.poison = cache_p[s][p.line];
           a.beat = 0;
           a.data = d[255:0];
           a.due = cycle + 2;
@@ -669,31 +819,62 @@ module tb_io_path;
           n_misses = n_misses + 1;
         end
       end else begin
-        if (hit && p.kind == PT_FINISH && cache_vec[s][p.line] != 0) fail($sformatf("line %0h finished with cores still holding it", p.line));
+        if (hit && p.kind == PT_FINISH && (cache_vec[s][p.line] & ~p.xi_vec) != 0)
+          fail($sformatf("line %0h finished with cores still holding it", p.line));
         if (hit && p.kind == PT_IO_WRITE && cache_vec[s][p.line] != 0) begin
           code = RC_XI;
           n_xi = n_xi + 1;
           pipe_res_xi_vec[s*CORES+:CORES] <= cache_vec[s][p.line];
         end else if (hit) begin
-          act_t a;
           code = RC_DONE;
           n_hits = n_hits + 1;
-          a.trk = p.trk;
-          a.line = p.line;
-          for (int b = 0; b < 2; b++) begin
-            a.kind = 1;
-            a.beat = b;
-            a.due = cycle + 1 + b;
+          if (p.merge) begin
+            act_t a;
+            n_merge_hit = n_merge_hit + 1;
+            if (cache_p[s][p.line]) n_poison_merge = n_poison_merge + 1;
+            buffer_reads(s, p.trk, p.line, 4);
+            // the array beats read for the merge report their poison on the data port
+            a.kind = 0;
+            a.trk = p.trk;
+            a.line = p.line;
+            a.poison = cache_p[s][p.line];
+            a.data = '0;
+            a.beat = 0;
+            a.due = cycle + 2;
             acts[s].push_back(a);
-            a.kind = 2;
-            a.due = cycle + 3 + b;
+            a.beat = 1;
+            a.due = cycle + 3;
             acts[s].push_back(a);
+          end else begin
+            buffer_reads(s, p.trk, p.line, 2);
           end
         end else begin
           code = RC_MISS;
           n_misses = n_misses + 1;
+          if (p.merge) begin
+            // allocate: an empty way, or a cached line of the set that nothing else uses
+            bit [41:0] l;
+            bit found = 0;
+            n_alloc = n_alloc + 1;
+            pipe_res_way[s*4+:4] <= 4'($urandom_range(15));
+            if ($urandom_range(1) == 0 && cache[s].first(l)) begin
+              do begin
+                if (!found && !line_io_active(s, l) && !line_protected(s, l) && !line_dma_busy(l)) begin
+                  vic_of[s][p.trk] = l;
+                  found = 1;
+                end
+              end while (cache[s].next(l));
+            end
+            if (!found) vic_of[s][p.trk] = 42'h3FF_FFFF_FFFF;
+            pipe_res_vic_valid[s] <= found;
+            pipe_res_vic_line[s*LINE_W+:LINE_W] <= vic_of[s][p.trk];
+            pipe_res_vic_vec[s*CORES+:CORES] <= found ? cache_vec[s][vic_of[s][p.trk]] : '0;
+            if (found && cache_vec[s][vic_of[s][p.trk]] != 0) n_vic_xi = n_vic_xi + 1;
+          end
         end
       end
+      // the tracker's claim shows two cycles after the result
+      if (!(protect_until[s].exists(p.line) && protect_until[s][p.line] > cycle + 3)) protect_until[s][p.line] = cycle + 3;
       pipe_res_valid[s] <= 1'b1;
       pipe_res_trk[s*6+:6] <= p.trk;
       pipe_res_code[s*4+:4] <= code;
@@ -709,6 +890,7 @@ module tb_io_path;
             pipe_dat_trk[s*6+:6] <= a.trk;
             pipe_dat_beat[s] <= a.beat[0];
             pipe_dat_data[s*256+:256] <= a.data;
+            pipe_dat_poison[s] <= a.poison;
           end
           1: begin
             pipe_tb_rd_en[s] <= 1'b1;
@@ -720,15 +902,27 @@ module tb_io_path;
               tb_line[s][511:256] = io_tb_rd_data[s*256+:256];
               cache[s][a.line] = tb_line[s];
               cache_vec[s][a.line] = '0;
+              cache_p[s][a.line] = tb_poison[s] || io_tb_rd_poison[s];
             end else begin
               tb_line[s][255:0] = io_tb_rd_data[s*256+:256];
+              tb_poison[s] = io_tb_rd_poison[s];
             end
+          end
+          4: begin
+            bit [511:0] d;
+            if (!cache[s].exists(a.line)) fail($sformatf("merge into line %0h, which has left", a.line));
+            d = cache[s][a.line];
+            for (int y = 0; y < 32; y++)
+              if (io_tb_rd_strb[s*32+y]) d[a.beat*256+y*8+:8] = io_tb_rd_data[s*256+y*8+:8];
+            cache[s][a.line] = d;
+            cache_vec[s][a.line] = '0;
           end
           default: begin
             pipe_co_valid[s] <= 1'b1;
             pipe_co_beat[s] <= a.beat[0];
             pipe_co_line[s*LINE_W+:LINE_W] <= a.line;
             pipe_co_data[s*256+:256] <= a.data;
+            pipe_co_poison[s] <= a.poison;
             if (a.beat) co_busy[s] = 0;
           end
         endcase
@@ -770,25 +964,9 @@ module tb_io_path;
         end while (cache[s].next(l));
       end
       if (found) begin
-        act_t a;
-        bit [511:0] d = cache[s][victim];
         co_busy[s] = 1;
         pipe_co_alloc[s] <= 1'b1;
-        cache[s].delete(victim);
-        cache_vec[s].delete(victim);
-        protect_until[s][victim] = cycle + 10;
-        a.kind = 3;
-        a.trk = 0;
-        a.line = victim;
-        a.beat = 0;
-        a.data = d[255:0];
-        a.due = cycle + 6;
-        acts[s].push_back(a);
-        a.beat = 1;
-        a.data = d[511:256];
-        a.due = cycle + 7;
-        acts[s].push_back(a);
-        n_castouts = n_castouts + 1;
+        cast_out(s, victim, 6);
       end else if (!mode_flush && $urandom_range(3) == 0) begin
         pipe_co_alloc[s] <= 1'b1;
         n_releases = n_releases + 1;
@@ -801,7 +979,7 @@ module tb_io_path;
       co_busy[s] = 0;
     end
 
-    // installs of lines that cores brought in and changed
+    // installs of lines that cores brought in and changed, some of them poisoned since
     if (!mode_flush && $urandom_range(99) < mode_install_pct) begin
       int k = $urandom_range(POOL - 1);
       bit [41:0] line = pool_line(k);
@@ -809,6 +987,8 @@ module tb_io_path;
           !line_io_active(s, line)) begin
         cache[s][line] = ref_line(line);
         cache_vec[s][line] = ($urandom_range(1) == 0) ? '0 : CORES'($urandom_range(15) | 1);
+        cache_p[s][line] = ref_p(line) || ($urandom_range(99) < 8);
+        ref_poison[line] = cache_p[s][line];
       end
     end
   endtask
@@ -819,7 +999,10 @@ module tb_io_path;
     bit [41:0] line;
     int lines;
     bit [511:0] exp[$];
+    bit exp_p[$];
     bit [255:0] beats[$];
+    bit [31:0] strbs[$];
+    bit exp_err;
   } burst_t;
   burst_t rd_all[int];
   bit rd_acc[int];
@@ -848,6 +1031,7 @@ module tb_io_path;
       if (ok) begin
         for (int l = 0; l < lines; l++) begin
           b.exp.push_back(ref_line(b.line + l));
+          b.exp_p.push_back(ref_p(b.line + l));
           line_rd_busy[b.line + l] = line_rd_busy.exists(b.line + l) ? line_rd_busy[b.line + l] + 1 : 1;
         end
         rd_all[h_next] = b;
@@ -871,8 +1055,12 @@ module tb_io_path;
         int h = rd_open[hit];
         int n = rd_seen.exists(h) ? rd_seen[h] : 0;
         bit [511:0] e = rd_all[h].exp[n / 2];
-        if (s_axi_rresp != 2'b00 || s_axi_ruser[0]) fail("read answered with an error or poison");
-        if (s_axi_rdata !== ((n % 2) ? e[511:256] : e[255:0]))
+        bit p;
+        p = rd_all[h].exp_p[n / 2];
+        if (s_axi_rresp != (p ? 2'b10 : 2'b00) || s_axi_ruser[0] != p)
+          fail($sformatf("read line %0h answered %0d with poison %0d, expected poison %0d",
+                         rd_all[h].line + n / 2, s_axi_rresp, s_axi_ruser[0], p));
+        if (!p && s_axi_rdata !== ((n % 2) ? e[511:256] : e[255:0]))
           fail($sformatf("read data ID %0d line %0h beat %0d", rd_all[h].id, rd_all[h].line + n / 2, n % 2));
         if (s_axi_rlast != (n == 2 * rd_all[h].lines - 1)) fail("RLAST misplaced");
         rd_seen[h] = n + 1;
@@ -898,12 +1086,34 @@ module tb_io_path;
       b.lines = lines;
       for (int l = 0; l < lines; l++) if (line_rd_busy.exists(b.line + l) && line_rd_busy[b.line + l] > 0) ok = 0;
       if (ok) begin
+        b.exp_err = 0;
         for (int l = 0; l < lines; l++) begin
           bit [255:0] b0 = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
           bit [255:0] b1 = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+          bit [511:0] merged;
+          bit [63:0] strb;
+          merged = ref_line(b.line + l);
+          strb = '1;
+          if ($urandom_range(99) < mode_partial_pct) begin
+            case ($urandom_range(4))
+              0: strb = '0;
+              1: strb = {32'hFFFF_FFFF, $urandom};
+              2: strb = {$urandom, 32'h0000_0000};
+              default: strb = {$urandom, $urandom};
+            endcase
+            if (strb != '0) strb[$urandom_range(63)] = 1'b0;
+          end
+          if (strb == '0) n_skip = n_skip + 1;
           b.beats.push_back(b0);
           b.beats.push_back(b1);
-          ref_data[b.line + l] = {b1, b0};
+          b.strbs.push_back(strb[31:0]);
+          b.strbs.push_back(strb[63:32]);
+          if (strb != '0) begin
+            for (int y = 0; y < 64; y++) if (strb[y]) merged[y*8+:8] = y < 32 ? b0[y*8+:8] : b1[(y-32)*8+:8];
+            if (strb != '1 && ref_p(b.line + l)) b.exp_err = 1;
+            ref_data[b.line + l] = merged;
+            ref_poison[b.line + l] = (strb != '1) && ref_p(b.line + l);
+          end
           line_wr_busy[b.line + l] = line_wr_busy.exists(b.line + l) ? line_wr_busy[b.line + l] + 1 : 1;
         end
         wr_all[h_next] = b;
@@ -929,6 +1139,7 @@ module tb_io_path;
     end else if (!s_axi_wvalid && wr_data_q.size() > 0 && $urandom_range(99) < 85) begin
       s_axi_wvalid <= 1'b1;
       s_axi_wdata <= wr_all[wr_data_q[0]].beats[w_beat];
+      s_axi_wstrb <= wr_all[wr_data_q[0]].strbs[w_beat];
       s_axi_wlast <= (w_beat == 2 * wr_all[wr_data_q[0]].lines - 1);
     end
 
@@ -939,7 +1150,8 @@ module tb_io_path;
         fail($sformatf("write response for ID %0d with nothing open", s_axi_bid));
       end else begin
         int h = wr_open[hit];
-        if (s_axi_bresp != 2'b00) fail("write answered with an error");
+        if (s_axi_bresp != (wr_all[h].exp_err ? 2'b10 : 2'b00))
+          fail($sformatf("write ID %0d line %0h answered %0d", wr_all[h].id, wr_all[h].line, s_axi_bresp));
         foreach (wr_data_q[i]) if (wr_data_q[i] == h) fail("write response before its data");
         for (int l = 0; l < wr_all[h].lines; l++) line_wr_busy[wr_all[h].line + l] = line_wr_busy[wr_all[h].line + l] - 1;
         wr_open.delete(hit);
@@ -964,6 +1176,7 @@ module tb_io_path;
       pipe_co_alloc <= '0;
       pipe_co_release <= '0;
       pipe_co_valid <= '0;
+      pipe_res_vic_valid <= '0;
       xi_done_valid <= '0;
       pipe_io_ready <= '0;
       xi_job_ready_io <= '0;
@@ -1003,6 +1216,14 @@ module tb_io_path;
     pipe_res_trk = '0;
     pipe_res_code = '0;
     pipe_res_xi_vec = '0;
+    pipe_res_way = '0;
+    pipe_res_vic_valid = '0;
+    pipe_res_vic_line = '0;
+    pipe_res_vic_vec = '0;
+    pipe_dat_poison = '0;
+    pipe_co_poison = '0;
+    m_axi_ruser = '0;
+    s_axi_wstrb = '1;
     pipe_dat_valid = '0;
     pipe_tb_rd_en = '0;
     pipe_co_alloc = '0;
@@ -1027,6 +1248,11 @@ module tb_io_path;
     mode_rate = 40;
     mode_install_pct = 10;
     mode_evict_pct = 1;
+    mode_partial_pct = 0;
+    repeat (8000) @(posedge clk);
+
+    // writes with strobe holes, merged into hits and allocated on misses
+    mode_partial_pct = 40;
     repeat (20000) @(posedge clk);
 
     // drain the DMA traffic, then flush every cached line out to memory
@@ -1039,12 +1265,20 @@ module tb_io_path;
     begin
       int bad;
       bad = 0;
-      for (int k = 0; k < POOL; k++) if (mem_line(pool_line(k)) !== ref_line(pool_line(k))) bad = bad + 1;
+      for (int k = 0; k < POOL; k++) begin
+        bit mp;
+        mp = mem_p.exists(pool_line(k)) ? mem_p[pool_line(k)] : 1'b0;
+        if (mem_line(pool_line(k)) !== ref_line(pool_line(k)) || mp != ref_p(pool_line(k))) bad = bad + 1;
+      end
       if (bad != 0) fail($sformatf("%0d lines in memory differ from the model after the flush", bad));
     end
     $display("tb_io_path: %0d read and %0d write bursts, %0d hits, %0d misses, %0d XI jobs, %0d cast-outs, %0d released victims",
              n_rd, n_wr, n_hits, n_misses, n_xi, n_castouts, n_releases);
-    if (n_hits == 0 || n_misses == 0 || n_xi == 0 || n_castouts == 0) fail("a path was never taken");
+    $display("tb_io_path: %0d merges into hits (%0d poisoned), %0d allocations (%0d victim XIs), %0d fills, %0d poisoned reads, %0d skipped lines",
+             n_merge_hit, n_poison_merge, n_alloc, n_vic_xi, n_fill, n_poison_rd, n_skip);
+    if (n_hits == 0 || n_misses == 0 || n_xi == 0 || n_castouts == 0 || n_merge_hit == 0 || n_poison_merge == 0 ||
+        n_alloc == 0 || n_vic_xi == 0 || n_fill == 0 || n_poison_rd == 0 || n_skip == 0)
+      fail("a path was never taken");
     if (errors == 0) $display("tb_io_path: PASS");
     else $display("tb_io_path: FAIL with %0d errors", errors);
     if (errors != 0) $fatal(1);

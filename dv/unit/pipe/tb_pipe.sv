@@ -68,6 +68,8 @@ module tb_pipe;
   logic [3:0] io_pass_type = '0;
   line_t io_pass_line = '0;
   logic [CORES-1:0] io_pass_xi_vec = '0;
+  logic [3:0] io_pass_way = '0;
+  logic io_pass_merge = 1'b0;
   wire pipe_io_ready;
   logic fsnp_pass_valid = 1'b0;
   logic [5:0] fsnp_pass_trk = '0;
@@ -127,6 +129,7 @@ module tb_pipe;
   wire pipe_tb_rd_beat;
   logic [255:0] tb_rd_data = '0;
   logic tb_rd_poison = 1'b0;
+  logic [31:0] tb_rd_strb = '0;
   logic [LFC_TRK-1:0] lfc_act_valid = '0;
   logic [LFC_TRK*42-1:0] lfc_act_line = '0;
   logic [LFC_TRK-1:0] lfc_vic_valid = '0;
@@ -135,6 +138,8 @@ module tb_pipe;
   logic [LFC_TRK*4-1:0] lfc_pin_way = '0;
   logic [IO_TRK-1:0] io_act_valid = '0;
   logic [IO_TRK*42-1:0] io_act_line = '0;
+  logic [IO_TRK-1:0] io_vic_valid = '0;
+  logic [IO_TRK*42-1:0] io_vic_line = '0;
   logic [IO_TRK-1:0] io_pin_valid = '0;
   logic [IO_TRK*4-1:0] io_pin_way = '0;
   logic [CO_TRK-1:0] home_co_act_valid = '0;
@@ -293,11 +298,16 @@ module tb_pipe;
         o.xi_vec = vec & ~me;
       end else begin
         o.code = RC_GRANT;
-        o.state = st_ch(state) ? DS_IM_CX_CH : DS_IM_CX;
+        if (!(st_cx(state) && (vec & me) != 0)) o.state = st_ch(state) ? DS_IM_CX_CH : DS_IM_CX;
         o.vec = me;
         o.status = ST_GRANT_EX;
         o.beats = 2;
       end
+    end else if (cmd == CMD_FETCH_CEX && st_cx(state) && (vec & me) != 0) begin
+      // the owner asking again keeps the line as it is
+      o.code   = RC_GRANT;
+      o.status = ST_GRANT_EX;
+      o.beats  = 2;
     end else if (st_cx(state) && (vec & me) == 0) begin
       o.code = RC_XI;
       o.xi_vec = vec;
@@ -378,14 +388,17 @@ module tb_pipe;
   // TRACKER BUFFERS
   logic [255:0] tbuf_data[8][64][2];
   bit tbuf_poison[8][64];
+  logic [31:0] tbuf_strb[8][64][2];
 
   always @(posedge clk) begin
     if (pipe_tb_rd_en) begin
       tb_rd_data   <= tbuf_data[pipe_tb_rd_class][pipe_tb_rd_trk][pipe_tb_rd_beat];
       tb_rd_poison <= tbuf_poison[pipe_tb_rd_class][pipe_tb_rd_trk];
+      tb_rd_strb   <= tbuf_strb[pipe_tb_rd_class][pipe_tb_rd_trk][pipe_tb_rd_beat];
     end else begin
       tb_rd_data   <= 'x;
       tb_rd_poison <= 1'bx;
+      tb_rd_strb   <= 'x;
     end
   end
 
@@ -642,6 +655,11 @@ module tb_pipe;
 
   task automatic pass_io(int trk, int kind, line_t line, logic [CORES-1:0] xi_vec,
                          output int grant);
+    pass_io_merge(trk, kind, line, xi_vec, 1'b0, 0, grant);
+  endtask
+
+  task automatic pass_io_merge(int trk, int kind, line_t line, logic [CORES-1:0] xi_vec,
+                               bit merge, int way, output int grant);
     io_port.get(1);
     @(negedge clk);
     io_pass_valid = 1'b1;
@@ -649,6 +667,8 @@ module tb_pipe;
     io_pass_type = 4'(kind);
     io_pass_line = line;
     io_pass_xi_vec = xi_vec;
+    io_pass_merge = merge;
+    io_pass_way = 4'(way);
     #1;
     while (!pipe_io_ready) begin
       @(negedge clk);
@@ -976,6 +996,7 @@ module tb_pipe;
       if (t != self && lfc_act_valid[t] && lfc_act_line[t*42+:42] == line) return 1;
       if (t != self && lfc_vic_valid[t] && lfc_vic_line[t*42+:42] == line) return 1;
     end
+    for (int t = 0; t < IO_TRK; t++) if (io_vic_valid[t] && io_vic_line[t*42+:42] == line) return 1;
     return 0;
   endfunction
 
@@ -985,6 +1006,8 @@ module tb_pipe;
             lfc_act_line[t*42+:42]
         ) == set && lfc_pin_way[t*4+:4] == way)
       return 1;
+    for (int t = 0; t < IO_TRK; t++)
+    if (io_pin_valid[t] && set_of(io_act_line[t*42+:42]) == set && io_pin_way[t*4+:4] == way) return 1;
     return 0;
   endfunction
 
@@ -1038,10 +1061,11 @@ module tb_pipe;
     checks++;
     case (kind)
       PT_STORE: begin
-        if (owner) begin
+        // the owner of a line locked for a DMA write still stores until it takes the XI
+        if (owner || (hit && lines[line].state == DS_IOLOCK && (lines[line].vec & me) != 0)) begin
           for (int i = 0; i < 32; i++)
           if (mask[i]) lines[line].data[half*256+i*8+:8] = data[i*8+:8];
-          lines[line].state = DS_IM_CX_LC;
+          if (owner) lines[line].state = DS_IM_CX_LC;
           if (r.code !== RC_DONE)
             fail($sformatf("store by owner %0d to %h: code %0d", core, line, r.code));
         end else begin
@@ -1108,20 +1132,42 @@ module tb_pipe;
     end
   endtask
 
+  // A DMA write with the given strobes. A write with holes merges into a hit and allocates on
+  // a miss. Copies are invalidated first under IOLOCK.
+  int stat_io_merge;
+  int stat_io_alloc;
+
+  function automatic data_t merge_line(data_t old, logic [63:0] strb, data_t value);
+    for (int y = 0; y < 64; y++) if (strb[y]) old[y*8+:8] = value[y*8+:8];
+    return old;
+  endfunction
+
   task automatic op_io_write(int trk, line_t line);
+    logic [63:0] strb = '1;
+    if ($urandom_range(0, 1)) begin
+      strb = {$urandom(), $urandom()};
+      strb[$urandom_range(0, 63)] = 1'b0;
+    end
+    op_io_write_strb(trk, line, strb);
+  endtask
+
+  task automatic op_io_write_strb(int trk, line_t line, logic [63:0] strb);
     int grant;
     result_t r;
     data_t value;
     bit finish = 0;
+    bit merge = (strb != '1);
     logic [CORES-1:0] xi_vec = '0;
     for (int w = 0; w < 16; w++) value[w*32+:32] = $urandom();
     tbuf_data[PC_IO][trk][0] = value[255:0];
     tbuf_data[PC_IO][trk][1] = value[511:256];
+    tbuf_strb[PC_IO][trk][0] = strb[31:0];
+    tbuf_strb[PC_IO][trk][1] = strb[63:32];
     tbuf_poison[PC_IO][trk] = 0;
     io_act_valid[trk] = 1'b1;
     io_act_line[trk*42+:42] = line;
     forever begin
-      pass_io(trk, finish ? PT_FINISH : PT_IO_WRITE, line, xi_vec, grant);
+      pass_io_merge(trk, finish ? PT_FINISH : PT_IO_WRITE, line, xi_vec, merge, 0, grant);
       wait_result(PC_IO * 64 + trk, grant, r);
       if (r.code == RC_CONFLICT && protected_by_other(line, -1)) begin
         stat_conflict++;
@@ -1130,9 +1176,18 @@ module tb_pipe;
       end
       checks++;
       if (!lines.exists(line)) begin
-        if (r.code !== RC_MISS) fail($sformatf("I/O write miss %h: code %0d", line, r.code));
-        memory[line] = value;
-        break;
+        bit retry;
+        if (finish) fail($sformatf("line %h vanished under IOLOCK", line));
+        if (!merge) begin
+          if (r.code !== RC_MISS || r.vic_valid) fail($sformatf("I/O write miss %h: code %0d", line, r.code));
+          memory[line] = value;
+          mem_poison[line] = 2'b00;
+          break;
+        end
+        op_io_alloc(trk, line, strb, value, r, retry);
+        if (!retry) break;
+        repeat ($urandom_range(2, 8)) @(posedge clk);
+        continue;
       end
       if (finish) lines[line].vec = lines[line].vec & ~xi_vec;
       if (FABRIC != 0 && st_mc(lines[line].state)) begin
@@ -1146,21 +1201,139 @@ module tb_pipe;
               $sformatf(
               "I/O write %h with copies %b: code %0d xi %b", line, lines[line].vec, r.code, r.xi_vec
               ));
+        // only an exclusive owner keeps its bit under the lock
+        if (!st_cx(lines[line].state)) lines[line].vec = '0;
+        lines[line].state = DS_IOLOCK;
+        check_entry("I/O write lock", r, line);
         xi_vec = r.xi_vec;
         finish = 1;
         repeat ($urandom_range(1, 5)) @(posedge clk);
         continue;
       end
       if (r.code !== RC_DONE) fail($sformatf("I/O write %h: code %0d", line, r.code));
-      lines[line].state  = DS_IM_EX_CH;
-      lines[line].data   = value;
-      lines[line].poison = 2'b00;
+      lines[line].state = DS_IM_EX_CH;
+      lines[line].vec = '0;
+      if (merge) begin
+        int limit = cycle + 10;
+        stat_io_merge++;
+        lines[line].data = merge_line(lines[line].data, strb, value);
+        // the array beats report their poison on the tracker data port, and keep it
+        while (dat_beats[trk].size() < 2 && cycle < limit) @(posedge clk);
+        #1;
+        if (dat_beats[trk].size() < 2) begin
+          fail($sformatf("poison report of the merge into %h missing", line));
+        end else begin
+          xfer_t b0 = dat_beats[trk].pop_front();
+          xfer_t b1 = dat_beats[trk].pop_front();
+          checks++;
+          if (b0.cycle != grant + 6 || b1.cycle != grant + 7 || b0.beat || !b1.beat)
+            fail($sformatf("merge into %h reported at %0d,%0d", line, b0.cycle, b1.cycle));
+          if ({b1.poison, b0.poison} !== lines[line].poison)
+            fail($sformatf("merge into %h poison %b%b, model %b", line, b1.poison, b0.poison, lines[line].poison));
+        end
+      end else begin
+        lines[line].data = value;
+        lines[line].poison = 2'b00;
+      end
       check_entry("I/O write", r, line);
       // the buffer is read at P5 and P6, so it is kept until the write has left
       repeat (3) @(posedge clk);
       break;
     end
     io_act_valid[trk] = 1'b0;
+  endtask
+
+  // A write with strobe holes that missed: the victim is chosen as for a fetch, the line is
+  // merged over memory in the tracker buffer and installed IM_EX_CH.
+  task automatic op_io_alloc(int trk, line_t line, logic [63:0] strb, data_t value, result_t r,
+                             output bit retry);
+    int set = set_of(line);
+    int way;
+    int grant;
+    result_t f;
+    data_t fill;
+    bit vic_ch;
+    line_t vic;
+    retry = 0;
+    if (r.code == RC_NO_WAY) begin
+      retry = 1;
+      return;
+    end
+    if (r.code !== RC_MISS) begin
+      fail($sformatf("I/O write of %h absent from the model but code %0d", line, r.code));
+      return;
+    end
+    way = r.vic_way;
+    if (r.way !== r.vic_way) fail($sformatf("I/O miss way %0d victim way %0d", r.way, r.vic_way));
+    if (way >= WAYS || way_deleted[set][way] || pinned(set, way, -1))
+      fail($sformatf("I/O victim way %0d of set %0d is not available", way, set));
+    if (r.vic_valid !== way_used[set][way])
+      fail($sformatf("I/O victim valid %0b for way %0d of set %0d", r.vic_valid, way, set));
+    if (way_used[set][way]) begin
+      vic = way_line[set][way];
+      if (r.vic_line !== vic) fail($sformatf("I/O victim line %h, model %h", r.vic_line, vic));
+      if (r.vic_state !== lines[vic].state || r.vic_vec !== lines[vic].vec)
+        fail($sformatf("I/O victim %h state %0d vec %b, model %0d %b", vic, r.vic_state, r.vic_vec,
+                       lines[vic].state, lines[vic].vec));
+      io_vic_valid[trk] = 1'b1;
+      io_vic_line[trk*42+:42] = vic;
+    end
+    if (strict_victim) begin
+      int inv = -1;
+      bit [WAYS-1:0] avail;
+      for (int w = WAYS - 1; w >= 0; w--) begin
+        avail[w] = !way_deleted[set][w] && !pinned(set, w, -1);
+        if (!way_used[set][w] && avail[w]) inv = w;
+      end
+      if (inv >= 0 && inv != way)
+        fail($sformatf("I/O victim way %0d of set %0d, lowest invalid way is %0d", way, set, inv));
+      if (inv < 0 && plru_victim(set, avail) != way)
+        fail($sformatf("I/O victim way %0d of set %0d, pseudo-LRU names %0d", way, set,
+                       plru_victim(set, avail)));
+    end
+    io_pin_valid[trk] = 1'b1;
+    io_pin_way[trk*4+:4] = 4'(way);
+    stat_io_alloc++;
+
+    fill = merge_line(mem_data(line), strb, value);
+    tbuf_data[PC_IO][trk][0] = fill[255:0];
+    tbuf_data[PC_IO][trk][1] = fill[511:256];
+    tbuf_poison[PC_IO][trk] = mem_poison.exists(line) && mem_poison[line] != 0;
+    repeat ($urandom_range(2, 10)) @(posedge clk);
+    pass_io_merge(trk, PT_FILL, line, '0, 1'b1, way, grant);
+    wait_result(PC_IO * 64 + trk, grant, f);
+    checks++;
+    vic_ch = way_used[set][way] && st_ch(lines[way_line[set][way]].state);
+    if (f.code !== RC_FILLED) begin
+      fail($sformatf("I/O fill of %h into way %0d: code %0d", line, way, f.code));
+    end else begin
+      if (way_used[set][way]) begin
+        vic = way_line[set][way];
+        if (vic_ch) begin
+          stat_victim_ch++;
+          check_castout(grant, vic, lines[vic].data, lines[vic].poison);
+          memory[vic] = lines[vic].data;
+          mem_poison[vic] = lines[vic].poison;
+        end
+        lines.delete(vic);
+      end
+      lines[line].way = way;
+      lines[line].data = fill;
+      lines[line].poison = {2{tbuf_poison[PC_IO][trk]}};
+      lines[line].state = DS_IM_EX_CH;
+      lines[line].vec = '0;
+      plru_touch(set, way);
+      way_line[set][way] = line;
+      way_used[set][way] = 1;
+      check_entry("I/O fill", f, line);
+      repeat (3) @(posedge clk);
+    end
+    io_pin_valid[trk] = 1'b0;
+    if (io_vic_valid[trk]) begin
+      protect_end[io_vic_line[trk*42+:42]] = cycle;
+      protect_owner[io_vic_line[trk*42+:42]] = -2;
+    end
+    io_vic_valid[trk] = 1'b0;
   endtask
 
   // An answer from the tracker buffer with no directory change.
@@ -1403,6 +1576,63 @@ module tb_pipe;
     op_io_write(1, make_line(77, 9));
     op_io_read(0, make_line(77, 9));
 
+    // A DMA write with strobe holes to a line that a core owns. The line is IOLOCK while the
+    // owner's invalidate is out, the owner's store still lands, and the merge comes after it.
+    begin
+      line_t c = make_line(78, 11);
+      logic [63:0] strb = 64'h00ff_0000_f0f0_0001;
+      data_t value;
+      op_fetch(0, 1, CMD_FETCH_EX, c, 0);
+      for (int w = 0; w < 16; w++) value[w*32+:32] = $urandom();
+      tbuf_data[PC_IO][2][0] = value[255:0];
+      tbuf_data[PC_IO][2][1] = value[511:256];
+      tbuf_strb[PC_IO][2][0] = strb[31:0];
+      tbuf_strb[PC_IO][2][1] = strb[63:32];
+      tbuf_poison[PC_IO][2] = 0;
+      io_act_valid[2] = 1'b1;
+      io_act_line[2*42+:42] = c;
+      pass_io_merge(2, PT_IO_WRITE, c, '0, 1'b1, 0, grant);
+      wait_result(PC_IO * 64 + 2, grant, r);
+      checks++;
+      if (r.code !== RC_XI || r.xi_vec !== 4'b0010 || r.state !== DS_IOLOCK || r.vec !== 4'b0010)
+        fail($sformatf("DMA write to an owned line: code %0d xi %b state %0d vec %b", r.code, r.xi_vec,
+                       r.state, r.vec));
+      lines[c].state = DS_IOLOCK;
+      op_store(1, PT_STORE, c, 1'b0, 32'hffff_0000, {8{32'h1234_5678}});
+      op_store(2, PT_STORE, c, 1'b1, 32'hffff_ffff, '1);
+      // the lock alone turns a fetch away
+      io_act_valid[2] = 1'b0;
+      op_fetch_expect(0, 3, CMD_FETCH_RO, c, RC_CONFLICT);
+      io_act_valid[2] = 1'b1;
+      pass_io_merge(2, PT_FINISH, c, 4'b0010, 1'b1, 0, grant);
+      wait_result(PC_IO * 64 + 2, grant, r);
+      checks++;
+      if (r.code !== RC_DONE || r.state !== DS_IM_EX_CH || r.vec !== 4'b0000)
+        fail($sformatf("DMA write finish: code %0d state %0d vec %b", r.code, r.state, r.vec));
+      lines[c].state = DS_IM_EX_CH;
+      lines[c].vec = '0;
+      lines[c].data = merge_line(lines[c].data, strb, value);
+      repeat (4) @(posedge clk);
+      if (dat_beats[2].size() != 2) fail("merge poison report missing");
+      dat_beats[2].delete();
+      io_act_valid[2] = 1'b0;
+      op_fetch(0, 3, CMD_FETCH_RO, c, 0);
+    end
+    // read-only copies are invalidated under the lock with no bit kept
+    op_fetch(0, 0, CMD_FETCH_RO, make_line(81, 11), 0);
+    op_fetch(0, 2, CMD_FETCH_RO, make_line(81, 11), 0);
+    op_io_write_strb(2, make_line(81, 11), 64'hffff_ffff_0000_0000);
+    // a write with strobe holes that misses allocates, and a full one goes to memory
+    op_io_write_strb(3, make_line(79, 12), 64'hffff_0000_0000_ffff);
+    op_fetch(0, 2, CMD_FETCH_RO, make_line(79, 12), 0);
+    op_io_write_strb(3, make_line(82, 12), '1);
+    op_fetch(0, 2, CMD_FETCH_RO, make_line(82, 12), 0);
+    // the owner asking CEX again is granted exclusive with the line unchanged
+    op_fetch(0, 1, CMD_FETCH_EX, make_line(80, 12), 0);
+    op_store(1, PT_STORE, make_line(80, 12), 1'b1, 32'h0000_ff00, {8{32'h0bad_cafe}});
+    op_fetch(0, 1, CMD_FETCH_CEX, make_line(80, 12), 0);
+    if (lines[make_line(80, 12)].state !== DS_IM_CX_LC) fail("CEX from the owner changed the line");
+
     // misses from two trackers at once, whose fills meet at the tracker buffer port
     fork
       op_fetch(5, 1, CMD_FETCH_RO, make_line(72, 10), 0);
@@ -1579,8 +1809,8 @@ module tb_pipe;
     strict_victim = 1;
     for (int t = 0; t < 3 * (WAYS + 2); t++) pool.push_back(make_line(100 + t, t % 3));
     for (int n = 0; n < SEQ_OPS; n++) random_op(n % LFC_TRK, pool, 1);
-    $display("tb_pipe: sequential part done at cycle %0d, %0d checks, %0d changed victims", cycle,
-             checks, stat_victim_ch);
+    $display("tb_pipe: sequential part done at cycle %0d, %0d checks, %0d changed victims, %0d DMA merges, %0d DMA allocations",
+             cycle, checks, stat_victim_ch, stat_io_merge, stat_io_alloc);
 
     // concurrent agents, at most WAYS lines in a set so that no valid line is evicted
     rst_n = 1'b0;
