@@ -36,6 +36,7 @@ module bl2_lfc #(
     lfc_rep_xi_kind,
     lfc_rep_poison,
     lfc_rep_status,
+    lfc_rep_vic_rd,
     pipe_rep_ready,
     pipe_res_valid,
     pipe_res_class,
@@ -141,6 +142,7 @@ module bl2_lfc #(
   output wire lfc_rep_xi_kind;
   output wire lfc_rep_poison;
   output wire [BL2_STAT_W-1:0] lfc_rep_status;
+  output wire lfc_rep_vic_rd;
   input wire pipe_rep_ready;
   input wire pipe_res_valid;
   input wire [2:0] pipe_res_class;
@@ -223,6 +225,7 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] rep_xi_kind;
   wire [LFC_TRK-1:0] rep_poison;
   wire [LFC_TRK*BL2_STAT_W-1:0] rep_status;
+  wire [LFC_TRK-1:0] rep_vic_rd;
   wire [LFC_TRK-1:0] want_xi;
   wire [LFC_TRK*CORES-1:0] xi_vec;
   wire [LFC_TRK-1:0] xi_kind;
@@ -364,7 +367,7 @@ module bl2_lfc #(
   // a miss result goes straight to the memory read port in the same way.
   localparam integer NEW_W = TRK_W + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W;
   localparam integer REP_W = TRK_W + 4 + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W + WAY_W +
-      CORES + 2 + BL2_STAT_W;
+      CORES + 3 + BL2_STAT_W;
   localparam integer XI_W = TRK_W + CORES + 2 + BL2_LINE_W;
   localparam integer RD_W = TRK_W + BL2_LINE_W;
 
@@ -394,7 +397,8 @@ module bl2_lfc #(
         rep_xi_vec[gf*CORES+:CORES],
         rep_xi_kind[gf],
         rep_poison[gf],
-        rep_status[gf*BL2_STAT_W+:BL2_STAT_W]
+        rep_status[gf*BL2_STAT_W+:BL2_STAT_W],
+        rep_vic_rd[gf]
       };
       assign xi_fields[gf*XI_W+:XI_W] = {
         TRK_ID, xi_vec[gf*CORES+:CORES], xi_kind[gf], xi_ro[gf], xi_line[gf*BL2_LINE_W+:BL2_LINE_W]
@@ -524,7 +528,8 @@ module bl2_lfc #(
     lfc_rep_xi_vec,
     lfc_rep_xi_kind,
     lfc_rep_poison,
-    lfc_rep_status
+    lfc_rep_status,
+    lfc_rep_vic_rd
   } = rep_out;
   assign {xi_trk, lfc_xi_vec, lfc_xi_kind, lfc_xi_ro, lfc_xi_line} = xi_out;
   assign {rd_trk, home_rd_line} = rd_out;
@@ -683,6 +688,7 @@ module bl2_lfc #(
           .rep_xi_kind(rep_xi_kind[gt]),
           .rep_poison(rep_poison[gt]),
           .rep_status(rep_status[gt*BL2_STAT_W+:BL2_STAT_W]),
+          .rep_vic_rd(rep_vic_rd[gt]),
           .want_xi(want_xi[gt]),
           .xi_vec(xi_vec[gt*CORES+:CORES]),
           .xi_kind(xi_kind[gt]),

@@ -51,6 +51,7 @@ module bl2_lfc_trk #(
     rep_xi_kind,
     rep_poison,
     rep_status,
+    rep_vic_rd,
     want_xi,
     xi_vec,
     xi_kind,
@@ -134,6 +135,7 @@ module bl2_lfc_trk #(
   output wire rep_xi_kind;
   output wire rep_poison;
   output wire [BL2_STAT_W-1:0] rep_status;
+  output wire rep_vic_rd;
   output wire want_xi;
   output wire [CORES-1:0] xi_vec;
   output wire xi_kind;
@@ -177,6 +179,7 @@ module bl2_lfc_trk #(
   reg xi_wait_q;  // a posted job has not completed
   reg vic_valid_q;
   reg [BL2_LINE_W-1:0] vic_line_q;
+  reg vic_rd_q;  // fill books the bank for a victim read
   reg rd_need_q;
   reg [1:0] beats_q;
   reg poison_q;
@@ -190,6 +193,8 @@ module bl2_lfc_trk #(
       (res_code == RC_HOLD) || (res_code == RC_TAG_ERROR);
   wire vic_owned = (res_vic_state == DS_IM_CX) || (res_vic_state == DS_IM_CX_CH) ||
       (res_vic_state == DS_IM_CX_LC);
+  wire vic_changed = (res_vic_state == DS_IM_RO_CH) || (res_vic_state == DS_IM_MC_RO_CH) ||
+      (res_vic_state == DS_IM_EX_CH) || vic_owned;
   wire line_owned = (res_state == DS_IM_CX) || (res_state == DS_IM_CX_CH) ||
       (res_state == DS_IM_CX_LC);
   wire vic_xi = res_vic_valid && (res_vic_vec != {CORES{1'b0}});
@@ -214,6 +219,7 @@ module bl2_lfc_trk #(
       xi_wait_q <= 1'b0;
       vic_valid_q <= 1'b0;
       vic_line_q <= {BL2_LINE_W{1'b0}};
+      vic_rd_q <= 1'b0;
       rd_need_q <= 1'b0;
       beats_q <= 2'b00;
       poison_q <= 1'b0;
@@ -305,6 +311,9 @@ module bl2_lfc_trk #(
               way_valid_q <= 1'b1;
               vic_valid_q <= res_vic_valid;
               vic_line_q <= res_vic_line;
+              // Only a victim that is changed, or that its owner can still change by a store,
+              // needs its read booked.
+              vic_rd_q <= res_vic_valid && vic_changed;
               xi_vec_q <= res_vic_vec;
               xi_kind_q <= XI_INV;
               xi_ro_q <= !vic_owned;
@@ -318,6 +327,7 @@ module bl2_lfc_trk #(
               // Only a lookup gives up its claim on the line, so that a tracker of
               // another class that holds the line is not refused in turn.
               if ((res_code == RC_CONFLICT) && (type_q == PT_FETCH)) active_q <= 1'b0;
+              if ((type_q == PT_FILL) && (res_code == RC_HOLD)) vic_rd_q <= 1'b1;
 
               // A victim way that was deleted or locked before the fill is given up,
               // and a new lookup chooses another victim and reads memory again.
@@ -398,6 +408,7 @@ module bl2_lfc_trk #(
   assign rep_xi_kind = xi_kind_q;
   assign rep_poison = poison_q;
   assign rep_status = status_q;
+  assign rep_vic_rd = vic_rd_q;
 
   assign want_xi = ((state_q == S_XI) || (state_q == S_MISS)) && xi_need_q;
   assign xi_vec = xi_vec_q;

@@ -37,6 +37,7 @@ module bl2_pipe #(
     lfc_rep_xi_kind,
     lfc_rep_poison,
     lfc_rep_status,
+    lfc_rep_vic_rd,
     pipe_rep_ready,
     cif_st_valid,
     cif_st_core,
@@ -196,6 +197,7 @@ module bl2_pipe #(
   input wire lfc_rep_xi_kind;
   input wire lfc_rep_poison;
   input wire [2:0] lfc_rep_status;
+  input wire lfc_rep_vic_rd;
   output wire pipe_rep_ready;
   input wire cif_st_valid;
   input wire [3:0] cif_st_core;
@@ -371,6 +373,7 @@ module bl2_pipe #(
       .lfc_rep_xi_kind(lfc_rep_xi_kind),
       .lfc_rep_poison(lfc_rep_poison),
       .lfc_rep_status(lfc_rep_status),
+      .lfc_rep_vic_rd(lfc_rep_vic_rd),
       .pipe_rep_ready(pipe_rep_ready),
       .cif_st_valid(cif_st_valid),
       .cif_st_core(cif_st_core),

@@ -29,6 +29,7 @@ module bl2_pipe_arb #(
     lfc_rep_xi_kind,
     lfc_rep_poison,
     lfc_rep_status,
+    lfc_rep_vic_rd,
     pipe_rep_ready,
     cif_st_valid,
     cif_st_core,
@@ -114,6 +115,7 @@ module bl2_pipe_arb #(
   input wire lfc_rep_xi_kind;
   input wire lfc_rep_poison;
   input wire [2:0] lfc_rep_status;
+  input wire lfc_rep_vic_rd;  // fill books the victim read
   output wire pipe_rep_ready;
   input wire cif_st_valid;
   input wire [3:0] cif_st_core;
@@ -275,7 +277,7 @@ module bl2_pipe_arb #(
         cand[PC_REPASS][PF_SPENT] = 1'b1;
       end
       PT_FILL: begin
-        cand[PC_REPASS][PF_BANK_MASK+:4] = 4'b1111;
+        cand[PC_REPASS][PF_BANK_MASK+:4] = lfc_rep_vic_rd ? 4'b1111 : 4'b1100;
         cand[PC_REPASS][PF_CLAIM+:3] = 3'b011;
         cand[PC_REPASS][PF_TB] = 1'b1;
         cand[PC_REPASS][PF_SPENT] = 1'b1;

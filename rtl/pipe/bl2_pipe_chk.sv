@@ -115,11 +115,14 @@ module bl2_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (stage_valid[3] && fill_p3) |-> (match_p3 == {WAYS{1'b0}}))
   else $error("bl2_pipe: fill of a line that is already present");
 
-  // A re-pass checked the port at P0, so only a first pass can be told to come back.
+  // A re-pass checked the port at P0, so only a first pass can be told to come back, and a
+  // fill that finds a changed victim whose read it did not book.
   a_hold_first_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pipe_res_valid && pipe_res_code == RC_HOLD) |-> (pipe_res_class == PC_NEW))
-  else $error("bl2_pipe: a pass other than a first pass was held at P3");
+    (pipe_res_valid && pipe_res_code == RC_HOLD) |->
+        ((pipe_res_class == PC_NEW) ||
+         ((pass_p4[PF_TYPE+:4] == PT_FILL) && !pass_p4[PF_BANK_MASK])))
+  else $error("bl2_pipe: a pass other than a first pass or an unbooked fill was held at P3");
 
 endmodule
 

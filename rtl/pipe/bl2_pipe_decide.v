@@ -348,6 +348,22 @@ module bl2_pipe_decide #(
               dec_rsp_tb = 1'b0;
             end
             if (pass_poison && (dec_rsp_beats == 2'd2)) dec_rsp_status = ST_POISON;
+
+            // A changed victim whose read was not booked at P0 makes the fill pass again with
+            // the read booked, because the bank may be taken at the read offsets.
+            if (is_changed(way_state) && !pass_rd_booked) begin
+              dec_code = RC_HOLD;
+              dec_we = 1'b0;
+              dec_new_tag = 1'b0;
+              dec_vic_valid = 1'b0;
+              dec_co_out = 1'b0;
+              dec_co_release = 1'b1;
+              dec_rd_line = 1'b0;
+              dec_wr_tb = 1'b0;
+              dec_plru_touch = 1'b0;
+              dec_rsp_tb = 1'b0;
+              dec_rsp_beats = 2'd0;
+            end
           end
         end
 

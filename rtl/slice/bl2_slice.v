@@ -216,6 +216,7 @@ module bl2_slice #(
   wire lfc_rep_xi_kind;
   wire lfc_rep_poison;
   wire [BL2_STAT_W-1:0] lfc_rep_status;
+  wire lfc_rep_vic_rd;
   wire pipe_rep_ready;
   wire io_pass_valid;
   wire [IO_W-1:0] io_pass_trk;
@@ -420,6 +421,7 @@ module bl2_slice #(
       .lfc_rep_xi_kind(lfc_rep_xi_kind),
       .lfc_rep_poison(lfc_rep_poison),
       .lfc_rep_status(lfc_rep_status),
+      .lfc_rep_vic_rd(lfc_rep_vic_rd),
       .pipe_rep_ready(pipe_rep_ready),
       .cif_st_valid(cif_st_valid),
       .cif_st_core(cif_st_core),
@@ -556,6 +558,7 @@ module bl2_slice #(
       .lfc_rep_xi_kind(lfc_rep_xi_kind),
       .lfc_rep_poison(lfc_rep_poison),
       .lfc_rep_status(lfc_rep_status),
+      .lfc_rep_vic_rd(lfc_rep_vic_rd),
       .pipe_rep_ready(pipe_rep_ready),
       .pipe_res_valid(pipe_res_valid),
       .pipe_res_class(pipe_res_class),
