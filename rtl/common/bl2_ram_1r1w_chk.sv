@@ -18,23 +18,23 @@ module bl2_ram_1r1w_chk #(
 
   // ACCESS
   a_no_x_en :
-  assert property (@(posedge clk) disable iff (!first_edge_seen) !$isunknown({re, we}))
+  assert property (@(posedge clk) first_edge_seen |-> !$isunknown({re, we}))
   else $error("bl2_ram_1r1w: unknown enable");
 
   a_no_x_raddr :
-  assert property (@(posedge clk) disable iff (!first_edge_seen) re |-> !$isunknown(raddr))
+  assert property (@(posedge clk) first_edge_seen && re |-> !$isunknown(raddr))
   else $error("bl2_ram_1r1w: unknown read address");
 
   a_no_x_waddr :
-  assert property (@(posedge clk) disable iff (!first_edge_seen) we |-> !$isunknown(waddr))
+  assert property (@(posedge clk) first_edge_seen && we |-> !$isunknown(waddr))
   else $error("bl2_ram_1r1w: unknown write address");
 
   a_raddr_range :
-  assert property (@(posedge clk) disable iff (!first_edge_seen) re |-> int'(raddr) < DEPTH)
+  assert property (@(posedge clk) first_edge_seen && re |-> int'(raddr) < DEPTH)
   else $error("bl2_ram_1r1w: read address %0d outside depth %0d", raddr, DEPTH);
 
   a_waddr_range :
-  assert property (@(posedge clk) disable iff (!first_edge_seen) we |-> int'(waddr) < DEPTH)
+  assert property (@(posedge clk) first_edge_seen && we |-> int'(waddr) < DEPTH)
   else $error("bl2_ram_1r1w: write address %0d outside depth %0d", waddr, DEPTH);
 
 endmodule

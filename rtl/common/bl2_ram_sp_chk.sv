@@ -17,15 +17,15 @@ module bl2_ram_sp_chk #(
 
   // ACCESS
   a_no_x_en :
-  assert property (@(posedge clk) disable iff (!first_edge_seen) !$isunknown(en))
+  assert property (@(posedge clk) first_edge_seen |-> !$isunknown(en))
   else $error("bl2_ram_sp: unknown enable");
 
   a_no_x_cmd :
-  assert property (@(posedge clk) disable iff (!first_edge_seen) en |-> !$isunknown({we, addr}))
+  assert property (@(posedge clk) first_edge_seen && en |-> !$isunknown({we, addr}))
   else $error("bl2_ram_sp: unknown write enable or address");
 
   a_addr_range :
-  assert property (@(posedge clk) disable iff (!first_edge_seen) en |-> int'(addr) < DEPTH)
+  assert property (@(posedge clk) first_edge_seen && en |-> int'(addr) < DEPTH)
   else $error("bl2_ram_sp: address %0d outside depth %0d", addr, DEPTH);
 
 endmodule
