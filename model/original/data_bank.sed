@@ -1,0 +1,1 @@
+/^function data_bank_hold/,/^end;/s/^  return bank_meets(x);$/  return false;/

@@ -1,0 +1,1 @@
+/^function clears_fv_locally/,/^end;/s/^  return true;$/  return false;/
