@@ -1,0 +1,244 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+DV_DIR = Path(__file__).resolve().parent
+REPO_DIR = DV_DIR.parent
+
+BUILDS = {
+    "mp": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": []},
+    "up": {"top": "tb_top", "dut": "bl2_up_top", "rtl": "rtl/bl2_up.f", "defines": ["BL2_TB_UP"]},
+    "mp_full": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_TB_FULL"]},
+    "selftest": {"top": "tb_bfm_selftest", "dut": None, "rtl": None, "defines": []},
+}
+
+# Concurrent assertions of the units, bound into the design for every top-level run. The file
+# lists are read with paths relative to themselves.
+CHECKERS = "rtl/bl2_chk.f"
+
+FIGURE = re.compile(r"^figure (\S+): measured (-?\d+) (\S+), target (\d+)")
+
+
+def known_build(build):
+    """A top-level build, unit:LIST:TOP for a unit testbench, or script:PATH for a checker."""
+    if build in BUILDS:
+        return True
+    parts = build.split(":")
+    return (parts[0] == "unit" and len(parts) == 3) or (parts[0] == "script" and len(parts) == 2)
+
+
+def read_tests(path):
+    tests = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 3 or not known_build(fields[1]) or not fields[2].isdigit():
+            sys.exit(f"{path}:{number}: expected 'name build seed [options]', got '{raw}'")
+        options = fields[3:]
+        tests.append({
+            "name": fields[0],
+            "build": fields[1],
+            "seed": int(fields[2]),
+            "randinit": "randinit" in options,
+            "plusargs": [o for o in options if o.startswith("+")],
+        })
+        unknown = [o for o in options if o != "randinit" and not o.startswith("+")]
+        if unknown:
+            sys.exit(f"{path}:{number}: unknown options {unknown}")
+    names = [t["name"] for t in tests]
+    duplicates = sorted({n for n in names if names.count(n) > 1})
+    if duplicates:
+        sys.exit(f"{path}: duplicate test names {duplicates}")
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if not path.exists():
+        return known
+    for raw in path.read_text().splitlines():
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        known[name] = reason.strip()
+    return known
+
+
+def sim_words(name):
+    value = os.environ.get(name, "").strip()
+    if not value:
+        raise RuntimeError(f"{name} is not set; run through make so that the simulator command is defined")
+    return value
+
+
+def command(test):
+    """Build the simulator command from the words that the make include exports."""
+    kind = test["build"].split(":")
+    if kind[0] == "script":
+        script = REPO_DIR / kind[1]
+        if not script.exists():
+            raise FileNotFoundError(f"script {kind[1]} is missing")
+        return [sys.executable, str(script)]
+    if kind[0] == "unit":
+        unit_list = REPO_DIR / kind[1]
+        if not unit_list.exists():
+            raise FileNotFoundError(f"file list {kind[1]} is missing")
+        return (shlex.split(sim_words("SIM")) +
+                [sim_words("SIM_LIST_OPT"), str(unit_list), sim_words("SIM_TOP_OPT"), kind[2],
+                 sim_words("SIM_SEED_OPT"), str(test["seed"])] + test["plusargs"])
+    build = BUILDS[test["build"]]
+    argv = shlex.split(sim_words("SIM"))
+    argv += [sim_words("SIM_TOP_OPT"), build["top"], sim_words("SIM_SEED_OPT"), str(test["seed"])]
+    define = sim_words("SIM_DEFINE_OPT")
+    argv += [define + name for name in build["defines"]]
+    lists = []
+    if build["rtl"]:
+        lists += [REPO_DIR / build["rtl"], REPO_DIR / CHECKERS, DV_DIR / "tb" / "tb.f"]
+    else:
+        lists += [DV_DIR / "tb" / "selftest.f"]
+    for path in lists:
+        if not path.exists():
+            raise FileNotFoundError(f"file list {path.relative_to(REPO_DIR)} is missing")
+        argv += [sim_words("SIM_LIST_OPT"), str(path)]
+    if test["randinit"]:
+        template = sim_words("SIM_RANDINIT")
+        argv += shlex.split(template.format(seed=test["seed"], dut=build["dut"]))
+    plusargs = [f"+seed={test['seed']}"] + test["plusargs"]
+    if not any(p.startswith("+TEST=") for p in plusargs):
+        plusargs.insert(0, f"+TEST={test['name'].split('.')[0]}")
+    return argv + plusargs
+
+
+def run_one(test, work_dir, timeout):
+    started = time.time()
+    result = {"test": test, "status": "FAIL", "reason": "", "figures": [], "seconds": 0.0}
+    log = work_dir / f"{test['name']}.log"
+    try:
+        argv = command(test)
+    except (RuntimeError, FileNotFoundError, KeyError, IndexError) as error:
+        result["reason"] = str(error)
+        return result
+    try:
+        done = subprocess.run(argv, cwd=REPO_DIR, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              stdin=subprocess.DEVNULL, timeout=timeout, text=True, errors="replace")
+        output = done.stdout
+        exit_code = done.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        log.write_text(output)
+        result["reason"] = f"wall-clock time-out after {timeout} s"
+        result["seconds"] = time.time() - started
+        return result
+    except OSError as error:
+        result["reason"] = f"simulator could not start: {error}"
+        return result
+    log.write_text(output)
+    result["seconds"] = time.time() - started
+    lines = output.splitlines()
+    for line in lines:
+        match = FIGURE.match(line.strip())
+        if match:
+            result["figures"].append(match.groups())
+    kind = test["build"].split(":")
+    if kind[0] == "unit":
+        # unit testbenches close with "<top>: PASS" and report failures with FAIL or ERROR
+        passed = any(l.strip().startswith(f"{kind[2]}: PASS") for l in lines)
+        failed = any("FAIL" in l or "ERROR" in l for l in lines)
+    elif kind[0] == "script":
+        passed = True
+        failed = False
+    else:
+        passed = any(l.strip() == "TEST PASSED" for l in lines)
+        failed = any(l.strip().startswith("TEST FAILED") for l in lines)
+    if exit_code != 0:
+        result["reason"] = f"exit status {exit_code}"
+    elif passed and failed:
+        result["reason"] = "both a pass and a failure reported"
+    elif failed:
+        result["reason"] = "failure reported"
+    elif not passed:
+        result["reason"] = "no pass line"
+    else:
+        result["status"] = "PASS"
+    if result["status"] == "FAIL":
+        first_error = next((l for l in lines if "error" in l.lower()), "")
+        if first_error:
+            result["reason"] += f": {first_error.strip()[:160]}"
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the test list and report each test as passed, failed or known.")
+    parser.add_argument("--tests", default=str(DV_DIR / "tests" / "tests.txt"))
+    parser.add_argument("--known", default=str(DV_DIR / "known_issues.txt"))
+    parser.add_argument("--work", default=os.environ.get("DV_WORK", str(REPO_DIR / "build" / "dv")))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("DV_TIMEOUT", "900")))
+    parser.add_argument("--only", default="", help="comma-separated test names")
+    args = parser.parse_args()
+
+    tests = read_tests(Path(args.tests))
+    known = read_known(Path(args.known))
+    if args.only:
+        wanted = set(args.only.split(","))
+        missing = wanted - {t["name"] for t in tests}
+        if missing:
+            sys.exit(f"no such tests: {sorted(missing)}")
+        tests = [t for t in tests if t["name"] in wanted]
+    work_dir = Path(args.work)
+    work_dir.mkdir(parents=True, exist_ok=True)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, work_dir, args.timeout) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            test = result["test"]
+            tag = result["status"]
+            if tag == "FAIL" and test["name"] in known:
+                tag = "KNOWN"
+            result["tag"] = tag
+            detail = f" ({result['reason']})" if result["reason"] else ""
+            print(f"{tag:5} {test['name']} [{test['build']}, seed {test['seed']}] "
+                  f"{result['seconds']:.1f} s{detail}", flush=True)
+            results.append(result)
+
+    figures = [(r["test"]["name"], f) for r in results for f in r["figures"]]
+    if figures:
+        print("\nmeasured figures")
+        for name, (figure, measured, unit, target) in sorted(figures):
+            print(f"  {figure:22} measured {measured:>6} {unit:7} target {target:>4}  ({name})")
+
+    ran = {r["test"]["name"] for r in results}
+    not_run = sorted(n for n in known if n not in ran and not args.only)
+    known_passing = sorted(r["test"]["name"] for r in results if r["tag"] == "PASS" and r["test"]["name"] in known)
+    for name in known_passing:
+        print(f"note: {name} is listed as a known issue but passed")
+    for name in not_run:
+        print(f"error: {name} is listed as a known issue but did not run")
+
+    passed = sum(1 for r in results if r["tag"] == "PASS")
+    failed = sum(1 for r in results if r["tag"] == "FAIL")
+    known_failed = [r for r in results if r["tag"] == "KNOWN"]
+    print(f"\nknown failures: {len(known_failed)}")
+    for r in known_failed:
+        print(f"  {r['test']['name']}: {known[r['test']['name']]}")
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed or not_run or not results else 0)
+
+
+if __name__ == "__main__":
+    main()

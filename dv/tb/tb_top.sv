@@ -1,0 +1,552 @@
+module tb_top;
+
+  import bl2_tb_pkg::*;
+
+`include "bl2_regs.vh"
+
+  // BUILD
+  // The default build is reduced to 64 sets per slice so that the init sweep and the
+  // set-conflict tests stay short. BL2_TB_FULL runs the full 4096 sets.
+`ifdef BL2_TB_FULL
+  localparam int SETS = 4096;
+`else
+  localparam int SETS = 64;
+`endif
+  localparam int CORES = 16;
+  localparam int SLICES = 4;
+  localparam int WAYS = 16;
+  localparam int LFC_TRK = 48;
+`ifdef BL2_TB_UP
+  localparam int AXIS_PORTS = 2;
+  localparam string BUILD = "UP";
+`else
+  localparam int AXIS_PORTS = 1;
+  localparam int LINKS = 3;
+  localparam string BUILD = "MP";
+`endif
+  localparam int SET_W = $clog2(SETS);
+  localparam int SLICE_W = $clog2(SLICES);
+  localparam int ID_W = BL2_AXIS_ID_W;
+
+  // Lines used by the tests start here, well inside the configured legal range.
+  localparam line_t BASE_LINE = 42'h000_0010_0000;
+  localparam line_t ADDR_HI_LINE = 42'h000_4000_0000;
+
+  // CLOCK AND RESET
+  // Reset starts high and falls at time 1, before the first clock edge at time 3, so that
+  // every flop sees the falling edge after the start state (X or random) is in place.
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycle;
+
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
+  always @(posedge clk) cycle++;
+
+  // CORE PORTS
+  logic [CORES-1:0] core_req_valid;
+  logic [CORES-1:0] core_req_ready;
+  logic [CORES*BL2_CMD_W-1:0] core_req_cmd;
+  logic [CORES*BL2_TAG_W-1:0] core_req_tag;
+  logic [CORES*BL2_PA_W-1:0] core_req_addr;
+  logic [CORES*BL2_BEAT_BYTES-1:0] core_req_mask;
+  logic [CORES*BL2_BEAT_W-1:0] core_req_data;
+  logic [CORES*SLICES-1:0] core_crd_fetch;
+  logic [CORES*SLICES-1:0] core_crd_store;
+  logic [CORES-1:0] core_rsp_valid;
+  logic [CORES-1:0] core_rsp_ready;
+  logic [CORES*BL2_TAG_W-1:0] core_rsp_tag;
+  logic [CORES*BL2_STAT_W-1:0] core_rsp_status;
+  logic [CORES-1:0] core_rsp_beat;
+  logic [CORES*BL2_BEAT_W-1:0] core_rsp_data;
+  logic [CORES-1:0] core_xi_valid;
+  logic [CORES-1:0] core_xi_ready;
+  logic [CORES*BL2_XI_ID_W-1:0] core_xi_id;
+  logic [CORES-1:0] core_xi_kind;
+  logic [CORES*BL2_LINE_W-1:0] core_xi_line;
+  logic [CORES-1:0] core_xia_valid;
+  logic [CORES*BL2_XI_ID_W-1:0] core_xia_id;
+  logic [CORES-1:0] core_progress;
+
+  // AXI MASTER TO MEMORY
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [BL2_AXIM_ID_W-1:0] m_axi_awid;
+  logic [BL2_AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [BL2_AXI_DATA_W-1:0] m_axi_wdata;
+  logic [BL2_AXI_STRB_W-1:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic [BL2_AXI_USER_W-1:0] m_axi_wuser;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [BL2_AXIM_ID_W-1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [BL2_AXIM_ID_W-1:0] m_axi_arid;
+  logic [BL2_AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [BL2_AXIM_ID_W-1:0] m_axi_rid;
+  logic [BL2_AXI_DATA_W-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic [BL2_AXI_USER_W-1:0] m_axi_ruser;
+  logic mem_progress;
+
+  // AXI SLAVES FOR DMA
+  logic [AXIS_PORTS-1:0] s_axi_awvalid;
+  logic [AXIS_PORTS-1:0] s_axi_awready;
+  logic [AXIS_PORTS*ID_W-1:0] s_axi_awid;
+  logic [AXIS_PORTS*BL2_AXI_ADDR_W-1:0] s_axi_awaddr;
+  logic [AXIS_PORTS*8-1:0] s_axi_awlen;
+  logic [AXIS_PORTS*3-1:0] s_axi_awsize;
+  logic [AXIS_PORTS*2-1:0] s_axi_awburst;
+  logic [AXIS_PORTS-1:0] s_axi_wvalid;
+  logic [AXIS_PORTS-1:0] s_axi_wready;
+  logic [AXIS_PORTS*BL2_AXI_DATA_W-1:0] s_axi_wdata;
+  logic [AXIS_PORTS*BL2_AXI_STRB_W-1:0] s_axi_wstrb;
+  logic [AXIS_PORTS-1:0] s_axi_wlast;
+  logic [AXIS_PORTS-1:0] s_axi_bvalid;
+  logic [AXIS_PORTS-1:0] s_axi_bready;
+  logic [AXIS_PORTS*ID_W-1:0] s_axi_bid;
+  logic [AXIS_PORTS*2-1:0] s_axi_bresp;
+  logic [AXIS_PORTS-1:0] s_axi_arvalid;
+  logic [AXIS_PORTS-1:0] s_axi_arready;
+  logic [AXIS_PORTS*ID_W-1:0] s_axi_arid;
+  logic [AXIS_PORTS*BL2_AXI_ADDR_W-1:0] s_axi_araddr;
+  logic [AXIS_PORTS*8-1:0] s_axi_arlen;
+  logic [AXIS_PORTS*3-1:0] s_axi_arsize;
+  logic [AXIS_PORTS*2-1:0] s_axi_arburst;
+  logic [AXIS_PORTS-1:0] s_axi_rvalid;
+  logic [AXIS_PORTS-1:0] s_axi_rready;
+  logic [AXIS_PORTS*ID_W-1:0] s_axi_rid;
+  logic [AXIS_PORTS*BL2_AXI_DATA_W-1:0] s_axi_rdata;
+  logic [AXIS_PORTS*2-1:0] s_axi_rresp;
+  logic [AXIS_PORTS-1:0] s_axi_rlast;
+  logic [AXIS_PORTS*BL2_AXI_USER_W-1:0] s_axi_ruser;
+  logic [AXIS_PORTS-1:0] dma_progress;
+
+  // APB AND INTERRUPTS
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [BL2_APB_ADDR_W-1:0] apb_paddr;
+  logic [BL2_APB_DATA_W-1:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [BL2_APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq_error;
+  logic irq_fatal;
+
+  logic [BL2_DIE_W-1:0] die_id = '0;
+
+  // DEVICE UNDER TEST
+`ifdef BL2_TB_UP
+  bl2_up_top #(
+      .CORES(CORES),
+      .SLICES(SLICES),
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .AXIS_PORTS(AXIS_PORTS),
+      .LFC_TRK(LFC_TRK)
+  ) u_dut (
+`else
+  // Fabric tests come later. The links stay disabled and their receive inputs idle,
+  // so every miss in this build is served from local memory.
+  logic [LINKS-1:0] lnk_tx_r1_valid;
+  logic [LINKS*47-1:0] lnk_tx_r1_hdr;
+  logic [LINKS*BL2_BEAT_W-1:0] lnk_tx_r1_data;
+  logic [LINKS*32-1:0] lnk_tx_r1_ecc;
+  logic [LINKS-1:0] lnk_tx_r2_valid;
+  logic [LINKS*47-1:0] lnk_tx_r2_hdr;
+  logic [LINKS*64-1:0] lnk_tx_r2_data;
+
+  bl2_mp_top #(
+      .CORES(CORES),
+      .SLICES(SLICES),
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .LINKS(LINKS),
+      .AXIS_PORTS(AXIS_PORTS),
+      .LFC_TRK(LFC_TRK)
+  ) u_dut (
+      .lnk_tx_r1_valid(lnk_tx_r1_valid),
+      .lnk_tx_r1_hdr(lnk_tx_r1_hdr),
+      .lnk_tx_r1_data(lnk_tx_r1_data),
+      .lnk_tx_r1_ecc(lnk_tx_r1_ecc),
+      .lnk_tx_r2_valid(lnk_tx_r2_valid),
+      .lnk_tx_r2_hdr(lnk_tx_r2_hdr),
+      .lnk_tx_r2_data(lnk_tx_r2_data),
+      .lnk_rx_r1_valid('0),
+      .lnk_rx_r1_hdr('0),
+      .lnk_rx_r1_data('0),
+      .lnk_rx_r1_ecc('0),
+      .lnk_rx_r2_valid('0),
+      .lnk_rx_r2_hdr('0),
+      .lnk_rx_r2_data('0),
+`endif
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_id(die_id),
+      .core_req_valid(core_req_valid),
+      .core_req_ready(core_req_ready),
+      .core_req_cmd(core_req_cmd),
+      .core_req_tag(core_req_tag),
+      .core_req_addr(core_req_addr),
+      .core_req_mask(core_req_mask),
+      .core_req_data(core_req_data),
+      .core_crd_fetch(core_crd_fetch),
+      .core_crd_store(core_crd_store),
+      .core_rsp_valid(core_rsp_valid),
+      .core_rsp_ready(core_rsp_ready),
+      .core_rsp_tag(core_rsp_tag),
+      .core_rsp_status(core_rsp_status),
+      .core_rsp_beat(core_rsp_beat),
+      .core_rsp_data(core_rsp_data),
+      .core_xi_valid(core_xi_valid),
+      .core_xi_ready(core_xi_ready),
+      .core_xi_id(core_xi_id),
+      .core_xi_kind(core_xi_kind),
+      .core_xi_line(core_xi_line),
+      .core_xia_valid(core_xia_valid),
+      .core_xia_id(core_xia_id),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wuser(m_axi_wuser),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_ruser(m_axi_ruser),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_ruser(s_axi_ruser),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .irq_error(irq_error),
+      .irq_fatal(irq_fatal)
+  );
+
+  // CORE BFMS
+  for (genvar c = 0; c < CORES; c++) begin : g_core
+    bl2_core_bfm #(
+        .CORE_ID(c),
+        .SLICES(SLICES),
+        .FETCH_CREDITS(BL2_DEF_FETCH_CREDITS),
+        .STORE_CREDITS(BL2_DEF_STORE_CREDITS)
+    ) u_bfm (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req_valid(core_req_valid[c]),
+        .req_ready(core_req_ready[c]),
+        .req_cmd(core_req_cmd[c*BL2_CMD_W +: BL2_CMD_W]),
+        .req_tag(core_req_tag[c*BL2_TAG_W +: BL2_TAG_W]),
+        .req_addr(core_req_addr[c*BL2_PA_W +: BL2_PA_W]),
+        .req_mask(core_req_mask[c*BL2_BEAT_BYTES +: BL2_BEAT_BYTES]),
+        .req_data(core_req_data[c*BL2_BEAT_W +: BL2_BEAT_W]),
+        .crd_fetch(core_crd_fetch[c*SLICES +: SLICES]),
+        .crd_store(core_crd_store[c*SLICES +: SLICES]),
+        .rsp_valid(core_rsp_valid[c]),
+        .rsp_ready(core_rsp_ready[c]),
+        .rsp_tag(core_rsp_tag[c*BL2_TAG_W +: BL2_TAG_W]),
+        .rsp_status(core_rsp_status[c*BL2_STAT_W +: BL2_STAT_W]),
+        .rsp_beat(core_rsp_beat[c]),
+        .rsp_data(core_rsp_data[c*BL2_BEAT_W +: BL2_BEAT_W]),
+        .xi_valid(core_xi_valid[c]),
+        .xi_ready(core_xi_ready[c]),
+        .xi_id(core_xi_id[c*BL2_XI_ID_W +: BL2_XI_ID_W]),
+        .xi_kind(core_xi_kind[c]),
+        .xi_line(core_xi_line[c*BL2_LINE_W +: BL2_LINE_W]),
+        .xia_valid(core_xia_valid[c]),
+        .xia_id(core_xia_id[c*BL2_XI_ID_W +: BL2_XI_ID_W]),
+        .progress(core_progress[c])
+    );
+  end
+
+  // MEMORY
+  bl2_axi_mem #(
+      .ID_W(BL2_AXIM_ID_W),
+      .READ_LATENCY(120)
+  ) u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid(m_axi_awid),
+      .awaddr(m_axi_awaddr),
+      .awlen(m_axi_awlen),
+      .awsize(m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .wvalid(m_axi_wvalid),
+      .wready(m_axi_wready),
+      .wdata(m_axi_wdata),
+      .wstrb(m_axi_wstrb),
+      .wlast(m_axi_wlast),
+      .wuser(m_axi_wuser),
+      .bvalid(m_axi_bvalid),
+      .bready(m_axi_bready),
+      .bid(m_axi_bid),
+      .bresp(m_axi_bresp),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid(m_axi_arid),
+      .araddr(m_axi_araddr),
+      .arlen(m_axi_arlen),
+      .arsize(m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .rvalid(m_axi_rvalid),
+      .rready(m_axi_rready),
+      .rid(m_axi_rid),
+      .rdata(m_axi_rdata),
+      .rresp(m_axi_rresp),
+      .rlast(m_axi_rlast),
+      .ruser(m_axi_ruser),
+      .progress(mem_progress)
+  );
+
+  // DMA MASTERS
+  for (genvar p = 0; p < AXIS_PORTS; p++) begin : g_dma
+    bl2_dma_bfm #(
+        .PORT(p),
+        .ID_W(ID_W),
+        .MAX_READS(BL2_AXIS_RD_OUT),
+        .MAX_WRITES(BL2_AXIS_WR_OUT)
+    ) u_bfm (
+        .clk(clk),
+        .rst_n(rst_n),
+        .awvalid(s_axi_awvalid[p]),
+        .awready(s_axi_awready[p]),
+        .awid(s_axi_awid[p*ID_W +: ID_W]),
+        .awaddr(s_axi_awaddr[p*BL2_AXI_ADDR_W +: BL2_AXI_ADDR_W]),
+        .awlen(s_axi_awlen[p*8 +: 8]),
+        .awsize(s_axi_awsize[p*3 +: 3]),
+        .awburst(s_axi_awburst[p*2 +: 2]),
+        .wvalid(s_axi_wvalid[p]),
+        .wready(s_axi_wready[p]),
+        .wdata(s_axi_wdata[p*BL2_AXI_DATA_W +: BL2_AXI_DATA_W]),
+        .wstrb(s_axi_wstrb[p*BL2_AXI_STRB_W +: BL2_AXI_STRB_W]),
+        .wlast(s_axi_wlast[p]),
+        .bvalid(s_axi_bvalid[p]),
+        .bready(s_axi_bready[p]),
+        .bid(s_axi_bid[p*ID_W +: ID_W]),
+        .bresp(s_axi_bresp[p*2 +: 2]),
+        .arvalid(s_axi_arvalid[p]),
+        .arready(s_axi_arready[p]),
+        .arid(s_axi_arid[p*ID_W +: ID_W]),
+        .araddr(s_axi_araddr[p*BL2_AXI_ADDR_W +: BL2_AXI_ADDR_W]),
+        .arlen(s_axi_arlen[p*8 +: 8]),
+        .arsize(s_axi_arsize[p*3 +: 3]),
+        .arburst(s_axi_arburst[p*2 +: 2]),
+        .rvalid(s_axi_rvalid[p]),
+        .rready(s_axi_rready[p]),
+        .rid(s_axi_rid[p*ID_W +: ID_W]),
+        .rdata(s_axi_rdata[p*BL2_AXI_DATA_W +: BL2_AXI_DATA_W]),
+        .rresp(s_axi_rresp[p*2 +: 2]),
+        .rlast(s_axi_rlast[p]),
+        .ruser(s_axi_ruser[p*BL2_AXI_USER_W +: BL2_AXI_USER_W]),
+        .progress(dma_progress[p])
+    );
+  end
+
+  // APB
+  bl2_apb_bfm #(
+      .ADDR_W(BL2_APB_ADDR_W)
+  ) u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(apb_psel),
+      .penable(apb_penable),
+      .pwrite(apb_pwrite),
+      .paddr(apb_paddr),
+      .pwdata(apb_pwdata),
+      .pstrb(apb_pstrb),
+      .pprot(apb_pprot),
+      .prdata(apb_prdata),
+      .pready(apb_pready),
+      .pslverr(apb_pslverr)
+  );
+
+  // WATCHDOG
+  logic any_progress;
+
+  assign any_progress = |core_progress || mem_progress || |dma_progress ||
+                        (apb_psel && apb_penable && apb_pready);
+
+  bl2_watchdog u_watchdog (
+      .clk(clk),
+      .rst_n(rst_n),
+      .progress(any_progress)
+  );
+
+  // OWNERSHIP CHECK AT THE PORTS
+  // Each grant taken by a core is compared, half a cycle later, with the copies that
+  // the other cores' BFMs hold at that moment.
+  logic [CORES-1:0] grant_conflict;
+
+  function automatic int core_hold(int c, line_t line);
+    case (c)
+      0: return g_core[0].u_bfm.hold_state(line);
+      1: return g_core[1].u_bfm.hold_state(line);
+      2: return g_core[2].u_bfm.hold_state(line);
+      3: return g_core[3].u_bfm.hold_state(line);
+      4: return g_core[4].u_bfm.hold_state(line);
+      5: return g_core[5].u_bfm.hold_state(line);
+      6: return g_core[6].u_bfm.hold_state(line);
+      7: return g_core[7].u_bfm.hold_state(line);
+      8: return g_core[8].u_bfm.hold_state(line);
+      9: return g_core[9].u_bfm.hold_state(line);
+      10: return g_core[10].u_bfm.hold_state(line);
+      11: return g_core[11].u_bfm.hold_state(line);
+      12: return g_core[12].u_bfm.hold_state(line);
+      13: return g_core[13].u_bfm.hold_state(line);
+      14: return g_core[14].u_bfm.hold_state(line);
+      15: return g_core[15].u_bfm.hold_state(line);
+      default: return HOLD_NONE;
+    endcase
+  endfunction
+
+  logic [CORES-1:0] took_grant;
+  logic [CORES-1:0] grant_ex;
+  line_t            grant_line[CORES];
+
+  for (genvar c = 0; c < CORES; c++) begin : g_own
+    always @(posedge clk) begin
+      took_grant[c] <= rst_n && core_rsp_valid[c] && core_rsp_ready[c] && core_rsp_beat[c] &&
+                       (core_rsp_status[c*BL2_STAT_W +: BL2_STAT_W] == ST_GRANT_EX ||
+                        core_rsp_status[c*BL2_STAT_W +: BL2_STAT_W] == ST_GRANT_RO);
+      grant_line[c] <= g_core[c].u_bfm.outst[core_rsp_tag[c*BL2_TAG_W +: BL2_TAG_W]].line;
+      grant_ex[c] <= core_rsp_status[c*BL2_STAT_W +: BL2_STAT_W] == ST_GRANT_EX;
+    end
+
+    a_single_owner: assert property (@(posedge clk) disable iff (!rst_n) !grant_conflict[c])
+    else tb_fail("sva", $sformatf("core %0d took a grant of a line that another core holds in conflict", c));
+  end
+
+  always @(negedge clk) begin
+    logic [CORES-1:0] conflict;
+    conflict = '0;
+    for (int c = 0; c < CORES; c++)
+      if (took_grant[c])
+        for (int o = 0; o < CORES; o++)
+          if (o != c) begin
+            int held;
+            held = core_hold(o, grant_line[c]);
+            if (held == HOLD_EX || (grant_ex[c] && held != HOLD_NONE)) conflict[c] = 1'b1;
+          end
+    grant_conflict <= conflict;
+  end
+
+  // PORT PROTOCOL CHECKS
+`ifdef BL2_TB_UP
+  bind bl2_up_top bl2_port_checker #(
+      .CORES(CORES),
+      .SLICES(SLICES),
+      .AXIS_PORTS(AXIS_PORTS)
+  ) u_port_checker (.*);
+`else
+  bind bl2_mp_top bl2_port_checker #(
+      .CORES(CORES),
+      .SLICES(SLICES),
+      .AXIS_PORTS(AXIS_PORTS)
+  ) u_port_checker (.*);
+`endif
+
+  // TEST CONTROL
+  string test_name;
+  int unsigned seed = 1;
+
+`include "bl2_tb_util.svh"
+`include "bl2_tests_basic.svh"
+`include "bl2_tests_review.svh"
+`include "bl2_tests_random.svh"
+`include "bl2_test_list.svh"
+
+  always @(posedge u_watchdog.tripped) begin
+    $display("tb: requests in flight when the watchdog tripped:");
+    for (int c = 0; c < CORES; c++) `BL2_CORE(c, dump_state())
+    for (int p = 0; p < AXIS_PORTS; p++) `BL2_DMA(p, dump_state())
+    $display("  memory: %0d reads waiting to return, %0d writes waiting for data, %0d for a response",
+             u_mem.reads.size() + u_mem.r_busy, u_mem.aws.size(), u_mem.writes_due.size() + u_mem.b_busy);
+  end
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    void'($value$plusargs("seed=%d", seed));
+    $display("tb: test %s, %s build, %0d sets, seed %0d", test_name, BUILD, SETS, seed);
+    reset_block(test_name != "regs_reset");
+    run_test();
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+  // UP BUILD END TO END
+  task automatic test_up_e2e();
+    ldata_t data;
+    logic [1:0] resp;
+    test_smoke();
+    test_store_merge();
+    for (int p = 0; p < AXIS_PORTS; p++) begin
+      line_t line = make_line(p, 50, 1);
+      dma_write(p, line, random_line_data(), '1, 8'(p), resp);
+      dma_read(1 - p, line, 8'd3, data, resp);
+      core_expect(p, CMD_FETCH_EX, line, ST_GRANT_EX);
+      core_expect(p, CMD_STORE, line, ST_DONE, 1'b1, 32'hff, {8{$urandom}});
+      core_expect(p, CMD_UNTOUCH, line, ST_DONE);
+      dma_read(p, line, 8'd4, data, resp);
+    end
+    start_random_traffic(52);
+    wait_all_idle();
+    read_back_dma_lines();
+  endtask
+
+  // TEST SELECTION
+  // Each test runs from its own process, started when its name matches, so that no single
+  // process holds every test body once the tasks are inlined.
+  bit test_started;
+  bit test_found;
+  bit test_done;
+
+`define BL2_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == NAME) begin \
+      test_found = 1; \
+      CALL; \
+      test_done = 1; \
+    end \
+  end
+
+  `BL2_TEST("smoke", test_smoke())
+  `BL2_TEST("hit_latency", test_hit_latency())
+  `BL2_TEST("miss_memory", test_miss_memory())
+  `BL2_TEST("store_merge", test_store_merge())
+  `BL2_TEST("xi", test_xi())
+  `BL2_TEST("demote", test_demote())
+  `BL2_TEST("untouch", test_untouch())
+  `BL2_TEST("prefetch", test_prefetch())
+  `BL2_TEST("cex", test_cex())
+  `BL2_TEST("dma", test_dma())
+  `BL2_TEST("dma_meets_miss", test_dma_meets_miss())
+  `BL2_TEST("dma_partial", test_dma_partial())
+  `BL2_TEST("illegal", test_illegal())
+  `BL2_TEST("store_before_grant", test_store_before_grant())
+  `BL2_TEST("mem_error", test_mem_error())
+  `BL2_TEST("regs_reset", test_regs_reset())
+  `BL2_TEST("backpressure", test_backpressure())
+  `BL2_TEST("untouch_then_fetch", test_untouch_then_fetch())
+  `BL2_TEST("demote_then_fetch", test_demote_then_fetch())
+  `BL2_TEST("victim_hit", test_victim_hit())
+  `BL2_TEST("pinned_set", test_pinned_set())
+  `BL2_TEST("xi_behind_grant", test_xi_behind_grant())
+  `BL2_TEST("random", test_random())
+  `BL2_TEST("reset_mid", test_reset_mid())
+  `BL2_TEST("stream", test_stream())
+  `BL2_TEST("up_e2e", test_up_e2e())
+
+  task automatic run_test();
+    test_started = 1;
+    repeat (2) @(posedge clk);
+    if (!test_found) begin
+      tb_fail("tb", $sformatf("no test named %s", test_name));
+      return;
+    end
+    wait (test_done);
+  endtask
