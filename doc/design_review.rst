@@ -56,7 +56,7 @@ models, and a row names the model file where its run checks the case. Otherwise 
        in the same way.
      - A fetch is not offered while an older store-class request of the same core to the same line
        is queued.
-     - not yet covered
+     - ``make test``: tests ``untouch_then_fetch`` and ``demote_then_fetch``
    * - DR-04
      - high
      - A miss picks victim V (``IM_CX_CH``, owned by core 5). Before the cast-out, core 2's
@@ -64,7 +64,7 @@ models, and a row names the model file where its run checks the case. Otherwise 
        V while core 2 holds it.
      - The miss protects its victim line from victim choice until the fill. Local requests wait
        and the owner's stores still merge. Snoops are handled by DR-21.
-     - ``make model`` (``bl2_pipe.m``, local requests); the snoop not yet covered
+     - ``make model`` (``bl2_pipe.m``, local requests); the snoop ``make test``: test ``victim_hit`` (local hit to the victim); the snoop half waits for the snooper
    * - DR-05
      - high
      - A asks for X exclusive, held IM at home B. C's snoop reaches A before A combines, so A
@@ -101,7 +101,7 @@ models, and a row names the model file where its run checks the case. Otherwise 
        IM.
      - Victim choice skips every way pinned by an active tracker, and each tracker working on a
        resident line exports its set and way.
-     - not yet covered
+     - ``make test``: test ``pinned_set`` (local pins); the snoop half waits for the snooper
    * - DR-09
      - high
      - Die D holds X changed. D's link is disabled, goes down, or D is reset. A's next fetch of X
@@ -124,14 +124,14 @@ models, and a row names the model file where its run checks the case. Otherwise 
        passes per cycle.
      - A 48-line posted write buffer in front of the AXI master, and the victim read in the fill
        pass, so a miss costs two passes.
-     - not yet covered
+     - ``make test``: test ``stream``, figure ``stream_changed_victims`` (51%, below the target, see the known-issues list)
    * - DR-12
      - high
      - Go-back-N resends every message after the bad one, so under load the last resent message
        lands up to 118 cycles after detection, and a lost nak falls back to the ack timer.
      - Selective repeat with a 64-entry receive window, the nak repeated in two later headers, and
        the bound measured from detection to the good copy.
-     - not yet covered
+     - ``make test``: unit test ``unit.link``, figure ``link_replay`` (59 cycles at full load with the error injector)
    * - DR-13
      - high
      - A remote line owned exclusive by a remote core needs an XI before the data: 82 cycles for
@@ -152,7 +152,7 @@ models, and a row names the model file where its run checks the case. Otherwise 
        egress. The core acknowledges an XI for a line it does not yet hold, and then installs it.
      - No XI is offered to a core while a grant of the same line to that core is in its egress, and
        a tracker completes only when its core takes the last beat.
-     - not yet covered
+     - ``make test``: test ``xi_behind_grant``
    * - DR-16
      - high
      - Found while the fixes were applied. Die D is IM and a lower-priority requester, and A is a
@@ -234,7 +234,7 @@ models, and a row names the model file where its run checks the case. Otherwise 
        time-out equal to it, a slow memory read at a remote home is reissued instead of poisoned.
      - The time-outs are ordered (XI below snooper below final response, memory below final
        response) and the reset values keep that order.
-     - not yet covered
+     - ``make test``: test ``regs_reset`` checks the reset values that keep the order; the fabric time-outs wait for the fabric units
    * - DR-26
      - high
      - A credit returned by a header bit rides a flit whose CRC fails. The flit is discarded, the
@@ -256,17 +256,16 @@ models, and a row names the model file where its run checks the case. Otherwise 
        bank use the single-port bank in one cycle, because the set and directory-bank holds do not
        see it.
      - A pass is held at P0 while one of its data-bank cycles would meet one of an older pass.
-     - ``make model`` (``bl2_pipe.m``)
+     - ``make model`` (``bl2_pipe.m``); in the RTL the data-bank checker (``a_bank_once``) runs in every top-level test
    * - DR-29
      - medium
      - A fill books its data bank for four cycles even when its victim is empty or clean and needs
        no read. In a stream consecutive fills land in one bank, which then takes one fill every
        four cycles, 0.25 lines per cycle or 50% of the port. The one-slice stream test under
        ``make test`` ran at 51%.
-     - Proposed, not yet in the design: book the victim read only when the victim is changed or
-       owned by a core, and let a fill that finds a changed victim without the read yield and pass
-       again.
-     - not yet covered
+     - A fill books the victim read only when the victim is changed or owned by a core, and a fill
+       that finds a changed victim without the read yields and passes again.
+     - ``make test``: test ``stream``, figure ``stream_one_slice`` (64% with the change, 51% before it)
    * - DR-30
      - medium
      - A streaming miss as built holds its tracker about 31 cycles beyond the memory latency
@@ -303,4 +302,4 @@ models, and a row names the model file where its run checks the case. Otherwise 
      - A link end comes up and then receives the last ``INIT`` flits of the other end's handshake.
        Taking the link down on any ``INIT`` while up would restart the handshake again and again.
      - Only an ``INIT`` with bit 2 clear takes an up link down. One with bit 2 set is ignored.
-     - not yet covered
+     - ``make test``: unit test ``unit.link`` (every link init sees the peer's last ``INIT`` flits while up)

@@ -62,17 +62,28 @@ def read_tests(path):
     return tests
 
 
+# Known-issue entries that are not tests: a feature not yet built, a target not yet met or a
+# weakness found by a probe or by reasoning.
+OPEN_KINDS = ("feature:", "target:", "weakness:")
+
+
 def read_known(path):
     known = {}
+    open_items = {}
     if not path.exists():
-        return known
+        return known, open_items
     for raw in path.read_text().splitlines():
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
         name, _, reason = line.partition(" ")
-        known[name] = reason.strip()
-    return known
+        if not reason.strip():
+            sys.exit(f"{path}: entry '{name}' has no reason")
+        if name.startswith(OPEN_KINDS):
+            open_items[name] = reason.strip()
+        else:
+            known[name] = reason.strip()
+    return known, open_items
 
 
 def sim_words(name):
@@ -191,7 +202,7 @@ def main():
     args = parser.parse_args()
 
     tests = read_tests(Path(args.tests))
-    known = read_known(Path(args.known))
+    known, open_items = read_known(Path(args.known))
     if args.only:
         wanted = set(args.only.split(","))
         missing = wanted - {t["name"] for t in tests}
@@ -236,6 +247,10 @@ def main():
     print(f"\nknown failures: {len(known_failed)}")
     for r in known_failed:
         print(f"  {r['test']['name']}: {known[r['test']['name']]}")
+    if open_items:
+        print(f"\nopen items: {len(open_items)}")
+        for name, reason in open_items.items():
+            print(f"  {name}: {reason}")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed or not_run or not results else 0)
 
