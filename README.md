@@ -1,0 +1,103 @@
+# Benson-L2
+
+Benson-L2 is the shared L2 and system-coherence controller of one compute die of a four-die
+server part. It holds 16 MB in four address-interleaved slices of 4096 sets and 16 ways, serves
+16 cores with inclusive store-through private caches, keeps the dies coherent over three fabric
+links, owns the die's memory through an AXI4 master and takes coherent DMA through an AXI4 slave.
+The RTL is Verilog-2005 for ASAP7 on one 360 MHz clock.
+
+```
+          16 core ports (request, response, XI, XI ack)            APB4   irq
+                 |                                                   |     ^
+          +------v-------------------------------------------+  +----v-----+--+
+          | bl2_cif  ingress queues, credits, legality,      |  | bl2_ras      |
+          |          response and XI egress                  |  | registers,   |
+          +--+-----------+-----------+-----------+-----------+  | log, counters|
+             |           |           |           |              +--------------+
+       +-----v----+ +----v-----+ +---v------+ +--v-------+
+       | slice 0  | | slice 1  | | slice 2  | | slice 3  |   each slice:
+       |          | |          | |          | |          |   bl2_pipe P0..P6 with bl2_dir
+       |          | |          | |          | |          |   and bl2_data, bl2_lfc (48),
+       |          | |          | |          | |          |   bl2_xi, bl2_home (16 cast-out),
+       |          | |          | |          | |          |   bl2_io (8 DMA trackers)
+       +--+----+--+ +--+----+--+ +--+----+--+ +--+----+--+
+          |    |       |    |       |    |       |    |
+   +------v----v-------v----v-------v----v-------v----v------+
+   | bl2_home_axi: AXI4 master, 48-line posted write buffer  |----> memory (AXI4, 256 bit)
+   +---------------------------------------------------------+
+   | bl2_io_front: AXI4 slave, bursts split into lines       |<---- coherent DMA (AXI4, 256 bit)
+   +---------------------------------------------------------+
+   | bl2_link x3: two regions, SECDED, CRC, selective repeat |<---> three fabric links
+   +---------------------------------------------------------+
+```
+
+Two builds are shipped. `bl2_mp_top` has three fabric links and one DMA slave. `bl2_up_top`
+has no links and two DMA slaves. Both wrap the same die core, `bl2_die`. Reduced builds for the
+layout (`bl2_pnr_top`: two slices of 128 KB, four cores, one link) and for proofs
+(`bl2_formal_top`: one set, two ways, two cores) wrap the same core with smaller parameters.
+
+## Documents
+
+- `doc/interface.rst` specifies everything seen at the ports and registers.
+- `doc/architecture.rst` describes the units, pipeline, trackers and budgets.
+- `doc/design_review.rst` holds the design review table and the test that covers each row.
+- `doc/test_plan.rst` lists the directed, random and measurement tests.
+- `model/README.rst` describes the protocol models.
+- `include/bl2_regs.h` is the register header for software.
+- `tools/README.rst` names the tools behind each make target and their versions.
+
+## Building and testing
+
+| command | what it does |
+|---|---|
+| `make test` | unit and top-level simulation tests, with measured figures; the test command |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
+| `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
+| `make model` | the protocol models (outside CI) |
+| `make synth` | full-size synthesis and timing of `bl2_mp_top` |
+| `make pnr` | the reduced build through synthesis, place and route |
+
+`.ci/run` installs what it needs and runs `make lint`, `make test` and `make elab`.
+
+## Features
+
+Built and tested at the top level:
+
+- core ports with credits per slice and class, legality checks, response and XI egress
+- local hits, misses from memory with victim choice and cast-out of changed victims
+- FETCH_RO, FETCH_EX, FETCH_CEX, PREFETCH, STORE with byte-mask merge, DEMOTE, UNTOUCH
+- XI invalidate and demote with acknowledgment collection and the early-response flag
+- directory and data SECDED, poison from memory errors
+- DMA reads and writes through the AXI slave, partial writes merged under I/O lock
+- the fabric link layer with SECDED, CRC, selective repeat and link init (tested on its own; the
+  die does not yet send fabric messages over it)
+- APB register block with error log, counters and interrupts
+
+Not built yet: see the known-issues list.
+
+## Measured results
+
+Figures from `make test` print beside their targets at the end of the run. The stream figures are
+for read misses to locally homed lines with a 120-cycle memory, measured over the middle half of
+the stream.
+
+| figure | target | measured | measured by |
+|---|---|---|---|
+| local hit, first data beat after request valid | within 14 cycles | 10 cycles | `make test`, test `hit_latency` (reduced and full size) |
+| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 64%, missed | `make test`, test `stream` |
+| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 51%, missed | `make test`, test `stream` |
+| streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
+| link replay, detection to the good copy, full load with errors | within 64 cycles | 59 cycles | `make test`, unit test `unit.link` |
+| remote intervention, first beat | within 80 cycles | not measured, fabric path not built | |
+| rejects per request, 64 requesters | at most 8 | not measured, fabric path not built | |
+| full-size synthesis at 2.78 ns | no negative slack | 1,231,921 cells, clock missed by 88 ps in the layout estimate | `make synth` |
+
+`make pnr` has not been run on the shipped RTL.
+
+## Known issues
+
+The one known-issues list is `dv/known_issues.txt`. `make test` reads it, so a listed failing
+test is reported without failing the run. Missed targets, features not yet built and known
+weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
+run prints them. The largest gaps are the fabric requester and snooper, which are not built, so the
+MP build serves every miss from local memory as a die with no enabled neighbour does.
