@@ -213,10 +213,20 @@ module bl2_ram_1r1w #(
       end
 
       // READ PORT
-      // In simulation the read data is unknown except in the cycle after a read.
+      // The read data is defined only in the cycle after a read, and simulation shows it unknown
+      // otherwise. Synthesis loads the register every cycle instead of holding it, so that an
+      // instance that is never read has no register whose value only a power-up guess could set.
+`ifdef SYNTHESIS
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire read_enable_unused = re;
+      /* verilator lint_on UNUSEDSIGNAL */
+`endif
+
       always @(posedge clk) begin
+`ifdef SYNTHESIS
+        rdata_q <= mem[raddr];
+`else
         if (re) rdata_q <= mem[raddr];
-`ifndef SYNTHESIS
         else rdata_q <= {WIDTH{1'bx}};
 `endif
       end

@@ -217,6 +217,8 @@ module bl2_io_front #(
   // WRITE DATA TO LINES
   // Beat 0 waits in a holding register, and beat 1 completes the line into the line register,
   // which then waits for its slice. A line with no strobe set is skipped.
+  // Beat 1 waits until the line register is empty, so that WREADY comes from flops and not
+  // through the slices' tracker allocation.
   reg [BEAT_W-1:0] wd_hold_q;
   reg [BL2_AXI_STRB_W-1:0] wd_hold_strb_q;
   reg wl_valid_q;
@@ -231,7 +233,7 @@ module bl2_io_front #(
   wire wd_last = (wd_beat_q + 1'b1) == wb_beats_q[wb_dp_q*9+:9];
   wire wd_line_ok = (wd_hold_strb_q != {BL2_AXI_STRB_W{1'b0}}) ||
       (s_axi_wstrb != {BL2_AXI_STRB_W{1'b0}});
-  wire wd_room = wd_err || !wd_beat1 || !wl_valid_q || wl_fire;
+  wire wd_room = wd_err || !wd_beat1 || !wl_valid_q;
 
   assign s_axi_wready = wd_active && wd_room;
 
