@@ -90,6 +90,7 @@ module bl2_core_bfm #(
     line_t  line;
     logic   kind;
     longint t_ready;
+    longint t_accept;
     int     held;
     ldata_t held_data;
   } xi_rec_t;
@@ -597,8 +598,19 @@ module bl2_core_bfm #(
         rec.line = xi_line;
         rec.kind = xi_kind;
         rec.t_ready = cycle + xi_ack_delay + rnd(xi_ack_jitter + 1);
+        rec.t_accept = cycle;
         rec.held = hold_state(xi_line);
         rec.held_data = copy_of(xi_line);
+
+        // A read-only copy is compared now. Once every XI of an invalidate of read-only
+        // copies is accepted, the requester may be granted before this acknowledgment and
+        // store, so the line can have moved on by the time the acknowledgment leaves. A copy
+        // made read-only by this core's own DEMOTE, with its stores still unanswered, is
+        // exclusive in the L2 and is compared at the acknowledgment instead.
+        if (rec.held == HOLD_RO && !(stores_open.exists(xi_line) && stores_open[xi_line] > 0)) begin
+          bl2_ref_model::check_copy(CORE_ID, xi_line, rec.held_data);
+          rec.held = HOLD_NONE;
+        end
         ackq.push_back(rec);
         bl2_ref_model::xi_applied(CORE_ID, xi_line, xi_kind);
         if (xi_kind == XI_INV) begin
@@ -619,6 +631,9 @@ module bl2_core_bfm #(
         xi_busy[rec.id] = 0;
         n_acks++;
         moved = 1;
+        if (verbose)
+          $display("%0d: core %0d acknowledges XI id %0d %s taken at %0d", cycle, CORE_ID, rec.id,
+                   bl2_ref_model::lname(rec.line), rec.t_accept);
         if (rec.held != HOLD_NONE) bl2_ref_model::check_copy(CORE_ID, rec.line, rec.held_data);
       end else if (stray_ack >= 0) begin
         if (xi_busy[stray_ack]) tb_fail(who(), $sformatf("stray acknowledgment id %0d is outstanding", stray_ack));

@@ -39,6 +39,7 @@ package bl2_ref_model;
 
   line_rec lines[line_t];
 
+  bit          verbose;
   int unsigned n_checks;
   int unsigned n_reads_checked;
   int unsigned n_stores_committed;
@@ -191,6 +192,9 @@ package bl2_ref_model;
       store_t entry = rec.pending.pop_front();
       value = merge_line(rec.value, entry.mask, entry.data);
       commit_value(rec, value);
+      if (verbose)
+        $display("ref: %s commit %0d, store of core %0d tag %0d, mask %h", lname(line), rec.commits,
+                 entry.core, entry.tag, entry.mask);
       if (entry.core >= 0 && rec.ex_vec[entry.core]) rec.lc_core = entry.core;
     end
   endfunction

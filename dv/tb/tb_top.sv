@@ -543,6 +543,7 @@ module tb_top;
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("seed=%d", seed));
+    bl2_ref_model::verbose = $test$plusargs("verbose");
     $display("tb: test %s, %s build, %0d sets, seed %0d", test_name, BUILD, SETS, seed);
     reset_block(test_name != "regs_reset");
     run_test();

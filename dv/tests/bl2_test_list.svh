@@ -49,6 +49,7 @@
   `BL2_TEST("dma_partial", test_dma_partial())
   `BL2_TEST("illegal", test_illegal())
   `BL2_TEST("store_before_grant", test_store_before_grant())
+  `BL2_TEST("illegal_burst", test_illegal_burst())
   `BL2_TEST("mem_error", test_mem_error())
   `BL2_TEST("regs_reset", test_regs_reset())
   `BL2_TEST("backpressure", test_backpressure())

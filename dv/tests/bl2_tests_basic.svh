@@ -620,3 +620,21 @@
       core_expect(10, CMD_FETCH_RO, line, ST_GRANT_RO);
     end
   endtask
+
+  // ILLEGAL REQUESTS BACK TO BACK
+  // Undefined commands need no credit, so a core can send them in consecutive cycles. With
+  // its response path held, every one of them must still get its own ERROR.
+  task automatic test_illegal_burst();
+    int tickets[6];
+    core_op_t result;
+    core_holds(6, 1'b1, 1'b0, 1'b0);
+    for (int i = 0; i < 6; i++)
+      tickets[i] = core_post(6, 4'(7 + i), make_line(i % SLICES, 25, 1), 1'b0, '0, '0, ILL_CMD);
+    repeat (60) @(posedge clk);
+    core_holds(6, 1'b0, 1'b0, 1'b0);
+    for (int i = 0; i < 6; i++) begin
+      core_wait(6, tickets[i], result);
+      expect_equal($sformatf("undefined command %0d status", 7 + i), result.status, ST_ERROR);
+    end
+    core_expect(6, CMD_FETCH_RO, make_line(0, 25, 1), ST_GRANT_RO);
+  endtask
