@@ -336,41 +336,63 @@ module bl2_ras #(
     end
   end
 
-  wire wr = access & apb_pwrite & ~slverr_q;
-  wire [31:0] wd = apb_pwdata;
+  // The write word, data and byte lanes are taken in every cycle of a transfer that does not
+  // complete, where APB already holds them stable, and applied at the end of the access phase
+  // as before. This keeps the late address and data inputs off the counter adders. Capturing
+  // past the setup phase also picks up an access held through a reset, which completes once
+  // the reset ends.
+  reg [9:0] word_q;
+  reg [31:0] wd;
+  reg [31:0] byte_mask_q;
+  reg write_q;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_q <= 10'd0;
+      wd <= 32'd0;
+      byte_mask_q <= 32'd0;
+      write_q <= 1'b0;
+    end else if (apb_psel & ~access) begin
+      word_q <= word;
+      wd <= apb_pwdata;
+      byte_mask_q <= byte_mask;
+      write_q <= apb_pwrite & ~refuse;
+    end
+  end
+
+  wire wr = access & write_q;
 
   // WRITE STROBES
-  wire wr_ctrl = wr & (word == BL2_REG_CTRL[11:2]);
-  wire wr_home = wr & (word == BL2_REG_HOME[11:2]);
-  wire wr_addr_lo_l = wr & (word == BL2_REG_ADDR_LO_L[11:2]);
-  wire wr_addr_lo_h = wr & (word == BL2_REG_ADDR_LO_H[11:2]);
-  wire wr_addr_hi_l = wr & (word == BL2_REG_ADDR_HI_L[11:2]);
-  wire wr_addr_hi_h = wr & (word == BL2_REG_ADDR_HI_H[11:2]);
-  wire wr_rsv_base_l = wr & (word == BL2_REG_RSV_BASE_L[11:2]);
-  wire wr_rsv_base_h = wr & (word == BL2_REG_RSV_BASE_H[11:2]);
-  wire wr_rsv_size_l = wr & (word == BL2_REG_RSV_SIZE_L[11:2]);
-  wire wr_rsv_size_h = wr & (word == BL2_REG_RSV_SIZE_H[11:2]);
-  wire wr_rsv_ways = wr & (word == BL2_REG_RSV_WAYS[11:2]);
-  wire wr_to_xi = wr & (word == BL2_REG_TO_XI[11:2]);
-  wire wr_to_mem = wr & (word == BL2_REG_TO_MEM[11:2]);
-  wire wr_to_presp = wr & (word == BL2_REG_TO_PRESP[11:2]);
-  wire wr_to_cresp = wr & (word == BL2_REG_TO_CRESP[11:2]);
-  wire wr_to_fresp = wr & (word == BL2_REG_TO_FRESP[11:2]);
-  wire wr_to_snp = wr & (word == BL2_REG_TO_SNP[11:2]);
-  wire wr_to_link = wr & (word == BL2_REG_TO_LINK[11:2]);
-  wire wr_to_fv = wr & (word == BL2_REG_TO_FV[11:2]);
-  wire wr_limits = wr & (word == BL2_REG_LIMITS[11:2]);
-  wire wr_snp_crd = wr & (word == BL2_REG_SNP_CRD[11:2]);
-  wire wr_core_cap = wr & (word == BL2_REG_CORE_CAP[11:2]);
-  wire wr_pf_thresh = wr & (word == BL2_REG_PF_THRESH[11:2]);
-  wire wr_link_ctrl = wr & (word == BL2_REG_LINK_CTRL[11:2]);
-  wire wr_int_enable = wr & (word == BL2_REG_INT_ENABLE[11:2]);
-  wire wr_fence = wr & (word == BL2_REG_FENCE[11:2]);
-  wire wr_log_status = wr & (word == BL2_REG_LOG_STATUS[11:2]);
-  wire wr_err_cnt = wr & (word == BL2_REG_ERR_CNT[11:2]);
-  wire wr_fatal_cnt = wr & (word == BL2_REG_FATAL_CNT[11:2]);
-  wire wr_int_clear = wr & (word == BL2_REG_INT_CLEAR[11:2]);
+  wire wr_ctrl = wr & (word_q == BL2_REG_CTRL[11:2]);
+  wire wr_home = wr & (word_q == BL2_REG_HOME[11:2]);
+  wire wr_addr_lo_l = wr & (word_q == BL2_REG_ADDR_LO_L[11:2]);
+  wire wr_addr_lo_h = wr & (word_q == BL2_REG_ADDR_LO_H[11:2]);
+  wire wr_addr_hi_l = wr & (word_q == BL2_REG_ADDR_HI_L[11:2]);
+  wire wr_addr_hi_h = wr & (word_q == BL2_REG_ADDR_HI_H[11:2]);
+  wire wr_rsv_base_l = wr & (word_q == BL2_REG_RSV_BASE_L[11:2]);
+  wire wr_rsv_base_h = wr & (word_q == BL2_REG_RSV_BASE_H[11:2]);
+  wire wr_rsv_size_l = wr & (word_q == BL2_REG_RSV_SIZE_L[11:2]);
+  wire wr_rsv_size_h = wr & (word_q == BL2_REG_RSV_SIZE_H[11:2]);
+  wire wr_rsv_ways = wr & (word_q == BL2_REG_RSV_WAYS[11:2]);
+  wire wr_to_xi = wr & (word_q == BL2_REG_TO_XI[11:2]);
+  wire wr_to_mem = wr & (word_q == BL2_REG_TO_MEM[11:2]);
+  wire wr_to_presp = wr & (word_q == BL2_REG_TO_PRESP[11:2]);
+  wire wr_to_cresp = wr & (word_q == BL2_REG_TO_CRESP[11:2]);
+  wire wr_to_fresp = wr & (word_q == BL2_REG_TO_FRESP[11:2]);
+  wire wr_to_snp = wr & (word_q == BL2_REG_TO_SNP[11:2]);
+  wire wr_to_link = wr & (word_q == BL2_REG_TO_LINK[11:2]);
+  wire wr_to_fv = wr & (word_q == BL2_REG_TO_FV[11:2]);
+  wire wr_limits = wr & (word_q == BL2_REG_LIMITS[11:2]);
+  wire wr_snp_crd = wr & (word_q == BL2_REG_SNP_CRD[11:2]);
+  wire wr_core_cap = wr & (word_q == BL2_REG_CORE_CAP[11:2]);
+  wire wr_pf_thresh = wr & (word_q == BL2_REG_PF_THRESH[11:2]);
+  wire wr_link_ctrl = wr & (word_q == BL2_REG_LINK_CTRL[11:2]);
+  wire wr_int_enable = wr & (word_q == BL2_REG_INT_ENABLE[11:2]);
+  wire wr_fence = wr & (word_q == BL2_REG_FENCE[11:2]);
+  wire wr_log_status = wr & (word_q == BL2_REG_LOG_STATUS[11:2]);
+  wire wr_err_cnt = wr & (word_q == BL2_REG_ERR_CNT[11:2]);
+  wire wr_fatal_cnt = wr & (word_q == BL2_REG_FATAL_CNT[11:2]);
+  wire wr_int_clear = wr & (word_q == BL2_REG_INT_CLEAR[11:2]);
 
   // CONFIGURATION REGISTERS
   always @(posedge clk or negedge rst_n) begin
@@ -402,39 +424,62 @@ module bl2_ras #(
       r_int_enable <= BL2_INT_ENABLE_RESET;
       ras_partition_clr <= 1'b0;
     end else begin
-      ras_partition_clr <= wr_ctrl & apb_pstrb[0] & wd[BL2_CTRL_PART_CLR_BIT];
-      if (wr_ctrl) r_ctrl <= merge(r_ctrl, wd, byte_mask & M_CTRL);
-      if (wr_home) r_home <= merge(r_home, wd, byte_mask & M_HOME);
-      if (wr_addr_lo_l) r_addr_lo_l <= merge(r_addr_lo_l, wd, byte_mask & M_LINE_L);
-      if (wr_addr_lo_h) r_addr_lo_h <= merge(r_addr_lo_h, wd, byte_mask & M_LINE_H);
-      if (wr_addr_hi_l) r_addr_hi_l <= merge(r_addr_hi_l, wd, byte_mask & M_LINE_L);
-      if (wr_addr_hi_h) r_addr_hi_h <= merge(r_addr_hi_h, wd, byte_mask & M_LIMIT_H);
-      if (wr_rsv_base_l) r_rsv_base_l <= merge(r_rsv_base_l, wd, byte_mask & M_LINE_L);
-      if (wr_rsv_base_h) r_rsv_base_h <= merge(r_rsv_base_h, wd, byte_mask & M_LINE_H);
-      if (wr_rsv_size_l) r_rsv_size_l <= merge(r_rsv_size_l, wd, byte_mask & M_LINE_L);
-      if (wr_rsv_size_h) r_rsv_size_h <= merge(r_rsv_size_h, wd, byte_mask & M_LIMIT_H);
-      if (wr_rsv_ways) r_rsv_ways <= merge(r_rsv_ways, wd, byte_mask & M_WAYS);
-      if (wr_to_xi) r_to_xi <= merge(r_to_xi, wd, byte_mask & M_TO);
-      if (wr_to_mem) r_to_mem <= merge(r_to_mem, wd, byte_mask & M_TO);
-      if (wr_to_presp) r_to_presp <= merge(r_to_presp, wd, byte_mask & M_TO);
-      if (wr_to_cresp) r_to_cresp <= merge(r_to_cresp, wd, byte_mask & M_TO);
-      if (wr_to_fresp) r_to_fresp <= merge(r_to_fresp, wd, byte_mask & M_TO);
-      if (wr_to_snp) r_to_snp <= merge(r_to_snp, wd, byte_mask & M_TO);
-      if (wr_to_link) r_to_link <= merge(r_to_link, wd, byte_mask & M_TO);
-      if (wr_to_fv) r_to_fv <= merge(r_to_fv, wd, byte_mask & M_TO);
-      if (wr_limits) r_limits <= merge(r_limits, wd, byte_mask & M_LIMITS);
-      if (wr_snp_crd) r_snp_crd <= merge(r_snp_crd, wd, byte_mask & M_SIX);
-      if (wr_core_cap) r_core_cap <= merge(r_core_cap, wd, byte_mask & M_SIX);
-      if (wr_pf_thresh) r_pf_thresh <= merge(r_pf_thresh, wd, byte_mask & M_SIX);
-      if (wr_link_ctrl) r_link_ctrl <= merge(r_link_ctrl, wd, byte_mask & M_LINK);
-      if (wr_int_enable) r_int_enable <= merge(r_int_enable, wd, byte_mask & M_INT);
+      ras_partition_clr <= wr_ctrl & byte_mask_q[0] & wd[BL2_CTRL_PART_CLR_BIT];
+      if (wr_ctrl) r_ctrl <= merge(r_ctrl, wd, byte_mask_q & M_CTRL);
+      if (wr_home) r_home <= merge(r_home, wd, byte_mask_q & M_HOME);
+      if (wr_addr_lo_l) r_addr_lo_l <= merge(r_addr_lo_l, wd, byte_mask_q & M_LINE_L);
+      if (wr_addr_lo_h) r_addr_lo_h <= merge(r_addr_lo_h, wd, byte_mask_q & M_LINE_H);
+      if (wr_addr_hi_l) r_addr_hi_l <= merge(r_addr_hi_l, wd, byte_mask_q & M_LINE_L);
+      if (wr_addr_hi_h) r_addr_hi_h <= merge(r_addr_hi_h, wd, byte_mask_q & M_LIMIT_H);
+      if (wr_rsv_base_l) r_rsv_base_l <= merge(r_rsv_base_l, wd, byte_mask_q & M_LINE_L);
+      if (wr_rsv_base_h) r_rsv_base_h <= merge(r_rsv_base_h, wd, byte_mask_q & M_LINE_H);
+      if (wr_rsv_size_l) r_rsv_size_l <= merge(r_rsv_size_l, wd, byte_mask_q & M_LINE_L);
+      if (wr_rsv_size_h) r_rsv_size_h <= merge(r_rsv_size_h, wd, byte_mask_q & M_LIMIT_H);
+      if (wr_rsv_ways) r_rsv_ways <= merge(r_rsv_ways, wd, byte_mask_q & M_WAYS);
+      if (wr_to_xi) r_to_xi <= merge(r_to_xi, wd, byte_mask_q & M_TO);
+      if (wr_to_mem) r_to_mem <= merge(r_to_mem, wd, byte_mask_q & M_TO);
+      if (wr_to_presp) r_to_presp <= merge(r_to_presp, wd, byte_mask_q & M_TO);
+      if (wr_to_cresp) r_to_cresp <= merge(r_to_cresp, wd, byte_mask_q & M_TO);
+      if (wr_to_fresp) r_to_fresp <= merge(r_to_fresp, wd, byte_mask_q & M_TO);
+      if (wr_to_snp) r_to_snp <= merge(r_to_snp, wd, byte_mask_q & M_TO);
+      if (wr_to_link) r_to_link <= merge(r_to_link, wd, byte_mask_q & M_TO);
+      if (wr_to_fv) r_to_fv <= merge(r_to_fv, wd, byte_mask_q & M_TO);
+      if (wr_limits) r_limits <= merge(r_limits, wd, byte_mask_q & M_LIMITS);
+      if (wr_snp_crd) r_snp_crd <= merge(r_snp_crd, wd, byte_mask_q & M_SIX);
+      if (wr_core_cap) r_core_cap <= merge(r_core_cap, wd, byte_mask_q & M_SIX);
+      if (wr_pf_thresh) r_pf_thresh <= merge(r_pf_thresh, wd, byte_mask_q & M_SIX);
+      if (wr_link_ctrl) r_link_ctrl <= merge(r_link_ctrl, wd, byte_mask_q & M_LINK);
+      if (wr_int_enable) r_int_enable <= merge(r_int_enable, wd, byte_mask_q & M_INT);
     end
   end
 
   // RESERVED WINDOW END
+  // The end is added in two halves over two cycles. It trails a write to RSV_* by one
+  // cycle more than the registers do, which no request can see, because RSV_* is written only
+  // while disabled and CTRL.ENABLE can be set no sooner than two cycles after that write.
+  localparam integer RSV_LOW_W = (BL2_LINE_W + 1) / 2;
+  localparam integer RSV_HIGH_W = BL2_LINE_W + 1 - RSV_LOW_W;
+
+  wire [BL2_LINE_W:0] rsv_base_wide = {1'b0, ras_rsv_base};
+  reg [RSV_LOW_W:0] rsv_low_q;  // low half and its carry
+  reg [RSV_HIGH_W-1:0] rsv_base_high_q;
+  reg [RSV_HIGH_W-1:0] rsv_size_high_q;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ras_rsv_end <= {(BL2_LINE_W + 1) {1'b0}};
-    else ras_rsv_end <= {1'b0, ras_rsv_base} + ras_rsv_size;
+    if (!rst_n) begin
+      rsv_low_q <= {(RSV_LOW_W + 1) {1'b0}};
+      rsv_base_high_q <= {RSV_HIGH_W{1'b0}};
+      rsv_size_high_q <= {RSV_HIGH_W{1'b0}};
+      ras_rsv_end <= {(BL2_LINE_W + 1) {1'b0}};
+    end else begin
+      rsv_low_q <= {1'b0, rsv_base_wide[RSV_LOW_W-1:0]} + {1'b0, ras_rsv_size[RSV_LOW_W-1:0]};
+      rsv_base_high_q <= rsv_base_wide[BL2_LINE_W:RSV_LOW_W];
+      rsv_size_high_q <= ras_rsv_size[BL2_LINE_W:RSV_LOW_W];
+      ras_rsv_end <= {
+        rsv_base_high_q + rsv_size_high_q + {{(RSV_HIGH_W - 1) {1'b0}}, rsv_low_q[RSV_LOW_W]},
+        rsv_low_q[RSV_LOW_W-1:0]
+      };
+    end
   end
 
   // CORE FENCE
@@ -456,8 +501,36 @@ module bl2_ras #(
     if (!rst_n) begin
       r_fence <= BL2_FENCE_RESET;
     end else begin
-      r_fence <= (wr_fence ? merge(r_fence, wd, byte_mask & M_FENCE) : r_fence) |
+      r_fence <= (wr_fence ? merge(r_fence, wd, byte_mask_q & M_FENCE) : r_fence) |
           ({{(32 - CORES) {1'b0}}, fence_set} & M_FENCE);
+    end
+  end
+
+  // EVENT INPUTS
+  // Events are registered before the log and the counters see them, because the event
+  // sources arrive late from across the die.
+  reg [EVT_PORTS-1:0] cnt_valid_q;
+  reg [EVT_PORTS-1:0] cnt_fatal_q;
+  reg [EVT_PORTS*4-1:0] cnt_unit_q;
+  reg [EVT_PORTS*8-1:0] evt_code_q;
+  reg [EVT_PORTS*BL2_PA_W-1:0] evt_addr_q;
+  reg [EVT_PORTS*16-1:0] evt_synd_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_valid_q <= {EVT_PORTS{1'b0}};
+      cnt_fatal_q <= {EVT_PORTS{1'b0}};
+      cnt_unit_q <= {(EVT_PORTS * 4) {1'b0}};
+      evt_code_q <= {(EVT_PORTS * 8) {1'b0}};
+      evt_addr_q <= {(EVT_PORTS * BL2_PA_W) {1'b0}};
+      evt_synd_q <= {(EVT_PORTS * 16) {1'b0}};
+    end else begin
+      cnt_valid_q <= evt_valid;
+      cnt_fatal_q <= evt_fatal & evt_valid;
+      cnt_unit_q <= evt_unit;
+      evt_code_q <= evt_code;
+      evt_addr_q <= evt_addr;
+      evt_synd_q <= evt_syndrome;
     end
   end
 
@@ -479,19 +552,19 @@ module bl2_ras #(
     first_synd  = 16'd0;
     first_fatal = 1'b0;
     for (p = EVT_PORTS - 1; p >= 0; p = p - 1) begin
-      if (evt_valid[p]) begin
+      if (cnt_valid_q[p]) begin
         first_found = 1'b1;
-        first_unit  = evt_unit[p*4+:4];
-        first_code  = evt_code[p*8+:8];
-        first_addr  = evt_addr[p*BL2_PA_W+:BL2_PA_W];
-        first_synd  = evt_syndrome[p*16+:16];
-        first_fatal = evt_fatal[p];
+        first_unit  = cnt_unit_q[p*4+:4];
+        first_code  = evt_code_q[p*8+:8];
+        first_addr  = evt_addr_q[p*BL2_PA_W+:BL2_PA_W];
+        first_synd  = evt_synd_q[p*16+:16];
+        first_fatal = cnt_fatal_q[p];
       end
     end
   end
 
-  wire several = ((evt_valid & (evt_valid - 1'b1)) != {EVT_PORTS{1'b0}});
-  wire log_clear = wr_log_status & apb_pstrb[0] & wd[BL2_LOG_VALID_BIT];
+  wire several = ((cnt_valid_q & (cnt_valid_q - 1'b1)) != {EVT_PORTS{1'b0}});
+  wire log_clear = wr_log_status & byte_mask_q[0] & wd[BL2_LOG_VALID_BIT];
   wire log_held = log_valid & ~log_clear;
 
   always @(posedge clk or negedge rst_n) begin
@@ -520,24 +593,8 @@ module bl2_ras #(
   end
 
   // EVENT COUNTING
-  // Stage one registers the events, stage two counts them per unit and kind, and stage
-  // three adds the counts. Every event is counted three cycles after it arrives.
-  reg [  EVT_PORTS-1:0] cnt_valid_q;
-  reg [  EVT_PORTS-1:0] cnt_fatal_q;
-  reg [EVT_PORTS*4-1:0] cnt_unit_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_valid_q <= {EVT_PORTS{1'b0}};
-      cnt_fatal_q <= {EVT_PORTS{1'b0}};
-      cnt_unit_q  <= {(EVT_PORTS * 4) {1'b0}};
-    end else begin
-      cnt_valid_q <= evt_valid;
-      cnt_fatal_q <= evt_fatal & evt_valid;
-      cnt_unit_q  <= evt_unit;
-    end
-  end
-
+  // Stage one is the event input register, stage two counts the events per unit and kind,
+  // and stage three adds the counts. Every event is counted three cycles after it arrives.
   wire [PORT_CNT_W-1:0] err_n;
   wire [PORT_CNT_W-1:0] fatal_n;
   reg  [PORT_CNT_W-1:0] err_n_q;
@@ -567,6 +624,13 @@ module bl2_ras #(
     end
   endfunction
 
+  // Both the kept and the written value are counted up ahead of the write strobe, so the
+  // strobe only selects between two finished sums.
+  wire [31:0] err_kept = bump(err_cnt, err_n_q);
+  wire [31:0] err_written = bump(merge(err_cnt, wd, byte_mask_q), err_n_q);
+  wire [31:0] fatal_kept = bump(fatal_cnt, fatal_n_q);
+  wire [31:0] fatal_written = bump(merge(fatal_cnt, wd, byte_mask_q), fatal_n_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_n_q   <= {PORT_CNT_W{1'b0}};
@@ -576,8 +640,8 @@ module bl2_ras #(
     end else begin
       err_n_q   <= err_n;
       fatal_n_q <= fatal_n;
-      err_cnt   <= bump(wr_err_cnt ? merge(err_cnt, wd, byte_mask) : err_cnt, err_n_q);
-      fatal_cnt <= bump(wr_fatal_cnt ? merge(fatal_cnt, wd, byte_mask) : fatal_cnt, fatal_n_q);
+      err_cnt   <= wr_err_cnt ? err_written : err_kept;
+      fatal_cnt <= wr_fatal_cnt ? fatal_written : fatal_kept;
     end
   end
 
@@ -588,11 +652,13 @@ module bl2_ras #(
       localparam [3:0] UNIT_NUM = u;
       localparam [11:0] UNIT_STEP = 4 * u;
       localparam [11:0] UNIT_OFFSET = BL2_REG_UNIT_CNT + UNIT_STEP;
-      wire wr_unit = wr & (word == UNIT_OFFSET[11:2]);
+      wire wr_unit = wr & (word_q == UNIT_OFFSET[11:2]);
       wire [EVT_PORTS-1:0] mine;
       wire [PORT_CNT_W-1:0] mine_n;
       reg [PORT_CNT_W-1:0] mine_n_q;
       reg [31:0] total_q;
+      wire [31:0] total_kept = bump(total_q, mine_n_q);
+      wire [31:0] total_written = bump(merge(total_q, wd, byte_mask_q), mine_n_q);
 
       for (q = 0; q < EVT_PORTS; q = q + 1) begin : gen_port
         assign mine[q] = cnt_valid_q[q] & (cnt_unit_q[q*4+:4] == UNIT_NUM);
@@ -611,7 +677,7 @@ module bl2_ras #(
           total_q  <= 32'd0;
         end else begin
           mine_n_q <= mine_n;
-          total_q  <= bump(wr_unit ? merge(total_q, wd, byte_mask) : total_q, mine_n_q);
+          total_q  <= wr_unit ? total_written : total_kept;
         end
       end
 
@@ -620,8 +686,8 @@ module bl2_ras #(
   endgenerate
 
   // INTERRUPTS
-  wire int_clear_err = wr_int_clear & apb_pstrb[0] & wd[BL2_INT_ERROR_BIT];
-  wire int_clear_fatal = wr_int_clear & apb_pstrb[0] & wd[BL2_INT_FATAL_BIT];
+  wire int_clear_err = wr_int_clear & byte_mask_q[0] & wd[BL2_INT_ERROR_BIT];
+  wire int_clear_fatal = wr_int_clear & byte_mask_q[0] & wd[BL2_INT_FATAL_BIT];
   wire any_err = ((cnt_valid_q & ~cnt_fatal_q) != {EVT_PORTS{1'b0}});
   wire any_fatal = (cnt_fatal_q != {EVT_PORTS{1'b0}});
 

@@ -1,5 +1,7 @@
 // Assertions on the APB slave, the error log and the counters, bound to every bl2_ras
-module bl2_ras_chk (
+module bl2_ras_chk #(
+    parameter integer LINE_W = 42
+) (
     input wire clk,
     input wire rst_n,
     input wire apb_psel,
@@ -15,7 +17,10 @@ module bl2_ras_chk (
     input wire [31:0] err_cnt,
     input wire [31:0] fatal_cnt,
     input wire wr_err_cnt,
-    input wire wr_fatal_cnt
+    input wire wr_fatal_cnt,
+    input wire [LINE_W-1:0] rsv_base,
+    input wire [LINE_W:0] rsv_size,
+    input wire [LINE_W:0] rsv_end
 );
 
   // APB
@@ -67,9 +72,26 @@ module bl2_ras_chk (
   ))
   else $error("bl2_ras: fatal counter fell without a write");
 
+  // RESERVED WINDOW END
+  // The end is added over two cycles, so it is checked once base and size have held for two.
+  bit [1:0] live_edges;                               // two-state, starts at 0
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_edges <= 2'd0;
+    else if (live_edges != 2'd3) live_edges <= live_edges + 2'd1;
+  end
+
+  a_rsv_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_edges == 2'd3 && $stable(rsv_base) && $stable(rsv_size) &&
+      $past($stable(rsv_base) && $stable(rsv_size)) |-> rsv_end == {1'b0, rsv_base} + rsv_size)
+  else $error("bl2_ras: reserved window end does not match base plus size");
+
 endmodule
 
-bind bl2_ras bl2_ras_chk u_bl2_ras_chk (
+bind bl2_ras bl2_ras_chk #(
+    .LINE_W(BL2_LINE_W)
+) u_bl2_ras_chk (
     .clk(clk),
     .rst_n(rst_n),
     .apb_psel(apb_psel),
@@ -85,5 +107,8 @@ bind bl2_ras bl2_ras_chk u_bl2_ras_chk (
     .err_cnt(err_cnt),
     .fatal_cnt(fatal_cnt),
     .wr_err_cnt(wr_err_cnt),
-    .wr_fatal_cnt(wr_fatal_cnt)
+    .wr_fatal_cnt(wr_fatal_cnt),
+    .rsv_base(ras_rsv_base),
+    .rsv_size(ras_rsv_size),
+    .rsv_end(ras_rsv_end)
 );

@@ -282,7 +282,8 @@ module tb_ras;
       value[addr] = (value[addr] & ~(lanes & plain[i].writable)) | (data & lanes & plain[i].writable);
   endtask
 
-  // The reserved window end is registered, so outputs are checked one cycle after a write.
+  // Outputs are checked one cycle after a write, and the reserved window end, which is added
+  // over two cycles, one cycle later.
   task automatic check_outputs();
     @(posedge clk);
     #1;
@@ -301,8 +302,6 @@ module tb_ras;
       if (ras_addr_hi !== {value[BL2_REG_ADDR_HI_H][10:0], value[BL2_REG_ADDR_HI_L]})
         fail("ras_addr_hi");
       if (ras_rsv_base !== base[41:0] || ras_rsv_size !== size) fail("reserved window outputs");
-      if (ras_rsv_end !== base + size)
-        fail($sformatf("ras_rsv_end %h, expected %h", ras_rsv_end, base + size));
       if (ras_rsv_ways !== value[BL2_REG_RSV_WAYS][15:0]) fail("ras_rsv_ways");
       if (ras_to_xi !== value[BL2_REG_TO_XI][15:0] || ras_to_mem !== value[BL2_REG_TO_MEM][15:0] ||
         ras_to_presp !== value[BL2_REG_TO_PRESP][15:0] || ras_to_cresp !== value[BL2_REG_TO_CRESP][15:0] ||
@@ -326,6 +325,10 @@ module tb_ras;
              int_fatal & value[BL2_REG_INT_ENABLE][1],
              int_err & value[BL2_REG_INT_ENABLE][0]
              ));
+      @(posedge clk);
+      #1;
+      if (ras_rsv_end !== base + size)
+        fail($sformatf("ras_rsv_end %h, expected %h", ras_rsv_end, base + size));
     end
   endtask
 
@@ -447,6 +450,14 @@ module tb_ras;
       check_outputs();
     end
     check_all_registers("after random writes");
+
+    // reserved window end with a carry through every bit
+    model_write(BL2_REG_CTRL, 32'h0, 4'hF);
+    model_write(BL2_REG_RSV_BASE_L, 32'hFFFF_FFFF, 4'hF);
+    model_write(BL2_REG_RSV_BASE_H, 32'h0000_03FF, 4'hF);
+    model_write(BL2_REG_RSV_SIZE_L, 32'h0000_0001, 4'hF);
+    model_write(BL2_REG_RSV_SIZE_H, 32'h0000_0000, 4'hF);
+    check_outputs();
 
     // locked registers while enabled
     model_write(BL2_REG_CTRL, 32'h1, 4'hF);
