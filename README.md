@@ -90,7 +90,7 @@ the stream.
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 59 cycles | `make test`, unit test `unit.link` |
 | remote intervention, first beat | within 80 cycles | not measured, fabric path not built | |
 | rejects per request, 64 requesters | at most 8 | not measured, fabric path not built | |
-| full-size synthesis at 2.78 ns | no negative slack | 1,231,921 cells, clock missed by 88 ps in the layout estimate | `make synth` |
+| full-size synthesis at 2.78 ns | no negative slack | 1,257,942 cells; the layout estimate meets with 7 ps to spare, the timing report has -430 ps in the tracker arbiters, missed | `make synth` |
 
 `make pnr` has not been run on the shipped RTL.
 
