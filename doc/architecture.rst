@@ -218,9 +218,10 @@ combined non-reject, and the fill chooses again if a snoop took the line. The fi
 victim's two beats, writes the new line's two beats in the same bank, and hands a CH victim to a
 cast-out tracker reserved at P0. A miss therefore costs two passes.
 
-Fill data goes to the core egress from the tracker buffer as soon as the combine allows, in
-parallel with the fill pass, and the tracker completes when both are done. The latency and
-streaming budgets below depend on this.
+The plan sends fill data to the core egress from the tracker buffer as soon as the combine
+allows, in parallel with the fill pass, and the latency and streaming budgets below depend on it.
+As built, the fill pass itself sends the data from the tracker buffer at P6 and P7, after its
+directory work.
 
 XI engine
 =========
@@ -338,10 +339,11 @@ Two budgets hold only under conditions:
   cycle, which makes 1.05 passes per cycle. Two dies streaming at once on one slice therefore reach
   about 67% each, not 70%. The streaming target is measured with the other dies idle.
 
-The slice as built does not yet meet the streaming budget on one slice. A fill books its data
-bank for four cycles even when its victim needs no read, and a streaming miss holds its tracker
-for about 31 cycles beyond the memory latency against 17 in the budget. The Benson-L2 design
-review keeps both as open findings (DR-29 and DR-30).
+The slice as built does not yet meet the streaming budget on one slice. A fill now books the
+victim read only when the victim can need it (DR-29), which took the one-slice stream from 51% to
+64% of the port (``make test``, test ``stream``). A streaming miss still holds its tracker about
+148 cycles against the 137 that 48 trackers allow, because of the fill path above and register
+stages on the memory path. The Benson-L2 design review keeps this open (DR-30).
 
 Reset
 =====

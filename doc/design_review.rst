@@ -217,7 +217,7 @@ models, and a row names the model file where its run checks the case. Otherwise 
        than the 2 first budgeted. A core-owned remote intervention then takes 85 cycles against
        80, and a streaming tracker 139 cycles against 137.
      - Fill data goes from the tracker buffer to the egress once the combine allows it, in parallel
-       with the fill pass.
+       with the fill pass. Not yet in the design, where the fill pass itself sends the data.
      - not yet covered
    * - DR-24
      - medium
