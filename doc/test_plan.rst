@@ -23,7 +23,13 @@ assertions on and ends with a cycle watchdog, so a hang fails the test.
 
 Tests run under ``make test`` on fixed seeds. Test inputs written by the project are in
 ``dv/tests/cases/``. The status column is filled in as tests land. "Not yet written" means that
-nothing exists for that row.
+nothing exists for that row under its planned name. Several core-port, AXI, register, reset and
+random rows below are covered by tests that landed under other names (``smoke``, ``miss_memory``,
+``store_merge``, ``xi``, ``demote``, ``untouch``, ``prefetch``, ``cex``, ``dma``, ``dma_partial``,
+``dma_meets_miss``, ``illegal``, ``illegal_burst``, ``store_before_grant``, ``mem_error``,
+``regs_reset``, ``backpressure``, ``reset_mid``, the ``random.*`` runs and ``up_e2e``), listed in
+``dv/tests/tests.txt`` and described in ``dv/README.rst``. Their rows will be renamed as the plan
+is brought up to date.
 
 Directed tests
 ==============
@@ -54,11 +60,11 @@ One test per row of the Benson-L2 design review.
      - ``test_untouch_then_fetch``
      - ``UNTOUCH`` then ``FETCH_RO`` and ``DEMOTE`` then ``FETCH_EX`` back to back on one line, then
        another core's ``FETCH_EX``
-     - not yet written
+     - passes as ``untouch_then_fetch`` and ``demote_then_fetch``
    * - DR-04
      - ``test_hit_on_chosen_victim``
      - a local hit and a snoop of a line just chosen as a victim, before its fill
-     - not yet written
+     - local half passes as ``victim_hit``; the snoop half is not yet written
    * - DR-05
      - ``test_skewed_link_exclusive_race``
      - two dies request one line exclusive with link delays skewed per pair
@@ -75,7 +81,7 @@ One test per row of the Benson-L2 design review.
    * - DR-08
      - ``test_victim_pinned_by_snoop``
      - a local miss to a full set while a snoop of one of its lines is in flight
-     - not yet written
+     - local half passes as ``pinned_set``; the snoop half is not yet written
    * - DR-09
      - ``test_link_down_changed_lines``
      - a link taken down under traffic with changed lines on that die; no stale data is delivered
@@ -88,11 +94,11 @@ One test per row of the Benson-L2 design review.
    * - DR-11
      - ``test_perf_stream_changed``
      - streaming measurement with changed, locally homed victims
-     - not yet written
+     - runs in ``stream``: 51%, target missed
    * - DR-12
      - ``test_perf_replay``
      - replay latency under full link load with the error injector
-     - not yet written
+     - runs in ``unit.link``: 59 cycles
    * - DR-13
      - ``test_perf_intervention``
      - intervention latency for an IM line with no core owner and for a core-owned line, with
@@ -105,7 +111,7 @@ One test per row of the Benson-L2 design review.
    * - DR-15
      - ``test_xi_behind_grant``
      - response backpressure on one core while another core requests the same line exclusive
-     - not yet written
+     - passes as ``xi_behind_grant``
    * - DR-16
      - ``test_fv_yield``
      - an IM die with a lower-priority pending request meets an FV request from another die
@@ -446,12 +452,12 @@ Each target is the requirement's figure and is measured by the test named here u
    * - local hit, first beat within 14 cycles
      - ``test_perf_local_hit``
      - unloaded, from the cycle the request is taken to the first beat
-     - not yet written
+     - runs in ``hit_latency`` (reduced and full size): 10 cycles
    * - streaming misses, at least 70% of a slice's data port
      - ``test_perf_stream_up``, ``test_perf_stream_mp``, ``test_perf_stream_changed``
      - 120-cycle memory, locally homed lines, remote dies answering Miss, enough cores to fill 48
        trackers; on one slice and spread over four; clean and changed victims
-     - not yet written
+     - runs in ``stream`` (MP build, links idle): 64% one slice, 51% changed victims, 100% four slices; one-slice target missed
    * - remote intervention, first beat within 80 cycles
      - ``test_perf_intervention``
      - 24-cycle links, line IM on another die, with and without a core owner
@@ -459,7 +465,7 @@ Each target is the requirement's figure and is measured by the test named here u
    * - each replay within 64 cycles
      - ``test_perf_replay``
      - full link load, from detection of the bad message to delivery of the good copy
-     - not yet written
+     - runs in ``unit.link``: 59 cycles
    * - no request rejected more than 8 times
      - ``test_perf_contention_64``
      - 64 requesters on one line across four dies, ``LIMITS.BACKOFF`` at 200
