@@ -316,7 +316,7 @@ are those of the requirements, with a 120-cycle memory model and 24-cycle links.
      - 79
    * - streaming misses, 70% of 32 bytes per cycle per slice
      - 0.35 lines per cycle with 48 trackers allows 137 cycles per tracker; admission 1, P0 to P3 4,
-       read issue 2, memory 120, second beat 1, buffer 1, then the fill pass up to its write 5, with
+       read request 2, memory 120, second beat 1, buffer 1, then the fill pass up to its write 5, with
        the response to the core (4) in parallel
      - 134
    * - replay within 64, from detection to the good copy
