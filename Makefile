@@ -55,8 +55,11 @@ lint-%:
 	@echo "== lint $(TOP_$*) passed"
 
 # TESTS
+# TEST_ARGS picks a subset while working, for example TEST_ARGS="--only smoke,xi --jobs 2".
+TEST_ARGS ?=
+
 test:
-	$(PYTHON) dv/run_tests.py
+	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))
