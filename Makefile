@@ -36,7 +36,7 @@ SYNTH_TIE_HIGH    = $(ASAP7_TIE_HIGH)
 SYNTH_TIE_LOW     = $(ASAP7_TIE_LOW)
 SYNTH_PORT_BUFFER = $(ASAP7_PORT_BUFFER)
 
-.PHONY: all lint test elab model synth pnr clean
+.PHONY: all lint test elab model mutants synth pnr clean
 
 all: lint test elab
 
@@ -60,6 +60,11 @@ TEST_ARGS ?=
 
 test:
 	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the repository.
+mutants:
+	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))

@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+"""Apply each fault of the mutant table to a copy of the repository and run its test there."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+MUTANT_DIR = Path(__file__).resolve().parent
+REPO_DIR = MUTANT_DIR.parents[1]
+TABLE = MUTANT_DIR / "mutants.tsv"
+COPY_ITEMS = ["rtl", "dv", "include", "Makefile", "tools", "syn"]
+
+
+def read_table():
+    lines = TABLE.read_text().splitlines()
+    columns = lines[0].split("\t")
+    return [dict(zip(columns, l.split("\t"))) for l in lines[1:] if l and not l.startswith("#")]
+
+
+def apply(row, copy):
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return True
+
+
+def run_one(row, work, timeout):
+    copy = work / f"m{int(row['id']):03d}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in COPY_ITEMS:
+        source = REPO_DIR / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build"))
+        elif source.exists():
+            shutil.copy2(source, copy / item)
+    if not apply(row, copy):
+        return row, "line gone", ""
+    argv = [sys.executable, "dv/run_tests.py", "--only", row["test"], "--known", os.devnull,
+            "--work", str(copy / "build" / "dv"), "--jobs", "1", "--timeout", str(timeout)]
+    done = subprocess.run(argv, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          errors="replace")
+    log_path = copy / "build" / "dv" / f"{row['test']}.log"
+    log = log_path.read_text(errors="replace") if log_path.exists() else done.stdout
+    # A fault that does not compile, or a run stopped by the wall clock, is not a kill.
+    if re.search(r"^\S+:\d+: error:", log, re.M):
+        return row, "no build", ""
+    if "wall-clock time-out" in done.stdout:
+        return row, "time-out", ""
+    if re.search(r"^FAIL\s", done.stdout, re.M):
+        return row, "killed", ""
+    if re.search(r"^PASS\s", done.stdout, re.M):
+        return row, "survived", ""
+    return row, "unparsed", done.stdout[-400:]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", default=str(REPO_DIR / "build" / "mutants"))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--only", default="", help="comma-separated mutant ids")
+    args = parser.parse_args()
+
+    rows = read_table()
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [r for r in rows if r["id"] in wanted]
+    if not rows:
+        sys.exit("mutants: the table has no rows to run")
+    work = Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, detail in pool.map(lambda r: run_one(r, work, args.timeout), rows):
+            print(f"{row['id']:>3} {outcome:9} {row['test']:14} {row['file']}:{row['line']} "
+                  f"{row['operator']}", flush=True)
+            if detail:
+                print(detail)
+            results.append((row, outcome))
+    counts = {}
+    for _, outcome in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
+    # Every row must be killed; a survivor, a time-out, an unparsed result or a row that no
+    # longer applies fails the run until the table or the tests are mended.
+    return 0 if counts.get("killed", 0) == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
