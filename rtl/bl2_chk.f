@@ -16,4 +16,5 @@ home/bl2_home_slice_chk.sv
 io/bl2_io_front_chk.sv
 io/bl2_io_trk_chk.sv
 link/bl2_link_chk.sv
+link/bl2_fab_mux_chk.sv
 ras/bl2_ras_chk.sv

@@ -41,6 +41,7 @@ io/bl2_io_front.v
 io/bl2_io_trk.v
 
 // FABRIC
+link/bl2_fab_mux.v
 link/bl2_link.v
 link/bl2_link_init.v
 link/bl2_link_rx.v

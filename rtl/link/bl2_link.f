@@ -9,3 +9,4 @@ bl2_link_init.v
 bl2_link_tx.v
 bl2_link_rx.v
 bl2_link.v
+bl2_fab_mux.v

@@ -1,0 +1,8 @@
++incdir+../../../rtl/include
+../../../rtl/common/bl2_fifo.v
+../../../rtl/common/bl2_rr_arb.v
+../../../rtl/link/bl2_fab_mux.v
+../../../rtl/common/bl2_fifo_chk.sv
+../../../rtl/common/bl2_rr_arb_chk.sv
+../../../rtl/link/bl2_fab_mux_chk.sv
+tb_fab_mux.sv
