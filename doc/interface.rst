@@ -780,7 +780,8 @@ Fields are listed from bit 0. Unused bits are sent as 0 and ignored.
      - die that sends this message
    * - code
      - [31:28]
-     - partial, combined or final response code; for a data tag 0 (data for a request) or 1
+     - partial, combined or final response code (a final response to a request carries
+       ``FR_DONE``, 0); for a data tag 0 (data for a request) or 1
        (cast-out data for the home)
    * - flags
      - [35:32]
@@ -1061,13 +1062,18 @@ The requester combines as follows, first rule first:
      - ``DSRC_NONE`` (0), reject
    * - RO Hit and XI Sent, RO Hit, Miss
      - 4, 5, 7
-     - ``DSRC_MEMORY`` (3), the home die
+     - ``DSRC_MEMORY`` (3), the home die, unless the requester's own entry is Local IM Hit
    * - Local IM Hit
      - 6
      - ``DSRC_REQUESTER`` (2), the requester keeps its data and its CH
    * - ``ABORT``
      - 8
      - ``DSRC_NONE``, every die treats it as a reject
+
+Whenever the requester's own entry is Local IM Hit, the data source is the requester
+(``DSRC_REQUESTER``), whatever the code of the combined response. An exclusive upgrade of an
+``IM_MC_RO_CH`` line that other dies answer with RO Hit and XI Sent therefore combines as RO Hit
+and XI Sent with the requester as the source, and the requester keeps its changed data.
 
 The combined response carries in its flags the FV of the request and the CH and LC flags of the
 IM partial response.
