@@ -1,0 +1,306 @@
+module bl2_fab_wire #(
+    parameter int DELAY = 24,
+    parameter int SALT = 0
+) (
+    input  logic         clk,
+    input  logic         a_tx_r1_valid,
+    input  logic [46:0]  a_tx_r1_hdr,
+    input  logic [255:0] a_tx_r1_data,
+    input  logic [31:0]  a_tx_r1_ecc,
+    input  logic         a_tx_r2_valid,
+    input  logic [46:0]  a_tx_r2_hdr,
+    input  logic [63:0]  a_tx_r2_data,
+    input  logic         b_tx_r1_valid,
+    input  logic [46:0]  b_tx_r1_hdr,
+    input  logic [255:0] b_tx_r1_data,
+    input  logic [31:0]  b_tx_r1_ecc,
+    input  logic         b_tx_r2_valid,
+    input  logic [46:0]  b_tx_r2_hdr,
+    input  logic [63:0]  b_tx_r2_data,
+    output logic         a_rx_r1_valid,
+    output logic [46:0]  a_rx_r1_hdr,
+    output logic [255:0] a_rx_r1_data,
+    output logic [31:0]  a_rx_r1_ecc,
+    output logic         a_rx_r2_valid,
+    output logic [46:0]  a_rx_r2_hdr,
+    output logic [63:0]  a_rx_r2_data,
+    output logic         b_rx_r1_valid,
+    output logic [46:0]  b_rx_r1_hdr,
+    output logic [255:0] b_rx_r1_data,
+    output logic [31:0]  b_rx_r1_ecc,
+    output logic         b_rx_r2_valid,
+    output logic [46:0]  b_rx_r2_hdr,
+    output logic [63:0]  b_rx_r2_data
+);
+
+  import bl2_tb_pkg::*;
+
+  // Direction 0 carries A's transmit to B, direction 1 carries B's transmit to A. Every
+  // knob and counter is indexed [direction][region - 1].
+  localparam int FLIT_W = 47 + 256 + 32;
+  localparam int MAX_DELAY = 4096;
+
+  typedef logic [FLIT_W-1:0] flit_t;   // {ecc, data, hdr}, region 2 uses the low 47 + 64 bits
+
+  typedef struct {
+    longint due;
+    flit_t  flit;
+  } slot_t;
+
+  // INJECTION KNOBS
+  int          delay[2] = '{DELAY, DELAY};
+  int          flip_one_in[2][2];           // single-bit flip, one flit in N, 0 off
+  int          drop_one_in[2][2];           // whole message dropped, one in N, 0 off
+  int          dup_one_in[2][2];            // whole message sent twice, one in N, 0 off
+  bit          flip_payload_only = 0;       // keep random flips off the header
+  bit          cut[2];                      // nothing passes while set
+
+  // One-shot faults waiting for the next matching flit (type, or -1 for any non-idle one).
+  int          next_flip[2][2][$];          // bit index, or -1 for a random one
+  int          next_flip_type[2][2][$];
+  int          next_double_type[2][2][$];
+  int          next_drop_type[2][2][$];
+  int          next_dup_type[2][2][$];
+
+  // COUNTERS
+  int unsigned n_flits[2][2];
+  int unsigned n_messages[2][2];
+  int unsigned n_flips[2][2];
+  int unsigned n_doubles[2][2];
+  int unsigned n_drops[2][2];
+  int unsigned n_dups[2][2];
+
+  longint      cycle;
+  int unsigned rng = 1;
+  slot_t       line_q[2][2][$];
+  longint      last_due[2][2];
+
+  // message being dropped or duplicated, flit by flit until its last flit
+  bit          dropping[2][2];
+  bit          copying[2][2];
+  flit_t       copy_flits[2][2][$];
+
+  initial begin
+    automatic int unsigned seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    rng = seed_mix(seed, 700 + SALT);
+  end
+
+  // CONTROL
+  task automatic set_delay(bit dir_ba, int cycles);
+    if (cycles < 1 || cycles > MAX_DELAY) begin
+      tb_fail("wire", $sformatf("delay %0d outside 1 to %0d", cycles, MAX_DELAY));
+      return;
+    end
+    delay[dir_ba] = cycles;
+  endtask
+
+  function automatic void set_flip_rate(bit dir_ba, int region, int one_in);
+    flip_one_in[dir_ba][region-1] = one_in;
+  endfunction
+
+  function automatic void set_drop_rate(bit dir_ba, int region, int one_in);
+    drop_one_in[dir_ba][region-1] = one_in;
+  endfunction
+
+  function automatic void set_dup_rate(bit dir_ba, int region, int one_in);
+    dup_one_in[dir_ba][region-1] = one_in;
+  endfunction
+
+  function automatic void set_all_rates(int flip, int drop, int dup);
+    for (int d = 0; d < 2; d++)
+      for (int r = 0; r < 2; r++) begin
+        flip_one_in[d][r] = flip;
+        drop_one_in[d][r] = drop;
+        dup_one_in[d][r] = dup;
+      end
+  endfunction
+
+  function automatic void set_cut(bit dir_ba, bit value);
+    cut[dir_ba] = value;
+  endfunction
+
+  function automatic void inject_flip(bit dir_ba, int region, int bit_index = -1, int flit_type = -1);
+    next_flip[dir_ba][region-1].push_back(bit_index);
+    next_flip_type[dir_ba][region-1].push_back(flit_type);
+  endfunction
+
+  function automatic void inject_double(bit dir_ba, int region, int flit_type = -1);
+    next_double_type[dir_ba][region-1].push_back(flit_type);
+  endfunction
+
+  function automatic void inject_drop(bit dir_ba, int region, int flit_type = -1);
+    next_drop_type[dir_ba][region-1].push_back(flit_type);
+  endfunction
+
+  function automatic void inject_dup(bit dir_ba, int region, int flit_type = -1);
+    next_dup_type[dir_ba][region-1].push_back(flit_type);
+  endfunction
+
+  function automatic int unsigned injected(bit dir_ba, int region);
+    return n_flips[dir_ba][region-1] + n_doubles[dir_ba][region-1] + n_drops[dir_ba][region-1] +
+           n_dups[dir_ba][region-1];
+  endfunction
+
+  function automatic bit pending_injections();
+    for (int d = 0; d < 2; d++)
+      for (int r = 0; r < 2; r++)
+        if (next_flip[d][r].size() != 0 || next_double_type[d][r].size() != 0 ||
+            next_drop_type[d][r].size() != 0 || next_dup_type[d][r].size() != 0)
+          return 1;
+    return 0;
+  endfunction
+
+  function automatic void report();
+    for (int d = 0; d < 2; d++)
+      for (int r = 0; r < 2; r++)
+        if (n_flits[d][r] != 0)
+          $display("wire %0d %s r%0d: %0d flits, %0d messages, %0d flips, %0d double flips, %0d drops, %0d duplicates",
+                   SALT, d != 0 ? "B to A" : "A to B", r + 1, n_flits[d][r], n_messages[d][r], n_flips[d][r],
+                   n_doubles[d][r], n_drops[d][r], n_dups[d][r]);
+  endfunction
+
+  // FAULTS
+  function automatic int unsigned rnd(int unsigned range);
+    return range == 0 ? 0 : xorshift(rng) % range;
+  endfunction
+
+  function automatic bit wanted(int want, logic [2:0] flit_type);
+    return want < 0 ? flit_type != 3'd0 : flit_type == 3'(want);
+  endfunction
+
+  // Region 1 flits are 335 bits wide and region 2 flits 111. A random flip lands on any of
+  // them, or only on the payload and check bits with flip_payload_only set.
+  function automatic int flit_bits(int region);
+    return region == 1 ? FLIT_W : 47 + 64;
+  endfunction
+
+  function automatic flit_t flip_random(flit_t flit, int region);
+    int low = flip_payload_only ? 47 : 0;
+    flit[low + rnd(flit_bits(region) - low)] ^= 1'b1;
+    return flit;
+  endfunction
+
+  // Two bits of one 64-bit payload word in region 1, so that SECDED sees a double error,
+  // and two payload bits in region 2, where only the CRC catches it.
+  function automatic flit_t flip_double(flit_t flit, int region);
+    int word = region == 1 ? rnd(4) : 0;
+    int first = rnd(64);
+    int second = (first + 1 + rnd(63)) % 64;
+    flit[47 + 64*word + first] ^= 1'b1;
+    flit[47 + 64*word + second] ^= 1'b1;
+    return flit;
+  endfunction
+
+  function automatic int take_match(ref int types[$], input logic [2:0] flit_type);
+    foreach (types[i])
+      if (wanted(types[i], flit_type)) begin
+        types.delete(i);
+        return i;
+      end
+    return -1;
+  endfunction
+
+  function automatic void enqueue(int d, int r, flit_t flit);
+    slot_t slot;
+    slot.due = cycle + longint'(delay[d]) - 1;
+    if (slot.due <= last_due[d][r]) slot.due = last_due[d][r] + 1;
+    slot.flit = flit;
+    last_due[d][r] = slot.due;
+    line_q[d][r].push_back(slot);
+  endfunction
+
+  // One flit entering the wire. Drops and duplicates take whole messages, so that a
+  // two-flit data message keeps its flits in consecutive cycles.
+  function automatic void take(int d, int r, flit_t flit);
+    logic [2:0] flit_type = flit[2:0];
+    bit last = flit[11];
+    bit first_flit = !dropping[d][r] && !copying[d][r];
+    int index;
+
+    n_flits[d][r]++;
+    if (last) n_messages[d][r]++;
+
+    // single-bit flips, commanded first
+    index = take_match(next_flip_type[d][r], flit_type);
+    if (index >= 0) begin
+      int bit_index = next_flip[d][r][index];
+      next_flip[d][r].delete(index);
+      if (bit_index < 0) flit = flip_random(flit, r + 1);
+      else flit[bit_index] ^= 1'b1;
+      n_flips[d][r]++;
+    end else if (flip_one_in[d][r] > 0 && rnd(flip_one_in[d][r]) == 0) begin
+      flit = flip_random(flit, r + 1);
+      n_flips[d][r]++;
+    end
+
+    if (take_match(next_double_type[d][r], flit_type) >= 0) begin
+      flit = flip_double(flit, r + 1);
+      n_doubles[d][r]++;
+    end
+
+    // drop or duplicate decided on the first flit of a message
+    if (first_flit) begin
+      if (take_match(next_drop_type[d][r], flit_type) >= 0 ||
+          (drop_one_in[d][r] > 0 && rnd(drop_one_in[d][r]) == 0)) begin
+        dropping[d][r] = 1;
+        n_drops[d][r]++;
+      end else if (take_match(next_dup_type[d][r], flit_type) >= 0 ||
+                   (dup_one_in[d][r] > 0 && rnd(dup_one_in[d][r]) == 0)) begin
+        copying[d][r] = 1;
+        n_dups[d][r]++;
+      end
+    end
+
+    if (!dropping[d][r]) enqueue(d, r, flit);
+    if (copying[d][r]) copy_flits[d][r].push_back(flit);
+    if (last) begin
+      dropping[d][r] = 0;
+      if (copying[d][r]) begin
+        copying[d][r] = 0;
+        for (int i = 0; i < copy_flits[d][r].size(); i++) enqueue(d, r, copy_flits[d][r][i]);
+        copy_flits[d][r].delete();
+      end
+    end
+  endfunction
+
+  // WIRE
+  flit_t out_flit[2][2];
+  bit    out_valid[2][2];
+
+  always @(posedge clk) begin
+    cycle++;
+    if (a_tx_r1_valid && !cut[0]) take(0, 0, {a_tx_r1_ecc, a_tx_r1_data, a_tx_r1_hdr});
+    if (a_tx_r2_valid && !cut[0]) take(0, 1, flit_t'({a_tx_r2_data, a_tx_r2_hdr}));
+    if (b_tx_r1_valid && !cut[1]) take(1, 0, {b_tx_r1_ecc, b_tx_r1_data, b_tx_r1_hdr});
+    if (b_tx_r2_valid && !cut[1]) take(1, 1, flit_t'({b_tx_r2_data, b_tx_r2_hdr}));
+    for (int d = 0; d < 2; d++)
+      for (int r = 0; r < 2; r++) begin
+        out_valid[d][r] <= 1'b0;
+        out_flit[d][r] <= '0;
+        if (line_q[d][r].size() != 0 && line_q[d][r][0].due <= cycle) begin
+          out_valid[d][r] <= 1'b1;
+          out_flit[d][r] <= line_q[d][r][0].flit;
+          void'(line_q[d][r].pop_front());
+        end
+      end
+  end
+
+  // The output register is the last cycle of the delay, so a flit sent in cycle t is
+  // valid at the far end in cycle t + delay.
+  assign b_rx_r1_valid = out_valid[0][0];
+  assign b_rx_r1_hdr   = out_flit[0][0][46:0];
+  assign b_rx_r1_data  = out_flit[0][0][47 +: 256];
+  assign b_rx_r1_ecc   = out_flit[0][0][303 +: 32];
+  assign b_rx_r2_valid = out_valid[0][1];
+  assign b_rx_r2_hdr   = out_flit[0][1][46:0];
+  assign b_rx_r2_data  = out_flit[0][1][47 +: 64];
+  assign a_rx_r1_valid = out_valid[1][0];
+  assign a_rx_r1_hdr   = out_flit[1][0][46:0];
+  assign a_rx_r1_data  = out_flit[1][0][47 +: 256];
+  assign a_rx_r1_ecc   = out_flit[1][0][303 +: 32];
+  assign a_rx_r2_valid = out_valid[1][1];
+  assign a_rx_r2_hdr   = out_flit[1][1][46:0];
+  assign a_rx_r2_data  = out_flit[1][1][47 +: 64];
+
+endmodule

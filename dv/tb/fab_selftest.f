@@ -1,0 +1,6 @@
++incdir+../../rtl/include
++incdir+.
+bl2_tb_pkg.sv
+bl2_ref_model.sv
+bl2_fab_wire.sv
+tb_fab_selftest.sv
