@@ -4,6 +4,7 @@ package bl2_ref_model;
 
   localparam int CORES     = 16;
   localparam int HIST_KEEP = 64;
+  localparam int DIES      = 4;
 
   typedef struct {
     int     core;              // requesting core, or -1 for a DMA write
@@ -24,6 +25,7 @@ package bl2_ref_model;
     int              lc_core;
     logic [CORES-1:0] ro_vec;
     logic [CORES-1:0] ex_vec;
+    int              die_hold[DIES];   // HOLD_* of each remote die, index 0 unused
 
     function new(line_t line);
       value   = background(line);
@@ -34,6 +36,7 @@ package bl2_ref_model;
       lc_core = -1;
       ro_vec  = '0;
       ex_vec  = '0;
+      foreach (die_hold[d]) die_hold[d] = HOLD_NONE;
     endfunction
   endclass
 
@@ -117,6 +120,11 @@ package bl2_ref_model;
     if (!exclusive && others_ex != 0)
       tb_fail("ref", $sformatf("core %0d granted %s read-only while core vector %b holds it exclusive",
                                core, lname(line), others_ex));
+    for (int d = 1; d < DIES; d++)
+      if (rec.die_hold[d] == HOLD_EX || (exclusive && rec.die_hold[d] != HOLD_NONE))
+        tb_fail("ref", $sformatf("core %0d granted %s %s while die %0d holds it %s", core, lname(line),
+                                 exclusive ? "exclusive" : "read-only", d,
+                                 rec.die_hold[d] == HOLD_EX ? "exclusive" : "read-only"));
     if (exclusive) begin
       rec.ex_vec[core] = 1'b1;
       rec.ro_vec[core] = 1'b0;
@@ -153,6 +161,55 @@ package bl2_ref_model;
       rec.ro_vec[core] = 1'b1;
     end
     if (rec.lc_core == core) rec.lc_core = -1;
+  endfunction
+
+  // REMOTE DIES
+  // A remote die's copy counts from the fill it applies until it gives the line up. A die
+  // that has sent IM data, or answered an exclusive request with RO Hit, is committed to
+  // giving its copy up, and reports that when it answers.
+  function automatic void remote_grant(int die, line_t line, bit exclusive, ldata_t data,
+                                       int unsigned lo_commit);
+    line_rec rec = get(line);
+    check_read($sformatf("die %0d fill", die), line, data, lo_commit);
+    n_checks++;
+    if (exclusive && (rec.ro_vec | rec.ex_vec) != 0)
+      tb_fail("ref", $sformatf("die %0d took %s exclusive while local cores %b hold a copy", die, lname(line),
+                               rec.ro_vec | rec.ex_vec));
+    if (!exclusive && rec.ex_vec != 0)
+      tb_fail("ref", $sformatf("die %0d took %s read-only while local core vector %b holds it exclusive", die,
+                               lname(line), rec.ex_vec));
+    for (int d = 1; d < DIES; d++)
+      if (d != die && (rec.die_hold[d] == HOLD_EX || (exclusive && rec.die_hold[d] != HOLD_NONE)))
+        tb_fail("ref", $sformatf("die %0d took %s %s while die %0d still holds it", die, lname(line),
+                                 exclusive ? "exclusive" : "read-only", d));
+    rec.die_hold[die] = exclusive ? HOLD_EX : HOLD_RO;
+  endfunction
+
+  function automatic void remote_hold(int die, line_t line, int hold);
+    line_rec rec = get(line);
+    rec.die_hold[die] = hold;
+  endfunction
+
+  function automatic int remote_hold_of(int die, line_t line);
+    return get(line).die_hold[die];
+  endfunction
+
+  // A remote die stores only to a line it holds exclusive. The store is one commit of
+  // the line's serial order, as a local store is.
+  function automatic void remote_store(int die, line_t line, lmask_t mask, ldata_t data);
+    line_rec rec = get(line);
+    n_checks++;
+    if (rec.die_hold[die] != HOLD_EX)
+      tb_fail("ref", $sformatf("die %0d stored to %s without holding it exclusive", die, lname(line)));
+    if ((rec.ro_vec | rec.ex_vec) != 0)
+      tb_fail("ref", $sformatf("die %0d stored to %s while local cores %b hold a copy", die, lname(line),
+                               rec.ro_vec | rec.ex_vec));
+    commit_value(rec, merge_line(rec.value, mask, data));
+    rec.lc_core = -1;
+  endfunction
+
+  function automatic ldata_t value_of(line_t line);
+    return get(line).value;
   endfunction
 
   // STORES

@@ -1,6 +1,7 @@
 module tb_fab_selftest;
 
   import bl2_tb_pkg::*;
+  import bl2_rdie_pkg::*;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -201,8 +202,237 @@ module tb_fab_selftest;
     u_wire.report();
   endtask
 
+  // TWO REMOTE-DIE BFMS BACK TO BACK
+  // Die 1 and die 2 talk over one link. Lines whose line[0] is 0 are homed on die 2,
+  // the others on die 1.
+  logic         rst_n = 1'b0;
+  logic         d1_tx_r1_valid;
+  logic [46:0]  d1_tx_r1_hdr;
+  logic [255:0] d1_tx_r1_data;
+  logic [31:0]  d1_tx_r1_ecc;
+  logic         d1_tx_r2_valid;
+  logic [46:0]  d1_tx_r2_hdr;
+  logic [63:0]  d1_tx_r2_data;
+  logic         d1_rx_r1_valid;
+  logic [46:0]  d1_rx_r1_hdr;
+  logic [255:0] d1_rx_r1_data;
+  logic [31:0]  d1_rx_r1_ecc;
+  logic         d1_rx_r2_valid;
+  logic [46:0]  d1_rx_r2_hdr;
+  logic [63:0]  d1_rx_r2_data;
+  logic         d2_tx_r1_valid;
+  logic [46:0]  d2_tx_r1_hdr;
+  logic [255:0] d2_tx_r1_data;
+  logic [31:0]  d2_tx_r1_ecc;
+  logic         d2_tx_r2_valid;
+  logic [46:0]  d2_tx_r2_hdr;
+  logic [63:0]  d2_tx_r2_data;
+  logic         d2_rx_r1_valid;
+  logic [46:0]  d2_rx_r1_hdr;
+  logic [255:0] d2_rx_r1_data;
+  logic [31:0]  d2_rx_r1_ecc;
+  logic         d2_rx_r2_valid;
+  logic [46:0]  d2_rx_r2_hdr;
+  logic [63:0]  d2_rx_r2_data;
+  logic         d1_progress;
+  logic         d2_progress;
+
+  bl2_rdie_bfm #(
+      .DIE(1),
+      .PEER(2)
+  ) u_die1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tx_r1_valid(d1_tx_r1_valid),
+      .tx_r1_hdr(d1_tx_r1_hdr),
+      .tx_r1_data(d1_tx_r1_data),
+      .tx_r1_ecc(d1_tx_r1_ecc),
+      .tx_r2_valid(d1_tx_r2_valid),
+      .tx_r2_hdr(d1_tx_r2_hdr),
+      .tx_r2_data(d1_tx_r2_data),
+      .rx_r1_valid(d1_rx_r1_valid),
+      .rx_r1_hdr(d1_rx_r1_hdr),
+      .rx_r1_data(d1_rx_r1_data),
+      .rx_r1_ecc(d1_rx_r1_ecc),
+      .rx_r2_valid(d1_rx_r2_valid),
+      .rx_r2_hdr(d1_rx_r2_hdr),
+      .rx_r2_data(d1_rx_r2_data),
+      .progress(d1_progress)
+  );
+
+  bl2_rdie_bfm #(
+      .DIE(2),
+      .PEER(1)
+  ) u_die2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tx_r1_valid(d2_tx_r1_valid),
+      .tx_r1_hdr(d2_tx_r1_hdr),
+      .tx_r1_data(d2_tx_r1_data),
+      .tx_r1_ecc(d2_tx_r1_ecc),
+      .tx_r2_valid(d2_tx_r2_valid),
+      .tx_r2_hdr(d2_tx_r2_hdr),
+      .tx_r2_data(d2_tx_r2_data),
+      .rx_r1_valid(d2_rx_r1_valid),
+      .rx_r1_hdr(d2_rx_r1_hdr),
+      .rx_r1_data(d2_rx_r1_data),
+      .rx_r1_ecc(d2_rx_r1_ecc),
+      .rx_r2_valid(d2_rx_r2_valid),
+      .rx_r2_hdr(d2_rx_r2_hdr),
+      .rx_r2_data(d2_rx_r2_data),
+      .progress(d2_progress)
+  );
+
+  bl2_fab_wire #(
+      .DELAY(24),
+      .SALT(1)
+  ) u_link (
+      .clk(clk),
+      .a_tx_r1_valid(d1_tx_r1_valid),
+      .a_tx_r1_hdr(d1_tx_r1_hdr),
+      .a_tx_r1_data(d1_tx_r1_data),
+      .a_tx_r1_ecc(d1_tx_r1_ecc),
+      .a_tx_r2_valid(d1_tx_r2_valid),
+      .a_tx_r2_hdr(d1_tx_r2_hdr),
+      .a_tx_r2_data(d1_tx_r2_data),
+      .b_tx_r1_valid(d2_tx_r1_valid),
+      .b_tx_r1_hdr(d2_tx_r1_hdr),
+      .b_tx_r1_data(d2_tx_r1_data),
+      .b_tx_r1_ecc(d2_tx_r1_ecc),
+      .b_tx_r2_valid(d2_tx_r2_valid),
+      .b_tx_r2_hdr(d2_tx_r2_hdr),
+      .b_tx_r2_data(d2_tx_r2_data),
+      .a_rx_r1_valid(d1_rx_r1_valid),
+      .a_rx_r1_hdr(d1_rx_r1_hdr),
+      .a_rx_r1_data(d1_rx_r1_data),
+      .a_rx_r1_ecc(d1_rx_r1_ecc),
+      .a_rx_r2_valid(d1_rx_r2_valid),
+      .a_rx_r2_hdr(d1_rx_r2_hdr),
+      .a_rx_r2_data(d1_rx_r2_data),
+      .b_rx_r1_valid(d2_rx_r1_valid),
+      .b_rx_r1_hdr(d2_rx_r1_hdr),
+      .b_rx_r1_data(d2_rx_r1_data),
+      .b_rx_r1_ecc(d2_rx_r1_ecc),
+      .b_rx_r2_valid(d2_rx_r2_valid),
+      .b_rx_r2_hdr(d2_rx_r2_hdr),
+      .b_rx_r2_data(d2_rx_r2_data)
+  );
+
+  function automatic line_t test_line(int home_die, int number);
+    return line_t'(42'h100_0000 + number * 4 + (home_die == 2 ? 0 : 1));
+  endfunction
+
+  task automatic expect_request(int die, int cmd, line_t line, int expected);
+    int result;
+    if (die == 1) u_die1.request(cmd, line, result);
+    else u_die2.request(cmd, line, result);
+    if (result != expected)
+      tb_fail("selftest", $sformatf("die %0d request %0d of %s combined %s, expected %s", die, cmd,
+                                    bl2_ref_model::lname(line), resp_name(result), resp_name(expected)));
+  endtask
+
+  function automatic void expect_state(int die, line_t line, int expected);
+    int seen = dies[die].get_state(line);
+    if (seen != expected)
+      tb_fail("selftest", $sformatf("die %0d holds %s in %s, expected %s", die, bl2_ref_model::lname(line),
+                                    st_name(seen), st_name(expected)));
+  endfunction
+
+  task automatic wait_quiet(int limit);
+    int waited = 0;
+    while (!(u_die1.quiet() && u_die2.quiet()) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) tb_fail("selftest", "link layers still busy");
+  endtask
+
+  task automatic check_bfms();
+    line_t x = test_line(2, 1);
+    line_t y = test_line(1, 2);
+    longint started;
+    int answer;
+
+    home_shift = 6;
+    home_map = '{2, 1, 2, 1};
+    rst_n = 1'b1;
+    @(posedge clk);
+    started = cycle();
+    u_die1.set_enable(1);
+    u_die2.set_enable(1);
+    while (!(u_die1.link_up() && u_die2.link_up()) && cycle() - started < 500) @(posedge clk);
+    if (!u_die1.link_up() || !u_die2.link_up()) tb_fail("selftest", "link between the BFMs did not come up");
+    else $display("selftest: link up after %0d cycles", cycle() - started);
+
+    // miss at a remote home, then a miss at its own home and a store
+    expect_request(1, FC_READ_RO, x, R_MISS);
+    expect_state(1, x, S_IM_RO);
+    expect_request(1, FC_READ_EX, y, R_MISS);
+    expect_state(1, y, S_IM_CX);
+    u_die1.store(y, {64{1'b1}} >> 60, {8{64'h5a5a_0001_0000_0001}});
+
+    // remote intervention: die 1 demotes its core owner and sources the changed line
+    expect_request(2, FC_READ_RO, y, R_IM_HIT_XI);
+    expect_state(1, y, S_MC_RO);
+    expect_state(2, y, S_IM_MC_CH);
+
+    // upgrade on the master copy invalidates the other die's copy, whose core held it
+    expect_request(2, FC_READ_EX, y, R_RO_HIT_XI);
+    expect_state(1, y, S_INV);
+    expect_state(2, y, S_IM_CX_CH);
+    u_die2.store(y, {64{1'b1}} << 60, {8{64'h0000_7777_0000_0002}});
+
+    // cast-out of the changed line into its home, installed and then written to memory
+    u_die2.castout(y, answer);
+    if (answer != FR_CO_INSTALL) tb_fail("selftest", $sformatf("cast-out answered %0d, expected install", answer));
+    expect_state(1, y, S_IM_MC_CH);
+    expect_request(2, FC_READ_RO, y, R_IM_HIT);
+
+    // a duplicated partial response makes the set inconsistent, and the retry completes
+    begin
+      u_die2.misbehave_t how = u_die2.plain();
+      how.duplicate = 1;
+      u_die2.misbehave_next(how);
+    end
+    expect_request(1, FC_READ_RO, test_line(1, 3), R_MISS);
+
+    // a bad data beat is resent by the link
+    begin
+      u_die1.misbehave_t how = u_die1.plain();
+      how.bad_ecc = 1;
+      u_die1.misbehave_next(how);
+    end
+    expect_request(2, FC_READ_EX, x, R_IM_HIT_XI);
+    if (u_die2.n_bad == 0) tb_fail("selftest", "the bad data beat was not seen as bad");
+
+    // faults on the wire: every request still completes with checked data
+    u_link.set_all_rates(20, 40, 40);
+    for (int i = 0; i < 24; i++) begin
+      line_t line = test_line(i % 2 + 1, 10 + i % 6);
+      int die = 1 + (i / 2) % 2;
+      int result;
+      if (die == 1) u_die1.request(i % 3 == 0 ? FC_READ_EX : FC_READ_RO, line, result);
+      else u_die2.request(i % 3 == 0 ? FC_READ_EX : FC_READ_RO, line, result);
+      if (is_reject(result)) tb_fail("selftest", $sformatf("request %0d ended %s", i, resp_name(result)));
+      if (i % 3 == 0) begin
+        if (die == 1) u_die1.store(line, 64'hff << (8 * (i % 8)), {8{64'(i) * 64'h0101_0101_0101_0101}});
+        else u_die2.store(line, 64'hff << (8 * (i % 8)), {8{64'(i) * 64'h0101_0101_0101_0101}});
+      end
+    end
+    u_link.set_all_rates(0, 0, 0);
+    wait_quiet(5000);
+    if (u_link.injected(0, 1) + u_link.injected(1, 1) + u_link.injected(0, 2) + u_link.injected(1, 2) == 0)
+      tb_fail("selftest", "the wire injected no fault");
+    if (u_die1.n_resends + u_die2.n_resends == 0) tb_fail("selftest", "faults caused no resend");
+    u_link.report();
+    u_die1.report();
+    u_die2.report();
+  endtask
+
   initial begin
     check_wire();
+    check_bfms();
+    bl2_ref_model::final_report();
     if (tb_errors == 0) $display("tb_fab_selftest: PASS");
     else $display("tb_fab_selftest: FAIL (%0d errors)", tb_errors);
     $finish;
