@@ -1165,6 +1165,13 @@ module bl2_rdie_bfm #(
     bl2_ref_model::remote_hold(DIE, line, st_hold(st));
   endfunction
 
+  // Changes the state of a line this die holds and keeps its data.
+  function automatic void preload_state(line_t line, int st, bit cores_held);
+    me.state[line] = st;
+    me.cores[line] = cores_held;
+    bl2_ref_model::remote_hold(DIE, line, st_hold(st));
+  endfunction
+
   // CAST-OUT TO THE FAR END
   task automatic castout(line_t line, output int answer);
     int t;

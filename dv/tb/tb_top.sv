@@ -164,8 +164,8 @@ module tb_top;
       .LFC_TRK(LFC_TRK)
   ) u_dut (
 `else
-  // Fabric tests come later. The links stay disabled and their receive inputs idle,
-  // so every miss in this build is served from local memory.
+  // Each link goes through a wire model to a remote-die BFM. The BFMs stay silent until a
+  // fabric test enables them with the links, so the other tests see idle receive inputs.
   logic [LINKS-1:0] lnk_tx_r1_valid;
   logic [LINKS*47-1:0] lnk_tx_r1_hdr;
   logic [LINKS*BL2_BEAT_W-1:0] lnk_tx_r1_data;
@@ -173,6 +173,91 @@ module tb_top;
   logic [LINKS-1:0] lnk_tx_r2_valid;
   logic [LINKS*47-1:0] lnk_tx_r2_hdr;
   logic [LINKS*64-1:0] lnk_tx_r2_data;
+  logic [LINKS-1:0] lnk_rx_r1_valid;
+  logic [LINKS*47-1:0] lnk_rx_r1_hdr;
+  logic [LINKS*BL2_BEAT_W-1:0] lnk_rx_r1_data;
+  logic [LINKS*32-1:0] lnk_rx_r1_ecc;
+  logic [LINKS-1:0] lnk_rx_r2_valid;
+  logic [LINKS*47-1:0] lnk_rx_r2_hdr;
+  logic [LINKS*64-1:0] lnk_rx_r2_data;
+  logic [LINKS-1:0] die_progress;
+
+  // REMOTE DIES
+  // Link l of die 0 reaches die l + 1.
+  for (genvar l = 0; l < LINKS; l++) begin : g_die
+    logic         tx_r1_valid;
+    logic [46:0]  tx_r1_hdr;
+    logic [255:0] tx_r1_data;
+    logic [31:0]  tx_r1_ecc;
+    logic         tx_r2_valid;
+    logic [46:0]  tx_r2_hdr;
+    logic [63:0]  tx_r2_data;
+    logic         rx_r1_valid;
+    logic [46:0]  rx_r1_hdr;
+    logic [255:0] rx_r1_data;
+    logic [31:0]  rx_r1_ecc;
+    logic         rx_r2_valid;
+    logic [46:0]  rx_r2_hdr;
+    logic [63:0]  rx_r2_data;
+
+    bl2_fab_wire #(
+        .DELAY(24),
+        .SALT(l)
+    ) u_wire (
+        .clk(clk),
+        .a_tx_r1_valid(lnk_tx_r1_valid[l]),
+        .a_tx_r1_hdr(lnk_tx_r1_hdr[l*47 +: 47]),
+        .a_tx_r1_data(lnk_tx_r1_data[l*BL2_BEAT_W +: BL2_BEAT_W]),
+        .a_tx_r1_ecc(lnk_tx_r1_ecc[l*32 +: 32]),
+        .a_tx_r2_valid(lnk_tx_r2_valid[l]),
+        .a_tx_r2_hdr(lnk_tx_r2_hdr[l*47 +: 47]),
+        .a_tx_r2_data(lnk_tx_r2_data[l*64 +: 64]),
+        .b_tx_r1_valid(tx_r1_valid),
+        .b_tx_r1_hdr(tx_r1_hdr),
+        .b_tx_r1_data(tx_r1_data),
+        .b_tx_r1_ecc(tx_r1_ecc),
+        .b_tx_r2_valid(tx_r2_valid),
+        .b_tx_r2_hdr(tx_r2_hdr),
+        .b_tx_r2_data(tx_r2_data),
+        .a_rx_r1_valid(lnk_rx_r1_valid[l]),
+        .a_rx_r1_hdr(lnk_rx_r1_hdr[l*47 +: 47]),
+        .a_rx_r1_data(lnk_rx_r1_data[l*BL2_BEAT_W +: BL2_BEAT_W]),
+        .a_rx_r1_ecc(lnk_rx_r1_ecc[l*32 +: 32]),
+        .a_rx_r2_valid(lnk_rx_r2_valid[l]),
+        .a_rx_r2_hdr(lnk_rx_r2_hdr[l*47 +: 47]),
+        .a_rx_r2_data(lnk_rx_r2_data[l*64 +: 64]),
+        .b_rx_r1_valid(rx_r1_valid),
+        .b_rx_r1_hdr(rx_r1_hdr),
+        .b_rx_r1_data(rx_r1_data),
+        .b_rx_r1_ecc(rx_r1_ecc),
+        .b_rx_r2_valid(rx_r2_valid),
+        .b_rx_r2_hdr(rx_r2_hdr),
+        .b_rx_r2_data(rx_r2_data)
+    );
+
+    bl2_rdie_bfm #(
+        .DIE(l + 1),
+        .PEER(0)
+    ) u_bfm (
+        .clk(clk),
+        .rst_n(rst_n),
+        .tx_r1_valid(tx_r1_valid),
+        .tx_r1_hdr(tx_r1_hdr),
+        .tx_r1_data(tx_r1_data),
+        .tx_r1_ecc(tx_r1_ecc),
+        .tx_r2_valid(tx_r2_valid),
+        .tx_r2_hdr(tx_r2_hdr),
+        .tx_r2_data(tx_r2_data),
+        .rx_r1_valid(rx_r1_valid),
+        .rx_r1_hdr(rx_r1_hdr),
+        .rx_r1_data(rx_r1_data),
+        .rx_r1_ecc(rx_r1_ecc),
+        .rx_r2_valid(rx_r2_valid),
+        .rx_r2_hdr(rx_r2_hdr),
+        .rx_r2_data(rx_r2_data),
+        .progress(die_progress[l])
+    );
+  end
 
   bl2_mp_top #(
       .CORES(CORES),
@@ -190,13 +275,13 @@ module tb_top;
       .lnk_tx_r2_valid(lnk_tx_r2_valid),
       .lnk_tx_r2_hdr(lnk_tx_r2_hdr),
       .lnk_tx_r2_data(lnk_tx_r2_data),
-      .lnk_rx_r1_valid('0),
-      .lnk_rx_r1_hdr('0),
-      .lnk_rx_r1_data('0),
-      .lnk_rx_r1_ecc('0),
-      .lnk_rx_r2_valid('0),
-      .lnk_rx_r2_hdr('0),
-      .lnk_rx_r2_data('0),
+      .lnk_rx_r1_valid(lnk_rx_r1_valid),
+      .lnk_rx_r1_hdr(lnk_rx_r1_hdr),
+      .lnk_rx_r1_data(lnk_rx_r1_data),
+      .lnk_rx_r1_ecc(lnk_rx_r1_ecc),
+      .lnk_rx_r2_valid(lnk_rx_r2_valid),
+      .lnk_rx_r2_hdr(lnk_rx_r2_hdr),
+      .lnk_rx_r2_data(lnk_rx_r2_data),
 `endif
       .clk(clk),
       .rst_n(rst_n),
@@ -440,8 +525,13 @@ module tb_top;
   // WATCHDOG
   logic any_progress;
 
+`ifdef BL2_TB_UP
   assign any_progress = |core_progress || mem_progress || |dma_progress ||
                         (apb_psel && apb_penable && apb_pready);
+`else
+  assign any_progress = |core_progress || mem_progress || |dma_progress || |die_progress ||
+                        (apb_psel && apb_penable && apb_pready);
+`endif
 
   bl2_watchdog u_watchdog (
       .clk(clk),
@@ -530,6 +620,9 @@ module tb_top;
 `include "bl2_tests_basic.svh"
 `include "bl2_tests_review.svh"
 `include "bl2_tests_random.svh"
+`ifndef BL2_TB_UP
+`include "bl2_tests_fabric.svh"
+`endif
 `include "bl2_test_list.svh"
 
   always @(posedge u_watchdog.tripped) begin

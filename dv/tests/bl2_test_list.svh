@@ -62,6 +62,15 @@
   `BL2_TEST("reset_mid", test_reset_mid())
   `BL2_TEST("stream", test_stream())
   `BL2_TEST("up_e2e", test_up_e2e())
+`ifndef BL2_TB_UP
+  `BL2_TEST("fab_link_init", test_fab_link_init())
+  `BL2_TEST("fab_miss", test_fab_miss())
+  `BL2_TEST("fab_intervention", test_fab_intervention())
+  `BL2_TEST("fab_upgrade", test_fab_upgrade())
+  `BL2_TEST("fab_castout", test_fab_castout())
+  `BL2_TEST("fab_snooped", test_fab_snooped())
+  `BL2_TEST("fab_link_reset", test_fab_link_reset())
+`endif
 
   task automatic run_test();
     test_started = 1;
