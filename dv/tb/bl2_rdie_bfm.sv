@@ -428,8 +428,10 @@ module bl2_rdie_bfm #(
   endfunction
 
   // LINK PROCESS
-  flit_out_t flit_r1;
-  flit_out_t flit_r2;
+  flit_out_t   flit_r1;
+  flit_out_t   flit_r2;
+  int unsigned delivered_before;
+  logic [31:0] tx_ecc;
 
   always @(posedge clk) begin
     cycle++;
@@ -438,15 +440,12 @@ module bl2_rdie_bfm #(
       tx_r2_valid <= 1'b0;
       progress <= 1'b0;
     end else begin
-      progress <= 1'b0;
-      if (rx_r1_valid && lstate[0] != DOWN) begin
-        receive(0, rx_r1_hdr, rx_r1_data, rx_r1_ecc);
-        if (rx_r1_hdr[2:0] != 0) progress <= 1'b1;
-      end
-      if (rx_r2_valid && lstate[1] != DOWN) begin
-        receive(1, rx_r2_hdr, 256'(rx_r2_data), '0);
-        if (rx_r2_hdr[2:0] != 0) progress <= 1'b1;
-      end
+      // Only a delivered message counts as progress for the watchdog, so that a link that
+      // keeps going through link init does not hide a hang.
+      delivered_before = n_delivered[0] + n_delivered[1];
+      if (rx_r1_valid && lstate[0] != DOWN) receive(0, rx_r1_hdr, rx_r1_data, rx_r1_ecc);
+      if (rx_r2_valid && lstate[1] != DOWN) receive(1, rx_r2_hdr, 256'(rx_r2_data), '0);
+      progress <= n_delivered[0] + n_delivered[1] != delivered_before;
       protocol_step();
 
       // resend the oldest message when the ack has not moved for TO_LINK cycles
@@ -462,11 +461,9 @@ module bl2_rdie_bfm #(
       tx_r1_valid <= flit_r1.valid;
       tx_r1_hdr <= flit_r1.hdr;
       tx_r1_data <= flit_r1.data;
-      begin
-        logic [31:0] ecc = r1_ecc(flit_r1.data);
-        if (flit_r1.bad) ecc[7:0] ^= 8'h03;    // two check bits of word 0: a double error
-        tx_r1_ecc <= ecc;
-      end
+      tx_ecc = r1_ecc(flit_r1.data);
+      if (flit_r1.bad) tx_ecc[7:0] ^= 8'h03;    // two check bits of word 0: a double error
+      tx_r1_ecc <= tx_ecc;
       tx_r2_valid <= flit_r2.valid;
       tx_r2_hdr <= flit_r2.hdr;
       tx_r2_data <= flit_r2.data[63:0];
@@ -584,15 +581,6 @@ module bl2_rdie_bfm #(
   endfunction
 
   // SNOOPER
-  typedef struct {
-    int     code;          // forced partial response, R_NONE to send none
-    int     delay;         // extra cycles before the partial response
-    bit     duplicate;     // partial response sent twice
-    bit     no_fresp;      // no final response to the combined response
-    int     fresp_delay;   // extra cycles before the final response
-    bit     bad_ecc;       // data message sent with a bad beat first
-  } misbehave_t;
-
   misbehave_t next_snoop[$];
   int         forced_code[line_t];
 

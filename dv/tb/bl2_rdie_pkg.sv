@@ -278,6 +278,16 @@ package bl2_rdie_pkg;
     return m;
   endfunction
 
+  // MISBEHAVIOUR OF ONE SNOOP ANSWER
+  typedef struct {
+    int     code;          // forced partial response, R_NONE to send none
+    int     delay;         // extra cycles before the partial response
+    bit     duplicate;     // partial response sent twice
+    bit     no_fresp;      // no final response to the combined response
+    int     fresp_delay;   // extra cycles before the final response
+    bit     bad_ecc;       // data message sent with a bad beat first
+  } misbehave_t;
+
   // LINES OF ONE REMOTE DIE
   // Each remote-die BFM registers its line model here, so that a BFM's own request can
   // read and update the other BFM dies at transaction level. They share no link.
@@ -314,7 +324,8 @@ package bl2_rdie_pkg;
 
   function automatic int home_of(line_t line);
     logic [47:0] pa = {line, 6'b0};
-    return home_map[(pa >> home_shift) & 48'h3];
+    logic [47:0] index = pa >> home_shift;
+    return home_map[index[1:0]];
   endfunction
 
 endpackage

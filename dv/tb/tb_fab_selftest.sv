@@ -390,7 +390,7 @@ module tb_fab_selftest;
 
     // a duplicated partial response makes the set inconsistent, and the retry completes
     begin
-      u_die2.misbehave_t how = u_die2.plain();
+      misbehave_t how = u_die2.plain();
       how.duplicate = 1;
       u_die2.misbehave_next(how);
     end
@@ -398,7 +398,7 @@ module tb_fab_selftest;
 
     // a bad data beat is resent by the link
     begin
-      u_die1.misbehave_t how = u_die1.plain();
+      misbehave_t how = u_die1.plain();
       how.bad_ecc = 1;
       u_die1.misbehave_next(how);
     end
@@ -430,6 +430,7 @@ module tb_fab_selftest;
   endtask
 
   initial begin
+    bl2_ref_model::verbose = $test$plusargs("verbose");
     check_wire();
     check_bfms();
     bl2_ref_model::final_report();

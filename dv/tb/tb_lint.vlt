@@ -19,5 +19,7 @@ lint_off -rule WIDTHEXPAND -file "*dv/*"
 // tests, and some task outputs are taken only to complete a call.
 lint_off -rule UNUSEDSIGNAL -file "*dv/*"
 
-// The reference model file holds one package and the class of its line records.
+// The reference model file holds one package and the class of its line records, and the
+// remote-die package likewise holds the class of a die's line model.
 lint_off -rule DECLFILENAME -file "*dv/tb/bl2_ref_model.sv"
+lint_off -rule DECLFILENAME -file "*dv/tb/bl2_rdie_pkg.sv"

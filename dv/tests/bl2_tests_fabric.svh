@@ -327,7 +327,7 @@
     core_op_t result;
     longint taken;
     fabric_start(3'b111);
-    for (int i = 0; i < 16; i++) ids[i] = core_post(i, i % 2 ? CMD_FETCH_EX : CMD_FETCH_RO, fab_line(i % 4, 44, i, i % 4));
+    for (int i = 0; i < 16; i++) ids[i] = core_post(i, (i % 2) != 0 ? CMD_FETCH_EX : CMD_FETCH_RO, fab_line(i % 4, 44, i, i % 4));
     repeat (60) @(posedge clk);
     u_apb.write(BL2_REG_LINK_CTRL, 32'h107);
     repeat (100) @(posedge clk);
