@@ -705,7 +705,9 @@ module bl2_rdie_bfm #(
     if (!is_reject(code) && code != R_NONE && code != R_MISS) begin
       me.state[line] = after_xi;
       me.cores[line] = cores_after_xi;
-      if (code == R_IM_HIT || code == R_IM_HIT_XI || is_exclusive_cmd(b.cmd))
+      // RO Hit and XI Sent keeps the hold until the combined response is applied, because
+      // the requester must wait for this die's final response before an exclusive grant.
+      if (code == R_IM_HIT || code == R_IM_HIT_XI || (is_exclusive_cmd(b.cmd) && code != R_RO_HIT_XI))
         bl2_ref_model::remote_hold(DIE, line, st_hold(after_combine));
     end
 
