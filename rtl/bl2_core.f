@@ -40,6 +40,10 @@ home/bl2_home_slice.v
 io/bl2_io_front.v
 io/bl2_io_trk.v
 
+// FABRIC REQUESTER AND SNOOPER
+freq/bl2_freq.v
+fsnp/bl2_fsnp.v
+
 // FABRIC
 link/bl2_fab_mux.v
 link/bl2_link.v

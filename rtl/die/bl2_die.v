@@ -247,7 +247,7 @@ module bl2_die #(
   localparam integer CORE_W = 4;
   localparam integer LID_W = BL2_AXIM_ID_W - BL2_SLICE_IDX_W;
   localparam integer IO_TAG_W = 5;
-  localparam integer SLICE_EVTS = 6;
+  localparam integer SLICE_EVTS = 8;
   localparam integer CIF_EVTS = 2 * CORES;
   localparam integer EVT_SLICE_BASE = CIF_EVTS;
   localparam integer EVT_HOME = EVT_SLICE_BASE + SLICES * SLICE_EVTS;
@@ -296,6 +296,68 @@ module bl2_die #(
   wire                          ras_partition_clr;
 
   wire [LINK_PORTS-1:0] lnk_up;
+
+  // SLICE PORTS OF THE LINKS
+  // Slice side fields are indexed [slice*LINK_PORTS + link], link side fields
+  // [link*SLICES + slice]. Delivered type, beat and data are shared by the slices of a link.
+  wire [SLICES*LINK_PORTS-1:0]            sl_r1_valid;
+  wire [SLICES*LINK_PORTS*3-1:0]          sl_r1_type;
+  wire [SLICES*LINK_PORTS*BL2_BEAT_W-1:0] sl_r1_data;
+  wire [SLICES*LINK_PORTS-1:0]            sl_r1_ready;
+  wire [SLICES*LINK_PORTS-1:0]            sl_r2_valid;
+  wire [SLICES*LINK_PORTS*3-1:0]          sl_r2_type;
+  wire [SLICES*LINK_PORTS*R2_PAY_W-1:0]   sl_r2_data;
+  wire [SLICES*LINK_PORTS-1:0]            sl_r2_ready;
+  wire [SLICES*LINK_PORTS-1:0]            sl_r1_dlv_valid;
+  wire [SLICES*LINK_PORTS-1:0]            sl_r1_dlv_ready;
+  wire [SLICES*LINK_PORTS-1:0]            sl_r2_dlv_valid;
+  wire [SLICES*LINK_PORTS-1:0]            sl_r2_dlv_ready;
+  wire [LINK_PORTS*SLICES-1:0]            lk_r1_valid;
+  wire [LINK_PORTS*SLICES*3-1:0]          lk_r1_type;
+  wire [LINK_PORTS*SLICES*BL2_BEAT_W-1:0] lk_r1_data;
+  wire [LINK_PORTS*SLICES-1:0]            lk_r1_ready;
+  wire [LINK_PORTS*SLICES-1:0]            lk_r2_valid;
+  wire [LINK_PORTS*SLICES*3-1:0]          lk_r2_type;
+  wire [LINK_PORTS*SLICES*R2_PAY_W-1:0]   lk_r2_data;
+  wire [LINK_PORTS*SLICES-1:0]            lk_r2_ready;
+  wire [LINK_PORTS*SLICES-1:0]            lk_r1_dlv_valid;
+  wire [LINK_PORTS*SLICES-1:0]            lk_r1_dlv_ready;
+  wire [LINK_PORTS*SLICES-1:0]            lk_r2_dlv_valid;
+  wire [LINK_PORTS*SLICES-1:0]            lk_r2_dlv_ready;
+  wire [LINK_PORTS*3-1:0]                 lk_r1_dlv_type;
+  wire [LINK_PORTS-1:0]                   lk_r1_dlv_beat;
+  wire [LINK_PORTS*BL2_BEAT_W-1:0]        lk_r1_dlv_data;
+  wire [LINK_PORTS*3-1:0]                 lk_r2_dlv_type;
+  wire [LINK_PORTS*R2_PAY_W-1:0]          lk_r2_dlv_data;
+  wire [LINK_PORTS*3-1:0]                 sl_r1_dlv_type;
+  wire [LINK_PORTS*3-1:0]                 sl_r2_dlv_type;
+
+  genvar tl;
+  genvar ts;
+  generate
+    for (tl = 0; tl < LINK_PORTS; tl = tl + 1) begin : g_link_map
+      // The link leaves its delivered type undefined while no slice is offered a message, and the
+      // slice multiplexers steer their ready by the type, so the type is forced to idle then.
+      assign sl_r1_dlv_type[tl*3+:3] = (|lk_r1_dlv_valid[tl*SLICES+:SLICES]) ? lk_r1_dlv_type[tl*3+:3] : R1_IDLE;
+      assign sl_r2_dlv_type[tl*3+:3] = (|lk_r2_dlv_valid[tl*SLICES+:SLICES]) ? lk_r2_dlv_type[tl*3+:3] : R2_IDLE;
+      for (ts = 0; ts < SLICES; ts = ts + 1) begin : g_slice_map
+        localparam integer SI = ts * LINK_PORTS + tl;
+        localparam integer LI = tl * SLICES + ts;
+        assign lk_r1_valid[LI] = sl_r1_valid[SI];
+        assign lk_r1_type[LI*3+:3] = sl_r1_type[SI*3+:3];
+        assign lk_r1_data[LI*BL2_BEAT_W+:BL2_BEAT_W] = sl_r1_data[SI*BL2_BEAT_W+:BL2_BEAT_W];
+        assign sl_r1_ready[SI] = lk_r1_ready[LI];
+        assign lk_r2_valid[LI] = sl_r2_valid[SI];
+        assign lk_r2_type[LI*3+:3] = sl_r2_type[SI*3+:3];
+        assign lk_r2_data[LI*R2_PAY_W+:R2_PAY_W] = sl_r2_data[SI*R2_PAY_W+:R2_PAY_W];
+        assign sl_r2_ready[SI] = lk_r2_ready[LI];
+        assign sl_r1_dlv_valid[SI] = lk_r1_dlv_valid[LI];
+        assign lk_r1_dlv_ready[LI] = sl_r1_dlv_ready[SI];
+        assign sl_r2_dlv_valid[SI] = lk_r2_dlv_valid[LI];
+        assign lk_r2_dlv_ready[LI] = sl_r2_dlv_ready[SI];
+      end
+    end
+  endgenerate
 
   // INIT
   // Every port stays closed until all slices have finished their directory sweep.
@@ -559,7 +621,8 @@ module bl2_die #(
           .SLICES(SLICES),
           .SLICE_ID(s),
           .FABRIC(FABRIC),
-          .AXIS_PORTS(AXIS_PORTS)
+          .AXIS_PORTS(AXIS_PORTS),
+          .LINKS(LINKS)
       ) u_slice (
           .clk(clk),
           .rst_n(rst_n_sync),
@@ -570,6 +633,18 @@ module bl2_die #(
           .ras_pf_thresh(ras_pf_thresh),
           .ras_core_fence(ras_core_fence),
           .ras_to_xi(ras_to_xi),
+          .ras_enable(ras_enable),
+          .ras_to_presp(ras_to_presp),
+          .ras_to_cresp(ras_to_cresp),
+          .ras_to_fresp(ras_to_fresp),
+          .ras_to_snp(ras_to_snp),
+          .ras_to_fv(ras_to_fv),
+          .ras_reject_limit(ras_reject_limit),
+          .ras_backoff(ras_backoff),
+          .ras_query_limit(ras_query_limit),
+          .ras_snp_credits(ras_snp_credits),
+          .ras_link_en(ras_link_en),
+          .ras_partition(1'b0),
           .dir_init_done(slice_init_done[s]),
           .cif_fch_valid(fch_valid_enabled[s]),
           .cif_fch_core(cif_fch_core[s*CORE_W+:CORE_W]),
@@ -639,6 +714,24 @@ module bl2_die #(
           .iot_ret_beat(iot_ret_beat[s]),
           .iot_ret_data(iot_ret_data[s*BL2_BEAT_W+:BL2_BEAT_W]),
           .iot_ret_poison(iot_ret_poison[s]),
+          .fab_r1_valid(sl_r1_valid[s*LINK_PORTS+:LINK_PORTS]),
+          .fab_r1_type(sl_r1_type[s*LINK_PORTS*3+:LINK_PORTS*3]),
+          .fab_r1_data(sl_r1_data[s*LINK_PORTS*BL2_BEAT_W+:LINK_PORTS*BL2_BEAT_W]),
+          .lnk_r1_ready(sl_r1_ready[s*LINK_PORTS+:LINK_PORTS]),
+          .fab_r2_valid(sl_r2_valid[s*LINK_PORTS+:LINK_PORTS]),
+          .fab_r2_type(sl_r2_type[s*LINK_PORTS*3+:LINK_PORTS*3]),
+          .fab_r2_data(sl_r2_data[s*LINK_PORTS*R2_PAY_W+:LINK_PORTS*R2_PAY_W]),
+          .lnk_r2_ready(sl_r2_ready[s*LINK_PORTS+:LINK_PORTS]),
+          .lnk_r1_dlv_valid(sl_r1_dlv_valid[s*LINK_PORTS+:LINK_PORTS]),
+          .lnk_r1_dlv_type(sl_r1_dlv_type),
+          .lnk_r1_dlv_beat(lk_r1_dlv_beat),
+          .lnk_r1_dlv_data(lk_r1_dlv_data),
+          .fab_r1_dlv_ready(sl_r1_dlv_ready[s*LINK_PORTS+:LINK_PORTS]),
+          .lnk_r2_dlv_valid(sl_r2_dlv_valid[s*LINK_PORTS+:LINK_PORTS]),
+          .lnk_r2_dlv_type(sl_r2_dlv_type),
+          .lnk_r2_dlv_data(lk_r2_dlv_data),
+          .fab_r2_dlv_ready(sl_r2_dlv_ready[s*LINK_PORTS+:LINK_PORTS]),
+          .lnk_up(lnk_up),
           .slice_evt_valid(evt_valid[(EVT_SLICE_BASE+s*SLICE_EVTS)+:SLICE_EVTS]),
           .slice_evt_unit(evt_unit[(EVT_SLICE_BASE+s*SLICE_EVTS)*4+:SLICE_EVTS*4]),
           .slice_evt_code(evt_code[(EVT_SLICE_BASE+s*SLICE_EVTS)*8+:SLICE_EVTS*8]),
@@ -785,9 +878,6 @@ module bl2_die #(
   endgenerate
 
   // FABRIC LINKS
-  // The fabric requester and snooper are not in this build yet, so the slices send nothing on the
-  // links and take no delivery. A message from another die waits in the link's receive window,
-  // and a miss is served from local memory as with no enabled die.
   generate
     if (LINKS > 0) begin : g_fabric
       genvar l;
@@ -819,23 +909,23 @@ module bl2_die #(
             .lnk_rx_r2_valid(lnk_rx_r2_valid[l]),
             .lnk_rx_r2_hdr(lnk_rx_r2_hdr[l*FH_W+:FH_W]),
             .lnk_rx_r2_data(lnk_rx_r2_data[l*R2_PAY_W+:R2_PAY_W]),
-            .fab_r1_valid({SLICES{1'b0}}),
-            .fab_r1_type({SLICES * 3{1'b0}}),
-            .fab_r1_data({SLICES * BL2_BEAT_W{1'b0}}),
-            .lnk_r1_ready(),
-            .fab_r2_valid({SLICES{1'b0}}),
-            .fab_r2_type({SLICES * 3{1'b0}}),
-            .fab_r2_data({SLICES * R2_PAY_W{1'b0}}),
-            .lnk_r2_ready(),
-            .lnk_r1_dlv_valid(),
-            .lnk_r1_dlv_type(),
-            .lnk_r1_dlv_beat(),
-            .lnk_r1_dlv_data(),
-            .fab_r1_dlv_ready({SLICES{1'b0}}),
-            .lnk_r2_dlv_valid(),
-            .lnk_r2_dlv_type(),
-            .lnk_r2_dlv_data(),
-            .fab_r2_dlv_ready({SLICES{1'b0}}),
+            .fab_r1_valid(lk_r1_valid[l*SLICES+:SLICES]),
+            .fab_r1_type(lk_r1_type[l*SLICES*3+:SLICES*3]),
+            .fab_r1_data(lk_r1_data[l*SLICES*BL2_BEAT_W+:SLICES*BL2_BEAT_W]),
+            .lnk_r1_ready(lk_r1_ready[l*SLICES+:SLICES]),
+            .fab_r2_valid(lk_r2_valid[l*SLICES+:SLICES]),
+            .fab_r2_type(lk_r2_type[l*SLICES*3+:SLICES*3]),
+            .fab_r2_data(lk_r2_data[l*SLICES*R2_PAY_W+:SLICES*R2_PAY_W]),
+            .lnk_r2_ready(lk_r2_ready[l*SLICES+:SLICES]),
+            .lnk_r1_dlv_valid(lk_r1_dlv_valid[l*SLICES+:SLICES]),
+            .lnk_r1_dlv_type(lk_r1_dlv_type[l*3+:3]),
+            .lnk_r1_dlv_beat(lk_r1_dlv_beat[l]),
+            .lnk_r1_dlv_data(lk_r1_dlv_data[l*BL2_BEAT_W+:BL2_BEAT_W]),
+            .fab_r1_dlv_ready(lk_r1_dlv_ready[l*SLICES+:SLICES]),
+            .lnk_r2_dlv_valid(lk_r2_dlv_valid[l*SLICES+:SLICES]),
+            .lnk_r2_dlv_type(lk_r2_dlv_type[l*3+:3]),
+            .lnk_r2_dlv_data(lk_r2_dlv_data[l*R2_PAY_W+:R2_PAY_W]),
+            .fab_r2_dlv_ready(lk_r2_dlv_ready[l*SLICES+:SLICES]),
             .lnk_evt_valid(evt_valid[(EVT_LINK_BASE+l*LINK_EVTS)+:LINK_EVTS]),
             .lnk_evt_unit(evt_unit[(EVT_LINK_BASE+l*LINK_EVTS)*4+:LINK_EVTS*4]),
             .lnk_evt_code(evt_code[(EVT_LINK_BASE+l*LINK_EVTS)*8+:LINK_EVTS*8]),
@@ -845,7 +935,20 @@ module bl2_die #(
         );
       end
     end else begin : g_no_fabric
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_link_side = ^{lk_r1_valid, lk_r1_type, lk_r1_data, lk_r2_valid, lk_r2_type, lk_r2_data,
+                               lk_r1_dlv_ready, lk_r2_dlv_ready};
+      /* verilator lint_on UNUSEDSIGNAL */
       assign lnk_up = 1'b0;
+      assign lk_r1_ready = {SLICES{1'b0}};
+      assign lk_r2_ready = {SLICES{1'b0}};
+      assign lk_r1_dlv_valid = {SLICES{1'b0}};
+      assign lk_r2_dlv_valid = {SLICES{1'b0}};
+      assign lk_r1_dlv_type = 3'd0;
+      assign lk_r1_dlv_beat = 1'b0;
+      assign lk_r1_dlv_data = {BL2_BEAT_W{1'b0}};
+      assign lk_r2_dlv_type = 3'd0;
+      assign lk_r2_dlv_data = {R2_PAY_W{1'b0}};
       assign lnk_tx_r1_valid = 1'b0;
       assign lnk_tx_r1_hdr = {FH_W{1'b0}};
       assign lnk_tx_r1_data = {BL2_BEAT_W{1'b0}};

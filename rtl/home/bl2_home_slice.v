@@ -19,6 +19,10 @@ module bl2_home_slice #(
     home_io_rd_ready,
     io_rd_trk,
     io_rd_line,
+    fsnp_rd_valid,
+    home_fsnp_rd_ready,
+    fsnp_rd_slot,
+    fsnp_rd_line,
     home_rdat_valid,
     home_rdat_class,
     home_rdat_trk,
@@ -88,6 +92,7 @@ module bl2_home_slice #(
   localparam integer CO_CNT_W = $clog2(CO_TRK + 1);
   localparam [31:0] IO_ID_BASE_WORD = BL2_IO_TRK_BASE;
   localparam [LID_W-1:0] IO_ID_BASE = IO_ID_BASE_WORD[LID_W-1:0];
+  localparam [LID_W-1:0] SNP_ID_BASE = IO_ID_BASE + 6'd8;
   localparam [31:0] CO_TRK_WORD = CO_TRK;
   localparam [LID_W-1:0] CO_ID_END = CO_TRK_WORD[LID_W-1:0];
   localparam integer WQ_W = LID_W + LINE_W + 1 + BEAT_W + 1;
@@ -121,6 +126,10 @@ module bl2_home_slice #(
   output wire home_io_rd_ready;
   input wire [IO_W-1:0] io_rd_trk;
   input wire [LINE_W-1:0] io_rd_line;
+  input wire fsnp_rd_valid;  // the home's read for another die's request
+  output wire home_fsnp_rd_ready;
+  input wire [2:0] fsnp_rd_slot;
+  input wire [LINE_W-1:0] fsnp_rd_line;
   output reg home_rdat_valid;
   output reg [2:0] home_rdat_class;
   output reg [BL2_TRK_ID_W-1:0] home_rdat_trk;
@@ -181,18 +190,21 @@ module bl2_home_slice #(
   genvar gi;
 
   // MEMORY READS
-  // LFC trackers use IDs 0 to 47 and I/O trackers 48 to 55, which is also how returns are
-  // steered back to their tracker class.
+  // LFC trackers use IDs 0 to 47, I/O trackers 48 to 55 and the snooper's read slots 56 to 63,
+  // which is also how returns are steered back to their tracker class. The snooper's reads go
+  // first, since a remote requester already waits on them.
   reg rd_q_valid;
   reg [LID_W-1:0] rd_q_id;
   reg [LINE_W-1:0] rd_q_line;
   reg rd_prefer_io_q;
   wire rd_free = !rd_q_valid || home_mrd_ready;
-  wire rd_take_io = io_rd_valid && (!home_rd_valid || rd_prefer_io_q);
-  wire rd_take_lfc = home_rd_valid && !rd_take_io;
+  wire rd_take_snp = fsnp_rd_valid;
+  wire rd_take_io = !rd_take_snp && io_rd_valid && (!home_rd_valid || rd_prefer_io_q);
+  wire rd_take_lfc = !rd_take_snp && home_rd_valid && !rd_take_io;
 
   assign home_rd_ready = rd_free && rd_take_lfc;
   assign home_io_rd_ready = rd_free && rd_take_io;
+  assign home_fsnp_rd_ready = rd_free && rd_take_snp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,8 +213,11 @@ module bl2_home_slice #(
       rd_q_line <= {LINE_W{1'b0}};
       rd_prefer_io_q <= 1'b0;
     end else if (rd_free) begin
-      rd_q_valid <= home_rd_valid || io_rd_valid;
-      if (rd_take_io) begin
+      rd_q_valid <= home_rd_valid || io_rd_valid || fsnp_rd_valid;
+      if (rd_take_snp) begin
+        rd_q_id <= SNP_ID_BASE + {{(LID_W - 3) {1'b0}}, fsnp_rd_slot};
+        rd_q_line <= fsnp_rd_line;
+      end else if (rd_take_io) begin
         rd_q_id <= IO_ID_BASE + {{(LID_W - IO_W) {1'b0}}, io_rd_trk};
         rd_q_line <= io_rd_line;
         rd_prefer_io_q <= 1'b0;
@@ -219,7 +234,8 @@ module bl2_home_slice #(
   assign home_mrd_line = rd_q_line;
 
   // READ RETURNS
-  wire ret_is_io = home_mret_id >= IO_ID_BASE;
+  wire ret_is_snp = home_mret_id >= SNP_ID_BASE;
+  wire ret_is_io = (home_mret_id >= IO_ID_BASE) && !ret_is_snp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,8 +247,9 @@ module bl2_home_slice #(
     end else begin
       home_rdat_valid <= home_mret_valid;
       if (home_mret_valid) begin
-        home_rdat_class <= ret_is_io ? PC_IO : PC_REPASS;
-        home_rdat_trk <= ret_is_io ? (home_mret_id - IO_ID_BASE) : home_mret_id;
+        home_rdat_class <= ret_is_snp ? PC_SNOOP : (ret_is_io ? PC_IO : PC_REPASS);
+        home_rdat_trk <= ret_is_snp ? (home_mret_id - SNP_ID_BASE) :
+            (ret_is_io ? (home_mret_id - IO_ID_BASE) : home_mret_id);
         home_rdat_beat <= home_mret_beat;
         home_rdat_poison <= home_mret_poison;
       end

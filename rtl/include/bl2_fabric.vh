@@ -130,3 +130,25 @@ localparam integer LK_SYN_INFO_LSB  = 8;             // 8 bits, message number, 
 localparam [7:0]   LK_DOWN_REPLAY   = 8'd1;
 localparam [7:0]   LK_DOWN_INIT     = 8'd2;
 localparam [7:0]   LK_DOWN_CTRL     = 8'd3;          // per-link reset or cleared enable
+
+// REQUESTER ANSWERS TO THE LFC AFTER A REJECT
+localparam [1:0] FJ_RETRY = 2'd0;                    // fresh directory pass, then a new broadcast
+localparam [1:0] FJ_ERROR = 2'd1;                    // reject limit passed, core answered ERROR
+localparam [1:0] FJ_DROP  = 2'd2;                    // prefetch dropped on its first reject
+
+// REQUESTER EVENT CODES (unit freq)
+localparam [7:0] FQ_EVT_PRESP_TIMEOUT = 8'd1;
+localparam [7:0] FQ_EVT_INCONSISTENT  = 8'd2;        // partial set combined as ABORT
+localparam [7:0] FQ_EVT_FRESP_TIMEOUT = 8'd3;
+localparam [7:0] FQ_EVT_DATA_TIMEOUT  = 8'd4;
+localparam [7:0] FQ_EVT_STRAY         = 8'd5;        // response matching no outstanding broadcast
+localparam [7:0] FQ_EVT_REJECT_LIMIT  = 8'd6;
+localparam [7:0] FQ_EVT_FV_TIMEOUT    = 8'd7;
+localparam [7:0] FQ_EVT_POISON        = 8'd8;        // poisoned fill from the fabric
+localparam [7:0] FQ_EVT_CREDITS_LOST  = 8'd9;
+
+// SNOOPER EVENT CODES (unit fsnp)
+localparam [7:0] FS_EVT_CRESP_TIMEOUT = 8'd1;
+localparam [7:0] FS_EVT_IM_TIMEOUT    = 8'd2;        // poisoned write-back after IM data
+localparam [7:0] FS_EVT_CRESP_STRAY   = 8'd3;        // combined response for a snoop not tracked
+localparam [7:0] FS_EVT_QUERY_STRAY   = 8'd4;

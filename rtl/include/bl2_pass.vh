@@ -53,3 +53,10 @@ localparam [7:0] EV_DIR_UE       = 8'h11;             // directory entry uncorre
 localparam [7:0] EV_STORE_OWNER  = 8'h12;             // store from a core that is not the exclusive owner
 localparam [7:0] EV_DATA_CE      = 8'h20;             // data beat corrected on read
 localparam [7:0] EV_DATA_UE      = 8'h21;             // data beat uncorrectable, sent poisoned
+
+// FILL KINDS, carried in the status field of a fill pass after a fabric combine
+localparam [2:0] FK_ALONE     = 3'd0;                // no other copy: IM_RO, IM_CX or IM_EX
+localparam [2:0] FK_SHARED    = 3'd1;                // RO Hit: MC_RO, or IM_CX for an exclusive request
+localparam [2:0] FK_MASTER    = 3'd2;                // IM Hit: IM_MC_RO, or IM_CX
+localparam [2:0] FK_MASTER_CH = 3'd3;                // IM Hit with CH: IM_MC_RO_CH, or IM_CX_CH
+localparam [2:0] FK_CEX_LC    = 3'd4;                // CEX on an LC owner: IM_CX_CH, granted exclusive

@@ -92,6 +92,23 @@ module bl2_lfc #(
     lfc_vic_line,
     lfc_pin_valid,
     lfc_pin_way,
+    freq_fab_on,
+    freq_busy,
+    pipe_res_home_local,
+    lfc_fab_valid,
+    lfc_fab_trk,
+    lfc_fab_cmd,
+    lfc_fab_line,
+    lfc_fab_local_im,
+    lfc_fab_first,
+    lfc_fab_done_valid,
+    lfc_fab_done_trk,
+    freq_go_valid,
+    freq_go_trk,
+    freq_go_fill,
+    freq_rej_valid,
+    freq_rej_trk,
+    freq_rej_kind,
     lfc_evt_valid,
     lfc_evt_code,
     lfc_evt_addr,
@@ -100,6 +117,7 @@ module bl2_lfc #(
 
   `include "bl2_defs.vh"
   `include "bl2_cmd.vh"
+  `include "bl2_fabric.vh"
   `include "bl2_pass.vh"
   `include "bl2_regs.vh"
 
@@ -198,6 +216,23 @@ module bl2_lfc #(
   output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_vic_line;
   output wire [LFC_TRK-1:0] lfc_pin_valid;
   output wire [LFC_TRK*WAY_W-1:0] lfc_pin_way;
+  input wire freq_fab_on;
+  input wire [LFC_TRK-1:0] freq_busy;  // requester still holds the tracker's last request
+  input wire pipe_res_home_local;
+  output wire lfc_fab_valid;
+  output wire [BL2_TRK_ID_W-1:0] lfc_fab_trk;
+  output reg [2:0] lfc_fab_cmd;
+  output wire [BL2_LINE_W-1:0] lfc_fab_line;
+  output wire lfc_fab_local_im;
+  output wire lfc_fab_first;
+  output wire lfc_fab_done_valid;
+  output reg [BL2_TRK_ID_W-1:0] lfc_fab_done_trk;
+  input wire freq_go_valid;
+  input wire [BL2_TRK_ID_W-1:0] freq_go_trk;
+  input wire [2:0] freq_go_fill;
+  input wire freq_rej_valid;
+  input wire [BL2_TRK_ID_W-1:0] freq_rej_trk;
+  input wire [1:0] freq_rej_kind;
   output wire lfc_evt_valid;
   output wire [7:0] lfc_evt_code;
   output wire [BL2_PA_W-1:0] lfc_evt_addr;
@@ -233,11 +268,14 @@ module bl2_lfc #(
   wire [LFC_TRK*BL2_LINE_W-1:0] xi_line;
   wire [LFC_TRK-1:0] want_rd;
   wire [LFC_TRK-1:0] wait_rsp;
+  wire [LFC_TRK-1:0] fab_req;
+  wire [LFC_TRK-1:0] fab_first;
+  wire [LFC_TRK-1:0] fab_done;
 
   // ADMISSION
   // The fetch head is taken into a free tracker at once and compared against
   // the lists in the next cycle, when the entry is visible to every compare.
-  wire [LFC_TRK-1:0] free_vec = ~trk_valid;
+  wire [LFC_TRK-1:0] free_vec = ~trk_valid & ~freq_busy;
   wire [LFC_TRK-1:0] alloc_onehot = free_vec & (~free_vec + 1'b1);
   wire have_free = (free_vec != {LFC_TRK{1'b0}});
   wire admit = cif_fch_valid && have_free;
@@ -347,13 +385,16 @@ module bl2_lfc #(
   reg [BL2_LINE_W-1:0] res_line;
   reg [CORE_W-1:0] res_core;
   reg [BL2_TAG_W-1:0] res_tag;
+  reg [BL2_CMD_W-1:0] res_cmd;
 
   always @(*) begin
     res_line = {BL2_LINE_W{1'b0}};
     res_core = {CORE_W{1'b0}};
     res_tag = {BL2_TAG_W{1'b0}};
+    res_cmd = {BL2_CMD_W{1'b0}};
     for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
       if (res_trk == scan[TRK_W-1:0]) begin
+        res_cmd = trk_cmd[scan*BL2_CMD_W+:BL2_CMD_W];
         res_line = trk_line[scan*BL2_LINE_W+:BL2_LINE_W];
         res_core = trk_core[scan*CORE_W+:CORE_W];
         res_tag = trk_tag[scan*BL2_TAG_W+:BL2_TAG_W];
@@ -501,7 +542,7 @@ module bl2_lfc #(
       .rst_n(rst_n),
       .req(want_rd),
       .fields(rd_fields),
-      .alt_valid(res_miss),
+      .alt_valid(res_miss && (!freq_fab_on || pipe_res_home_local)),
       .alt_fields({res_trk, res_line}),
       .ready(home_rd_ready),
       .out_valid(home_rd_valid),
@@ -671,6 +712,12 @@ module bl2_lfc #(
           .rdat_valid(rdat_mine && (rdat_trk == TRK_ID)),
           .rdat_beat(home_rdat_beat),
           .rdat_poison(home_rdat_poison),
+          .fab_on(freq_fab_on),
+          .res_home_local(pipe_res_home_local),
+          .fab_go(freq_go_valid && (freq_go_trk == {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, TRK_ID})),
+          .fab_go_fill(freq_go_fill),
+          .fab_rej(freq_rej_valid && (freq_rej_trk == {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, TRK_ID})),
+          .fab_rej_kind(freq_rej_kind),
           .rsp_seen(rsp_match[gt]),
           .complete(trk_done[gt]),
           .trk_valid(trk_valid[gt]),
@@ -700,10 +747,36 @@ module bl2_lfc #(
           .pin_valid(lfc_pin_valid[gt]),
           .pin_way(lfc_pin_way[gt*WAY_W+:WAY_W]),
           .wait_rsp(wait_rsp[gt]),
-          .rsp_emitted(rsp_emitted[gt])
+          .rsp_emitted(rsp_emitted[gt]),
+          .fab_req(fab_req[gt]),
+          .fab_first(fab_first[gt]),
+          .fab_done(fab_done[gt])
       );
     end
   endgenerate
+
+  // FABRIC REQUESTS
+  // A miss result becomes a broadcast request in the same cycle. The requester's own entry is a
+  // miss, since an upgrade does not reach the fabric in this build.
+  assign lfc_fab_valid = (fab_req != {LFC_TRK{1'b0}});
+  assign lfc_fab_trk = pipe_res_trk;
+  assign lfc_fab_line = res_line;
+  assign lfc_fab_local_im = 1'b0;
+  assign lfc_fab_first = fab_first[res_trk];
+  assign lfc_fab_done_valid = (fab_done != {LFC_TRK{1'b0}});
+
+  always @(*) begin
+    case (res_cmd)
+      CMD_FETCH_EX: lfc_fab_cmd = FC_READ_EX;
+      CMD_FETCH_CEX: lfc_fab_cmd = FC_READ_CEX;
+      CMD_PREFETCH: lfc_fab_cmd = FC_PREFETCH;
+      default: lfc_fab_cmd = FC_READ_RO;
+    endcase
+    lfc_fab_done_trk = {BL2_TRK_ID_W{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      if (fab_done[scan]) lfc_fab_done_trk = lfc_fab_done_trk | scan[BL2_TRK_ID_W-1:0];
+    end
+  end
 
   assign lfc_act_valid = trk_active;
   assign lfc_act_line = trk_line;

@@ -34,6 +34,12 @@ module bl2_lfc_trk #(
     rdat_valid,
     rdat_beat,
     rdat_poison,
+    fab_on,
+    res_home_local,
+    fab_go,
+    fab_go_fill,
+    fab_rej,
+    fab_rej_kind,
     rsp_seen,
     complete,
     trk_valid,
@@ -63,12 +69,16 @@ module bl2_lfc_trk #(
     pin_valid,
     pin_way,
     wait_rsp,
-    rsp_emitted
+    rsp_emitted,
+    fab_req,
+    fab_first,
+    fab_done
 );
 
   `include "bl2_defs.vh"
   `include "bl2_cmd.vh"
   `include "bl2_dir_state.vh"
+  `include "bl2_fabric.vh"
   `include "bl2_pass.vh"
 
   localparam integer WAY_W = 4;
@@ -118,6 +128,12 @@ module bl2_lfc_trk #(
   input wire rdat_valid;
   input wire rdat_beat;
   input wire rdat_poison;
+  input wire fab_on;  // some die is enabled and up, so a miss goes to the fabric
+  input wire res_home_local;
+  input wire fab_go;  // non-reject combined response, fill may follow its data
+  input wire [2:0] fab_go_fill;
+  input wire fab_rej;
+  input wire [1:0] fab_rej_kind;
   input wire rsp_seen;
   input wire complete;
   output wire trk_valid;
@@ -148,6 +164,9 @@ module bl2_lfc_trk #(
   output wire [WAY_W-1:0] pin_way;
   output wire wait_rsp;
   output wire rsp_emitted;
+  output wire fab_req;
+  output wire fab_first;
+  output wire fab_done;
 
   // REQUEST FIELDS
   reg [3:0] core_q;
@@ -185,6 +204,12 @@ module bl2_lfc_trk #(
   reg poison_q;
   reg [BL2_STAT_W-1:0] status_q;
   reg emitted_q;
+  reg rd_out_q;  // memory read issued for this attempt
+  reg fab_used_q;  // this attempt went to the fabric
+  reg fab_wait_q;  // combined response not yet heard
+  reg fab_first_q;
+  reg rej_q;
+  reg [1:0] rej_kind_q;
 
   // RESULT DECODE
   wire res_rsp = (res_code == RC_GRANT) || (res_code == RC_DONE) || (res_code == RC_POISON) ||
@@ -201,7 +226,13 @@ module bl2_lfc_trk #(
   wire xi_empty = (res_xi_vec == {CORES{1'b0}});
   // The beat arriving now counts, so the fill is asked for in the cycle after the last beat.
   wire [1:0] beats_in = rdat_valid ? (rdat_beat ? 2'b10 : 2'b01) : 2'b00;
-  wire fill_ready = ((beats_q | beats_in) == 2'b11) && !rd_need_q && !xi_need_q && !xi_wait_q;
+  wire fill_ready = ((beats_q | beats_in) == 2'b11) && !rd_need_q && !xi_need_q && !xi_wait_q &&
+      !fab_wait_q && !rej_q && !fab_rej;
+  // A rejected attempt waits for a memory read it already issued, so that no beat of it lands
+  // in the buffer of the next attempt.
+  wire rej_ready = rej_q && !rd_need_q && (!rd_out_q || ((beats_q | beats_in) == 2'b11)) &&
+      !xi_need_q && !xi_wait_q;
+  wire miss_fab = (res_code == RC_MISS) && fab_on;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,6 +256,12 @@ module bl2_lfc_trk #(
       poison_q <= 1'b0;
       status_q <= ST_ERROR;
       emitted_q <= 1'b0;
+      rd_out_q <= 1'b0;
+      fab_used_q <= 1'b0;
+      fab_wait_q <= 1'b0;
+      fab_first_q <= 1'b0;
+      rej_q <= 1'b0;
+      rej_kind_q <= FJ_RETRY;
     end else begin
       case (state_q)
 
@@ -243,6 +280,10 @@ module bl2_lfc_trk #(
             beats_q <= 2'b00;
             poison_q <= 1'b0;
             emitted_q <= 1'b0;
+            fab_used_q <= 1'b0;
+            fab_wait_q <= 1'b0;
+            fab_first_q <= 1'b1;
+            rej_q <= 1'b0;
           end
         end
         S_LINK: begin
@@ -318,9 +359,17 @@ module bl2_lfc_trk #(
               xi_kind_q <= XI_INV;
               xi_ro_q <= !vic_owned;
               xi_need_q <= vic_xi;
-              rd_need_q <= !rd_bypass;
+              // Only a line homed here is read from local memory, and its read starts with the
+              // broadcast. Fabric data for a remote home arrives on the same return bus.
+              rd_need_q <= !rd_bypass && (!fab_on || res_home_local);
+              rd_out_q <= rd_bypass;
               beats_q <= 2'b00;
               poison_q <= 1'b0;
+              status_q <= FK_ALONE;
+              fab_used_q <= fab_on;
+              fab_wait_q <= fab_on;
+              rej_q <= 1'b0;
+              if (fab_on) fab_first_q <= 1'b0;
             end else if (res_retry) begin
               state_q <= S_BACKOFF;
               backoff_q <= BO_START;
@@ -360,7 +409,19 @@ module bl2_lfc_trk #(
 
         // MISS
         S_MISS: begin
-          if (rd_pick) rd_need_q <= 1'b0;
+          if (rd_pick) begin
+            rd_need_q <= 1'b0;
+            rd_out_q  <= 1'b1;
+          end
+          if (fab_go) begin
+            fab_wait_q <= 1'b0;
+            status_q <= fab_go_fill;
+          end
+          if (fab_rej) begin
+            rej_q <= 1'b1;
+            rej_kind_q <= fab_rej_kind;
+            if (!rd_pick) rd_need_q <= 1'b0;
+          end
           if (xi_pick) begin
             xi_need_q <= 1'b0;
             xi_wait_q <= 1'b1;
@@ -372,6 +433,23 @@ module bl2_lfc_trk #(
             if (rdat_poison) poison_q <= 1'b1;
           end
           if (fill_ready) state_q <= S_REP;
+
+          // After a reject the tracker gives up its line and victim. A retry makes a fresh
+          // lookup, and an attempt past the reject limit or a prefetch is answered at once.
+          if (rej_ready) begin
+            state_q <= S_REP;
+            rej_q <= 1'b0;
+            active_q <= 1'b0;
+            vic_valid_q <= 1'b0;
+            way_valid_q <= 1'b0;
+            rd_out_q <= 1'b0;
+            if (rej_kind_q == FJ_RETRY) begin
+              type_q <= PT_FETCH;
+            end else begin
+              type_q <= PT_RESPOND;
+              status_q <= (rej_kind_q == FJ_DROP) ? ST_DROPPED : ST_ERROR;
+            end
+          end
         end
 
         // RESPONSE
@@ -421,6 +499,14 @@ module bl2_lfc_trk #(
   assign vic_line = vic_line_q;
   assign pin_valid = way_valid_q;
   assign pin_way = way_q;
+
+  assign fab_req = (state_q == S_PASS) && res_valid && miss_fab;
+  assign fab_first = fab_first_q;
+  // The requester keeps the line until the fill has written the directory, or until a fill
+  // that lost its victim way goes back to a lookup.
+  assign fab_done = (state_q == S_PASS) && res_valid && fab_used_q && (type_q == PT_FILL) &&
+      ((res_code == RC_FILLED) || (res_code == RC_NO_WAY) || (res_code == RC_TAG_ERROR) ||
+       res_rsp);
 
   assign wait_rsp = (state_q == S_RSP) && !emitted_q;
   assign rsp_emitted = (state_q == S_RSP) && emitted_q;

@@ -171,6 +171,23 @@ module bl2_pipe_decide #(
   wire port_check = (pass_class == PC_NEW) ||
                     ((pass_class == PC_REPASS) && ((pass_type == PT_FETCH) || finish));
 
+  // FILL KIND
+  // A fill after a fabric combine carries the combined result in its status field. Fills from
+  // local memory with no fabric use FK_ALONE.
+  wire fill_fabric = (pass_class == PC_REPASS);
+  wire [2:0] fill_kind = fill_fabric ? pass_status : FK_ALONE;
+  wire fill_ch = (fill_kind == FK_MASTER_CH);
+  reg [3:0] fill_ro_state;
+
+  always @* begin
+    case (fill_kind)
+      FK_SHARED: fill_ro_state = DS_MC_RO;
+      FK_MASTER: fill_ro_state = DS_IM_MC_RO;
+      FK_MASTER_CH: fill_ro_state = DS_IM_MC_RO_CH;
+      default: fill_ro_state = DS_IM_RO;
+    endcase
+  end
+
   // GRANT HELPERS
   reg [3:0] ro_state;
 
@@ -322,22 +339,27 @@ module bl2_pipe_decide #(
             dec_rsp_tb = 1'b1;
             case (pass_cmd)
               CMD_FETCH_EX: begin
-                dec_state = DS_IM_CX;
+                dec_state = fill_ch ? DS_IM_CX_CH : DS_IM_CX;
                 dec_vec = me;
                 dec_rsp_beats = 2'd2;
                 dec_rsp_status = ST_GRANT_EX;
               end
               CMD_PREFETCH: begin
-                dec_state = DS_IM_EX;
+                dec_state = fill_ro_state;
+                if (fill_kind == FK_ALONE) dec_state = DS_IM_EX;
                 dec_vec = {CORES{1'b0}};
                 dec_rsp_beats = 2'd1;
                 dec_rsp_tb = 1'b0;
               end
               default: begin
-                dec_state = DS_IM_RO;
+                dec_state = fill_ro_state;
                 dec_vec = me;
                 dec_rsp_beats = 2'd2;
                 dec_rsp_status = ST_GRANT_RO;
+                if ((pass_cmd == CMD_FETCH_CEX) && (fill_kind == FK_CEX_LC)) begin
+                  dec_state = DS_IM_CX_CH;
+                  dec_rsp_status = ST_GRANT_EX;
+                end
               end
             endcase
             // a DMA write that missed installs its merged line with no core answer

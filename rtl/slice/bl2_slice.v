@@ -10,7 +10,8 @@ module bl2_slice #(
     parameter integer SLICE_ID = 0,
     parameter integer FABRIC = 1,
     parameter integer EGR_SLOTS = 2,
-    parameter integer AXIS_PORTS = 1
+    parameter integer AXIS_PORTS = 1,
+    parameter integer LINKS = 3
 ) (
     clk,
     rst_n,
@@ -21,6 +22,18 @@ module bl2_slice #(
     ras_pf_thresh,
     ras_core_fence,
     ras_to_xi,
+    ras_enable,
+    ras_to_presp,
+    ras_to_cresp,
+    ras_to_fresp,
+    ras_to_snp,
+    ras_to_fv,
+    ras_reject_limit,
+    ras_backoff,
+    ras_query_limit,
+    ras_snp_credits,
+    ras_link_en,
+    ras_partition,
     dir_init_done,
     cif_fch_valid,
     cif_fch_core,
@@ -90,6 +103,24 @@ module bl2_slice #(
     iot_ret_beat,
     iot_ret_data,
     iot_ret_poison,
+    fab_r1_valid,
+    fab_r1_type,
+    fab_r1_data,
+    lnk_r1_ready,
+    fab_r2_valid,
+    fab_r2_type,
+    fab_r2_data,
+    lnk_r2_ready,
+    lnk_r1_dlv_valid,
+    lnk_r1_dlv_type,
+    lnk_r1_dlv_beat,
+    lnk_r1_dlv_data,
+    fab_r1_dlv_ready,
+    lnk_r2_dlv_valid,
+    lnk_r2_dlv_type,
+    lnk_r2_dlv_data,
+    fab_r2_dlv_ready,
+    lnk_up,
     slice_evt_valid,
     slice_evt_unit,
     slice_evt_code,
@@ -99,6 +130,7 @@ module bl2_slice #(
 );
 
   `include "bl2_defs.vh"
+  `include "bl2_fabric.vh"
   `include "bl2_pass.vh"
   `include "bl2_regs.vh"
 
@@ -109,7 +141,9 @@ module bl2_slice #(
   localparam integer IO_TAG_W = 5;
   localparam integer CO_W = $clog2(CO_TRK);
   localparam integer PIPE_EVT = 3;
-  localparam integer EVT_PORTS = PIPE_EVT + 3;  // pipe lanes, lfc, xi, home
+  localparam integer EVT_PORTS = PIPE_EVT + 5;  // pipe lanes, lfc, xi, home, freq, fsnp
+  localparam integer LINKS_W = (LINKS > 0) ? LINKS : 1;
+  localparam integer NREQ = LFC_TRK + IO_TRK;
 
   input wire clk;
   input wire rst_n;
@@ -120,6 +154,21 @@ module bl2_slice #(
   input wire [BL2_PF_THRESH_W-1:0] ras_pf_thresh;
   input wire [CORES-1:0] ras_core_fence;
   input wire [BL2_TO_W-1:0] ras_to_xi;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fabric time-outs, the query limit and the partition state have no logic yet.
+  input wire ras_enable;
+  input wire [BL2_TO_W-1:0] ras_to_presp;
+  input wire [BL2_TO_W-1:0] ras_to_cresp;
+  input wire [BL2_TO_W-1:0] ras_to_fresp;
+  input wire [BL2_TO_W-1:0] ras_to_snp;
+  input wire [BL2_TO_W-1:0] ras_to_fv;
+  input wire [BL2_LIMITS_FIELD_W-1:0] ras_query_limit;
+  input wire ras_partition;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BL2_LIMITS_FIELD_W-1:0] ras_reject_limit;
+  input wire [BL2_LIMITS_FIELD_W-1:0] ras_backoff;
+  input wire [BL2_SNP_CRD_W-1:0] ras_snp_credits;
+  input wire [LINKS_W-1:0] ras_link_en;
   output wire dir_init_done;
   input wire cif_fch_valid;
   input wire [CORE_W-1:0] cif_fch_core;
@@ -189,6 +238,24 @@ module bl2_slice #(
   output wire iot_ret_beat;
   output wire [BL2_BEAT_W-1:0] iot_ret_data;
   output wire iot_ret_poison;
+  output wire [LINKS_W-1:0] fab_r1_valid;
+  output wire [LINKS_W*3-1:0] fab_r1_type;
+  output wire [LINKS_W*BL2_BEAT_W-1:0] fab_r1_data;
+  input wire [LINKS_W-1:0] lnk_r1_ready;
+  output wire [LINKS_W-1:0] fab_r2_valid;
+  output wire [LINKS_W*3-1:0] fab_r2_type;
+  output wire [LINKS_W*R2_PAY_W-1:0] fab_r2_data;
+  input wire [LINKS_W-1:0] lnk_r2_ready;
+  input wire [LINKS_W-1:0] lnk_r1_dlv_valid;
+  input wire [LINKS_W*3-1:0] lnk_r1_dlv_type;
+  input wire [LINKS_W-1:0] lnk_r1_dlv_beat;
+  input wire [LINKS_W*BL2_BEAT_W-1:0] lnk_r1_dlv_data;
+  output wire [LINKS_W-1:0] fab_r1_dlv_ready;
+  input wire [LINKS_W-1:0] lnk_r2_dlv_valid;
+  input wire [LINKS_W*3-1:0] lnk_r2_dlv_type;
+  input wire [LINKS_W*R2_PAY_W-1:0] lnk_r2_dlv_data;
+  output wire [LINKS_W-1:0] fab_r2_dlv_ready;
+  input wire [LINKS_W-1:0] lnk_up;
   output wire [EVT_PORTS-1:0] slice_evt_valid;
   output wire [EVT_PORTS*4-1:0] slice_evt_unit;
   output wire [EVT_PORTS*8-1:0] slice_evt_code;
@@ -353,13 +420,50 @@ module bl2_slice #(
   wire [BL2_PA_W-1:0] home_evt_addr;
   wire [15:0] home_evt_syndrome;
 
-  // FABRIC TIE-OFFS
-  // The snoop, cast-out install and maintenance pass classes have no unit yet,
-  // and a remote-homed victim never leaves its cast-out tracker.
-  wire fsnp_pass_valid = 1'b0;
-  wire [BL2_TRK_ID_W-1:0] fsnp_pass_trk = {BL2_TRK_ID_W{1'b0}};
-  wire [3:0] fsnp_pass_type = PT_SNOOP;
-  wire [BL2_LINE_W-1:0] fsnp_pass_line = {BL2_LINE_W{1'b0}};
+  // FABRIC UNITS TO THE SLICE
+  wire freq_fab_on;
+  wire [LFC_TRK-1:0] freq_busy;
+  wire lfc_fab_valid;
+  wire [BL2_TRK_ID_W-1:0] lfc_fab_trk;
+  wire [2:0] lfc_fab_cmd;
+  wire [BL2_LINE_W-1:0] lfc_fab_line;
+  wire lfc_fab_local_im;
+  wire lfc_fab_first;
+  wire lfc_fab_done_valid;
+  wire [BL2_TRK_ID_W-1:0] lfc_fab_done_trk;
+  wire freq_go_valid;
+  wire [BL2_TRK_ID_W-1:0] freq_go_trk;
+  wire [2:0] freq_go_fill;
+  wire freq_rej_valid;
+  wire [BL2_TRK_ID_W-1:0] freq_rej_trk;
+  wire [1:0] freq_rej_kind;
+  wire freq_dat_valid;
+  wire [BL2_TRK_ID_W-1:0] freq_dat_trk;
+  wire freq_dat_beat;
+  wire [BL2_BEAT_W-1:0] freq_dat_data;
+  wire freq_dat_poison;
+  wire fsnp_pass_valid;
+  wire [BL2_TRK_ID_W-1:0] fsnp_pass_trk;
+  wire [3:0] fsnp_pass_type;
+  wire [BL2_LINE_W-1:0] fsnp_pass_line;
+  wire fsnp_rd_valid;
+  wire home_fsnp_rd_ready;
+  wire [2:0] fsnp_rd_slot;
+  wire [BL2_LINE_W-1:0] fsnp_rd_line;
+  wire freq_evt_valid;
+  wire [7:0] freq_evt_code;
+  wire [BL2_PA_W-1:0] freq_evt_addr;
+  wire [15:0] freq_evt_syndrome;
+  wire fsnp_evt_valid;
+  wire [7:0] fsnp_evt_code;
+  wire [BL2_PA_W-1:0] fsnp_evt_addr;
+  wire [15:0] fsnp_evt_syndrome;
+  wire pipe_snp_ready;
+  wire pipe_res_home_local;
+
+  // TIE-OFFS
+  // The cast-out install and maintenance pass classes have no unit yet, and a remote-homed
+  // victim never leaves its cast-out tracker.
   wire fsnp_cin_valid = 1'b0;
   wire [BL2_TRK_ID_W-1:0] fsnp_cin_trk = {BL2_TRK_ID_W{1'b0}};
   wire [BL2_LINE_W-1:0] fsnp_cin_line = {BL2_LINE_W{1'b0}};
@@ -373,11 +477,9 @@ module bl2_slice #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Outputs toward the units that are not built yet
-  wire pipe_snp_ready;
   wire pipe_cin_ready;
   wire pipe_mnt_ready;
   wire [CORES-1:0] pipe_res_vec;
-  wire pipe_res_home_local;
   wire home_fco_valid;
   wire [CO_W-1:0] home_fco_trk;
   wire [BL2_LINE_W-1:0] home_fco_line;
@@ -521,6 +623,15 @@ module bl2_slice #(
       .pipe_evt_syndrome(pipe_evt_syndrome)
   );
 
+  // LFC RETURN BUS
+  // Fabric data for an LFC tracker shares the memory return bus, and memory returns go first.
+  wire lfc_rdat_valid = home_rdat_valid || freq_dat_valid;
+  wire [2:0] lfc_rdat_class = home_rdat_valid ? home_rdat_class : PC_REPASS;
+  wire [BL2_TRK_ID_W-1:0] lfc_rdat_trk = home_rdat_valid ? home_rdat_trk : freq_dat_trk;
+  wire lfc_rdat_beat = home_rdat_valid ? home_rdat_beat : freq_dat_beat;
+  wire [BL2_BEAT_W-1:0] lfc_rdat_data = home_rdat_valid ? home_rdat_data : freq_dat_data;
+  wire lfc_rdat_poison = home_rdat_valid ? home_rdat_poison : freq_dat_poison;
+
   // LOCAL FETCH TRACKERS
   bl2_lfc #(
       .CORES(CORES),
@@ -602,18 +713,35 @@ module bl2_slice #(
       .home_rd_trk(home_rd_trk),
       .home_rd_line(home_rd_line),
       .home_rd_ready(home_rd_ready),
-      .home_rdat_valid(home_rdat_valid),
-      .home_rdat_class(home_rdat_class),
-      .home_rdat_trk(home_rdat_trk),
-      .home_rdat_beat(home_rdat_beat),
-      .home_rdat_data(home_rdat_data),
-      .home_rdat_poison(home_rdat_poison),
+      .home_rdat_valid(lfc_rdat_valid),
+      .home_rdat_class(lfc_rdat_class),
+      .home_rdat_trk(lfc_rdat_trk),
+      .home_rdat_beat(lfc_rdat_beat),
+      .home_rdat_data(lfc_rdat_data),
+      .home_rdat_poison(lfc_rdat_poison),
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_vic_valid(lfc_vic_valid),
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),
+      .freq_fab_on(freq_fab_on),
+      .freq_busy(freq_busy),
+      .pipe_res_home_local(pipe_res_home_local),
+      .lfc_fab_valid(lfc_fab_valid),
+      .lfc_fab_trk(lfc_fab_trk),
+      .lfc_fab_cmd(lfc_fab_cmd),
+      .lfc_fab_line(lfc_fab_line),
+      .lfc_fab_local_im(lfc_fab_local_im),
+      .lfc_fab_first(lfc_fab_first),
+      .lfc_fab_done_valid(lfc_fab_done_valid),
+      .lfc_fab_done_trk(lfc_fab_done_trk),
+      .freq_go_valid(freq_go_valid),
+      .freq_go_trk(freq_go_trk),
+      .freq_go_fill(freq_go_fill),
+      .freq_rej_valid(freq_rej_valid),
+      .freq_rej_trk(freq_rej_trk),
+      .freq_rej_kind(freq_rej_kind),
       .lfc_evt_valid(lfc_evt_valid),
       .lfc_evt_code(lfc_evt_code),
       .lfc_evt_addr(lfc_evt_addr),
@@ -686,6 +814,10 @@ module bl2_slice #(
       .home_io_rd_ready(home_io_rd_ready),
       .io_rd_trk(io_rd_trk),
       .io_rd_line(io_rd_line),
+      .fsnp_rd_valid(fsnp_rd_valid),
+      .home_fsnp_rd_ready(home_fsnp_rd_ready),
+      .fsnp_rd_slot(fsnp_rd_slot),
+      .fsnp_rd_line(fsnp_rd_line),
       .home_rdat_valid(home_rdat_valid),
       .home_rdat_class(home_rdat_class),
       .home_rdat_trk(home_rdat_trk),
@@ -847,16 +979,322 @@ module bl2_slice #(
   assign tb_rd_poison = tb_rd_io_q ? io_tb_rd_poison : lfc_tb_rd_poison;
   assign tb_rd_strb = tb_rd_io_q ? io_tb_rd_strb : {BL2_BEAT_BYTES{1'b1}};
 
+  // FABRIC REQUESTER, SNOOPER AND LINK MULTIPLEXERS
+  generate
+    if ((FABRIC != 0) && (LINKS > 0)) begin : g_fabric
+      wire [NREQ-1:0] freq_hold_valid;
+      wire [NREQ-1:0] freq_hold_open;
+      wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
+      wire fsnp_lost_valid;
+      wire [BL2_TRK_ID_W-1:0] fsnp_lost_trk;
+      wire [LINKS-1:0] frq_r1_valid;
+      wire [LINKS*3-1:0] frq_r1_type;
+      wire [LINKS*BL2_BEAT_W-1:0] frq_r1_data;
+      wire [LINKS-1:0] mux_frq_r1_ready;
+      wire [LINKS-1:0] frq_r2_valid;
+      wire [LINKS*3-1:0] frq_r2_type;
+      wire [LINKS*R2_PAY_W-1:0] frq_r2_data;
+      wire [LINKS-1:0] mux_frq_r2_ready;
+      wire [LINKS-1:0] snp_r1_valid;
+      wire [LINKS*3-1:0] snp_r1_type;
+      wire [LINKS*BL2_BEAT_W-1:0] snp_r1_data;
+      wire [LINKS-1:0] mux_snp_r1_ready;
+      wire [LINKS-1:0] snp_r2_valid;
+      wire [LINKS*3-1:0] snp_r2_type;
+      wire [LINKS*R2_PAY_W-1:0] snp_r2_data;
+      wire [LINKS-1:0] mux_snp_r2_ready;
+      wire [LINKS*3-1:0] mux_r1_dlv_type;
+      wire [LINKS-1:0] mux_r1_dlv_beat;
+      wire [LINKS*BL2_BEAT_W-1:0] mux_r1_dlv_data;
+      wire [LINKS-1:0] mux_frq_r1_dlv_valid;
+      wire [LINKS-1:0] frq_r1_dlv_ready;
+      wire [LINKS-1:0] mux_snp_r1_dlv_valid;
+      wire [LINKS-1:0] snp_r1_dlv_ready;
+      wire [LINKS*3-1:0] mux_r2_dlv_type;
+      wire [LINKS*R2_PAY_W-1:0] mux_r2_dlv_data;
+      wire [LINKS-1:0] mux_frq_r2_dlv_valid;
+      wire [LINKS-1:0] frq_r2_dlv_ready;
+      wire [LINKS-1:0] mux_snp_r2_dlv_valid;
+      wire [LINKS-1:0] snp_r2_dlv_ready;
+
+      bl2_freq #(
+          .LINKS(LINKS),
+          .LFC_TRK(LFC_TRK),
+          .IO_TRK(IO_TRK),
+          .SLICE_ID(SLICE_ID)
+      ) u_freq (
+          .clk(clk),
+          .rst_n(rst_n),
+          .die_id(die_id),
+          .ras_home_shift(ras_home_shift),
+          .ras_home_map(ras_home_map),
+          .ras_link_en(ras_link_en),
+          .ras_snp_credits(ras_snp_credits),
+          .ras_reject_limit(ras_reject_limit),
+          .ras_backoff(ras_backoff),
+          .lnk_up(lnk_up),
+          .freq_fab_on(freq_fab_on),
+          .freq_busy(freq_busy),
+          .lfc_fab_valid(lfc_fab_valid),
+          .lfc_fab_trk(lfc_fab_trk),
+          .lfc_fab_cmd(lfc_fab_cmd),
+          .lfc_fab_line(lfc_fab_line),
+          .lfc_fab_local_im(lfc_fab_local_im),
+          .lfc_fab_first(lfc_fab_first),
+          .lfc_fab_done_valid(lfc_fab_done_valid),
+          .lfc_fab_done_trk(lfc_fab_done_trk),
+          .freq_go_valid(freq_go_valid),
+          .freq_go_trk(freq_go_trk),
+          .freq_go_fill(freq_go_fill),
+          .freq_rej_valid(freq_rej_valid),
+          .freq_rej_trk(freq_rej_trk),
+          .freq_rej_kind(freq_rej_kind),
+          .freq_dat_valid(freq_dat_valid),
+          .freq_dat_ready(!home_rdat_valid),
+          .freq_dat_trk(freq_dat_trk),
+          .freq_dat_beat(freq_dat_beat),
+          .freq_dat_data(freq_dat_data),
+          .freq_dat_poison(freq_dat_poison),
+          .freq_hold_valid(freq_hold_valid),
+          .freq_hold_open(freq_hold_open),
+          .freq_hold_line(freq_hold_line),
+          .fsnp_lost_valid(fsnp_lost_valid),
+          .fsnp_lost_trk(fsnp_lost_trk),
+          .frq_r1_valid(frq_r1_valid),
+          .frq_r1_type(frq_r1_type),
+          .frq_r1_data(frq_r1_data),
+          .mux_frq_r1_ready(mux_frq_r1_ready),
+          .frq_r2_valid(frq_r2_valid),
+          .frq_r2_type(frq_r2_type),
+          .frq_r2_data(frq_r2_data),
+          .mux_frq_r2_ready(mux_frq_r2_ready),
+          .mux_r1_dlv_type(mux_r1_dlv_type),
+          .mux_r1_dlv_beat(mux_r1_dlv_beat),
+          .mux_r1_dlv_data(mux_r1_dlv_data),
+          .mux_frq_r1_dlv_valid(mux_frq_r1_dlv_valid),
+          .frq_r1_dlv_ready(frq_r1_dlv_ready),
+          .mux_r2_dlv_type(mux_r2_dlv_type),
+          .mux_r2_dlv_data(mux_r2_dlv_data),
+          .mux_frq_r2_dlv_valid(mux_frq_r2_dlv_valid),
+          .frq_r2_dlv_ready(frq_r2_dlv_ready),
+          .freq_evt_valid(freq_evt_valid),
+          .freq_evt_code(freq_evt_code),
+          .freq_evt_addr(freq_evt_addr),
+          .freq_evt_syndrome(freq_evt_syndrome)
+      );
+
+      bl2_fsnp #(
+          .LINKS(LINKS),
+          .LFC_TRK(LFC_TRK),
+          .IO_TRK(IO_TRK)
+      ) u_fsnp (
+          .clk(clk),
+          .rst_n(rst_n),
+          .die_id(die_id),
+          .fsnp_pass_valid(fsnp_pass_valid),
+          .fsnp_pass_trk(fsnp_pass_trk),
+          .fsnp_pass_type(fsnp_pass_type),
+          .fsnp_pass_line(fsnp_pass_line),
+          .pipe_snp_ready(pipe_snp_ready),
+          .pipe_res_valid(pipe_res_valid),
+          .pipe_res_class(pipe_res_class),
+          .pipe_res_trk(pipe_res_trk),
+          .pipe_res_code(pipe_res_code),
+          .pipe_res_state(pipe_res_state),
+          .pipe_res_home_local(pipe_res_home_local),
+          .freq_hold_valid(freq_hold_valid),
+          .freq_hold_open(freq_hold_open),
+          .freq_hold_line(freq_hold_line),
+          .fsnp_lost_valid(fsnp_lost_valid),
+          .fsnp_lost_trk(fsnp_lost_trk),
+          .fsnp_rd_valid(fsnp_rd_valid),
+          .home_fsnp_rd_ready(home_fsnp_rd_ready),
+          .fsnp_rd_slot(fsnp_rd_slot),
+          .fsnp_rd_line(fsnp_rd_line),
+          .home_rdat_valid(home_rdat_valid),
+          .home_rdat_class(home_rdat_class),
+          .home_rdat_trk(home_rdat_trk),
+          .home_rdat_beat(home_rdat_beat),
+          .home_rdat_data(home_rdat_data),
+          .home_rdat_poison(home_rdat_poison),
+          .snp_r1_valid(snp_r1_valid),
+          .snp_r1_type(snp_r1_type),
+          .snp_r1_data(snp_r1_data),
+          .mux_snp_r1_ready(mux_snp_r1_ready),
+          .snp_r2_valid(snp_r2_valid),
+          .snp_r2_type(snp_r2_type),
+          .snp_r2_data(snp_r2_data),
+          .mux_snp_r2_ready(mux_snp_r2_ready),
+          .mux_r1_dlv_type(mux_r1_dlv_type),
+          .mux_r1_dlv_data(mux_r1_dlv_data),
+          .mux_snp_r1_dlv_valid(mux_snp_r1_dlv_valid),
+          .snp_r1_dlv_ready(snp_r1_dlv_ready),
+          .mux_r2_dlv_type(mux_r2_dlv_type),
+          .mux_r2_dlv_data(mux_r2_dlv_data),
+          .mux_snp_r2_dlv_valid(mux_snp_r2_dlv_valid),
+          .snp_r2_dlv_ready(snp_r2_dlv_ready),
+          .fsnp_evt_valid(fsnp_evt_valid),
+          .fsnp_evt_code(fsnp_evt_code),
+          .fsnp_evt_addr(fsnp_evt_addr),
+          .fsnp_evt_syndrome(fsnp_evt_syndrome)
+      );
+
+      genvar l;
+      for (l = 0; l < LINKS; l = l + 1) begin : g_mux
+        bl2_fab_mux u_mux (
+            .clk(clk),
+            .rst_n(rst_n),
+            .lnk_up(lnk_up[l]),
+            .fab_r1_valid(fab_r1_valid[l]),
+            .fab_r1_type(fab_r1_type[l*3+:3]),
+            .fab_r1_data(fab_r1_data[l*BL2_BEAT_W+:BL2_BEAT_W]),
+            .lnk_r1_ready(lnk_r1_ready[l]),
+            .fab_r2_valid(fab_r2_valid[l]),
+            .fab_r2_type(fab_r2_type[l*3+:3]),
+            .fab_r2_data(fab_r2_data[l*R2_PAY_W+:R2_PAY_W]),
+            .lnk_r2_ready(lnk_r2_ready[l]),
+            .lnk_r1_dlv_valid(lnk_r1_dlv_valid[l]),
+            .lnk_r1_dlv_type(lnk_r1_dlv_type[l*3+:3]),
+            .lnk_r1_dlv_beat(lnk_r1_dlv_beat[l]),
+            .lnk_r1_dlv_data(lnk_r1_dlv_data[l*BL2_BEAT_W+:BL2_BEAT_W]),
+            .fab_r1_dlv_ready(fab_r1_dlv_ready[l]),
+            .lnk_r2_dlv_valid(lnk_r2_dlv_valid[l]),
+            .lnk_r2_dlv_type(lnk_r2_dlv_type[l*3+:3]),
+            .lnk_r2_dlv_data(lnk_r2_dlv_data[l*R2_PAY_W+:R2_PAY_W]),
+            .fab_r2_dlv_ready(fab_r2_dlv_ready[l]),
+            .frq_r1_valid(frq_r1_valid[l]),
+            .frq_r1_type(frq_r1_type[l*3+:3]),
+            .frq_r1_data(frq_r1_data[l*BL2_BEAT_W+:BL2_BEAT_W]),
+            .mux_frq_r1_ready(mux_frq_r1_ready[l]),
+            .frq_r2_valid(frq_r2_valid[l]),
+            .frq_r2_type(frq_r2_type[l*3+:3]),
+            .frq_r2_data(frq_r2_data[l*R2_PAY_W+:R2_PAY_W]),
+            .mux_frq_r2_ready(mux_frq_r2_ready[l]),
+            .snp_r1_valid(snp_r1_valid[l]),
+            .snp_r1_type(snp_r1_type[l*3+:3]),
+            .snp_r1_data(snp_r1_data[l*BL2_BEAT_W+:BL2_BEAT_W]),
+            .mux_snp_r1_ready(mux_snp_r1_ready[l]),
+            .snp_r2_valid(snp_r2_valid[l]),
+            .snp_r2_type(snp_r2_type[l*3+:3]),
+            .snp_r2_data(snp_r2_data[l*R2_PAY_W+:R2_PAY_W]),
+            .mux_snp_r2_ready(mux_snp_r2_ready[l]),
+            .mux_r1_dlv_type(mux_r1_dlv_type[l*3+:3]),
+            .mux_r1_dlv_beat(mux_r1_dlv_beat[l]),
+            .mux_r1_dlv_data(mux_r1_dlv_data[l*BL2_BEAT_W+:BL2_BEAT_W]),
+            .mux_frq_r1_dlv_valid(mux_frq_r1_dlv_valid[l]),
+            .frq_r1_dlv_ready(frq_r1_dlv_ready[l]),
+            .mux_snp_r1_dlv_valid(mux_snp_r1_dlv_valid[l]),
+            .snp_r1_dlv_ready(snp_r1_dlv_ready[l]),
+            .mux_r2_dlv_type(mux_r2_dlv_type[l*3+:3]),
+            .mux_r2_dlv_data(mux_r2_dlv_data[l*R2_PAY_W+:R2_PAY_W]),
+            .mux_frq_r2_dlv_valid(mux_frq_r2_dlv_valid[l]),
+            .frq_r2_dlv_ready(frq_r2_dlv_ready[l]),
+            .mux_snp_r2_dlv_valid(mux_snp_r2_dlv_valid[l]),
+            .snp_r2_dlv_ready(snp_r2_dlv_ready[l])
+        );
+      end
+    end else begin : g_no_fabric
+      // With no fabric every miss is served from local memory, as with no enabled die.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_fabric = ^{
+        lfc_fab_valid,
+        lfc_fab_trk,
+        lfc_fab_cmd,
+        lfc_fab_line,
+        lfc_fab_local_im,
+        lfc_fab_first,
+        lfc_fab_done_valid,
+        lfc_fab_done_trk,
+        pipe_snp_ready,
+        pipe_res_home_local,
+        home_fsnp_rd_ready,
+        ras_reject_limit,
+        ras_backoff,
+        ras_snp_credits,
+        ras_link_en,
+        lnk_r1_ready,
+        lnk_r2_ready,
+        lnk_r1_dlv_valid,
+        lnk_r1_dlv_type,
+        lnk_r1_dlv_beat,
+        lnk_r1_dlv_data,
+        lnk_r2_dlv_valid,
+        lnk_r2_dlv_type,
+        lnk_r2_dlv_data,
+        lnk_up
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign freq_fab_on = 1'b0;
+      assign freq_busy = {LFC_TRK{1'b0}};
+      assign freq_go_valid = 1'b0;
+      assign freq_go_trk = {BL2_TRK_ID_W{1'b0}};
+      assign freq_go_fill = FK_ALONE;
+      assign freq_rej_valid = 1'b0;
+      assign freq_rej_trk = {BL2_TRK_ID_W{1'b0}};
+      assign freq_rej_kind = FJ_RETRY;
+      assign freq_dat_valid = 1'b0;
+      assign freq_dat_trk = {BL2_TRK_ID_W{1'b0}};
+      assign freq_dat_beat = 1'b0;
+      assign freq_dat_data = {BL2_BEAT_W{1'b0}};
+      assign freq_dat_poison = 1'b0;
+      assign fsnp_pass_valid = 1'b0;
+      assign fsnp_pass_trk = {BL2_TRK_ID_W{1'b0}};
+      assign fsnp_pass_type = PT_SNOOP;
+      assign fsnp_pass_line = {BL2_LINE_W{1'b0}};
+      assign fsnp_rd_valid = 1'b0;
+      assign fsnp_rd_slot = 3'd0;
+      assign fsnp_rd_line = {BL2_LINE_W{1'b0}};
+      assign freq_evt_valid = 1'b0;
+      assign freq_evt_code = 8'd0;
+      assign freq_evt_addr = {BL2_PA_W{1'b0}};
+      assign freq_evt_syndrome = 16'd0;
+      assign fsnp_evt_valid = 1'b0;
+      assign fsnp_evt_code = 8'd0;
+      assign fsnp_evt_addr = {BL2_PA_W{1'b0}};
+      assign fsnp_evt_syndrome = 16'd0;
+      assign fab_r1_valid = {LINKS_W{1'b0}};
+      assign fab_r1_type = {LINKS_W * 3{1'b0}};
+      assign fab_r1_data = {LINKS_W * BL2_BEAT_W{1'b0}};
+      assign fab_r2_valid = {LINKS_W{1'b0}};
+      assign fab_r2_type = {LINKS_W * 3{1'b0}};
+      assign fab_r2_data = {LINKS_W * R2_PAY_W{1'b0}};
+      assign fab_r1_dlv_ready = {LINKS_W{1'b0}};
+      assign fab_r2_dlv_ready = {LINKS_W{1'b0}};
+    end
+  endgenerate
+
   // EVENTS TO THE REGISTER BLOCK
-  // Port order: pipe pass, pipe data lanes 0 and 1, LFC, XI, home.
+  // Port order: pipe pass, pipe data lanes 0 and 1, LFC, XI, home, requester, snooper.
   wire [3:0] pass_unit = ((pipe_evt_code[7:0] == EV_DIR_CE) || (pipe_evt_code[7:0] == EV_DIR_UE)) ?
       BL2_UNIT_DIR : BL2_UNIT_PIPE;
 
-  assign slice_evt_valid = {home_evt_valid, xi_evt_valid, lfc_evt_valid, pipe_evt_valid};
-  assign slice_evt_unit = {BL2_UNIT_HOME, BL2_UNIT_XI, BL2_UNIT_LFC, BL2_UNIT_DATA, BL2_UNIT_DATA, pass_unit};
-  assign slice_evt_code = {home_evt_code, xi_evt_code, lfc_evt_code, pipe_evt_code};
-  assign slice_evt_addr = {home_evt_addr, xi_evt_addr, lfc_evt_addr, pipe_evt_addr};
-  assign slice_evt_syndrome = {home_evt_syndrome, xi_evt_syndrome, lfc_evt_syndrome, pipe_evt_syndrome};
+  assign slice_evt_valid = {
+    fsnp_evt_valid, freq_evt_valid, home_evt_valid, xi_evt_valid, lfc_evt_valid, pipe_evt_valid
+  };
+  assign slice_evt_unit = {
+    BL2_UNIT_FSNP,
+    BL2_UNIT_FREQ,
+    BL2_UNIT_HOME,
+    BL2_UNIT_XI,
+    BL2_UNIT_LFC,
+    BL2_UNIT_DATA,
+    BL2_UNIT_DATA,
+    pass_unit
+  };
+  assign slice_evt_code = {
+    fsnp_evt_code, freq_evt_code, home_evt_code, xi_evt_code, lfc_evt_code, pipe_evt_code
+  };
+  assign slice_evt_addr = {
+    fsnp_evt_addr, freq_evt_addr, home_evt_addr, xi_evt_addr, lfc_evt_addr, pipe_evt_addr
+  };
+  assign slice_evt_syndrome = {
+    fsnp_evt_syndrome,
+    freq_evt_syndrome,
+    home_evt_syndrome,
+    xi_evt_syndrome,
+    lfc_evt_syndrome,
+    pipe_evt_syndrome
+  };
   assign slice_evt_fatal = {{(EVT_PORTS - 1) {1'b0}}, (pipe_evt_code[7:0] == EV_DIR_UE)};
 
 endmodule

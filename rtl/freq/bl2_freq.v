@@ -1,0 +1,853 @@
+// Fabric requester of one slice: broadcast, partial responses, combine, credits and retry
+module bl2_freq #(
+    parameter integer LINKS = 3,
+    parameter integer LFC_TRK = 48,
+    parameter integer IO_TRK = 8,
+    parameter integer SLICE_ID = 0
+) (
+    clk,
+    rst_n,
+    die_id,
+    ras_home_shift,
+    ras_home_map,
+    ras_link_en,
+    ras_snp_credits,
+    ras_reject_limit,
+    ras_backoff,
+    lnk_up,
+    freq_fab_on,
+    freq_busy,
+    lfc_fab_valid,
+    lfc_fab_trk,
+    lfc_fab_cmd,
+    lfc_fab_line,
+    lfc_fab_local_im,
+    lfc_fab_first,
+    lfc_fab_done_valid,
+    lfc_fab_done_trk,
+    freq_go_valid,
+    freq_go_trk,
+    freq_go_fill,
+    freq_rej_valid,
+    freq_rej_trk,
+    freq_rej_kind,
+    freq_dat_valid,
+    freq_dat_ready,
+    freq_dat_trk,
+    freq_dat_beat,
+    freq_dat_data,
+    freq_dat_poison,
+    freq_hold_valid,
+    freq_hold_open,
+    freq_hold_line,
+    fsnp_lost_valid,
+    fsnp_lost_trk,
+    frq_r1_valid,
+    frq_r1_type,
+    frq_r1_data,
+    mux_frq_r1_ready,
+    frq_r2_valid,
+    frq_r2_type,
+    frq_r2_data,
+    mux_frq_r2_ready,
+    mux_r1_dlv_type,
+    mux_r1_dlv_beat,
+    mux_r1_dlv_data,
+    mux_frq_r1_dlv_valid,
+    frq_r1_dlv_ready,
+    mux_r2_dlv_type,
+    mux_r2_dlv_data,
+    mux_frq_r2_dlv_valid,
+    frq_r2_dlv_ready,
+    freq_evt_valid,
+    freq_evt_code,
+    freq_evt_addr,
+    freq_evt_syndrome
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_fabric.vh"
+  `include "bl2_pass.vh"
+  `include "bl2_regs.vh"
+
+  localparam integer NTRK = LFC_TRK + IO_TRK;
+  localparam integer TRK_W = BL2_TRK_ID_W;
+  localparam integer LW = (LINKS > 0) ? LINKS : 1;
+  localparam integer CRD_W = BL2_SNP_CRD_W;
+  localparam integer LIM_W = BL2_LIMITS_FIELD_W;
+  localparam integer DQ_DEPTH = 4;  // data tags delivered ahead of their data, per link
+  localparam [1:0] SLICE_NUM = SLICE_ID[1:0];
+
+  // TRACKER STATES
+  localparam [2:0] Q_IDLE = 3'd0;
+  localparam [2:0] Q_BCAST = 3'd1;  // waiting for credits and the send stage
+  localparam [2:0] Q_PRESP = 3'd2;  // broadcast out, partial responses arriving
+  localparam [2:0] Q_OWNED = 3'd3;  // combined non-reject, finals, data and fill outstanding
+  localparam [2:0] Q_REJECT = 3'd4;  // combined as reject, finals of the attempt outstanding
+  localparam [2:0] Q_BACKOFF = 3'd5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BL2_DIE_W-1:0] die_id;
+  input wire [BL2_HOME_SHIFT_W-1:0] ras_home_shift;
+  input wire [BL2_HOME_MAP_W-1:0] ras_home_map;
+  input wire [LW-1:0] ras_link_en;
+  input wire [CRD_W-1:0] ras_snp_credits;
+  input wire [LIM_W-1:0] ras_reject_limit;
+  input wire [LIM_W-1:0] ras_backoff;
+  input wire [LW-1:0] lnk_up;
+  output wire freq_fab_on;
+  output wire [LFC_TRK-1:0] freq_busy;
+  input wire lfc_fab_valid;
+  input wire [TRK_W-1:0] lfc_fab_trk;
+  input wire [2:0] lfc_fab_cmd;
+  input wire [BL2_LINE_W-1:0] lfc_fab_line;
+  input wire lfc_fab_local_im;
+  input wire lfc_fab_first;  // first attempt of this request, the reject count starts again
+  input wire lfc_fab_done_valid;
+  input wire [TRK_W-1:0] lfc_fab_done_trk;
+  output reg freq_go_valid;
+  output reg [TRK_W-1:0] freq_go_trk;
+  output reg [2:0] freq_go_fill;
+  output reg freq_rej_valid;
+  output reg [TRK_W-1:0] freq_rej_trk;
+  output reg [1:0] freq_rej_kind;
+  output wire freq_dat_valid;
+  input wire freq_dat_ready;
+  output wire [TRK_W-1:0] freq_dat_trk;
+  output wire freq_dat_beat;
+  output wire [BL2_BEAT_W-1:0] freq_dat_data;
+  output wire freq_dat_poison;
+  output wire [NTRK-1:0] freq_hold_valid;
+  output wire [NTRK-1:0] freq_hold_open;  // broadcast out and not yet combined
+  output wire [NTRK*BL2_LINE_W-1:0] freq_hold_line;
+  input wire fsnp_lost_valid;
+  input wire [TRK_W-1:0] fsnp_lost_trk;
+  output wire [LW-1:0] frq_r1_valid;
+  output wire [LW*3-1:0] frq_r1_type;
+  output wire [LW*BL2_BEAT_W-1:0] frq_r1_data;
+  input wire [LW-1:0] mux_frq_r1_ready;
+  output wire [LW-1:0] frq_r2_valid;
+  output wire [LW*3-1:0] frq_r2_type;
+  output wire [LW*R2_PAY_W-1:0] frq_r2_data;
+  input wire [LW-1:0] mux_frq_r2_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [LW*3-1:0] mux_r1_dlv_type;  // only R1_DATA is routed here
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [LW-1:0] mux_r1_dlv_beat;
+  input wire [LW*BL2_BEAT_W-1:0] mux_r1_dlv_data;
+  input wire [LW-1:0] mux_frq_r1_dlv_valid;
+  output wire [LW-1:0] frq_r1_dlv_ready;
+  input wire [LW*3-1:0] mux_r2_dlv_type;
+  input wire [LW*R2_PAY_W-1:0] mux_r2_dlv_data;
+  input wire [LW-1:0] mux_frq_r2_dlv_valid;
+  output wire [LW-1:0] frq_r2_dlv_ready;
+  output reg freq_evt_valid;
+  output reg [7:0] freq_evt_code;
+  output reg [BL2_PA_W-1:0] freq_evt_addr;
+  output reg [15:0] freq_evt_syndrome;
+
+  integer t;
+  integer l;
+  genvar gl;
+
+  // TRACKER NUMBERS IN FABRIC TAGS
+  // LFC trackers keep their number, and I/O trackers start at the I/O base.
+  function [TRK_W-1:0] tag_of_index;
+    input [TRK_W-1:0] index;
+    begin
+      if (index < LFC_TRK[TRK_W-1:0]) tag_of_index = index;
+      else tag_of_index = BL2_IO_TRK_BASE[TRK_W-1:0] + index - LFC_TRK[TRK_W-1:0];
+    end
+  endfunction
+
+  // LINK STATE AND CREDITS
+  // A die is a target while its link is enabled and up. Credits are reloaded whenever a link
+  // comes up, which is the only other way they return besides final responses.
+  wire [LW-1:0] live = ras_link_en & lnk_up;
+  reg [LW-1:0] up_q;
+  reg [CRD_W-1:0] credit_q[0:LW-1];
+  wire [LW-1:0] credit_ok;
+  reg [LW-1:0] credit_take;
+  reg [LW-1:0] credit_give;
+
+  assign freq_fab_on = (live != {LW{1'b0}});
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_credit
+      assign credit_ok[gl] = !live[gl] || (credit_q[gl] != {CRD_W{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_q[gl] <= {CRD_W{1'b0}};
+          up_q[gl] <= 1'b0;
+        end else begin
+          up_q[gl] <= lnk_up[gl];
+          if (lnk_up[gl] && !up_q[gl]) credit_q[gl] <= ras_snp_credits;
+          else credit_q[gl] <= credit_q[gl] - {{(CRD_W - 1) {1'b0}}, credit_take[gl]} +
+              {{(CRD_W - 1) {1'b0}}, credit_give[gl]};
+        end
+      end
+    end
+  endgenerate
+
+  // TRACKER STATE
+  reg [2:0] state_q[0:NTRK-1];
+  reg [FB_SEQ_W-1:0] seq_q[0:NTRK-1];
+  reg [2:0] cmd_q[0:NTRK-1];
+  reg [BL2_LINE_W-1:0] line_q[0:NTRK-1];
+  reg local_im_q[0:NTRK-1];
+  reg lost_q[0:NTRK-1];
+  reg abort_q[0:NTRK-1];  // duplicate partial response seen
+  reg [LW-1:0] target_q[0:NTRK-1];
+  reg [LW-1:0] pr_valid_q[0:NTRK-1];
+  reg [LW-1:0] pr_final_q[0:NTRK-1];
+  reg [3*LW-1:0] pr_code_q[0:NTRK-1];
+  reg [RF_W*LW-1:0] pr_flag_q[0:NTRK-1];
+  reg [LW-1:0] owed_q[0:NTRK-1];  // snoop credit not yet returned
+  reg [LW-1:0] cr_send_q[0:NTRK-1];  // combined response still to send
+  reg [LW-1:0] fr_wait_q[0:NTRK-1];  // final response still to come
+  reg [LW-1:0] ro_xi_q[0:NTRK-1];  // answered RO Hit and XI Sent
+  reg [3:0] cr_code_q[0:NTRK-1];
+  reg [1:0] cr_dsrc_q[0:NTRK-1];
+  reg [1:0] cr_ddie_q[0:NTRK-1];
+  reg [RF_W-1:0] cr_flag_q[0:NTRK-1];
+  reg go_wait_q[0:NTRK-1];  // LFC not yet told
+  reg data_wait_q[0:NTRK-1];  // fabric data not yet in the LFC buffer
+  reg fill_wait_q[0:NTRK-1];  // directory not yet written by the fill
+  reg [1:0] rej_kind_q[0:NTRK-1];
+  reg [LIM_W-1:0] rej_count_q[0:NTRK-1];
+  reg [LIM_W-1:0] backoff_q[0:NTRK-1];
+  reg [2:0] fill_q[0:NTRK-1];  // fill kind after a non-reject combine
+
+  // HOME OF A LINE
+  function [1:0] home_of;
+    input [BL2_LINE_W-1:0] line;
+    reg [BL2_PA_W+17:0] wide;
+    reg [1:0] index;
+    begin
+      wide = {18'd0, line, {BL2_LINE_OFF_W{1'b0}}};
+      index = wide[{1'b0, ras_home_shift}+:2];
+      home_of = ras_home_map[index*2+:2];
+    end
+  endfunction
+
+  function [1:0] die_of_link;
+    input [1:0] link;
+    begin
+      die_of_link = die_id + link + 2'd1;
+    end
+  endfunction
+
+  function is_exclusive;
+    input [2:0] cmd;
+    begin
+      is_exclusive = (cmd == FC_READ_EX) || (cmd == FC_IO_WRITE);
+    end
+  endfunction
+
+  // BROADCAST SEND STAGE
+  // One broadcast at a time is offered to every target link, and each link takes it on its own.
+  reg [NTRK-1:0] want_bcast;
+  wire [NTRK-1:0] bcast_grant;
+  reg [TRK_W-1:0] bcast_pick;
+  reg [LW-1:0] bc_pend_q;
+  reg [BL2_BEAT_W-1:0] bc_data_q;
+  wire bc_free = (bc_pend_q & ~mux_frq_r1_ready) == {LW{1'b0}};
+  wire bc_fire = bc_free && (want_bcast != {NTRK{1'b0}}) && (credit_ok == {LW{1'b1}}) &&
+      freq_fab_on;
+
+  always @* begin
+    for (t = 0; t < NTRK; t = t + 1) want_bcast[t] = (state_q[t] == Q_BCAST);
+    bcast_pick = {TRK_W{1'b0}};
+    for (t = 0; t < NTRK; t = t + 1) begin
+      if (bcast_grant[t]) bcast_pick = bcast_pick | t[TRK_W-1:0];
+    end
+  end
+
+  bl2_rr_arb #(
+      .N(NTRK)
+  ) u_bcast_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(want_bcast),
+      .adv(bc_fire),
+      .grant(bcast_grant)
+  );
+
+  reg [BL2_BEAT_W-1:0] bc_payload;
+
+  always @* begin
+    bc_payload = {BL2_BEAT_W{1'b0}};
+    bc_payload[B1_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, tag_of_index(bcast_pick)};
+    bc_payload[B1_SEQ_LSB+:FB_SEQ_W] = seq_q[bcast_pick] + 1'b1;
+    bc_payload[B1_CMD_LSB+:3] = cmd_q[bcast_pick];
+    bc_payload[B1_LINE_LSB+:BL2_LINE_W] = line_q[bcast_pick];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bc_pend_q <= {LW{1'b0}};
+      bc_data_q <= {BL2_BEAT_W{1'b0}};
+    end else if (bc_fire) begin
+      bc_pend_q <= live;
+      bc_data_q <= bc_payload;
+    end else begin
+      bc_pend_q <= bc_pend_q & ~mux_frq_r1_ready;
+    end
+  end
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_r1_tx
+      assign frq_r1_valid[gl] = bc_pend_q[gl];
+      assign frq_r1_type[gl*3+:3] = R1_BCAST;
+      assign frq_r1_data[gl*BL2_BEAT_W+:BL2_BEAT_W] = bc_data_q;
+    end
+  endgenerate
+
+  // RECEIVE FIELDS PER LINK
+  // Region 2 is always taken. A message for a tracker that is not waiting for it is discarded.
+  reg [LW-1:0] rx_pr;
+  reg [LW-1:0] rx_fr;
+  reg [LW-1:0] rx_tag;
+  reg [LW-1:0] rx_match;  // tag, sequence and line bits name an outstanding request
+  reg [LW-1:0] rx_stray;
+  reg [TRK_W-1:0] rx_trk[0:LW-1];
+  reg [3:0] rx_code[0:LW-1];
+  reg [RF_W:0] rx_flags[0:LW-1];
+  reg rx_poison[0:LW-1];
+  reg [TRK_W-1:0] rx_field;
+  reg [BL2_DIE_W-1:0] rx_die;
+  reg [1:0] rx_slice;
+  reg [FB_SEQ_W-1:0] rx_seq;
+  reg [FB_LOW_ADR_W-1:0] rx_adr;
+  reg [2:0] rx_type;
+  reg [TRK_W:0] rx_index;
+  integer entry;
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      rx_type = mux_r2_dlv_type[l*3+:3];
+      rx_field = mux_r2_dlv_data[l*R2_PAY_W+B2_RTAG_LSB+:TRK_W];
+      rx_slice = mux_r2_dlv_data[l*R2_PAY_W+B2_RTAG_LSB+TRK_W+:2];
+      rx_die = mux_r2_dlv_data[l*R2_PAY_W+B2_RTAG_LSB+TRK_W+2+:2];
+      rx_seq = mux_r2_dlv_data[l*R2_PAY_W+B2_SEQ_LSB+:FB_SEQ_W];
+      rx_adr = mux_r2_dlv_data[l*R2_PAY_W+B2_ADR_LSB+:FB_LOW_ADR_W];
+      rx_code[l] = mux_r2_dlv_data[l*R2_PAY_W+B2_CODE_LSB+:4];
+      rx_flags[l] = mux_r2_dlv_data[l*R2_PAY_W+B2_FLAG_LSB+:RF_W+1];
+      rx_poison[l] = mux_r2_dlv_data[l*R2_PAY_W+B2_POISON];
+      rx_index = {1'b1, {TRK_W{1'b0}}};
+      for (entry = 0; entry < NTRK; entry = entry + 1) begin
+        if (rx_field == tag_of_index(entry[TRK_W-1:0])) rx_index = {1'b0, entry[TRK_W-1:0]};
+      end
+      rx_trk[l] = rx_index[TRK_W-1:0];
+      rx_match[l] = !rx_index[TRK_W] && (rx_die == die_id) && (rx_slice == SLICE_NUM) &&
+          (state_q[rx_trk[l]] != Q_IDLE) && (state_q[rx_trk[l]] != Q_BCAST) &&
+          (seq_q[rx_trk[l]] == rx_seq) && (line_q[rx_trk[l]][FB_LOW_ADR_W-1:0] == rx_adr) &&
+          target_q[rx_trk[l]][l];
+      rx_pr[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_PRESP) && rx_match[l] &&
+          (state_q[rx_trk[l]] == Q_PRESP);
+      rx_fr[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_FRESP) && rx_match[l] &&
+          fr_wait_q[rx_trk[l]][l];
+      rx_tag[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_DTAG);
+      rx_stray[l] = mux_frq_r2_dlv_valid[l] && !rx_pr[l] && !rx_fr[l] && !rx_tag[l] &&
+          (rx_type != R2_QUERY);
+    end
+  end
+
+  assign frq_r2_dlv_ready = {LW{1'b1}};
+
+  // DATA TAGS AND DATA
+  // Every code-0 data tag delivered on a link is queued, matched or not, so that the k-th data
+  // message still pairs with the k-th tag. A data tag that matches is taken by its tracker only
+  // while the combined response named a data source that sends one.
+  wire [LW-1:0] dq_empty;
+  wire [LW*(TRK_W+2)-1:0] dq_head;
+  reg [LW-1:0] dat_take;
+  reg [LW-1:0] dat_sel;
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_dtag
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire dq_full;
+      wire [$clog2(DQ_DEPTH+1)-1:0] dq_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire tag_ok = rx_match[gl] && data_wait_q[rx_trk[gl]];
+
+      bl2_fifo #(
+          .DEPTH(DQ_DEPTH),
+          .WIDTH(TRK_W + 2)
+      ) u_dq (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(rx_tag[gl]),
+          .wdata({tag_ok, rx_poison[gl], rx_trk[gl]}),
+          .pop(dat_take[gl] && mux_r1_dlv_beat[gl]),
+          .rdata(dq_head[gl*(TRK_W+2)+:TRK_W+2]),
+          .full(dq_full),
+          .empty(dq_empty[gl]),
+          .count(dq_count)
+      );
+    end
+  endgenerate
+
+  // One link writes the LFC buffer per cycle, and the other links hold their beat. A beat whose
+  // tag did not match is dropped without waiting for the buffer.
+  reg dat_busy;
+
+  always @* begin
+    dat_sel = {LW{1'b0}};
+    dat_take = {LW{1'b0}};
+    dat_busy = 1'b0;
+    for (l = 0; l < LW; l = l + 1) begin
+      if (mux_frq_r1_dlv_valid[l] && !dq_empty[l]) begin
+        if (!dq_head[l*(TRK_W+2)+TRK_W+1]) begin
+          dat_take[l] = 1'b1;
+        end else if (!dat_busy && freq_dat_ready) begin
+          dat_busy = 1'b1;
+          dat_sel[l] = 1'b1;
+          dat_take[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign frq_r1_dlv_ready = dat_take;
+
+  reg [TRK_W-1:0] dat_trk;
+  reg dat_beat;
+  reg [BL2_BEAT_W-1:0] dat_data;
+  reg dat_poison;
+
+  always @* begin
+    dat_trk = {TRK_W{1'b0}};
+    dat_beat = 1'b0;
+    dat_data = {BL2_BEAT_W{1'b0}};
+    dat_poison = 1'b0;
+    for (l = 0; l < LW; l = l + 1) begin
+      if (dat_sel[l]) begin
+        dat_trk = dq_head[l*(TRK_W+2)+:TRK_W];
+        dat_beat = mux_r1_dlv_beat[l];
+        dat_data = mux_r1_dlv_data[l*BL2_BEAT_W+:BL2_BEAT_W];
+        dat_poison = dq_head[l*(TRK_W+2)+TRK_W];
+      end
+    end
+  end
+
+  assign freq_dat_valid = dat_busy;
+  assign freq_dat_trk = tag_of_index(dat_trk);
+  assign freq_dat_beat = dat_beat;
+  assign freq_dat_data = dat_data;
+  assign freq_dat_poison = dat_poison;
+
+  // COMBINE
+  // A tracker whose every target has answered, or whose missing target has gone down, combines.
+  // One tracker combines per cycle.
+  reg [NTRK-1:0] want_combine;
+  wire [NTRK-1:0] combine_grant;
+  reg [TRK_W-1:0] cb;
+  wire cb_fire = (want_combine != {NTRK{1'b0}});
+
+  always @* begin
+    for (t = 0; t < NTRK; t = t + 1) begin
+      want_combine[t] = (state_q[t] == Q_PRESP) &&
+          ((target_q[t] & ~pr_valid_q[t] & live) == {LW{1'b0}});
+    end
+    cb = {TRK_W{1'b0}};
+    for (t = 0; t < NTRK; t = t + 1) begin
+      if (combine_grant[t]) cb = cb | t[TRK_W-1:0];
+    end
+  end
+
+  bl2_rr_arb #(
+      .N(NTRK)
+  ) u_combine_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(want_combine),
+      .adv(cb_fire),
+      .grant(combine_grant)
+  );
+
+  reg [3:0] cb_code;
+  reg [1:0] cb_dsrc;
+  reg [1:0] cb_ddie;
+  reg [RF_W-1:0] cb_flags;
+  reg cb_reject;
+  reg cb_bad;  // inconsistent set
+  reg [2:0] cb_best;
+  reg [1:0] cb_im_count;
+  reg cb_im_rej;
+  reg cb_mm_rej;
+  reg cb_gone;  // a target went down before answering
+  reg [LW-1:0] cb_ro_xi;
+  reg [2:0] pr;
+  reg [1:0] cb_home;
+
+  always @* begin
+    cb_home = home_of(line_q[cb]);
+    cb_best = local_im_q[cb] ? PR_LOCAL_IM : PR_MISS;
+    cb_im_count = 2'd0;
+    cb_im_rej = 1'b0;
+    cb_mm_rej = 1'b0;
+    cb_bad = abort_q[cb];
+    cb_gone = 1'b0;
+    cb_ro_xi = {LW{1'b0}};
+    cb_ddie = cb_home;
+    cb_flags = {RF_W{1'b0}};
+    for (l = 0; l < LW; l = l + 1) begin
+      pr = pr_code_q[cb][l*3+:3];
+      if (target_q[cb][l] && !pr_valid_q[cb][l]) cb_gone = 1'b1;
+      if (target_q[cb][l] && pr_valid_q[cb][l]) begin
+        if ((pr == PR_IM_HIT_XI) || (pr == PR_IM_HIT)) begin
+          cb_im_count = cb_im_count + 2'd1;
+          cb_ddie = die_of_link(l[1:0]);
+          cb_flags = pr_flag_q[cb][l*RF_W+:RF_W];
+        end
+        if (pr == PR_IM_REJ) cb_im_rej = 1'b1;
+        if (pr == PR_MM_REJ) begin
+          cb_mm_rej = 1'b1;
+          if (die_of_link(l[1:0]) != cb_home) cb_bad = 1'b1;
+        end
+        if (pr == PR_LOCAL_IM) cb_bad = 1'b1;
+        if (pr == PR_RO_HIT_XI) cb_ro_xi[l] = 1'b1;
+        if (pr < cb_best) cb_best = pr;
+      end
+    end
+    if (cb_im_count > 2'd1) cb_bad = 1'b1;
+    if ((cb_im_count != 2'd0) && local_im_q[cb]) cb_bad = 1'b1;
+
+    cb_flags[RF_FV] = 1'b0;
+    if (cb_bad || cb_gone) cb_code = CR_ABORT;
+    else if (cb_im_rej || lost_q[cb]) cb_code = CR_IM_REJ;
+    else if (cb_mm_rej) cb_code = CR_MM_REJ;
+    else cb_code = {1'b0, cb_best};
+    cb_reject = (cb_code == CR_ABORT) || (cb_code == CR_IM_REJ) || (cb_code == CR_MM_REJ);
+
+    if (cb_reject) cb_dsrc = DSRC_NONE;
+    else if ((cb_code == CR_IM_HIT_XI) || (cb_code == CR_IM_HIT)) cb_dsrc = DSRC_IM_DIE;
+    else if (cb_code == CR_LOCAL_IM) cb_dsrc = DSRC_REQUESTER;
+    else cb_dsrc = DSRC_MEMORY;
+    if (cb_dsrc == DSRC_REQUESTER) cb_ddie = die_id;
+  end
+
+  // Fill kind of the requester's directory entry after a non-reject combine.
+  reg [2:0] cb_fill;
+
+  always @* begin
+    case (cb_code)
+      CR_IM_HIT_XI, CR_IM_HIT: cb_fill = cb_flags[RF_CH] ? FK_MASTER_CH : FK_MASTER;
+      CR_RO_HIT_XI, CR_RO_HIT: cb_fill = FK_SHARED;
+      default: cb_fill = FK_ALONE;
+    endcase
+    if ((cmd_q[cb] == FC_READ_CEX) && cb_flags[RF_LC] && (cb_dsrc == DSRC_IM_DIE)) cb_fill = FK_CEX_LC;
+  end
+
+  // GO AND REJECT TO THE LFC
+  // The LFC hears at most one of each per cycle. An exclusive grant waits for the final
+  // responses of the dies that answered RO Hit and XI Sent.
+  reg [NTRK-1:0] want_go;
+  reg [NTRK-1:0] want_rej;
+  reg [TRK_W-1:0] go_pick;
+  reg [TRK_W-1:0] rej_pick;
+  reg go_any;
+  reg rej_any;
+
+  always @* begin
+    go_pick = {TRK_W{1'b0}};
+    rej_pick = {TRK_W{1'b0}};
+    go_any = 1'b0;
+    rej_any = 1'b0;
+    for (t = NTRK - 1; t >= 0; t = t - 1) begin
+      want_go[t] = (state_q[t] == Q_OWNED) && go_wait_q[t] &&
+          (!is_exclusive(cmd_q[t]) || ((fr_wait_q[t] & ro_xi_q[t]) == {LW{1'b0}}));
+      want_rej[t] = ((state_q[t] == Q_BACKOFF) && (backoff_q[t] == {LIM_W{1'b0}})) ||
+          ((state_q[t] == Q_REJECT) && (rej_kind_q[t] != FJ_RETRY) && go_wait_q[t]);
+      if (want_go[t]) begin
+        go_pick = t[TRK_W-1:0];
+        go_any = 1'b1;
+      end
+      if (want_rej[t]) begin
+        rej_pick = t[TRK_W-1:0];
+        rej_any = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_go_valid <= 1'b0;
+      freq_go_trk <= {TRK_W{1'b0}};
+      freq_go_fill <= FK_ALONE;
+      freq_rej_valid <= 1'b0;
+      freq_rej_trk <= {TRK_W{1'b0}};
+      freq_rej_kind <= FJ_RETRY;
+    end else begin
+      freq_go_valid <= go_any;
+      freq_go_trk <= go_pick;
+      freq_go_fill <= cr_fill_kind(go_pick);
+      freq_rej_valid <= rej_any;
+      freq_rej_trk <= rej_pick;
+      freq_rej_kind <= rej_kind_q[rej_pick];
+    end
+  end
+
+  function [2:0] cr_fill_kind;
+    input [TRK_W-1:0] index;
+    begin
+      cr_fill_kind = fill_q[index];
+    end
+  endfunction
+
+  // COMBINED RESPONSE SEND
+  // Each link sends the combined responses owed to its die, lowest tracker first.
+  reg [LW-1:0] cr_out_valid_q;
+  reg [R2_PAY_W-1:0] cr_out_q[0:LW-1];
+  reg [TRK_W-1:0] cr_pick[0:LW-1];
+  reg [LW-1:0] cr_any;
+  reg [LW-1:0] cr_load;
+  reg [R2_PAY_W-1:0] cr_payload[0:LW-1];
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      cr_pick[l] = {TRK_W{1'b0}};
+      cr_any[l] = 1'b0;
+      for (t = NTRK - 1; t >= 0; t = t - 1) begin
+        if (cr_send_q[t][l]) begin
+          cr_pick[l] = t[TRK_W-1:0];
+          cr_any[l] = 1'b1;
+        end
+      end
+      cr_load[l] = cr_any[l] && (!cr_out_valid_q[l] || mux_frq_r2_ready[l]);
+      cr_payload[l] = {R2_PAY_W{1'b0}};
+      cr_payload[l][B2_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, tag_of_index(cr_pick[l])};
+      cr_payload[l][B2_SEQ_LSB+:FB_SEQ_W] = seq_q[cr_pick[l]];
+      cr_payload[l][B2_ADR_LSB+:FB_LOW_ADR_W] = line_q[cr_pick[l]][FB_LOW_ADR_W-1:0];
+      cr_payload[l][B2_SRC_LSB+:2] = die_id;
+      cr_payload[l][B2_CODE_LSB+:4] = cr_code_q[cr_pick[l]];
+      cr_payload[l][B2_FLAG_LSB+:RF_W] = cr_flag_q[cr_pick[l]];
+      cr_payload[l][B2_DSRC_LSB+:2] = cr_dsrc_q[cr_pick[l]];
+      cr_payload[l][B2_DDIE_LSB+:2] = cr_ddie_q[cr_pick[l]];
+    end
+  end
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_r2_tx
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cr_out_valid_q[gl] <= 1'b0;
+          cr_out_q[gl] <= {R2_PAY_W{1'b0}};
+        end else if (cr_load[gl]) begin
+          cr_out_valid_q[gl] <= 1'b1;
+          cr_out_q[gl] <= cr_payload[gl];
+        end else if (mux_frq_r2_ready[gl]) begin
+          cr_out_valid_q[gl] <= 1'b0;
+        end
+      end
+
+      assign frq_r2_valid[gl] = cr_out_valid_q[gl];
+      assign frq_r2_type[gl*3+:3] = R2_CRESP;
+      assign frq_r2_data[gl*R2_PAY_W+:R2_PAY_W] = cr_out_q[gl];
+    end
+  endgenerate
+
+  // TRACKER UPDATE
+  reg [LW-1:0] give;
+
+  always @* begin
+    credit_take = bc_fire ? live : {LW{1'b0}};
+    give = {LW{1'b0}};
+    for (l = 0; l < LW; l = l + 1) begin
+      if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l]) give[l] = owed_q[rx_trk[l]][l];
+    end
+    credit_give = give;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < NTRK; t = t + 1) begin
+        state_q[t] <= Q_IDLE;
+        seq_q[t] <= {FB_SEQ_W{1'b0}};
+        cmd_q[t] <= FC_READ_RO;
+        line_q[t] <= {BL2_LINE_W{1'b0}};
+        local_im_q[t] <= 1'b0;
+        lost_q[t] <= 1'b0;
+        abort_q[t] <= 1'b0;
+        target_q[t] <= {LW{1'b0}};
+        pr_valid_q[t] <= {LW{1'b0}};
+        pr_final_q[t] <= {LW{1'b0}};
+        pr_code_q[t] <= {3 * LW{1'b0}};
+        pr_flag_q[t] <= {RF_W * LW{1'b0}};
+        owed_q[t] <= {LW{1'b0}};
+        cr_send_q[t] <= {LW{1'b0}};
+        fr_wait_q[t] <= {LW{1'b0}};
+        ro_xi_q[t] <= {LW{1'b0}};
+        cr_code_q[t] <= CR_MISS;
+        cr_dsrc_q[t] <= DSRC_NONE;
+        cr_ddie_q[t] <= 2'd0;
+        cr_flag_q[t] <= {RF_W{1'b0}};
+        go_wait_q[t] <= 1'b0;
+        data_wait_q[t] <= 1'b0;
+        fill_wait_q[t] <= 1'b0;
+        fill_q[t] <= FK_ALONE;
+        rej_kind_q[t] <= FJ_RETRY;
+        rej_count_q[t] <= {LIM_W{1'b0}};
+        backoff_q[t] <= {LIM_W{1'b0}};
+      end
+    end else begin
+      // new request from the LFC
+      if (lfc_fab_valid) begin
+        state_q[lfc_fab_trk] <= Q_BCAST;
+        cmd_q[lfc_fab_trk] <= lfc_fab_cmd;
+        line_q[lfc_fab_trk] <= lfc_fab_line;
+        local_im_q[lfc_fab_trk] <= lfc_fab_local_im;
+        if (lfc_fab_first) rej_count_q[lfc_fab_trk] <= {LIM_W{1'b0}};
+      end
+
+      // broadcast
+      if (bc_fire) begin
+        state_q[bcast_pick] <= Q_PRESP;
+        seq_q[bcast_pick] <= seq_q[bcast_pick] + 1'b1;
+        target_q[bcast_pick] <= live;
+        owed_q[bcast_pick] <= owed_q[bcast_pick] | live;
+        pr_valid_q[bcast_pick] <= {LW{1'b0}};
+        pr_final_q[bcast_pick] <= {LW{1'b0}};
+        lost_q[bcast_pick] <= 1'b0;
+        abort_q[bcast_pick] <= 1'b0;
+        ro_xi_q[bcast_pick] <= {LW{1'b0}};
+      end
+
+      // conflict rule 3 at this die's snooper
+      if (fsnp_lost_valid && (state_q[fsnp_lost_trk] == Q_PRESP)) lost_q[fsnp_lost_trk] <= 1'b1;
+
+      // partial and final responses
+      for (l = 0; l < LW; l = l + 1) begin
+        if (rx_pr[l]) begin
+          if (pr_valid_q[rx_trk[l]][l]) abort_q[rx_trk[l]] <= 1'b1;
+          pr_valid_q[rx_trk[l]][l] <= 1'b1;
+          pr_final_q[rx_trk[l]][l] <= rx_flags[l][3];
+          pr_code_q[rx_trk[l]][l*3+:3] <= rx_code[l][2:0];
+          pr_flag_q[rx_trk[l]][l*RF_W+:RF_W] <= rx_flags[l][RF_W-1:0];
+        end
+        if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l]) owed_q[rx_trk[l]][l] <= 1'b0;
+        if (rx_fr[l]) fr_wait_q[rx_trk[l]][l] <= 1'b0;
+        if (cr_load[l]) cr_send_q[cr_pick[l]][l] <= 1'b0;
+      end
+
+      // combine
+      if (cb_fire) begin
+        cr_code_q[cb] <= cb_code;
+        cr_dsrc_q[cb] <= cb_dsrc;
+        cr_ddie_q[cb] <= cb_ddie;
+        cr_flag_q[cb] <= cb_flags;
+        fill_q[cb] <= cb_fill;
+        cr_send_q[cb] <= target_q[cb] & pr_valid_q[cb] & ~pr_final_q[cb] & live;
+        fr_wait_q[cb] <= target_q[cb] & pr_valid_q[cb] & ~pr_final_q[cb] & live;
+        ro_xi_q[cb] <= cb_ro_xi;
+        go_wait_q[cb] <= 1'b1;
+        if (cb_reject) begin
+          state_q[cb] <= Q_REJECT;
+          rej_count_q[cb] <= rej_count_q[cb] + 1'b1;
+          if (cmd_q[cb] == FC_PREFETCH) rej_kind_q[cb] <= FJ_DROP;
+          else if (rej_count_q[cb] >= ras_reject_limit) rej_kind_q[cb] <= FJ_ERROR;
+          else rej_kind_q[cb] <= FJ_RETRY;
+        end else begin
+          state_q[cb] <= Q_OWNED;
+          data_wait_q[cb] <= (cb_dsrc == DSRC_IM_DIE) ||
+              ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
+          fill_wait_q[cb] <= 1'b1;
+        end
+      end
+
+      // data written into the LFC buffer
+      if (dat_busy && dat_beat) data_wait_q[dat_trk] <= 1'b0;
+
+      // LFC told
+      if (go_any) go_wait_q[go_pick] <= 1'b0;
+      if (rej_any) begin
+        go_wait_q[rej_pick] <= 1'b0;
+        if (state_q[rej_pick] == Q_BACKOFF) state_q[rej_pick] <= Q_IDLE;
+      end
+
+      // fill written
+      if (lfc_fab_done_valid) fill_wait_q[lfc_fab_done_trk] <= 1'b0;
+
+      // completion, backoff and retry
+      for (t = 0; t < NTRK; t = t + 1) begin
+        if ((state_q[t] == Q_OWNED) && !go_wait_q[t] && !data_wait_q[t] && !fill_wait_q[t] &&
+            (fr_wait_q[t] == {LW{1'b0}}) && (cr_send_q[t] == {LW{1'b0}}) &&
+            !(cb_fire && (cb == t[TRK_W-1:0])))
+          state_q[t] <= Q_IDLE;
+        if ((state_q[t] == Q_REJECT) && (fr_wait_q[t] == {LW{1'b0}}) &&
+            (cr_send_q[t] == {LW{1'b0}}) && !(cb_fire && (cb == t[TRK_W-1:0]))) begin
+          if (rej_kind_q[t] == FJ_RETRY) begin
+            state_q[t] <= Q_BACKOFF;
+            backoff_q[t] <= ras_backoff;
+          end else if (!go_wait_q[t] && !(rej_any && (rej_pick == t[TRK_W-1:0]))) begin
+            state_q[t] <= Q_IDLE;
+          end
+        end
+        if ((state_q[t] == Q_BACKOFF) && (backoff_q[t] != {LIM_W{1'b0}}))
+          backoff_q[t] <= backoff_q[t] - 1'b1;
+      end
+    end
+  end
+
+  // HOLDS FOR THE SNOOPER
+  // A request protects its line from its broadcast until it has combined as a reject, or after
+  // a non-reject combine until every final response is in and its fill has been written.
+  genvar gt;
+  generate
+    for (gt = 0; gt < NTRK; gt = gt + 1) begin : g_hold
+      assign freq_hold_valid[gt] = (state_q[gt] == Q_PRESP) || (state_q[gt] == Q_OWNED);
+      assign freq_hold_open[gt] = (state_q[gt] == Q_PRESP);
+      assign freq_hold_line[gt*BL2_LINE_W+:BL2_LINE_W] = line_q[gt];
+      if (gt < LFC_TRK) begin : g_busy
+        assign freq_busy[gt] = (state_q[gt] != Q_IDLE);
+      end
+    end
+  endgenerate
+
+  // EVENTS
+  reg [LW-1:0] stray_seen;
+  reg [1:0] stray_link;
+
+  always @* begin
+    stray_seen = rx_stray;
+    stray_link = 2'd0;
+    for (l = LW - 1; l >= 0; l = l - 1) begin
+      if (rx_stray[l]) stray_link = l[1:0];
+    end
+  end
+
+  wire ev_bad = cb_fire && (cb_code == CR_ABORT);
+  wire ev_limit = cb_fire && cb_reject && (cmd_q[cb] != FC_PREFETCH) &&
+      (rej_count_q[cb] >= ras_reject_limit);
+  wire ev_poison = dat_busy && dat_poison && !dat_beat;
+  wire ev_stray = (stray_seen != {LW{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_evt_valid <= 1'b0;
+      freq_evt_code <= 8'd0;
+      freq_evt_addr <= {BL2_PA_W{1'b0}};
+      freq_evt_syndrome <= 16'd0;
+    end else begin
+      freq_evt_valid <= ev_bad || ev_limit || ev_poison || ev_stray;
+      if (ev_bad || ev_limit) begin
+        freq_evt_code <= ev_bad ? FQ_EVT_INCONSISTENT : FQ_EVT_REJECT_LIMIT;
+        freq_evt_addr <= {line_q[cb], {BL2_LINE_OFF_W{1'b0}}};
+        freq_evt_syndrome <= {2'd0, cb, seq_q[cb]};
+      end else if (ev_poison) begin
+        freq_evt_code <= FQ_EVT_POISON;
+        freq_evt_addr <= {line_q[dat_trk], {BL2_LINE_OFF_W{1'b0}}};
+        freq_evt_syndrome <= {2'd0, dat_trk, seq_q[dat_trk]};
+      end else if (ev_stray) begin
+        freq_evt_code <= FQ_EVT_STRAY;
+        freq_evt_addr <= {BL2_PA_W{1'b0}};
+        freq_evt_syndrome <= mux_r2_dlv_data[stray_link*R2_PAY_W+:16];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,697 @@
+// Snooper of one slice: snoop queue, snoop trackers, partial and final responses, home data
+module bl2_fsnp #(
+    parameter integer LINKS = 3,
+    parameter integer LFC_TRK = 48,
+    parameter integer IO_TRK = 8,
+    parameter integer SNP_TRK = 16,
+    parameter integer SNPQ_DEPTH = 24
+) (
+    clk,
+    rst_n,
+    die_id,
+    fsnp_pass_valid,
+    fsnp_pass_trk,
+    fsnp_pass_type,
+    fsnp_pass_line,
+    pipe_snp_ready,
+    pipe_res_valid,
+    pipe_res_class,
+    pipe_res_trk,
+    pipe_res_code,
+    pipe_res_state,
+    pipe_res_home_local,
+    freq_hold_valid,
+    freq_hold_open,
+    freq_hold_line,
+    fsnp_lost_valid,
+    fsnp_lost_trk,
+    fsnp_rd_valid,
+    home_fsnp_rd_ready,
+    fsnp_rd_slot,
+    fsnp_rd_line,
+    home_rdat_valid,
+    home_rdat_class,
+    home_rdat_trk,
+    home_rdat_beat,
+    home_rdat_data,
+    home_rdat_poison,
+    snp_r1_valid,
+    snp_r1_type,
+    snp_r1_data,
+    mux_snp_r1_ready,
+    snp_r2_valid,
+    snp_r2_type,
+    snp_r2_data,
+    mux_snp_r2_ready,
+    mux_r1_dlv_type,
+    mux_r1_dlv_data,
+    mux_snp_r1_dlv_valid,
+    snp_r1_dlv_ready,
+    mux_r2_dlv_type,
+    mux_r2_dlv_data,
+    mux_snp_r2_dlv_valid,
+    snp_r2_dlv_ready,
+    fsnp_evt_valid,
+    fsnp_evt_code,
+    fsnp_evt_addr,
+    fsnp_evt_syndrome
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_dir_state.vh"
+  `include "bl2_fabric.vh"
+  `include "bl2_pass.vh"
+
+  localparam integer NREQ = LFC_TRK + IO_TRK;
+  localparam integer LW = (LINKS > 0) ? LINKS : 1;
+  localparam integer ST_W = $clog2(SNP_TRK);
+  localparam integer READS = 8;  // memory read slots, one AXI ID each
+  localparam integer RS_W = 3;
+  localparam integer FLIGHT = 8;  // snoop-queue passes between P0 and their result
+  localparam integer FL_W = 3;
+  localparam integer OUT_DEPTH = 8;
+  localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam integer OUT_W = 3 + R2_PAY_W;
+  // snoop queue entry: link, rtag, seq, cmd, flags, line
+  localparam integer SQ_W = 2 + FB_RTAG_W + FB_SEQ_W + 3 + 4 + BL2_LINE_W;
+  localparam [5:0] QUEUE_TRK_BASE = 6'd32;
+  localparam [31:0] ROOM_MAX_WORD = OUT_DEPTH - 2;
+  localparam [7:0] ROOM_MAX = ROOM_MAX_WORD[7:0];
+
+  // SNOOP TRACKER STATES
+  localparam [2:0] T_FREE = 3'd0;
+  localparam [2:0] T_WAIT = 3'd1;  // combined response outstanding
+  localparam [2:0] T_READ = 3'd2;  // memory read to issue
+  localparam [2:0] T_MEM = 3'd3;  // memory beats arriving
+  localparam [2:0] T_DTAG = 3'd4;
+  localparam [2:0] T_DATA = 3'd5;
+  localparam [2:0] T_FRESP = 3'd6;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BL2_DIE_W-1:0] die_id;
+  output wire fsnp_pass_valid;
+  output wire [BL2_TRK_ID_W-1:0] fsnp_pass_trk;
+  output wire [3:0] fsnp_pass_type;
+  output wire [BL2_LINE_W-1:0] fsnp_pass_line;
+  input wire pipe_snp_ready;
+  input wire pipe_res_valid;
+  input wire [2:0] pipe_res_class;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BL2_TRK_ID_W-1:0] pipe_res_trk;  // queue passes carry their flight slot only
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [3:0] pipe_res_code;
+  input wire [BL2_STATE_W-1:0] pipe_res_state;
+  input wire pipe_res_home_local;
+  input wire [NREQ-1:0] freq_hold_valid;
+  input wire [NREQ-1:0] freq_hold_open;
+  input wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
+  output reg fsnp_lost_valid;
+  output reg [BL2_TRK_ID_W-1:0] fsnp_lost_trk;
+  output wire fsnp_rd_valid;
+  input wire home_fsnp_rd_ready;
+  output wire [RS_W-1:0] fsnp_rd_slot;
+  output wire [BL2_LINE_W-1:0] fsnp_rd_line;
+  input wire home_rdat_valid;
+  input wire [2:0] home_rdat_class;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BL2_TRK_ID_W-1:0] home_rdat_trk;  // a read slot for this class
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire home_rdat_beat;
+  input wire [BL2_BEAT_W-1:0] home_rdat_data;
+  input wire home_rdat_poison;
+  output wire [LW-1:0] snp_r1_valid;
+  output wire [LW*3-1:0] snp_r1_type;
+  output wire [LW*BL2_BEAT_W-1:0] snp_r1_data;
+  input wire [LW-1:0] mux_snp_r1_ready;
+  output wire [LW-1:0] snp_r2_valid;
+  output wire [LW*3-1:0] snp_r2_type;
+  output wire [LW*R2_PAY_W-1:0] snp_r2_data;
+  input wire [LW-1:0] mux_snp_r2_ready;
+  input wire [LW*3-1:0] mux_r1_dlv_type;
+  input wire [LW*BL2_BEAT_W-1:0] mux_r1_dlv_data;
+  input wire [LW-1:0] mux_snp_r1_dlv_valid;
+  output wire [LW-1:0] snp_r1_dlv_ready;
+  input wire [LW*3-1:0] mux_r2_dlv_type;
+  input wire [LW*R2_PAY_W-1:0] mux_r2_dlv_data;
+  input wire [LW-1:0] mux_snp_r2_dlv_valid;
+  output wire [LW-1:0] snp_r2_dlv_ready;
+  output reg fsnp_evt_valid;
+  output reg [7:0] fsnp_evt_code;
+  output reg [BL2_PA_W-1:0] fsnp_evt_addr;
+  output reg [15:0] fsnp_evt_syndrome;
+
+  integer i;
+  integer l;
+  genvar gl;
+
+  function [1:0] link_index;
+    input [LW-1:0] onehot;
+    integer k;
+    begin
+      link_index = 2'd0;
+      for (k = 0; k < LW; k = k + 1) begin
+        if (onehot[k]) link_index = k[1:0];
+      end
+    end
+  endfunction
+
+  // SNOOP QUEUE INTAKE
+  // One broadcast enters per cycle, round-robin over the links. Credits keep the queue from
+  // overflowing, so a full queue only delays a link that sends without a credit.
+  wire sq_full;
+  wire sq_empty;
+  wire sq_pop;
+  wire [SQ_W-1:0] sq_head;
+  wire [LW-1:0] r1_bcast;
+  wire [LW-1:0] r1_grant;
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_r1_in
+      assign r1_bcast[gl] = mux_snp_r1_dlv_valid[gl] && (mux_r1_dlv_type[gl*3+:3] == R1_BCAST);
+    end
+  endgenerate
+
+  bl2_rr_arb #(
+      .N(LW)
+  ) u_r1_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(r1_bcast & {LW{!sq_full}}),
+      .adv(1'b1),
+      .grant(r1_grant)
+  );
+
+  wire [1:0] r1_link = link_index(r1_grant);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BL2_BEAT_W-1:0] r1_payload = mux_r1_dlv_data[r1_link*BL2_BEAT_W+:BL2_BEAT_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire sq_push = (r1_grant != {LW{1'b0}});
+
+  // Cast-out commands and their data are not taken by this build and are dropped.
+  assign snp_r1_dlv_ready = r1_grant | (mux_snp_r1_dlv_valid & ~r1_bcast);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(SNPQ_DEPTH+1)-1:0] sq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bl2_fifo #(
+      .DEPTH(SNPQ_DEPTH),
+      .WIDTH(SQ_W)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(sq_push),
+      .wdata({
+        r1_link,
+        r1_payload[B1_RTAG_LSB+:FB_RTAG_W],
+        r1_payload[B1_SEQ_LSB+:FB_SEQ_W],
+        r1_payload[B1_CMD_LSB+:3],
+        r1_payload[B1_FLAG_LSB+:4],
+        r1_payload[B1_LINE_LSB+:BL2_LINE_W]
+      }),
+      .pop(sq_pop),
+      .rdata(sq_head),
+      .full(sq_full),
+      .empty(sq_empty),
+      .count(sq_count)
+  );
+
+  // RESPONSE OUTPUT QUEUES
+  // Each link has a queue of region-2 messages. A snoop-queue pass is issued only while every
+  // queue has room for the partial responses of all passes in flight plus one more message.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LW-1:0] out_full;  // the room count keeps every queue from filling
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LW-1:0] out_empty;
+  wire [LW*OUT_CNT_W-1:0] out_count;
+  wire [LW*OUT_W-1:0] out_head;
+  reg [LW-1:0] out_push;
+  reg [OUT_W-1:0] out_wdata[0:LW-1];
+  reg [FL_W:0] inflight_q;
+  wire [LW-1:0] out_room;
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_out
+      bl2_fifo #(
+          .DEPTH(OUT_DEPTH),
+          .WIDTH(OUT_W)
+      ) u_out (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(out_push[gl]),
+          .wdata(out_wdata[gl]),
+          .pop(!out_empty[gl] && mux_snp_r2_ready[gl]),
+          .rdata(out_head[gl*OUT_W+:OUT_W]),
+          .full(out_full[gl]),
+          .empty(out_empty[gl]),
+          .count(out_count[gl*OUT_CNT_W+:OUT_CNT_W])
+      );
+
+      assign out_room[gl] = ({{(8 - OUT_CNT_W) {1'b0}}, out_count[gl*OUT_CNT_W+:OUT_CNT_W]} +
+                             {{(7 - FL_W) {1'b0}}, inflight_q}) <= ROOM_MAX;
+      assign snp_r2_valid[gl] = !out_empty[gl];
+      assign snp_r2_type[gl*3+:3] = out_head[gl*OUT_W+R2_PAY_W+:3];
+      assign snp_r2_data[gl*R2_PAY_W+:R2_PAY_W] = out_head[gl*OUT_W+:R2_PAY_W];
+    end
+  endgenerate
+
+  // SNOOP-QUEUE PASSES
+  reg [SQ_W-1:0] flight_q[0:FLIGHT-1];
+  reg [FL_W-1:0] flight_ptr_q;
+  wire all_room = (out_room == {LW{1'b1}});
+  wire queue_pass = !sq_empty && all_room;
+  wire queue_grant = queue_pass && pipe_snp_ready;
+  wire res_queue = pipe_res_valid && (pipe_res_class == PC_SNOOP) && pipe_res_trk[5];
+
+  assign sq_pop = queue_grant;
+  assign fsnp_pass_valid = queue_pass;
+  assign fsnp_pass_trk = QUEUE_TRK_BASE | {3'd0, flight_ptr_q};
+  assign fsnp_pass_type = PT_SNOOP;
+  assign fsnp_pass_line = sq_head[BL2_LINE_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_ptr_q <= {FL_W{1'b0}};
+      inflight_q <= {(FL_W + 1) {1'b0}};
+    end else begin
+      if (queue_grant) flight_ptr_q <= flight_ptr_q + 1'b1;
+      inflight_q <= inflight_q + {{FL_W{1'b0}}, queue_grant} - {{FL_W{1'b0}}, res_queue};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (queue_grant) flight_q[flight_ptr_q] <= sq_head;
+  end
+
+  // SNOOP TRACKER STATE
+  reg [2:0] tst_q[0:SNP_TRK-1];
+  reg [1:0] t_link_q[0:SNP_TRK-1];
+  reg [FB_RTAG_W-1:0] t_rtag_q[0:SNP_TRK-1];
+  reg [FB_SEQ_W-1:0] t_seq_q[0:SNP_TRK-1];
+  reg [BL2_LINE_W-1:0] t_line_q[0:SNP_TRK-1];
+  reg t_home_q[0:SNP_TRK-1];
+  reg [RS_W-1:0] t_slot_q[0:SNP_TRK-1];
+
+  reg [SNP_TRK-1:0] t_free;
+  reg [ST_W-1:0] free_idx;
+
+  always @* begin
+    free_idx = {ST_W{1'b0}};
+    for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+      t_free[i] = (tst_q[i] == T_FREE);
+      if (t_free[i]) free_idx = i[ST_W-1:0];
+    end
+  end
+
+  // PASS RESULT AND PARTIAL RESPONSE
+  wire [FL_W-1:0] res_slot = pipe_res_trk[FL_W-1:0];
+  wire [SQ_W-1:0] res_entry = flight_q[res_slot];
+  wire [BL2_LINE_W-1:0] res_line = res_entry[BL2_LINE_W-1:0];
+  wire [3:0] res_flags = res_entry[BL2_LINE_W+:4];
+  wire [2:0] res_cmd = res_entry[BL2_LINE_W+4+:3];
+  wire [FB_SEQ_W-1:0] res_seq = res_entry[BL2_LINE_W+7+:FB_SEQ_W];
+  wire [FB_RTAG_W-1:0] res_rtag = res_entry[BL2_LINE_W+7+FB_SEQ_W+:FB_RTAG_W];
+  wire [1:0] res_link = res_entry[SQ_W-1-:2];
+  wire [1:0] res_die = res_rtag[FB_RTAG_W-1-:2];
+  wire res_excl = (res_cmd == FC_READ_EX) || (res_cmd == FC_IO_WRITE);
+
+  // Conflict rules 2 and 3 against this slice's own requests.
+  reg hold_owned;
+  reg hold_open;
+  reg [BL2_TRK_ID_W-1:0] hold_trk;
+  integer r;
+
+  always @* begin
+    hold_owned = 1'b0;
+    hold_open = 1'b0;
+    hold_trk = {BL2_TRK_ID_W{1'b0}};
+    for (r = 0; r < NREQ; r = r + 1) begin
+      if (freq_hold_valid[r] && (freq_hold_line[r*BL2_LINE_W+:BL2_LINE_W] == res_line)) begin
+        if (freq_hold_open[r]) begin
+          hold_open = 1'b1;
+          hold_trk = r[BL2_TRK_ID_W-1:0];
+        end else begin
+          hold_owned = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Conflict rule 4 at the home: memory data owed for the line.
+  reg home_owes;
+
+  always @* begin
+    home_owes = 1'b0;
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      if ((tst_q[i] != T_FREE) && t_home_q[i] && (t_line_q[i] == res_line)) home_owes = 1'b1;
+    end
+  end
+
+  // Priority is FV first, then the lower die.
+  wire mine_first = !res_flags[RF_FV] && (die_id < res_die);
+
+  reg [2:0] answer;
+  reg need_trk;
+  reg mark_lost;
+
+  always @* begin
+    answer = PR_IM_REJ;
+    need_trk = 1'b0;
+    mark_lost = 1'b0;
+    if ((pipe_res_code == RC_CONFLICT) || hold_owned || (hold_open && mine_first)) begin
+      answer = PR_IM_REJ;
+    end else if (pipe_res_home_local && home_owes) begin
+      answer = PR_MM_REJ;
+    end else begin
+      mark_lost = hold_open;
+      if (pipe_res_code == RC_MISS) begin
+        answer = PR_MISS;
+        need_trk = pipe_res_home_local;
+      end else if ((pipe_res_state == DS_MC_RO) && !res_excl) begin
+        answer = PR_RO_HIT;
+        need_trk = pipe_res_home_local;
+      end else begin
+        // Hits that need an XI, data or an invalidation are not served by this build and are
+        // answered IM Reject, which the requester retries until its reject limit.
+        answer = PR_IM_REJ;
+      end
+      if (need_trk && (t_free == {SNP_TRK{1'b0}})) begin
+        answer = PR_IM_REJ;
+        need_trk = 1'b0;
+      end
+    end
+  end
+
+  wire take_trk = res_queue && need_trk;
+
+  reg [R2_PAY_W-1:0] presp_payload;
+
+  always @* begin
+    presp_payload = {R2_PAY_W{1'b0}};
+    presp_payload[B2_RTAG_LSB+:FB_RTAG_W] = res_rtag;
+    presp_payload[B2_SEQ_LSB+:FB_SEQ_W] = res_seq;
+    presp_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = res_line[FB_LOW_ADR_W-1:0];
+    presp_payload[B2_SRC_LSB+:2] = die_id;
+    presp_payload[B2_CODE_LSB+:4] = {1'b0, answer};
+    presp_payload[B2_FLAG_LSB+3] = !need_trk;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsnp_lost_valid <= 1'b0;
+      fsnp_lost_trk <= {BL2_TRK_ID_W{1'b0}};
+    end else begin
+      fsnp_lost_valid <= res_queue && mark_lost;
+      fsnp_lost_trk <= hold_trk;
+    end
+  end
+
+  // COMBINED RESPONSES
+  // One combined response is taken per cycle. One for a snoop no longer tracked is answered with
+  // a final response again.
+  wire [LW-1:0] r2_cresp;
+  wire [LW-1:0] r2_grant;
+  reg stray_q;
+  reg [1:0] stray_link_q;
+  reg [R2_PAY_W-1:0] stray_q_payload;
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_r2_in
+      assign r2_cresp[gl] = mux_snp_r2_dlv_valid[gl] && (mux_r2_dlv_type[gl*3+:3] == R2_CRESP);
+    end
+  endgenerate
+
+  bl2_rr_arb #(
+      .N(LW)
+  ) u_r2_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(r2_cresp & {LW{!stray_q}}),
+      .adv(1'b1),
+      .grant(r2_grant)
+  );
+
+  // Data tags of incoming cast-outs are not taken by this build and are dropped.
+  assign snp_r2_dlv_ready = r2_grant | (mux_snp_r2_dlv_valid & ~r2_cresp);
+
+  wire cr_take = (r2_grant != {LW{1'b0}});
+  wire [1:0] cr_link = link_index(r2_grant);
+  wire [R2_PAY_W-1:0] cr_msg = mux_r2_dlv_data[cr_link*R2_PAY_W+:R2_PAY_W];
+  wire [3:0] cr_code = cr_msg[B2_CODE_LSB+:4];
+  wire [1:0] cr_dsrc = cr_msg[B2_DSRC_LSB+:2];
+  wire [1:0] cr_ddie = cr_msg[B2_DDIE_LSB+:2];
+  wire cr_notice = cr_msg[B2_FLAG_LSB+3];
+  reg [SNP_TRK-1:0] cr_match;
+  reg [ST_W-1:0] cr_idx;
+
+  always @* begin
+    cr_idx = {ST_W{1'b0}};
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      cr_match[i] = cr_take && (tst_q[i] == T_WAIT) && (t_link_q[i] == cr_link) &&
+          (t_rtag_q[i] == cr_msg[B2_RTAG_LSB+:FB_RTAG_W]) && (t_seq_q[i] == cr_msg[B2_SEQ_LSB+:FB_SEQ_W]);
+      if (cr_match[i]) cr_idx = i[ST_W-1:0];
+    end
+  end
+
+  reg [R2_PAY_W-1:0] stray_payload;
+
+  always @* begin
+    stray_payload = {R2_PAY_W{1'b0}};
+    stray_payload[B2_RTAG_LSB+:FB_RTAG_W+FB_SEQ_W+FB_LOW_ADR_W] =
+        cr_msg[B2_RTAG_LSB+:FB_RTAG_W+FB_SEQ_W+FB_LOW_ADR_W];
+    stray_payload[B2_SRC_LSB+:2] = die_id;
+    stray_payload[B2_CODE_LSB+:4] = {2'b00, FR_DONE};
+  end
+
+  wire cr_hit = (cr_match != {SNP_TRK{1'b0}});
+  wire cr_stray = cr_take && !cr_hit && !cr_notice;
+  wire cr_reads = (cr_dsrc == DSRC_MEMORY) && (cr_ddie == die_id) && t_home_q[cr_idx] &&
+      (cr_code != CR_ABORT) && (cr_code != CR_IM_REJ) && (cr_code != CR_MM_REJ);
+
+  // MEMORY READS
+  reg [READS-1:0] slot_busy_q;
+  reg [ST_W-1:0] slot_trk_q[0:READS-1];
+  reg [BL2_BEAT_W-1:0] slot_data_q[0:READS*2-1];
+  reg [READS-1:0] slot_poison_q;
+  reg [1:0] slot_beats_q[0:READS-1];
+  reg [ST_W-1:0] rd_idx;
+  reg rd_any;
+
+  // A tracker reads with the slot of its number modulo 8, once that slot is free.
+  always @* begin
+    rd_idx = {ST_W{1'b0}};
+    rd_any = 1'b0;
+    for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+      if ((tst_q[i] == T_READ) && !slot_busy_q[i%READS]) begin
+        rd_idx = i[ST_W-1:0];
+        rd_any = 1'b1;
+      end
+    end
+  end
+
+  wire [RS_W-1:0] free_slot = rd_idx[RS_W-1:0];
+
+  assign fsnp_rd_valid = rd_any;
+  assign fsnp_rd_slot = free_slot;
+  assign fsnp_rd_line = t_line_q[rd_idx];
+  wire rd_fire = fsnp_rd_valid && home_fsnp_rd_ready;
+
+  wire rdat_mine = home_rdat_valid && (home_rdat_class == PC_SNOOP);
+  wire [RS_W-1:0] rdat_slot = home_rdat_trk[RS_W-1:0];
+  wire [1:0] rdat_beats = slot_beats_q[rdat_slot] | (home_rdat_beat ? 2'b10 : 2'b01);
+
+  always @(posedge clk) begin
+    if (rdat_mine) slot_data_q[{rdat_slot, home_rdat_beat}] <= home_rdat_data;
+  end
+
+  // TRACKER MESSAGES
+  // One tracker message (data tag or final response) or one repeated final response is queued
+  // per cycle, on a link whose queue takes no partial response in that cycle.
+  reg [ST_W-1:0] msg_idx;
+  reg msg_any;
+  reg [1:0] msg_link;
+  reg [2:0] msg_type;
+  reg [R2_PAY_W-1:0] msg_payload;
+  wire [LW-1:0] presp_push;
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_presp
+      assign presp_push[gl] = res_queue && (res_link == gl);
+    end
+  endgenerate
+
+  always @* begin
+    msg_idx = {ST_W{1'b0}};
+    msg_any = 1'b0;
+    for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+      if (((tst_q[i] == T_DTAG) || (tst_q[i] == T_FRESP)) && out_room[t_link_q[i]] &&
+          !presp_push[t_link_q[i]]) begin
+        msg_idx = i[ST_W-1:0];
+        msg_any = 1'b1;
+      end
+    end
+    msg_link = t_link_q[msg_idx];
+    msg_type = (tst_q[msg_idx] == T_DTAG) ? R2_DTAG : R2_FRESP;
+    msg_payload = {R2_PAY_W{1'b0}};
+    msg_payload[B2_RTAG_LSB+:FB_RTAG_W] = t_rtag_q[msg_idx];
+    msg_payload[B2_SEQ_LSB+:FB_SEQ_W] = t_seq_q[msg_idx];
+    msg_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = t_line_q[msg_idx][FB_LOW_ADR_W-1:0];
+    msg_payload[B2_SRC_LSB+:2] = die_id;
+    msg_payload[B2_CODE_LSB+:4] = {2'b00, FR_DONE};
+    msg_payload[B2_POISON] = (tst_q[msg_idx] == T_DTAG) && slot_poison_q[t_slot_q[msg_idx]];
+  end
+
+  wire stray_send = stray_q && !msg_any && out_room[stray_link_q] && !presp_push[stray_link_q];
+  wire msg_send = msg_any;
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      out_push[l] = 1'b0;
+      out_wdata[l] = {R2_PRESP, presp_payload};
+      if (presp_push[l]) begin
+        out_push[l] = 1'b1;
+      end else if (msg_send && (msg_link == l[1:0])) begin
+        out_push[l] = 1'b1;
+        out_wdata[l] = {msg_type, msg_payload};
+      end else if (stray_send && (stray_link_q == l[1:0])) begin
+        out_push[l] = 1'b1;
+        out_wdata[l] = {R2_FRESP, stray_q_payload};
+      end
+    end
+  end
+
+  // DATA SEND
+  // A tracker holds its link's region 1 for both beats of its line.
+  reg [LW-1:0] tx_busy_q;
+  reg [ST_W-1:0] tx_trk_q[0:LW-1];
+  reg [LW-1:0] tx_beat_q;
+  reg [ST_W-1:0] tx_pick[0:LW-1];
+  reg [LW-1:0] tx_any;
+  reg [LW-1:0] tx_last;
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      tx_pick[l] = {ST_W{1'b0}};
+      tx_any[l] = 1'b0;
+      for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+        if ((tst_q[i] == T_DATA) && (t_link_q[i] == l[1:0])) begin
+          tx_pick[l] = i[ST_W-1:0];
+          tx_any[l] = 1'b1;
+        end
+      end
+      tx_last[l] = tx_busy_q[l] && tx_beat_q[l] && mux_snp_r1_ready[l];
+    end
+  end
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_r1_tx
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tx_busy_q[gl] <= 1'b0;
+          tx_trk_q[gl] <= {ST_W{1'b0}};
+          tx_beat_q[gl] <= 1'b0;
+        end else if (!tx_busy_q[gl]) begin
+          if (tx_any[gl]) begin
+            tx_busy_q[gl] <= 1'b1;
+            tx_trk_q[gl] <= tx_pick[gl];
+            tx_beat_q[gl] <= 1'b0;
+          end
+        end else if (mux_snp_r1_ready[gl]) begin
+          tx_beat_q[gl] <= 1'b1;
+          if (tx_beat_q[gl]) tx_busy_q[gl] <= 1'b0;
+        end
+      end
+
+      assign snp_r1_valid[gl] = tx_busy_q[gl];
+      assign snp_r1_type[gl*3+:3] = R1_DATA;
+      assign snp_r1_data[gl*BL2_BEAT_W+:BL2_BEAT_W] =
+          slot_data_q[{t_slot_q[tx_trk_q[gl]], tx_beat_q[gl]}];
+    end
+  endgenerate
+
+  // TRACKER UPDATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < SNP_TRK; i = i + 1) begin
+        tst_q[i] <= T_FREE;
+        t_link_q[i] <= 2'd0;
+        t_rtag_q[i] <= {FB_RTAG_W{1'b0}};
+        t_seq_q[i] <= {FB_SEQ_W{1'b0}};
+        t_line_q[i] <= {BL2_LINE_W{1'b0}};
+        t_home_q[i] <= 1'b0;
+        t_slot_q[i] <= {RS_W{1'b0}};
+      end
+      for (i = 0; i < READS; i = i + 1) begin
+        slot_trk_q[i] <= {ST_W{1'b0}};
+        slot_beats_q[i] <= 2'b00;
+      end
+      slot_busy_q <= {READS{1'b0}};
+      slot_poison_q <= {READS{1'b0}};
+      stray_q <= 1'b0;
+      stray_link_q <= 2'd0;
+      stray_q_payload <= {R2_PAY_W{1'b0}};
+    end else begin
+      if (take_trk) begin
+        tst_q[free_idx] <= T_WAIT;
+        t_link_q[free_idx] <= res_link;
+        t_rtag_q[free_idx] <= res_rtag;
+        t_seq_q[free_idx] <= res_seq;
+        t_line_q[free_idx] <= res_line;
+        t_home_q[free_idx] <= pipe_res_home_local;
+      end
+
+      if (cr_hit && !cr_notice) tst_q[cr_idx] <= cr_reads ? T_READ : T_FRESP;
+
+      if (cr_stray) begin
+        stray_q <= 1'b1;
+        stray_link_q <= cr_link;
+        stray_q_payload <= stray_payload;
+      end else if (stray_send) begin
+        stray_q <= 1'b0;
+      end
+
+      if (rd_fire) begin
+        tst_q[rd_idx] <= T_MEM;
+        t_slot_q[rd_idx] <= free_slot;
+        slot_busy_q[free_slot] <= 1'b1;
+        slot_trk_q[free_slot] <= rd_idx;
+        slot_beats_q[free_slot] <= 2'b00;
+        slot_poison_q[free_slot] <= 1'b0;
+      end
+
+      if (rdat_mine) begin
+        slot_beats_q[rdat_slot] <= rdat_beats;
+        if (home_rdat_poison) slot_poison_q[rdat_slot] <= 1'b1;
+        if (rdat_beats == 2'b11) tst_q[slot_trk_q[rdat_slot]] <= T_DTAG;
+      end
+
+      if (msg_send) tst_q[msg_idx] <= (tst_q[msg_idx] == T_DTAG) ? T_DATA : T_FREE;
+
+      for (l = 0; l < LW; l = l + 1) begin
+        if (tx_last[l]) begin
+          tst_q[tx_trk_q[l]] <= T_FRESP;
+          slot_busy_q[t_slot_q[tx_trk_q[l]]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // EVENTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsnp_evt_valid <= 1'b0;
+      fsnp_evt_code <= 8'd0;
+      fsnp_evt_addr <= {BL2_PA_W{1'b0}};
+      fsnp_evt_syndrome <= 16'd0;
+    end else begin
+      fsnp_evt_valid <= cr_stray;
+      if (cr_stray) begin
+        fsnp_evt_code <= FS_EVT_CRESP_STRAY;
+        fsnp_evt_addr <= {BL2_PA_W{1'b0}};
+        fsnp_evt_syndrome <= cr_msg[15:0];
+      end
+    end
+  end
+
+endmodule
