@@ -1,0 +1,523 @@
+// Two dies joined on one link by fixed-delay wires, with directed fetches across the fabric
+module tb_fabric;
+
+  import bl2_tb_pkg::*;
+
+`include "bl2_regs.vh"
+
+  localparam int CORES = 2;
+  localparam int SLICES = 4;
+  localparam int SETS = 16;
+  localparam int WAYS = 16;
+  localparam int LINKS = 3;
+  localparam int DIES = 2;
+  localparam int WIRE_DELAY = 24;
+  localparam int TIMEOUT = 4000;
+  localparam int FH = 47;
+  localparam int HOME_SHIFT = 12;  // PA[12] picks the home die, so line bit 6
+
+  // CLOCK AND RESET
+  // Reset falls before the first clock edge, so that every flop sees its falling edge.
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycle;
+
+  initial begin
+    #1 rst_n = 1'b0;
+    #1;
+    forever #1 clk = ~clk;
+  end
+  always @(posedge clk) cycle++;
+
+  // DIE PORTS
+  logic [CORES-1:0] req_valid[DIES];
+  logic [CORES-1:0] req_ready[DIES];
+  logic [CORES*BL2_CMD_W-1:0] req_cmd[DIES];
+  logic [CORES*BL2_TAG_W-1:0] req_tag[DIES];
+  logic [CORES*BL2_PA_W-1:0] req_addr[DIES];
+  logic [CORES-1:0] rsp_valid[DIES];
+  logic [CORES*BL2_TAG_W-1:0] rsp_tag[DIES];
+  logic [CORES*BL2_STAT_W-1:0] rsp_status[DIES];
+  logic [CORES-1:0] rsp_beat[DIES];
+  logic [CORES*BL2_BEAT_W-1:0] rsp_data[DIES];
+  logic [CORES-1:0] xi_valid[DIES];
+  logic [CORES*BL2_XI_ID_W-1:0] xi_id[DIES];
+  logic [CORES-1:0] xia_valid[DIES];
+  logic [CORES*BL2_XI_ID_W-1:0] xia_id[DIES];
+
+  logic [LINKS-1:0] tx_r1_valid[DIES];
+  logic [LINKS*FH-1:0] tx_r1_hdr[DIES];
+  logic [LINKS*256-1:0] tx_r1_data[DIES];
+  logic [LINKS*32-1:0] tx_r1_ecc[DIES];
+  logic [LINKS-1:0] tx_r2_valid[DIES];
+  logic [LINKS*FH-1:0] tx_r2_hdr[DIES];
+  logic [LINKS*64-1:0] tx_r2_data[DIES];
+  logic [LINKS-1:0] rx_r1_valid[DIES];
+  logic [LINKS*FH-1:0] rx_r1_hdr[DIES];
+  logic [LINKS*256-1:0] rx_r1_data[DIES];
+  logic [LINKS*32-1:0] rx_r1_ecc[DIES];
+  logic [LINKS-1:0] rx_r2_valid[DIES];
+  logic [LINKS*FH-1:0] rx_r2_hdr[DIES];
+  logic [LINKS*64-1:0] rx_r2_data[DIES];
+
+  // WIRES
+  // Die 0 link 0 and die 1 link 2 face each other. Each direction is a shift register.
+  localparam int R1_W = 1 + FH + 256 + 32;
+  localparam int R2_W = 1 + FH + 64;
+  logic [R1_W-1:0] r1_pipe[DIES][WIRE_DELAY];
+  logic [R2_W-1:0] r2_pipe[DIES][WIRE_DELAY];
+  localparam int LINK_OF[DIES] = '{0, 2};
+
+  always @(posedge clk) begin
+    for (int d = 0; d < DIES; d++) begin
+      if (!rst_n) begin
+        for (int k = 0; k < WIRE_DELAY; k++) begin
+          r1_pipe[d][k] <= '0;
+          r2_pipe[d][k] <= '0;
+        end
+      end else begin
+      r1_pipe[d][0] <= {tx_r1_valid[d][LINK_OF[d]], tx_r1_hdr[d][LINK_OF[d]*FH+:FH],
+                        tx_r1_data[d][LINK_OF[d]*256+:256], tx_r1_ecc[d][LINK_OF[d]*32+:32]};
+      r2_pipe[d][0] <= {tx_r2_valid[d][LINK_OF[d]], tx_r2_hdr[d][LINK_OF[d]*FH+:FH],
+                        tx_r2_data[d][LINK_OF[d]*64+:64]};
+      for (int k = 1; k < WIRE_DELAY; k++) begin
+        r1_pipe[d][k] <= r1_pipe[d][k-1];
+        r2_pipe[d][k] <= r2_pipe[d][k-1];
+      end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < DIES; d++) begin
+      rx_r1_valid[d] = '0;
+      rx_r1_hdr[d] = '0;
+      rx_r1_data[d] = '0;
+      rx_r1_ecc[d] = '0;
+      rx_r2_valid[d] = '0;
+      rx_r2_hdr[d] = '0;
+      rx_r2_data[d] = '0;
+      {rx_r1_valid[d][LINK_OF[d]], rx_r1_hdr[d][LINK_OF[d]*FH+:FH], rx_r1_data[d][LINK_OF[d]*256+:256],
+       rx_r1_ecc[d][LINK_OF[d]*32+:32]} = r1_pipe[1-d][WIRE_DELAY-1];
+      {rx_r2_valid[d][LINK_OF[d]], rx_r2_hdr[d][LINK_OF[d]*FH+:FH], rx_r2_data[d][LINK_OF[d]*64+:64]} =
+          r2_pipe[1-d][WIRE_DELAY-1];
+    end
+  end
+
+  // DIES
+  for (genvar d = 0; d < DIES; d++) begin : g_die
+    logic m_awvalid, m_awready, m_wvalid, m_wready, m_wlast, m_bvalid, m_bready;
+    logic m_arvalid, m_arready, m_rvalid, m_rready, m_rlast;
+    logic [BL2_AXIM_ID_W-1:0] m_awid, m_bid, m_arid, m_rid;
+    logic [47:0] m_awaddr, m_araddr;
+    logic [7:0] m_awlen, m_arlen;
+    logic [2:0] m_awsize, m_arsize;
+    logic [1:0] m_awburst, m_arburst, m_bresp, m_rresp;
+    logic [255:0] m_wdata, m_rdata;
+    logic [31:0] m_wstrb;
+    logic [0:0] m_wuser, m_ruser;
+    logic mem_progress;
+    logic psel, penable, pwrite, pready, pslverr;
+    logic [11:0] paddr;
+    logic [31:0] pwdata, prdata;
+    logic [3:0] pstrb;
+    logic [2:0] pprot;
+    logic irq_error, irq_fatal;
+    logic [CORES*SLICES-1:0] crd_fetch, crd_store;
+    logic [CORES-1:0] xi_kind;
+    logic [CORES*BL2_LINE_W-1:0] xi_line;
+
+    bl2_mp_top #(
+        .CORES(CORES),
+        .SLICES(SLICES),
+        .SETS(SETS),
+        .WAYS(WAYS),
+        .LINKS(LINKS)
+    ) u_dut (
+        .clk(clk),
+        .rst_n(rst_n),
+        .die_id(2'(d)),
+        .core_req_valid(req_valid[d]),
+        .core_req_ready(req_ready[d]),
+        .core_req_cmd(req_cmd[d]),
+        .core_req_tag(req_tag[d]),
+        .core_req_addr(req_addr[d]),
+        .core_req_mask('0),
+        .core_req_data('0),
+        .core_crd_fetch(crd_fetch),
+        .core_crd_store(crd_store),
+        .core_rsp_valid(rsp_valid[d]),
+        .core_rsp_ready({CORES{1'b1}}),
+        .core_rsp_tag(rsp_tag[d]),
+        .core_rsp_status(rsp_status[d]),
+        .core_rsp_beat(rsp_beat[d]),
+        .core_rsp_data(rsp_data[d]),
+        .core_xi_valid(xi_valid[d]),
+        .core_xi_ready({CORES{1'b1}}),
+        .core_xi_id(xi_id[d]),
+        .core_xi_kind(xi_kind),
+        .core_xi_line(xi_line),
+        .core_xia_valid(xia_valid[d]),
+        .core_xia_id(xia_id[d]),
+        .lnk_tx_r1_valid(tx_r1_valid[d]),
+        .lnk_tx_r1_hdr(tx_r1_hdr[d]),
+        .lnk_tx_r1_data(tx_r1_data[d]),
+        .lnk_tx_r1_ecc(tx_r1_ecc[d]),
+        .lnk_tx_r2_valid(tx_r2_valid[d]),
+        .lnk_tx_r2_hdr(tx_r2_hdr[d]),
+        .lnk_tx_r2_data(tx_r2_data[d]),
+        .lnk_rx_r1_valid(rx_r1_valid[d]),
+        .lnk_rx_r1_hdr(rx_r1_hdr[d]),
+        .lnk_rx_r1_data(rx_r1_data[d]),
+        .lnk_rx_r1_ecc(rx_r1_ecc[d]),
+        .lnk_rx_r2_valid(rx_r2_valid[d]),
+        .lnk_rx_r2_hdr(rx_r2_hdr[d]),
+        .lnk_rx_r2_data(rx_r2_data[d]),
+        .m_axi_awvalid(m_awvalid),
+        .m_axi_awready(m_awready),
+        .m_axi_awid(m_awid),
+        .m_axi_awaddr(m_awaddr),
+        .m_axi_awlen(m_awlen),
+        .m_axi_awsize(m_awsize),
+        .m_axi_awburst(m_awburst),
+        .m_axi_wvalid(m_wvalid),
+        .m_axi_wready(m_wready),
+        .m_axi_wdata(m_wdata),
+        .m_axi_wstrb(m_wstrb),
+        .m_axi_wlast(m_wlast),
+        .m_axi_wuser(m_wuser),
+        .m_axi_bvalid(m_bvalid),
+        .m_axi_bready(m_bready),
+        .m_axi_bid(m_bid),
+        .m_axi_bresp(m_bresp),
+        .m_axi_arvalid(m_arvalid),
+        .m_axi_arready(m_arready),
+        .m_axi_arid(m_arid),
+        .m_axi_araddr(m_araddr),
+        .m_axi_arlen(m_arlen),
+        .m_axi_arsize(m_arsize),
+        .m_axi_arburst(m_arburst),
+        .m_axi_rvalid(m_rvalid),
+        .m_axi_rready(m_rready),
+        .m_axi_rid(m_rid),
+        .m_axi_rdata(m_rdata),
+        .m_axi_rresp(m_rresp),
+        .m_axi_rlast(m_rlast),
+        .m_axi_ruser(m_ruser),
+        .s_axi_awvalid(1'b0),
+        .s_axi_awready(),
+        .s_axi_awid('0),
+        .s_axi_awaddr('0),
+        .s_axi_awlen('0),
+        .s_axi_awsize('0),
+        .s_axi_awburst('0),
+        .s_axi_wvalid(1'b0),
+        .s_axi_wready(),
+        .s_axi_wdata('0),
+        .s_axi_wstrb('0),
+        .s_axi_wlast(1'b0),
+        .s_axi_bvalid(),
+        .s_axi_bready(1'b1),
+        .s_axi_bid(),
+        .s_axi_bresp(),
+        .s_axi_arvalid(1'b0),
+        .s_axi_arready(),
+        .s_axi_arid('0),
+        .s_axi_araddr('0),
+        .s_axi_arlen('0),
+        .s_axi_arsize('0),
+        .s_axi_arburst('0),
+        .s_axi_rvalid(),
+        .s_axi_rready(1'b1),
+        .s_axi_rid(),
+        .s_axi_rdata(),
+        .s_axi_rresp(),
+        .s_axi_rlast(),
+        .s_axi_ruser(),
+        .apb_psel(psel),
+        .apb_penable(penable),
+        .apb_pwrite(pwrite),
+        .apb_paddr(paddr),
+        .apb_pwdata(pwdata),
+        .apb_pstrb(pstrb),
+        .apb_pprot(pprot),
+        .apb_prdata(prdata),
+        .apb_pready(pready),
+        .apb_pslverr(pslverr),
+        .irq_error(irq_error),
+        .irq_fatal(irq_fatal)
+    );
+
+    bl2_axi_mem #(
+        .ID_W(BL2_AXIM_ID_W)
+    ) u_mem (
+        .clk(clk),
+        .rst_n(rst_n),
+        .awvalid(m_awvalid),
+        .awready(m_awready),
+        .awid(m_awid),
+        .awaddr(m_awaddr),
+        .awlen(m_awlen),
+        .awsize(m_awsize),
+        .awburst(m_awburst),
+        .wvalid(m_wvalid),
+        .wready(m_wready),
+        .wdata(m_wdata),
+        .wstrb(m_wstrb),
+        .wlast(m_wlast),
+        .wuser(m_wuser),
+        .bvalid(m_bvalid),
+        .bready(m_bready),
+        .bid(m_bid),
+        .bresp(m_bresp),
+        .arvalid(m_arvalid),
+        .arready(m_arready),
+        .arid(m_arid),
+        .araddr(m_araddr),
+        .arlen(m_arlen),
+        .arsize(m_arsize),
+        .arburst(m_arburst),
+        .rvalid(m_rvalid),
+        .rready(m_rready),
+        .rid(m_rid),
+        .rdata(m_rdata),
+        .rresp(m_rresp),
+        .rlast(m_rlast),
+        .ruser(m_ruser),
+        .progress(mem_progress)
+    );
+
+    bl2_apb_bfm #(
+        .ADDR_W(BL2_APB_ADDR_W)
+    ) u_apb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .psel(psel),
+        .penable(penable),
+        .pwrite(pwrite),
+        .paddr(paddr),
+        .pwdata(pwdata),
+        .pstrb(pstrb),
+        .pprot(pprot),
+        .prdata(prdata),
+        .pready(pready),
+        .pslverr(pslverr)
+    );
+
+    // XI answered at once, as a core with nothing to drain
+    always @(posedge clk) begin
+      xia_valid[d] <= rst_n ? xi_valid[d] : '0;
+      xia_id[d] <= xi_id[d];
+    end
+  end
+
+  // FABRIC TRAFFIC SEEN ON THE WIRES
+  // Broadcasts and data tags sent by each die are counted from the flit headers. With no bit
+  // errors on the wires the link resends nothing, so each message is counted once.
+  int unsigned n_bcast[DIES];
+  int unsigned n_dtag[DIES];
+
+  always @(posedge clk) begin
+    for (int d = 0; d < DIES; d++) begin
+      if (tx_r1_valid[d][LINK_OF[d]] && (tx_r1_hdr[d][LINK_OF[d]*FH+:3] == 3'd1)) n_bcast[d]++;
+      if (tx_r2_valid[d][LINK_OF[d]] && (tx_r2_hdr[d][LINK_OF[d]*FH+:3] == 3'd4)) n_dtag[d]++;
+    end
+  end
+
+  // APB ACCESS BY DIE
+  task automatic apb_write(int d, logic [11:0] addr, logic [31:0] data);
+    case (d)
+      0: g_die[0].u_apb.write(addr, data);
+      default: g_die[1].u_apb.write(addr, data);
+    endcase
+  endtask
+
+  task automatic apb_read(int d, logic [11:0] addr, output logic [31:0] data);
+    case (d)
+      0: g_die[0].u_apb.read(addr, data);
+      default: g_die[1].u_apb.read(addr, data);
+    endcase
+  endtask
+
+  // MEMORY IMAGE
+  // Each die's memory holds the lines homed on it. The bench writes a value that names the die
+  // and the line into the home's memory, so data from a wrong source shows.
+  function automatic int home_of(line_t line);
+    return int'(line[HOME_SHIFT-6]);
+  endfunction
+
+  function automatic ldata_t image(line_t line);
+    return background(line) ^ {{8{32'hD1E0_0000 | 32'(home_of(line))}}, {8{32'h0}}};
+  endfunction
+
+  function automatic void mem_poke(line_t line);
+    case (home_of(line))
+      0: g_die[0].u_mem.poke(line, image(line));
+      default: g_die[1].u_mem.poke(line, image(line));
+    endcase
+  endfunction
+
+  // ONE CORE REQUEST
+  // The bench sends one request at a time per core, so a credit is always held.
+  int unsigned checks;
+  int unsigned failures;
+  int unsigned next_tag;
+  longint latency;
+
+  initial begin
+    for (int d = 0; d < DIES; d++) begin
+      req_valid[d] = '0;
+      req_cmd[d] = '0;
+      req_tag[d] = '0;
+      req_addr[d] = '0;
+    end
+  end
+
+  task automatic fetch(int d, int c, logic [3:0] cmd, line_t line, logic [2:0] want_status,
+                       bit want_data);
+    logic [BL2_TAG_W-1:0] tag;
+    ldata_t got;
+    logic [2:0] status;
+    int beats;
+    int waited;
+    longint start;
+    tag = BL2_TAG_W'(next_tag++);
+    @(negedge clk);
+    req_valid[d][c] = 1'b1;
+    req_cmd[d][c*BL2_CMD_W+:BL2_CMD_W] = cmd;
+    req_tag[d][c*BL2_TAG_W+:BL2_TAG_W] = tag;
+    req_addr[d][c*BL2_PA_W+:BL2_PA_W] = {line, 6'd0};
+    do @(posedge clk); while (!req_ready[d][c]);
+    start = cycle;
+    @(negedge clk);
+    req_valid[d][c] = 1'b0;
+    beats = 0;
+    waited = 0;
+    got = '0;
+    status = ST_ERROR;
+    while (beats < (want_data ? 2 : 1) && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+      if (rsp_valid[d][c] && (rsp_tag[d][c*BL2_TAG_W+:BL2_TAG_W] == tag)) begin
+        if (beats == 0) latency = cycle - start;
+        status = rsp_status[d][c*BL2_STAT_W+:BL2_STAT_W];
+        got[rsp_beat[d][c]*256+:256] = rsp_data[d][c*256+:256];
+        beats++;
+        if (!two_beats(status)) break;
+      end
+    end
+    checks++;
+    if (waited >= TIMEOUT) begin
+      failures++;
+      $display("FAIL die %0d core %0d cmd %0d line 0x%0h: no response in %0d cycles", d, c, cmd, line,
+               TIMEOUT);
+    end else if (status != want_status) begin
+      failures++;
+      $display("FAIL die %0d core %0d cmd %0d line 0x%0h: status %0d, expected %0d", d, c, cmd, line,
+               status, want_status);
+    end else if (want_data && got != image(line)) begin
+      failures++;
+      $display("FAIL die %0d core %0d cmd %0d line 0x%0h: data from the wrong source", d, c, cmd, line);
+    end else begin
+      $display("tb_fabric: die %0d core %0d cmd %0d line 0x%0h home %0d status %0d after %0d cycles",
+               d, c, cmd, line, home_of(line), status, latency);
+    end
+  endtask
+
+  // LINE NAMES
+  // Line bits [1:0] pick the slice and bit 6 the home die.
+  function automatic line_t line_at(int home, int slice, int index);
+    line_t line;
+    line = 42'h40_0000 + 42'(index) * 42'h80;
+    line[1:0] = 2'(slice);
+    line[HOME_SHIFT-6] = 1'(home);
+    return line;
+  endfunction
+
+  // SEQUENCE
+  logic [31:0] status_word;
+
+  initial begin
+    int waited;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // configure both dies: home map, enable, then the facing link
+    for (int d = 0; d < DIES; d++) begin
+      apb_write(d, BL2_REG_HOME, (32'h44 << BL2_HOME_MAP_LSB) | HOME_SHIFT);
+      apb_write(d, BL2_REG_CTRL, 32'h1 << BL2_CTRL_ENABLE_BIT);
+    end
+    apb_write(0, BL2_REG_LINK_CTRL, 32'h1 << 0);
+    apb_write(1, BL2_REG_LINK_CTRL, 32'h1 << 2);
+    waited = 0;
+    do begin
+      repeat (20) @(posedge clk);
+      waited += 20;
+      apb_read(0, BL2_REG_STATUS, status_word);
+    end while (!status_word[BL2_STATUS_LINK_UP_LSB] && waited < 20000);
+    if (!status_word[BL2_STATUS_LINK_UP_LSB]) begin
+      $display("FAIL link between die 0 and die 1 not up after %0d cycles", waited);
+      failures++;
+    end
+    apb_read(1, BL2_REG_STATUS, status_word);
+    if (!status_word[BL2_STATUS_LINK_UP_LSB + 2]) begin
+      $display("FAIL die 1 link 2 not up");
+      failures++;
+    end
+    repeat (50) @(posedge clk);
+
+    // plain fetches, every command, both homes, from both dies and on every slice
+    for (int req = 0; req < DIES; req++) begin
+      for (int home = 0; home < DIES; home++) begin
+        for (int slice = 0; slice < SLICES; slice++) begin
+          line_t line;
+          line = line_at(home, slice, req * 8 + 0);
+          mem_poke(line);
+          fetch(req, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+          line = line_at(home, slice, req * 8 + 1);
+          mem_poke(line);
+          fetch(req, 1, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+          line = line_at(home, slice, req * 8 + 2);
+          mem_poke(line);
+          fetch(req, 0, CMD_FETCH_CEX, line, ST_GRANT_RO, 1'b1);
+          line = line_at(home, slice, req * 8 + 3);
+          mem_poke(line);
+          fetch(req, 1, CMD_PREFETCH, line, ST_DONE, 1'b0);
+          // the prefetched line is now resident and hits locally
+          fetch(req, 1, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+        end
+      end
+    end
+
+    // a second fetch of a line held by the same die hits with no fabric traffic
+    fetch(0, 1, CMD_FETCH_RO, line_at(1, 2, 0), ST_GRANT_RO, 1'b1);
+
+    repeat (200) @(posedge clk);
+
+    // every miss broadcast once, and every remote-homed miss served by its home's data tag
+    for (int d = 0; d < DIES; d++) begin
+      checks++;
+      if (n_bcast[d] != 4 * SLICES * DIES) begin
+        failures++;
+        $display("FAIL die %0d sent %0d broadcasts, expected %0d", d, n_bcast[d], 4 * SLICES * DIES);
+      end
+      checks++;
+      if (n_dtag[d] != 4 * SLICES) begin
+        failures++;
+        $display("FAIL die %0d sent %0d data tags, expected %0d", d, n_dtag[d], 4 * SLICES);
+      end
+    end
+
+    if (failures == 0 && checks > 0) $display("tb_fabric: PASS (%0d requests checked)", checks);
+    else $display("tb_fabric: FAIL (%0d of %0d requests)", failures, checks);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #(2 * 400000);
+    $display("tb_fabric: FAIL watchdog at cycle %0d", cycle);
+    $finish;
+  end
+
+endmodule
