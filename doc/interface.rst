@@ -656,14 +656,15 @@ Header sideband
    * - nakv, nak
      - [21], [29:22]
      - the one message of the other direction to resend
-   * - crdv
+   * - held
      - [30]
-     - reserved, sent as 0 and ignored
+     - with ackv, 1 when the message after the acknowledged one is in the receive window and
+       waits only for delivery to a slice
    * - crc
      - [46:31]
      - CRC of the message, on the last flit; 0 on other flits
 
-The ack, nak and crdv fields are meaningful on the last flit of a message only, and are 0 on
+The ack, nak and held fields are meaningful on the last flit of a message only, and are 0 on
 its other flits. A receiver acts on them only after the message's CRC has checked.
 
 .. list-table::
@@ -725,7 +726,8 @@ its other flits. A receiver acts on them only after the message's CRC has checke
      - link init
 
 Every region-2 message is one flit. The flits of one message are sent in consecutive cycles.
-Idle and init flits have mseq 0 and last set. Data tags and data messages are paired in order:
+Idle and init flits have last set. Init flits have mseq 0, and an idle flit carries in mseq
+the number that the sender's next new message will take. Data tags and data messages are paired in order:
 the ``k``-th data tag delivered on a link and direction describes the ``k``-th ``R1_DATA``
 message delivered there.
 Types 4 to 6 on region 1 and 6 on region 2 are undefined, and a flit carrying one is treated as a
@@ -819,8 +821,8 @@ change. ``R1_IDLE`` and ``R2_IDLE`` flits carry a CRC too.
 Link layer
 ----------
 
-Each region numbers its messages from 0 after link init, modulo 256. Idle flits take no number.
-The receiver takes a message when its CRC checks and its ECC has no double-bit error. It then
+Each region numbers its messages from 0 after link init, modulo 256. Idle flits take no number
+of their own, but name the sender's next new number. The receiver takes a message when its CRC checks and its ECC has no double-bit error. It then
 acts as follows:
 
 * A message whose number is the next expected one is delivered, and so are the messages held
@@ -829,7 +831,11 @@ acts as follows:
   skipped is missing.
 * A message already delivered, or already held, is a duplicate. It is discarded and counted.
 * A bad message (CRC failure, double-bit error, undefined type) is discarded, and its number, when
-  it can be known from the next good message, is missing.
+  it can be known from the next good message or idle flit, is missing.
+* A good idle flit whose mseq is 1 to 64 ahead of the number after the newest message taken, and
+  at most 64 ahead of the expected number, makes every number from the one after the newest
+  message taken up to mseq - 1 missing. A message lost just before a region goes quiet is
+  therefore naked at the next idle flit.
 
 For each missing number the receiver sends a nak in the next header of the same region, and
 repeats it in two later headers. A new nak goes ahead of the repeats of older ones.
@@ -842,12 +848,20 @@ also resends the oldest unacknowledged message when the ack has not advanced for
 cycles. Only the named message is resent (selective repeat). A data message is delivered only
 after its CRC checks, so a bad beat does not reach a slice.
 
-When an ack or nak is due and the region has no message to send, the sender sends an idle flit.
-Otherwise ``lnk_tx_*_valid`` may stay low.
+When an ack or nak is due, or while any of its messages is unacknowledged, and the region has
+nothing else to send, the sender sends an idle flit. An idle flit never directly follows the last
+flit of another message or idle. Otherwise ``lnk_tx_*_valid`` may stay low.
 
-A link that resends one message more than ``LIMITS.REPLAY`` times is declared down. Resends by
-the ack time-out count too, so a receiver whose slices stop taking messages for about
-(``LIMITS.REPLAY`` + 1) x ``TO_LINK`` cycles also brings the link down.
+With every ack the receiver reports in the held bit whether the message after the acknowledged
+one is already in its receive window and only waits for a slice to take it. A time-out resend of
+a message last reported held is still sent, because the duplicate makes the receiver answer with
+a fresh ack, but it is neither counted toward the replay limit nor logged as a time-out. The
+receiver discards the copy and logs a duplicate.
+
+A link that resends one message more than ``LIMITS.REPLAY`` times is declared down. Naked resends
+count, and so do time-out resends of a message not reported held. Slices that are slow to take
+deliveries therefore never bring a link down. Their stall is bounded in any case, because the
+units sink every response and snoops are held by snoop-queue credits.
 
 Link init and link down
 -----------------------
@@ -857,8 +871,15 @@ per-link reset bit is cleared. Each region runs it alone:
 
 1. Both ends send ``INIT`` flits in each cycle with payload bits ``[1:0]`` = own die id and
    bit ``[2]`` = 0.
-2. An end that receives a good ``INIT`` flit sends ``INIT`` flits with bit ``[2]`` = 1.
-3. An end that has sent bit 1 and receives a good ``INIT`` flit with bit 1 is up.
+2. An end that receives a good ``INIT`` flit from its neighbour sends ``INIT`` flits with
+   bit ``[2]`` = 1. The neighbour of link ``l`` of die ``d`` is die ``(d + l + 1) mod 4``.
+3. An end that has sent bit 1 and receives a good ``INIT`` flit with bit 1 from its neighbour is
+   up.
+
+An ``INIT`` flit that carries any other die id is ignored, so the link stays down while the wiring
+or the die ids are wrong. The first such flit after the enable is set, or after the link was last
+up, logs link event 7 (``INIT`` from the wrong die) with the die id it carried in syndrome bits
+``[9:8]``. Link init goes on, and completes once ``INIT`` flits from the neighbour arrive.
 
 The link is up when both regions are up. Message numbers then start at 0, and the snoop credits
 toward that die (all slices) are reset to ``SNP_CRD``. The snooper has discarded that die's

@@ -130,3 +130,7 @@ localparam integer LK_SYN_INFO_LSB  = 8;             // 8 bits, message number, 
 localparam [7:0]   LK_DOWN_REPLAY   = 8'd1;
 localparam [7:0]   LK_DOWN_INIT     = 8'd2;
 localparam [7:0]   LK_DOWN_CTRL     = 8'd3;          // per-link reset or cleared enable
+
+// LINK RECOVERY
+localparam integer FH_HELD         = 30;             // with ackv: the message after ack is held for delivery (the former crdv bit)
+localparam [7:0]   LK_EVT_INIT_ID  = 8'd7;           // INIT from a die other than the configured neighbour

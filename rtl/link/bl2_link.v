@@ -130,6 +130,8 @@ module bl2_link #(
   end
 
   wire r1_up;
+  wire [1:0] r1_init_die;
+  wire [1:0] r2_init_die;
   wire r1_init_send;
   wire r1_init_ack_out;
   wire r1_init_seen;
@@ -150,10 +152,18 @@ module bl2_link #(
   wire r2_tx_clear;
   wire r2_rx_clear;
 
+  // NEIGHBOUR CHECK
+  // Only INIT flits from the die this link is wired to take part in link init.
+  wire [1:0] remote_die = die_id + LINK_NUM + 2'd1;
+  wire r1_init_ok = r1_init_seen & (r1_init_die == remote_die);
+  wire r2_init_ok = r2_init_seen & (r2_init_die == remote_die);
+  wire init_wrong = (r1_init_seen & ~r1_init_ok) | (r2_init_seen & ~r2_init_ok);
+  wire [1:0] init_wrong_die = (r1_init_seen & ~r1_init_ok) ? r1_init_die : r2_init_die;
+
   // An INIT with bit 2 clear while up means that the peer has restarted. The peer's last INIT
   // flits with bit 2 set still arrive after this end is up and are ignored.
   wire link_up = r1_up & r2_up;
-  wire peer_restart = (r1_init_seen & ~r1_init_ack_in & r1_up) | (r2_init_seen & ~r2_init_ack_in & r2_up);
+  wire peer_restart = (r1_init_ok & ~r1_init_ack_in & r1_up) | (r2_init_ok & ~r2_init_ack_in & r2_up);
   wire replay_over = r1_replay_over | r2_replay_over;
   wire restart = replay_over | peer_restart;
 
@@ -165,7 +175,7 @@ module bl2_link #(
       .go(go),
       .restart(restart),
       .clear_done(r1_tx_clear & r1_rx_clear),
-      .init_seen(r1_init_seen),
+      .init_seen(r1_init_ok),
       .init_ack_in(r1_init_ack_in),
       .init1_sent(r1_init1_sent),
       .up(r1_up),
@@ -179,7 +189,7 @@ module bl2_link #(
       .go(go),
       .restart(restart),
       .clear_done(r2_tx_clear & r2_rx_clear),
-      .init_seen(r2_init_seen),
+      .init_seen(r2_init_ok),
       .init_ack_in(r2_init_ack_in),
       .init1_sent(r2_init1_sent),
       .up(r2_up),
@@ -318,6 +328,8 @@ module bl2_link #(
 
   // REGION 1
   wire [FB_MSEQ_W-1:0] r1_ack_value;
+  wire r1_ack_held;
+  wire r1_peer_held;
   wire r1_ack_req;
   wire r1_ack_sent;
   wire r1_nak_valid;
@@ -359,6 +371,7 @@ module bl2_link #(
       .msg_ready(r1_msg_ready),
       .msg_second(r1_msg_second),
       .ack_value(r1_ack_value),
+      .ack_held(r1_ack_held),
       .ack_req(r1_ack_req),
       .ack_sent(r1_ack_sent),
       .nak_valid(r1_nak_valid),
@@ -366,6 +379,7 @@ module bl2_link #(
       .nak_taken(r1_nak_taken),
       .peer_ack_valid(r1_peer_ack_valid),
       .peer_ack(r1_peer_ack),
+      .peer_held(r1_peer_held),
       .peer_nak_valid(r1_peer_nak_valid),
       .peer_nak(r1_peer_nak),
       .peer_nak_slot_early(r1_peer_nak_slot_early),
@@ -400,12 +414,15 @@ module bl2_link #(
       .rx_ecc(lnk_rx_r1_ecc),
       .init_seen(r1_init_seen),
       .init_ack(r1_init_ack_in),
+      .init_die(r1_init_die),
       .peer_ack_valid(r1_peer_ack_valid),
       .peer_ack(r1_peer_ack),
+      .peer_held(r1_peer_held),
       .peer_nak_valid(r1_peer_nak_valid),
       .peer_nak(r1_peer_nak),
       .peer_nak_slot_early(r1_peer_nak_slot_early),
       .ack_value(r1_ack_value),
+      .ack_held(r1_ack_held),
       .ack_req(r1_ack_req),
       .ack_sent(r1_ack_sent),
       .nak_valid(r1_nak_valid),
@@ -426,6 +443,8 @@ module bl2_link #(
 
   // REGION 2
   wire [FB_MSEQ_W-1:0] r2_ack_value;
+  wire r2_ack_held;
+  wire r2_peer_held;
   wire r2_ack_req;
   wire r2_ack_sent;
   wire r2_nak_valid;
@@ -472,6 +491,7 @@ module bl2_link #(
       .msg_ready(r2_msg_ready),
       .msg_second(r2_msg_second),
       .ack_value(r2_ack_value),
+      .ack_held(r2_ack_held),
       .ack_req(r2_ack_req),
       .ack_sent(r2_ack_sent),
       .nak_valid(r2_nak_valid),
@@ -479,6 +499,7 @@ module bl2_link #(
       .nak_taken(r2_nak_taken),
       .peer_ack_valid(r2_peer_ack_valid),
       .peer_ack(r2_peer_ack),
+      .peer_held(r2_peer_held),
       .peer_nak_valid(r2_peer_nak_valid),
       .peer_nak(r2_peer_nak),
       .peer_nak_slot_early(r2_peer_nak_slot_early),
@@ -513,12 +534,15 @@ module bl2_link #(
       .rx_ecc(8'd0),
       .init_seen(r2_init_seen),
       .init_ack(r2_init_ack_in),
+      .init_die(r2_init_die),
       .peer_ack_valid(r2_peer_ack_valid),
       .peer_ack(r2_peer_ack),
+      .peer_held(r2_peer_held),
       .peer_nak_valid(r2_peer_nak_valid),
       .peer_nak(r2_peer_nak),
       .peer_nak_slot_early(r2_peer_nak_slot_early),
       .ack_value(r2_ack_value),
+      .ack_held(r2_ack_held),
       .ack_req(r2_ack_req),
       .ack_sent(r2_ack_sent),
       .nak_valid(r2_nak_valid),
@@ -582,9 +606,8 @@ module bl2_link #(
 
   // EVENTS
   // Region 1 and region 2 message events and corrected region-1 beats each have a port of their
-  // own. Link down and the time-out resends of both regions share the last port, where time-outs
-  // in one cycle with a down or with each other are counted once.
-  wire [1:0] remote_die = die_id + LINK_NUM + 2'd1;
+  // own. Link down, an INIT from the wrong die and the time-out resends of both regions share the
+  // last port, where time-outs in one cycle with another event or with each other are counted once.
   wire [7:0] syn_base = {3'b000, 1'b0, remote_die, LINK_NUM};
 
   reg down_q;
@@ -592,6 +615,9 @@ module bl2_link #(
   reg down_fatal_q;
   reg time_q;
   reg time_region_q;
+  reg wrong_q;  // an INIT from the wrong die was seen since the link was last up or off
+  reg wrong_event_q;
+  reg [1:0] wrong_die_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -600,24 +626,41 @@ module bl2_link #(
       down_fatal_q <= 1'b0;
       time_q <= 1'b0;
       time_region_q <= 1'b0;
+      wrong_q <= 1'b0;
+      wrong_event_q <= 1'b0;
+      wrong_die_q <= 2'd0;
     end else begin
       down_q <= link_up & (~go | restart);
       down_cause_q <= ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY : LK_DOWN_INIT;
       down_fatal_q <= ras_link_en;
       time_q <= r1_timeout | r2_timeout;
       time_region_q <= ~r1_timeout;
+
+      // One event per episode, held back while a down event takes the port.
+      if (~go | link_up) wrong_q <= 1'b0;
+      else if (init_wrong) wrong_q <= 1'b1;
+      if (init_wrong & ~wrong_q & go & ~link_up) begin
+        wrong_event_q <= 1'b1;
+        wrong_die_q <= init_wrong_die;
+      end else if (~down_q) begin
+        wrong_event_q <= 1'b0;
+      end
     end
   end
+
+  wire wrong_send = wrong_event_q & ~down_q;
 
   wire [15:0] r1_syn = {r1_evt_seq, syn_base};
   wire [15:0] r2_syn = {r2_evt_seq, syn_base | (8'd1 << LK_SYN_REGION)};
   wire [15:0] corr_syn = {8'd0, syn_base};
   wire [15:0] link_syn = down_q ? {down_cause_q, syn_base} :
+                         wrong_send ? {6'd0, wrong_die_q, syn_base} :
                          {8'd0, syn_base | ({7'd0, time_region_q} << LK_SYN_REGION)};
 
-  assign lnk_evt_valid = {down_q | time_q, r1_evt_corrected, r2_evt_valid, r1_evt_valid};
+  assign lnk_evt_valid = {down_q | wrong_send | time_q, r1_evt_corrected, r2_evt_valid, r1_evt_valid};
   assign lnk_evt_unit = {EVT_PORTS{BL2_UNIT_LINK}};
-  assign lnk_evt_code = {down_q ? LK_EVT_DOWN : LK_EVT_TIMEOUT, LK_EVT_CORRECTED, r2_evt_code, r1_evt_code};
+  assign lnk_evt_code = {down_q ? LK_EVT_DOWN : wrong_send ? LK_EVT_INIT_ID : LK_EVT_TIMEOUT, LK_EVT_CORRECTED,
+                         r2_evt_code, r1_evt_code};
   assign lnk_evt_addr = {EVT_PORTS * BL2_PA_W{1'b0}};
   assign lnk_evt_syndrome = {link_syn, corr_syn, r2_syn, r1_syn};
   assign lnk_evt_fatal = {down_q & down_fatal_q, 3'b000};

@@ -31,6 +31,8 @@ module bl2_link_chk #(
     input wire r1_rx_release,
     input wire [7:0] r1_rx_expect,
     input wire [7:0] r1_rx_newest,
+    input wire r1_timeout_held,
+    input wire r1_replay_over,
     // region 2 window
     input wire r2_up,
     input wire [7:0] r2_tx_next,
@@ -41,7 +43,9 @@ module bl2_link_chk #(
     input wire [7:0] r2_rx_accept_seq,
     input wire r2_rx_release,
     input wire [7:0] r2_rx_expect,
-    input wire [7:0] r2_rx_newest
+    input wire [7:0] r2_rx_newest,
+    input wire r2_timeout_held,
+    input wire r2_replay_over
 );
 
   localparam [7:0] WINDOW = 8'd64;
@@ -136,6 +140,16 @@ module bl2_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) r2_up |=> !r2_up ||
                    (r2_tx_base - $past(r2_tx_base) <= $past(r2_unacked)))
   else $error("bl2_link: region 2 acknowledged a message never sent");
+
+  // BACKPRESSURE
+  // A message that the receiver holds while its slices are slow must never bring the link down.
+  a_r1_held_not_over :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_timeout_held |=> !r1_replay_over)
+  else $error("bl2_link: region 1 declared down on a message the receiver holds for delivery");
+
+  a_r2_held_not_over :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_timeout_held |=> !r2_replay_over)
+  else $error("bl2_link: region 2 declared down on a message the receiver holds for delivery");
 
   // RESEND BUFFER
   // A write goes only to the slot of the next new message, and only while that slot holds no
@@ -234,6 +248,8 @@ bind bl2_link bl2_link_chk #(
     .r1_rx_release(u_rx_r1.release_slot),
     .r1_rx_expect(u_rx_r1.expect_q),
     .r1_rx_newest(u_rx_r1.newest_q),
+    .r1_timeout_held(u_tx_r1.timeout_held),
+    .r1_replay_over(u_tx_r1.replay_over),
     .r2_up(r2_up),
     .r2_tx_next(u_tx_r2.seq_next_q),
     .r2_tx_base(u_tx_r2.seq_base_q),
@@ -243,5 +259,7 @@ bind bl2_link bl2_link_chk #(
     .r2_rx_accept_seq(u_rx_r2.m_seq_q),
     .r2_rx_release(u_rx_r2.release_slot),
     .r2_rx_expect(u_rx_r2.expect_q),
-    .r2_rx_newest(u_rx_r2.newest_q)
+    .r2_rx_newest(u_rx_r2.newest_q),
+    .r2_timeout_held(u_tx_r2.timeout_held),
+    .r2_replay_over(u_tx_r2.replay_over)
 );

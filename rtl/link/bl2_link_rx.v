@@ -21,12 +21,15 @@ module bl2_link_rx #(
     rx_ecc,
     init_seen,
     init_ack,
+    init_die,
     peer_ack_valid,
     peer_ack,
+    peer_held,
     peer_nak_valid,
     peer_nak,
     peer_nak_slot_early,
     ack_value,
+    ack_held,
     ack_req,
     ack_sent,
     nak_valid,
@@ -65,12 +68,15 @@ module bl2_link_rx #(
   input wire [ECC_IN_W-1:0] rx_ecc;
   output reg init_seen;
   output reg init_ack;
+  output reg [1:0] init_die;
   output wire peer_ack_valid;
   output wire [FB_MSEQ_W-1:0] peer_ack;
+  output wire peer_held;
   output wire peer_nak_valid;
   output wire [FB_MSEQ_W-1:0] peer_nak;
   output wire [LK_SLOT_W-1:0] peer_nak_slot_early;
   output wire [FB_MSEQ_W-1:0] ack_value;
+  output wire ack_held;
   output reg ack_req;
   input wire ack_sent;
   output wire nak_valid;
@@ -218,6 +224,7 @@ module bl2_link_rx #(
   reg [FB_MSEQ_W-1:0] m_seq_q;
   reg [FH_W-1:0] m_hdr_q;
   reg m_init_ack_q;
+  reg [1:0] m_init_die_q;
   reg m_sbe_q;
   reg w_valid_q;
   reg [FB_MSEQ_W-1:0] w_seq_q;
@@ -231,6 +238,7 @@ module bl2_link_rx #(
       m_seq_q <= {FB_MSEQ_W{1'b0}};
       m_hdr_q <= {FH_W{1'b0}};
       m_init_ack_q <= 1'b0;
+      m_init_die_q <= 2'd0;
       m_sbe_q <= 1'b0;
       w_valid_q <= 1'b0;
       w_beat_q <= 1'b0;
@@ -242,6 +250,7 @@ module bl2_link_rx #(
       m_seq_q <= flit_seq;
       m_hdr_q <= in_hdr_q;
       m_init_ack_q <= fixed_data[LK_INIT_ACK];
+      m_init_die_q <= fixed_data[LK_INIT_DIE_LSB+:2];
       m_sbe_q <= flit_sbe;
       w_valid_q <= in_valid_q & flit_numbered & (flit_beat | ~flit_last | ~flit_multi);
       w_beat_q <= flit_beat;
@@ -271,8 +280,17 @@ module bl2_link_rx #(
   wire m_new = m_accept & (m_ahead < SLOTS[FB_MSEQ_W-1:0]);
   wire m_gap = m_new & (m_ahead != {FB_MSEQ_W{1'b0}});
 
+  // An idle flit names the sender's next new number. Every number from the newest taken up to
+  // the one before it is then missing, within the window.
+  wire m_idle = up & m_done_q & m_good_q & (m_type_q == 3'd0);
+  wire [FB_MSEQ_W-1:0] m_idle_span = m_seq_q - expect_q;
+  wire m_idle_gap = m_idle & (m_ahead != {FB_MSEQ_W{1'b0}}) & (m_ahead <= SLOTS[FB_MSEQ_W-1:0]) &
+                    (m_idle_span <= SLOTS[FB_MSEQ_W-1:0]);
+  wire gap_found = m_gap | m_idle_gap;
+
   assign peer_ack_valid = up & m_done_q & m_good_q & m_hdr_q[FH_ACKV];
   assign peer_ack = m_hdr_q[FH_ACK_LSB+:FB_MSEQ_W];
+  assign peer_held = m_hdr_q[FH_HELD];
   assign peer_nak_valid = up & m_done_q & m_good_q & m_hdr_q[FH_NAKV];
   assign peer_nak = m_hdr_q[FH_NAK_LSB+:FB_MSEQ_W];
   assign peer_nak_slot_early = in_hdr_q[FH_NAK_LSB+:LK_SLOT_W];
@@ -369,6 +387,7 @@ module bl2_link_rx #(
   assign dlv_data = out_head[PAY_W-1:0];
 
   assign ack_value = expect_q - 1'b1;
+  assign ack_held = up & held_q[expect_slot];
 
   // NAK QUEUES
   // Fresh naks go ahead of repeats. Each number is sent once from the fresh queue and twice from
@@ -438,7 +457,7 @@ module bl2_link_rx #(
   wire walk_behind = (walk_q != newest_q);
   wire [LK_SLOT_W-1:0] walk_slot = walk_q[LK_SLOT_W-1:0];
   wire walk_missing = ((walk_q - expect_q) < SLOTS[FB_MSEQ_W-1:0]) & ~held_q[walk_slot];
-  wire gap_fast = m_gap & ~walk_behind & ~fresh_full;
+  wire gap_fast = gap_found & ~walk_behind & ~fresh_full;
   wire walk_push = walk_behind & walk_missing;
   wire walk_step = walk_behind & (~walk_missing | ~fresh_full);
 
@@ -464,6 +483,7 @@ module bl2_link_rx #(
     end else begin
       if (release_slot) expect_q <= expect_q + 1'b1;
       if (m_new) newest_q <= m_seq_q + 1'b1;
+      else if (m_idle_gap) newest_q <= m_seq_q;
       if (gap_fast) walk_q <= newest_q + 1'b1;
       else if (walk_step) walk_q <= walk_q + 1'b1;
       if (m_accept) held_q[m_slot] <= 1'b1;
@@ -481,6 +501,7 @@ module bl2_link_rx #(
     if (!rst_n) begin
       init_seen <= 1'b0;
       init_ack <= 1'b0;
+      init_die <= 2'd0;
       evt_msg_valid <= 1'b0;
       evt_msg_code <= 8'd0;
       evt_msg_seq <= {FB_MSEQ_W{1'b0}};
@@ -488,9 +509,10 @@ module bl2_link_rx #(
     end else begin
       init_seen <= m_done_q & m_good_q & (m_type_q == INIT_TYPE);
       init_ack <= m_init_ack_q;
+      init_die <= m_init_die_q;
       evt_corrected <= listen & m_sbe_q;
-      evt_msg_valid <= listen & m_done_q & (~m_good_q | m_gap | m_dup);
-      evt_msg_code <= ~m_good_q ? LK_EVT_BAD : m_gap ? LK_EVT_GAP : LK_EVT_DUP;
+      evt_msg_valid <= listen & m_done_q & (~m_good_q | gap_found | m_dup);
+      evt_msg_code <= ~m_good_q ? LK_EVT_BAD : gap_found ? LK_EVT_GAP : LK_EVT_DUP;
       evt_msg_seq <= m_seq_q;
     end
   end

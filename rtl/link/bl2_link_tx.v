@@ -21,6 +21,7 @@ module bl2_link_tx #(
     msg_ready,
     msg_second,
     ack_value,
+    ack_held,
     ack_req,
     ack_sent,
     nak_valid,
@@ -28,6 +29,7 @@ module bl2_link_tx #(
     nak_taken,
     peer_ack_valid,
     peer_ack,
+    peer_held,
     peer_nak_valid,
     peer_nak,
     peer_nak_slot_early,
@@ -62,6 +64,7 @@ module bl2_link_tx #(
   output wire msg_ready;
   output wire msg_second;
   input wire [FB_MSEQ_W-1:0] ack_value;
+  input wire ack_held;
   input wire ack_req;
   output wire ack_sent;
   input wire nak_valid;
@@ -69,6 +72,7 @@ module bl2_link_tx #(
   output wire nak_taken;
   input wire peer_ack_valid;
   input wire [FB_MSEQ_W-1:0] peer_ack;
+  input wire peer_held;
   input wire peer_nak_valid;
   input wire [FB_MSEQ_W-1:0] peer_nak;
   input wire [LK_SLOT_W-1:0] peer_nak_slot_early;
@@ -157,7 +161,11 @@ module bl2_link_tx #(
   wire drop_resend = up & ~second_q & ~resend_empty & ~head_offset_ok;
   wire new_ok = up & ~second_q & resend_empty & window_room & ~direct_resend;
   wire issue_new = new_ok & msg_valid;
-  wire issue_idle = up & ~second_q & resend_empty & ~direct_resend & ~issue_new & ack_due & ~t1_carries_ack;
+  // Idle flits also go out while messages are unacknowledged, because each names the next new
+  // number and so shows the receiver a message lost just before the region went quiet.
+  wire tail_due = (unacked != {FB_MSEQ_W{1'b0}});
+  wire issue_idle = up & ~second_q & resend_empty & ~direct_resend & ~issue_new & (ack_due | tail_due) &
+                    ~t1_carries_ack;
 
   assign msg_ready = (up & second_q & ~second_resend_q) | new_ok;
   assign msg_second = up & second_q & ~second_resend_q;
@@ -243,7 +251,7 @@ module bl2_link_tx #(
       end else begin
         t1_kind_q <= KIND_IDLE;
         t1_type_q <= 3'd0;
-        t1_seq_q <= {FB_MSEQ_W{1'b0}};
+        t1_seq_q <= seq_next_q;
         t1_beat_q <= 1'b0;
         t1_last_q <= 1'b1;
       end
@@ -292,7 +300,7 @@ module bl2_link_tx #(
   assign flit_hdr_body[FH_ACK_LSB+:FB_MSEQ_W] = t1_carries_ack ? ack_value : {FB_MSEQ_W{1'b0}};
   assign flit_hdr_body[FH_NAKV] = nak_taken;
   assign flit_hdr_body[FH_NAK_LSB+:FB_MSEQ_W] = nak_taken ? nak_seq : {FB_MSEQ_W{1'b0}};
-  assign flit_hdr_body[FH_CRDV] = 1'b0;
+  assign flit_hdr_body[FH_HELD] = t1_carries_ack & ack_held;
   assign flit_hdr_body[FH_CRC_LSB+:FB_CRC_W] = {FB_CRC_W{1'b0}};
 
   wire [15:0] crc_in = t1_beat_q ? crc_run_q : LK_CRC_INIT;
@@ -379,13 +387,33 @@ module bl2_link_tx #(
   wire nak_in_window = ((peer_nak - seq_base_q) < unacked);
   wire nak_wants = up & peer_nak_valid & nak_in_window & ~nak_recent;
 
+  // The receiver reports with each ack whether the message after it is held and only waits for
+  // delivery. A time-out resend of that message is then a probe of a slow receiver: it is still
+  // sent, but neither counts toward the replay limit nor is logged.
+  reg peer_held_q;
+  reg [FB_MSEQ_W-1:0] peer_held_seq_q;
+  wire base_held = peer_held_q & (peer_held_seq_q == seq_base_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peer_held_q <= 1'b0;
+      peer_held_seq_q <= {FB_MSEQ_W{1'b0}};
+    end else if (!up) begin
+      peer_held_q <= 1'b0;
+    end else if (peer_ack_valid) begin
+      peer_held_q <= peer_held;
+      peer_held_seq_q <= peer_ack + 1'b1;
+    end
+  end
+
   wire timer_fire = up & (unacked != {FB_MSEQ_W{1'b0}}) & (to_link != 16'd0) & (timer_q >= to_link) &
                     ~ack_moves;
   wire timeout_wants = timer_fire & ~nak_wants;
 
   wire [LK_SLOT_W-1:0] replay_slot = nak_wants ? nak_slot : seq_base_q[LK_SLOT_W-1:0];
   wire replay_wants = nak_wants | timeout_wants;
-  wire base_limit_hit = (slot_resends_q[seq_base_q[LK_SLOT_W-1:0]] >= replay_limit);
+  wire base_limit_hit = (slot_resends_q[seq_base_q[LK_SLOT_W-1:0]] >= replay_limit) & ~base_held;
+  wire timeout_held = timeout_wants & base_held;
   wire replay_limit_hit = nak_wants ? nak_limit_hit : base_limit_hit;
 
   wire replay_go = replay_wants & ~replay_limit_hit;
@@ -434,7 +462,7 @@ module bl2_link_tx #(
     end else begin
       now_q <= now_q + 16'd1;
       replay_over <= replay_wants & replay_limit_hit;
-      timeout_resend <= timeout_wants & replay_taken;
+      timeout_resend <= timeout_wants & replay_taken & ~base_held;
       if (!up) begin
         seq_next_q <= {FB_MSEQ_W{1'b0}};
         seq_base_q <= {FB_MSEQ_W{1'b0}};
@@ -459,7 +487,7 @@ module bl2_link_tx #(
       slot_type_q[seq_next_q[LK_SLOT_W-1:0]] <= msg_type;
       slot_resends_q[seq_next_q[LK_SLOT_W-1:0]] <= 8'd0;
     end
-    if (replay_taken) slot_resends_q[replay_slot] <= slot_resends_q[replay_slot] + 8'd1;
+    if (replay_taken & ~timeout_held) slot_resends_q[replay_slot] <= slot_resends_q[replay_slot] + 8'd1;
     if (replay_taken) slot_stamp_q[replay_slot] <= now_q;
   end
 

@@ -13,6 +13,8 @@ module tb_link #(
   localparam int REPLAY_TARGET = 64;
   localparam int DRAIN_LIMIT = 20000;
   localparam int UP_LIMIT = 3000;
+  localparam int LONE_LIMIT = 2 * DELAY + REPLAY_TARGET + 16;  // lone message, taken to delivered
+  localparam int EVT_INIT_ID = 7;
 
   // RUN SETTINGS
   int cycles = 40000;
@@ -36,6 +38,9 @@ module tb_link #(
   int watchdog = 400000;
   int seed = 1;
   int strict_replay = 1;
+  int lone = 0;  // messages sent alone on a quiet link, each lost once on the wire
+  int wrong_die = 0;  // die 1 starts with a die id that its neighbour does not expect
+  bit faults_on;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -48,6 +53,7 @@ module tb_link #(
   logic link_en[2];
   logic link_rst[2];
   logic init_done = 1'b0;
+  logic [1:0] die_of[2];
   wire lnk_up[2];
 
   wire tx_r1_valid[2];
@@ -97,7 +103,7 @@ module tb_link #(
       ) u_link (
           .clk(clk),
           .rst_n(rst_n),
-          .die_id(2'(die)),
+          .die_id(die_of[die]),
           .init_done(init_done),
           .ras_link_en(link_en[die]),
           .ras_link_rst(link_rst[die]),
@@ -232,6 +238,11 @@ module tb_link #(
   int downs_before_blackout = 0;
   bit mid_data[2][SLICES];
   logic up_q[2];
+  bit lone_r1[2][SLICES];
+  bit lone_r2[2][SLICES];
+  int lone_sent = 0;
+  int lone_worst = 0;
+  int delivered_worst = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -345,7 +356,7 @@ module tb_link #(
         end
 
         // new region 2 message
-        if (!r2_busy[side][slice] && traffic_on && chance_pct(load)) begin
+        if (!r2_busy[side][slice] && ((traffic_on && chance_pct(load)) || lone_r2[side][slice])) begin
           dst = (next_random() % 4 == 0) ? (next_random() % SLICES) : slice;
           r2_dst[side][slice] = dst;
           r2_busy[side][slice] = 1'b1;
@@ -356,6 +367,8 @@ module tb_link #(
             3: kind = R2_QUERY;
             default: kind = R2_DTAG;
           endcase
+          if (lone_r2[side][slice]) kind = R2_PRESP;
+          lone_r2[side][slice] = 1'b0;
           if (kind == R2_DTAG) begin
             if (pending_data[side][slice].size() >= 6) kind = R2_FRESP;
             item.beat0 = random_beat();
@@ -379,7 +392,8 @@ module tb_link #(
             r1_busy[side][slice] = 1'b1;
             fab_r1_type[side][slice*3+:3] <= R1_DATA;
             fab_r1_data[side][slice*BL2_BEAT_W+:BL2_BEAT_W] <= item.beat0;
-          end else if (traffic_on && chance_pct(load)) begin
+          end else if ((traffic_on && chance_pct(load)) || lone_r1[side][slice]) begin
+            lone_r1[side][slice] = 1'b0;
             dst = (next_random() % 4 == 0) ? (next_random() % SLICES) : slice;
             r1_dst[side][slice] = dst;
             r1_busy[side][slice] = 1'b1;
@@ -433,7 +447,8 @@ module tb_link #(
                            side, slice, lnk_r2_dlv_type[side], lnk_r2_dlv_data[side],
                            exp_r2[source][slice].size()));
           end else begin
-            void'(exp_r2[source][slice].pop_front());
+            entry = exp_r2[source][slice].pop_front();
+            if (cycle - entry.taken > delivered_worst) delivered_worst = int'(cycle - entry.taken);
           end
         end
 
@@ -460,7 +475,8 @@ module tb_link #(
             end else if (lnk_r1_dlv_type[side] == R1_DATA) begin
               mid_data[side][slice] = 1'b1;
             end else begin
-              void'(exp_r1[source][slice].pop_front());
+              entry = exp_r1[source][slice].pop_front();
+              if (cycle - entry.taken > delivered_worst) delivered_worst = int'(cycle - entry.taken);
               got_r1[side]++;
             end
           end
@@ -599,12 +615,16 @@ module tb_link #(
     void'($value$plusargs("replay_limit=%d", replay_limit));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("strict_replay=%d", strict_replay));
+    void'($value$plusargs("lone=%d", lone));
+    void'($value$plusargs("wrong_die=%d", wrong_die));
     // The simulator's seed reaches the test through $urandom unless +seed is given.
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom() % 1000000);
     rng_state = 32'(seed) * 32'd2654435761 + 32'd7;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
 
+    die_of[0] = 2'd0;
+    die_of[1] = (wrong_die != 0) ? 2'd3 : 2'd1;
     for (int side = 0; side < 2; side++) begin
       link_en[side] = 1'b0;
       link_rst[side] = 1'b0;
@@ -627,6 +647,8 @@ module tb_link #(
         r1_second[side][slice] = 1'b0;
         r2_busy[side][slice] = 1'b0;
         mid_data[side][slice] = 1'b0;
+        lone_r1[side][slice] = 1'b0;
+        lone_r2[side][slice] = 1'b0;
       end
       for (int code = 0; code < 8; code++) events[side][code] = 0;
     end
@@ -662,7 +684,58 @@ module tb_link #(
     link_en[1] = 1'b1;
     @(posedge clk);
     init_done = 1'b1;
+
+    // A neighbour with the wrong die id must keep both ends down and be logged by both, and the
+    // link must come up once the id is right.
+    if (wrong_die != 0) begin
+      repeat (UP_LIMIT) begin
+        @(posedge clk);
+        if (lnk_up[0] || lnk_up[1]) begin
+          fail("link up with a neighbour of the wrong die id");
+          break;
+        end
+      end
+      for (int side = 0; side < 2; side++) begin
+        if (events[side][EVT_INIT_ID] != 1) begin
+          fail($sformatf("die %0d logged %0d wrong-neighbour events, expected 1", side, events[side][EVT_INIT_ID]));
+        end
+      end
+      $display("tb_link: wrong neighbour id for %0d cycles, wrong-neighbour events %0d/%0d",
+               UP_LIMIT, events[0][EVT_INIT_ID], events[1][EVT_INIT_ID]);
+      die_of[1] = 2'd1;
+    end
     wait_up("reset");
+
+    // Each lone message is lost on the wire and then followed only by idle flits, so that its
+    // loss can be seen from the idle flits alone.
+    if (lone > 0) begin
+      for (int index = 0; index < lone; index++) begin
+        longint start;
+        repeat (4 * DELAY + 100) @(posedge clk);
+        case (index % 4)
+          0: g_die[0].u_wire_r1.drop_next = 1;
+          1: g_die[0].u_wire_r2.drop_next = 1;
+          2: g_die[1].u_wire_r1.drop_next = 1;
+          default: g_die[1].u_wire_r2.drop_next = 1;
+        endcase
+        if (index % 2 == 0) lone_r1[index % 4 / 2][0] = 1'b1;
+        else lone_r2[index % 4 / 2][0] = 1'b1;
+        lone_sent++;
+        delivered_worst = 0;
+        start = cycle;
+        while (!queues_settled() || lone_r1[index % 4 / 2][0] || lone_r2[index % 4 / 2][0] ||
+               r1_busy[index % 4 / 2][0] || r2_busy[index % 4 / 2][0]) begin
+          @(posedge clk);
+          if (cycle - start > 4 * to_link + 1000) break;
+        end
+        if (!queues_settled()) fail($sformatf("lone message %0d not delivered", index));
+        if (delivered_worst > lone_worst) lone_worst = delivered_worst;
+      end
+      $display("tb_link: lone messages %0d, each lost once, worst taken to delivered %0d cycles, limit %0d",
+               lone_sent, lone_worst, LONE_LIMIT);
+      if (lone_worst > LONE_LIMIT) fail("a lone message lost on the wire was not recovered by a nak at the next idle flit");
+      last_progress = cycle;
+    end
 
     traffic_on = 1'b1;
     last_progress = cycle;
@@ -740,6 +813,7 @@ module tb_link #(
     if ((reset_at > 0 || blackout_at > 0) && got_after_reset == 0) fail("no traffic after the link came back");
     if (reset_at > 0 && load == 100 && first_cycle_takes == 0) fail("nothing taken in the first cycle after link init");
     if (got_r1[0] + got_r1[1] + got_r2[0] + got_r2[1] == 0) fail("nothing delivered");
+    if (stall_at > 0 && !faults_on && downs != 0) fail("delivery backpressure alone took the link down");
 
     $display("tb_link: transfers taken in the first cycle of link up %0d", first_cycle_takes);
     $display("tb_link: sent r1 %0d/%0d r2 %0d/%0d, delivered r1 %0d/%0d r2 %0d/%0d, lost at link down %0d, link downs %0d",
@@ -758,8 +832,13 @@ module tb_link #(
     $display("tb_link: nak replays %0d, over %0d cycles %0d, ack-timer recoveries %0d (max %0d cycles), time-out resends %0d",
              replays[0] + replays[1] + replays[2] + replays[3], REPLAY_TARGET, replay_over,
              timer_replays, timer_max, timeouts);
+    // A run without a nak replay measures nothing, so it prints no figure.
     $display("replay max %0d cycles, target %0d", replay_max, REPLAY_TARGET);
-    $display("figure link_replay: measured %0d cycles, target %0d", replay_max, REPLAY_TARGET);
+    if (replays[0] + replays[1] + replays[2] + replays[3] > 0) begin
+      $display("figure link_replay: measured %0d cycles, target %0d", replay_max, REPLAY_TARGET);
+    end else if (flip_ppm > 0) begin
+      fail("wire faults were injected but no nak replay was measured");
+    end
     if (strict_replay != 0 && replay_max > REPLAY_TARGET) fail("a nak replay took longer than the target");
 
     if (errors == 0) begin
@@ -769,6 +848,15 @@ module tb_link #(
     end
     $finish;
   end
+
+  // BACKPRESSURE
+  // With a clean wire and no reset the links must stay up, however long the slices stall.
+  assign faults_on = (flip_ppm | double_ppm | drop_ppm | dup_ppm | dup_flit_ppm | reset_at | blackout_at |
+                      wrong_die | lone) != 0;
+
+  a_no_down_from_backpressure :
+  assert property (@(posedge clk) disable iff (!rst_n || faults_on) !($fell(lnk_up[0]) || $fell(lnk_up[1])))
+  else fail("a link went down with no wire fault and no reset");
 
   // WATCHDOG
   always @(posedge clk) begin

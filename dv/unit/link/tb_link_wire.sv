@@ -27,6 +27,7 @@ module tb_link_wire #(
   int dup_ppm = 0;
   int dup_flit_ppm = 0;
   bit blackout = 1'b0;  // every flit is lost
+  int drop_next = 0;  // the next numbered flits are lost, for directed cases
 
   // COUNTS
   int flits_in = 0;
@@ -89,7 +90,10 @@ module tb_link_wire #(
       flits_in++;
       flit = in_flit;
       message.push_back(in_flit);
-      if (blackout || chance(drop_ppm)) begin
+      if (drop_next > 0 && in_flit[2:0] != 3'd0 && in_flit[2:0] != 3'd7) begin
+        drop_next--;
+        drops++;
+      end else if (blackout || chance(drop_ppm)) begin
         drops++;
       end else begin
         if (chance(flip_ppm)) begin
