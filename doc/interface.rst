@@ -898,6 +898,11 @@ partition state. It logs a fatal event, and fills with memory as their data sour
 software, which flushes that die's changed lines to memory first and then clears the link
 enable.
 
+The fatal event is the link's own down event (link code 6, marked fatal). A per-link reset
+with the enable bit still set counts as unplanned. ``STATUS.PARTITION`` reads 1 from the cycle
+after the loss until the clear. A link that comes back up does not leave the state, and a loss
+in the same cycle as the clear keeps it. A block reset clears it.
+
 Fabric protocol
 ===============
 

@@ -57,6 +57,7 @@ module bl2_ras #(
     ras_link_rst,
     ras_core_fence,
     ras_partition_clr,
+    ras_partition,
     irq_error,
     irq_fatal
 );
@@ -135,6 +136,7 @@ module bl2_ras #(
   output wire [LINKS-1:0] ras_link_rst;
   output wire [CORES-1:0] ras_core_fence;
   output reg ras_partition_clr;
+  output reg ras_partition;
   output wire irq_error;
   output wire irq_fatal;
 
@@ -238,7 +240,7 @@ module bl2_ras #(
       BL2_REG_STATUS[11:2]: begin
         read_value[BL2_STATUS_INIT_DONE_BIT] = init_done;
         read_value[BL2_STATUS_ENABLE_BIT] = r_ctrl[BL2_CTRL_ENABLE_BIT];
-        read_value[BL2_STATUS_PARTITION_BIT] = fab_partition;
+        read_value[BL2_STATUS_PARTITION_BIT] = ras_partition;
         read_value[BL2_STATUS_LINK_UP_LSB+:LINKS] = lnk_up;
         read_value[BL2_STATUS_DIE_LSB+:BL2_DIE_W] = die_id;
       end
@@ -729,6 +731,24 @@ module bl2_ras #(
   assign ras_core_cap = r_core_cap[BL2_CORE_CAP_W-1:0];
   assign ras_pf_thresh = r_pf_thresh[BL2_PF_THRESH_W-1:0];
   assign ras_link_en = r_link_ctrl[BL2_LINK_CTRL_EN_LSB+:LINKS];
+
+  // FABRIC PARTITION STATE
+  // A link lost while its enable bit is still set enters the state, and so does a report from
+  // the fabric units. Only a write of CTRL.PART_CLR leaves it, and an entry in the cycle of the
+  // clear wins, so that no loss goes unseen.
+  reg [LINKS-1:0] lnk_up_q;
+  wire [LINKS-1:0] link_lost = lnk_up_q & ~lnk_up & ras_link_en;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lnk_up_q <= {LINKS{1'b0}};
+      ras_partition <= 1'b0;
+    end else begin
+      lnk_up_q <= lnk_up;
+      if ((|link_lost) | fab_partition) ras_partition <= 1'b1;
+      else if (ras_partition_clr) ras_partition <= 1'b0;
+    end
+  end
   assign ras_link_rst = r_link_ctrl[BL2_LINK_CTRL_RST_LSB+:LINKS];
   assign ras_core_fence = r_fence[CORES-1:0];
 

@@ -1,6 +1,7 @@
 // Assertions on the APB slave, the error log and the counters, bound to every bl2_ras
 module bl2_ras_chk #(
-    parameter integer LINE_W = 42
+    parameter integer LINE_W = 42,
+    parameter integer LINKS = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -20,7 +21,12 @@ module bl2_ras_chk #(
     input wire wr_fatal_cnt,
     input wire [LINE_W-1:0] rsv_base,
     input wire [LINE_W:0] rsv_size,
-    input wire [LINE_W:0] rsv_end
+    input wire [LINE_W:0] rsv_end,
+    input wire [LINKS-1:0] lnk_up,
+    input wire [LINKS-1:0] link_en,
+    input wire fab_partition,
+    input wire partition_clr,
+    input wire partition
 );
 
   // APB
@@ -87,10 +93,33 @@ module bl2_ras_chk #(
       $past($stable(rsv_base) && $stable(rsv_size)) |-> rsv_end == {1'b0, rsv_base} + rsv_size)
   else $error("bl2_ras: reserved window end does not match base plus size");
 
+  // FABRIC PARTITION STATE
+  logic [LINKS-1:0] lnk_up_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lnk_up_q <= '0;
+    else lnk_up_q <= lnk_up;
+  end
+
+  wire unplanned_down = |(lnk_up_q & ~lnk_up & link_en);
+
+  a_partition_enter :
+  assert property (@(posedge clk) disable iff (!rst_n) unplanned_down || fab_partition |=> partition)
+  else $error("bl2_ras: a link lost with its enable set did not enter the partition state");
+
+  a_partition_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) partition && !partition_clr |=> partition)
+  else $error("bl2_ras: the partition state left without a clear");
+
+  a_partition_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !partition && !unplanned_down && !fab_partition |=> !partition)
+  else $error("bl2_ras: the partition state entered without a lost link");
+
 endmodule
 
 bind bl2_ras bl2_ras_chk #(
-    .LINE_W(BL2_LINE_W)
+    .LINE_W(BL2_LINE_W),
+    .LINKS(LINKS)
 ) u_bl2_ras_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -110,5 +139,10 @@ bind bl2_ras bl2_ras_chk #(
     .wr_fatal_cnt(wr_fatal_cnt),
     .rsv_base(ras_rsv_base),
     .rsv_size(ras_rsv_size),
-    .rsv_end(ras_rsv_end)
+    .rsv_end(ras_rsv_end),
+    .lnk_up(lnk_up),
+    .link_en(ras_link_en),
+    .fab_partition(fab_partition),
+    .partition_clr(ras_partition_clr),
+    .partition(ras_partition)
 );

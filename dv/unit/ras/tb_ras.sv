@@ -75,6 +75,7 @@ module tb_ras;
   wire [LINKS-1:0] ras_link_rst;
   wire [CORES-1:0] ras_core_fence;
   wire ras_partition_clr;
+  wire ras_partition;
   wire irq_error;
   wire irq_fatal;
 
@@ -136,6 +137,7 @@ module tb_ras;
       .ras_link_rst(ras_link_rst),
       .ras_core_fence(ras_core_fence),
       .ras_partition_clr(ras_partition_clr),
+      .ras_partition(ras_partition),
       .irq_error(irq_error),
       .irq_fatal(irq_fatal)
   );
@@ -165,6 +167,7 @@ module tb_ras;
   bit int_fatal;
   logic [CORES-1:0] fence_model;
   int clr_pulses;
+  bit partition_model;
 
   function automatic void fail(string text);
     errors++;
@@ -223,6 +226,7 @@ module tb_ras;
     int_err = 0;
     int_fatal = 0;
     fence_model = '0;
+    partition_model = 0;
   endfunction
 
   function automatic int plain_index(logic [11:0] offset);
@@ -315,6 +319,8 @@ module tb_ras;
         fail("credit, cap or threshold outputs");
       if (ras_link_en !== value[BL2_REG_LINK_CTRL][LINKS-1:0] || ras_link_rst !== value[BL2_REG_LINK_CTRL][8+:LINKS])
         fail("link outputs");
+      if (ras_partition !== partition_model)
+        fail($sformatf("partition state %b, expected %b", ras_partition, partition_model));
       if (ras_core_fence !== fence_model)
         fail($sformatf("fence %b, expected %b", ras_core_fence, fence_model));
       if (irq_error !== (int_err & value[BL2_REG_INT_ENABLE][0]) || irq_fatal !== (int_fatal & value[BL2_REG_INT_ENABLE][1]))
@@ -340,7 +346,7 @@ module tb_ras;
     status = '0;
     status[0] = init_done;
     status[1] = value[BL2_REG_CTRL][0];
-    status[2] = fab_partition;
+    status[2] = partition_model;
     status[4+:LINKS] = lnk_up;
     status[9:8] = die_id;
     expect_reg(BL2_REG_STATUS, status, "STATUS");
@@ -401,6 +407,17 @@ module tb_ras;
     evt_valid = '0;
     evt_fatal = '0;
     repeat (4) @(negedge clk);  // counting finishes three cycles after the last event
+  endtask
+
+  // LINK STATES
+  // A link that falls while its enable bit is set puts the model in the partition state.
+  task automatic set_links(logic [LINKS-1:0] up);
+    @(negedge clk);
+    for (int l = 0; l < LINKS; l++) begin
+      if (lnk_up[l] && !up[l] && value[BL2_REG_LINK_CTRL][l]) partition_model = 1;
+    end
+    lnk_up = up;
+    @(negedge clk);
   endtask
 
   // PARTITION CLEAR PULSES
@@ -483,6 +500,52 @@ module tb_ras;
     repeat (2) @(posedge clk);
     if (clr_pulses != 1) fail($sformatf("partition clear gave %0d pulses", clr_pulses));
     check_all_registers("after partition clear");
+
+    // fabric partition state
+    model_write(BL2_REG_LINK_CTRL, 32'h7, 4'hF);
+    set_links(3'b111);
+    check_all_registers("with every link up");
+    set_links(3'b101);
+    if (!partition_model) fail("bench: the unplanned loss did not reach the model");
+    check_all_registers("after an unplanned link loss");
+    set_links(3'b111);
+    check_all_registers("after the lost link came back");
+    model_write(BL2_REG_CTRL, value[BL2_REG_CTRL] | 32'h2, 4'hF);
+    partition_model = 0;
+    check_all_registers("after leaving the partition state");
+
+    // a planned removal clears the enable first, so the loss that follows is not a partition
+    model_write(BL2_REG_LINK_CTRL, 32'h6, 4'hF);
+    set_links(3'b110);
+    if (partition_model) fail("bench: the planned removal reached the model as a partition");
+    check_all_registers("after a planned removal");
+
+    // a loss in the cycle of the clear keeps the state
+    fork
+      model_write(BL2_REG_CTRL, value[BL2_REG_CTRL] | 32'h2, 4'hF);
+      begin
+        @(posedge ras_partition_clr);
+        #1;
+        lnk_up[1] = 1'b0;
+      end
+    join
+    partition_model = 1;
+    check_all_registers("after a loss racing the clear");
+    set_links(3'b111);
+    model_write(BL2_REG_CTRL, value[BL2_REG_CTRL] | 32'h2, 4'hF);
+    partition_model = 0;
+    check_all_registers("after the second clear");
+
+    // a report from the fabric units also enters the state
+    @(negedge clk);
+    fab_partition = 1'b1;
+    @(negedge clk);
+    fab_partition = 1'b0;
+    partition_model = 1;
+    check_all_registers("after a fabric report");
+    model_write(BL2_REG_LINK_CTRL, 32'h0, 4'hF);
+    set_links(3'b101);
+    check_all_registers("after the links were disabled");
 
     // events, log, counters and interrupts
     model_write(BL2_REG_INT_ENABLE, 32'h3, 4'hF);
@@ -597,7 +660,7 @@ module tb_ras;
       end
     join
     value[BL2_REG_TO_MEM] = 32'h1111;
-    check_all_registers("after second reset");
+    check_all_registers("after second reset, which also left the partition state");
 
     if (errors != 0) $fatal(1, "tb_ras: FAIL with %0d errors", errors);
     $display("tb_ras: PASS after %0d cycles", cycle);
