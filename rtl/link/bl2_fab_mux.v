@@ -248,6 +248,8 @@ module bl2_fab_mux (
   );
 
   // REGION 2 RECEIVE
+  // The readies are gated with the link's valid, because the type and payload of an empty
+  // delivery queue are unknown after reset.
   wire r2_to_snp = (lnk_r2_dlv_type == R2_CRESP) | (r2_is_tag & r2_tag_castout);
   wire r2_hold = r2_is_tag & code_full;
 
@@ -255,9 +257,9 @@ module bl2_fab_mux (
   assign mux_r2_dlv_data = lnk_r2_dlv_data;
   assign mux_frq_r2_dlv_valid = lnk_r2_dlv_valid & ~r2_hold & ~r2_to_snp;
   assign mux_snp_r2_dlv_valid = lnk_r2_dlv_valid & ~r2_hold & r2_to_snp;
-  assign fab_r2_dlv_ready = ~r2_hold & (r2_to_snp ? snp_r2_dlv_ready : frq_r2_dlv_ready);
+  assign fab_r2_dlv_ready = lnk_r2_dlv_valid & ~r2_hold & (r2_to_snp ? snp_r2_dlv_ready : frq_r2_dlv_ready);
 
-  assign code_push = lnk_r2_dlv_valid & fab_r2_dlv_ready & r2_is_tag;
+  assign code_push = fab_r2_dlv_ready & r2_is_tag;
 
   // REGION 1 RECEIVE
   wire r1_is_data = (lnk_r1_dlv_type == R1_DATA);
@@ -269,9 +271,9 @@ module bl2_fab_mux (
   assign mux_r1_dlv_data = lnk_r1_dlv_data;
   assign mux_frq_r1_dlv_valid = lnk_r1_dlv_valid & ~r1_hold & ~r1_to_snp;
   assign mux_snp_r1_dlv_valid = lnk_r1_dlv_valid & ~r1_hold & r1_to_snp;
-  assign fab_r1_dlv_ready = ~r1_hold & (r1_to_snp ? snp_r1_dlv_ready : frq_r1_dlv_ready);
+  assign fab_r1_dlv_ready = lnk_r1_dlv_valid & ~r1_hold & (r1_to_snp ? snp_r1_dlv_ready : frq_r1_dlv_ready);
 
-  assign code_pop = (lnk_r1_dlv_valid & fab_r1_dlv_ready & r1_is_data & lnk_r1_dlv_beat) |
+  assign code_pop = (fab_r1_dlv_ready & r1_is_data & lnk_r1_dlv_beat) |
                     (~lnk_up & ~code_empty);
 
 endmodule
