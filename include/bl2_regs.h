@@ -193,4 +193,22 @@
 #define BL2_XI_SYN_SLOT_LSB          0 /* 4 bits, XI slot */
 #define BL2_XI_SYN_CORE_LSB          12 /* 4 bits */
 
+/* LINK EVENT CODES */
+#define BL2_LINK_EVT_CORRECTED       1 /* corrected region-1 beat */
+#define BL2_LINK_EVT_BAD             2 /* CRC failure, uncorrectable beat or undefined type */
+#define BL2_LINK_EVT_GAP             3 /* message numbers found missing */
+#define BL2_LINK_EVT_DUP             4 /* duplicate discarded */
+#define BL2_LINK_EVT_TIMEOUT         5 /* ack time-out resend */
+#define BL2_LINK_EVT_DOWN            6 /* link down, fatal when unplanned */
+#define BL2_LINK_EVT_INIT_ID         7 /* INIT from a die other than the neighbour */
+
+/* LINK EVENT SYNDROME */
+#define BL2_LINK_SYN_LINK_LSB        0 /* 2 bits */
+#define BL2_LINK_SYN_DIE_LSB         2 /* 2 bits, remote die */
+#define BL2_LINK_SYN_REGION_BIT      4 /* 1 for region 2 */
+#define BL2_LINK_SYN_INFO_LSB        8 /* 8 bits, message number, down cause or the die id of a wrong INIT */
+#define BL2_LINK_DOWN_REPLAY         1 /* down cause: replay limit */
+#define BL2_LINK_DOWN_INIT           2 /* down cause: INIT with bit 2 clear while up */
+#define BL2_LINK_DOWN_CTRL           3 /* down cause: per-link reset or cleared enable */
+
 #endif

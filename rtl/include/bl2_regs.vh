@@ -191,3 +191,21 @@ localparam [7:0] BL2_XI_EVT_STRAY_ACK       = 8'd2;  // ack for an XI slot not o
 // CROSS-INTERROGATE EVENT SYNDROME
 localparam integer BL2_XI_SYN_SLOT_LSB      = 0;   // 4 bits, XI slot
 localparam integer BL2_XI_SYN_CORE_LSB      = 12;  // 4 bits
+
+// LINK EVENT CODES
+localparam [7:0] BL2_LINK_EVT_CORRECTED     = 8'd1;  // corrected region-1 beat
+localparam [7:0] BL2_LINK_EVT_BAD           = 8'd2;  // CRC failure, uncorrectable beat or undefined type
+localparam [7:0] BL2_LINK_EVT_GAP           = 8'd3;  // message numbers found missing
+localparam [7:0] BL2_LINK_EVT_DUP           = 8'd4;  // duplicate discarded
+localparam [7:0] BL2_LINK_EVT_TIMEOUT       = 8'd5;  // ack time-out resend
+localparam [7:0] BL2_LINK_EVT_DOWN          = 8'd6;  // link down, fatal when unplanned
+localparam [7:0] BL2_LINK_EVT_INIT_ID       = 8'd7;  // INIT from a die other than the neighbour
+
+// LINK EVENT SYNDROME
+localparam integer BL2_LINK_SYN_LINK_LSB    = 0;   // 2 bits
+localparam integer BL2_LINK_SYN_DIE_LSB     = 2;   // 2 bits, remote die
+localparam integer BL2_LINK_SYN_REGION_BIT  = 4;   // 1 for region 2
+localparam integer BL2_LINK_SYN_INFO_LSB    = 8;   // 8 bits, message number, down cause or the die id of a wrong INIT
+localparam [7:0] BL2_LINK_DOWN_REPLAY       = 8'd1;  // down cause: replay limit
+localparam [7:0] BL2_LINK_DOWN_INIT         = 8'd2;  // down cause: INIT with bit 2 clear while up
+localparam [7:0] BL2_LINK_DOWN_CTRL         = 8'd3;  // down cause: per-link reset or cleared enable

@@ -6,6 +6,7 @@ module tb_link #(
 
 `include "bl2_defs.vh"
 `include "bl2_fabric.vh"
+`include "bl2_regs.vh"
 
   localparam int DELAY = 24;
   localparam int R1_FLIT_W = FH_W + BL2_BEAT_W + FB_R1_ECC_W;
@@ -14,7 +15,6 @@ module tb_link #(
   localparam int DRAIN_LIMIT = 20000;
   localparam int UP_LIMIT = 3000;
   localparam int LONE_LIMIT = 2 * DELAY + REPLAY_TARGET + 16;  // lone message, taken to delivered
-  localparam int EVT_INIT_ID = 7;
 
   // RUN SETTINGS
   int cycles = 40000;
@@ -552,6 +552,7 @@ module tb_link #(
   // EVENT COUNTS
   int events[2][8];
   int fatal_events = 0;
+  int init_id_die[2];
 
   always @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
@@ -559,6 +560,9 @@ module tb_link #(
         if (lnk_evt_valid[side][port]) begin
           if (lnk_evt_unit[side][port*4+:4] != 4'd10) fail("event with a unit other than the link");
           if (lnk_evt_code[side][port*8+:8] < 8) events[side][lnk_evt_code[side][port*8+:8]]++;
+          if (lnk_evt_code[side][port*8+:8] == BL2_LINK_EVT_INIT_ID) begin
+            init_id_die[side] = int'(lnk_evt_syndrome[side][port*16+BL2_LINK_SYN_INFO_LSB+:8]);
+          end
           if (lnk_evt_fatal[side][port]) fatal_events++;
         end
       end
@@ -651,6 +655,7 @@ module tb_link #(
         lone_r2[side][slice] = 1'b0;
       end
       for (int code = 0; code < 8; code++) events[side][code] = 0;
+      init_id_die[side] = -1;
     end
     for (int index = 0; index < 4; index++) replays[index] = 0;
 
@@ -696,12 +701,16 @@ module tb_link #(
         end
       end
       for (int side = 0; side < 2; side++) begin
-        if (events[side][EVT_INIT_ID] != 1) begin
-          fail($sformatf("die %0d logged %0d wrong-neighbour events, expected 1", side, events[side][EVT_INIT_ID]));
+        if (events[side][BL2_LINK_EVT_INIT_ID] != 1) begin
+          fail($sformatf("die %0d logged %0d wrong-neighbour events, expected 1", side, events[side][BL2_LINK_EVT_INIT_ID]));
         end
       end
-      $display("tb_link: wrong neighbour id for %0d cycles, wrong-neighbour events %0d/%0d",
-               UP_LIMIT, events[0][EVT_INIT_ID], events[1][EVT_INIT_ID]);
+      // Die 0 hears die id 3 in place of 1, and die 1 (posing as 3) expects die 2 and hears 0.
+      if (init_id_die[0] != 3 || init_id_die[1] != 0) begin
+        fail($sformatf("wrong-neighbour events name dies %0d/%0d, expected 3/0", init_id_die[0], init_id_die[1]));
+      end
+      $display("tb_link: wrong neighbour id for %0d cycles, wrong-neighbour events %0d/%0d naming dies %0d/%0d",
+               UP_LIMIT, events[0][BL2_LINK_EVT_INIT_ID], events[1][BL2_LINK_EVT_INIT_ID], init_id_die[0], init_id_die[1]);
       die_of[1] = 2'd1;
     end
     wait_up("reset");
@@ -836,8 +845,10 @@ module tb_link #(
     $display("replay max %0d cycles, target %0d", replay_max, REPLAY_TARGET);
     if (replays[0] + replays[1] + replays[2] + replays[3] > 0) begin
       $display("figure link_replay: measured %0d cycles, target %0d", replay_max, REPLAY_TARGET);
-    end else if (flip_ppm > 0) begin
-      fail("wire faults were injected but no nak replay was measured");
+    end else if (events[0][LK_EVT_GAP] + events[1][LK_EVT_GAP] > 0) begin
+      fail("gaps were found but no nak replay was measured");
+    end else begin
+      $display("tb_link: no nak replay in this run, so no replay figure");
     end
     if (strict_replay != 0 && replay_max > REPLAY_TARGET) fail("a nak replay took longer than the target");
 
