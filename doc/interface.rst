@@ -727,9 +727,9 @@ its other flits. A receiver acts on them only after the message's CRC has checke
 
 Every region-2 message is one flit. The flits of one message are sent in consecutive cycles.
 Idle and init flits have last set. Init flits have mseq 0, and an idle flit carries in mseq
-the number that the sender's next new message will take. Data tags and data messages are paired in order:
-the ``k``-th data tag delivered on a link and direction describes the ``k``-th ``R1_DATA``
-message delivered there.
+the number that the sender's next new message will take. Data tags and data messages are paired
+in order: the ``k``-th data tag delivered on a link and direction describes the ``k``-th
+``R1_DATA`` message delivered there.
 Types 4 to 6 on region 1 and 6 on region 2 are undefined, and a flit carrying one is treated as a
 CRC failure.
 
@@ -822,8 +822,8 @@ Link layer
 ----------
 
 Each region numbers its messages from 0 after link init, modulo 256. Idle flits take no number
-of their own, but name the sender's next new number. The receiver takes a message when its CRC checks and its ECC has no double-bit error. It then
-acts as follows:
+of their own, but name the sender's next new number. The receiver takes a message when its CRC
+checks and its ECC has no double-bit error. It then acts as follows:
 
 * A message whose number is the next expected one is delivered, and so are the messages held
   behind it in the window.
