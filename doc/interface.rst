@@ -152,7 +152,7 @@ valid and ready. Once valid is asserted the payload holds until the transfer. Be
    * - ``core_req_ready``
      - out
      - 1
-     - low during reset and the init sweep, then high
+     - low during reset and the init sweep, then high except as given under `Credits`_
    * - ``core_req_cmd``
      - in
      - 4
@@ -279,8 +279,7 @@ slice, and never wait behind fetches.
      - store
      - ``DONE``; the core's vector bit is cleared (the core drops its copy when it sends this)
 
-Codes 7 to 15 are undefined. Every request gets one response, except the one case noted under
-`Legality checks`_.
+Codes 7 to 15 are undefined. Every request gets exactly one response.
 
 .. list-table::
    :header-rows: 1
@@ -332,8 +331,12 @@ Responses carry no ordering between requests except these:
 * A fetch is answered after every older store-class request of the same core to the same line
   (see `Where requests meet`_).
 
-A core that needs to tell responses apart keeps its tags unique among its outstanding requests.
-The block does not check tags.
+A request is outstanding from its transfer until the core takes the last beat of its response.
+Slices find a request's tracker by core and tag, so the tags of a core's outstanding requests
+must differ. A request that carries the tag of an outstanding request of the same core is
+illegal (see `Legality checks`_). It is answered ``ERROR`` with that tag and changes no state,
+and the outstanding request completes normally. A request transferred in the cycle in which the
+core takes the last beat of the earlier response still finds the tag outstanding.
 
 Credits
 -------
@@ -352,9 +355,13 @@ A request with an undefined command uses no credit, because its class is unknown
 back for it.
 
 A credit can therefore return long before the response. Several credits of one core can return
-in one cycle on different slices, and at most one per slice and class. The request channel does not
-block after the init sweep, so ``core_req_ready`` is high whenever the block is out of reset and
-initialised.
+in one cycle on different slices, and at most one per slice and class.
+
+The ingress of each core has room for two ``ERROR`` answers to requests that used no credit (an
+undefined command, or a request without a credit). ``core_req_ready`` of a core is high from the
+cycle after the init sweep ends, except while both places are taken. It is low from the cycle
+after the transfer of the second such request until the cycle after the core takes one of the two
+answers. A core that sends only defined commands, each with a credit, never sees it low.
 
 Admission to the trackers is round-robin over cores. A core is not admitted while it holds
 ``CORE_CAP`` trackers in that slice. A prefetch is answered ``DROPPED`` at admission when fewer
@@ -561,15 +568,22 @@ Every illegal input is answered as below, logged with the unit and code of
      - ``ERROR`` from the ingress, credit returned when the core takes it
    * - ``STORE`` whose mask sets a byte below ``PA[4:0]``
      - ``ERROR`` from the ingress, credit returned when the core takes it
+   * - request with the tag of an outstanding request of the same core
+     - ``ERROR`` from the ingress, credit returned when the core takes it
    * - request with no credit of its slice and class
-     - ``ERROR`` from the ingress, no credit returned; while one such answer is still waiting to
-       be sent to that core, a further request without a credit is dropped unanswered
+     - ``ERROR`` from the ingress, no credit returned
    * - ``STORE`` from a core that is not the exclusive owner
      - ``ERROR`` from the slice, credit returned at the pass
    * - acknowledgment with an id that has no outstanding XI at that core, or from a fenced core
      - dropped
    * - any request from a fenced core
      - ``ERROR`` from the ingress, credit returned when the core takes it
+
+A request that breaks several of these rules is logged once, with the code of the first that
+applies in this order: undefined command, no credit, fenced core, tag of an outstanding request,
+address outside the range, address in the DMA buffer window, empty mask, mask below ``PA[4:0]``.
+Answers to requests that used no credit wait for the core in a queue of two, and
+``core_req_ready`` is low while that queue is full (see `Credits`_).
 
 Core fence
 ----------
@@ -1689,6 +1703,9 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - cif
      - 9
      - acknowledgment from a fenced core
+   * - cif
+     - 10
+     - request with the tag of an outstanding request
    * - pipe (1)
      - 0x12
      - store from a core that is not the exclusive owner

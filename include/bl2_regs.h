@@ -146,6 +146,7 @@
 #define BL2_CIF_EVT_FENCED           7 /* request from a fenced core */
 #define BL2_CIF_EVT_XIA_STRAY        8 /* ack with no outstanding XI */
 #define BL2_CIF_EVT_XIA_FENCED       9 /* ack from a fenced core */
+#define BL2_CIF_EVT_TAG_BUSY         10 /* tag of an outstanding request */
 
 /* CORE INTERFACE EVENT SYNDROME */
 #define BL2_CIF_SYN_CMD_LSB          0 /* 4 bits, request events */

@@ -168,14 +168,14 @@ module bl2_cif #(
   output wire [EVTS-1:0] cif_evt_fatal;
 
   // READY
-  // The request channel opens the cycle after the init sweep ends and never closes again.
+  // The request channel opens the cycle after the init sweep ends. After that a core's
+  // ready falls only while its ingress has no room for another answer to a request sent
+  // without a credit.
   reg ready_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ready_q <= 1'b0;
     else ready_q <= init_done;
   end
-
-  assign core_req_ready = {CORES{ready_q}};
 
   // PER-CORE HEADS
   wire [CORES*SLICES-1:0] fch_head_valid;
@@ -216,6 +216,9 @@ module bl2_cif #(
       wire spare_valid;
       wire [BL2_TAG_W-1:0] spare_tag;
       wire spare_pop;
+      wire tag_done_valid;
+      wire [BL2_TAG_W-1:0] tag_done_tag;
+      wire req_hold;
       wire req_evt_valid;
       wire [7:0] req_evt_code;
       wire [BL2_PA_W-1:0] req_evt_addr;
@@ -238,13 +241,15 @@ module bl2_cif #(
         assign cif_xia_slot[(s*CORES+c)*BL2_XI_SLOT_W+:BL2_XI_SLOT_W] = xia_slot;
       end
 
+      assign core_req_ready[c] = ready_q & ~req_hold;
+
       bl2_cif_ingress #(
           .SLICES (SLICES),
           .CORE_ID(CORE_NUM)
       ) u_ingress (
           .clk(clk),
           .rst_n(rst_n),
-          .req_valid(core_req_valid[c] & ready_q),
+          .req_valid(core_req_valid[c] & core_req_ready[c]),
           .req_cmd(core_req_cmd[c*BL2_CMD_W+:BL2_CMD_W]),
           .req_tag(core_req_tag[c*BL2_TAG_W+:BL2_TAG_W]),
           .req_addr(core_req_addr[c*BL2_PA_W+:BL2_PA_W]),
@@ -278,6 +283,9 @@ module bl2_cif #(
           .spare_valid(spare_valid),
           .spare_tag(spare_tag),
           .spare_pop(spare_pop),
+          .tag_done_valid(tag_done_valid),
+          .tag_done_tag(tag_done_tag),
+          .req_hold(req_hold),
           .evt_valid(req_evt_valid),
           .evt_code(req_evt_code),
           .evt_addr(req_evt_addr),
@@ -304,6 +312,8 @@ module bl2_cif #(
           .spare_valid(spare_valid),
           .spare_tag(spare_tag),
           .spare_pop(spare_pop),
+          .tag_done_valid(tag_done_valid),
+          .tag_done_tag(tag_done_tag),
           .core_rsp_valid(core_rsp_valid[c]),
           .core_rsp_ready(core_rsp_ready[c]),
           .core_rsp_tag(core_rsp_tag[c*BL2_TAG_W+:BL2_TAG_W]),

@@ -285,6 +285,11 @@ module bl2_cif_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           gen_core[gc].u_ingress.answer_push |-> !gen_core[gc].u_ingress.answer_full)
       else $error("bl2_cif: core %0d answer queue overflow", gc);
+
+      a_spare_answer_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          gen_core[gc].u_ingress.spare_push |-> !gen_core[gc].u_ingress.spare_full)
+      else $error("bl2_cif: core %0d answer to a request without a credit has no room", gc);
     end
   endgenerate
 

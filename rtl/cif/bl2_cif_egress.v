@@ -19,6 +19,8 @@ module bl2_cif_egress #(
     spare_valid,
     spare_tag,
     spare_pop,
+    tag_done_valid,
+    tag_done_tag,
     core_rsp_valid,
     core_rsp_ready,
     core_rsp_tag,
@@ -54,6 +56,8 @@ module bl2_cif_egress #(
   input wire spare_valid;
   input wire [BL2_TAG_W-1:0] spare_tag;
   output wire spare_pop;
+  output wire tag_done_valid;
+  output wire [BL2_TAG_W-1:0] tag_done_tag;
   output wire core_rsp_valid;
   input wire core_rsp_ready;
   output wire [BL2_TAG_W-1:0] core_rsp_tag;
@@ -152,6 +156,11 @@ module bl2_cif_egress #(
   assign head_data1[SLICES*BL2_BEAT_W+:2*BL2_BEAT_W] = {(2 * BL2_BEAT_W) {1'b0}};
   assign err_pop = done_src[SLICES];
   assign spare_pop = done_src[SLICES+1];
+
+  // TAG RETURN
+  // Own ERROR answers go to requests that failed the checks and took no tag.
+  assign tag_done_valid = done_hs & ~spare_pop & ~(err_pop & (err_status == ST_ERROR));
+  assign tag_done_tag = port_tag;
 
   // SLICE SLOTS
   genvar s;

@@ -39,6 +39,9 @@ module bl2_cif_ingress #(
     spare_valid,
     spare_tag,
     spare_pop,
+    tag_done_valid,
+    tag_done_tag,
+    req_hold,
     evt_valid,
     evt_code,
     evt_addr,
@@ -57,6 +60,7 @@ module bl2_cif_ingress #(
   localparam integer CRD_MAX = (FCH_DEPTH > ST_DEPTH) ? FCH_DEPTH : ST_DEPTH;
   localparam integer CRD_W = $clog2(CRD_MAX + 1);
   localparam integer ST_ENTRY_W = BL2_CMD_W + BL2_TAG_W + 1 + BL2_BEAT_BYTES + BL2_BEAT_W;
+  localparam integer TAGS = 1 << BL2_TAG_W;
 
   localparam integer ANSWER_DEPTH = SLICES * (FCH_DEPTH + ST_DEPTH);
   localparam integer ANSWER_CNT_W = $clog2(ANSWER_DEPTH + 1);
@@ -108,6 +112,9 @@ module bl2_cif_ingress #(
   output wire spare_valid;
   output wire [BL2_TAG_W-1:0] spare_tag;
   input wire spare_pop;
+  input wire tag_done_valid;
+  input wire [BL2_TAG_W-1:0] tag_done_tag;
+  output wire req_hold;
   output reg evt_valid;
   output reg [7:0] evt_code;
   output reg [BL2_PA_W-1:0] evt_addr;
@@ -133,6 +140,13 @@ module bl2_cif_ingress #(
   wire [SLICES-1:0] st_crd_left;
   wire has_credit = class_store ? st_crd_left[req_slice] : fch_crd_left[req_slice];
 
+  // OUTSTANDING TAGS
+  // Slices match a response to its tracker by core and tag, so a request may not carry the
+  // tag of one that is still outstanding. A tag is taken by every request that passes the
+  // checks and given back when the core takes the last beat of its response.
+  reg [TAGS-1:0] tag_busy_q;
+  wire tag_reused = tag_busy_q[req_tag];
+
   // LEGALITY
   wire [BL2_LINE_W:0] req_line_wide = {1'b0, req_line};
   wire out_of_range = (req_line < addr_lo) | (req_line_wide >= addr_hi);
@@ -147,6 +161,7 @@ module bl2_cif_ingress #(
     if (!cmd_defined) bad_code = BL2_CIF_EVT_BAD_CMD;
     else if (!has_credit) bad_code = BL2_CIF_EVT_NO_CREDIT;
     else if (fence) bad_code = BL2_CIF_EVT_FENCED;
+    else if (tag_reused) bad_code = BL2_CIF_EVT_TAG_BUSY;
     else if (out_of_range) bad_code = BL2_CIF_EVT_RANGE;
     else if (in_reserved) bad_code = BL2_CIF_EVT_RSV;
     else if (mask_empty) bad_code = BL2_CIF_EVT_EMPTY_MASK;
@@ -159,20 +174,28 @@ module bl2_cif_ingress #(
   wire pf_drop = req_valid & ~illegal & (req_cmd == CMD_PREFETCH) & ~pf_ok[req_slice];
   wire push_fetch = req_valid & ~illegal & ~pf_drop & ~class_store;
   wire push_store = req_valid & ~illegal & class_store;
+  wire [TAGS-1:0] tag_take = (req_valid & ~illegal) ? ({{(TAGS - 1) {1'b0}}, 1'b1} << req_tag) :
+      {TAGS{1'b0}};
+  wire [TAGS-1:0] tag_give = tag_done_valid ? ({{(TAGS - 1) {1'b0}}, 1'b1} << tag_done_tag) :
+      {TAGS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_busy_q <= {TAGS{1'b0}};
+    else tag_busy_q <= (tag_busy_q & ~tag_give) | tag_take;
+  end
 
   // OWN ANSWERS
   // An answer to a request that spent a credit keeps the credit until the core takes the
   // answer, which bounds its queue. Answers to requests that had no credit wait in a small
-  // queue of their own and are lost, with the event still logged, while it is full.
+  // queue of their own, and the request channel is held while that queue is full.
   wire answer_push = uses_credit & (illegal | pf_drop);
   wire [BL2_STAT_W-1:0] answer_status = illegal ? ST_ERROR : ST_DROPPED;
   wire [ANSWER_W-1:0] answer_wdata = {req_tag, answer_status, req_slice, class_store};
   wire [ANSWER_W-1:0] answer_rdata;
   wire answer_empty;
-  wire spare_want = illegal & ~uses_credit;
+  wire spare_push = illegal & ~uses_credit;
   wire spare_empty;
   wire spare_full;
-  wire spare_push = spare_want & ~spare_full;
   // Only the bound checker reads the answer queue's full flag, and nothing reads the counts.
   /* verilator lint_off UNUSEDSIGNAL */
   wire answer_full;
@@ -217,6 +240,7 @@ module bl2_cif_ingress #(
   assign err_tag = answer_rdata[ANSWER_W-1-:BL2_TAG_W];
   assign err_status = answer_rdata[SLICE_W+1+:BL2_STAT_W];
   assign spare_valid = ~spare_empty;
+  assign req_hold = spare_full;
 
   // EVENT
   always @(posedge clk or negedge rst_n) begin
@@ -234,7 +258,6 @@ module bl2_cif_ingress #(
         evt_syndrome[BL2_CIF_SYN_CMD_LSB+:BL2_CMD_W] <= req_cmd;
         evt_syndrome[BL2_CIF_SYN_TAG_LSB+:BL2_TAG_W] <= req_tag;
         evt_syndrome[BL2_CIF_SYN_CORE_LSB+:4] <= CORE_ID;
-        evt_syndrome[BL2_CIF_SYN_NO_RSP_BIT] <= spare_want & spare_full;
       end
     end
   end

@@ -145,6 +145,7 @@ localparam [7:0] BL2_CIF_EVT_NO_CREDIT      = 8'd6;
 localparam [7:0] BL2_CIF_EVT_FENCED         = 8'd7;  // request from a fenced core
 localparam [7:0] BL2_CIF_EVT_XIA_STRAY      = 8'd8;  // ack with no outstanding XI
 localparam [7:0] BL2_CIF_EVT_XIA_FENCED     = 8'd9;  // ack from a fenced core
+localparam [7:0] BL2_CIF_EVT_TAG_BUSY       = 8'd10; // tag of an outstanding request
 
 // CORE INTERFACE EVENT SYNDROME
 localparam integer BL2_CIF_SYN_CMD_LSB      = 0;   // 4 bits, request events

@@ -24,7 +24,7 @@ module tb_cif;
   // KINDS OF EXPECTED OUTCOME
   localparam int K_FORWARD = 0;
   localparam int K_OWN = 1;  // answered by the interface itself
-  localparam int K_LOST = 2;  // illegal without a credit, answer lost to a full spare queue
+  localparam int K_PICKED = 2;  // tag picked for a request not yet transferred
 
   // CLOCK, RESET, WATCHDOG
   logic clk = 1'b0;
@@ -228,6 +228,9 @@ module tb_cif;
 
   req_t tag_req[CORES][64];
   bit tag_busy[CORES][64];
+  bit tag_out[CORES][64];  // request passed the checks, last beat of its response not taken
+  bit extra_credit[CORES][64][$];  // answers to requests that reused an outstanding tag
+  bit reuse_drv[CORES];  // the request on the port reuses an outstanding tag
   int fetch_held[CORES][SLICES];
   int store_held[CORES][SLICES];
   int spare_used[CORES];
@@ -252,6 +255,7 @@ module tb_cif;
   int ack_expect_slot[SLICES][CORES];
   bit dlv_expect[SLICES][CORES];
   bit traffic_on;
+  bit port_open;  // ready expected in the cycle being observed, spare queue aside
   int phase;
 
   // coverage counts, each required to be non-zero at the end
@@ -259,7 +263,7 @@ module tb_cif;
   int seen_dropped;
   int seen_xi_hold;
   int seen_fetch_behind_store;
-  int seen_lost_answer;
+  int seen_ready_held;
   int seen_pair;
   int seen_ack_routed;
   int seen_fenced_reject;
@@ -289,7 +293,7 @@ module tb_cif;
 
   // Expected legality of one transferred request, from the port rules alone.
   function automatic int expected_code(int c, logic [3:0] cmd, logic [47:0] addr,
-                                       logic [31:0] mask);
+                                       logic [31:0] mask, int tag);
     logic [41:0] line = addr[47:6];
     int s = slice_of_line(line);
     bit store_class = is_store_class(cmd);
@@ -298,6 +302,7 @@ module tb_cif;
     if (cmd > CMD_LAST) return BL2_CIF_EVT_BAD_CMD;
     if (held == 0) return BL2_CIF_EVT_NO_CREDIT;
     if (fence[c]) return BL2_CIF_EVT_FENCED;
+    if (tag_out[c][tag]) return BL2_CIF_EVT_TAG_BUSY;
     if (line < RANGE_LO || {1'b0, line} >= RANGE_HI) return BL2_CIF_EVT_RANGE;
     if (line >= RSV_BASE && {1'b0, line} < RSV_END) return BL2_CIF_EVT_RSV;
     if (cmd == CMD_STORE && mask == 32'd0) return BL2_CIF_EVT_EMPTY_MASK;
@@ -307,11 +312,17 @@ module tb_cif;
 
   task automatic model_reset();
     req_seq = 0;
+    port_open = 0;
     for (int c = 0; c < CORES; c++) begin
       spare_used[c] = 0;
       core_mid_line[c] = 0;
       ack_due[c].delete();
-      for (int t = 0; t < 64; t++) tag_busy[c][t] = 0;
+      reuse_drv[c] = 0;
+      for (int t = 0; t < 64; t++) begin
+        tag_busy[c][t] = 0;
+        tag_out[c][t] = 0;
+        extra_credit[c][t].delete();
+      end
       for (int s = 0; s < SLICES; s++) begin
         fetch_held[c][s] = BL2_DEF_FETCH_CREDITS;
         store_held[c][s] = BL2_DEF_STORE_CREDITS;
@@ -366,6 +377,21 @@ module tb_cif;
   // CHECK AND MODEL UPDATE, ONE CALL PER RISING EDGE
   // Values read here are those of the cycle that ends at this edge.
   task automatic observe();
+    // request ready, which falls only while two answers to requests without a credit wait
+    for (int c = 0; c < CORES; c++) begin
+      bit want_ready = port_open && (spare_used[c] < 2);
+      if (core_req_ready[c] != want_ready)
+        fail($sformatf(
+             "core %0d request ready %0d, expected %0d with %0d answers waiting without a credit",
+             c,
+             core_req_ready[c],
+             want_ready,
+             spare_used[c]
+             ));
+      if (port_open && !want_ready && core_req_valid[c]) seen_ready_held++;
+    end
+    port_open = init_done;
+
     // credit returns seen in this cycle
     for (int c = 0; c < CORES; c++) begin
       for (int s = 0; s < SLICES; s++) begin
@@ -524,23 +550,34 @@ module tb_cif;
         r.slice = slice_of_line(r.addr[47:6]);
         r.store_class = is_store_class(r.cmd);
         r.seq = req_seq++;
-        code = expected_code(c, r.cmd, r.addr, r.mask);
+        code = expected_code(c, r.cmd, r.addr, r.mask, tag);
         r.credit = (r.cmd <= CMD_LAST) && (code != BL2_CIF_EVT_NO_CREDIT);
         if (r.credit) begin
           if (r.store_class) store_held[c][r.slice]--;
           else fetch_held[c][r.slice]--;
         end
+        // A request that reuses the tag of an outstanding one is answered on the side,
+        // and the record of the outstanding request stays as it is.
+        if (reuse_drv[c] && tag_busy[c][tag]) begin
+          if (code == 0) fail($sformatf("core %0d reuse of tag %0d expected legal", c, tag));
+          extra_credit[c][tag].push_back(r.credit);
+          if (!r.credit) spare_used[c]++;
+          ev.code = code;
+          ev.addr = r.addr;
+          ev.syndrome = '0;
+          ev.syndrome[BL2_CIF_SYN_CMD_LSB+:4] = r.cmd;
+          ev.syndrome[BL2_CIF_SYN_TAG_LSB+:6] = tag;
+          ev.syndrome[BL2_CIF_SYN_CORE_LSB+:4] = c;
+          evt_expect[c].push_back(ev);
+          reuse_drv[c] = 0;
+          continue;
+        end
+        reuse_drv[c] = 0;
+        tag_out[c][tag] = (code == 0);
         if (code != 0) begin
           r.status = ST_ERROR;
           r.kind   = K_OWN;
-          if (!r.credit) begin
-            if (spare_used[c] >= 2) begin
-              r.kind = K_LOST;
-              seen_lost_answer++;
-            end else begin
-              spare_used[c]++;
-            end
-          end
+          if (!r.credit) spare_used[c]++;
           if (code == BL2_CIF_EVT_FENCED) seen_fenced_reject++;
           ev.code = code;
           ev.addr = r.addr;
@@ -548,7 +585,6 @@ module tb_cif;
           ev.syndrome[BL2_CIF_SYN_CMD_LSB+:4] = r.cmd;
           ev.syndrome[BL2_CIF_SYN_TAG_LSB+:6] = tag;
           ev.syndrome[BL2_CIF_SYN_CORE_LSB+:4] = c;
-          ev.syndrome[BL2_CIF_SYN_NO_RSP_BIT] = (r.kind == K_LOST);
           evt_expect[c].push_back(ev);
         end else if (r.cmd == CMD_PREFETCH && !lfc_pf_ok[r.slice]) begin
           r.status = ST_DROPPED;
@@ -564,7 +600,7 @@ module tb_cif;
             fch_queue_tag[c][r.slice].push_back(tag);
           end
         end
-        tag_busy[c][tag] = (r.kind != K_LOST);
+        tag_busy[c][tag] = 1;
         tag_req[c][tag]  = r;
       end
     end
@@ -690,7 +726,12 @@ module tb_cif;
             fail($sformatf("core %0d second beat of tag %0d wrong", c, head.tag));
           void'(egress[c][core_mid_slice[c]].pop_front());
           tag_busy[c][head.tag] = 0;
+          tag_out[c][head.tag] = 0;
           core_mid_line[c] = 0;
+        end else if (status == ST_ERROR && extra_credit[c][tag].size() != 0) begin
+          // the tests reuse only tags of fetch-class requests, whose answers are never ERROR
+          if (core_rsp_beat[c]) fail($sformatf("core %0d tag %0d reuse answer on beat 1", c, tag));
+          if (!extra_credit[c][tag].pop_front()) spare_used[c]--;
         end else if (!tag_busy[c][tag]) begin
           fail($sformatf("core %0d response for idle tag %0d", c, tag));
         end else if (tag_req[c][tag].kind == K_OWN) begin
@@ -704,6 +745,7 @@ module tb_cif;
                  ));
           if (!tag_req[c][tag].credit) spare_used[c]--;
           tag_busy[c][tag] = 0;
+          tag_out[c][tag] = 0;
         end else begin
           int s = tag_req[c][tag].slice;
           if (egress[c][s].size() == 0 || egress[c][s][0].tag != tag) begin
@@ -719,6 +761,7 @@ module tb_cif;
             end else begin
               void'(egress[c][s].pop_front());
               tag_busy[c][tag] = 0;
+              tag_out[c][tag] = 0;
             end
           end
         end
@@ -763,9 +806,15 @@ module tb_cif;
         logic [31:0] mask;
         int pick = $urandom_range(99);
         int s;
-        for (int t = 0; t < 64; t++) free_tags += !tag_busy[c][t];
+        int reuse_tags[$];
+        for (int t = 0; t < 64; t++) begin
+          free_tags += !tag_busy[c][t] && (extra_credit[c][t].size() == 0);
+          if (tag_out[c][t] && !is_store_class(tag_req[c][t].cmd)) reuse_tags.push_back(t);
+        end
         if (free_tags < 8) continue;
-        do tag = $urandom_range(63); while (tag_busy[c][tag]);
+        do
+          tag = $urandom_range(63);
+        while (tag_busy[c][tag] || (extra_credit[c][tag].size() != 0));
         line  = POOL_BASE + $urandom_range(POOL_LINES - 1);
         cmd   = $urandom_range(CMD_LAST);
         start = $urandom_range(31);
@@ -796,9 +845,16 @@ module tb_cif;
         };
         core_req_mask[c*32+:32] <= (cmd == CMD_STORE) ? mask : 32'd0;
         core_req_data[c*256+:256] <= random_beat();
-        // reserve the tag now so that the next pick cannot reuse it before the transfer
-        tag_busy[c][tag] = 1;
-        tag_req[c][tag].kind = K_LOST;
+        // Some requests take the tag of an outstanding fetch-class request. Any other tag is
+        // reserved now so that the next pick cannot reuse it before the transfer.
+        reuse_drv[c] = (pick >= 14) && (pick < 18) && (reuse_tags.size() != 0);
+        if (reuse_drv[c]) begin
+          tag = reuse_tags[$urandom_range(reuse_tags.size() - 1)];
+          core_req_tag[c*6+:6] <= tag;
+        end else begin
+          tag_busy[c][tag] = 1;
+          tag_req[c][tag].kind = K_PICKED;
+        end
       end
     end
 
@@ -932,7 +988,7 @@ module tb_cif;
       bit busy = 0;
       @(posedge clk);
       for (int c = 0; c < CORES; c++) begin
-        for (int t = 0; t < 64; t++) busy |= tag_busy[c][t];
+        for (int t = 0; t < 64; t++) busy |= tag_busy[c][t] || (extra_credit[c][t].size() != 0);
         busy |= (ack_due[c].size() != 0);
       end
       for (int s = 0; s < SLICES; s++) begin
@@ -991,7 +1047,7 @@ module tb_cif;
       core_req_tag[c*6+:6] <= 6'd0;
       core_req_addr[c*48+:48] <= {POOL_BASE + c, 6'd0};
       tag_busy[c][0] = 1;
-      tag_req[c][0].kind = K_LOST;
+      tag_req[c][0].kind = K_PICKED;
     end
     repeat (20) begin
       @(posedge clk);
@@ -1034,17 +1090,17 @@ module tb_cif;
     drain_and_check("after reset");
 
     // coverage of the rules this test exists for
-    for (int code = BL2_CIF_EVT_BAD_CMD; code <= BL2_CIF_EVT_XIA_FENCED; code++) begin
+    for (int code = BL2_CIF_EVT_BAD_CMD; code <= BL2_CIF_EVT_TAG_BUSY; code++) begin
       if (seen_code[code] == 0) fail($sformatf("event code %0d never exercised", code));
     end
     if (seen_dropped == 0) fail("no prefetch was dropped");
     if (seen_xi_hold == 0) fail("no XI was held behind a grant");
     if (seen_fetch_behind_store == 0) fail("no fetch waited behind a store-class request");
-    if (seen_lost_answer == 0) fail("the spare answer queue never filled");
+    if (seen_ready_held == 0) fail("no request waited for room in the spare answer queue");
     if (seen_pair == 0 || seen_ack_routed == 0) fail("no two-beat response or routed ack");
     $display(
-        "tb_cif: codes %p dropped %0d holds %0d behind-store %0d lost %0d pairs %0d acks %0d fenced %0d",
-        seen_code, seen_dropped, seen_xi_hold, seen_fetch_behind_store, seen_lost_answer,
+        "tb_cif: codes %p dropped %0d holds %0d behind-store %0d held %0d pairs %0d acks %0d fenced %0d",
+        seen_code, seen_dropped, seen_xi_hold, seen_fetch_behind_store, seen_ready_held,
         seen_pair, seen_ack_routed, seen_fenced_reject);
     if (errors != 0) $fatal(1, "tb_cif: FAIL with %0d errors", errors);
     $display("tb_cif: PASS after %0d cycles", cycle);
