@@ -102,7 +102,7 @@ module bl2_xi #(
   reg [CORES-1:0] undlv_q[0:SLOTS-1];  // not yet accepted at the core port
   reg [SLOTS-1:0] early_q;  // early response already reported
   reg [TO_W-1:0] timer_q[0:SLOTS-1];
-  reg [SLOTS-1:0] to_flag_q;
+  reg [CORES-1:0] to_miss_q[0:SLOTS-1];  // timed out, not yet reported
 
   // OFFER REGISTER
   reg [CORES-1:0] off_vec_q;
@@ -291,20 +291,41 @@ module bl2_xi #(
   end
 
   // TIMEOUT
+  // An expired job keeps the cores that still owed an ack, and they are reported one per
+  // cycle. A core drops out when its ack comes in or its fence takes effect, so only cores
+  // that never answered are fenced. The fence returns through the register block a few
+  // cycles after the report, and until then the sent mask keeps another expired job of this
+  // slice from reporting the same core again.
   reg  [SLOTS-1:0] to_fire;
-  wire [SLOTS-1:0] to_oh = to_flag_q & (~to_flag_q + 1'b1);
+  reg  [SLOTS-1:0] to_any;
+  reg  [CORES-1:0] to_left[0:SLOTS-1];
+  reg  [CORES-1:0] to_sent_q;
   reg  [CORES-1:0] to_cores;
+
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      to_fire[s] = busy_q[s] && (ras_to_xi != {TO_W{1'b0}}) && (timer_q[s] >= ras_to_xi) &&
+          ((pend_q[s] | out_q[s]) != {CORES{1'b0}});
+      to_left[s] = to_miss_q[s] & (pend_q[s] | out_q[s]) & ~fence_q & ~to_sent_q;
+      to_any[s] = (to_left[s] != {CORES{1'b0}});
+    end
+  end
+
+  wire [SLOTS-1:0] to_oh = to_any & (~to_any + 1'b1);
 
   always @(*) begin
     to_cores = {CORES{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
-      to_fire[s] = busy_q[s] && (ras_to_xi != {TO_W{1'b0}}) && (timer_q[s] >= ras_to_xi) &&
-          ((pend_q[s] | out_q[s]) != {CORES{1'b0}});
-      if (to_oh[s]) to_cores = to_cores | ((pend_q[s] | out_q[s]) & ~fence_q);
+      if (to_oh[s]) to_cores = to_cores | to_left[s];
     end
   end
 
   wire [CORES-1:0] to_core_oh = to_cores & (~to_cores + 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) to_sent_q <= {CORES{1'b0}};
+    else to_sent_q <= (to_sent_q & ~fence_q) | to_core_oh;
+  end
   reg [CORE_W-1:0] to_core;
   reg [SLOT_W-1:0] to_slot;
   reg [BL2_LINE_W-1:0] to_line;
@@ -340,7 +361,6 @@ module bl2_xi #(
       kind_q <= {SLOTS{1'b0}};
       ro_q <= {SLOTS{1'b0}};
       early_q <= {SLOTS{1'b0}};
-      to_flag_q <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         class_q[s] <= PC_REPASS;
         trk_q[s] <= {TRK_W{1'b0}};
@@ -348,6 +368,7 @@ module bl2_xi #(
         pend_q[s] <= {CORES{1'b0}};
         out_q[s] <= {CORES{1'b0}};
         undlv_q[s] <= {CORES{1'b0}};
+        to_miss_q[s] <= {CORES{1'b0}};
       end
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
@@ -363,15 +384,15 @@ module bl2_xi #(
           out_q[s] <= {CORES{1'b0}};
           undlv_q[s] <= (io_slot_oh[s] ? io_xi_vec : lfc_xi_vec) & ~fence_q;
           early_q[s] <= 1'b0;
-          to_flag_q[s] <= 1'b0;
+          to_miss_q[s] <= {CORES{1'b0}};
         end else begin
           pend_q[s] <= pend_next[s];
           out_q[s] <= out_next[s];
           undlv_q[s] <= undlv_next[s];
           if (release_vec[s]) busy_q[s] <= 1'b0;
           if (early_oh[s]) early_q[s] <= 1'b1;
-          if (to_fire[s]) to_flag_q[s] <= 1'b1;
-          else if (to_oh[s]) to_flag_q[s] <= 1'b0;
+          to_miss_q[s] <= (to_left[s] & ~(to_oh[s] ? to_core_oh : {CORES{1'b0}})) |
+              (to_fire[s] ? (pend_q[s] | out_q[s]) & ~fence_q : {CORES{1'b0}});
         end
       end
     end

@@ -13,8 +13,12 @@ module tb_xi;
 
   localparam int SLOTS = BL2_XI_SLOTS;
   localparam int TIMEOUT = 300;
-  localparam int DEAD_CORE = CORES - 1;  // stops acking half way through
-  localparam int DEAD_AT = NJOBS / 2;
+  localparam int DEAD_AT = NJOBS / 2;  // first window of silent cores, by jobs created
+  localparam int DEAD_AGAIN = 3 * NJOBS / 4;  // second window
+  localparam int DEAD_JOBS = 150;  // length of each window
+  localparam int UNFENCE_AFTER = 40;  // cycles a fence is held before software clears it
+  localparam int SLOW_CORE = 1;  // sometimes acks late, within the time-out
+  localparam int FENCE_SLACK = CORES + 8;  // expiry to fence, one report per core
   localparam int RESET_AT = NJOBS / 4;
   localparam int MAXJOB = NJOBS + 64;
   localparam int LINE_BASE = 32'h1234_0000;
@@ -126,6 +130,7 @@ module tb_xi;
   int stat_timeout = 0;
   int stat_fenced_jobs = 0;
   int stat_multi = 0;
+  int stat_multi_timeout = 0;  // jobs that timed out on two cores or more
 
   bit j_live[MAXJOB];
   bit j_io[MAXJOB];
@@ -134,6 +139,9 @@ module tb_xi;
   bit j_ro[MAXJOB];
   int j_slot[MAXJOB];
   int j_born[MAXJOB];
+  int j_load[MAXJOB];  // cycle the engine took the job, -1 before
+  int j_fenced[MAXJOB];  // cores of the job fenced by a timeout
+  bit j_late[MAXJOB];  // already failed for a core left unfenced
   int j_core[MAXJOB][CORES];
 
   bit trk_busy[2][64];
@@ -149,6 +157,24 @@ module tb_xi;
   int dlv_pend[CORES];  // job whose delivery notice goes out next cycle
   int ack_job[CORES];  // job whose ack goes out next cycle
   bit fenced[CORES];
+  int lfc_drv_id = -1;  // job on each intake port
+  int io_drv_id = -1;
+
+  int fenced_at[CORES];
+
+  // directed end case: one job to every core, two of them silent
+  bit directed = 0;
+  int directed_jobs = 0;
+  logic [CORES-1:0] directed_silent = '0;
+
+  // Cores that take XIs and never answer: the lowest and the highest in the first window,
+  // all but the highest in the second.
+  function automatic bit silent(input int c);
+    if (directed) return directed_silent[c];
+    if (created >= DEAD_AT && created < DEAD_AT + DEAD_JOBS) return c == 0 || c == CORES - 1;
+    if (created >= DEAD_AGAIN && created < DEAD_AGAIN + DEAD_JOBS) return c != CORES - 1;
+    return 0;
+  endfunction
 
   task automatic fail(input string what);
     errors++;
@@ -236,12 +262,15 @@ module tb_xi;
     j_live[id] = 1;
     j_io[id] = io;
     j_trk[id] = trk;
-    j_kind[id] = ($urandom_range(0, 2) == 0) ? XI_DEMOTE : XI_INV;
-    j_ro[id] = !io && ($urandom_range(0, 1) == 0);
+    j_kind[id] = ($urandom_range(0, 2) == 0 && !directed) ? XI_DEMOTE : XI_INV;
+    j_ro[id] = !io && !directed && ($urandom_range(0, 1) == 0);
     j_slot[id] = -1;
     j_born[id] = cycle;
+    j_load[id] = -1;
+    j_fenced[id] = 0;
+    j_late[id] = 0;
     for (int c = 0; c < CORES; c++) begin
-      bit hit = ($urandom_range(0, 1) == 0);
+      bit hit = directed || ($urandom_range(0, 1) == 0);
       j_core[id][c] = (hit && !fenced[c]) ? C_PEND : C_NONE;
     end
   endtask
@@ -294,7 +323,8 @@ module tb_xi;
             j_core[id][c] = C_TAKEN;
             creg_valid[c] = 1;
             creg_job[c] = id;
-            creg_wait[c] = (c == DEAD_CORE && created >= DEAD_AT) ? 1000000 : $urandom_range(0, 4);
+            creg_wait[c] = silent(c) ? 1000000 :
+                (c == SLOW_CORE && $urandom_range(0, 49) == 0) ? TIMEOUT / 2 : $urandom_range(0, 4);
           end
         end
       end
@@ -342,23 +372,55 @@ module tb_xi;
       stat_timeout++;
       foreach (act_ids[k]) begin
         id = act_ids[k];
-        if (j_core[id][xi_timeout_core] inside {C_PEND, C_TAKEN, C_DLV} &&
-            cycle - j_born[id] >= TIMEOUT)
+        if (j_core[id][xi_timeout_core] inside {C_PEND, C_TAKEN, C_DLV} && j_load[id] >= 0 &&
+            cycle - j_load[id] >= TIMEOUT)
           aged = 1;
       end
       if (!aged) fail($sformatf("timeout for core %0d with no aged XI", xi_timeout_core));
       if (!ras_core_fence[xi_timeout_core]) begin
-        foreach (act_ids[k]) if (j_core[act_ids[k]][xi_timeout_core] != C_NONE) stat_fenced_jobs++;
+        foreach (act_ids[k]) begin
+          id = act_ids[k];
+          if (j_core[id][xi_timeout_core] inside {C_PEND, C_TAKEN, C_DLV}) begin
+            j_fenced[id]++;
+            if (j_fenced[id] == 2) stat_multi_timeout++;
+          end
+          if (j_core[id][xi_timeout_core] != C_NONE) stat_fenced_jobs++;
+        end
         fence_core(xi_timeout_core);
+        fenced_at[xi_timeout_core] = cycle;
         ras_core_fence[xi_timeout_core] <= 1'b1;
       end
     end
     if (xi_evt_valid && xi_evt_code != BL2_XI_EVT_TIMEOUT) fail("unexpected XI event");
     if (xi_evt_valid != xi_timeout_valid) fail("timeout event and report differ");
+    if (xi_evt_valid && xi_evt_syndrome[BL2_XI_SYN_CORE_LSB+:4] != xi_timeout_core)
+      fail("timeout event names another core than the report");
+
+    // Every core that still owes an ack when the time-out expires is fenced within a report
+    // per core, whatever its number.
+    foreach (act_ids[k]) begin
+      id = act_ids[k];
+      if (j_live[id] && !j_late[id] && j_load[id] >= 0 &&
+          cycle - j_load[id] > TIMEOUT + FENCE_SLACK) begin
+        for (int c = 0; c < CORES; c++) begin
+          if (!j_late[id] && j_core[id][c] inside {C_PEND, C_TAKEN, C_DLV}) begin
+            j_late[id] = 1;
+            fail($sformatf("job %0d: core %0d owes an ack %0d cycles after the job started, not fenced",
+                           id, c, cycle - j_load[id]));
+          end
+        end
+      end
+    end
 
     // job intake
-    if (lfc_xi_valid && xi_job_ready_lfc) lfc_xi_valid <= 1'b0;
-    if (io_xi_valid && xi_job_ready_io) io_xi_valid <= 1'b0;
+    if (lfc_xi_valid && xi_job_ready_lfc) begin
+      lfc_xi_valid <= 1'b0;
+      j_load[lfc_drv_id] = cycle;
+    end
+    if (io_xi_valid && xi_job_ready_io) begin
+      io_xi_valid <= 1'b0;
+      j_load[io_drv_id] = cycle;
+    end
     prune();
 
     drive_next();
@@ -368,12 +430,13 @@ module tb_xi;
     int id;
 
     // jobs
-    if ((!lfc_xi_valid || xi_job_ready_lfc) && created < NJOBS && has_free_trk(
+    if ((!lfc_xi_valid || xi_job_ready_lfc) && created < NJOBS + directed_jobs && has_free_trk(
             0
         ) && $urandom_range(
             0, 2
         ) == 0) begin
       new_job(0, id);
+      lfc_drv_id = id;
       lfc_xi_valid <= 1'b1;
       lfc_xi_trk <= 6'(j_trk[id]);
       lfc_xi_kind <= j_kind[id][0];
@@ -387,11 +450,21 @@ module tb_xi;
             0, 5
         ) == 0) begin
       new_job(1, id);
+      io_drv_id = id;
       io_xi_valid <= 1'b1;
       io_xi_trk <= 6'(j_trk[id]);
       io_xi_kind <= j_kind[id][0];
       io_xi_line <= BL2_LINE_W'(LINE_BASE + id);
       for (int c = 0; c < CORES; c++) io_xi_vec[c] <= (j_core[id][c] == C_PEND);
+    end
+
+    // Software clears a fence once the core is quiet again, which the model allows because
+    // a fenced core holds nothing here.
+    for (int c = 0; c < CORES; c++) begin
+      if (fenced[c] && !silent(c) && cycle - fenced_at[c] > UNFENCE_AFTER) begin
+        fenced[c] = 0;
+        ras_core_fence[c] <= 1'b0;
+      end
     end
 
     // core ports
@@ -416,7 +489,7 @@ module tb_xi;
       end
       // Another slice or a held grant can keep the register busy.
       take_gate[c] <= (!creg_valid[c] || deliver) && ($urandom_range(0, 4) != 0);
-      if (ack_q[c].size() != 0 && !(c == DEAD_CORE && created >= DEAD_AT)) begin
+      if (ack_q[c].size() != 0 && !silent(c)) begin
         if (ack_wait[c] == 0) begin
           int slot;
           ack_job[c] = ack_q[c].pop_front();
@@ -449,13 +522,28 @@ module tb_xi;
     wait (created >= NJOBS && finished == created);
     repeat (200) @(posedge clk);
     if (u_dut.busy_q != '0) fail("job slots still busy after every job finished");
-    if (stat_timeout == 0) fail("the silent core never timed out");
+    if (stat_timeout == 0) fail("the silent cores never timed out");
+    if (stat_multi_timeout == 0) fail("no job timed out on two cores");
     if (stat_early == 0) fail("no early response was seen");
+
+    // One job to every core, the lowest and a middle one silent, the others quick: both
+    // silent cores must be fenced by the first expiry.
+    while (fenced.or() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    directed_silent = '0;
+    directed_silent[0] = 1'b1;
+    directed_silent[CORES/2] = 1'b1;
+    directed = 1;
+    directed_jobs = 1;
+    wait (created == NJOBS + 1 && finished == created);
+    if (j_fenced[NJOBS] != 2)
+      fail($sformatf("directed job: %0d cores fenced by its time-out, expected 2", j_fenced[NJOBS]));
+    repeat (50) @(posedge clk);
     if (errors == 0) begin
       $display(
-          "tb_xi: PASS, %0d jobs, %0d cycles, %0d done, %0d early, %0d timeouts, %0d jobs with a fenced core, %0d multi-core offers, %0d resets",
-          created, cycle, stat_done, stat_early, stat_timeout, stat_fenced_jobs, stat_multi,
-          resets);
+          "tb_xi: PASS, %0d jobs, %0d cycles, %0d done, %0d early, %0d timeouts, %0d jobs with a fenced core, %0d with two, %0d multi-core offers, %0d resets",
+          created, cycle, stat_done, stat_early, stat_timeout, stat_fenced_jobs,
+          stat_multi_timeout, stat_multi, resets);
     end else begin
       $display("tb_xi: FAIL, %0d errors", errors);
       $fatal(1, "tb_xi failed");
