@@ -39,6 +39,9 @@ home/bl2_home_pwb.v
 home/bl2_home_slice.v
 io/bl2_io_front.v
 io/bl2_io_trk.v
+io/bl2_io_trk_buf.v
+io/bl2_io_trk_drain.v
+io/bl2_io_trk_entry.v
 
 // FABRIC
 link/bl2_link.v

@@ -4,3 +4,6 @@
 ../common/bl2_ram_1r1w.v
 bl2_io_front.v
 bl2_io_trk.v
+bl2_io_trk_buf.v
+bl2_io_trk_drain.v
+bl2_io_trk_entry.v

@@ -14,5 +14,8 @@
 ../../../rtl/io/bl2_io_front.v
 ../../../rtl/io/bl2_io_front_chk.sv
 ../../../rtl/io/bl2_io_trk.v
+../../../rtl/io/bl2_io_trk_buf.v
+../../../rtl/io/bl2_io_trk_drain.v
+../../../rtl/io/bl2_io_trk_entry.v
 ../../../rtl/io/bl2_io_trk_chk.sv
 tb_io_path.sv

@@ -1,0 +1,359 @@
+// State of one I/O tracker, from allocation to its last returned beat
+module bl2_io_trk_entry #(
+    parameter integer CORES = 16,
+    parameter integer IO_TRK = 8,
+    parameter integer PORT_W = 1,
+    parameter integer TAG_W = 5,
+    parameter integer STRB_W = 64
+) (
+    clk,
+    rst_n,
+    alloc_me,
+    alloc_write,
+    alloc_strb,
+    alloc_line,
+    alloc_dep,
+    alloc_port,
+    alloc_tag,
+    trk_busy,
+    res_me,
+    res_code,
+    res_way,
+    res_xi_vec,
+    res_xi_kind,
+    res_vic_valid,
+    res_vic_line,
+    res_vic_vec,
+    dat_me,
+    dat_beat,
+    dat_poison,
+    hq_me,
+    hq_beat,
+    hq_poison,
+    pass_me,
+    xi_me,
+    xi_done_me,
+    mrd_me,
+    drain_me,
+    drain_mem_done_me,
+    ret_last_me,
+    wr_done_me,
+    state,
+    want_pass,
+    want_mem_read,
+    want_xi,
+    want_drain,
+    want_mem_write,
+    write,
+    busy,
+    line,
+    ptype,
+    xi_vec,
+    xi_kind,
+    port,
+    tag,
+    strb,
+    merge,
+    err,
+    way,
+    vic_xi,
+    vic_line,
+    act,
+    vic,
+    pin
+);
+
+`include "bl2_defs.vh"
+`include "bl2_pass.vh"
+`include "bl2_cmd.vh"
+
+  localparam integer LINE_W = BL2_LINE_W;
+
+  // States, also decoded by the bound checker of bl2_io_trk
+  localparam [3:0] T_FREE = 4'd0;
+  localparam [3:0] T_ORDER = 4'd1;  // waits for older trackers on the same line
+  localparam [3:0] T_PASS = 4'd2;
+  localparam [3:0] T_RESULT = 4'd3;
+  localparam [3:0] T_DATA = 4'd4;  // hit data from P6 or memory data arriving
+  localparam [3:0] T_MEMRD = 4'd5;
+  localparam [3:0] T_XI = 4'd6;
+  localparam [3:0] T_XIWAIT = 4'd7;
+  localparam [3:0] T_MEMWR = 4'd8;
+  localparam [3:0] T_DRAIN = 4'd9;  // buffer being read out
+  localparam [3:0] T_WRWAIT = 4'd10;
+  localparam [3:0] T_RET = 4'd11;  // read data or write done to return to the front
+
+  input wire clk;
+  input wire rst_n;
+  input wire alloc_me;
+  input wire alloc_write;
+  input wire [STRB_W-1:0] alloc_strb;
+  input wire [LINE_W-1:0] alloc_line;
+  input wire [IO_TRK-1:0] alloc_dep;
+  input wire [PORT_W-1:0] alloc_port;
+  input wire [TAG_W-1:0] alloc_tag;
+  input wire [IO_TRK-1:0] trk_busy;
+  input wire res_me;
+  input wire [3:0] res_code;
+  input wire [3:0] res_way;
+  input wire [CORES-1:0] res_xi_vec;
+  input wire res_xi_kind;
+  input wire res_vic_valid;
+  input wire [LINE_W-1:0] res_vic_line;
+  input wire [CORES-1:0] res_vic_vec;
+  input wire dat_me;
+  input wire dat_beat;
+  input wire dat_poison;
+  input wire hq_me;
+  input wire hq_beat;
+  input wire hq_poison;
+  input wire pass_me;
+  input wire xi_me;
+  input wire xi_done_me;
+  input wire mrd_me;
+  input wire drain_me;
+  input wire drain_mem_done_me;
+  input wire ret_last_me;
+  input wire wr_done_me;
+  output wire [3:0] state;
+  output wire want_pass;
+  output wire want_mem_read;
+  output wire want_xi;
+  output wire want_drain;
+  output wire want_mem_write;  // drain as a memory write, else a return to the front
+  output wire write;
+  output wire busy;
+  output wire [LINE_W-1:0] line;
+  output wire [3:0] ptype;
+  output wire [CORES-1:0] xi_vec;
+  output wire xi_kind;
+  output wire [PORT_W-1:0] port;
+  output wire [TAG_W-1:0] tag;
+  output wire [STRB_W-1:0] strb;
+  output wire merge;
+  output wire err;
+  output wire [3:0] way;
+  output wire vic_xi;
+  output wire [LINE_W-1:0] vic_line;
+  output wire act;
+  output wire vic;
+  output wire pin;
+
+  reg [3:0] state_q;
+  reg write_q;
+  reg merge_q;  // write with strobe holes
+  reg [STRB_W-1:0] strb_q;
+  reg err_q;  // answered SLVERR
+  reg [LINE_W-1:0] line_q;
+  reg [3:0] ptype_q;
+  reg [IO_TRK-1:0] dep_q;
+  reg [1:0] beats_q;
+  reg [CORES-1:0] xi_vec_q;
+  reg xi_kind_q;
+  reg vic_xi_q;  // XI job for the victim of a write that missed
+  reg vic_q;
+  reg [LINE_W-1:0] vic_line_q;
+  reg [PORT_W-1:0] port_q;
+  reg [TAG_W-1:0] tag_q;
+  reg act_q;
+  reg pin_q;
+  reg [3:0] way_q;
+
+  wire [1:0] beats_next = beats_q | ({1'b0, dat_me && !dat_beat} | {dat_me && dat_beat, 1'b0}) |
+      ({1'b0, hq_me && !hq_beat} | {hq_me && hq_beat, 1'b0});
+  wire vic_has_copies = res_vic_valid && (res_vic_vec != {CORES{1'b0}});
+  wire lookup = (ptype_q == PT_IO_READ) || (ptype_q == PT_IO_WRITE);
+  wire poison_in = (dat_me && dat_poison) || (hq_me && hq_poison);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= T_FREE;
+      write_q <= 1'b0;
+      merge_q <= 1'b0;
+      strb_q <= {STRB_W{1'b0}};
+      err_q <= 1'b0;
+      line_q <= {LINE_W{1'b0}};
+      ptype_q <= PT_IO_READ;
+      dep_q <= {IO_TRK{1'b0}};
+      beats_q <= 2'b00;
+      xi_vec_q <= {CORES{1'b0}};
+      xi_kind_q <= XI_INV;
+      vic_xi_q <= 1'b0;
+      vic_q <= 1'b0;
+      vic_line_q <= {LINE_W{1'b0}};
+      port_q <= {PORT_W{1'b0}};
+      tag_q <= {TAG_W{1'b0}};
+      act_q <= 1'b0;
+      pin_q <= 1'b0;
+      way_q <= 4'd0;
+    end else begin
+      dep_q <= dep_q & trk_busy;
+      beats_q <= beats_next;
+      if (write_q && poison_in) err_q <= 1'b1;
+
+      case (state_q)
+        T_FREE: begin
+          if (alloc_me) begin
+            state_q <= T_ORDER;
+            write_q <= alloc_write;
+            merge_q <= alloc_write && (alloc_strb != {STRB_W{1'b1}});
+            strb_q <= alloc_write ? alloc_strb : {STRB_W{1'b0}};
+            err_q <= 1'b0;
+            line_q <= alloc_line;
+            ptype_q <= alloc_write ? PT_IO_WRITE : PT_IO_READ;
+            dep_q <= alloc_dep;
+            beats_q <= 2'b00;
+            xi_vec_q <= {CORES{1'b0}};
+            vic_xi_q <= 1'b0;
+            vic_q <= 1'b0;
+            port_q <= alloc_port;
+            tag_q <= alloc_tag;
+            act_q <= 1'b0;
+            pin_q <= 1'b0;
+          end
+        end
+        T_ORDER: begin
+          if ((dep_q & trk_busy) == {IO_TRK{1'b0}}) state_q <= T_PASS;
+        end
+        T_PASS: begin
+          if (pass_me) state_q <= T_RESULT;
+        end
+        T_RESULT: begin
+          if (res_me) begin
+            // A lookup that met another tracker holds nothing and claims nothing, so that
+            // a tracker of another class that holds the line is not refused in turn. The
+            // set hold at P0 makes a claim taken at the result visible to every later pass.
+            act_q <= !((res_code == RC_CONFLICT) && lookup);
+            case (res_code)
+              RC_DONE, RC_GRANT, RC_POISON: begin
+                // a merge reports the poison of both array beats on the data port
+                state_q <= (!write_q || merge_q) ? T_DATA : T_RET;
+              end
+              RC_FILLED: begin
+                state_q <= T_RET;
+              end
+              RC_MISS: begin
+                if (!write_q) begin
+                  state_q <= T_MEMRD;
+                end else if (!merge_q) begin
+                  state_q <= T_MEMWR;
+                end else begin
+                  // allocate as a fetch miss does, with the victim protected until the fill
+                  ptype_q <= PT_FILL;
+                  pin_q <= 1'b1;
+                  way_q <= res_way;
+                  vic_q <= res_vic_valid;
+                  vic_line_q <= res_vic_line;
+                  xi_vec_q <= res_vic_vec;
+                  xi_kind_q <= XI_INV;
+                  vic_xi_q <= vic_has_copies;
+                  state_q <= vic_has_copies ? T_XI : T_MEMRD;
+                end
+              end
+              RC_FABRIC: begin
+                // No fabric requester is built, so a partial write to a line that other
+                // dies may hold is refused rather than written over.
+                if (!write_q) begin
+                  state_q <= T_MEMRD;
+                end else if (!merge_q) begin
+                  state_q <= T_MEMWR;
+                end else begin
+                  err_q <= 1'b1;
+                  state_q <= T_RET;
+                end
+              end
+              RC_XI: begin
+                pin_q <= 1'b1;
+                way_q <= res_way;
+                xi_vec_q <= res_xi_vec;
+                xi_kind_q <= res_xi_kind;
+                vic_xi_q <= 1'b0;
+                state_q <= T_XI;
+              end
+              RC_NO_WAY, RC_TAG_ERROR: begin
+                // a victim way lost before the fill is given up, and the lookup is redone
+                if (ptype_q == PT_FILL) begin
+                  ptype_q <= PT_IO_WRITE;
+                  pin_q <= 1'b0;
+                  vic_q <= 1'b0;
+                end
+                state_q <= T_PASS;
+              end
+              default: begin
+                state_q <= T_PASS;
+              end
+            endcase
+          end
+        end
+        T_XI: begin
+          if (xi_me) state_q <= T_XIWAIT;
+        end
+        T_XIWAIT: begin
+          if (xi_done_me) begin
+            if (vic_xi_q) begin
+              vic_xi_q <= 1'b0;
+              state_q  <= T_MEMRD;
+            end else begin
+              if (write_q) ptype_q <= PT_FINISH;
+              state_q <= T_PASS;
+            end
+          end
+        end
+        T_MEMRD: begin
+          if (mrd_me) state_q <= T_DATA;
+        end
+        T_DATA: begin
+          if (beats_next == 2'b11) state_q <= (write_q && (ptype_q == PT_FILL)) ? T_PASS : T_RET;
+        end
+        T_MEMWR, T_RET: begin
+          if (drain_me) state_q <= T_DRAIN;
+        end
+        T_DRAIN: begin
+          if (ret_last_me) begin
+            state_q <= T_FREE;
+            act_q <= 1'b0;
+            pin_q <= 1'b0;
+            vic_q <= 1'b0;
+          end else if (drain_mem_done_me) begin
+            state_q <= T_WRWAIT;
+          end
+        end
+        T_WRWAIT: begin
+          if (wr_done_me) state_q <= T_RET;
+        end
+        default: begin
+          state_q <= T_FREE;
+        end
+      endcase
+
+      if ((state_q != T_DATA) && (state_q != T_MEMRD) && !(state_q == T_RESULT && res_me)) begin
+        beats_q <= 2'b00;
+      end
+    end
+  end
+
+  assign state = state_q;
+  assign want_pass = (state_q == T_PASS);
+  assign want_mem_read = (state_q == T_MEMRD);
+  assign want_xi = (state_q == T_XI);
+  assign want_drain = (state_q == T_MEMWR) || (state_q == T_RET);
+  assign want_mem_write = (state_q == T_MEMWR);
+  assign write = write_q;
+  assign busy = (state_q != T_FREE);
+  assign line = line_q;
+  assign ptype = ptype_q;
+  assign xi_vec = xi_vec_q;
+  assign xi_kind = xi_kind_q;
+  assign port = port_q;
+  assign tag = tag_q;
+  assign strb = strb_q;
+  assign merge = merge_q;
+  assign err = err_q;
+  assign way = way_q;
+  assign vic_xi = vic_xi_q;
+  assign vic_line = vic_line_q;
+  assign act = act_q;
+  assign vic = vic_q;
+  assign pin = pin_q;
+
+endmodule
