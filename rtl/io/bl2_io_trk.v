@@ -185,7 +185,10 @@ module bl2_io_trk #(
   genvar gi;
 
   // TRACKER VIEWS
+  // Only the bound checker reads the tracker states.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [IO_TRK*4-1:0] trk_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [IO_TRK-1:0] trk_want_pass;
   wire [IO_TRK-1:0] trk_want_mem_read;
   wire [IO_TRK-1:0] trk_want_xi;
