@@ -28,32 +28,80 @@ module bl2_lfc_pick #(
   output wire [N-1:0] pick;
   output wire alt_pick;
 
+  // GROUPS
+  // The trackers are arbitrated in groups of eight, and a second round robin picks among the
+  // groups that request. A flat 48-bit arbiter builds two carry chains of that length, one
+  // for the grant and one for its mask update, which miss the clock. A group's pointer moves
+  // only when its group wins, so a waiting request is passed over fewer than SIZE * GROUPS
+  // times, which is N whenever N is a multiple of eight.
+  localparam integer SIZE = (N < 8) ? N : 8;
+  localparam integer GROUPS = (N + SIZE - 1) / SIZE;
+
   reg valid_q;
   reg [W-1:0] fields_q;
 
   wire load = !valid_q || ready;
   wire any_req = (req != {N{1'b0}});
   wire adv = load && any_req;
-  wire [N-1:0] grant;
+  wire [GROUPS-1:0] group_req;
+  wire [GROUPS-1:0] group_grant;
+  wire [GROUPS*W-1:0] group_fields;
 
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam integer FIRST = group * SIZE;
+      localparam integer COUNT = (N - FIRST < SIZE) ? N - FIRST : SIZE;
+
+      wire [COUNT-1:0] member_req = req[FIRST+:COUNT];
+      wire [COUNT-1:0] grant;
+      wire group_adv = adv && group_grant[group];
+
+      bl2_rr_arb #(
+          .N(COUNT)
+      ) u_arb (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .req  (member_req),
+          .adv  (group_adv),
+          .grant(grant)
+      );
+
+      // MEMBER SELECT
+      reg [W-1:0] member_sel;
+      integer index;
+
+      always @(*) begin
+        member_sel = {W{1'b0}};
+        for (index = 0; index < COUNT; index = index + 1) begin
+          if (grant[index]) member_sel = member_sel | fields[(FIRST+index)*W+:W];
+        end
+      end
+
+      assign group_req[group] = (member_req != {COUNT{1'b0}});
+      assign group_fields[group*W+:W] = member_sel;
+      assign pick[FIRST+:COUNT] = group_adv ? grant : {COUNT{1'b0}};
+    end
+  endgenerate
+
+  // GROUP SELECT
   bl2_rr_arb #(
-      .N(N)
-  ) u_arb (
+      .N(GROUPS)
+  ) u_group_arb (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (req),
+      .req  (group_req),
       .adv  (adv),
-      .grant(grant)
+      .grant(group_grant)
   );
 
-  // FIELD SELECT
-  reg [W-1:0] sel;
-  integer index;
+  reg [W-1:0] group_sel;
+  integer slot;
 
   always @(*) begin
-    sel = {W{1'b0}};
-    for (index = 0; index < N; index = index + 1) begin
-      if (grant[index]) sel = sel | fields[index*W+:W];
+    group_sel = {W{1'b0}};
+    for (slot = 0; slot < GROUPS; slot = slot + 1) begin
+      if (group_grant[slot]) group_sel = group_sel | group_fields[slot*W+:W];
     end
   end
 
@@ -66,12 +114,11 @@ module bl2_lfc_pick #(
   end
 
   always @(posedge clk) begin
-    if (adv) fields_q <= sel;
+    if (adv) fields_q <= group_sel;
     else if (alt_pick) fields_q <= alt_fields;
   end
 
-  assign out_valid = valid_q;
+  assign out_valid  = valid_q;
   assign out_fields = fields_q;
-  assign pick = adv ? grant : {N{1'b0}};
 
 endmodule
