@@ -42,6 +42,10 @@ set read_args [list -top $top]
 foreach dir $incdirs {
   lappend read_args -include $dir
 }
+# A reduced build is the same top with some parameters given as NAME=VALUE words.
+foreach param $::env(SYNTH_PARAMS) {
+  lappend read_args -parameter $param
+}
 set_thread_count $::env(SYNTH_THREADS)
 set_design_rules -same_polarity
 set_tie_cells -high $::env(SYNTH_TIE_HIGH) -low $::env(SYNTH_TIE_LOW)
@@ -64,6 +68,7 @@ report_worst_slack -max
 report_worst_slack -min
 report_tns -max
 report_checks -path_delay max -path_count 10
+report_checks -path_delay max -path_count 200 -slack_max 0 -format end
 report_checks -path_delay min -path_count 5
 
 # VERDICT

@@ -13,16 +13,19 @@ export SIM SIM_TOP_OPT SIM_SEED_OPT SIM_LIST_OPT SIM_DEFINE_OPT SIM_RANDINIT
 # Refuses latches, combinational loops, undriven and multiply driven nets. The macro port
 # file is trusted and its modules stay black boxes.
 SYNTH_LINT ?= gatesyn lint --rules chip --no-latches
-synth_lint = $(SYNTH_LINT) --top $(1) --ours $(MACRO_PORTS) --empty-blackboxes -F $(2)
+# $(call synth_lint,TOP,LIST[,PARAMS]) where PARAMS are NAME=VALUE words of a reduced build.
+synth_lint = $(SYNTH_LINT) --top $(1) $(foreach param,$(3),-G $(param)) --ours $(MACRO_PORTS) \
+	--empty-blackboxes -F $(2)
 
 # SYNTHESIS
-# $(call synth_run,TOP,LIST,OUT_DIR,SDC_FILES) with the slow-corner libraries in SYNTH_LIBS.
+# $(call synth_run,TOP,LIST,OUT_DIR,SDC_FILES[,PARAMS]) with the slow-corner libraries in
+# SYNTH_LIBS and the top-level parameters of a reduced build as NAME=VALUE words in PARAMS.
 # Anything the tool would drop, default or guess, a failed SDC command included, stops the run.
 SYNTH ?= gatesyn
 SYNTH_THREADS ?= $(shell nproc)
 synth_run = mkdir -p $(3) && SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	SYNTH_TIE_HIGH="$(SYNTH_TIE_HIGH)" SYNTH_TIE_LOW="$(SYNTH_TIE_LOW)" SYNTH_PORT_BUFFER="$(SYNTH_PORT_BUFFER)" \
-	SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) --no-guess --run-record $(3)/synth.run.json \
+	SYNTH_PARAMS="$(5)" SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) --no-guess --run-record $(3)/synth.run.json \
 	tools/synth.tcl $(1) $(2) $(3) $(4)
 
 # PLACE AND ROUTE
