@@ -1,0 +1,2 @@
+-F bl2_mp.f
+top/bl2_pnr_top.v
