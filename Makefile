@@ -17,8 +17,13 @@ TOP_up   ?= bl2_up_top
 LIST_up  ?= rtl/bl2_up.f
 
 # REDUCED BUILDS
-TOP_pnr  ?= bl2_pnr_top
-LIST_pnr ?= rtl/bl2_pnr.f
+# The layout and formal builds are the MP top with smaller parameters, given as NAME=VALUE.
+TOP_pnr       ?= $(TOP_mp)
+LIST_pnr      ?= $(LIST_mp)
+PARAMS_pnr    ?= CORES=4 SLICES=2 SETS=128 LINKS=1
+TOP_formal    ?= $(TOP_mp)
+LIST_formal   ?= $(LIST_mp)
+PARAMS_formal ?= CORES=2 SLICES=1 SETS=1 WAYS=2 LINKS=1 LFC_TRK=4
 
 # SHARED INPUTS
 CHECKERS      = rtl/bl2_chk.f
@@ -47,11 +52,11 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@echo "== lint $(TOP_$*) simulation view"
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(CHECK_WAIVERS) -F $(LIST_$*) -F $(CHECKERS) --top-module $(TOP_$*)
-	$(SLANG) --quiet -f $(SLANG_OPTIONS) -F $(LIST_$*) -F $(CHECKERS) --top $(TOP_$*)
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) $(CHECK_WAIVERS) -F $(LIST_$*) -F $(CHECKERS) --top-module $(TOP_$*) $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) --quiet -f $(SLANG_OPTIONS) -F $(LIST_$*) -F $(CHECKERS) --top $(TOP_$*) $(addprefix -G,$(PARAMS_$*))
 	@echo "== lint $(TOP_$*) synthesis view"
-	$(VERILATOR) --lint-only -Wall -DSYNTHESIS $(LINT_WAIVERS) $(MACRO_PORTS) -F $(LIST_$*) --top-module $(TOP_$*)
-	$(SLANG) --quiet -f $(SLANG_OPTIONS) -DSYNTHESIS $(MACRO_PORTS) -F $(LIST_$*) --top $(TOP_$*)
+	$(VERILATOR) --lint-only -Wall -DSYNTHESIS $(LINT_WAIVERS) $(MACRO_PORTS) -F $(LIST_$*) --top-module $(TOP_$*) $(addprefix -G,$(PARAMS_$*))
+	$(SLANG) --quiet -f $(SLANG_OPTIONS) -DSYNTHESIS $(MACRO_PORTS) -F $(LIST_$*) --top $(TOP_$*) $(addprefix -G,$(PARAMS_$*))
 	@echo "== lint $(TOP_$*) passed"
 
 # TESTS
@@ -66,7 +71,7 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@echo "== elab $(TOP_$*)"
-	$(call synth_lint,$(TOP_$*),$(LIST_$*))
+	$(call synth_lint,$(TOP_$*),$(LIST_$*),$(PARAMS_$*))
 	@echo "== elab $(TOP_$*) passed"
 
 # PROTOCOL MODELS
@@ -85,7 +90,7 @@ PNR_DIR = $(abspath $(BUILD_DIR)/pnr)
 
 pnr:
 	mkdir -p $(PNR_DIR)
-	$(call synth_run,$(TOP_pnr),$(LIST_pnr),$(PNR_DIR)/synth,$(SDC_SYNTH)) 2>&1 | tee $(PNR_DIR).synth.log
+	$(call synth_run,$(TOP_pnr),$(LIST_pnr),$(PNR_DIR)/synth,$(SDC_SYNTH),$(PARAMS_pnr)) 2>&1 | tee $(PNR_DIR).synth.log
 	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 		WORK_HOME=$(PNR_DIR) BL2_ROOT=$(CURDIR) DESIGN_NAME=$(TOP_pnr) \
 		SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/$(TOP_pnr).v \

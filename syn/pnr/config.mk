@@ -2,7 +2,7 @@ include $(BL2_ROOT)/syn/asap7.mk
 
 # DESIGN
 export PLATFORM        = asap7
-export DESIGN_NAME    ?= bl2_pnr_top
+export DESIGN_NAME    ?= bl2_mp_top
 export DESIGN_NICKNAME = bl2_pnr
 export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
 export SDC_FILE        = $(BL2_ROOT)/syn/bl2.sdc

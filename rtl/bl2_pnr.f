@@ -1,2 +1,0 @@
--F bl2_mp.f
-top/bl2_pnr_top.v
