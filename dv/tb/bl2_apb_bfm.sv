@@ -20,6 +20,7 @@ module bl2_apb_bfm #(
 
   int unsigned n_access;
   bit          no_wait_states = 1;   // the register port answers every access at once
+  logic [3:0]  write_strobe = 4'hf;   // PSTRB of writes
 
   initial begin
     psel = 1'b0;
@@ -40,7 +41,7 @@ module bl2_apb_bfm #(
     pwrite <= write;
     paddr <= addr;
     pwdata <= write ? wdata : 32'b0;
-    pstrb <= write ? 4'hf : 4'h0;
+    pstrb <= write ? write_strobe : 4'h0;
     pprot <= 3'b000;
     @(posedge clk);
     penable <= 1'b1;

@@ -75,6 +75,10 @@ module bl2_core_bfm #(
   int          fetch_open[line_t];      // fetch-class requests queued or outstanding
   int          illegal_open[line_t];    // illegal stores queued or outstanding
 
+  // fetch sent with the tag of an outstanding fetch, answered apart from it
+  bit          reuse_busy;
+  core_op_t    reuse_op;
+
   // current request on the port
   bit          cur_valid;
   core_op_t    cur;
@@ -224,13 +228,21 @@ module bl2_core_bfm #(
   function automatic bit idle();
     int busy = 0;
     foreach (tag_busy[t]) busy += tag_busy[t];
-    return sendq.size() == 0 && !cur_valid && busy == 0 && ackq.size() == 0 && rand_left == 0;
+    return sendq.size() == 0 && !cur_valid && busy == 0 && !reuse_busy && ackq.size() == 0 && rand_left == 0;
   endfunction
 
   function automatic int outstanding();
     int busy = 0;
     foreach (tag_busy[t]) busy += tag_busy[t];
-    return busy + sendq.size() + cur_valid;
+    return busy + reuse_busy + sendq.size() + cur_valid;
+  endfunction
+
+  // The oldest outstanding fetch lends its tag to an ILL_TAG request.
+  function automatic int reuse_target_tag();
+    int tag = -1;
+    for (int t = 0; t < TAGS; t++)
+      if (tag_busy[t] && is_fetch_class(outst[t].cmd) && (tag < 0 || outst[t].t_sent < outst[tag].t_sent)) tag = t;
+    return tag;
   endfunction
 
   task automatic wait_idle();
@@ -281,6 +293,8 @@ module bl2_core_bfm #(
                  bl2_ref_model::lname(outst[t].line), outst[t].t_sent, outst[t].t_first);
     foreach (sendq[i])
       $display("  core %0d queued %s %s", CORE_ID, cmd_name(sendq[i].cmd), bl2_ref_model::lname(sendq[i].line));
+    if (reuse_busy)
+      $display("  core %0d %s %s reusing tag %0d", CORE_ID, cmd_name(reuse_op.cmd), bl2_ref_model::lname(reuse_op.line), reuse_op.tag);
     if (cur_valid) $display("  core %0d presenting %s %s", CORE_ID, cmd_name(cur.cmd), bl2_ref_model::lname(cur.line));
     foreach (ackq[i])
       $display("  core %0d XI id %0d %s waiting for its acknowledgment", CORE_ID, ackq[i].id, bl2_ref_model::lname(ackq[i].line));
@@ -430,6 +444,10 @@ module bl2_core_bfm #(
       bit same_line = 0;
       foreach (blocked[j]) if (blocked[j] == op.line) same_line = 1;
       if (same_line) continue;
+      if (op.ill == ILL_TAG && (reuse_busy || reuse_target_tag() < 0)) begin
+        blocked.push_back(op.line);
+        continue;
+      end
       // an undefined command uses no credit, and a request sent without one waits until
       // its class has none left
       if (op.ill == ILL_CMD || (op.ill == ILL_CREDIT ? credit == 0 : credit > 0)) return i;
@@ -491,6 +509,11 @@ module bl2_core_bfm #(
         done_ops[outst[t].id] = outst[t];
         tag_busy[t] = 0;
       end
+    if (reuse_busy) begin
+      reuse_op.aborted = 1;
+      done_ops[reuse_op.id] = reuse_op;
+    end
+    reuse_busy = 0;
     cur_valid = 0;
     beat1_due = 0;
     ackq.delete();
@@ -538,8 +561,13 @@ module bl2_core_bfm #(
         n_sent++;
         if (cur.cmd == CMD_STORE && cur.ill == ILL_NONE && cur.legal)
           bl2_ref_model::store_sent(CORE_ID, cur.tag, cur.line, cur.half, cur.mask, cur.data);
-        outst[cur.tag] = cur;
-        tag_busy[cur.tag] = 1;
+        if (cur.ill == ILL_TAG) begin
+          reuse_op = cur;
+          reuse_busy = 1;
+        end else begin
+          outst[cur.tag] = cur;
+          tag_busy[cur.tag] = 1;
+        end
         if (verbose)
           $display("%0d: core %0d tag %0d sends %s %s", cycle, CORE_ID, cur.tag, cmd_name(cur.cmd),
                    bl2_ref_model::lname(cur.line));
@@ -548,10 +576,19 @@ module bl2_core_bfm #(
 
       // response beat
       if (rsp_valid && tag_busy[rsp_tag] && outst[rsp_tag].t_first == 0) outst[rsp_tag].t_first = cycle;
-      if (rsp_valid && rsp_ready) begin
+      if (rsp_valid && rsp_ready && reuse_busy && !beat1_due && rsp_tag == 6'(reuse_op.tag) &&
+          rsp_status == ST_ERROR) begin
+        // Only the reused request may be answered ERROR, because the fetch that owns the tag
+        // is legal.
+        moved = 1;
+        reuse_op.status = rsp_status;
+        reuse_busy = 0;
+        finish_op(reuse_op);
+      end else if (rsp_valid && rsp_ready) begin
         moved = 1;
         if (!tag_busy[rsp_tag]) begin
-          tb_fail(who(), $sformatf("response with tag %0d that is not outstanding", rsp_tag));
+          tb_fail(who(), $sformatf("response with tag %0d that is not outstanding (%s, beat %0d)", rsp_tag,
+                                   status_name(rsp_status), rsp_beat));
         end else if (beat1_due) begin
           // A grant whose second beat is uncorrectable ends as POISON on that beat.
           if (rsp_tag != beat1_tag || rsp_beat != 1'b1 ||
@@ -665,7 +702,7 @@ module bl2_core_bfm #(
             if (fetch) fetch_credit[s]--;
             else store_credit[s]--;
           end
-          cur.tag = first_free_tag();
+          cur.tag = cur.ill == ILL_TAG ? reuse_target_tag() : first_free_tag();
           cur.t_valid = cycle + 1;
           cur_valid = 1;
         end

@@ -22,6 +22,8 @@ package bl2_tb_pkg;
   localparam int ILL_OWNER     = 4;   // STORE from a core that is not the owner
   localparam int ILL_CREDIT    = 5;   // request sent without a credit
   localparam int ILL_RSV       = 6;   // address inside the reserved window
+  localparam int ILL_TAG       = 7;   // fetch reusing the tag of an outstanding fetch
+  localparam int ILL_FENCED    = 8;   // request from a fenced core
 
   // Every line that a test has not written reads back this pattern, in the memory
   // model and in the reference model alike, so untouched memory has known data.
