@@ -1,3 +1,5 @@
+`include "bl2_tests_core.svh"
+
   // UP BUILD END TO END
   task automatic test_up_e2e();
     ldata_t data;
@@ -62,6 +64,13 @@
   `BL2_TEST("reset_mid", test_reset_mid())
   `BL2_TEST("stream", test_stream())
   `BL2_TEST("up_e2e", test_up_e2e())
+  `BL2_TEST("regs_map", test_regs_map())
+  `BL2_TEST("regs_offset", test_regs_offset())
+  `BL2_TEST("counters", test_counters())
+  `BL2_TEST("ack_log", test_ack_log())
+  `BL2_TEST("tag_reuse", test_tag_reuse())
+  `BL2_TEST("xi_blame", test_xi_blame())
+  `BL2_TEST("reset_open", test_reset_open())
 
   task automatic run_test();
     test_started = 1;
