@@ -66,7 +66,7 @@
   // patterns are chosen per register: every enabled link is held in its reset.
   function automatic logic [31:0] reg_pattern(reg_desc_t desc, int index);
     logic [31:0] patterns[5] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_A5A5, 32'h5A5A_5A5A, 32'h0};
-    logic [31:0] crd[5] = '{32'd24, 32'd1, 32'd21, 32'd10, 32'd0};
+    logic [31:0] crd[5] = '{32'd24, 32'd1, 32'd21, 32'd10, 32'd17};
     logic [31:0] link[5] = '{32'h707, 32'h700, 32'h302, 32'h000, 32'h0};
     if (desc.name == "SNP_CRD") return crd[index];
     if (desc.name == "LINK_CTRL") return link[index];
