@@ -18,6 +18,8 @@ BUILDS = {
     "up": {"top": "tb_top", "dut": "bl2_up_top", "rtl": "rtl/bl2_up.f", "defines": ["BL2_TB_UP"]},
     "mp_full": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_TB_FULL"]},
     "selftest": {"top": "tb_bfm_selftest", "dut": None, "rtl": None, "defines": []},
+    "sys2": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": [], "tb": "sys.f"},
+    "sys4": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_SYS4"], "tb": "sys.f"},
 }
 
 # Concurrent assertions of the units, bound into the design for every top-level run. The file
@@ -115,7 +117,7 @@ def command(test):
     argv += [define + name for name in build["defines"]]
     lists = []
     if build["rtl"]:
-        lists += [REPO_DIR / build["rtl"], REPO_DIR / CHECKERS, DV_DIR / "tb" / "tb.f"]
+        lists += [REPO_DIR / build["rtl"], REPO_DIR / CHECKERS, DV_DIR / "tb" / build.get("tb", "tb.f")]
     else:
         lists += [DV_DIR / "tb" / "selftest.f"]
     for path in lists:

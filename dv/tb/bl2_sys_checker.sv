@@ -1,0 +1,329 @@
+module bl2_sys_checker #(
+    parameter int DIES = 2,
+    parameter int CORES = 4,
+    parameter int SLICES = 4,
+    parameter int LINKS = 3
+) (
+    input logic                        clk,
+    input logic [DIES-1:0]             rst_n,
+    input logic [DIES*CORES-1:0]       core_req_valid,
+    input logic [DIES*CORES-1:0]       core_req_ready,
+    input logic [DIES*CORES*4-1:0]     core_req_cmd,
+    input logic [DIES*CORES*6-1:0]     core_req_tag,
+    input logic [DIES*CORES*48-1:0]    core_req_addr,
+    input logic [DIES*CORES-1:0]       core_rsp_valid,
+    input logic [DIES*CORES-1:0]       core_rsp_ready,
+    input logic [DIES*CORES*6-1:0]     core_rsp_tag,
+    input logic [DIES*CORES*3-1:0]     core_rsp_status,
+    input logic [DIES*CORES-1:0]       core_rsp_beat,
+    input logic [DIES*CORES-1:0]       core_xi_valid,
+    input logic [DIES*CORES-1:0]       core_xi_ready,
+    input logic [DIES*CORES*6-1:0]     core_xi_id,
+    input logic [DIES*CORES-1:0]       core_xi_kind,
+    input logic [DIES*CORES*42-1:0]    core_xi_line,
+    input logic [DIES*CORES-1:0]       core_xia_valid,
+    input logic [DIES*CORES*6-1:0]     core_xia_id,
+    input logic [DIES-1:0]             m_axi_awvalid,
+    input logic [DIES-1:0]             m_axi_awready,
+    input logic [DIES*48-1:0]          m_axi_awaddr,
+    input logic [DIES-1:0]             m_axi_wvalid,
+    input logic [DIES-1:0]             m_axi_wready,
+    input logic [DIES*256-1:0]         m_axi_wdata,
+    input logic [DIES-1:0]             m_axi_wlast,
+    input logic [DIES-1:0]             m_axi_wuser,
+    input logic [DIES-1:0]             m_axi_arvalid,
+    input logic [DIES-1:0]             m_axi_arready,
+    input logic [DIES*48-1:0]          m_axi_araddr,
+    input logic [DIES*LINKS-1:0]       lnk_tx_r1_valid,
+    input logic [DIES*LINKS*47-1:0]    lnk_tx_r1_hdr,
+    input logic [DIES*LINKS*256-1:0]   lnk_tx_r1_data,
+    input logic [DIES*LINKS*32-1:0]    lnk_tx_r1_ecc,
+    input logic [DIES*LINKS-1:0]       lnk_tx_r2_valid,
+    input logic [DIES*LINKS*47-1:0]    lnk_tx_r2_hdr,
+    input logic [DIES*LINKS*64-1:0]    lnk_tx_r2_data
+);
+
+  import bl2_tb_pkg::*;
+
+  localparam int SYS_CORES = DIES * CORES;
+
+  // MESSAGE TYPES
+  localparam logic [2:0] R1_IDLE  = 3'd0;
+  localparam logic [2:0] R1_BCAST = 3'd1;
+  localparam logic [2:0] R1_CO    = 3'd2;
+  localparam logic [2:0] R1_DATA  = 3'd3;
+  localparam logic [2:0] R1_INIT  = 3'd7;
+  localparam logic [2:0] R2_IDLE  = 3'd0;
+  localparam logic [2:0] R2_QUERY = 3'd5;
+  localparam logic [2:0] R2_INIT  = 3'd7;
+
+  // SECDED AND CRC OF THE LINK
+  // Data bit i sits at the i-th codeword position, counted from 1, that is not a power of
+  // two. Check bit j covers the positions with bit j set, and check bit 7 covers the word.
+  function automatic logic [7:0] secded_of(logic [63:0] word);
+    logic [7:0] check = '0;
+    int position = 0;
+    for (int i = 0; i < 64; i++) begin
+      position++;
+      while ((position & (position - 1)) == 0) position++;
+      if (word[i])
+        for (int j = 0; j < 7; j++) if (position[j]) check[j] = ~check[j];
+    end
+    check[7] = ^word ^ ^check[6:0];
+    return check;
+  endfunction
+
+  function automatic logic [31:0] ecc_of(logic [255:0] payload);
+    logic [31:0] value;
+    for (int k = 0; k < 4; k++) value[8*k +: 8] = secded_of(payload[64*k +: 64]);
+    return value;
+  endfunction
+
+  // CRC-16/CCITT, most significant bit first, over header bits 30 to 0 and then the payload
+  // from its top bit down.
+  function automatic logic [15:0] crc_step(logic [15:0] crc, logic bit_in);
+    logic feedback = crc[15] ^ bit_in;
+    crc = {crc[14:0], 1'b0};
+    if (feedback) crc ^= 16'h1021;
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] crc_flit(logic [15:0] crc, logic [46:0] hdr, logic [255:0] payload, int width);
+    for (int i = 30; i >= 0; i--) crc = crc_step(crc, hdr[i]);
+    for (int i = width - 1; i >= 0; i--) crc = crc_step(crc, payload[i]);
+    return crc;
+  endfunction
+
+  // PORT OPEN
+  // core_req_ready is high exactly while a die is out of reset and past its init sweep.
+  logic [DIES-1:0] die_open;
+
+  for (genvar d = 0; d < DIES; d++) begin : g_open
+    assign die_open[d] = core_req_ready[d*CORES];
+  end
+
+  // LINK CHECKS
+  // Message counts per link, resends included, for the tests.
+  int unsigned n_bcast[DIES*LINKS];
+  int unsigned n_castout[DIES*LINKS];
+  int unsigned n_data[DIES*LINKS];
+  int unsigned n_r2[DIES*LINKS];
+
+  function automatic int unsigned castouts_from(int d);
+    int unsigned total = 0;
+    for (int l = 0; l < LINKS; l++) total += n_castout[d*LINKS+l];
+    return total;
+  endfunction
+
+  function automatic int unsigned messages_sent();
+    int unsigned total = 0;
+    for (int f = 0; f < DIES*LINKS; f++) total += n_bcast[f] + n_castout[f] + n_data[f] + n_r2[f];
+    return total;
+  endfunction
+
+  for (genvar d = 0; d < DIES; d++) begin : g_die
+    for (genvar l = 0; l < LINKS; l++) begin : g_link
+      localparam int F = d * LINKS + l;
+      localparam bit PRESENT = ((d + l + 1) % 4) < DIES;
+      localparam int PEER = (d + l + 1) % 4;
+      wire         r1_valid = lnk_tx_r1_valid[F];
+      wire [46:0]  r1_hdr = lnk_tx_r1_hdr[F*47 +: 47];
+      wire [255:0] r1_data = lnk_tx_r1_data[F*256 +: 256];
+      wire [31:0]  r1_ecc = lnk_tx_r1_ecc[F*32 +: 32];
+      wire         r2_valid = lnk_tx_r2_valid[F];
+      wire [46:0]  r2_hdr = lnk_tx_r2_hdr[F*47 +: 47];
+      wire [63:0]  r2_data = lnk_tx_r2_data[F*64 +: 64];
+      wire [2:0]   r1_type = r1_hdr[2:0];
+      wire [2:0]   r2_type = r2_hdr[2:0];
+      wire         r1_last = r1_hdr[11];
+      wire         r2_last = r2_hdr[11];
+
+      logic [15:0] r1_crc_open = 16'hffff;
+      logic        r1_mid = 1'b0;
+      logic [2:0]  r1_mid_type;
+      logic [15:0] r1_crc_seen;
+      logic [15:0] r2_crc_seen;
+      bit          r1_crc_bad = 1'b0;
+      bit          r2_crc_bad = 1'b0;
+
+      always @(posedge clk) begin
+        r1_crc_bad <= 1'b0;
+        r2_crc_bad <= 1'b0;
+        if (r1_valid === 1'b1) begin
+          logic [15:0] crc;
+          crc = crc_flit(r1_mid ? r1_crc_open : 16'hffff, r1_hdr, r1_data, 256);
+          if (r1_last) begin
+            r1_crc_seen <= crc;
+            r1_crc_bad <= crc != r1_hdr[46:31];
+            r1_mid <= 1'b0;
+          end else begin
+            r1_crc_open <= crc;
+            r1_mid <= 1'b1;
+            r1_mid_type <= r1_type;
+          end
+          if (r1_last && r1_type == R1_BCAST) begin
+            n_bcast[F]++;
+            bl2_sys_model::broadcast(d, l, r1_data[66:25]);
+          end
+          if (r1_last && r1_type == R1_CO) n_castout[F]++;
+          if (r1_last && r1_type == R1_DATA) n_data[F]++;
+        end
+        if (r2_valid === 1'b1) begin
+          logic [15:0] crc;
+          crc = crc_flit(16'hffff, r2_hdr, {192'b0, r2_data}, 64);
+          r2_crc_seen <= crc;
+          r2_crc_bad <= crc != r2_hdr[46:31];
+          if (r2_type != R2_IDLE && r2_type != R2_INIT) n_r2[F]++;
+        end
+      end
+
+      // nothing leaves a die in reset or in its init sweep, and nothing toward an absent die
+      a_quiet_closed: assert property (@(posedge clk) !die_open[d] |-> !r1_valid && !r2_valid)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d sends a flit while its ports are closed", d, l));
+
+      if (!PRESENT) begin : g_absent
+        a_quiet_absent: assert property (@(posedge clk) !r1_valid && !r2_valid)
+        else tb_fail("sys_chk", $sformatf("die %0d link %0d sends a flit toward absent die %0d", d, l, PEER));
+      end
+
+      // framing
+      a_r1_type: assert property (@(posedge clk) r1_valid |-> r1_type inside {R1_IDLE, R1_BCAST, R1_CO, R1_DATA, R1_INIT})
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 type %0d is undefined", d, l, $sampled(r1_type)));
+
+      a_r2_type: assert property (@(posedge clk) r2_valid |-> r2_type <= R2_QUERY || r2_type == R2_INIT)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 type %0d is undefined", d, l, $sampled(r2_type)));
+
+      a_r2_one_flit: assert property (@(posedge clk) r2_valid |-> r2_last)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 flit without last", d, l));
+
+      a_r1_multi_data: assert property (@(posedge clk) r1_valid && !r1_last |-> r1_type == R1_DATA)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 type %0d spans two flits", d, l, $sampled(r1_type)));
+
+      a_r1_second_beat: assert property (@(posedge clk) r1_valid && !r1_last |=> r1_valid && r1_last && r1_type == R1_DATA)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d R1_DATA second flit missing in the next cycle", d, l));
+
+      a_r1_first_flit_fields: assert property (@(posedge clk) r1_valid && !r1_last |-> r1_hdr[46:12] == '0)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d first flit of R1_DATA carries ack, nak or CRC fields", d, l));
+
+      a_r1_idle_init_seq: assert property (@(posedge clk) r1_valid && r1_type inside {R1_IDLE, R1_INIT} |-> r1_hdr[10:3] == '0 && r1_last)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 idle or init flit with a message number", d, l));
+
+      a_r2_idle_init_seq: assert property (@(posedge clk) r2_valid && r2_type inside {R2_IDLE, R2_INIT} |-> r2_hdr[10:3] == '0)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 idle or init flit with a message number", d, l));
+
+      a_crdv_zero: assert property (@(posedge clk) (r1_valid |-> !r1_hdr[30]) and (r2_valid |-> !r2_hdr[30]))
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d sends crdv set", d, l));
+
+      // check bits and CRC
+      a_r1_ecc: assert property (@(posedge clk) r1_valid |-> r1_ecc == ecc_of(r1_data))
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 check bits %h, expected %h", d, l, $sampled(r1_ecc), ecc_of($sampled(r1_data))));
+
+      a_r1_crc: assert property (@(posedge clk) !r1_crc_bad)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 message CRC does not match, computed %h", d, l, r1_crc_seen));
+
+      a_r2_crc: assert property (@(posedge clk) !r2_crc_bad)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 message CRC does not match, computed %h", d, l, r2_crc_seen));
+
+      // identity: init flits name their own die, messages name their sender
+      a_r1_init_die: assert property (@(posedge clk) r1_valid && r1_type == R1_INIT |-> r1_data[1:0] == 2'(d))
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 init flit names die %0d", d, l, $sampled(r1_data[1:0])));
+
+      a_r2_init_die: assert property (@(posedge clk) r2_valid && r2_type == R2_INIT |-> r2_data[1:0] == 2'(d))
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 init flit names die %0d", d, l, $sampled(r2_data[1:0])));
+
+      a_r1_rtag_die: assert property (@(posedge clk) r1_valid && r1_type inside {R1_BCAST, R1_CO} |-> r1_data[9:8] == 2'(d))
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d broadcast or cast-out with requester die %0d", d, l, $sampled(r1_data[9:8])));
+
+      a_r2_src_die: assert property (@(posedge clk) r2_valid && r2_type inside {[3'd1:R2_QUERY]} |-> r2_data[27:26] == 2'(d))
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 message with source die %0d", d, l, $sampled(r2_data[27:26])));
+
+      // a cast-out goes to the home of its line only
+      a_castout_home: assert property (@(posedge clk) r1_valid && r1_type == R1_CO |->
+                                       bl2_sys_model::home_of(r1_data[66:25]) == PEER)
+      else tb_fail("sys_chk", $sformatf("die %0d sends a cast-out of %s to die %0d, which is not its home", d,
+                                        bl2_ref_model::lname($sampled(r1_data[66:25])), PEER));
+    end
+  end
+
+  // MEMORY AT THE HOME ONLY
+  for (genvar d = 0; d < DIES; d++) begin : g_mem
+    wire [41:0] read_line = m_axi_araddr[d*48+6 +: 42];
+    wire [41:0] write_line = m_axi_awaddr[d*48+6 +: 42];
+
+    a_read_home: assert property (@(posedge clk) m_axi_arvalid[d] |-> bl2_sys_model::home_of(read_line) == d)
+    else tb_fail("sys_chk", $sformatf("die %0d reads %s from its memory, whose home is die %0d", d,
+                                      bl2_ref_model::lname($sampled(read_line)), bl2_sys_model::home_of($sampled(read_line))));
+
+    a_write_home: assert property (@(posedge clk) m_axi_awvalid[d] |-> bl2_sys_model::home_of(write_line) == d)
+    else tb_fail("sys_chk", $sformatf("die %0d writes %s to its memory, whose home is die %0d", d,
+                                      bl2_ref_model::lname($sampled(write_line)), bl2_sys_model::home_of($sampled(write_line))));
+
+    always @(posedge clk) begin
+      if (rst_n[d]) begin
+        if (m_axi_arvalid[d] && m_axi_arready[d]) bl2_sys_model::mem_read(d, read_line);
+        if (m_axi_awvalid[d] && m_axi_awready[d]) bl2_sys_model::mem_write_addr(d, write_line);
+        if (m_axi_wvalid[d] && m_axi_wready[d])
+          bl2_sys_model::mem_write_beat(d, m_axi_wdata[d*256 +: 256], m_axi_wuser[d]);
+      end
+    end
+  end
+
+  // OWNERSHIP ACROSS DIES
+  // Port events of a cycle are applied in this order: requests, XIs taken, acknowledgments,
+  // then responses, so that a grant meets the copies as they are after this cycle's XIs.
+  logic [SYS_CORES-1:0] grant_conflict = '0;
+  logic [SYS_CORES-1:0] stray_response = '0;
+  logic [SYS_CORES-1:0] stray_ack = '0;
+
+  always @(posedge clk) begin
+    logic [SYS_CORES-1:0] conflict;
+    logic [SYS_CORES-1:0] stray;
+    logic [SYS_CORES-1:0] bad_ack;
+    conflict = '0;
+    stray = '0;
+    bad_ack = '0;
+    for (int g = 0; g < SYS_CORES; g++) begin
+      if (!rst_n[g / CORES]) continue;
+      if (core_req_valid[g] && core_req_ready[g])
+        bl2_sys_model::request(g, int'(core_req_tag[g*6 +: 6]), core_req_cmd[g*4 +: 4], core_req_addr[g*48+6 +: 42]);
+    end
+    for (int g = 0; g < SYS_CORES; g++) begin
+      if (!rst_n[g / CORES]) continue;
+      if (core_xi_valid[g] && core_xi_ready[g])
+        bl2_sys_model::xi_taken(g, int'(core_xi_id[g*6 +: 6]), core_xi_kind[g], core_xi_line[g*42 +: 42]);
+      if (core_xia_valid[g] && !bl2_sys_model::xi_ack(g, int'(core_xia_id[g*6 +: 6]))) bad_ack[g] = 1'b1;
+    end
+    for (int g = 0; g < SYS_CORES; g++) begin
+      logic [2:0] status;
+      if (!rst_n[g / CORES]) continue;
+      status = core_rsp_status[g*3 +: 3];
+      if (core_rsp_valid[g] && core_rsp_ready[g] && core_rsp_beat[g] == two_beats(status)) begin
+        bit known;
+        int other;
+        other = bl2_sys_model::response(g, int'(core_rsp_tag[g*6 +: 6]), status, known);
+        if (!known) stray[g] = 1'b1;
+        if (other >= 0) begin
+          conflict[g] = 1'b1;
+          $display("sys_chk: %s granted %s while %s holds it in state %0d", bl2_sys_model::who(g),
+                   status_name(status), bl2_sys_model::who(other),
+                   bl2_sys_model::hold_of(other, bl2_sys_model::request_line(g, int'(core_rsp_tag[g*6 +: 6]))));
+        end
+      end
+    end
+    grant_conflict <= conflict;
+    stray_response <= stray;
+    stray_ack <= bad_ack;
+  end
+
+  for (genvar g = 0; g < SYS_CORES; g++) begin : g_core
+    a_single_owner: assert property (@(posedge clk) !grant_conflict[g])
+    else tb_fail("sys_chk", $sformatf("%s took a grant that conflicts with a copy on some die", bl2_sys_model::who(g)));
+
+    a_known_response: assert property (@(posedge clk) !stray_response[g])
+    else tb_fail("sys_chk", $sformatf("%s got a response for no request", bl2_sys_model::who(g)));
+
+    a_known_ack: assert property (@(posedge clk) !stray_ack[g])
+    else tb_fail("sys_chk", $sformatf("%s acknowledged an XI it never took", bl2_sys_model::who(g)));
+  end
+
+endmodule
