@@ -233,6 +233,16 @@ package bl2_sys_model;
     if (verbose) $display("sys: die %0d writes %s to memory", d, bl2_ref_model::lname(entry.line));
   endfunction
 
+  // A reset of one die drops what its cores had in flight, and their copies.
+  function automatic void die_reset(int d);
+    for (int g = d * cores_per_die; g < (d + 1) * cores_per_die; g++) begin
+      for (int t = 0; t < TAGS; t++) requests[g][t].busy = 0;
+      for (int i = 0; i < XI_IDS; i++) xis[g][i].busy = 0;
+      foreach (lines[line]) lines[line].hold[g] = HOLD_NONE;
+    end
+    writes_open[d].delete();
+  endfunction
+
   // END OF TEST
   function automatic void dump_state();
     for (int g = 0; g < dies * cores_per_die; g++) begin

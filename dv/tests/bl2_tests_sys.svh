@@ -249,20 +249,23 @@
   endtask
 
   // RANDOM TRAFFIC ACROSS DIES
-  // Plusargs: ops (requests per core), tags (lines per slice), bp (ready percentage of the
+  // Plusargs: ops (requests per core), tags (lines per slice), slices (slices the pool
+  // covers), bp (ready percentage of the
   // core response and XI channels and of memory, 100 for none), base and skew (wire delay of
   // each pair and direction, base plus up to skew). The pool spreads over every home and
   // two sets per slice with more lines than ways, so remote cast-outs happen. Every line is
   // read back at the end and must hold its last stored value.
   task automatic test_sys_random();
-    int ops = 40;
+    int ops = 80;
     int tags = 40;
+    int pool_slices = 2;
     int bp = 100;
     int base = 16;
     int skew = 16;
     line_t pool[$];
     void'($value$plusargs("ops=%d", ops));
     void'($value$plusargs("tags=%d", tags));
+    void'($value$plusargs("slices=%d", pool_slices));
     void'($value$plusargs("bp=%d", bp));
     void'($value$plusargs("base=%d", base));
     void'($value$plusargs("skew=%d", skew));
@@ -272,7 +275,7 @@
         if (link_present(d, l) && peer_die(d, l) > d)
           $display("tb: wire die %0d link %0d: %0d cycles out, %0d back", d, l, wire_delay_ab[d][l], wire_delay_ba[d][l]);
 
-    for (int s = 0; s < SLICES; s++)
+    for (int s = 0; s < pool_slices; s++)
       for (int t = 0; t < tags; t++) pool.push_back(sys_line(t % DIES, s, 20 + (t / DIES) % 2, t / DIES));
     if (bp < 100) begin
       all_knobs(bp, bp, 2, 30, bp);
@@ -290,6 +293,47 @@
     // read back, spread over every core
     for (int i = 0; i < pool.size(); i++) void'(core_post(i % SYS_CORES, CMD_FETCH_RO, pool[i]));
     wait_all_idle();
+  endtask
+
+  // RESET OF ONE DIE
+  // The last die is reset alone while its links are up and its neighbours keep sending link
+  // init. The checker holds it quiet until its ports open again, and every link must come
+  // back up through link init. No line is in flight, so the models lose nothing.
+  task automatic test_sys_die_reset();
+    int d = DIES - 1;
+    longint since;
+    sys_start();
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    rst_n[d] = 1'b0;
+    bl2_sys_model::die_reset(d);
+    repeat (50) @(posedge clk);
+    @(negedge clk);
+    rst_n[d] = 1'b1;
+    since = cycle;
+    repeat (4) @(posedge clk);
+    configure_die(d);
+    while (!(&core_req_ready[d*CORES +: CORES])) begin
+      @(posedge clk);
+      if (cycle - since > 2 * SETS + 64) begin
+        tb_fail("test", $sformatf("die %0d ports still closed %0d cycles after its reset", d, cycle - since));
+        break;
+      end
+    end
+    // die 0 must see its link to the reset die go through link init
+    begin
+      int l = d - 1;
+      bit seen_down = 0;
+      while (!seen_down && cycle - since < 2 * SETS + 1000) begin
+        logic [31:0] status;
+        apb_read(0, BL2_REG_STATUS, status);
+        seen_down = !status[BL2_STATUS_LINK_UP_LSB + l];
+      end
+      if (!seen_down) tb_fail("test", $sformatf("die 0 never saw link %0d down after die %0d was reset", l, d));
+    end
+    wait_links_up(since);
+    repeat (500) @(posedge clk);
+    wait_links_up(cycle);
   endtask
 
   // TEST SELECTION
@@ -315,6 +359,7 @@
   `BL2_SYS_TEST("sys_migrate", test_sys_migrate())
   `BL2_SYS_TEST("sys_latency", test_sys_latency())
   `BL2_SYS_TEST("sys_random", test_sys_random())
+  `BL2_SYS_TEST("sys_die_reset", test_sys_die_reset())
 
   task automatic run_sys_test();
     test_started = 1;
