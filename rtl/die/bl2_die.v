@@ -294,6 +294,7 @@ module bl2_die #(
   wire [LINK_PORTS-1:0]         ras_link_rst;
   wire [CORES-1:0]              ras_core_fence;
   wire                          ras_partition_clr;
+  wire                          ras_partition;
 
   wire [LINK_PORTS-1:0] lnk_up;
 
@@ -517,6 +518,7 @@ module bl2_die #(
       .ras_link_rst(ras_link_rst),
       .ras_core_fence(ras_core_fence),
       .ras_partition_clr(ras_partition_clr),
+      .ras_partition(ras_partition),
       .irq_error(irq_error),
       .irq_fatal(irq_fatal)
   );
@@ -644,7 +646,7 @@ module bl2_die #(
           .ras_query_limit(ras_query_limit),
           .ras_snp_credits(ras_snp_credits),
           .ras_link_en(ras_link_en),
-          .ras_partition(1'b0),
+          .ras_partition(ras_partition),
           .dir_init_done(slice_init_done[s]),
           .cif_fch_valid(fch_valid_enabled[s]),
           .cif_fch_core(cif_fch_core[s*CORE_W+:CORE_W]),
