@@ -1479,6 +1479,10 @@ fields are ignored. The register headers (``include/bl2_regs.h`` for
 software, ``rtl/include/bl2_regs.vh`` for the RTL) hold the same offsets, fields and reset
 values.
 
+Every register is a 32-bit word at one of the offsets listed below. An address whose
+``PADDR[1:0]`` is not 0 is undefined, even inside a register word, so software writes single
+bytes with ``PSTRB`` at the word offset.
+
 Configuration
 -------------
 

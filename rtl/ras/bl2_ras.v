@@ -83,10 +83,7 @@ module bl2_ras #(
   input wire apb_psel;
   input wire apb_penable;
   input wire apb_pwrite;
-  // Registers are whole words, so the low address bits are not decoded.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [BL2_APB_ADDR_W-1:0] apb_paddr;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [BL2_APB_DATA_W-1:0] apb_pwdata;
   input wire [3:0] apb_pstrb;
   // Protection attributes are accepted and not checked.
@@ -165,6 +162,7 @@ module bl2_ras #(
   wire setup = apb_psel & ~apb_penable;
   wire access = apb_psel & apb_penable & ready_q;
   wire [9:0] word = apb_paddr[11:2];
+  wire in_word = (apb_paddr[1:0] != 2'b00);
   wire [31:0] byte_mask = {
     {8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}
   };
@@ -322,6 +320,12 @@ module bl2_ras #(
         end
       end
     endcase
+
+    // Only word offsets are registers
+    if (in_word) begin
+      mapped = 1'b0;
+      read_value = 32'd0;
+    end
   end
 
   // Writes to the home map, the address range and the reserved window are refused while

@@ -494,6 +494,19 @@ module tb_ras;
     write_reg(BL2_REG_ID, 32'h0, 4'hF, 0);
     check_all_registers("after unmapped accesses");
 
+    // byte offsets inside a register word are undefined addresses
+    for (int b = 1; b < 4; b++) begin
+      read_reg(BL2_REG_ID + b, got, 1);
+      if (got !== 32'd0) fail($sformatf("read %03h returned %08h, expected 0", BL2_REG_ID + b, got));
+      read_reg(BL2_REG_UNIT_CNT + 4 * 3 + b, got, 1);
+      if (got !== 32'd0) fail($sformatf("read %03h returned %08h, expected 0", BL2_REG_UNIT_CNT + 12 + b, got));
+      write_reg(BL2_REG_CTRL + b, 32'hFFFF_FFFF, 4'hF, 1);
+      write_reg(BL2_REG_TO_XI + b, 32'h0000_0123, 4'hF, 1);
+      write_reg(BL2_REG_FENCE + b, 32'hFFFF_FFFF, 4'hF, 1);
+      write_reg(BL2_REG_UNIT_CNT + 4 * 3 + b, 32'h0000_0077, 4'hF, 1);
+    end
+    check_all_registers("after accesses inside register words");
+
     // partition clear is a pulse and reads back as zero
     clr_pulses = 0;
     write_reg(BL2_REG_CTRL, 32'h2);
