@@ -151,13 +151,13 @@ module bl2_io_front #(
       (s_axi_awaddr[BL2_LINE_OFF_W-1:0] == {BL2_LINE_OFF_W{1'b0}}) && s_axi_awlen[0];
 
   // PORT OPEN
-  // The port opens in the first cycle after reset, and only once the init sweep has ended.
+  // The port opens in the cycle after the sweep reports its end, together with the core ports.
   reg open_q;
-  wire port_open = open_q && init_done;
+  wire port_open = open_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) open_q <= 1'b0;
-    else open_q <= 1'b1;
+    else open_q <= init_done;
   end
 
   // EVENT HOLDING

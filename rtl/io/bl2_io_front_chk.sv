@@ -59,6 +59,10 @@ module bl2_io_front_chk #(
   assert property (@(posedge clk) first_edge_seen && (!rst_n || !init_done) |-> !s_axi_awready && !s_axi_wready && !s_axi_arready)
   else $error("bl2_io_front: transfer accepted in reset or the init sweep");
 
+  a_opens_with_core_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(init_done) |-> !s_axi_awready && !s_axi_wready && !s_axi_arready)
+  else $error("bl2_io_front: port open in the cycle the sweep ended, ahead of the core ports");
+
   // IN-FLIGHT LIMITS
   // The limits are also counted here from the handshakes alone.
   integer rd_open;

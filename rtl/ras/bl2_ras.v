@@ -155,12 +155,14 @@ module bl2_ras #(
 
   // APB PHASES
   // The read data and the error answer are decoded in the setup phase and registered, so
-  // every access completes in its first access cycle with no wait state.
+  // every access completes in its first access cycle with no wait state. An access that
+  // waits for PREADY after reset is decoded again in each waiting cycle, because its setup
+  // phase may have fallen inside the synchronized reset.
   reg ready_q;
   reg [31:0] rdata_q;
   reg slverr_q;
-  wire setup = apb_psel & ~apb_penable;
   wire access = apb_psel & apb_penable & ready_q;
+  wire pending = apb_psel & ~access;  // setup, or an access phase still waiting
   wire [9:0] word = apb_paddr[11:2];
   wire in_word = (apb_paddr[1:0] != 2'b00);
   wire [31:0] byte_mask = {
@@ -224,6 +226,16 @@ module bl2_ras #(
     end
   endfunction
 
+  // INIT DONE
+  // STATUS.INIT_DONE is delayed by one cycle to rise together with the port readies, which
+  // open in the cycle after the sweep reports its end.
+  reg init_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_done_q <= 1'b0;
+    else init_done_q <= init_done;
+  end
+
   // DECODE
   reg mapped;
   reg locked;
@@ -236,7 +248,7 @@ module bl2_ras #(
       BL2_REG_ID[11:2]: read_value = BL2_ID_VALUE;
       BL2_REG_VERSION[11:2]: read_value = BL2_VERSION_VALUE;
       BL2_REG_STATUS[11:2]: begin
-        read_value[BL2_STATUS_INIT_DONE_BIT] = init_done;
+        read_value[BL2_STATUS_INIT_DONE_BIT] = init_done_q;
         read_value[BL2_STATUS_ENABLE_BIT] = r_ctrl[BL2_CTRL_ENABLE_BIT];
         read_value[BL2_STATUS_PARTITION_BIT] = ras_partition;
         read_value[BL2_STATUS_LINK_UP_LSB+:LINKS] = lnk_up;
@@ -336,7 +348,7 @@ module bl2_ras #(
     if (!rst_n) begin
       rdata_q  <= 32'd0;
       slverr_q <= 1'b0;
-    end else if (setup) begin
+    end else if (pending) begin
       rdata_q  <= apb_pwrite ? 32'd0 : read_value;
       slverr_q <= refuse;
     end
@@ -358,7 +370,7 @@ module bl2_ras #(
       wd <= 32'd0;
       byte_mask_q <= 32'd0;
       write_q <= 1'b0;
-    end else if (apb_psel & ~access) begin
+    end else if (pending) begin
       word_q <= word;
       wd <= apb_pwdata;
       byte_mask_q <= byte_mask;

@@ -233,6 +233,11 @@ module tb_io_front;
 
   always @(posedge clk) in_reset <= !rst_n;
 
+  // The port opens in the cycle after init_done rises, together with the core ports.
+  bit swept = 0;
+
+  always @(posedge clk) swept <= rst_n && init_done;
+
   always @(posedge clk) begin
     cycle = cycle + 1;
     if (!rst_n) begin
@@ -243,7 +248,7 @@ module tb_io_front;
       s_axi_wvalid <= 1'b0;
       iot_ret_valid <= '0;
     end else begin
-      if (!init_done && (s_axi_arready || s_axi_awready || s_axi_wready)) fail("ready during the init sweep");
+      if (!swept && (s_axi_arready || s_axi_awready || s_axi_wready)) fail("ready during the init sweep or in the cycle it ended");
       if (io_evt_valid) events = events + 1;
       step_slices();
       step_r();
@@ -630,6 +635,7 @@ module tb_io_front;
 
     // requests wait through the init sweep
     repeat (40) @(posedge clk);
+    @(negedge clk);
     init_done = 1'b1;
 
     // ordered traffic, many in flight
@@ -690,6 +696,7 @@ module tb_io_front;
     mode_rd_rate = 100;
     mode_wr_rate = 100;
     repeat (20) @(posedge clk);
+    @(negedge clk);
     init_done = 1'b1;
     repeat (4000) @(posedge clk);
     drain(60000);

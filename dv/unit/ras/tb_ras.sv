@@ -453,8 +453,39 @@ module tb_ras;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
 
-    // reset values
+    // an access whose setup phase falls inside the reset, as behind the reset synchronizer
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = BL2_REG_ID;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    if (apb_prdata !== 32'h424C3200 || apb_pslverr)
+      fail($sformatf("read set up during reset returned %08h", apb_prdata));
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+
+    // STATUS.INIT_DONE rises in the cycle after init_done, with the port readies
+    @(negedge clk);
     init_done = 1'b1;
+    apb_psel = 1'b1;
+    apb_paddr = BL2_REG_STATUS;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    if (apb_prdata[0] !== 1'b0) fail("STATUS.INIT_DONE set in the cycle the sweep reported its end");
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+
+    // reset values
     lnk_up = 3'b101;
     check_all_registers("reset value");
 
