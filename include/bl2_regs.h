@@ -171,11 +171,12 @@
 /* I/O EVENT CODES */
 #define BL2_IO_EVT_RD_SHAPE          1 /* DMA read burst that is not whole aligned lines */
 #define BL2_IO_EVT_WR_SHAPE          2 /* DMA write burst that is not whole aligned lines */
-#define BL2_IO_EVT_WR_STRB           3 /* DMA write line with a partial strobe, line not written */
+#define BL2_IO_EVT_RANGE             4 /* DMA address outside the legal range and the window, DECERR */
+#define BL2_IO_EVT_LINE_FAIL         5 /* DMA line failed: reject limit, memory error or poison */
 
 /* I/O EVENT SYNDROME */
 #define BL2_IO_SYN_ID_LSB            0 /* 8 bits, AXI ID */
-#define BL2_IO_SYN_LEN_LSB           8 /* 8 bits, burst length field */
+#define BL2_IO_SYN_LEN_LSB           8 /* 8 bits, AxLEN of a burst shape event */
 
 /* LOCAL FETCH TRACKER EVENT CODES */
 #define BL2_LFC_EVT_FABRIC           1 /* request needs the fabric in a build without it, answered ERROR */

@@ -170,11 +170,12 @@ localparam integer BL2_HOME_SYN_RESP_LSB    = 8;   // 2 bits, AXI response
 // I/O EVENT CODES
 localparam [7:0] BL2_IO_EVT_RD_SHAPE        = 8'd1;  // DMA read burst that is not whole aligned lines
 localparam [7:0] BL2_IO_EVT_WR_SHAPE        = 8'd2;  // DMA write burst that is not whole aligned lines
-localparam [7:0] BL2_IO_EVT_WR_STRB         = 8'd3;  // DMA write line with a partial strobe, line not written
+localparam [7:0] BL2_IO_EVT_RANGE           = 8'd4;  // DMA address outside the legal range and the window, DECERR
+localparam [7:0] BL2_IO_EVT_LINE_FAIL       = 8'd5;  // DMA line failed: reject limit, memory error or poison
 
 // I/O EVENT SYNDROME
 localparam integer BL2_IO_SYN_ID_LSB        = 0;   // 8 bits, AXI ID
-localparam integer BL2_IO_SYN_LEN_LSB       = 8;   // 8 bits, burst length field
+localparam integer BL2_IO_SYN_LEN_LSB       = 8;   // 8 bits, AxLEN of a burst shape event
 
 // LOCAL FETCH TRACKER EVENT CODES
 localparam [7:0] BL2_LFC_EVT_FABRIC         = 8'd1;  // request needs the fabric in a build without it, answered ERROR
