@@ -1702,7 +1702,7 @@ Error codes
 
 Codes are numbered per unit. Events marked fatal set ``INT_STATUS.FATAL``, the others set
 ``INT_STATUS.ERROR``. The register headers and the pass include file hold the codes of the units
-built so far. The codes of the requester, snooper and link below must be added to the register
+built so far. The codes of the requester and snooper below must be added to the register
 headers in the same form when those units land. The RAS unit (11) logs no events of its own.
 
 .. list-table::
@@ -1859,16 +1859,71 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - link
      - 6
      - link down (fatal when unplanned)
+   * - link
+     - 7
+     - ``INIT`` from a die other than the configured neighbour
 
 I/O code 3 is reserved.
 
-Syndromes: the core interface puts the command in [3:0] (the XI id in [5:0] for
-acknowledgments), the tag in [9:4], the core in [13:10], and sets [15] when no ``ERROR`` response
-was sent. The home and I/O units put the AXI ID in [7:0], and the home adds the AXI response in
-[9:8]. Data and tag errors carry the SECDED syndrome. Fabric and link events carry the link in [1:0]
-and the remote die in [3:2]. Link events add the region in [4] (1 for region 2) and in [15:8]
-the message number, or for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or
-disable).
+The syndrome layout depends on the unit and code. Bits not listed read 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - unit
+     - codes
+     - syndrome
+   * - cif
+     - 1 to 7, 10
+     - [3:0] command, [9:4] tag, [13:10] core, [15] set when no ``ERROR`` response was sent
+   * - cif
+     - 8, 9
+     - [5:0] XI id, [13:10] core, [15] as above
+   * - pipe
+     - 0x12
+     - 0
+   * - dir
+     - 0x10, 0x11
+     - [7:0] SECDED syndrome of the entry, [15:12] its way
+   * - data
+     - 0x20, 0x21
+     - [7:0] SECDED syndrome of the lowest failing 8-byte word of the beat, [11:8] failing words
+       of the beat (bit ``i`` for beat bytes ``8i`` to ``8i+7``)
+   * - lfc
+     - 1
+     - [5:0] tracker, [11:6] tag, [15:12] core
+   * - lfc
+     - 2
+     - [15:12] core
+   * - xi
+     - 1, 2
+     - [3:0] XI slot, [15:12] core
+   * - home
+     - 1 to 6
+     - [7:0] AXI ID, [9:8] AXI response (0 for a time-out)
+   * - home
+     - 7
+     - [3:0] cast-out tracker
+   * - io
+     - all
+     - [7:0] AXI ID, and for codes 1 and 2 the burst's ``AxLEN`` in [15:8]
+   * - freq, fsnp
+     - all
+     - [1:0] link, [3:2] remote die
+   * - link
+     - 1 to 6
+     - [1:0] link, [3:2] remote die, [4] region (1 for region 2), [15:8] the message number, or
+       for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or disable)
+   * - link
+     - 7
+     - [1:0] link, [3:2] configured neighbour, [9:8] die id carried by the ``INIT`` flit
+
+A pipeline pass logs at most one event of the pipe and directory units. An uncorrectable entry
+goes first, then a store from a core that is not the owner, then a corrected entry, and a
+directory event names the lowest failing way. The pipe, directory, local fetch (code 1) and XI
+(code 1) events carry the line address with offset 0. Data events carry the line address with
+``PA[5]`` set for beat 1. Local fetch code 2, XI code 2 and link events carry address 0.
 
 Reset and init
 ==============
