@@ -453,8 +453,39 @@ module tb_ras;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
 
-    // reset values
+    // an access whose setup phase falls inside the reset, as behind the reset synchronizer
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = BL2_REG_ID;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    if (apb_prdata !== 32'h424C3200 || apb_pslverr)
+      fail($sformatf("read set up during reset returned %08h", apb_prdata));
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+
+    // STATUS.INIT_DONE rises in the cycle after init_done, with the port readies
+    @(negedge clk);
     init_done = 1'b1;
+    apb_psel = 1'b1;
+    apb_paddr = BL2_REG_STATUS;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    if (apb_prdata[0] !== 1'b0) fail("STATUS.INIT_DONE set in the cycle the sweep reported its end");
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+
+    // reset values
     lnk_up = 3'b101;
     check_all_registers("reset value");
 
@@ -493,6 +524,19 @@ module tb_ras;
     write_reg(12'h0B0, 32'hFFFF_FFFF, 4'hF, 1);
     write_reg(BL2_REG_ID, 32'h0, 4'hF, 0);
     check_all_registers("after unmapped accesses");
+
+    // byte offsets inside a register word are undefined addresses
+    for (int b = 1; b < 4; b++) begin
+      read_reg(BL2_REG_ID + b, got, 1);
+      if (got !== 32'd0) fail($sformatf("read %03h returned %08h, expected 0", BL2_REG_ID + b, got));
+      read_reg(BL2_REG_UNIT_CNT + 4 * 3 + b, got, 1);
+      if (got !== 32'd0) fail($sformatf("read %03h returned %08h, expected 0", BL2_REG_UNIT_CNT + 12 + b, got));
+      write_reg(BL2_REG_CTRL + b, 32'hFFFF_FFFF, 4'hF, 1);
+      write_reg(BL2_REG_TO_XI + b, 32'h0000_0123, 4'hF, 1);
+      write_reg(BL2_REG_FENCE + b, 32'hFFFF_FFFF, 4'hF, 1);
+      write_reg(BL2_REG_UNIT_CNT + 4 * 3 + b, 32'h0000_0077, 4'hF, 1);
+    end
+    check_all_registers("after accesses inside register words");
 
     // partition clear is a pulse and reads back as zero
     clr_pulses = 0;
