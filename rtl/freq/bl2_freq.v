@@ -28,6 +28,7 @@ module bl2_freq #(
     freq_go_valid,
     freq_go_trk,
     freq_go_fill,
+    freq_go_data,
     freq_rej_valid,
     freq_rej_trk,
     freq_rej_kind,
@@ -109,6 +110,7 @@ module bl2_freq #(
   output reg freq_go_valid;
   output reg [TRK_W-1:0] freq_go_trk;
   output reg [2:0] freq_go_fill;
+  output reg freq_go_data;
   output reg freq_rej_valid;
   output reg [TRK_W-1:0] freq_rej_trk;
   output reg [1:0] freq_rej_kind;
@@ -219,6 +221,8 @@ module bl2_freq #(
   reg [LIM_W-1:0] rej_count_q[0:NTRK-1];
   reg [LIM_W-1:0] backoff_q[0:NTRK-1];
   reg [2:0] fill_q[0:NTRK-1];  // fill kind after a non-reject combine
+  reg fab_data_q[0:NTRK-1];  // the line comes over the fabric
+  reg data_got_q[0:NTRK-1];  // both beats already in the LFC buffer
 
   // HOME OF A LINE
   function [1:0] home_of;
@@ -372,7 +376,12 @@ module bl2_freq #(
       wire dq_full;
       wire [$clog2(DQ_DEPTH+1)-1:0] dq_count;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire tag_ok = rx_match[gl] && data_wait_q[rx_trk[gl]];
+      // An IM die sends its data ahead of the combined response, after its partial response on
+      // the same link.
+      wire [2:0] pr_here = pr_code_q[rx_trk[gl]][gl*3+:3];
+      wire early_ok = (state_q[rx_trk[gl]] == Q_PRESP) && pr_valid_q[rx_trk[gl]][gl] &&
+          ((pr_here == PR_IM_HIT_XI) || (pr_here == PR_IM_HIT));
+      wire tag_ok = rx_match[gl] && (data_wait_q[rx_trk[gl]] || early_ok);
 
       bl2_fifo #(
           .DEPTH(DQ_DEPTH),
@@ -579,6 +588,7 @@ module bl2_freq #(
       freq_go_valid <= 1'b0;
       freq_go_trk <= {TRK_W{1'b0}};
       freq_go_fill <= FK_ALONE;
+      freq_go_data <= 1'b0;
       freq_rej_valid <= 1'b0;
       freq_rej_trk <= {TRK_W{1'b0}};
       freq_rej_kind <= FJ_RETRY;
@@ -586,6 +596,7 @@ module bl2_freq #(
       freq_go_valid <= go_any;
       freq_go_trk <= go_pick;
       freq_go_fill <= cr_fill_kind(go_pick);
+      freq_go_data <= fab_data_q[go_pick];
       freq_rej_valid <= rej_any;
       freq_rej_trk <= rej_pick;
       freq_rej_kind <= rej_kind_q[rej_pick];
@@ -690,6 +701,8 @@ module bl2_freq #(
         data_wait_q[t] <= 1'b0;
         fill_wait_q[t] <= 1'b0;
         fill_q[t] <= FK_ALONE;
+        fab_data_q[t] <= 1'b0;
+        data_got_q[t] <= 1'b0;
         rej_kind_q[t] <= FJ_RETRY;
         rej_count_q[t] <= {LIM_W{1'b0}};
         backoff_q[t] <= {LIM_W{1'b0}};
@@ -715,6 +728,7 @@ module bl2_freq #(
         lost_q[bcast_pick] <= 1'b0;
         abort_q[bcast_pick] <= 1'b0;
         ro_xi_q[bcast_pick] <= {LW{1'b0}};
+        data_got_q[bcast_pick] <= 1'b0;
       end
 
       // conflict rule 3 at this die's snooper
@@ -753,14 +767,19 @@ module bl2_freq #(
           else rej_kind_q[cb] <= FJ_RETRY;
         end else begin
           state_q[cb] <= Q_OWNED;
-          data_wait_q[cb] <= (cb_dsrc == DSRC_IM_DIE) ||
+          fab_data_q[cb] <= (cb_dsrc == DSRC_IM_DIE) || ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
+          data_wait_q[cb] <= ((cb_dsrc == DSRC_IM_DIE) && !data_got_q[cb] &&
+                              !(dat_busy && dat_beat && (dat_trk == cb))) ||
               ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
           fill_wait_q[cb] <= 1'b1;
         end
       end
 
       // data written into the LFC buffer
-      if (dat_busy && dat_beat) data_wait_q[dat_trk] <= 1'b0;
+      if (dat_busy && dat_beat) begin
+        data_wait_q[dat_trk] <= 1'b0;
+        data_got_q[dat_trk] <= 1'b1;
+      end
 
       // LFC told
       if (go_any) go_wait_q[go_pick] <= 1'b0;

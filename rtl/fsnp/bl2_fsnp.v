@@ -1,5 +1,6 @@
 // Snooper of one slice: snoop queue, snoop trackers, partial and final responses, home data
 module bl2_fsnp #(
+    parameter integer CORES = 16,
     parameter integer LINKS = 3,
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
@@ -13,13 +14,38 @@ module bl2_fsnp #(
     fsnp_pass_trk,
     fsnp_pass_type,
     fsnp_pass_line,
+    fsnp_pass_way,
+    fsnp_pass_xi_vec,
+    fsnp_pass_xi_kind,
+    fsnp_pass_status,
     pipe_snp_ready,
     pipe_res_valid,
     pipe_res_class,
     pipe_res_trk,
     pipe_res_code,
+    pipe_res_way,
     pipe_res_state,
+    pipe_res_vec,
     pipe_res_home_local,
+    pipe_dat_valid,
+    pipe_dat_class,
+    pipe_dat_trk,
+    pipe_dat_beat,
+    pipe_dat_data,
+    pipe_dat_poison,
+    fsnp_act_valid,
+    fsnp_act_line,
+    fsnp_pin_valid,
+    fsnp_pin_way,
+    fsnp_xi_valid,
+    xi_job_ready_snp,
+    fsnp_xi_trk,
+    fsnp_xi_vec,
+    fsnp_xi_kind,
+    fsnp_xi_line,
+    xi_done_valid,
+    xi_done_class,
+    xi_done_trk,
     freq_hold_valid,
     freq_hold_open,
     freq_hold_line,
@@ -58,6 +84,7 @@ module bl2_fsnp #(
 );
 
   `include "bl2_defs.vh"
+  `include "bl2_cmd.vh"
   `include "bl2_dir_state.vh"
   `include "bl2_fabric.vh"
   `include "bl2_pass.vh"
@@ -79,13 +106,24 @@ module bl2_fsnp #(
   localparam [7:0] ROOM_MAX = ROOM_MAX_WORD[7:0];
 
   // SNOOP TRACKER STATES
-  localparam [2:0] T_FREE = 3'd0;
-  localparam [2:0] T_WAIT = 3'd1;  // combined response outstanding
-  localparam [2:0] T_READ = 3'd2;  // memory read to issue
-  localparam [2:0] T_MEM = 3'd3;  // memory beats arriving
-  localparam [2:0] T_DTAG = 3'd4;
-  localparam [2:0] T_DATA = 3'd5;
-  localparam [2:0] T_FRESP = 3'd6;
+  localparam [3:0] T_FREE = 4'd0;
+  localparam [3:0] T_WAIT = 4'd1;  // combined response outstanding
+  localparam [3:0] T_READ = 4'd2;  // memory read to issue
+  localparam [3:0] T_MEM = 4'd3;  // memory or array beats arriving
+  localparam [3:0] T_DTAG = 4'd4;
+  localparam [3:0] T_DATA = 4'd5;
+  localparam [3:0] T_FRESP = 4'd6;
+  localparam [3:0] T_XI = 4'd7;  // XI job to post
+  localparam [3:0] T_XI_WAIT = 4'd8;
+  localparam [3:0] T_DIRECT = 4'd9;  // bank read of the IM line to issue
+  localparam [3:0] T_APPLY = 4'd10;  // apply pass to issue
+  localparam [3:0] T_APPLY_WAIT = 4'd11;
+
+  // SNOOP TRACKER ROLES
+  localparam [1:0] ROLE_HOME = 2'd0;  // owes memory data
+  localparam [1:0] ROLE_IM = 2'd1;  // sources its IM line
+  localparam [1:0] ROLE_RO = 2'd2;  // gives up a read-only copy to an exclusive request
+  localparam [5:0] XI_TRK_BASE = 6'd16;  // XI jobs share the I/O job port above its trackers
 
   input wire clk;
   input wire rst_n;
@@ -94,6 +132,10 @@ module bl2_fsnp #(
   output wire [BL2_TRK_ID_W-1:0] fsnp_pass_trk;
   output wire [3:0] fsnp_pass_type;
   output wire [BL2_LINE_W-1:0] fsnp_pass_line;
+  output wire [3:0] fsnp_pass_way;
+  output wire [CORES-1:0] fsnp_pass_xi_vec;
+  output wire fsnp_pass_xi_kind;
+  output wire [2:0] fsnp_pass_status;
   input wire pipe_snp_ready;
   input wire pipe_res_valid;
   input wire [2:0] pipe_res_class;
@@ -101,8 +143,31 @@ module bl2_fsnp #(
   input wire [BL2_TRK_ID_W-1:0] pipe_res_trk;  // queue passes carry their flight slot only
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [3:0] pipe_res_code;
+  input wire [3:0] pipe_res_way;
   input wire [BL2_STATE_W-1:0] pipe_res_state;
+  input wire [CORES-1:0] pipe_res_vec;
   input wire pipe_res_home_local;
+  input wire pipe_dat_valid;
+  input wire [2:0] pipe_dat_class;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BL2_TRK_ID_W-1:0] pipe_dat_trk;  // a direct read uses its tracker's slot
+  input wire [BL2_TRK_ID_W-1:0] xi_done_trk;  // snoop jobs are numbered from 16
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire pipe_dat_beat;
+  input wire [BL2_BEAT_W-1:0] pipe_dat_data;
+  input wire pipe_dat_poison;
+  output wire [SNP_TRK-1:0] fsnp_act_valid;
+  output wire [SNP_TRK*BL2_LINE_W-1:0] fsnp_act_line;
+  output wire [SNP_TRK-1:0] fsnp_pin_valid;
+  output wire [SNP_TRK*4-1:0] fsnp_pin_way;
+  output wire fsnp_xi_valid;
+  input wire xi_job_ready_snp;
+  output wire [BL2_TRK_ID_W-1:0] fsnp_xi_trk;
+  output wire [CORES-1:0] fsnp_xi_vec;
+  output wire fsnp_xi_kind;
+  output wire [BL2_LINE_W-1:0] fsnp_xi_line;
+  input wire xi_done_valid;
+  input wire [2:0] xi_done_class;
   input wire [NREQ-1:0] freq_hold_valid;
   input wire [NREQ-1:0] freq_hold_open;
   input wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
@@ -260,15 +325,20 @@ module bl2_fsnp #(
   reg [SQ_W-1:0] flight_q[0:FLIGHT-1];
   reg [FL_W-1:0] flight_ptr_q;
   wire all_room = (out_room == {LW{1'b1}});
-  wire queue_pass = !sq_empty && all_room;
+  wire trk_pass;
+  wire [ST_W-1:0] tp_idx;
+  wire [3:0] tp_type;
+  wire queue_pass = !sq_empty && all_room && !trk_pass;
   wire queue_grant = queue_pass && pipe_snp_ready;
+  wire trk_grant = trk_pass && pipe_snp_ready;
   wire res_queue = pipe_res_valid && (pipe_res_class == PC_SNOOP) && pipe_res_trk[5];
+  wire res_trk = pipe_res_valid && (pipe_res_class == PC_SNOOP) && !pipe_res_trk[5];
 
   assign sq_pop = queue_grant;
-  assign fsnp_pass_valid = queue_pass;
-  assign fsnp_pass_trk = QUEUE_TRK_BASE | {3'd0, flight_ptr_q};
-  assign fsnp_pass_type = PT_SNOOP;
-  assign fsnp_pass_line = sq_head[BL2_LINE_W-1:0];
+  assign fsnp_pass_valid = queue_pass || trk_pass;
+  assign fsnp_pass_trk = trk_pass ? {{(BL2_TRK_ID_W - ST_W) {1'b0}}, tp_idx} :
+      (QUEUE_TRK_BASE | {3'd0, flight_ptr_q});
+  assign fsnp_pass_type = trk_pass ? tp_type : PT_SNOOP;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,7 +355,15 @@ module bl2_fsnp #(
   end
 
   // SNOOP TRACKER STATE
-  reg [2:0] tst_q[0:SNP_TRK-1];
+  reg [3:0] tst_q[0:SNP_TRK-1];
+  reg [1:0] t_role_q[0:SNP_TRK-1];
+  reg [2:0] t_cmd_q[0:SNP_TRK-1];
+  reg [3:0] t_way_q[0:SNP_TRK-1];
+  reg [CORES-1:0] t_xi_vec_q[0:SNP_TRK-1];
+  reg t_xi_kind_q[0:SNP_TRK-1];
+  reg t_lc_q[0:SNP_TRK-1];  // CEX took the line from an LC owner
+  reg t_cr_q[0:SNP_TRK-1];  // combined response received
+  reg [2:0] t_apply_q[0:SNP_TRK-1];
   reg [1:0] t_link_q[0:SNP_TRK-1];
   reg [FB_RTAG_W-1:0] t_rtag_q[0:SNP_TRK-1];
   reg [FB_SEQ_W-1:0] t_seq_q[0:SNP_TRK-1];
@@ -338,13 +416,19 @@ module bl2_fsnp #(
     end
   end
 
-  // Conflict rule 4 at the home: memory data owed for the line.
+  // Conflict rule 4 at the home: memory data owed for the line. A tracker that sources or gives
+  // up the line holds it under rule 1.
   reg home_owes;
+  reg line_held;
 
   always @* begin
     home_owes = 1'b0;
+    line_held = 1'b0;
     for (i = 0; i < SNP_TRK; i = i + 1) begin
-      if ((tst_q[i] != T_FREE) && t_home_q[i] && (t_line_q[i] == res_line)) home_owes = 1'b1;
+      if ((tst_q[i] != T_FREE) && (t_line_q[i] == res_line)) begin
+        if (t_role_q[i] == ROLE_HOME) home_owes = 1'b1;
+        else line_held = 1'b1;
+      end
     end
   end
 
@@ -354,12 +438,29 @@ module bl2_fsnp #(
   reg [2:0] answer;
   reg need_trk;
   reg mark_lost;
+  reg [1:0] role;
+  reg [CORES-1:0] xi_vec;
+  reg xi_kind;
+  reg [RF_W-1:0] answer_flags;
+  wire res_cx = (pipe_res_state == DS_IM_CX) || (pipe_res_state == DS_IM_CX_CH) ||
+      (pipe_res_state == DS_IM_CX_LC);
+  wire res_im = res_cx || (pipe_res_state == DS_IM_RO) || (pipe_res_state == DS_IM_RO_CH) ||
+      (pipe_res_state == DS_IM_MC_RO) || (pipe_res_state == DS_IM_MC_RO_CH) ||
+      (pipe_res_state == DS_IM_EX) || (pipe_res_state == DS_IM_EX_CH);
+  wire res_ch = (pipe_res_state == DS_IM_RO_CH) || (pipe_res_state == DS_IM_MC_RO_CH) ||
+      (pipe_res_state == DS_IM_EX_CH) || (pipe_res_state == DS_IM_CX_CH) ||
+      (pipe_res_state == DS_IM_CX_LC);
+  wire res_any_vec = (pipe_res_vec != {CORES{1'b0}});
 
   always @* begin
     answer = PR_IM_REJ;
     need_trk = 1'b0;
     mark_lost = 1'b0;
-    if ((pipe_res_code == RC_CONFLICT) || hold_owned || (hold_open && mine_first)) begin
+    role = ROLE_HOME;
+    xi_vec = {CORES{1'b0}};
+    xi_kind = XI_INV;
+    answer_flags = {RF_W{1'b0}};
+    if ((pipe_res_code == RC_CONFLICT) || hold_owned || (hold_open && mine_first) || line_held) begin
       answer = PR_IM_REJ;
     end else if (pipe_res_home_local && home_owes) begin
       answer = PR_MM_REJ;
@@ -371,9 +472,30 @@ module bl2_fsnp #(
       end else if ((pipe_res_state == DS_MC_RO) && !res_excl) begin
         answer = PR_RO_HIT;
         need_trk = pipe_res_home_local;
+      end else if (pipe_res_state == DS_MC_RO) begin
+        // An exclusive request takes every read-only copy away.
+        answer = res_any_vec ? PR_RO_HIT_XI : PR_RO_HIT;
+        need_trk = 1'b1;
+        role = ROLE_RO;
+        xi_vec = pipe_res_vec;
+      end else if (res_im && (res_cmd != FC_IO_READ)) begin
+        need_trk = 1'b1;
+        role = ROLE_IM;
+        answer_flags[RF_CH] = res_ch;
+        if (res_excl && res_any_vec) begin
+          xi_vec = pipe_res_vec;
+        end else if (res_cx) begin
+          // A CEX on an LC owner takes the line away, any other read demotes the owner.
+          xi_vec = pipe_res_vec;
+          if ((res_cmd == FC_READ_CEX) && (pipe_res_state == DS_IM_CX_LC)) begin
+            answer_flags[RF_LC] = 1'b1;
+          end else begin
+            xi_kind = XI_DEMOTE;
+          end
+        end
+        answer = (xi_vec != {CORES{1'b0}}) ? PR_IM_HIT_XI : PR_IM_HIT;
       end else begin
-        // Hits that need an XI, data or an invalidation are not served by this build and are
-        // answered IM Reject, which the requester retries until its reject limit.
+        // DMA reads of a remote master and I/O locks are not served by this build.
         answer = PR_IM_REJ;
       end
       if (need_trk && (t_free == {SNP_TRK{1'b0}})) begin
@@ -394,6 +516,7 @@ module bl2_fsnp #(
     presp_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = res_line[FB_LOW_ADR_W-1:0];
     presp_payload[B2_SRC_LSB+:2] = die_id;
     presp_payload[B2_CODE_LSB+:4] = {1'b0, answer};
+    presp_payload[B2_FLAG_LSB+:RF_W] = answer_flags;
     presp_payload[B2_FLAG_LSB+3] = !need_trk;
   end
 
@@ -448,7 +571,7 @@ module bl2_fsnp #(
   always @* begin
     cr_idx = {ST_W{1'b0}};
     for (i = 0; i < SNP_TRK; i = i + 1) begin
-      cr_match[i] = cr_take && (tst_q[i] == T_WAIT) && (t_link_q[i] == cr_link) &&
+      cr_match[i] = cr_take && (tst_q[i] != T_FREE) && !t_cr_q[i] && (t_link_q[i] == cr_link) &&
           (t_rtag_q[i] == cr_msg[B2_RTAG_LSB+:FB_RTAG_W]) && (t_seq_q[i] == cr_msg[B2_SEQ_LSB+:FB_SEQ_W]);
       if (cr_match[i]) cr_idx = i[ST_W-1:0];
     end
@@ -466,8 +589,21 @@ module bl2_fsnp #(
 
   wire cr_hit = (cr_match != {SNP_TRK{1'b0}});
   wire cr_stray = cr_take && !cr_hit && !cr_notice;
-  wire cr_reads = (cr_dsrc == DSRC_MEMORY) && (cr_ddie == die_id) && t_home_q[cr_idx] &&
-      (cr_code != CR_ABORT) && (cr_code != CR_IM_REJ) && (cr_code != CR_MM_REJ);
+  wire cr_reject = (cr_code == CR_ABORT) || (cr_code == CR_IM_REJ) || (cr_code == CR_MM_REJ);
+  wire cr_reads = (cr_dsrc == DSRC_MEMORY) && (cr_ddie == die_id) && t_home_q[cr_idx] && !cr_reject;
+
+  // What the apply pass writes, from the combined response and the snooped command.
+  reg [2:0] cr_apply;
+
+  always @* begin
+    cr_apply = AK_KEEP;
+    if (!cr_reject) begin
+      if (t_role_q[cr_idx] == ROLE_RO) cr_apply = AK_INV;
+      else if ((t_cmd_q[cr_idx] == FC_READ_EX) || (t_cmd_q[cr_idx] == FC_IO_WRITE) || t_lc_q[cr_idx])
+        cr_apply = AK_INV;
+      else cr_apply = AK_SHARE;
+    end
+  end
 
   // MEMORY READS
   reg [READS-1:0] slot_busy_q;
@@ -492,6 +628,73 @@ module bl2_fsnp #(
 
   wire [RS_W-1:0] free_slot = rd_idx[RS_W-1:0];
 
+  // TRACKER PASSES
+  // A direct read takes its slot like a memory read, in a cycle with no memory read issued.
+  reg [ST_W-1:0] tp_pick;
+  reg tp_any;
+
+  always @* begin
+    tp_pick = {ST_W{1'b0}};
+    tp_any = 1'b0;
+    for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+      if (((tst_q[i] == T_DIRECT) && !slot_busy_q[i%READS] && !rd_any) || (tst_q[i] == T_APPLY)) begin
+        tp_pick = i[ST_W-1:0];
+        tp_any = 1'b1;
+      end
+    end
+  end
+
+  assign trk_pass = tp_any;
+  assign tp_idx = tp_pick;
+  assign tp_type = (tst_q[tp_pick] == T_APPLY) ? PT_SNP_APPLY : PT_DIRECT_RD;
+  assign fsnp_pass_line = trk_pass ? t_line_q[tp_pick] : sq_head[BL2_LINE_W-1:0];
+  assign fsnp_pass_way = t_way_q[tp_pick];
+  assign fsnp_pass_xi_vec = t_xi_vec_q[tp_pick];
+  assign fsnp_pass_xi_kind = t_xi_kind_q[tp_pick];
+  assign fsnp_pass_status = t_apply_q[tp_pick];
+  wire direct_grant = trk_grant && (tp_type == PT_DIRECT_RD);
+  wire apply_grant = trk_grant && (tp_type == PT_SNP_APPLY);
+
+  // XI JOBS
+  reg [ST_W-1:0] xi_pick;
+  reg xi_any;
+
+  always @* begin
+    xi_pick = {ST_W{1'b0}};
+    xi_any = 1'b0;
+    for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+      if (tst_q[i] == T_XI) begin
+        xi_pick = i[ST_W-1:0];
+        xi_any = 1'b1;
+      end
+    end
+  end
+
+  assign fsnp_xi_valid = xi_any;
+  assign fsnp_xi_trk = XI_TRK_BASE | {{(BL2_TRK_ID_W - ST_W) {1'b0}}, xi_pick};
+  assign fsnp_xi_vec = t_xi_vec_q[xi_pick];
+  assign fsnp_xi_kind = t_xi_kind_q[xi_pick];
+  assign fsnp_xi_line = t_line_q[xi_pick];
+  wire xi_fire = xi_any && xi_job_ready_snp;
+  wire xi_done_mine = xi_done_valid && (xi_done_class == PC_IO) && xi_done_trk[4];
+  wire [ST_W-1:0] xi_done_idx = xi_done_trk[ST_W-1:0];
+
+  // ARRAY DATA OF A DIRECT READ
+  wire dat_mine = pipe_dat_valid && (pipe_dat_class == PC_SNOOP);
+  wire [RS_W-1:0] dat_slot = pipe_dat_trk[RS_W-1:0];
+  wire [1:0] dat_beats = slot_beats_q[dat_slot] | (pipe_dat_beat ? 2'b10 : 2'b01);
+
+  // TRACKER LINES FOR THE PIPELINE COMPARE
+  genvar gt;
+  generate
+    for (gt = 0; gt < SNP_TRK; gt = gt + 1) begin : g_act
+      assign fsnp_act_valid[gt] = (tst_q[gt] != T_FREE) && (t_role_q[gt] != ROLE_HOME);
+      assign fsnp_act_line[gt*BL2_LINE_W+:BL2_LINE_W] = t_line_q[gt];
+      assign fsnp_pin_valid[gt] = fsnp_act_valid[gt];
+      assign fsnp_pin_way[gt*4+:4] = t_way_q[gt];
+    end
+  endgenerate
+
   assign fsnp_rd_valid = rd_any;
   assign fsnp_rd_slot = free_slot;
   assign fsnp_rd_line = t_line_q[rd_idx];
@@ -501,8 +704,11 @@ module bl2_fsnp #(
   wire [RS_W-1:0] rdat_slot = home_rdat_trk[RS_W-1:0];
   wire [1:0] rdat_beats = slot_beats_q[rdat_slot] | (home_rdat_beat ? 2'b10 : 2'b01);
 
+  // Memory returns and direct reads never write one slot together, because a slot serves one
+  // tracker at a time.
   always @(posedge clk) begin
     if (rdat_mine) slot_data_q[{rdat_slot, home_rdat_beat}] <= home_rdat_data;
+    if (dat_mine) slot_data_q[{dat_slot, pipe_dat_beat}] <= pipe_dat_data;
   end
 
   // TRACKER MESSAGES
@@ -621,6 +827,14 @@ module bl2_fsnp #(
         t_line_q[i] <= {BL2_LINE_W{1'b0}};
         t_home_q[i] <= 1'b0;
         t_slot_q[i] <= {RS_W{1'b0}};
+        t_role_q[i] <= ROLE_HOME;
+        t_cmd_q[i] <= FC_READ_RO;
+        t_way_q[i] <= 4'd0;
+        t_xi_vec_q[i] <= {CORES{1'b0}};
+        t_xi_kind_q[i] <= XI_INV;
+        t_lc_q[i] <= 1'b0;
+        t_cr_q[i] <= 1'b0;
+        t_apply_q[i] <= AK_KEEP;
       end
       for (i = 0; i < READS; i = i + 1) begin
         slot_trk_q[i] <= {ST_W{1'b0}};
@@ -633,15 +847,58 @@ module bl2_fsnp #(
       stray_q_payload <= {R2_PAY_W{1'b0}};
     end else begin
       if (take_trk) begin
-        tst_q[free_idx] <= T_WAIT;
+        if (xi_vec != {CORES{1'b0}}) tst_q[free_idx] <= T_XI;
+        else if (role == ROLE_IM) tst_q[free_idx] <= T_DIRECT;
+        else tst_q[free_idx] <= T_WAIT;
         t_link_q[free_idx] <= res_link;
         t_rtag_q[free_idx] <= res_rtag;
         t_seq_q[free_idx] <= res_seq;
         t_line_q[free_idx] <= res_line;
         t_home_q[free_idx] <= pipe_res_home_local;
+        t_role_q[free_idx] <= role;
+        t_cmd_q[free_idx] <= res_cmd;
+        t_way_q[free_idx] <= pipe_res_way;
+        t_xi_vec_q[free_idx] <= xi_vec;
+        t_xi_kind_q[free_idx] <= xi_kind;
+        t_lc_q[free_idx] <= answer_flags[RF_LC];
+        t_cr_q[free_idx] <= 1'b0;
+        t_apply_q[free_idx] <= AK_KEEP;
       end
 
-      if (cr_hit && !cr_notice) tst_q[cr_idx] <= cr_reads ? T_READ : T_FRESP;
+      // A combined response may come while the tracker still sends XIs or data. It is kept and
+      // acted on when the tracker is back to waiting.
+      if (cr_hit && !cr_notice) begin
+        t_cr_q[cr_idx] <= 1'b1;
+        t_apply_q[cr_idx] <= cr_apply;
+        if (tst_q[cr_idx] == T_WAIT) begin
+          if (cr_reads) tst_q[cr_idx] <= T_READ;
+          else if (t_role_q[cr_idx] != ROLE_HOME) tst_q[cr_idx] <= T_APPLY;
+          else tst_q[cr_idx] <= T_FRESP;
+        end
+      end
+
+      if (xi_fire) tst_q[xi_pick] <= T_XI_WAIT;
+      if (xi_done_mine && (tst_q[xi_done_idx] == T_XI_WAIT)) begin
+        if (t_role_q[xi_done_idx] == ROLE_IM) tst_q[xi_done_idx] <= T_DIRECT;
+        else tst_q[xi_done_idx] <= t_cr_q[xi_done_idx] ? T_APPLY : T_WAIT;
+      end
+
+      if (direct_grant) begin
+        tst_q[tp_pick] <= T_MEM;
+        t_slot_q[tp_pick] <= tp_pick[RS_W-1:0];
+        slot_busy_q[tp_pick[RS_W-1:0]] <= 1'b1;
+        slot_trk_q[tp_pick[RS_W-1:0]] <= tp_pick;
+        slot_beats_q[tp_pick[RS_W-1:0]] <= 2'b00;
+        slot_poison_q[tp_pick[RS_W-1:0]] <= 1'b0;
+      end
+      if (apply_grant) tst_q[tp_pick] <= T_APPLY_WAIT;
+      if (res_trk && (tst_q[pipe_res_trk[ST_W-1:0]] == T_APPLY_WAIT)) tst_q[pipe_res_trk[ST_W-1:0]] <= T_FRESP;
+
+      if (dat_mine) begin
+        slot_beats_q[dat_slot] <= dat_beats;
+        if (pipe_dat_poison) slot_poison_q[dat_slot] <= 1'b1;
+        if (dat_beats == 2'b11) tst_q[slot_trk_q[dat_slot]] <= T_DTAG;
+      end
 
       if (cr_stray) begin
         stray_q <= 1'b1;
@@ -670,7 +927,10 @@ module bl2_fsnp #(
 
       for (l = 0; l < LW; l = l + 1) begin
         if (tx_last[l]) begin
-          tst_q[tx_trk_q[l]] <= T_FRESP;
+          if (t_role_q[tx_trk_q[l]] == ROLE_HOME) tst_q[tx_trk_q[l]] <= T_FRESP;
+          else if (t_cr_q[tx_trk_q[l]] || (cr_hit && !cr_notice && (cr_idx == tx_trk_q[l])))
+            tst_q[tx_trk_q[l]] <= T_APPLY;
+          else tst_q[tx_trk_q[l]] <= T_WAIT;
           slot_busy_q[t_slot_q[tx_trk_q[l]]] <= 1'b0;
         end
       end

@@ -60,3 +60,8 @@ localparam [2:0] FK_SHARED    = 3'd1;                // RO Hit: MC_RO, or IM_CX 
 localparam [2:0] FK_MASTER    = 3'd2;                // IM Hit: IM_MC_RO, or IM_CX
 localparam [2:0] FK_MASTER_CH = 3'd3;                // IM Hit with CH: IM_MC_RO_CH, or IM_CX_CH
 localparam [2:0] FK_CEX_LC    = 3'd4;                // CEX on an LC owner: IM_CX_CH, granted exclusive
+
+// SNOOP APPLY KINDS, carried in the status field of a snoop tracker's apply pass
+localparam [2:0] AK_KEEP  = 3'd0;                    // reject or no change: only the XI effect is written
+localparam [2:0] AK_SHARE = 3'd1;                    // old master keeps a read-only copy: MC_RO
+localparam [2:0] AK_INV   = 3'd2;                    // copy given up: INV

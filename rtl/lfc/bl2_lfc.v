@@ -86,6 +86,7 @@ module bl2_lfc #(
     home_rdat_beat,
     home_rdat_data,
     home_rdat_poison,
+    home_rdat_fab,
     lfc_act_valid,
     lfc_act_line,
     lfc_vic_valid,
@@ -106,6 +107,7 @@ module bl2_lfc #(
     freq_go_valid,
     freq_go_trk,
     freq_go_fill,
+    freq_go_data,
     freq_rej_valid,
     freq_rej_trk,
     freq_rej_kind,
@@ -210,6 +212,7 @@ module bl2_lfc #(
   input wire home_rdat_beat;
   input wire [BL2_BEAT_W-1:0] home_rdat_data;
   input wire home_rdat_poison;
+  input wire home_rdat_fab;  // the return carries fabric data for the tracker
   output wire [LFC_TRK-1:0] lfc_act_valid;
   output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
   output wire [LFC_TRK-1:0] lfc_vic_valid;
@@ -230,6 +233,7 @@ module bl2_lfc #(
   input wire freq_go_valid;
   input wire [BL2_TRK_ID_W-1:0] freq_go_trk;
   input wire [2:0] freq_go_fill;
+  input wire freq_go_data;
   input wire freq_rej_valid;
   input wire [BL2_TRK_ID_W-1:0] freq_rej_trk;
   input wire [1:0] freq_rej_kind;
@@ -271,6 +275,7 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] fab_req;
   wire [LFC_TRK-1:0] fab_first;
   wire [LFC_TRK-1:0] fab_done;
+  wire [LFC_TRK-1:0] mem_block;
 
   // ADMISSION
   // The fetch head is taken into a free tracker at once and compared against
@@ -712,10 +717,12 @@ module bl2_lfc #(
           .rdat_valid(rdat_mine && (rdat_trk == TRK_ID)),
           .rdat_beat(home_rdat_beat),
           .rdat_poison(home_rdat_poison),
+          .rdat_fab(home_rdat_fab),
           .fab_on(freq_fab_on),
           .res_home_local(pipe_res_home_local),
           .fab_go(freq_go_valid && (freq_go_trk == {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, TRK_ID})),
           .fab_go_fill(freq_go_fill),
+          .fab_go_data(freq_go_data),
           .fab_rej(freq_rej_valid && (freq_rej_trk == {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, TRK_ID})),
           .fab_rej_kind(freq_rej_kind),
           .rsp_seen(rsp_match[gt]),
@@ -750,7 +757,8 @@ module bl2_lfc #(
           .rsp_emitted(rsp_emitted[gt]),
           .fab_req(fab_req[gt]),
           .fab_first(fab_first[gt]),
-          .fab_done(fab_done[gt])
+          .fab_done(fab_done[gt]),
+          .mem_block(mem_block[gt])
       );
     end
   endgenerate
@@ -786,7 +794,7 @@ module bl2_lfc #(
       .LFC_TRK(LFC_TRK)
   ) u_buf (
       .clk(clk),
-      .wr_en(rdat_mine),
+      .wr_en(rdat_mine && (home_rdat_fab || !mem_block[rdat_trk])),
       .wr_trk(rdat_trk),
       .wr_beat(home_rdat_beat),
       .wr_data(home_rdat_data),

@@ -34,10 +34,12 @@ module bl2_lfc_trk #(
     rdat_valid,
     rdat_beat,
     rdat_poison,
+    rdat_fab,
     fab_on,
     res_home_local,
     fab_go,
     fab_go_fill,
+    fab_go_data,
     fab_rej,
     fab_rej_kind,
     rsp_seen,
@@ -72,7 +74,8 @@ module bl2_lfc_trk #(
     rsp_emitted,
     fab_req,
     fab_first,
-    fab_done
+    fab_done,
+    mem_block
 );
 
   `include "bl2_defs.vh"
@@ -128,10 +131,12 @@ module bl2_lfc_trk #(
   input wire rdat_valid;
   input wire rdat_beat;
   input wire rdat_poison;
+  input wire rdat_fab;  // the beat came over the fabric
   input wire fab_on;  // some die is enabled and up, so a miss goes to the fabric
   input wire res_home_local;
   input wire fab_go;  // non-reject combined response, fill may follow its data
   input wire [2:0] fab_go_fill;
+  input wire fab_go_data;  // the line comes over the fabric, not from local memory
   input wire fab_rej;
   input wire [1:0] fab_rej_kind;
   input wire rsp_seen;
@@ -167,6 +172,7 @@ module bl2_lfc_trk #(
   output wire fab_req;
   output wire fab_first;
   output wire fab_done;
+  output wire mem_block;  // a memory beat must not overwrite fabric data
 
   // REQUEST FIELDS
   reg [3:0] core_q;
@@ -210,6 +216,8 @@ module bl2_lfc_trk #(
   reg fab_first_q;
   reg rej_q;
   reg [1:0] rej_kind_q;
+  reg [1:0] fbeats_q;  // fabric beats of this attempt
+  reg src_fab_q;
 
   // RESULT DECODE
   wire res_rsp = (res_code == RC_GRANT) || (res_code == RC_DONE) || (res_code == RC_POISON) ||
@@ -225,8 +233,14 @@ module bl2_lfc_trk #(
   wire vic_xi = res_vic_valid && (res_vic_vec != {CORES{1'b0}});
   wire xi_empty = (res_xi_vec == {CORES{1'b0}});
   // The beat arriving now counts, so the fill is asked for in the cycle after the last beat.
-  wire [1:0] beats_in = rdat_valid ? (rdat_beat ? 2'b10 : 2'b01) : 2'b00;
-  wire fill_ready = ((beats_q | beats_in) == 2'b11) && !rd_need_q && !xi_need_q && !xi_wait_q &&
+  wire [1:0] beats_in = (rdat_valid && !rdat_fab) ? (rdat_beat ? 2'b10 : 2'b01) : 2'b00;
+  wire [1:0] fbeats_in = (rdat_valid && rdat_fab) ? (rdat_beat ? 2'b10 : 2'b01) : 2'b00;
+  // A line from the fabric also waits for a local memory read issued with the broadcast, so that
+  // the read's return never lands in the buffer of the tracker's next request.
+  wire mem_done = !rd_out_q || ((beats_q | beats_in) == 2'b11);
+  wire data_done = src_fab_q ? (((fbeats_q | fbeats_in) == 2'b11) && mem_done) :
+      ((beats_q | beats_in) == 2'b11);
+  wire fill_ready = data_done && !rd_need_q && !xi_need_q && !xi_wait_q &&
       !fab_wait_q && !rej_q && !fab_rej;
   // A rejected attempt waits for a memory read it already issued, so that no beat of it lands
   // in the buffer of the next attempt.
@@ -262,6 +276,8 @@ module bl2_lfc_trk #(
       fab_first_q <= 1'b0;
       rej_q <= 1'b0;
       rej_kind_q <= FJ_RETRY;
+      fbeats_q <= 2'b00;
+      src_fab_q <= 1'b0;
     end else begin
       case (state_q)
 
@@ -364,6 +380,8 @@ module bl2_lfc_trk #(
               rd_need_q <= !rd_bypass && (!fab_on || res_home_local);
               rd_out_q <= rd_bypass;
               beats_q <= 2'b00;
+              fbeats_q <= 2'b00;
+              src_fab_q <= fab_on && !res_home_local;
               poison_q <= 1'b0;
               status_q <= FK_ALONE;
               fab_used_q <= fab_on;
@@ -416,6 +434,7 @@ module bl2_lfc_trk #(
           if (fab_go) begin
             fab_wait_q <= 1'b0;
             status_q <= fab_go_fill;
+            src_fab_q <= fab_go_data;
           end
           if (fab_rej) begin
             rej_q <= 1'b1;
@@ -427,10 +446,16 @@ module bl2_lfc_trk #(
             xi_wait_q <= 1'b1;
           end
           if (xi_cpl) xi_wait_q <= 1'b0;
-          if (rdat_valid) begin
+          if (rdat_valid && !rdat_fab) begin
             if (rdat_beat) beats_q[1] <= 1'b1;
             else beats_q[0] <= 1'b1;
-            if (rdat_poison) poison_q <= 1'b1;
+            if (rdat_poison && !src_fab_q && (fbeats_q == 2'b00)) poison_q <= 1'b1;
+          end
+          if (rdat_valid && rdat_fab) begin
+            fbeats_q <= fbeats_q | fbeats_in;
+            src_fab_q <= 1'b1;
+            // the first fabric beat replaces anything memory wrote
+            poison_q <= (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
           end
           if (fill_ready) state_q <= S_REP;
 
@@ -502,6 +527,7 @@ module bl2_lfc_trk #(
 
   assign fab_req = (state_q == S_PASS) && res_valid && miss_fab;
   assign fab_first = fab_first_q;
+  assign mem_block = src_fab_q || (fbeats_q != 2'b00);
   // The requester keeps the line until the fill has written the directory, or until a fill
   // that lost its victim way goes back to a lookup.
   assign fab_done = (state_q == S_PASS) && res_valid && fab_used_q && (type_q == PT_FILL) &&

@@ -6,6 +6,7 @@ module bl2_pipe #(
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
     parameter integer CO_TRK = 16,
+    parameter integer SNP_TRK = 16,
     parameter integer SLICES = 4,
     parameter integer SLICE_ID = 0,
     parameter integer FABRIC = 1,
@@ -60,6 +61,10 @@ module bl2_pipe #(
     fsnp_pass_trk,
     fsnp_pass_type,
     fsnp_pass_line,
+    fsnp_pass_way,
+    fsnp_pass_xi_vec,
+    fsnp_pass_xi_kind,
+    fsnp_pass_status,
     pipe_snp_ready,
     fsnp_cin_valid,
     fsnp_cin_trk,
@@ -131,6 +136,10 @@ module bl2_pipe #(
     home_co_act_line,
     home_co_pin_valid,
     home_co_pin_way,
+    fsnp_act_valid,
+    fsnp_act_line,
+    fsnp_pin_valid,
+    fsnp_pin_way,
     pipe_evt_valid,
     pipe_evt_code,
     pipe_evt_addr,
@@ -220,6 +229,10 @@ module bl2_pipe #(
   input wire [5:0] fsnp_pass_trk;
   input wire [3:0] fsnp_pass_type;
   input wire [41:0] fsnp_pass_line;
+  input wire [3:0] fsnp_pass_way;
+  input wire [CORES-1:0] fsnp_pass_xi_vec;
+  input wire fsnp_pass_xi_kind;
+  input wire [2:0] fsnp_pass_status;
   output wire pipe_snp_ready;
   input wire fsnp_cin_valid;
   input wire [5:0] fsnp_cin_trk;
@@ -291,6 +304,10 @@ module bl2_pipe #(
   input wire [CO_TRK*42-1:0] home_co_act_line;
   input wire [CO_TRK-1:0] home_co_pin_valid;
   input wire [CO_TRK*4-1:0] home_co_pin_way;
+  input wire [SNP_TRK-1:0] fsnp_act_valid;
+  input wire [SNP_TRK*42-1:0] fsnp_act_line;
+  input wire [SNP_TRK-1:0] fsnp_pin_valid;
+  input wire [SNP_TRK*4-1:0] fsnp_pin_way;
   output reg [EVT_SRC-1:0] pipe_evt_valid;
   output reg [EVT_SRC*8-1:0] pipe_evt_code;
   output reg [EVT_SRC*48-1:0] pipe_evt_addr;
@@ -394,6 +411,10 @@ module bl2_pipe #(
       .fsnp_pass_trk(fsnp_pass_trk),
       .fsnp_pass_type(fsnp_pass_type),
       .fsnp_pass_line(fsnp_pass_line),
+      .fsnp_pass_way(fsnp_pass_way),
+      .fsnp_pass_xi_vec(fsnp_pass_xi_vec),
+      .fsnp_pass_xi_kind(fsnp_pass_xi_kind),
+      .fsnp_pass_status(fsnp_pass_status),
       .pipe_snp_ready(pipe_snp_ready),
       .fsnp_cin_valid(fsnp_cin_valid),
       .fsnp_cin_trk(fsnp_cin_trk),
@@ -524,7 +545,8 @@ module bl2_pipe #(
       .SLICES(SLICES),
       .LFC_TRK(LFC_TRK),
       .IO_TRK(IO_TRK),
-      .CO_TRK(CO_TRK)
+      .CO_TRK(CO_TRK),
+      .SNP_TRK(SNP_TRK)
   ) u_cmp (
       .clk(clk),
       .rst_n(rst_n),
@@ -548,6 +570,10 @@ module bl2_pipe #(
       .home_co_act_line(home_co_act_line),
       .home_co_pin_valid(home_co_pin_valid),
       .home_co_pin_way(home_co_pin_way),
+      .fsnp_act_valid(fsnp_act_valid),
+      .fsnp_act_line(fsnp_act_line),
+      .fsnp_pin_valid(fsnp_pin_valid),
+      .fsnp_pin_way(fsnp_pin_way),
       .cmp_conflict_p2(cmp_conflict_p2),
       .cmp_pinned_p2(cmp_pinned_p2)
   );

@@ -50,6 +50,10 @@ module bl2_pipe_arb #(
     fsnp_pass_trk,
     fsnp_pass_type,
     fsnp_pass_line,
+    fsnp_pass_way,
+    fsnp_pass_xi_vec,
+    fsnp_pass_xi_kind,
+    fsnp_pass_status,
     pipe_snp_ready,
     fsnp_cin_valid,
     fsnp_cin_trk,
@@ -136,6 +140,10 @@ module bl2_pipe_arb #(
   input wire [5:0] fsnp_pass_trk;
   input wire [3:0] fsnp_pass_type;
   input wire [41:0] fsnp_pass_line;
+  input wire [3:0] fsnp_pass_way;
+  input wire [CORES-1:0] fsnp_pass_xi_vec;
+  input wire fsnp_pass_xi_kind;
+  input wire [2:0] fsnp_pass_status;
   output wire pipe_snp_ready;
   input wire fsnp_cin_valid;
   input wire [5:0] fsnp_cin_trk;
@@ -322,6 +330,15 @@ module bl2_pipe_arb #(
     cand[PC_SNOOP][PF_TRK+:6] = fsnp_pass_trk;
     cand[PC_SNOOP][PF_TYPE+:4] = fsnp_pass_type;
     cand[PC_SNOOP][PF_LINE+:42] = fsnp_pass_line;
+    cand[PC_SNOOP][PF_WAY+:4] = fsnp_pass_way;
+    cand[PC_SNOOP][PF_XI_VEC+:CORES] = fsnp_pass_xi_vec;
+    cand[PC_SNOOP][PF_XI_KIND] = fsnp_pass_xi_kind;
+    cand[PC_SNOOP][PF_STATUS+:3] = fsnp_pass_status;
+    // A snoop tracker that holds its line and way reads both beats with no lookup.
+    if (fsnp_pass_type == PT_DIRECT_RD) begin
+      cand[PC_SNOOP][PF_BANK_MASK+:4] = 4'b0011;
+      cand[PC_SNOOP][PF_DAT] = 1'b1;
+    end
 
     cand[PC_CO] = {PASS_W{1'b0}};
     cand[PC_CO][PF_CLASS+:3] = PC_CO;

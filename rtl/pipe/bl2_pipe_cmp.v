@@ -5,7 +5,8 @@ module bl2_pipe_cmp #(
     parameter integer SLICES = 4,
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
-    parameter integer CO_TRK = 16
+    parameter integer CO_TRK = 16,
+    parameter integer SNP_TRK = 16
 ) (
     clk,
     rst_n,
@@ -29,6 +30,10 @@ module bl2_pipe_cmp #(
     home_co_act_line,
     home_co_pin_valid,
     home_co_pin_way,
+    fsnp_act_valid,
+    fsnp_act_line,
+    fsnp_pin_valid,
+    fsnp_pin_way,
     cmp_conflict_p2,
     cmp_pinned_p2
 );
@@ -40,7 +45,7 @@ module bl2_pipe_cmp #(
   localparam integer SLICE_BITS = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam integer SET_BITS = (SETS > 1) ? $clog2(SETS) : 0;
   localparam integer SET_W = (SET_BITS > 0) ? SET_BITS : 1;
-  localparam integer PINS = LFC_TRK + IO_TRK + CO_TRK;
+  localparam integer PINS = LFC_TRK + IO_TRK + CO_TRK + SNP_TRK;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +69,10 @@ module bl2_pipe_cmp #(
   input wire [CO_TRK*42-1:0] home_co_act_line;
   input wire [CO_TRK-1:0] home_co_pin_valid;
   input wire [CO_TRK*4-1:0] home_co_pin_way;
+  input wire [SNP_TRK-1:0] fsnp_act_valid;
+  input wire [SNP_TRK*42-1:0] fsnp_act_line;
+  input wire [SNP_TRK-1:0] fsnp_pin_valid;
+  input wire [SNP_TRK*4-1:0] fsnp_pin_way;
   output wire cmp_conflict_p2;
   output reg [WAYS-1:0] cmp_pinned_p2;
 
@@ -86,7 +95,10 @@ module bl2_pipe_cmp #(
   wire [IO_TRK-1:0] io_match;
   wire [CO_TRK-1:0] co_match;
   wire [PINS-1:0] pin_match;
-  wire [PINS*4-1:0] pin_way = {home_co_pin_way, io_pin_way, lfc_pin_way};
+  wire [SNP_TRK-1:0] snp_match;
+  wire [PINS*4-1:0] pin_way = {fsnp_pin_way, home_co_pin_way, io_pin_way, lfc_pin_way};
+  // The snooper compares its own passes against its trackers.
+  wire snp_owner = (cmp_class_p1 == PC_SNOOP);
 
   genvar trk;
   generate
@@ -109,12 +121,18 @@ module bl2_pipe_cmp #(
       assign co_match[trk] = home_co_act_valid[trk] && (line == cmp_line_p1);
       assign pin_match[LFC_TRK+IO_TRK+trk] = home_co_pin_valid[trk] && (set_of(line) == set_p1);
     end
+    for (trk = 0; trk < SNP_TRK; trk = trk + 1) begin : g_snp
+      wire [41:0] line = fsnp_act_line[trk*42+:42];
+      assign snp_match[trk] = !snp_owner && fsnp_act_valid[trk] && (line == cmp_line_p1);
+      assign pin_match[LFC_TRK+IO_TRK+CO_TRK+trk] = fsnp_pin_valid[trk] && (set_of(line) == set_p1);
+    end
   endgenerate
 
   // P2 REDUCE
   reg [LFC_TRK-1:0] lfc_match_p2;
   reg [IO_TRK-1:0] io_match_p2;
   reg [CO_TRK-1:0] co_match_p2;
+  reg [SNP_TRK-1:0] snp_match_p2;
   reg [PINS-1:0] pin_match_p2;
   reg [PINS*4-1:0] pin_way_p2;
 
@@ -123,18 +141,20 @@ module bl2_pipe_cmp #(
       lfc_match_p2 <= {LFC_TRK{1'b0}};
       io_match_p2  <= {IO_TRK{1'b0}};
       co_match_p2  <= {CO_TRK{1'b0}};
+      snp_match_p2 <= {SNP_TRK{1'b0}};
       pin_match_p2 <= {PINS{1'b0}};
       pin_way_p2   <= {(PINS * 4) {1'b0}};
     end else if (cmp_valid_p1) begin
       lfc_match_p2 <= lfc_match;
       io_match_p2  <= io_match;
       co_match_p2  <= co_match;
+      snp_match_p2 <= snp_match;
       pin_match_p2 <= pin_match;
       pin_way_p2   <= pin_way;
     end
   end
 
-  assign cmp_conflict_p2 = (|lfc_match_p2) || (|io_match_p2) || (|co_match_p2);
+  assign cmp_conflict_p2 = (|lfc_match_p2) || (|io_match_p2) || (|co_match_p2) || (|snp_match_p2);
 
   integer pin;
   integer way;

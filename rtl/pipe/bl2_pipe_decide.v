@@ -188,6 +188,29 @@ module bl2_pipe_decide #(
     endcase
   end
 
+  // SNOOP APPLY
+  reg [3:0] apply_state;
+  reg [CORES-1:0] apply_vec;
+
+  always @* begin
+    apply_state = hit_state;
+    apply_vec = hit_vec;
+    if (pass_xi_kind == XI_INV) begin
+      apply_vec = hit_vec & ~pass_xi_vec;
+      if (xi_hit_owner) apply_state = is_changed(hit_state) ? DS_IM_EX_CH : DS_IM_EX;
+    end else if (xi_hit_owner) begin
+      apply_state = is_changed(hit_state) ? DS_IM_RO_CH : DS_IM_RO;
+    end
+    case (pass_status)
+      AK_SHARE: apply_state = DS_MC_RO;
+      AK_INV: begin
+        apply_state = DS_INV;
+        apply_vec = {CORES{1'b0}};
+      end
+      default: ;
+    endcase
+  end
+
   // GRANT HELPERS
   reg [3:0] ro_state;
 
@@ -451,10 +474,27 @@ module bl2_pipe_decide #(
           end
         end
 
-        // lookup only, until the snooper lands
+        // snoop lookup, answered by the snooper from the state it reports
         PT_SNOOP: begin
           if (conflict) dec_code = RC_CONFLICT;
           else if (!hit) dec_code = RC_MISS;
+        end
+
+        // IM data sourced by a snoop tracker that holds the line and its way
+        PT_DIRECT_RD: begin
+          dec_way = pass_way;
+          dec_rd_line = pass_rd_booked;
+          dec_dat_out = pass_rd_booked;
+          if (!pass_rd_booked) dec_code = RC_HOLD;
+        end
+
+        // combined response applied by a snoop tracker, after the effect of its XIs
+        PT_SNP_APPLY: begin
+          if (hit) begin
+            dec_we = 1'b1;
+            dec_state = apply_state;
+            dec_vec = apply_vec;
+          end
         end
 
         // Both beats are read and written back corrected, or as poison when uncorrectable.

@@ -368,7 +368,14 @@ module bl2_slice #(
   wire [CORES-1:0] io_xi_vec;
   wire io_xi_kind;
   wire [BL2_LINE_W-1:0] io_xi_line;
-  wire xi_job_ready_io;
+  // The snoop trackers share the I/O job port of the XI engine, above the I/O tracker numbers,
+  // and go first.
+  wire xi_job_ready_shared;
+  wire fsnp_xi_valid;
+  wire [BL2_TRK_ID_W-1:0] fsnp_xi_trk;
+  wire [CORES-1:0] fsnp_xi_vec;
+  wire fsnp_xi_kind;
+  wire [BL2_LINE_W-1:0] fsnp_xi_line;
   wire xi_done_valid;
   wire [2:0] xi_done_class;
   wire [BL2_TRK_ID_W-1:0] xi_done_trk;
@@ -446,6 +453,15 @@ module bl2_slice #(
   wire [BL2_TRK_ID_W-1:0] fsnp_pass_trk;
   wire [3:0] fsnp_pass_type;
   wire [BL2_LINE_W-1:0] fsnp_pass_line;
+  wire [WAY_W-1:0] fsnp_pass_way;
+  wire [CORES-1:0] fsnp_pass_xi_vec;
+  wire fsnp_pass_xi_kind;
+  wire [2:0] fsnp_pass_status;
+  wire [BL2_SNP_TRK-1:0] fsnp_act_valid;
+  wire [BL2_SNP_TRK*BL2_LINE_W-1:0] fsnp_act_line;
+  wire [BL2_SNP_TRK-1:0] fsnp_pin_valid;
+  wire [BL2_SNP_TRK*WAY_W-1:0] fsnp_pin_way;
+  wire freq_go_data;
   wire fsnp_rd_valid;
   wire home_fsnp_rd_ready;
   wire [2:0] fsnp_rd_slot;
@@ -475,11 +491,12 @@ module bl2_slice #(
   wire freq_fco_done_valid = 1'b0;
   wire [CO_W-1:0] freq_fco_done_trk = {CO_W{1'b0}};
 
+  wire [CORES-1:0] pipe_res_vec;
+
   /* verilator lint_off UNUSEDSIGNAL */
   // Outputs toward the units that are not built yet
   wire pipe_cin_ready;
   wire pipe_mnt_ready;
-  wire [CORES-1:0] pipe_res_vec;
   wire home_fco_valid;
   wire [CO_W-1:0] home_fco_trk;
   wire [BL2_LINE_W-1:0] home_fco_line;
@@ -546,6 +563,10 @@ module bl2_slice #(
       .fsnp_pass_trk(fsnp_pass_trk),
       .fsnp_pass_type(fsnp_pass_type),
       .fsnp_pass_line(fsnp_pass_line),
+      .fsnp_pass_way(fsnp_pass_way),
+      .fsnp_pass_xi_vec(fsnp_pass_xi_vec),
+      .fsnp_pass_xi_kind(fsnp_pass_xi_kind),
+      .fsnp_pass_status(fsnp_pass_status),
       .pipe_snp_ready(pipe_snp_ready),
       .fsnp_cin_valid(fsnp_cin_valid),
       .fsnp_cin_trk(fsnp_cin_trk),
@@ -617,6 +638,10 @@ module bl2_slice #(
       .home_co_act_line(home_co_act_line),
       .home_co_pin_valid(home_co_pin_valid),
       .home_co_pin_way(home_co_pin_way),
+      .fsnp_act_valid(fsnp_act_valid),
+      .fsnp_act_line(fsnp_act_line),
+      .fsnp_pin_valid(fsnp_pin_valid),
+      .fsnp_pin_way(fsnp_pin_way),
       .pipe_evt_valid(pipe_evt_valid),
       .pipe_evt_code(pipe_evt_code),
       .pipe_evt_addr(pipe_evt_addr),
@@ -719,6 +744,7 @@ module bl2_slice #(
       .home_rdat_beat(lfc_rdat_beat),
       .home_rdat_data(lfc_rdat_data),
       .home_rdat_poison(lfc_rdat_poison),
+      .home_rdat_fab(!home_rdat_valid),
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_vic_valid(lfc_vic_valid),
@@ -739,6 +765,7 @@ module bl2_slice #(
       .freq_go_valid(freq_go_valid),
       .freq_go_trk(freq_go_trk),
       .freq_go_fill(freq_go_fill),
+      .freq_go_data(freq_go_data),
       .freq_rej_valid(freq_rej_valid),
       .freq_rej_trk(freq_rej_trk),
       .freq_rej_kind(freq_rej_kind),
@@ -765,12 +792,12 @@ module bl2_slice #(
       .lfc_xi_ro(lfc_xi_ro),
       .lfc_xi_line(lfc_xi_line),
       .xi_job_ready_lfc(xi_job_ready_lfc),
-      .io_xi_valid(io_xi_valid),
-      .io_xi_trk({{(BL2_TRK_ID_W - IO_W) {1'b0}}, io_xi_trk}),
-      .io_xi_vec(io_xi_vec),
-      .io_xi_kind(io_xi_kind),
-      .io_xi_line(io_xi_line),
-      .xi_job_ready_io(xi_job_ready_io),
+      .io_xi_valid(io_xi_valid || fsnp_xi_valid),
+      .io_xi_trk(fsnp_xi_valid ? fsnp_xi_trk : {{(BL2_TRK_ID_W - IO_W) {1'b0}}, io_xi_trk}),
+      .io_xi_vec(fsnp_xi_valid ? fsnp_xi_vec : io_xi_vec),
+      .io_xi_kind(fsnp_xi_valid ? fsnp_xi_kind : io_xi_kind),
+      .io_xi_line(fsnp_xi_valid ? fsnp_xi_line : io_xi_line),
+      .xi_job_ready_io(xi_job_ready_shared),
       .xi_out_valid(xi_out_valid),
       .xi_out_slot(xi_out_slot),
       .xi_out_kind(xi_out_kind),
@@ -949,7 +976,7 @@ module bl2_slice #(
       .home_wr_done_valid(home_wr_done_valid),
       .home_wr_done_trk(home_wr_done_trk),
       .io_xi_valid(io_xi_valid),
-      .xi_job_ready_io(xi_job_ready_io),
+      .xi_job_ready_io(xi_job_ready_shared && !fsnp_xi_valid),
       .io_xi_trk(io_xi_trk),
       .io_xi_vec(io_xi_vec),
       .io_xi_kind(io_xi_kind),
@@ -1046,6 +1073,7 @@ module bl2_slice #(
           .freq_go_valid(freq_go_valid),
           .freq_go_trk(freq_go_trk),
           .freq_go_fill(freq_go_fill),
+          .freq_go_data(freq_go_data),
           .freq_rej_valid(freq_rej_valid),
           .freq_rej_trk(freq_rej_trk),
           .freq_rej_kind(freq_rej_kind),
@@ -1084,6 +1112,7 @@ module bl2_slice #(
       );
 
       bl2_fsnp #(
+          .CORES(CORES),
           .LINKS(LINKS),
           .LFC_TRK(LFC_TRK),
           .IO_TRK(IO_TRK)
@@ -1095,13 +1124,38 @@ module bl2_slice #(
           .fsnp_pass_trk(fsnp_pass_trk),
           .fsnp_pass_type(fsnp_pass_type),
           .fsnp_pass_line(fsnp_pass_line),
+          .fsnp_pass_way(fsnp_pass_way),
+          .fsnp_pass_xi_vec(fsnp_pass_xi_vec),
+          .fsnp_pass_xi_kind(fsnp_pass_xi_kind),
+          .fsnp_pass_status(fsnp_pass_status),
           .pipe_snp_ready(pipe_snp_ready),
           .pipe_res_valid(pipe_res_valid),
           .pipe_res_class(pipe_res_class),
           .pipe_res_trk(pipe_res_trk),
           .pipe_res_code(pipe_res_code),
+          .pipe_res_way(pipe_res_way),
           .pipe_res_state(pipe_res_state),
+          .pipe_res_vec(pipe_res_vec),
           .pipe_res_home_local(pipe_res_home_local),
+          .pipe_dat_valid(pipe_dat_valid),
+          .pipe_dat_class(pipe_dat_class),
+          .pipe_dat_trk(pipe_dat_trk),
+          .pipe_dat_beat(pipe_dat_beat),
+          .pipe_dat_data(pipe_dat_data),
+          .pipe_dat_poison(pipe_dat_poison),
+          .fsnp_act_valid(fsnp_act_valid),
+          .fsnp_act_line(fsnp_act_line),
+          .fsnp_pin_valid(fsnp_pin_valid),
+          .fsnp_pin_way(fsnp_pin_way),
+          .fsnp_xi_valid(fsnp_xi_valid),
+          .xi_job_ready_snp(xi_job_ready_shared),
+          .fsnp_xi_trk(fsnp_xi_trk),
+          .fsnp_xi_vec(fsnp_xi_vec),
+          .fsnp_xi_kind(fsnp_xi_kind),
+          .fsnp_xi_line(fsnp_xi_line),
+          .xi_done_valid(xi_done_valid),
+          .xi_done_class(xi_done_class),
+          .xi_done_trk(xi_done_trk),
           .freq_hold_valid(freq_hold_valid),
           .freq_hold_open(freq_hold_open),
           .freq_hold_line(freq_hold_line),
@@ -1207,6 +1261,7 @@ module bl2_slice #(
         lfc_fab_done_trk,
         pipe_snp_ready,
         pipe_res_home_local,
+        pipe_res_vec,
         home_fsnp_rd_ready,
         ras_reject_limit,
         ras_backoff,
@@ -1241,6 +1296,20 @@ module bl2_slice #(
       assign fsnp_pass_trk = {BL2_TRK_ID_W{1'b0}};
       assign fsnp_pass_type = PT_SNOOP;
       assign fsnp_pass_line = {BL2_LINE_W{1'b0}};
+      assign fsnp_pass_way = {WAY_W{1'b0}};
+      assign fsnp_pass_xi_vec = {CORES{1'b0}};
+      assign fsnp_pass_xi_kind = 1'b0;
+      assign fsnp_pass_status = AK_KEEP;
+      assign fsnp_act_valid = {BL2_SNP_TRK{1'b0}};
+      assign fsnp_act_line = {BL2_SNP_TRK * BL2_LINE_W{1'b0}};
+      assign fsnp_pin_valid = {BL2_SNP_TRK{1'b0}};
+      assign fsnp_pin_way = {BL2_SNP_TRK * WAY_W{1'b0}};
+      assign fsnp_xi_valid = 1'b0;
+      assign fsnp_xi_trk = {BL2_TRK_ID_W{1'b0}};
+      assign fsnp_xi_vec = {CORES{1'b0}};
+      assign fsnp_xi_kind = 1'b0;
+      assign fsnp_xi_line = {BL2_LINE_W{1'b0}};
+      assign freq_go_data = 1'b0;
       assign fsnp_rd_valid = 1'b0;
       assign fsnp_rd_slot = 3'd0;
       assign fsnp_rd_line = {BL2_LINE_W{1'b0}};

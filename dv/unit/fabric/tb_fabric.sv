@@ -35,6 +35,8 @@ module tb_fabric;
   logic [CORES*BL2_CMD_W-1:0] req_cmd[DIES];
   logic [CORES*BL2_TAG_W-1:0] req_tag[DIES];
   logic [CORES*BL2_PA_W-1:0] req_addr[DIES];
+  logic [CORES*BL2_BEAT_BYTES-1:0] req_mask[DIES];
+  logic [CORES*BL2_BEAT_W-1:0] req_data[DIES];
   logic [CORES-1:0] rsp_valid[DIES];
   logic [CORES*BL2_TAG_W-1:0] rsp_tag[DIES];
   logic [CORES*BL2_STAT_W-1:0] rsp_status[DIES];
@@ -142,8 +144,8 @@ module tb_fabric;
         .core_req_cmd(req_cmd[d]),
         .core_req_tag(req_tag[d]),
         .core_req_addr(req_addr[d]),
-        .core_req_mask('0),
-        .core_req_data('0),
+        .core_req_mask(req_mask[d]),
+        .core_req_data(req_data[d]),
         .core_crd_fetch(crd_fetch),
         .core_crd_store(crd_store),
         .core_rsp_valid(rsp_valid[d]),
@@ -346,7 +348,11 @@ module tb_fabric;
     return int'(line[HOME_SHIFT-6]);
   endfunction
 
+  // Lines changed by stores keep their expected value here.
+  ldata_t stored[line_t];
+
   function automatic ldata_t image(line_t line);
+    if (stored.exists(line)) return stored[line];
     return background(line) ^ {{8{32'hD1E0_0000 | 32'(home_of(line))}}, {8{32'h0}}};
   endfunction
 
@@ -370,6 +376,8 @@ module tb_fabric;
       req_cmd[d] = '0;
       req_tag[d] = '0;
       req_addr[d] = '0;
+      req_mask[d] = '0;
+      req_data[d] = '0;
     end
   end
 
@@ -424,6 +432,45 @@ module tb_fabric;
     end
   endtask
 
+  // ONE STORE
+  // The store is answered DONE once merged, and the expected line takes the same bytes.
+  task automatic store(int d, int c, line_t line, logic half, bmask_t mask, beat_t data);
+    logic [BL2_TAG_W-1:0] tag;
+    int waited;
+    logic [2:0] status;
+    ldata_t value;
+    tag = BL2_TAG_W'(next_tag++);
+    value = image(line);
+    @(negedge clk);
+    req_valid[d][c] = 1'b1;
+    req_cmd[d][c*BL2_CMD_W+:BL2_CMD_W] = CMD_STORE;
+    req_tag[d][c*BL2_TAG_W+:BL2_TAG_W] = tag;
+    req_addr[d][c*BL2_PA_W+:BL2_PA_W] = {line, half, 5'd0};
+    req_mask[d][c*BL2_BEAT_BYTES+:BL2_BEAT_BYTES] = mask;
+    req_data[d][c*BL2_BEAT_W+:BL2_BEAT_W] = data;
+    do @(posedge clk); while (!req_ready[d][c]);
+    @(negedge clk);
+    req_valid[d][c] = 1'b0;
+    waited = 0;
+    status = ST_ERROR;
+    while (waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+      if (rsp_valid[d][c] && (rsp_tag[d][c*BL2_TAG_W+:BL2_TAG_W] == tag)) begin
+        status = rsp_status[d][c*BL2_STAT_W+:BL2_STAT_W];
+        break;
+      end
+    end
+    checks++;
+    if (status != ST_DONE) begin
+      failures++;
+      $display("FAIL die %0d core %0d store line 0x%0h: status %0d after %0d cycles", d, c, line, status,
+               waited);
+    end else begin
+      stored[line] = merge_half(value, half, mask, data);
+    end
+  endtask
+
   // LINE NAMES
   // Line bits [1:0] pick the slice and bit 6 the home die.
   function automatic line_t line_at(int home, int slice, int index);
@@ -435,6 +482,9 @@ module tb_fabric;
   endfunction
 
   // SEQUENCE
+  // The intervention cases add these broadcasts and data tags to those of the plain fetches.
+  localparam int bcast_more[DIES] = '{3, 4};
+  localparam int dtag_more[DIES] = '{4, 3};
   logic [31:0] status_word;
 
   initial begin
@@ -492,19 +542,66 @@ module tb_fabric;
     // a second fetch of a line held by the same die hits with no fabric traffic
     fetch(0, 1, CMD_FETCH_RO, line_at(1, 2, 0), ST_GRANT_RO, 1'b1);
 
+    // REMOTE INTERVENTION
+    // A clean line read by the other die is sourced by its master with no XI.
+    begin
+      line_t line;
+      line = line_at(0, 1, 0);  // die 0 holds it IM_RO from the first pass, home die 0
+      fetch(1, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+      $display("tb_fabric: remote intervention, clean master, first beat after %0d cycles", latency);
+      line = line_at(1, 3, 8);  // die 1 holds it IM_RO, home die 1
+      fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+      // both copies now read locally
+      fetch(0, 1, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+      fetch(1, 1, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    end
+
+    // A changed line owned by a core of the other die: the owner is demoted first, and the new
+    // master gets the stored data.
+    begin
+      line_t line;
+      line = line_at(0, 2, 1);  // die 0 holds it IM_CX from the first pass, home die 0
+      store(0, 1, line, 1'b1, 32'h0000_FF0F, {8{32'hC0DE_0001}});
+      fetch(1, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+      $display("tb_fabric: remote intervention, owned changed line, first beat after %0d cycles",
+               latency);
+      fetch(1, 1, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    end
+
+    // An exclusive fetch takes the line from the master and invalidates its copies.
+    begin
+      line_t line;
+      line = line_at(1, 0, 0);  // die 0 holds it IM_RO, home die 1
+      fetch(1, 0, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+      store(1, 0, line, 1'b0, 32'hFFFF_0000, {8{32'hC0DE_0002}});
+      // the old master misses and reads the changed line back from the new owner
+      fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    end
+
+    // A CEX on an LC owner of the other die moves the line exclusive with its changes.
+    begin
+      line_t line;
+      line = line_at(0, 3, 1);  // die 0 holds it IM_CX for core 1, home die 0
+      store(0, 1, line, 1'b0, 32'h0000_00FF, {8{32'hC0DE_0003}});
+      fetch(1, 1, CMD_FETCH_CEX, line, ST_GRANT_EX, 1'b1);
+      store(1, 1, line, 1'b1, 32'hF000_0000, {8{32'hC0DE_0004}});
+      fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    end
+
     repeat (200) @(posedge clk);
 
     // every miss broadcast once, and every remote-homed miss served by its home's data tag
     for (int d = 0; d < DIES; d++) begin
       checks++;
-      if (n_bcast[d] != 4 * SLICES * DIES) begin
+      if (n_bcast[d] != 4 * SLICES * DIES + bcast_more[d]) begin
         failures++;
-        $display("FAIL die %0d sent %0d broadcasts, expected %0d", d, n_bcast[d], 4 * SLICES * DIES);
+        $display("FAIL die %0d sent %0d broadcasts, expected %0d", d, n_bcast[d],
+                 4 * SLICES * DIES + bcast_more[d]);
       end
       checks++;
-      if (n_dtag[d] != 4 * SLICES) begin
+      if (n_dtag[d] != 4 * SLICES + dtag_more[d]) begin
         failures++;
-        $display("FAIL die %0d sent %0d data tags, expected %0d", d, n_dtag[d], 4 * SLICES);
+        $display("FAIL die %0d sent %0d data tags, expected %0d", d, n_dtag[d], 4 * SLICES + dtag_more[d]);
       end
     end
 
