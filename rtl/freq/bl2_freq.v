@@ -22,6 +22,7 @@ module bl2_freq #(
     lfc_fab_cmd,
     lfc_fab_line,
     lfc_fab_local_im,
+    lfc_fab_upgrade,
     lfc_fab_first,
     lfc_fab_done_valid,
     lfc_fab_done_trk,
@@ -104,6 +105,7 @@ module bl2_freq #(
   input wire [2:0] lfc_fab_cmd;
   input wire [BL2_LINE_W-1:0] lfc_fab_line;
   input wire lfc_fab_local_im;
+  input wire lfc_fab_upgrade;  // exclusive request on a line kept in place
   input wire lfc_fab_first;  // first attempt of this request, the reject count starts again
   input wire lfc_fab_done_valid;
   input wire [TRK_W-1:0] lfc_fab_done_trk;
@@ -222,6 +224,7 @@ module bl2_freq #(
   reg [LIM_W-1:0] backoff_q[0:NTRK-1];
   reg [2:0] fill_q[0:NTRK-1];  // fill kind after a non-reject combine
   reg fab_data_q[0:NTRK-1];  // the line comes over the fabric
+  reg upgrade_q[0:NTRK-1];
   reg data_got_q[0:NTRK-1];  // both beats already in the LFC buffer
 
   // HOME OF A LINE
@@ -533,9 +536,10 @@ module bl2_freq #(
     else cb_code = {1'b0, cb_best};
     cb_reject = (cb_code == CR_ABORT) || (cb_code == CR_IM_REJ) || (cb_code == CR_MM_REJ);
 
+    // The requester's own Local IM Hit makes it the source even below an RO Hit.
     if (cb_reject) cb_dsrc = DSRC_NONE;
     else if ((cb_code == CR_IM_HIT_XI) || (cb_code == CR_IM_HIT)) cb_dsrc = DSRC_IM_DIE;
-    else if (cb_code == CR_LOCAL_IM) cb_dsrc = DSRC_REQUESTER;
+    else if (local_im_q[cb]) cb_dsrc = DSRC_REQUESTER;
     else cb_dsrc = DSRC_MEMORY;
     if (cb_dsrc == DSRC_REQUESTER) cb_ddie = die_id;
   end
@@ -550,6 +554,9 @@ module bl2_freq #(
       default: cb_fill = FK_ALONE;
     endcase
     if ((cmd_q[cb] == FC_READ_CEX) && cb_flags[RF_LC] && (cb_dsrc == DSRC_IM_DIE)) cb_fill = FK_CEX_LC;
+    // An upgrade keeps its own data, since every read-only copy holds the same bytes, and takes
+    // only CH from the old master.
+    if (upgrade_q[cb]) cb_fill = cb_flags[RF_CH] ? FK_UPGRADE_CH : FK_UPGRADE;
   end
 
   // GO AND REJECT TO THE LFC
@@ -703,6 +710,7 @@ module bl2_freq #(
         fill_q[t] <= FK_ALONE;
         fab_data_q[t] <= 1'b0;
         data_got_q[t] <= 1'b0;
+        upgrade_q[t] <= 1'b0;
         rej_kind_q[t] <= FJ_RETRY;
         rej_count_q[t] <= {LIM_W{1'b0}};
         backoff_q[t] <= {LIM_W{1'b0}};
@@ -714,6 +722,7 @@ module bl2_freq #(
         cmd_q[lfc_fab_trk] <= lfc_fab_cmd;
         line_q[lfc_fab_trk] <= lfc_fab_line;
         local_im_q[lfc_fab_trk] <= lfc_fab_local_im;
+        upgrade_q[lfc_fab_trk] <= lfc_fab_upgrade;
         if (lfc_fab_first) rej_count_q[lfc_fab_trk] <= {LIM_W{1'b0}};
       end
 
@@ -767,10 +776,11 @@ module bl2_freq #(
           else rej_kind_q[cb] <= FJ_RETRY;
         end else begin
           state_q[cb] <= Q_OWNED;
-          fab_data_q[cb] <= (cb_dsrc == DSRC_IM_DIE) || ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
-          data_wait_q[cb] <= ((cb_dsrc == DSRC_IM_DIE) && !data_got_q[cb] &&
-                              !(dat_busy && dat_beat && (dat_trk == cb))) ||
-              ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
+          fab_data_q[cb] <= !upgrade_q[cb] &&
+              ((cb_dsrc == DSRC_IM_DIE) || ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id)));
+          data_wait_q[cb] <= !upgrade_q[cb] &&
+              (((cb_dsrc == DSRC_IM_DIE) && !data_got_q[cb] && !(dat_busy && dat_beat && (dat_trk == cb))) ||
+               ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id)));
           fill_wait_q[cb] <= 1'b1;
         end
       end

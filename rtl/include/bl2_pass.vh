@@ -65,3 +65,7 @@ localparam [2:0] FK_CEX_LC    = 3'd4;                // CEX on an LC owner: IM_C
 localparam [2:0] AK_KEEP  = 3'd0;                    // reject or no change: only the XI effect is written
 localparam [2:0] AK_SHARE = 3'd1;                    // old master keeps a read-only copy: MC_RO
 localparam [2:0] AK_INV   = 3'd2;                    // copy given up: INV
+
+// UPGRADE KINDS, in the status field of the lookup that follows an upgrade's combine
+localparam [2:0] FK_UPGRADE    = 3'd5;               // line kept, granted IM_CX
+localparam [2:0] FK_UPGRADE_CH = 3'd6;               // the same with CH taken from the old master

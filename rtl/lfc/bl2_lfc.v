@@ -101,6 +101,7 @@ module bl2_lfc #(
     lfc_fab_cmd,
     lfc_fab_line,
     lfc_fab_local_im,
+    lfc_fab_upgrade,
     lfc_fab_first,
     lfc_fab_done_valid,
     lfc_fab_done_trk,
@@ -119,6 +120,7 @@ module bl2_lfc #(
 
   `include "bl2_defs.vh"
   `include "bl2_cmd.vh"
+  `include "bl2_dir_state.vh"
   `include "bl2_fabric.vh"
   `include "bl2_pass.vh"
   `include "bl2_regs.vh"
@@ -227,6 +229,7 @@ module bl2_lfc #(
   output reg [2:0] lfc_fab_cmd;
   output wire [BL2_LINE_W-1:0] lfc_fab_line;
   output wire lfc_fab_local_im;
+  output wire lfc_fab_upgrade;
   output wire lfc_fab_first;
   output wire lfc_fab_done_valid;
   output reg [BL2_TRK_ID_W-1:0] lfc_fab_done_trk;
@@ -764,12 +767,14 @@ module bl2_lfc #(
   endgenerate
 
   // FABRIC REQUESTS
-  // A miss result becomes a broadcast request in the same cycle. The requester's own entry is a
-  // miss, since an upgrade does not reach the fabric in this build.
+  // A miss or upgrade result becomes a broadcast request in the same cycle. The requester's own
+  // entry is Local IM Hit when it is master of a multicopy line.
   assign lfc_fab_valid = (fab_req != {LFC_TRK{1'b0}});
   assign lfc_fab_trk = pipe_res_trk;
   assign lfc_fab_line = res_line;
-  assign lfc_fab_local_im = 1'b0;
+  assign lfc_fab_upgrade = (pipe_res_code == RC_FABRIC);
+  assign lfc_fab_local_im = lfc_fab_upgrade &&
+      ((pipe_res_state == DS_IM_MC_RO) || (pipe_res_state == DS_IM_MC_RO_CH));
   assign lfc_fab_first = fab_first[res_trk];
   assign lfc_fab_done_valid = (fab_done != {LFC_TRK{1'b0}});
 
@@ -780,6 +785,7 @@ module bl2_lfc #(
       CMD_PREFETCH: lfc_fab_cmd = FC_PREFETCH;
       default: lfc_fab_cmd = FC_READ_RO;
     endcase
+    if (lfc_fab_upgrade) lfc_fab_cmd = FC_READ_EX;
     lfc_fab_done_trk = {BL2_TRK_ID_W{1'b0}};
     for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
       if (fab_done[scan]) lfc_fab_done_trk = lfc_fab_done_trk | scan[BL2_TRK_ID_W-1:0];
@@ -809,7 +815,7 @@ module bl2_lfc #(
   // EVENTS
   reg [15:0] fabric_syndrome;
   reg [15:0] stray_syndrome;
-  wire ev_fabric = res_mine && (pipe_res_code == RC_FABRIC);
+  wire ev_fabric = res_mine && (pipe_res_code == RC_FABRIC) && !freq_fab_on;
   wire [CORES-1:0] stray_free = rsp_free_q & tok_empty;
   wire ev_free = (stray_free != {CORES{1'b0}});
 

@@ -246,7 +246,7 @@ module bl2_lfc_trk #(
   // in the buffer of the next attempt.
   wire rej_ready = rej_q && !rd_need_q && (!rd_out_q || ((beats_q | beats_in) == 2'b11)) &&
       !xi_need_q && !xi_wait_q;
-  wire miss_fab = (res_code == RC_MISS) && fab_on;
+  wire miss_fab = ((res_code == RC_MISS) || (res_code == RC_FABRIC)) && fab_on;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,6 +288,7 @@ module bl2_lfc_trk #(
             head_q <= 1'b0;
             active_q <= 1'b0;
             type_q <= PT_FETCH;
+            status_q <= FK_ALONE;
             way_valid_q <= 1'b0;
             vic_valid_q <= 1'b0;
             xi_need_q <= 1'b0;
@@ -403,9 +404,29 @@ module bl2_lfc_trk #(
                 vic_valid_q <= 1'b0;
                 way_valid_q <= 1'b0;
               end
+            end else if (fab_on) begin
+              // An exclusive request on a multicopy line keeps its line and way and waits for
+              // the combine, then looks up again with the upgrade allowed. No data is needed.
+              state_q <= S_MISS;
+              type_q <= PT_FETCH;
+              way_q <= res_way;
+              way_valid_q <= 1'b1;
+              vic_valid_q <= 1'b0;
+              xi_need_q <= 1'b0;
+              rd_need_q <= 1'b0;
+              rd_out_q <= 1'b0;
+              beats_q <= 2'b11;
+              fbeats_q <= 2'b00;
+              src_fab_q <= 1'b0;
+              poison_q <= 1'b0;
+              status_q <= FK_ALONE;
+              fab_used_q <= 1'b1;
+              fab_wait_q <= 1'b1;
+              rej_q <= 1'b0;
+              fab_first_q <= 1'b0;
             end else begin
-              // There is no fabric requester in this build, and the core gets ERROR
-              // for a fabric result, or DROPPED for a prefetch.
+              // There is no enabled die, and the core gets ERROR for a fabric result, or
+              // DROPPED for a prefetch.
               state_q <= S_REP;
               type_q <= PT_RESPOND;
               status_q <= (cmd_q == CMD_PREFETCH) ? ST_DROPPED : ST_ERROR;
@@ -451,7 +472,7 @@ module bl2_lfc_trk #(
             else beats_q[0] <= 1'b1;
             if (rdat_poison && !src_fab_q && (fbeats_q == 2'b00)) poison_q <= 1'b1;
           end
-          if (rdat_valid && rdat_fab) begin
+          if (rdat_valid && rdat_fab && (type_q == PT_FILL)) begin
             fbeats_q <= fbeats_q | fbeats_in;
             src_fab_q <= 1'b1;
             // the first fabric beat replaces anything memory wrote
@@ -470,6 +491,7 @@ module bl2_lfc_trk #(
             rd_out_q <= 1'b0;
             if (rej_kind_q == FJ_RETRY) begin
               type_q <= PT_FETCH;
+              status_q <= FK_ALONE;
             end else begin
               type_q <= PT_RESPOND;
               status_q <= (rej_kind_q == FJ_DROP) ? ST_DROPPED : ST_ERROR;
@@ -530,9 +552,8 @@ module bl2_lfc_trk #(
   assign mem_block = src_fab_q || (fbeats_q != 2'b00);
   // The requester keeps the line until the fill has written the directory, or until a fill
   // that lost its victim way goes back to a lookup.
-  assign fab_done = (state_q == S_PASS) && res_valid && fab_used_q && (type_q == PT_FILL) &&
-      ((res_code == RC_FILLED) || (res_code == RC_NO_WAY) || (res_code == RC_TAG_ERROR) ||
-       res_rsp);
+  assign fab_done = (state_q == S_PASS) && res_valid && fab_used_q &&
+      (res_rsp || ((type_q == PT_FILL) && ((res_code == RC_NO_WAY) || (res_code == RC_TAG_ERROR))));
 
   assign wait_rsp = (state_q == S_RSP) && !emitted_q;
   assign rsp_emitted = (state_q == S_RSP) && emitted_q;

@@ -188,6 +188,13 @@ module bl2_pipe_decide #(
     endcase
   end
 
+  // UPGRADE AFTER A COMBINE
+  // The lookup that follows an upgrade's non-reject combine may grant exclusive on a multicopy
+  // line, since every other die has given up its copy.
+  wire upgrade_ok = (pass_class == PC_REPASS) &&
+      ((pass_status == FK_UPGRADE) || (pass_status == FK_UPGRADE_CH));
+  wire upgrade_ch = upgrade_ok && (pass_status == FK_UPGRADE_CH);
+
   // SNOOP APPLY
   reg [3:0] apply_state;
   reg [CORES-1:0] apply_vec;
@@ -298,7 +305,7 @@ module bl2_pipe_decide #(
             if (pass_cmd == CMD_PREFETCH) begin
               dec_rsp_beats = 2'd1;
             end else if ((pass_cmd == CMD_FETCH_EX) || promote) begin
-              if ((FABRIC != 0) && is_mc(eff_state)) begin
+              if ((FABRIC != 0) && is_mc(eff_state) && !upgrade_ok) begin
                 dec_code = RC_FABRIC;
               end else if (others != {CORES{1'b0}}) begin
                 dec_code   = RC_XI;
@@ -306,7 +313,7 @@ module bl2_pipe_decide #(
               end else begin
                 dec_code = RC_GRANT;
                 dec_we = 1'b1;
-                dec_state = e_owner ? eff_state : (e_ch ? DS_IM_CX_CH : DS_IM_CX);
+                dec_state = e_owner ? eff_state : ((e_ch || upgrade_ch) ? DS_IM_CX_CH : DS_IM_CX);
                 dec_vec = me;
                 dec_rsp_beats = 2'd2;
                 dec_rsp_status = ST_GRANT_EX;

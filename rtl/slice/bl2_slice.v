@@ -435,6 +435,7 @@ module bl2_slice #(
   wire [2:0] lfc_fab_cmd;
   wire [BL2_LINE_W-1:0] lfc_fab_line;
   wire lfc_fab_local_im;
+  wire lfc_fab_upgrade;
   wire lfc_fab_first;
   wire lfc_fab_done_valid;
   wire [BL2_TRK_ID_W-1:0] lfc_fab_done_trk;
@@ -759,6 +760,7 @@ module bl2_slice #(
       .lfc_fab_cmd(lfc_fab_cmd),
       .lfc_fab_line(lfc_fab_line),
       .lfc_fab_local_im(lfc_fab_local_im),
+      .lfc_fab_upgrade(lfc_fab_upgrade),
       .lfc_fab_first(lfc_fab_first),
       .lfc_fab_done_valid(lfc_fab_done_valid),
       .lfc_fab_done_trk(lfc_fab_done_trk),
@@ -1067,6 +1069,7 @@ module bl2_slice #(
           .lfc_fab_cmd(lfc_fab_cmd),
           .lfc_fab_line(lfc_fab_line),
           .lfc_fab_local_im(lfc_fab_local_im),
+          .lfc_fab_upgrade(lfc_fab_upgrade),
           .lfc_fab_first(lfc_fab_first),
           .lfc_fab_done_valid(lfc_fab_done_valid),
           .lfc_fab_done_trk(lfc_fab_done_trk),
@@ -1256,6 +1259,7 @@ module bl2_slice #(
         lfc_fab_cmd,
         lfc_fab_line,
         lfc_fab_local_im,
+        lfc_fab_upgrade,
         lfc_fab_first,
         lfc_fab_done_valid,
         lfc_fab_done_trk,

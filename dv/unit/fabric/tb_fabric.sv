@@ -483,8 +483,8 @@ module tb_fabric;
 
   // SEQUENCE
   // The intervention cases add these broadcasts and data tags to those of the plain fetches.
-  localparam int bcast_more[DIES] = '{3, 4};
-  localparam int dtag_more[DIES] = '{4, 3};
+  localparam int bcast_more[DIES] = '{5, 6};
+  localparam int dtag_more[DIES] = '{6, 4};
   logic [31:0] status_word;
 
   initial begin
@@ -586,6 +586,27 @@ module tb_fabric;
       fetch(1, 1, CMD_FETCH_CEX, line, ST_GRANT_EX, 1'b1);
       store(1, 1, line, 1'b1, 32'hF000_0000, {8{32'hC0DE_0004}});
       fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    end
+
+    // EXCLUSIVE UPGRADE
+    // A read-only copy upgraded while the other die is master: the master's copies are
+    // invalidated, the data it sends is not needed, and the local reader is invalidated too.
+    begin
+      line_t line;
+      line = line_at(0, 1, 0);  // die 1 IM_MC_RO, die 0 MC_RO from the intervention above
+      fetch(0, 1, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+      store(0, 1, line, 1'b0, 32'h0F00_0000, {8{32'hC0DE_0005}});
+      fetch(1, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    end
+
+    // The master of a multicopy line upgrades on its own entry (Local IM Hit), and the read-only
+    // copy on the home die is invalidated with no data moved.
+    begin
+      line_t line;
+      line = line_at(1, 3, 8);  // die 0 IM_MC_RO, die 1 MC_RO, home die 1
+      fetch(0, 1, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+      store(0, 1, line, 1'b1, 32'h0000_F000, {8{32'hC0DE_0006}});
+      fetch(1, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
     end
 
     repeat (200) @(posedge clk);

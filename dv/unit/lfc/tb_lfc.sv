@@ -238,6 +238,7 @@ module tb_lfc;
       .lfc_fab_cmd(),
       .lfc_fab_line(),
       .lfc_fab_local_im(),
+      .lfc_fab_upgrade(),
       .lfc_fab_first(),
       .lfc_fab_done_valid(),
       .lfc_fab_done_trk(),
