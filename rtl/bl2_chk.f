@@ -15,6 +15,8 @@ home/bl2_home_pwb_chk.sv
 home/bl2_home_slice_chk.sv
 io/bl2_io_front_chk.sv
 io/bl2_io_trk_chk.sv
+freq/bl2_freq_chk.sv
+fsnp/bl2_fsnp_chk.sv
 link/bl2_link_chk.sv
 link/bl2_fab_mux_chk.sv
 ras/bl2_ras_chk.sv

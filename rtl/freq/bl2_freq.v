@@ -177,9 +177,16 @@ module bl2_freq #(
 
   assign freq_fab_on = (live != {LW{1'b0}});
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  wire [LW*CRD_W-1:0] credit_flat;
+  wire [LW-1:0] link_init = lnk_up & ~up_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   generate
     for (gl = 0; gl < LW; gl = gl + 1) begin : g_credit
       assign credit_ok[gl] = !live[gl] || (credit_q[gl] != {CRD_W{1'b0}});
+      assign credit_flat[gl*CRD_W+:CRD_W] = credit_q[gl];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -818,6 +825,11 @@ module bl2_freq #(
         end
         if ((state_q[t] == Q_BACKOFF) && (backoff_q[t] != {LIM_W{1'b0}}))
           backoff_q[t] <= backoff_q[t] - 1'b1;
+
+        // Link init restores every credit of the link, so nothing stays owed on it.
+        for (l = 0; l < LW; l = l + 1) begin
+          if (lnk_up[l] && !up_q[l]) owed_q[t][l] <= 1'b0;
+        end
       end
     end
   end

@@ -451,6 +451,8 @@ module bl2_fsnp #(
       (pipe_res_state == DS_IM_EX_CH) || (pipe_res_state == DS_IM_CX_CH) ||
       (pipe_res_state == DS_IM_CX_LC);
   wire res_any_vec = (pipe_res_vec != {CORES{1'b0}});
+  wire res_miss = (pipe_res_code == RC_MISS) ||
+      ((pipe_res_code == RC_CONFLICT) && (pipe_res_state == DS_INV));
 
   always @* begin
     answer = PR_IM_REJ;
@@ -460,13 +462,16 @@ module bl2_fsnp #(
     xi_vec = {CORES{1'b0}};
     xi_kind = XI_INV;
     answer_flags = {RF_W{1'b0}};
-    if ((pipe_res_code == RC_CONFLICT) || hold_owned || (hold_open && mine_first) || line_held) begin
+    // A local requester in broadcast is active in the pipeline compare, so a conflict that comes
+    // with an open hold on the line is taken to be that requester's, and rule 3 decides.
+    if (line_held || hold_owned || (hold_open && mine_first) ||
+        ((pipe_res_code == RC_CONFLICT) && !hold_open)) begin
       answer = PR_IM_REJ;
-    end else if (pipe_res_home_local && home_owes) begin
+    end else if (pipe_res_home_local && home_owes && !hold_open) begin
       answer = PR_MM_REJ;
     end else begin
       mark_lost = hold_open;
-      if (pipe_res_code == RC_MISS) begin
+      if (res_miss) begin
         answer = PR_MISS;
         need_trk = pipe_res_home_local;
       end else if ((pipe_res_state == DS_MC_RO) && !res_excl) begin

@@ -17,6 +17,8 @@
 ../../../rtl/home/bl2_home_slice_chk.sv
 ../../../rtl/io/bl2_io_front_chk.sv
 ../../../rtl/io/bl2_io_trk_chk.sv
+../../../rtl/freq/bl2_freq_chk.sv
+../../../rtl/fsnp/bl2_fsnp_chk.sv
 ../../../rtl/link/bl2_link_chk.sv
 ../../../rtl/link/bl2_fab_mux_chk.sv
 ../../../rtl/ras/bl2_ras_chk.sv

@@ -318,6 +318,8 @@ module tb_fabric;
   // errors on the wires the link resends nothing, so each message is counted once.
   int unsigned n_bcast[DIES];
   int unsigned n_dtag[DIES];
+  int unsigned n_bcast_mark[DIES];
+  int unsigned n_dtag_mark[DIES];
 
   always @(posedge clk) begin
     for (int d = 0; d < DIES; d++) begin
@@ -609,21 +611,47 @@ module tb_fabric;
       fetch(1, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
     end
 
+    // CONTENTION
+    // Both dies ask for one line in the same cycle. The lower die wins under rule 3, the other is
+    // rejected and retries, and both end with the line's data. Broadcast and tag counts are checked
+    // before this part, since the number of rejected attempts depends on the timing.
+    repeat (200) @(posedge clk);
+    for (int d = 0; d < DIES; d++) begin
+      n_bcast_mark[d] = n_bcast[d];
+      n_dtag_mark[d] = n_dtag[d];
+    end
+    for (int k = 0; k < 4; k++) begin
+      line_t line;
+      logic [3:0] cmd0;
+      logic [3:0] cmd1;
+      line = line_at(k % 2, k, 60 + k);
+      mem_poke(line);
+      cmd0 = (k < 2) ? CMD_FETCH_EX : CMD_FETCH_RO;
+      cmd1 = (k == 0 || k == 2) ? CMD_FETCH_EX : CMD_FETCH_RO;
+      fork
+        fetch(0, 0, cmd0, line, (cmd0 == CMD_FETCH_EX) ? ST_GRANT_EX : ST_GRANT_RO, 1'b1);
+        fetch(1, 0, cmd1, line, (cmd1 == CMD_FETCH_EX) ? ST_GRANT_EX : ST_GRANT_RO, 1'b1);
+      join
+    end
+
     repeat (200) @(posedge clk);
 
     // every miss broadcast once, and every remote-homed miss served by its home's data tag
     for (int d = 0; d < DIES; d++) begin
       checks++;
-      if (n_bcast[d] != 4 * SLICES * DIES + bcast_more[d]) begin
+      if (n_bcast_mark[d] != 4 * SLICES * DIES + bcast_more[d]) begin
         failures++;
-        $display("FAIL die %0d sent %0d broadcasts, expected %0d", d, n_bcast[d],
+        $display("FAIL die %0d sent %0d broadcasts, expected %0d", d, n_bcast_mark[d],
                  4 * SLICES * DIES + bcast_more[d]);
       end
       checks++;
-      if (n_dtag[d] != 4 * SLICES + dtag_more[d]) begin
+      if (n_dtag_mark[d] != 4 * SLICES + dtag_more[d]) begin
         failures++;
-        $display("FAIL die %0d sent %0d data tags, expected %0d", d, n_dtag[d], 4 * SLICES + dtag_more[d]);
+        $display("FAIL die %0d sent %0d data tags, expected %0d", d, n_dtag_mark[d],
+                 4 * SLICES + dtag_more[d]);
       end
+      $display("tb_fabric: die %0d sent %0d broadcasts in the contention part", d,
+               n_bcast[d] - n_bcast_mark[d]);
     end
 
     if (failures == 0 && checks > 0) $display("tb_fabric: PASS (%0d requests checked)", checks);
