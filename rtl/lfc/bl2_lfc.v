@@ -86,6 +86,7 @@ module bl2_lfc #(
     home_rdat_beat,
     home_rdat_data,
     home_rdat_poison,
+    home_rdat_fab,
     lfc_act_valid,
     lfc_act_line,
     lfc_vic_valid,
@@ -100,12 +101,14 @@ module bl2_lfc #(
     lfc_fab_cmd,
     lfc_fab_line,
     lfc_fab_local_im,
+    lfc_fab_upgrade,
     lfc_fab_first,
     lfc_fab_done_valid,
     lfc_fab_done_trk,
     freq_go_valid,
     freq_go_trk,
     freq_go_fill,
+    freq_go_data,
     freq_rej_valid,
     freq_rej_trk,
     freq_rej_kind,
@@ -117,6 +120,7 @@ module bl2_lfc #(
 
   `include "bl2_defs.vh"
   `include "bl2_cmd.vh"
+  `include "bl2_dir_state.vh"
   `include "bl2_fabric.vh"
   `include "bl2_pass.vh"
   `include "bl2_regs.vh"
@@ -210,6 +214,7 @@ module bl2_lfc #(
   input wire home_rdat_beat;
   input wire [BL2_BEAT_W-1:0] home_rdat_data;
   input wire home_rdat_poison;
+  input wire home_rdat_fab;  // the return carries fabric data for the tracker
   output wire [LFC_TRK-1:0] lfc_act_valid;
   output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
   output wire [LFC_TRK-1:0] lfc_vic_valid;
@@ -224,12 +229,14 @@ module bl2_lfc #(
   output reg [2:0] lfc_fab_cmd;
   output wire [BL2_LINE_W-1:0] lfc_fab_line;
   output wire lfc_fab_local_im;
+  output wire lfc_fab_upgrade;
   output wire lfc_fab_first;
   output wire lfc_fab_done_valid;
   output reg [BL2_TRK_ID_W-1:0] lfc_fab_done_trk;
   input wire freq_go_valid;
   input wire [BL2_TRK_ID_W-1:0] freq_go_trk;
   input wire [2:0] freq_go_fill;
+  input wire freq_go_data;
   input wire freq_rej_valid;
   input wire [BL2_TRK_ID_W-1:0] freq_rej_trk;
   input wire [1:0] freq_rej_kind;
@@ -271,6 +278,7 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] fab_req;
   wire [LFC_TRK-1:0] fab_first;
   wire [LFC_TRK-1:0] fab_done;
+  wire [LFC_TRK-1:0] mem_block;
 
   // ADMISSION
   // The fetch head is taken into a free tracker at once and compared against
@@ -712,10 +720,12 @@ module bl2_lfc #(
           .rdat_valid(rdat_mine && (rdat_trk == TRK_ID)),
           .rdat_beat(home_rdat_beat),
           .rdat_poison(home_rdat_poison),
+          .rdat_fab(home_rdat_fab),
           .fab_on(freq_fab_on),
           .res_home_local(pipe_res_home_local),
           .fab_go(freq_go_valid && (freq_go_trk == {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, TRK_ID})),
           .fab_go_fill(freq_go_fill),
+          .fab_go_data(freq_go_data),
           .fab_rej(freq_rej_valid && (freq_rej_trk == {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, TRK_ID})),
           .fab_rej_kind(freq_rej_kind),
           .rsp_seen(rsp_match[gt]),
@@ -750,18 +760,21 @@ module bl2_lfc #(
           .rsp_emitted(rsp_emitted[gt]),
           .fab_req(fab_req[gt]),
           .fab_first(fab_first[gt]),
-          .fab_done(fab_done[gt])
+          .fab_done(fab_done[gt]),
+          .mem_block(mem_block[gt])
       );
     end
   endgenerate
 
   // FABRIC REQUESTS
-  // A miss result becomes a broadcast request in the same cycle. The requester's own entry is a
-  // miss, since an upgrade does not reach the fabric in this build.
+  // A miss or upgrade result becomes a broadcast request in the same cycle. The requester's own
+  // entry is Local IM Hit when it is master of a multicopy line.
   assign lfc_fab_valid = (fab_req != {LFC_TRK{1'b0}});
   assign lfc_fab_trk = pipe_res_trk;
   assign lfc_fab_line = res_line;
-  assign lfc_fab_local_im = 1'b0;
+  assign lfc_fab_upgrade = (pipe_res_code == RC_FABRIC);
+  assign lfc_fab_local_im = lfc_fab_upgrade &&
+      ((pipe_res_state == DS_IM_MC_RO) || (pipe_res_state == DS_IM_MC_RO_CH));
   assign lfc_fab_first = fab_first[res_trk];
   assign lfc_fab_done_valid = (fab_done != {LFC_TRK{1'b0}});
 
@@ -772,6 +785,7 @@ module bl2_lfc #(
       CMD_PREFETCH: lfc_fab_cmd = FC_PREFETCH;
       default: lfc_fab_cmd = FC_READ_RO;
     endcase
+    if (lfc_fab_upgrade) lfc_fab_cmd = FC_READ_EX;
     lfc_fab_done_trk = {BL2_TRK_ID_W{1'b0}};
     for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
       if (fab_done[scan]) lfc_fab_done_trk = lfc_fab_done_trk | scan[BL2_TRK_ID_W-1:0];
@@ -786,7 +800,7 @@ module bl2_lfc #(
       .LFC_TRK(LFC_TRK)
   ) u_buf (
       .clk(clk),
-      .wr_en(rdat_mine),
+      .wr_en(rdat_mine && (home_rdat_fab || !mem_block[rdat_trk])),
       .wr_trk(rdat_trk),
       .wr_beat(home_rdat_beat),
       .wr_data(home_rdat_data),
@@ -801,7 +815,7 @@ module bl2_lfc #(
   // EVENTS
   reg [15:0] fabric_syndrome;
   reg [15:0] stray_syndrome;
-  wire ev_fabric = res_mine && (pipe_res_code == RC_FABRIC);
+  wire ev_fabric = res_mine && (pipe_res_code == RC_FABRIC) && !freq_fab_on;
   wire [CORES-1:0] stray_free = rsp_free_q & tok_empty;
   wire ev_free = (stray_free != {CORES{1'b0}});
 
