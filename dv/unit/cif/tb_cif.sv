@@ -229,6 +229,7 @@ module tb_cif;
   req_t tag_req[CORES][64];
   bit tag_busy[CORES][64];
   bit tag_out[CORES][64];  // request passed the checks, last beat of its response not taken
+  bit store_done[CORES][64];  // store-class request whose slice answer is known to be DONE
   bit extra_credit[CORES][64][$];  // answers to requests that reused an outstanding tag
   bit reuse_drv[CORES];  // the request on the port reuses an outstanding tag
   int fetch_held[CORES][SLICES];
@@ -264,6 +265,8 @@ module tb_cif;
   int seen_xi_hold;
   int seen_fetch_behind_store;
   int seen_ready_held;
+  int seen_reuse_fetch;
+  int seen_reuse_store;
   int seen_pair;
   int seen_ack_routed;
   int seen_fenced_reject;
@@ -321,6 +324,7 @@ module tb_cif;
       for (int t = 0; t < 64; t++) begin
         tag_busy[c][t] = 0;
         tag_out[c][t] = 0;
+        store_done[c][t] = 0;
         extra_credit[c][t].delete();
       end
       for (int s = 0; s < SLICES; s++) begin
@@ -525,6 +529,7 @@ module tb_cif;
           rsp.data0 = '0;
           rsp.data1 = '0;
           rsp.status = ($urandom_range(7) == 0) ? ST_ERROR : ST_DONE;
+          store_done[c][want_tag] = (rsp.status == ST_DONE);
           rsp.pair = 0;
           slice_pending[s].push_back(rsp);
         end
@@ -561,6 +566,8 @@ module tb_cif;
         if (reuse_drv[c] && tag_busy[c][tag]) begin
           if (code == 0) fail($sformatf("core %0d reuse of tag %0d expected legal", c, tag));
           extra_credit[c][tag].push_back(r.credit);
+          if (is_store_class(tag_req[c][tag].cmd)) seen_reuse_store++;
+          else seen_reuse_fetch++;
           if (!r.credit) spare_used[c]++;
           ev.code = code;
           ev.addr = r.addr;
@@ -727,9 +734,10 @@ module tb_cif;
           void'(egress[c][core_mid_slice[c]].pop_front());
           tag_busy[c][head.tag] = 0;
           tag_out[c][head.tag] = 0;
+          store_done[c][head.tag] = 0;
           core_mid_line[c] = 0;
         end else if (status == ST_ERROR && extra_credit[c][tag].size() != 0) begin
-          // the tests reuse only tags of fetch-class requests, whose answers are never ERROR
+          // the tests reuse only tags of requests whose own answer is not ERROR
           if (core_rsp_beat[c]) fail($sformatf("core %0d tag %0d reuse answer on beat 1", c, tag));
           if (!extra_credit[c][tag].pop_front()) spare_used[c]--;
         end else if (!tag_busy[c][tag]) begin
@@ -746,6 +754,7 @@ module tb_cif;
           if (!tag_req[c][tag].credit) spare_used[c]--;
           tag_busy[c][tag] = 0;
           tag_out[c][tag] = 0;
+          store_done[c][tag] = 0;
         end else begin
           int s = tag_req[c][tag].slice;
           if (egress[c][s].size() == 0 || egress[c][s][0].tag != tag) begin
@@ -762,6 +771,7 @@ module tb_cif;
               void'(egress[c][s].pop_front());
               tag_busy[c][tag] = 0;
               tag_out[c][tag] = 0;
+              store_done[c][tag] = 0;
             end
           end
         end
@@ -809,7 +819,8 @@ module tb_cif;
         int reuse_tags[$];
         for (int t = 0; t < 64; t++) begin
           free_tags += !tag_busy[c][t] && (extra_credit[c][t].size() == 0);
-          if (tag_out[c][t] && !is_store_class(tag_req[c][t].cmd)) reuse_tags.push_back(t);
+          if (tag_out[c][t] && (!is_store_class(tag_req[c][t].cmd) || store_done[c][t]))
+            reuse_tags.push_back(t);
         end
         if (free_tags < 8) continue;
         do
@@ -845,7 +856,8 @@ module tb_cif;
         };
         core_req_mask[c*32+:32] <= (cmd == CMD_STORE) ? mask : 32'd0;
         core_req_data[c*256+:256] <= random_beat();
-        // Some requests take the tag of an outstanding fetch-class request. Any other tag is
+        // Some requests take the tag of an outstanding request whose answer is not ERROR
+        // (a fetch, or a store already answered DONE by the slice). Any other tag is
         // reserved now so that the next pick cannot reuse it before the transfer.
         reuse_drv[c] = (pick >= 14) && (pick < 18) && (reuse_tags.size() != 0);
         if (reuse_drv[c]) begin
@@ -1097,10 +1109,13 @@ module tb_cif;
     if (seen_xi_hold == 0) fail("no XI was held behind a grant");
     if (seen_fetch_behind_store == 0) fail("no fetch waited behind a store-class request");
     if (seen_ready_held == 0) fail("no request waited for room in the spare answer queue");
+    if (seen_reuse_fetch == 0 || seen_reuse_store == 0)
+      fail("no request reused the tag of an outstanding fetch-class or store-class request");
     if (seen_pair == 0 || seen_ack_routed == 0) fail("no two-beat response or routed ack");
     $display(
-        "tb_cif: codes %p dropped %0d holds %0d behind-store %0d held %0d pairs %0d acks %0d fenced %0d",
+        "tb_cif: codes %p dropped %0d holds %0d behind-store %0d held %0d reused %0d/%0d pairs %0d acks %0d fenced %0d",
         seen_code, seen_dropped, seen_xi_hold, seen_fetch_behind_store, seen_ready_held,
+        seen_reuse_fetch, seen_reuse_store,
         seen_pair, seen_ack_routed, seen_fenced_reject);
     if (errors != 0) $fatal(1, "tb_cif: FAIL with %0d errors", errors);
     $display("tb_cif: PASS after %0d cycles", cycle);
