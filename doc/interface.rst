@@ -545,8 +545,9 @@ A core must follow this contract (the core BFMs implement it):
   accepted an invalidate or demote for it. Otherwise the acknowledgment, which waits for the
   stores, could be held back for good.
 
-An XI that is not acknowledged within ``TO_XI`` cycles of being offered fences the core (see
-`Core fence`_).
+An XI job that is not complete within ``TO_XI`` cycles fences every core that has not yet
+acknowledged its XI, and no other (see `Core fence`_). The slice reports these cores one per
+cycle, and each is logged with its own XI time-out event.
 
 Legality checks
 ---------------
@@ -1291,7 +1292,7 @@ slow but legal core or memory is still producing:
      - on expiry
    * - ``TO_XI``
      - all acknowledgments of an XI job, from its start
-     - core fenced, its copy treated as gone
+     - every core that has not acknowledged is fenced and logged, its copy treated as gone
    * - ``TO_PRESP``
      - all partial responses
      - ``ABORT``, reissue with the next sequence number

@@ -82,7 +82,7 @@ module bl2_port_checker #(
 
     a_rsp_stable: assert property (@(posedge clk) disable iff (!rst_n)
         core_rsp_valid[c] && !core_rsp_ready[c] |=> core_rsp_valid[c] &&
-        $stable(core_rsp_tag[c*6 +: 6]) && $stable(status) && $stable(core_rsp_beat[c]) &&
+        $stable(core_rsp_tag[c*6 +: 6]) && $stable(core_rsp_status[c*3 +: 3]) && $stable(core_rsp_beat[c]) &&
         $stable(core_rsp_data[c*256 +: 256]))
     else tb_fail("sva", $sformatf("core %0d response changed before it was taken", c));
 

@@ -191,6 +191,7 @@ module bl2_cif_xi #(
         evt_syndrome <= 16'd0;
         evt_syndrome[BL2_CIF_SYN_XI_ID_LSB+:BL2_XI_ID_W] <= core_xia_id;
         evt_syndrome[BL2_CIF_SYN_CORE_LSB+:4] <= CORE_ID;
+        evt_syndrome[BL2_CIF_SYN_NO_RSP_BIT] <= 1'b1;
       end
     end
   end

@@ -692,6 +692,7 @@ module tb_cif;
           ev.syndrome = '0;
           ev.syndrome[BL2_CIF_SYN_XI_ID_LSB+:6] = id;
           ev.syndrome[BL2_CIF_SYN_CORE_LSB+:4] = c;
+          ev.syndrome[BL2_CIF_SYN_NO_RSP_BIT] = 1'b1;
           evt_expect[CORES+c].push_back(ev);
         end else begin
           ack_expect_valid[s][c] = 1;
