@@ -29,13 +29,13 @@ module bl2_lfc_pick #(
   output wire alt_pick;
 
   // GROUPS
-  // The trackers are arbitrated in groups of eight, and a second round robin picks among the
-  // groups that request. A flat 48-bit arbiter builds two carry chains of that length, one
-  // for the grant and one for its mask update, which miss the clock. A group's pointer moves
-  // only when its group wins, so a waiting request is passed over fewer than SIZE * GROUPS
-  // times, which is N whenever N is a multiple of eight.
-  localparam integer SIZE = (N < 8) ? N : 8;
-  localparam integer GROUPS = (N + SIZE - 1) / SIZE;
+  // The trackers are arbitrated in groups of up to eight, and a second round robin picks
+  // among the groups that request. A flat 48-bit arbiter builds two carry chains of that
+  // length, one for the grant and one for its mask update, which miss the clock. Tracker i
+  // belongs to group i % GROUPS, so that with every tracker requesting the picks follow the
+  // tracker order as a flat round robin would. A group's pointer moves only when its group
+  // wins, so a waiting request is passed over fewer than N times when N is a multiple of eight.
+  localparam integer GROUPS = (N + 7) / 8;
 
   reg valid_q;
   reg [W-1:0] fields_q;
@@ -48,14 +48,19 @@ module bl2_lfc_pick #(
   wire [GROUPS*W-1:0] group_fields;
 
   genvar group;
+  genvar member;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      localparam integer FIRST = group * SIZE;
-      localparam integer COUNT = (N - FIRST < SIZE) ? N - FIRST : SIZE;
+      localparam integer COUNT = (N - group + GROUPS - 1) / GROUPS;
 
-      wire [COUNT-1:0] member_req = req[FIRST+:COUNT];
+      wire [COUNT-1:0] member_req;
       wire [COUNT-1:0] grant;
       wire group_adv = adv && group_grant[group];
+
+      for (member = 0; member < COUNT; member = member + 1) begin : g_member
+        assign member_req[member] = req[member*GROUPS+group];
+        assign pick[member*GROUPS+group] = group_adv && grant[member];
+      end
 
       bl2_rr_arb #(
           .N(COUNT)
@@ -74,13 +79,12 @@ module bl2_lfc_pick #(
       always @(*) begin
         member_sel = {W{1'b0}};
         for (index = 0; index < COUNT; index = index + 1) begin
-          if (grant[index]) member_sel = member_sel | fields[(FIRST+index)*W+:W];
+          if (grant[index]) member_sel = member_sel | fields[(index*GROUPS+group)*W+:W];
         end
       end
 
       assign group_req[group] = (member_req != {COUNT{1'b0}});
       assign group_fields[group*W+:W] = member_sel;
-      assign pick[FIRST+:COUNT] = group_adv ? grant : {COUNT{1'b0}};
     end
   endgenerate
 

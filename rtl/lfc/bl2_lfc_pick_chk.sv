@@ -12,9 +12,9 @@ module bl2_lfc_pick_chk #(
     input wire alt_pick
 );
 
-  // Two-level round robin in groups of eight
-  localparam integer SIZE = (N < 8) ? N : 8;
-  localparam integer BOUND = SIZE * ((N + SIZE - 1) / SIZE);
+  // Two-level round robin over groups of up to eight trackers
+  localparam integer GROUPS = (N + 7) / 8;
+  localparam integer BOUND = GROUPS * ((N + GROUPS - 1) / GROUPS);
 
   wire load = !out_valid || ready;
 
