@@ -68,7 +68,7 @@ report_worst_slack -max
 report_worst_slack -min
 report_tns -max
 report_checks -path_delay max -path_count 10
-report_checks -path_delay max -path_count 200 -slack_max 0 -format end
+report_checks -path_delay max -path_count 5000 -slack_max 0 -format end
 report_checks -path_delay min -path_count 5
 
 # VERDICT
