@@ -9,6 +9,7 @@ pipe/bl2_pipe_chk.sv
 dir/bl2_dir_chk.sv
 data/bl2_data_chk.sv
 lfc/bl2_lfc_chk.sv
+lfc/bl2_lfc_pick_chk.sv
 xi/bl2_xi_chk.sv
 home/bl2_home_axi_chk.sv
 home/bl2_home_pwb_chk.sv
