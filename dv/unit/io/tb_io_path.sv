@@ -1246,6 +1246,7 @@ module tb_io_path;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (10) @(posedge clk);
+    @(negedge clk);
     init_done = 1'b1;
 
     mode_traffic = 1;
