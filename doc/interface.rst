@@ -1422,8 +1422,8 @@ AXI slave
 Each AXI slave port takes coherent DMA. It holds up to 8 read and 8 write bursts in flight,
 counted from address acceptance to the last R beat or the B response. ``s_axi_wready`` is
 asserted only for a burst whose address has been accepted. Bursts must be INCR with
-``AxSIZE`` = 5, start on a line (64-byte aligned) and have an even number of beats (2 to 256), so
-that they cover whole lines. Partial writes are made with ``WSTRB``. The slave splits a burst into
+``AxSIZE`` = 5, start on a line (64-byte aligned), have an even number of beats (2 to 256) and
+stay inside one 4 KB page, so that they cover whole lines. Partial writes are made with ``WSTRB``. The slave splits a burst into
 line operations, one per line. ``RUSER`` is 1 on the beats of a poisoned line.
 The two slave ports of the UP build each keep these limits and orders, with no order between
 them.
@@ -1450,14 +1450,34 @@ them.
 
    * - DMA error
      - answer
-   * - burst not INCR, size not 5, address not line-aligned, odd beat count
-     - ``SLVERR`` on each beat (read) or on B (write), no access, logged
+   * - burst not INCR, size not 5, address not line-aligned, odd beat count, or crossing a
+       4 KB boundary
+     - ``SLVERR`` on each beat (read) or on B (write), no access, logged as I/O code 1 (read) or 2
+       (write)
+   * - write burst whose ``WLAST`` is not on beat ``AWLEN`` (early or missing)
+     - ``SLVERR`` on B, logged as I/O code 2, the line with the wrong beat and every later line
+       left unchanged
    * - address outside ``[ADDR_LO, ADDR_HI)`` and outside the buffer window
      - ``DECERR``, no access, logged
    * - poisoned line read
      - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats
    * - reject limit or memory error on a line
      - ``SLVERR`` on its beats (read) or on B (write), logged
+
+The write data of a burst ends at its ``WLAST`` beat, so the port stays in step with the master
+when ``WLAST`` and ``AWLEN`` disagree.
+
+* An early ``WLAST`` ends the burst on that beat. The next beat is the first of the next
+  accepted burst.
+* A missing ``WLAST`` on beat ``AWLEN`` makes the port take and drop further beats until one
+  with ``WLAST``. If the burst reaches 256 beats without it, the 256th beat ends the burst.
+* ``WREADY`` is never held back for the missing or extra beats, so neither case hangs the port.
+
+Lines are written as their data arrives, and the port holds no copy of a whole burst. The lines
+whose two beats both came before the wrong beat are therefore written, and ``SLVERR`` does not
+undo them. The event is logged once per burst when the wrong beat is taken, with the burst's
+start address, and with ``AWID`` and ``AWLEN`` in the syndrome as for a shape error. A burst that
+already failed its shape check logs no second event.
 
 The DMA buffer window is a non-coherent buffer in the ways named by ``RSV_WAYS``, reached only by
 DMA. It covers ``RSV_SIZE`` lines from line ``RSV_BASE``, and the size must not exceed the

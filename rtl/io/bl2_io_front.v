@@ -74,6 +74,7 @@ module bl2_io_front #(
   localparam [BQ_W:0] BQ_FULL = BQ_WORD[BQ_W:0];
   localparam [ROB_W:0] ROB_FULL = ROB_WORD[ROB_W:0];
 
+  localparam [8:0] PAGE_BEATS = 9'd128;  // 4 KB of 32-byte beats
   localparam [1:0] AXI_INCR = 2'b01;
   localparam [2:0] AXI_SIZE_32 = 3'd5;
   localparam [1:0] AXI_OKAY = 2'b00;
@@ -93,9 +94,7 @@ module bl2_io_front #(
   output wire s_axi_wready;
   input wire [BL2_AXI_DATA_W-1:0] s_axi_wdata;
   input wire [BL2_AXI_STRB_W-1:0] s_axi_wstrb;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire s_axi_wlast;  // beats are counted from AWLEN instead
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire s_axi_wlast;
   output wire s_axi_bvalid;
   input wire s_axi_bready;
   output wire [ID_W-1:0] s_axi_bid;
@@ -144,11 +143,14 @@ module bl2_io_front #(
   endfunction
 
   // SHAPE CHECKS
-  // Only bursts of whole aligned lines are carried. Anything else is answered SLVERR and logged.
+  // Only bursts of whole aligned lines inside one 4 KB page are carried. Anything else is
+  // answered SLVERR and logged.
   wire ar_shape_ok = (s_axi_arburst == AXI_INCR) && (s_axi_arsize == AXI_SIZE_32) &&
-      (s_axi_araddr[BL2_LINE_OFF_W-1:0] == {BL2_LINE_OFF_W{1'b0}}) && s_axi_arlen[0];
+      (s_axi_araddr[BL2_LINE_OFF_W-1:0] == {BL2_LINE_OFF_W{1'b0}}) && s_axi_arlen[0] &&
+      (({2'b00, s_axi_araddr[11:5]} + {1'b0, s_axi_arlen}) < PAGE_BEATS);
   wire aw_shape_ok = (s_axi_awburst == AXI_INCR) && (s_axi_awsize == AXI_SIZE_32) &&
-      (s_axi_awaddr[BL2_LINE_OFF_W-1:0] == {BL2_LINE_OFF_W{1'b0}}) && s_axi_awlen[0];
+      (s_axi_awaddr[BL2_LINE_OFF_W-1:0] == {BL2_LINE_OFF_W{1'b0}}) && s_axi_awlen[0] &&
+      (({2'b00, s_axi_awaddr[11:5]} + {1'b0, s_axi_awlen}) < PAGE_BEATS);
 
   // PORT OPEN
   // The port opens in the cycle after the sweep reports its end, together with the core ports.
@@ -163,10 +165,13 @@ module bl2_io_front #(
   // EVENT HOLDING
   reg ev_ar_q;
   reg ev_aw_q;
+  reg ev_wl_q;
   reg [BL2_PA_W-1:0] ev_ar_addr_q;
   reg [BL2_PA_W-1:0] ev_aw_addr_q;
+  reg [BL2_PA_W-1:0] ev_wl_addr_q;
   reg [15:0] ev_ar_syn_q;
   reg [15:0] ev_aw_syn_q;
+  reg [15:0] ev_wl_syn_q;
 
   // READ BURSTS
   reg [BQ*ID_W-1:0] rb_id_q;
@@ -219,6 +224,9 @@ module bl2_io_front #(
   // which then waits for its slice. A line with no strobe set is skipped.
   // Beat 1 waits until the line register is empty, so that WREADY comes from flops and not
   // through the slices' tracker allocation.
+  // WLAST ends a burst's data even when it disagrees with AWLEN, so the port stays in step with
+  // the master. A wrong WLAST marks the burst failed and drops its line in progress and every
+  // later beat, up to WLAST or the 256th beat.
   reg [BEAT_W-1:0] wd_hold_q;
   reg [BL2_AXI_STRB_W-1:0] wd_hold_strb_q;
   reg wl_valid_q;
@@ -230,15 +238,18 @@ module bl2_io_front #(
   wire wd_active = (wb_dcnt_q != 0) && port_open;
   wire wd_err = wb_err_q[wb_dp_q];
   wire wd_beat1 = wd_beat_q[0];
-  wire wd_last = (wd_beat_q + 1'b1) == wb_beats_q[wb_dp_q*9+:9];
+  wire wd_count_end = (wd_beat_q + 1'b1) == wb_beats_q[wb_dp_q*9+:9];
+  wire wd_last = s_axi_wlast || (wd_beat_q == 9'd255);
+  wire wd_wlast_bad = s_axi_wlast != wd_count_end;
   wire wd_line_ok = (wd_hold_strb_q != {BL2_AXI_STRB_W{1'b0}}) ||
       (s_axi_wstrb != {BL2_AXI_STRB_W{1'b0}});
   wire wd_room = wd_err || !wd_beat1 || !wl_valid_q;
 
-  assign s_axi_wready = wd_active && wd_room;
+  assign s_axi_wready = wd_active && wd_room && !ev_wl_q;
 
   wire w_fire = s_axi_wvalid && s_axi_wready;
-  wire wd_line_done = w_fire && wd_beat1 && !wd_err;
+  wire wd_fault = w_fire && wd_wlast_bad && !wd_err;
+  wire wd_line_done = w_fire && wd_beat1 && !wd_err && !wd_wlast_bad;
   wire [LINE_W-1:0] wd_line = wb_line_q[wb_dp_q*LINE_W+:LINE_W] + {{(LINE_W - 8) {1'b0}}, wd_beat_q[8:1]};
 
   // REQUEST BUS
@@ -510,6 +521,8 @@ module bl2_io_front #(
         end
       end
 
+      if (wd_fault) wb_err_q[wb_dp_q] <= 1'b1;
+
       if (ret_wr && iot_ret_poison[ret_sel]) wb_poison_q[ret_burst] <= 1'b1;
 
       if (wl_fire) wl_valid_q <= 1'b0;
@@ -554,14 +567,19 @@ module bl2_io_front #(
   assign s_axi_bresp = (wb_err_q[wb_bp_q] || wb_poison_q[wb_bp_q]) ? AXI_SLVERR : AXI_OKAY;
 
   // EVENTS
+  wire [7:0] wd_awlen = wb_beats_q[wb_dp_q*9+:8] - 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_ar_q <= 1'b0;
       ev_aw_q <= 1'b0;
+      ev_wl_q <= 1'b0;
       ev_ar_addr_q <= {BL2_PA_W{1'b0}};
       ev_aw_addr_q <= {BL2_PA_W{1'b0}};
+      ev_wl_addr_q <= {BL2_PA_W{1'b0}};
       ev_ar_syn_q <= 16'd0;
       ev_aw_syn_q <= 16'd0;
+      ev_wl_syn_q <= 16'd0;
       io_evt_valid <= 1'b0;
       io_evt_code <= 8'd0;
       io_evt_addr <= {BL2_PA_W{1'b0}};
@@ -580,6 +598,12 @@ module bl2_io_front #(
         io_evt_code <= BL2_IO_EVT_WR_SHAPE;
         io_evt_addr <= ev_aw_addr_q;
         io_evt_syndrome <= ev_aw_syn_q;
+      end else if (ev_wl_q) begin
+        ev_wl_q <= 1'b0;
+        io_evt_valid <= 1'b1;
+        io_evt_code <= BL2_IO_EVT_WR_SHAPE;
+        io_evt_addr <= ev_wl_addr_q;
+        io_evt_syndrome <= ev_wl_syn_q;
       end
 
       if (ar_fire && !ar_shape_ok) begin
@@ -591,6 +615,11 @@ module bl2_io_front #(
         ev_aw_q <= 1'b1;
         ev_aw_addr_q <= s_axi_awaddr;
         ev_aw_syn_q <= {s_axi_awlen, s_axi_awid};
+      end
+      if (wd_fault) begin
+        ev_wl_q <= 1'b1;
+        ev_wl_addr_q <= {wb_line_q[wb_dp_q*LINE_W+:LINE_W], {BL2_LINE_OFF_W{1'b0}}};
+        ev_wl_syn_q <= {wd_awlen, wb_id_q[wb_dp_q*ID_W+:ID_W]};
       end
     end
   end

@@ -5,7 +5,6 @@ module tb_io_front;
   localparam int SLICES = 4;
   localparam int LINE_W = 42;
   localparam int POOL = 64;
-  localparam int IDS = 4;
   localparam int MAX_OUT = 8;
   localparam int WATCHDOG = 300000;
 
@@ -131,6 +130,8 @@ module tb_io_front;
   int mode_ready_pct;  // slice request ready, R and B ready
   int mode_lat_max;  // slice answer latency
   int mode_max_lines;
+  int mode_ids;
+  int mode_wlast_pct;  // good write bursts whose WLAST comes early or late
   bit mode_traffic;
   int errors = 0;
   longint cycle = 0;
@@ -201,6 +202,9 @@ module tb_io_front;
     bit bad;
     int uid;
     bit exp_slverr;  // a partial write meets a poisoned line
+    bit wlast_bad;
+    int sent;  // beats the master sends, up to its WLAST
+    int apply_left;  // lines still to be written at the slices
     bit [255:0] beat_data[$];
     bit [31:0] beat_strb[$];
   } wr_t;
@@ -223,6 +227,9 @@ module tb_io_front;
   int n_strb = 0;
   int n_skip = 0;
   int n_merge_poison = 0;
+  int n_cross = 0;
+  int n_wlast = 0;
+  int wr_by_uid[int];
   int exp_events = 0;
   int events = 0;
   int rd_accepted_open = 0;
@@ -284,7 +291,10 @@ module tb_io_front;
           end
           if (!found) fail($sformatf("write line %0h matches no open burst", iof_req_line));
           else wr_lines_pending[o.burst] = wr_lines_pending[o.burst] + 1;
+          if (found && wr_all[wr_by_uid[o.burst]].bad) fail($sformatf("line %0h of a rejected write burst sent", iof_req_line));
         end
+        if (iof_req_line < pool_line(0) || iof_req_line >= pool_line(POOL))
+          fail($sformatf("line %0h outside the pool sent, only a rejected burst reaches it", iof_req_line));
         ops[s].push_back(o);
       end
       if (iot_ret_valid[s] && iof_ret_ready[s]) begin
@@ -320,6 +330,7 @@ module tb_io_front;
             mem[o.line] = merged;
             mem_poison[o.line] = !full && was_poison;
             wr_lines_pending[o.burst] = wr_lines_pending[o.burst] - 1;
+            count_line_written(o.burst, o.line);
             iot_ret_poison[s] <= !full && was_poison;
             iot_ret_beat[s] <= 1'b0;
             ops[s][i].beat = 2;
@@ -334,6 +345,13 @@ module tb_io_front;
       end
       iot_req_ready[s] <= (ops[s].size() < 6) && ($urandom_range(99) < mode_ready_pct);
     end
+  endtask
+
+  // LINES WRITTEN PER BURST
+  task automatic count_line_written(int uid, bit [41:0] line);
+    int h = wr_by_uid[uid];
+    wr_all[h].apply_left = wr_all[h].apply_left - 1;
+    if (wr_all[h].apply_left < 0) fail($sformatf("line %0h written, not expected from its burst (ID %0d)", line, wr_all[h].id));
   endtask
 
   // READ DATA CHECK, IN ORDER PER ID
@@ -385,11 +403,12 @@ module tb_io_front;
         fail($sformatf("write response for ID %0d with no burst open", s_axi_bid));
       end else begin
         wr_t b = wr_all[wr_issued[hit]];
-        bit exp_err = b.bad || b.exp_slverr;
+        bit exp_err = b.bad || b.exp_slverr || b.wlast_bad;
         if (s_axi_bresp != (exp_err ? 2'b10 : 2'b00)) fail($sformatf("ID %0d write answered %0d", b.id, s_axi_bresp));
         foreach (wr_data_q[i]) if (wr_data_q[i] == wr_issued[hit]) fail("write response before all its data");
         if (wr_lines_pending.exists(b.uid) && wr_lines_pending[b.uid] != 0)
           fail($sformatf("write response for ID %0d with %0d lines not visible", b.id, wr_lines_pending[b.uid]));
+        if (b.apply_left != 0) fail($sformatf("write response for ID %0d with %0d of its lines never written", b.id, b.apply_left));
         for (int l = 0; l < b.lines; l++) line_wr_busy[b.line + l] = line_wr_busy[b.line + l] - 1;
         wr_issued.delete(hit);
         wr_accepted_open = wr_accepted_open - 1;
@@ -423,7 +442,7 @@ module tb_io_front;
       rd_t b;
       int lines = 1 + $urandom_range(mode_max_lines - 1);
       int k = $urandom_range(POOL - lines);
-      b.id = $urandom_range(IDS - 1);
+      b.id = $urandom_range(mode_ids - 1);
       b.line = pool_line(k);
       b.lines = lines;
       b.bad = ($urandom_range(99) < mode_bad_pct);
@@ -436,16 +455,20 @@ module tb_io_front;
         s_axi_arsize <= 3'd5;
         s_axi_arburst <= 2'b01;
         if (b.bad) begin
-          int kind = $urandom_range(2);
+          int kind = $urandom_range(lines > 1 ? 3 : 2);
           n_bad = n_bad + 1;
           exp_events = exp_events + 1;
           if (kind == 0) begin
             s_axi_arsize <= 3'd4;
           end else if (kind == 1) begin
             s_axi_araddr <= {b.line, 6'd32};
-          end else begin
+          end else if (kind == 2) begin
             s_axi_arlen <= 8'(2 * lines - 2);
             b.beats = 2 * lines - 1;
+          end else begin
+            b.line = pool_line(POOL - 1 - $urandom_range(lines - 2));
+            s_axi_araddr <= {b.line, 6'd0};
+            n_cross = n_cross + 1;
           end
         end else begin
           for (int l = 0; l < lines; l++) begin
@@ -471,17 +494,22 @@ module tb_io_front;
       // The front numbers write bursts by slot, in acceptance order from reset.
       wr_acc[wr_issued[$]] = 1;
       wr_all[wr_issued[$]].uid = wr_uid_next;
+      wr_by_uid[wr_uid_next] = wr_issued[$];
       wr_uid_next = wr_uid_next + 1;
     end else if (!s_axi_awvalid && mode_traffic && ($urandom_range(99) < mode_wr_rate)) begin
       wr_t b;
       int lines = 1 + $urandom_range(mode_max_lines - 1);
       int k = $urandom_range(POOL - lines);
-      b.id = $urandom_range(IDS - 1);
+      int written = lines;
+      b.id = $urandom_range(mode_ids - 1);
       b.line = pool_line(k);
       b.lines = lines;
       b.bad = ($urandom_range(99) < mode_bad_pct);
       b.beats = 2 * lines;
       b.exp_slverr = 0;
+      b.wlast_bad = !b.bad && ($urandom_range(99) < mode_wlast_pct);
+      b.sent = b.beats;
+      b.apply_left = 0;
       if (lines_free_for_write(b.line, lines, b.id)) begin
         s_axi_awvalid <= 1'b1;
         s_axi_awid <= b.id;
@@ -490,24 +518,42 @@ module tb_io_front;
         s_axi_awsize <= 3'd5;
         s_axi_awburst <= 2'b01;
         if (b.bad) begin
-          int kind = $urandom_range(2);
+          int kind = $urandom_range(lines > 1 ? 3 : 2);
           n_bad = n_bad + 1;
           exp_events = exp_events + 1;
           if (kind == 0) begin
             s_axi_awburst <= 2'b00;
           end else if (kind == 1) begin
             s_axi_awaddr <= {b.line, 6'd8};
-          end else begin
+          end else if (kind == 2) begin
             s_axi_awlen <= 8'(2 * lines - 2);
             b.beats = 2 * lines - 1;
+          end else begin
+            // The page end is one past the pool, and the lines beyond it stay free.
+            b.line = pool_line(POOL - 1 - $urandom_range(lines - 2));
+            s_axi_awaddr <= {b.line, 6'd0};
+            n_cross = n_cross + 1;
+          end
+          b.sent = b.beats;
+        end else if (b.wlast_bad) begin
+          // An early WLAST ends the data and loses the line it falls in. A late one loses the
+          // last line and the extra beats.
+          n_wlast = n_wlast + 1;
+          exp_events = exp_events + 1;
+          if ($urandom_range(1)) begin
+            b.sent = 1 + $urandom_range(b.beats - 2);
+            written = (b.sent - 1) / 2;
+          end else begin
+            b.sent = b.beats + 1 + $urandom_range(2);
+            written = lines - 1;
           end
         end
-        for (int n = 0; n < b.beats; n++) begin
+        for (int n = 0; n < b.sent; n++) begin
           b.beat_data.push_back({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
           b.beat_strb.push_back(32'hFFFF_FFFF);
         end
         if (!b.bad) begin
-          for (int l = 0; l < lines; l++) begin
+          for (int l = 0; l < written; l++) begin
             bit [63:0] strb;
             bit [511:0] merged = ref_line(b.line + l);
             bit [511:0] data = {b.beat_data[2*l+1], b.beat_data[2*l]};
@@ -527,6 +573,7 @@ module tb_io_front;
             b.beat_strb[2*l] = strb[31:0];
             b.beat_strb[2*l+1] = strb[63:32];
             if (strb != '0) begin
+              b.apply_left = b.apply_left + 1;
               for (int y = 0; y < 64; y++) if (strb[y]) merged[y*8+:8] = data[y*8+:8];
               ref_data[b.line + l] = merged;
               ref_poison[b.line + l] = (strb != '1) && was_poison;
@@ -555,7 +602,7 @@ module tb_io_front;
     if (s_axi_wvalid && s_axi_wready) begin
       s_axi_wvalid <= 1'b0;
       w_beat = w_beat + 1;
-      if (w_beat == wr_all[wr_data_q[0]].beats) begin
+      if (w_beat == wr_all[wr_data_q[0]].sent) begin
         void'(wr_data_q.pop_front());
         w_beat = 0;
       end
@@ -563,7 +610,7 @@ module tb_io_front;
       s_axi_wvalid <= 1'b1;
       s_axi_wdata <= wr_all[wr_data_q[0]].beat_data[w_beat];
       s_axi_wstrb <= wr_all[wr_data_q[0]].beat_strb[w_beat];
-      s_axi_wlast <= (w_beat == wr_all[wr_data_q[0]].beats - 1);
+      s_axi_wlast <= (w_beat == wr_all[wr_data_q[0]].sent - 1);
     end
   endtask
 
@@ -594,6 +641,8 @@ module tb_io_front;
     mode_ready_pct = 80;
     mode_lat_max = 60;
     mode_max_lines = 4;
+    mode_ids = 4;
+    mode_wlast_pct = 0;
     mode_traffic = 1;
   endtask
 
@@ -669,6 +718,19 @@ module tb_io_front;
     drain(60000);
     final_check();
 
+    // one ID over all slices, with wrong WLAST and bursts across a 4 KB page
+    defaults();
+    mode_ids = 1;
+    mode_rd_rate = 10;
+    mode_wr_rate = 60;
+    mode_wlast_pct = 15;
+    mode_bad_pct = 10;
+    mode_lat_max = 120;
+    mode_max_lines = 6;
+    repeat (8000) @(posedge clk);
+    drain(60000);
+    final_check();
+
     // reset under traffic, then a burst in the first cycle after the sweep ends
     defaults();
     repeat (500) @(posedge clk);
@@ -704,8 +766,9 @@ module tb_io_front;
 
     if (events != exp_events) fail($sformatf("%0d events, expected %0d", events, exp_events));
     if (n_merge_poison == 0 || n_skip == 0) fail("no partial write into a poisoned line, or no line without strobes");
-    $display("tb_io_front: %0d read bursts, %0d write bursts, %0d bad shapes, %0d partial lines (%0d poisoned), %0d skipped, in flight up to %0d reads and %0d writes",
-             n_rd_bursts, n_wr_bursts, n_bad, n_strb, n_merge_poison, n_skip, max_rd_out, max_wr_out);
+    if (n_cross == 0 || n_wlast == 0) fail("no page crossing or no wrong WLAST");
+    $display("tb_io_front: %0d read bursts, %0d write bursts, %0d bad shapes (%0d across a page), %0d wrong WLAST, %0d partial lines (%0d poisoned), %0d skipped, in flight up to %0d reads and %0d writes",
+             n_rd_bursts, n_wr_bursts, n_bad, n_cross, n_wlast, n_strb, n_merge_poison, n_skip, max_rd_out, max_wr_out);
     if (errors == 0) $display("tb_io_front: PASS");
     else $display("tb_io_front: FAIL with %0d errors", errors);
     if (errors != 0) $fatal(1);
