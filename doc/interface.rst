@@ -1442,7 +1442,8 @@ them.
   order, and their beats are not interleaved.
 * B responses of one AWID return in acceptance order, each after all lines of its burst are
   visible, so a later read from any agent sees it. Writes of one AWID take effect in acceptance
-  order.
+  order. A line of a write burst is sent to its slice only when every line of the earlier bursts
+  of its AWID is visible, whichever slices hold them.
 
 .. list-table::
    :header-rows: 1

@@ -252,10 +252,29 @@ module bl2_io_front #(
   wire wd_line_done = w_fire && wd_beat1 && !wd_err && !wd_wlast_bad;
   wire [LINE_W-1:0] wd_line = wb_line_q[wb_dp_q*LINE_W+:LINE_W] + {{(LINE_W - 8) {1'b0}}, wd_beat_q[8:1]};
 
+  // SAME-ID WRITE ORDER
+  // A line of a burst waits while an earlier burst of its AWID has a line not yet visible,
+  // because lines in different slices complete in any order. W data arrives in burst order, so
+  // every line of an earlier burst has left the line register by then, and only earlier bursts
+  // can have lines out. A freed slot has none.
+  wire [BQ-1:0] wl_order_wait;
+  wire [ID_W-1:0] wl_id = wb_id_q[wl_burst_q*ID_W+:ID_W];
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < BQ; gb = gb + 1) begin : g_order
+      localparam [BQ_W-1:0] SLOT = gb;
+      assign wl_order_wait[gb] = (wb_id_q[gb*ID_W+:ID_W] == wl_id) &&
+          (wb_out_q[gb*NL_W+:NL_W] != {NL_W{1'b0}}) && (SLOT != wl_burst_q);
+    end
+  endgenerate
+
+  wire wl_ready = wl_valid_q && (wl_order_wait == {BQ{1'b0}});
+
   // REQUEST BUS
   // Read and write line operations share one bus to the slices and alternate when both wait.
   reg prefer_wr_q;
-  wire wr_go = wl_valid_q && (!ri_want || prefer_wr_q);
+  wire wr_go = wl_ready && (!ri_want || prefer_wr_q);
   wire rd_go = ri_want && !wr_go;
   wire [SEL_W-1:0] req_slice = wr_go ? line_slice(wl_line_q[BL2_SLICE_IDX_W-1:0]) :
       line_slice(ri_line[BL2_SLICE_IDX_W-1:0]);

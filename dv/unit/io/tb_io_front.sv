@@ -229,6 +229,7 @@ module tb_io_front;
   int n_merge_poison = 0;
   int n_cross = 0;
   int n_wlast = 0;
+  int n_order_checks = 0;
   int wr_by_uid[int];
   int exp_events = 0;
   int events = 0;
@@ -330,7 +331,7 @@ module tb_io_front;
             mem[o.line] = merged;
             mem_poison[o.line] = !full && was_poison;
             wr_lines_pending[o.burst] = wr_lines_pending[o.burst] - 1;
-            count_line_written(o.burst, o.line);
+            check_write_order(o.burst, o.line);
             iot_ret_poison[s] <= !full && was_poison;
             iot_ret_beat[s] <= 1'b0;
             ops[s][i].beat = 2;
@@ -347,11 +348,24 @@ module tb_io_front;
     end
   endtask
 
-  // LINES WRITTEN PER BURST
-  task automatic count_line_written(int uid, bit [41:0] line);
+  // WRITE ORDER PER AWID
+  // A line may be written only after every line of the earlier bursts of its ID.
+  task automatic check_write_order(int uid, bit [41:0] line);
     int h = wr_by_uid[uid];
+    bit earlier_open = 0;
     wr_all[h].apply_left = wr_all[h].apply_left - 1;
     if (wr_all[h].apply_left < 0) fail($sformatf("line %0h written, not expected from its burst (ID %0d)", line, wr_all[h].id));
+    foreach (wr_issued[i]) begin
+      int e = wr_issued[i];
+      if (e == h) break;
+      if (wr_acc[e] && wr_all[e].id == wr_all[h].id) begin
+        earlier_open = 1;
+        if (wr_all[e].apply_left > 0)
+          fail($sformatf("line %0h of ID %0d written while an earlier burst of that ID has %0d lines to write",
+                         line, wr_all[h].id, wr_all[e].apply_left));
+      end
+    end
+    if (earlier_open) n_order_checks = n_order_checks + 1;
   endtask
 
   // READ DATA CHECK, IN ORDER PER ID
@@ -766,9 +780,10 @@ module tb_io_front;
 
     if (events != exp_events) fail($sformatf("%0d events, expected %0d", events, exp_events));
     if (n_merge_poison == 0 || n_skip == 0) fail("no partial write into a poisoned line, or no line without strobes");
-    if (n_cross == 0 || n_wlast == 0) fail("no page crossing or no wrong WLAST");
+    if (n_cross == 0 || n_wlast == 0 || n_order_checks == 0) fail("no page crossing, no wrong WLAST, or no write behind an open burst of its ID");
     $display("tb_io_front: %0d read bursts, %0d write bursts, %0d bad shapes (%0d across a page), %0d wrong WLAST, %0d partial lines (%0d poisoned), %0d skipped, in flight up to %0d reads and %0d writes",
              n_rd_bursts, n_wr_bursts, n_bad, n_cross, n_wlast, n_strb, n_merge_poison, n_skip, max_rd_out, max_wr_out);
+    $display("tb_io_front: %0d lines written behind an open burst of their ID", n_order_checks);
     if (errors == 0) $display("tb_io_front: PASS");
     else $display("tb_io_front: FAIL with %0d errors", errors);
     if (errors != 0) $fatal(1);
