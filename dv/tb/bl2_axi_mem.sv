@@ -53,6 +53,11 @@ module bl2_axi_mem #(
   int          b_valid_pct = 100;
   int          read_latency = READ_LATENCY;
   logic [1:0]  error_resp[line_t];       // SLVERR or DECERR injected by line address
+  logic [1:0]  write_error_resp[line_t]; // injected on writes only, for the next write_error_left
+  int          write_error_left[line_t];
+  int          read_delay_once[line_t];  // extra cycles for the next read of a line only
+  logic [ID_W-1:0] last_arid[line_t];
+  longint      read_done_cycle[line_t];  // cycle of the last beat of the last read of a line
   int unsigned rng = 1;
 
   // STORAGE
@@ -107,6 +112,15 @@ module bl2_axi_mem #(
 
   function automatic void set_error(line_t line, logic [1:0] resp);
     error_resp[line] = resp;
+  endfunction
+
+  function automatic void set_write_error(line_t line, logic [1:0] resp, int count);
+    write_error_resp[line] = resp;
+    write_error_left[line] = count;
+  endfunction
+
+  function automatic void set_read_delay(line_t line, int cycles);
+    read_delay_once[line] = cycles;
   endfunction
 
   function automatic bit idle();
@@ -164,6 +178,11 @@ module bl2_axi_mem #(
         rd.beats = arlen + 1;
         rd.sent = 0;
         rd.t_due = cycle + read_latency - 1;
+        last_arid[line] = arid;
+        if (read_delay_once.exists(line)) begin
+          rd.t_due += read_delay_once[line];
+          read_delay_once.delete(line);
+        end
         rd.resp = error_resp.exists(line) ? error_resp[line] : RESP_OKAY;
         rd.user = poisoned.exists(line) && poisoned[line];
         for (int k = 0; k < rd.beats; k++) begin
@@ -181,7 +200,10 @@ module bl2_axi_mem #(
         last_r_cycle = cycle;
         beat_cycles.push_back(cycle);
         r_cur.sent++;
-        if (r_cur.sent == r_cur.beats) r_busy = 0;
+        if (r_cur.sent == r_cur.beats) begin
+          r_busy = 0;
+          read_done_cycle[r_cur.addr[47:6]] = cycle;
+        end
       end
       if (!r_busy) begin
         automatic int index = pick_due(reads);
@@ -214,6 +236,10 @@ module bl2_axi_mem #(
         wr.beats = awlen + 1;
         wr.sent = 0;
         wr.resp = error_resp.exists(awaddr[47:6]) ? error_resp[awaddr[47:6]] : RESP_OKAY;
+        if (write_error_left.exists(awaddr[47:6]) && write_error_left[awaddr[47:6]] > 0) begin
+          wr.resp = write_error_resp[awaddr[47:6]];
+          write_error_left[awaddr[47:6]]--;
+        end
         aws.push_back(wr);
       end
       if (wvalid && wready) begin

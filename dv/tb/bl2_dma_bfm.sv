@@ -2,7 +2,8 @@ module bl2_dma_bfm #(
     parameter int PORT = 0,
     parameter int ID_W = 8,
     parameter int MAX_READS = 8,
-    parameter int MAX_WRITES = 8
+    parameter int MAX_WRITES = 8,
+    parameter int BURST_LINES = 8
 ) (
     input  logic            clk,
     input  logic            rst_n,
@@ -72,6 +73,13 @@ module bl2_dma_bfm #(
     bit          aborted;
     longint      t_issue;
     longint      t_done;
+    int          lines;                     // lines of the burst, from line on
+    ldata_t      bdata[BURST_LINES];
+    lmask_t      bstrb[BURST_LINES];
+    int unsigned blo[BURST_LINES];
+    int          wlast_beat;                // beat that carries WLAST, -1 for the last
+    bit          expect_slverr;             // illegal burst, SLVERR on every beat or on B
+    bit          no_check;                  // the test checks the data itself
   } dma_op_t;
 
   dma_op_t     ar_q[$];
@@ -109,6 +117,8 @@ module bl2_dma_bfm #(
     op.write = 0;
     op.axi_id = axi_id;
     op.line = line;
+    op.lines = 1;
+    op.wlast_beat = -1;
     op.t_issue = cycle;
     ar_q.push_back(op);
     return op.id;
@@ -123,6 +133,10 @@ module bl2_dma_bfm #(
     op.line = line;
     op.data = data;
     op.strb = strb;
+    op.lines = 1;
+    op.bdata[0] = data;
+    op.bstrb[0] = strb;
+    op.wlast_beat = -1;
     op.t_issue = cycle;
     aw_q.push_back(op);
     return op.id;
@@ -147,6 +161,61 @@ module bl2_dma_bfm #(
     resp = result.resp;
   endtask
 
+  // MULTI-LINE BURSTS
+  // A burst of several lines is checked line by line against the reference model. An
+  // illegal burst (one that crosses 4 KB or misplaces WLAST) must be answered SLVERR and
+  // leaves the model unchanged.
+  function automatic int post_burst_read(line_t line, int lines, logic [ID_W-1:0] axi_id,
+                                         bit expect_slverr, bit no_check);
+    dma_op_t op;
+    op = '{default: '0};
+    op.id = next_id++;
+    op.axi_id = axi_id;
+    op.line = line;
+    op.lines = lines;
+    op.wlast_beat = -1;
+    op.expect_slverr = expect_slverr;
+    op.no_check = no_check;
+    op.t_issue = cycle;
+    ar_q.push_back(op);
+    return op.id;
+  endfunction
+
+  function automatic int post_burst_write(line_t line, int lines, ldata_t data[BURST_LINES],
+                                          lmask_t strb[BURST_LINES], logic [ID_W-1:0] axi_id,
+                                          int wlast_beat, bit expect_slverr);
+    dma_op_t op;
+    op = '{default: '0};
+    op.id = next_id++;
+    op.write = 1;
+    op.axi_id = axi_id;
+    op.line = line;
+    op.lines = lines;
+    op.bdata = data;
+    op.bstrb = strb;
+    op.data = data[0];
+    op.strb = strb[0];
+    op.wlast_beat = wlast_beat;
+    op.expect_slverr = expect_slverr;
+    op.t_issue = cycle;
+    aw_q.push_back(op);
+    return op.id;
+  endfunction
+
+  function automatic void take_result(int id, output bit done, output logic [1:0] resp,
+                                     output logic user, output ldata_t data[BURST_LINES]);
+    done = done_ops.exists(id);
+    resp = '0;
+    user = 1'b0;
+    data = '{default: '0};
+    if (done) begin
+      resp = done_ops[id].resp;
+      user = done_ops[id].user;
+      data = done_ops[id].bdata;
+      done_ops.delete(id);
+    end
+  endfunction
+
   function automatic bit idle();
     return ar_q.size() == 0 && aw_q.size() == 0 && w_q.size() == 0 && rd_out.size() == 0 &&
            wr_out.size() == 0 && rand_left == 0;
@@ -164,6 +233,17 @@ module bl2_dma_bfm #(
   function automatic void post_write_id(line_t line, ldata_t data, lmask_t strb, logic [ID_W-1:0] axi_id,
                                         output int id);
     id = post_write(line, data, strb, axi_id);
+  endfunction
+
+  function automatic void post_burst_read_id(line_t line, int lines, logic [ID_W-1:0] axi_id,
+                                            bit expect_slverr, bit no_check, output int id);
+    id = post_burst_read(line, lines, axi_id, expect_slverr, no_check);
+  endfunction
+
+  function automatic void post_burst_write_id(line_t line, int lines, ldata_t data[BURST_LINES],
+                                             lmask_t strb[BURST_LINES], logic [ID_W-1:0] axi_id,
+                                             int wlast_beat, bit expect_slverr, output int id);
+    id = post_burst_write(line, lines, data, strb, axi_id, wlast_beat, expect_slverr);
   endfunction
 
   function automatic void dump_state();
@@ -268,6 +348,7 @@ module bl2_dma_bfm #(
         automatic dma_op_t op = ar_q.pop_front();
         moved = 1;
         op.lo_commit = bl2_ref_model::commits_of(op.line);
+        for (int i = 0; i < op.lines; i++) op.blo[i] = bl2_ref_model::commits_of(op.line + line_t'(i));
         rd_out.push_back(op);
       end
       if (awvalid && awready) begin
@@ -281,7 +362,7 @@ module bl2_dma_bfm #(
       if (wvalid && wready) begin
         moved = 1;
         w_beat++;
-        if (w_beat == 2) begin
+        if (w_beat == 2 * w_q[0].lines) begin
           void'(w_q.pop_front());
           w_beat = 0;
         end
@@ -294,25 +375,38 @@ module bl2_dma_bfm #(
         if (index < 0) begin
           tb_fail(who(), $sformatf("read data with ID %0d and no read outstanding", rid));
         end else begin
-          if (rd_out[index].beats_done == 0) rd_out[index].data[255:0] = rdata;
-          else rd_out[index].data[511:256] = rdata;
+          automatic int beat = rd_out[index].beats_done;
+          if (beat[0] == 1'b0) rd_out[index].bdata[beat / 2][255:0] = rdata;
+          else rd_out[index].bdata[beat / 2][511:256] = rdata;
+          if (rd_out[index].expect_slverr && rresp != 2'b10)
+            tb_fail(who(), $sformatf("beat %0d of illegal read ID %0d answered resp %0d, expected SLVERR", beat, rid, rresp));
           if (rresp != 2'b00) rd_out[index].resp = rresp;
           if (ruser[0]) rd_out[index].user = 1'b1;
           rd_out[index].beats_done++;
-          if (rlast != (rd_out[index].beats_done == 2))
+          if (rlast != (rd_out[index].beats_done == 2 * rd_out[index].lines))
             tb_fail(who(), $sformatf("RLAST %0d on beat %0d of ID %0d", rlast, rd_out[index].beats_done, rid));
-          if (rd_out[index].beats_done == 2) begin
+          if (rd_out[index].beats_done == 2 * rd_out[index].lines) begin
             automatic dma_op_t op = rd_out[index];
             rd_out.delete(index);
+            op.data = op.bdata[0];
             op.t_done = cycle;
             n_reads++;
-            if (expect_error.exists(op.line)) begin
-              if (op.resp == 2'b00 && !op.user)
-                tb_fail(who(), $sformatf("read of %s answered OKAY without poison", bl2_ref_model::lname(op.line)));
-            end else if (op.resp != 2'b00 || op.user) begin
-              tb_fail(who(), $sformatf("read of %s answered resp %0d poison %0d", bl2_ref_model::lname(op.line), op.resp, op.user));
-            end else begin
-              bl2_ref_model::check_read(who(), op.line, op.data, op.lo_commit);
+            if (!op.expect_slverr && !op.no_check) begin
+              if (op.lines > 1) begin
+                if (op.resp != 2'b00 || op.user)
+                  tb_fail(who(), $sformatf("burst read of %0d lines from %s answered resp %0d poison %0d",
+                                           op.lines, bl2_ref_model::lname(op.line), op.resp, op.user));
+                else
+                  for (int i = 0; i < op.lines; i++)
+                    bl2_ref_model::check_read(who(), op.line + line_t'(i), op.bdata[i], op.blo[i]);
+              end else if (expect_error.exists(op.line)) begin
+                if (op.resp == 2'b00 && !op.user)
+                  tb_fail(who(), $sformatf("read of %s answered OKAY without poison", bl2_ref_model::lname(op.line)));
+              end else if (op.resp != 2'b00 || op.user) begin
+                tb_fail(who(), $sformatf("read of %s answered resp %0d poison %0d", bl2_ref_model::lname(op.line), op.resp, op.user));
+              end else begin
+                bl2_ref_model::check_read(who(), op.line, op.data, op.lo_commit);
+              end
             end
             done_ops[op.id] = op;
           end
@@ -336,7 +430,18 @@ module bl2_dma_bfm #(
           if (verbose)
             $display("%0d: dma %0d write ID %0d %s strobes %h resp %0d", cycle, PORT, op.axi_id,
                      bl2_ref_model::lname(op.line), op.strb, bresp);
-          if (expect_error.exists(op.line)) begin
+          if (op.expect_slverr) begin
+            if (bresp != 2'b10)
+              tb_fail(who(), $sformatf("illegal write burst of %0d lines from %s answered resp %0d, expected SLVERR",
+                                       op.lines, bl2_ref_model::lname(op.line), bresp));
+          end else if (op.lines > 1) begin
+            if (bresp != 2'b00)
+              tb_fail(who(), $sformatf("burst write of %0d lines from %s answered resp %0d",
+                                       op.lines, bl2_ref_model::lname(op.line), bresp));
+            else
+              for (int i = 0; i < op.lines; i++)
+                bl2_ref_model::dma_write_done(op.line + line_t'(i), op.bstrb[i], op.bdata[i]);
+          end else if (expect_error.exists(op.line)) begin
             if (bresp == 2'b00)
               tb_fail(who(), $sformatf("write of %s answered OKAY", bl2_ref_model::lname(op.line)));
           end else if (bresp != 2'b00) begin
@@ -356,6 +461,7 @@ module bl2_dma_bfm #(
           arvalid <= 1'b1;
           arid <= ar_q[0].axi_id;
           araddr <= {ar_q[0].line, 6'b0};
+          arlen <= 8'(2 * ar_q[0].lines - 1);
         end else begin
           arvalid <= 1'b0;
         end
@@ -365,6 +471,7 @@ module bl2_dma_bfm #(
           awvalid <= 1'b1;
           awid <= aw_q[0].axi_id;
           awaddr <= {aw_q[0].line, 6'b0};
+          awlen <= 8'(2 * aw_q[0].lines - 1);
         end else begin
           awvalid <= 1'b0;
         end
@@ -372,9 +479,9 @@ module bl2_dma_bfm #(
       if (!(wvalid && !wready)) begin
         if (w_q.size() > 0 && rnd(100) < valid_pct) begin
           wvalid <= 1'b1;
-          wdata <= w_beat == 0 ? w_q[0].data[255:0] : w_q[0].data[511:256];
-          wstrb <= w_beat == 0 ? w_q[0].strb[31:0] : w_q[0].strb[63:32];
-          wlast <= w_beat == 1;
+          wdata <= w_beat[0] == 1'b0 ? w_q[0].bdata[w_beat / 2][255:0] : w_q[0].bdata[w_beat / 2][511:256];
+          wstrb <= w_beat[0] == 1'b0 ? w_q[0].bstrb[w_beat / 2][31:0] : w_q[0].bstrb[w_beat / 2][63:32];
+          wlast <= w_q[0].wlast_beat < 0 ? w_beat == 2 * w_q[0].lines - 1 : w_beat == w_q[0].wlast_beat;
         end else begin
           wvalid <= 1'b0;
         end
@@ -385,10 +492,8 @@ module bl2_dma_bfm #(
     end
   end
 
-  assign awlen = 8'd1;
   assign awsize = 3'd5;
   assign awburst = 2'b01;
-  assign arlen = 8'd1;
   assign arsize = 3'd5;
   assign arburst = 2'b01;
 
