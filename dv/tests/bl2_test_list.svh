@@ -1,4 +1,5 @@
 `include "bl2_tests_core.svh"
+`include "bl2_tests_io.svh"
 
   // UP BUILD END TO END
   task automatic test_up_e2e();
@@ -80,6 +81,11 @@
   `BL2_TEST("tag_reuse", test_tag_reuse())
   `BL2_TEST("xi_blame", test_xi_blame())
   `BL2_TEST("reset_open", test_reset_open())
+  `BL2_TEST("dma_4k", test_dma_4k())
+  `BL2_TEST("dma_wlast", test_dma_wlast())
+  `BL2_TEST("dma_same_id", test_dma_same_id())
+  `BL2_TEST("mem_write_error", test_mem_write_error())
+  `BL2_TEST("mem_late_read", test_mem_late_read())
 
   task automatic run_test();
     test_started = 1;
