@@ -17,6 +17,7 @@ module bl2_freq #(
     lnk_up,
     freq_fab_on,
     freq_busy,
+    freq_released,
     lfc_fab_valid,
     lfc_fab_trk,
     lfc_fab_cmd,
@@ -100,6 +101,7 @@ module bl2_freq #(
   input wire [LW-1:0] lnk_up;
   output wire freq_fab_on;
   output wire [LFC_TRK-1:0] freq_busy;
+  output wire [LFC_TRK-1:0] freq_released;  // rejected, so the tracker protects nothing
   input wire lfc_fab_valid;
   input wire [TRK_W-1:0] lfc_fab_trk;
   input wire [2:0] lfc_fab_cmd;
@@ -329,6 +331,7 @@ module bl2_freq #(
   reg [TRK_W-1:0] rx_trk[0:LW-1];
   reg [3:0] rx_code[0:LW-1];
   reg [RF_W:0] rx_flags[0:LW-1];
+  reg [FB_SEQ_W-1:0] rx_seq_of[0:LW-1];
   reg rx_poison[0:LW-1];
   reg [TRK_W-1:0] rx_field;
   reg [BL2_DIE_W-1:0] rx_die;
@@ -350,6 +353,7 @@ module bl2_freq #(
       rx_code[l] = mux_r2_dlv_data[l*R2_PAY_W+B2_CODE_LSB+:4];
       rx_flags[l] = mux_r2_dlv_data[l*R2_PAY_W+B2_FLAG_LSB+:RF_W+1];
       rx_poison[l] = mux_r2_dlv_data[l*R2_PAY_W+B2_POISON];
+      rx_seq_of[l] = rx_seq;
       rx_index = {1'b1, {TRK_W{1'b0}}};
       for (entry = 0; entry < NTRK; entry = entry + 1) begin
         if (rx_field == tag_of_index(entry[TRK_W-1:0])) rx_index = {1'b0, entry[TRK_W-1:0]};
@@ -376,7 +380,8 @@ module bl2_freq #(
   // message still pairs with the k-th tag. A data tag that matches is taken by its tracker only
   // while the combined response named a data source that sends one.
   wire [LW-1:0] dq_empty;
-  wire [LW*(TRK_W+2)-1:0] dq_head;
+  localparam integer DQ_W = TRK_W + 2 + FB_SEQ_W;
+  wire [LW*DQ_W-1:0] dq_head;
   reg [LW-1:0] dat_take;
   reg [LW-1:0] dat_sel;
 
@@ -395,14 +400,14 @@ module bl2_freq #(
 
       bl2_fifo #(
           .DEPTH(DQ_DEPTH),
-          .WIDTH(TRK_W + 2)
+          .WIDTH(DQ_W)
       ) u_dq (
           .clk(clk),
           .rst_n(rst_n),
           .push(rx_tag[gl]),
-          .wdata({tag_ok, rx_poison[gl], rx_trk[gl]}),
+          .wdata({rx_seq_of[gl], tag_ok, rx_poison[gl], rx_trk[gl]}),
           .pop(dat_take[gl] && mux_r1_dlv_beat[gl]),
-          .rdata(dq_head[gl*(TRK_W+2)+:TRK_W+2]),
+          .rdata(dq_head[gl*DQ_W+:DQ_W]),
           .full(dq_full),
           .empty(dq_empty[gl]),
           .count(dq_count)
@@ -411,16 +416,24 @@ module bl2_freq #(
   endgenerate
 
   // One link writes the LFC buffer per cycle, and the other links hold their beat. A beat whose
-  // tag did not match is dropped without waiting for the buffer.
+  // tag did not match is dropped without waiting for the buffer, and so is one whose request has
+  // moved on since its tag (a reject, or the tracker's next attempt), because region 1 may bring
+  // the data after the final responses on region 2.
   reg dat_busy;
+  reg [LW-1:0] dat_live;
+  reg [TRK_W-1:0] dq_trk;
 
   always @* begin
     dat_sel = {LW{1'b0}};
     dat_take = {LW{1'b0}};
     dat_busy = 1'b0;
     for (l = 0; l < LW; l = l + 1) begin
+      dq_trk = dq_head[l*DQ_W+:TRK_W];
+      dat_live[l] = dq_head[l*DQ_W+TRK_W+1] &&
+          (seq_q[dq_trk] == dq_head[l*DQ_W+TRK_W+2+:FB_SEQ_W]) &&
+          ((state_q[dq_trk] == Q_PRESP) || ((state_q[dq_trk] == Q_OWNED) && data_wait_q[dq_trk]));
       if (mux_frq_r1_dlv_valid[l] && !dq_empty[l]) begin
-        if (!dq_head[l*(TRK_W+2)+TRK_W+1]) begin
+        if (!dat_live[l]) begin
           dat_take[l] = 1'b1;
         end else if (!dat_busy && freq_dat_ready) begin
           dat_busy = 1'b1;
@@ -445,10 +458,10 @@ module bl2_freq #(
     dat_poison = 1'b0;
     for (l = 0; l < LW; l = l + 1) begin
       if (dat_sel[l]) begin
-        dat_trk = dq_head[l*(TRK_W+2)+:TRK_W];
+        dat_trk = dq_head[l*DQ_W+:TRK_W];
         dat_beat = mux_r1_dlv_beat[l];
         dat_data = mux_r1_dlv_data[l*BL2_BEAT_W+:BL2_BEAT_W];
-        dat_poison = dq_head[l*(TRK_W+2)+TRK_W];
+        dat_poison = dq_head[l*DQ_W+TRK_W];
       end
     end
   end
@@ -783,11 +796,13 @@ module bl2_freq #(
           else rej_kind_q[cb] <= FJ_RETRY;
         end else begin
           state_q[cb] <= Q_OWNED;
+          // An upgrade does not use the data, but still waits for it, so that no late beat
+          // lands in the buffer of the tracker's next request.
           fab_data_q[cb] <= !upgrade_q[cb] &&
               ((cb_dsrc == DSRC_IM_DIE) || ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id)));
-          data_wait_q[cb] <= !upgrade_q[cb] &&
-              (((cb_dsrc == DSRC_IM_DIE) && !data_got_q[cb] && !(dat_busy && dat_beat && (dat_trk == cb))) ||
-               ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id)));
+          data_wait_q[cb] <=
+              ((cb_dsrc == DSRC_IM_DIE) && !data_got_q[cb] && !(dat_busy && dat_beat && (dat_trk == cb))) ||
+              ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
           fill_wait_q[cb] <= 1'b1;
         end
       end
@@ -845,6 +860,7 @@ module bl2_freq #(
       assign freq_hold_line[gt*BL2_LINE_W+:BL2_LINE_W] = line_q[gt];
       if (gt < LFC_TRK) begin : g_busy
         assign freq_busy[gt] = (state_q[gt] != Q_IDLE);
+        assign freq_released[gt] = (state_q[gt] == Q_REJECT) || (state_q[gt] == Q_BACKOFF);
       end
     end
   endgenerate

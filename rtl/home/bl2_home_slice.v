@@ -19,10 +19,6 @@ module bl2_home_slice #(
     home_io_rd_ready,
     io_rd_trk,
     io_rd_line,
-    fsnp_rd_valid,
-    home_fsnp_rd_ready,
-    fsnp_rd_slot,
-    fsnp_rd_line,
     home_rdat_valid,
     home_rdat_class,
     home_rdat_trk,
@@ -126,10 +122,6 @@ module bl2_home_slice #(
   output wire home_io_rd_ready;
   input wire [IO_W-1:0] io_rd_trk;
   input wire [LINE_W-1:0] io_rd_line;
-  input wire fsnp_rd_valid;  // the home's read for another die's request
-  output wire home_fsnp_rd_ready;
-  input wire [2:0] fsnp_rd_slot;
-  input wire [LINE_W-1:0] fsnp_rd_line;
   output reg home_rdat_valid;
   output reg [2:0] home_rdat_class;
   output reg [BL2_TRK_ID_W-1:0] home_rdat_trk;
@@ -191,20 +183,18 @@ module bl2_home_slice #(
 
   // MEMORY READS
   // LFC trackers use IDs 0 to 47, I/O trackers 48 to 55 and the snooper's read slots 56 to 63,
-  // which is also how returns are steered back to their tracker class. The snooper's reads go
-  // first, since a remote requester already waits on them.
+  // which is also how returns are steered back to their tracker class. The snooper's reads share
+  // the LFC port and carry their ID as the tracker number.
   reg rd_q_valid;
   reg [LID_W-1:0] rd_q_id;
   reg [LINE_W-1:0] rd_q_line;
   reg rd_prefer_io_q;
   wire rd_free = !rd_q_valid || home_mrd_ready;
-  wire rd_take_snp = fsnp_rd_valid;
-  wire rd_take_io = !rd_take_snp && io_rd_valid && (!home_rd_valid || rd_prefer_io_q);
-  wire rd_take_lfc = !rd_take_snp && home_rd_valid && !rd_take_io;
+  wire rd_take_io = io_rd_valid && (!home_rd_valid || rd_prefer_io_q);
+  wire rd_take_lfc = home_rd_valid && !rd_take_io;
 
   assign home_rd_ready = rd_free && rd_take_lfc;
   assign home_io_rd_ready = rd_free && rd_take_io;
-  assign home_fsnp_rd_ready = rd_free && rd_take_snp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,11 +203,8 @@ module bl2_home_slice #(
       rd_q_line <= {LINE_W{1'b0}};
       rd_prefer_io_q <= 1'b0;
     end else if (rd_free) begin
-      rd_q_valid <= home_rd_valid || io_rd_valid || fsnp_rd_valid;
-      if (rd_take_snp) begin
-        rd_q_id <= SNP_ID_BASE + {{(LID_W - 3) {1'b0}}, fsnp_rd_slot};
-        rd_q_line <= fsnp_rd_line;
-      end else if (rd_take_io) begin
+      rd_q_valid <= home_rd_valid || io_rd_valid;
+      if (rd_take_io) begin
         rd_q_id <= IO_ID_BASE + {{(LID_W - IO_W) {1'b0}}, io_rd_trk};
         rd_q_line <= io_rd_line;
         rd_prefer_io_q <= 1'b0;

@@ -95,6 +95,7 @@ module bl2_lfc #(
     lfc_pin_way,
     freq_fab_on,
     freq_busy,
+    freq_released,
     pipe_res_home_local,
     lfc_fab_valid,
     lfc_fab_trk,
@@ -223,6 +224,7 @@ module bl2_lfc #(
   output wire [LFC_TRK*WAY_W-1:0] lfc_pin_way;
   input wire freq_fab_on;
   input wire [LFC_TRK-1:0] freq_busy;  // requester still holds the tracker's last request
+  input wire [LFC_TRK-1:0] freq_released;  // rejected on the fabric and waiting to retry
   input wire pipe_res_home_local;
   output wire lfc_fab_valid;
   output wire [BL2_TRK_ID_W-1:0] lfc_fab_trk;
@@ -278,6 +280,7 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] fab_req;
   wire [LFC_TRK-1:0] fab_first;
   wire [LFC_TRK-1:0] fab_done;
+  wire [LFC_TRK-1:0] vic_held;
   wire [LFC_TRK-1:0] mem_block;
 
   // ADMISSION
@@ -752,7 +755,7 @@ module bl2_lfc #(
           .xi_ro(xi_ro[gt]),
           .xi_line(xi_line[gt*BL2_LINE_W+:BL2_LINE_W]),
           .want_rd(want_rd[gt]),
-          .vic_valid(lfc_vic_valid[gt]),
+          .vic_valid(vic_held[gt]),
           .vic_line(lfc_vic_line[gt*BL2_LINE_W+:BL2_LINE_W]),
           .pin_valid(lfc_pin_valid[gt]),
           .pin_way(lfc_pin_way[gt*WAY_W+:WAY_W]),
@@ -792,7 +795,10 @@ module bl2_lfc #(
     end
   end
 
-  assign lfc_act_valid = trk_active;
+  // A request rejected on the fabric gives up its line and victim while it waits to retry, so
+  // that the request that beat it is not refused in turn.
+  assign lfc_act_valid = trk_active & ~freq_released;
+  assign lfc_vic_valid = vic_held & ~freq_released;
   assign lfc_act_line = trk_line;
 
   // LINE BUFFERS

@@ -388,7 +388,6 @@ module bl2_slice #(
   wire [2:0] home_rd_class;
   wire [BL2_TRK_ID_W-1:0] home_rd_trk;
   wire [BL2_LINE_W-1:0] home_rd_line;
-  wire home_rd_ready;
   wire io_rd_valid;
   wire [IO_W-1:0] io_rd_trk;
   wire [BL2_LINE_W-1:0] io_rd_line;
@@ -430,6 +429,7 @@ module bl2_slice #(
   // FABRIC UNITS TO THE SLICE
   wire freq_fab_on;
   wire [LFC_TRK-1:0] freq_busy;
+  wire [LFC_TRK-1:0] freq_released;
   wire lfc_fab_valid;
   wire [BL2_TRK_ID_W-1:0] lfc_fab_trk;
   wire [2:0] lfc_fab_cmd;
@@ -463,8 +463,11 @@ module bl2_slice #(
   wire [BL2_SNP_TRK-1:0] fsnp_pin_valid;
   wire [BL2_SNP_TRK*WAY_W-1:0] fsnp_pin_way;
   wire freq_go_data;
+  // The snooper's memory reads share the LFC read port with IDs 56 to 63, and go first.
+  localparam [BL2_TRK_ID_W-1:0] SNP_RD_ID_BASE = 6'd56;
+  wire home_rd_ready_shared;
+  wire home_fsnp_rd_ready = home_rd_ready_shared;
   wire fsnp_rd_valid;
-  wire home_fsnp_rd_ready;
   wire [2:0] fsnp_rd_slot;
   wire [BL2_LINE_W-1:0] fsnp_rd_line;
   wire freq_evt_valid;
@@ -738,7 +741,7 @@ module bl2_slice #(
       .home_rd_class(home_rd_class),
       .home_rd_trk(home_rd_trk),
       .home_rd_line(home_rd_line),
-      .home_rd_ready(home_rd_ready),
+      .home_rd_ready(home_rd_ready_shared && !fsnp_rd_valid),
       .home_rdat_valid(lfc_rdat_valid),
       .home_rdat_class(lfc_rdat_class),
       .home_rdat_trk(lfc_rdat_trk),
@@ -754,6 +757,7 @@ module bl2_slice #(
       .lfc_pin_way(lfc_pin_way),
       .freq_fab_on(freq_fab_on),
       .freq_busy(freq_busy),
+      .freq_released(freq_released),
       .pipe_res_home_local(pipe_res_home_local),
       .lfc_fab_valid(lfc_fab_valid),
       .lfc_fab_trk(lfc_fab_trk),
@@ -834,19 +838,15 @@ module bl2_slice #(
       .die_id(die_id),
       .ras_home_shift(ras_home_shift),
       .ras_home_map(ras_home_map),
-      .home_rd_valid(home_rd_valid),
-      .home_rd_ready(home_rd_ready),
+      .home_rd_valid(home_rd_valid || fsnp_rd_valid),
+      .home_rd_ready(home_rd_ready_shared),
       .home_rd_class(home_rd_class),
-      .home_rd_trk(home_rd_trk),
-      .home_rd_line(home_rd_line),
+      .home_rd_trk(fsnp_rd_valid ? (SNP_RD_ID_BASE | {3'd0, fsnp_rd_slot}) : home_rd_trk),
+      .home_rd_line(fsnp_rd_valid ? fsnp_rd_line : home_rd_line),
       .io_rd_valid(io_rd_valid),
       .home_io_rd_ready(home_io_rd_ready),
       .io_rd_trk(io_rd_trk),
       .io_rd_line(io_rd_line),
-      .fsnp_rd_valid(fsnp_rd_valid),
-      .home_fsnp_rd_ready(home_fsnp_rd_ready),
-      .fsnp_rd_slot(fsnp_rd_slot),
-      .fsnp_rd_line(fsnp_rd_line),
       .home_rdat_valid(home_rdat_valid),
       .home_rdat_class(home_rdat_class),
       .home_rdat_trk(home_rdat_trk),
@@ -1064,6 +1064,7 @@ module bl2_slice #(
           .lnk_up(lnk_up),
           .freq_fab_on(freq_fab_on),
           .freq_busy(freq_busy),
+          .freq_released(freq_released),
           .lfc_fab_valid(lfc_fab_valid),
           .lfc_fab_trk(lfc_fab_trk),
           .lfc_fab_cmd(lfc_fab_cmd),
@@ -1285,6 +1286,7 @@ module bl2_slice #(
       /* verilator lint_on UNUSEDSIGNAL */
       assign freq_fab_on = 1'b0;
       assign freq_busy = {LFC_TRK{1'b0}};
+      assign freq_released = {LFC_TRK{1'b0}};
       assign freq_go_valid = 1'b0;
       assign freq_go_trk = {BL2_TRK_ID_W{1'b0}};
       assign freq_go_fill = FK_ALONE;

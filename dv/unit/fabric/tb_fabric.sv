@@ -12,7 +12,7 @@ module tb_fabric;
   localparam int LINKS = 3;
   localparam int DIES = 2;
   localparam int WIRE_DELAY = 24;
-  localparam int TIMEOUT = 4000;
+  localparam int TIMEOUT = 20000;
   localparam int FH = 47;
   localparam int HOME_SHIFT = 12;  // PA[12] picks the home die, so line bit 6
 
@@ -423,14 +423,60 @@ module tb_fabric;
                TIMEOUT);
     end else if (status != want_status) begin
       failures++;
-      $display("FAIL die %0d core %0d cmd %0d line 0x%0h: status %0d, expected %0d", d, c, cmd, line,
-               status, want_status);
+      $display("FAIL die %0d core %0d cmd %0d line 0x%0h: status %0d, expected %0d, tag %0d, cycle %0d", d, c,
+               cmd, line, status, want_status, tag, cycle);
     end else if (want_data && got != image(line)) begin
       failures++;
-      $display("FAIL die %0d core %0d cmd %0d line 0x%0h: data from the wrong source", d, c, cmd, line);
+      $display("FAIL die %0d core %0d cmd %0d line 0x%0h: data from the wrong source at cycle %0d (got %h, expected %h, memory image %h, stored %0d)",
+               d, c, cmd, line, cycle, got[63:0], image(line)[63:0],
+               (background(line) ^ {{8{32'hD1E0_0000 | 32'(home_of(line))}}, {8{32'h0}}}) [63:0], stored.exists(line));
     end else begin
       $display("tb_fabric: die %0d core %0d cmd %0d line 0x%0h home %0d status %0d after %0d cycles",
                d, c, cmd, line, home_of(line), status, latency);
+    end
+  endtask
+
+  // A CEX may be granted read-only or exclusive, and either carries the line.
+  task automatic fetch_any(int d, int c, logic [3:0] cmd, line_t line);
+    logic [BL2_TAG_W-1:0] tag;
+    ldata_t got;
+    logic [2:0] status;
+    int beats;
+    int waited;
+    tag = BL2_TAG_W'(next_tag++);
+    @(negedge clk);
+    req_valid[d][c] = 1'b1;
+    req_cmd[d][c*BL2_CMD_W+:BL2_CMD_W] = cmd;
+    req_tag[d][c*BL2_TAG_W+:BL2_TAG_W] = tag;
+    req_addr[d][c*BL2_PA_W+:BL2_PA_W] = {line, 6'd0};
+    do @(posedge clk); while (!req_ready[d][c]);
+    @(negedge clk);
+    req_valid[d][c] = 1'b0;
+    beats = 0;
+    waited = 0;
+    got = '0;
+    status = ST_ERROR;
+    while (beats < ((cmd == CMD_PREFETCH) ? 1 : 2) && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+      if (rsp_valid[d][c] && (rsp_tag[d][c*BL2_TAG_W+:BL2_TAG_W] == tag)) begin
+        status = rsp_status[d][c*BL2_STAT_W+:BL2_STAT_W];
+        got[rsp_beat[d][c]*256+:256] = rsp_data[d][c*256+:256];
+        beats++;
+        if (!two_beats(status)) break;
+      end
+    end
+    checks++;
+    // A prefetch is answered DONE, or DROPPED on its first fabric reject.
+    if (cmd == CMD_PREFETCH) begin
+      if (status != ST_DONE && status != ST_DROPPED) begin
+        failures++;
+        $display("FAIL die %0d core %0d prefetch line 0x%0h: status %0d", d, c, line, status);
+      end
+    end else if ((status != ST_GRANT_RO && status != ST_GRANT_EX) || got != image(line)) begin
+      failures++;
+      $display("FAIL die %0d core %0d cmd %0d line 0x%0h: status %0d after %0d cycles, data %s", d, c,
+               cmd, line, status, waited, (got == image(line)) ? "right" : "wrong");
     end
   endtask
 
@@ -470,6 +516,8 @@ module tb_fabric;
                waited);
     end else begin
       stored[line] = merge_half(value, half, mask, data);
+      $display("tb_fabric: store die %0d core %0d line 0x%0h done at cycle %0d, word0 %h", d, c, line, cycle,
+               stored[line][63:0]);
     end
   endtask
 
@@ -484,6 +532,13 @@ module tb_fabric;
   endfunction
 
   // SEQUENCE
+  int unsigned seed = 1;
+  int rounds = 12;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("rounds=%d", rounds));
+  end
   // The intervention cases add these broadcasts and data tags to those of the plain fetches.
   localparam int bcast_more[DIES] = '{5, 6};
   localparam int dtag_more[DIES] = '{6, 4};
@@ -497,6 +552,8 @@ module tb_fabric;
     // configure both dies: home map, enable, then the facing link
     for (int d = 0; d < DIES; d++) begin
       apb_write(d, BL2_REG_HOME, (32'h44 << BL2_HOME_MAP_LSB) | HOME_SHIFT);
+      // the backoff of the specification's contention measurement
+      apb_write(d, BL2_REG_LIMITS, (BL2_LIMITS_RESET & ~32'h0000_FF00) | (32'd200 << BL2_LIMITS_BACKOFF_LSB));
       apb_write(d, BL2_REG_CTRL, 32'h1 << BL2_CTRL_ENABLE_BIT);
     end
     apb_write(0, BL2_REG_LINK_CTRL, 32'h1 << 0);
@@ -632,6 +689,53 @@ module tb_fabric;
         fetch(0, 0, cmd0, line, (cmd0 == CMD_FETCH_EX) ? ST_GRANT_EX : ST_GRANT_RO, 1'b1);
         fetch(1, 0, cmd1, line, (cmd1 == CMD_FETCH_EX) ? ST_GRANT_EX : ST_GRANT_RO, 1'b1);
       join
+    end
+
+    // RANDOM ROUNDS
+    // Every core of both dies fetches lines of a small pool at random, all at once, so that reads,
+    // exclusive fetches, upgrades and interventions meet on the same lines. Between rounds one
+    // core that was just granted a line exclusive stores to it, so the expected data moves on.
+    // Data does not change inside a round, so every grant must carry the model's value.
+    begin
+      line_t pool[8];
+      int unsigned rng;
+      rng = 32'h1234_5678 ^ seed;
+      for (int i = 0; i < 8; i++) begin
+        pool[i] = line_at(i % 2, i % SLICES, 70 + i / SLICES);
+        mem_poke(pool[i]);
+      end
+      for (int round = 0; round < rounds; round++) begin
+        begin
+          for (int w = 0; w < DIES * CORES; w++) begin
+            automatic int d = w / CORES;
+            automatic int c = w % CORES;
+            automatic int unsigned local_rng = xorshift(rng) ^ (w * 32'h9E37_79B9);
+            fork
+              for (int op = 0; op < 4; op++) begin
+                automatic line_t line = pool[xorshift(local_rng) % 8];
+                automatic int pick = xorshift(local_rng) % 4;
+                case (pick)
+                  0: fetch(d, c, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+                  1: fetch(d, c, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+                  2: fetch_any(d, c, CMD_FETCH_CEX, line);
+                  default: fetch_any(d, c, CMD_PREFETCH, line);
+                endcase
+              end
+            join_none
+          end
+          wait fork;
+        end
+        begin
+          line_t line;
+          int d;
+          int c;
+          line = pool[xorshift(rng) % 8];
+          d = xorshift(rng) % DIES;
+          c = xorshift(rng) % CORES;
+          fetch(d, c, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+          store(d, c, line, 1'(xorshift(rng)), bmask_t'(xorshift(rng)), {8{xorshift(rng)}});
+        end
+      end
     end
 
     repeat (200) @(posedge clk);

@@ -232,6 +232,7 @@ module tb_lfc;
       .lfc_pin_way(lfc_pin_way),
       .freq_fab_on(1'b0),
       .freq_busy('0),
+      .freq_released('0),
       .pipe_res_home_local(1'b1),
       .lfc_fab_valid(),
       .lfc_fab_trk(),
