@@ -451,6 +451,36 @@ module bl2_freq #(
   reg [BL2_BEAT_W-1:0] dat_data;
   reg dat_poison;
 
+  // UNREACHABLE HOME
+  // A combine that names the memory of a die with no live link gets a poisoned line instead, made
+  // here two beats at a time in cycles the links leave the buffer port free.
+  reg [NTRK-1:0] want_poison;
+  reg [TRK_W-1:0] pz_pick;
+  reg pz_any;
+  reg pz_beat_q;
+  reg [1:0] pz_link;
+
+  always @* begin
+    pz_pick = {TRK_W{1'b0}};
+    pz_any = 1'b0;
+    for (t = NTRK - 1; t >= 0; t = t - 1) begin
+      pz_link = cr_ddie_q[t] - die_id - 2'd1;
+      want_poison[t] = (state_q[t] == Q_OWNED) && data_wait_q[t] && (cr_dsrc_q[t] == DSRC_MEMORY) &&
+          ((pz_link >= LW[1:0]) || !live[pz_link]);
+      if (want_poison[t]) begin
+        pz_pick = t[TRK_W-1:0];
+        pz_any = 1'b1;
+      end
+    end
+  end
+
+  wire pz_fire = pz_any && !dat_busy && freq_dat_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pz_beat_q <= 1'b0;
+    else if (pz_fire) pz_beat_q <= !pz_beat_q;
+  end
+
   always @* begin
     dat_trk = {TRK_W{1'b0}};
     dat_beat = 1'b0;
@@ -464,9 +494,14 @@ module bl2_freq #(
         dat_poison = dq_head[l*DQ_W+TRK_W];
       end
     end
+    if (pz_fire) begin
+      dat_trk = pz_pick;
+      dat_beat = pz_beat_q;
+      dat_poison = 1'b1;
+    end
   end
 
-  assign freq_dat_valid = dat_busy;
+  assign freq_dat_valid = dat_busy || pz_fire;
   assign freq_dat_trk = tag_of_index(dat_trk);
   assign freq_dat_beat = dat_beat;
   assign freq_dat_data = dat_data;
@@ -808,7 +843,7 @@ module bl2_freq #(
       end
 
       // data written into the LFC buffer
-      if (dat_busy && dat_beat) begin
+      if ((dat_busy || pz_fire) && dat_beat) begin
         data_wait_q[dat_trk] <= 1'b0;
         data_got_q[dat_trk] <= 1'b1;
       end
@@ -880,7 +915,7 @@ module bl2_freq #(
   wire ev_bad = cb_fire && (cb_code == CR_ABORT);
   wire ev_limit = cb_fire && cb_reject && (cmd_q[cb] != FC_PREFETCH) &&
       (rej_count_q[cb] >= ras_reject_limit);
-  wire ev_poison = dat_busy && dat_poison && !dat_beat;
+  wire ev_poison = (dat_busy || pz_fire) && dat_poison && !dat_beat;
   wire ev_stray = (stray_seen != {LW{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin

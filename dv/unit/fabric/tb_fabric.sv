@@ -738,6 +738,24 @@ module tb_fabric;
       end
     end
 
+    // UNREACHABLE HOME
+    // With the map changed so that some lines are homed on die 2, which has no link, a miss on
+    // such a line combines as Miss with no die able to send memory data, and is answered POISON.
+    repeat (200) @(posedge clk);
+    for (int d = 0; d < DIES; d++) begin
+      apb_write(d, BL2_REG_CTRL, 32'h0);
+      apb_write(d, BL2_REG_HOME, (32'h64 << BL2_HOME_MAP_LSB) | HOME_SHIFT);
+      apb_write(d, BL2_REG_CTRL, 32'h1 << BL2_CTRL_ENABLE_BIT);
+    end
+    begin
+      line_t line;
+      line = 42'h40_0000 + 42'h3000;
+      line[7:6] = 2'b10;
+      fetch(0, 0, CMD_FETCH_RO, line, ST_POISON, 1'b0);
+      line[1:0] = 2'd1;
+      fetch(1, 1, CMD_FETCH_EX, line, ST_POISON, 1'b0);
+    end
+
     repeat (200) @(posedge clk);
 
     // every miss broadcast once, and every remote-homed miss served by its home's data tag
