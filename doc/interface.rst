@@ -152,7 +152,7 @@ valid and ready. Once valid is asserted the payload holds until the transfer. Be
    * - ``core_req_ready``
      - out
      - 1
-     - low during reset and the init sweep, then high
+     - low during reset and the init sweep, then high except as given under `Credits`_
    * - ``core_req_cmd``
      - in
      - 4
@@ -279,8 +279,7 @@ slice, and never wait behind fetches.
      - store
      - ``DONE``; the core's vector bit is cleared (the core drops its copy when it sends this)
 
-Codes 7 to 15 are undefined. Every request gets one response, except the one case noted under
-`Legality checks`_.
+Codes 7 to 15 are undefined. Every request gets exactly one response.
 
 .. list-table::
    :header-rows: 1
@@ -332,8 +331,12 @@ Responses carry no ordering between requests except these:
 * A fetch is answered after every older store-class request of the same core to the same line
   (see `Where requests meet`_).
 
-A core that needs to tell responses apart keeps its tags unique among its outstanding requests.
-The block does not check tags.
+A request is outstanding from its transfer until the core takes the last beat of its response.
+Slices find a request's tracker by core and tag, so the tags of a core's outstanding requests
+must differ. A request that carries the tag of an outstanding request of the same core is
+illegal (see `Legality checks`_). It is answered ``ERROR`` with that tag and changes no state,
+and the outstanding request completes normally. A request transferred in the cycle in which the
+core takes the last beat of the earlier response still finds the tag outstanding.
 
 Credits
 -------
@@ -352,9 +355,13 @@ A request with an undefined command uses no credit, because its class is unknown
 back for it.
 
 A credit can therefore return long before the response. Several credits of one core can return
-in one cycle on different slices, and at most one per slice and class. The request channel does not
-block after the init sweep, so ``core_req_ready`` is high whenever the block is out of reset and
-initialised.
+in one cycle on different slices, and at most one per slice and class.
+
+The ingress of each core has room for two ``ERROR`` answers to requests that used no credit (an
+undefined command, or a request without a credit). ``core_req_ready`` of a core is high from the
+cycle after the init sweep ends, except while both places are taken. It is low from the cycle
+after the transfer of the second such request until the cycle after the core takes one of the two
+answers. A core that sends only defined commands, each with a credit, never sees it low.
 
 Admission to the trackers is round-robin over cores. A core is not admitted while it holds
 ``CORE_CAP`` trackers in that slice. A prefetch is answered ``DROPPED`` at admission when fewer
@@ -538,8 +545,9 @@ A core must follow this contract (the core BFMs implement it):
   accepted an invalidate or demote for it. Otherwise the acknowledgment, which waits for the
   stores, could be held back for good.
 
-An XI that is not acknowledged within ``TO_XI`` cycles of being offered fences the core (see
-`Core fence`_).
+An XI job that is not complete within ``TO_XI`` cycles fences every core that has not yet
+acknowledged its XI, and no other (see `Core fence`_). The slice reports these cores one per
+cycle, and each is logged with its own XI time-out event.
 
 Legality checks
 ---------------
@@ -561,15 +569,22 @@ Every illegal input is answered as below, logged with the unit and code of
      - ``ERROR`` from the ingress, credit returned when the core takes it
    * - ``STORE`` whose mask sets a byte below ``PA[4:0]``
      - ``ERROR`` from the ingress, credit returned when the core takes it
+   * - request with the tag of an outstanding request of the same core
+     - ``ERROR`` from the ingress, credit returned when the core takes it
    * - request with no credit of its slice and class
-     - ``ERROR`` from the ingress, no credit returned; while one such answer is still waiting to
-       be sent to that core, a further request without a credit is dropped unanswered
+     - ``ERROR`` from the ingress, no credit returned
    * - ``STORE`` from a core that is not the exclusive owner
      - ``ERROR`` from the slice, credit returned at the pass
    * - acknowledgment with an id that has no outstanding XI at that core, or from a fenced core
      - dropped
    * - any request from a fenced core
      - ``ERROR`` from the ingress, credit returned when the core takes it
+
+A request that breaks several of these rules is logged once, with the code of the first that
+applies in this order: undefined command, no credit, fenced core, tag of an outstanding request,
+address outside the range, address in the DMA buffer window, empty mask, mask below ``PA[4:0]``.
+Answers to requests that used no credit wait for the core in a queue of two, and
+``core_req_ready`` is low while that queue is full (see `Credits`_).
 
 Core fence
 ----------
@@ -656,14 +671,15 @@ Header sideband
    * - nakv, nak
      - [21], [29:22]
      - the one message of the other direction to resend
-   * - crdv
+   * - held
      - [30]
-     - reserved, sent as 0 and ignored
+     - with ackv, 1 when the message after the acknowledged one is in the receive window and
+       waits only for delivery to a slice
    * - crc
      - [46:31]
      - CRC of the message, on the last flit; 0 on other flits
 
-The ack, nak and crdv fields are meaningful on the last flit of a message only, and are 0 on
+The ack, nak and held fields are meaningful on the last flit of a message only, and are 0 on
 its other flits. A receiver acts on them only after the message's CRC has checked.
 
 .. list-table::
@@ -725,9 +741,10 @@ its other flits. A receiver acts on them only after the message's CRC has checke
      - link init
 
 Every region-2 message is one flit. The flits of one message are sent in consecutive cycles.
-Idle and init flits have mseq 0 and last set. Data tags and data messages are paired in order:
-the ``k``-th data tag delivered on a link and direction describes the ``k``-th ``R1_DATA``
-message delivered there.
+Idle and init flits have last set. Init flits have mseq 0, and an idle flit carries in mseq
+the number that the sender's next new message will take. Data tags and data messages are paired
+in order: the ``k``-th data tag delivered on a link and direction describes the ``k``-th
+``R1_DATA`` message delivered there.
 Types 4 to 6 on region 1 and 6 on region 2 are undefined, and a flit carrying one is treated as a
 CRC failure.
 
@@ -780,7 +797,8 @@ Fields are listed from bit 0. Unused bits are sent as 0 and ignored.
      - die that sends this message
    * - code
      - [31:28]
-     - partial, combined or final response code; for a data tag 0 (data for a request) or 1
+     - partial, combined or final response code (a final response to a request carries
+       ``FR_DONE``, 0); for a data tag 0 (data for a request) or 1
        (cast-out data for the home)
    * - flags
      - [35:32]
@@ -819,9 +837,9 @@ change. ``R1_IDLE`` and ``R2_IDLE`` flits carry a CRC too.
 Link layer
 ----------
 
-Each region numbers its messages from 0 after link init, modulo 256. Idle flits take no number.
-The receiver takes a message when its CRC checks and its ECC has no double-bit error. It then
-acts as follows:
+Each region numbers its messages from 0 after link init, modulo 256. Idle flits take no number
+of their own, but name the sender's next new number. The receiver takes a message when its CRC
+checks and its ECC has no double-bit error. It then acts as follows:
 
 * A message whose number is the next expected one is delivered, and so are the messages held
   behind it in the window.
@@ -829,7 +847,11 @@ acts as follows:
   skipped is missing.
 * A message already delivered, or already held, is a duplicate. It is discarded and counted.
 * A bad message (CRC failure, double-bit error, undefined type) is discarded, and its number, when
-  it can be known from the next good message, is missing.
+  it can be known from the next good message or idle flit, is missing.
+* A good idle flit whose mseq is 1 to 64 ahead of the number after the newest message taken, and
+  at most 64 ahead of the expected number, makes every number from the one after the newest
+  message taken up to mseq - 1 missing. A message lost just before a region goes quiet is
+  therefore naked at the next idle flit.
 
 For each missing number the receiver sends a nak in the next header of the same region, and
 repeats it in two later headers. A new nak goes ahead of the repeats of older ones.
@@ -842,12 +864,20 @@ also resends the oldest unacknowledged message when the ack has not advanced for
 cycles. Only the named message is resent (selective repeat). A data message is delivered only
 after its CRC checks, so a bad beat does not reach a slice.
 
-When an ack or nak is due and the region has no message to send, the sender sends an idle flit.
-Otherwise ``lnk_tx_*_valid`` may stay low.
+When an ack or nak is due, or while any of its messages is unacknowledged, and the region has
+nothing else to send, the sender sends an idle flit. An idle flit never directly follows the last
+flit of another message or idle. Otherwise ``lnk_tx_*_valid`` may stay low.
 
-A link that resends one message more than ``LIMITS.REPLAY`` times is declared down. Resends by
-the ack time-out count too, so a receiver whose slices stop taking messages for about
-(``LIMITS.REPLAY`` + 1) x ``TO_LINK`` cycles also brings the link down.
+With every ack the receiver reports in the held bit whether the message after the acknowledged
+one is already in its receive window and only waits for a slice to take it. A time-out resend of
+a message last reported held is still sent, because the duplicate makes the receiver answer with
+a fresh ack, but it is neither counted toward the replay limit nor logged as a time-out. The
+receiver discards the copy and logs a duplicate.
+
+A link that resends one message more than ``LIMITS.REPLAY`` times is declared down. Naked resends
+count, and so do time-out resends of a message not reported held. Slices that are slow to take
+deliveries therefore never bring a link down. Their stall is bounded in any case, because the
+units sink every response and snoops are held by snoop-queue credits.
 
 Link init and link down
 -----------------------
@@ -857,8 +887,15 @@ per-link reset bit is cleared. Each region runs it alone:
 
 1. Both ends send ``INIT`` flits in each cycle with payload bits ``[1:0]`` = own die id and
    bit ``[2]`` = 0.
-2. An end that receives a good ``INIT`` flit sends ``INIT`` flits with bit ``[2]`` = 1.
-3. An end that has sent bit 1 and receives a good ``INIT`` flit with bit 1 is up.
+2. An end that receives a good ``INIT`` flit from its neighbour sends ``INIT`` flits with
+   bit ``[2]`` = 1. The neighbour of link ``l`` of die ``d`` is die ``(d + l + 1) mod 4``.
+3. An end that has sent bit 1 and receives a good ``INIT`` flit with bit 1 from its neighbour is
+   up.
+
+An ``INIT`` flit that carries any other die id is ignored, so the link stays down while the wiring
+or the die ids are wrong. The first such flit after the enable is set, or after the link was last
+up, logs link event 7 (``INIT`` from the wrong die) with the die id it carried in syndrome bits
+``[9:8]``. Link init goes on, and completes once ``INIT`` flits from the neighbour arrive.
 
 The link is up when both regions are up. Message numbers then start at 0, and the snoop credits
 toward that die (all slices) are reset to ``SNP_CRD``. The snooper has discarded that die's
@@ -876,6 +913,11 @@ partition state. It logs a fatal event, and fills with memory as their data sour
 ``POISON`` until software writes ``CTRL.PART_CLR``. A planned removal of a die is done by
 software, which flushes that die's changed lines to memory first and then clears the link
 enable.
+
+The fatal event is the link's own down event (link code 6, marked fatal). A per-link reset
+with the enable bit still set counts as unplanned. ``STATUS.PARTITION`` reads 1 from the cycle
+after the loss until the clear. A link that comes back up does not leave the state, and a loss
+in the same cycle as the clear keeps it. A block reset clears it.
 
 Fabric protocol
 ===============
@@ -1061,13 +1103,18 @@ The requester combines as follows, first rule first:
      - ``DSRC_NONE`` (0), reject
    * - RO Hit and XI Sent, RO Hit, Miss
      - 4, 5, 7
-     - ``DSRC_MEMORY`` (3), the home die
+     - ``DSRC_MEMORY`` (3), the home die, unless the requester's own entry is Local IM Hit
    * - Local IM Hit
      - 6
      - ``DSRC_REQUESTER`` (2), the requester keeps its data and its CH
    * - ``ABORT``
      - 8
      - ``DSRC_NONE``, every die treats it as a reject
+
+Whenever the requester's own entry is Local IM Hit, the data source is the requester
+(``DSRC_REQUESTER``), whatever the code of the combined response. An exclusive upgrade of an
+``IM_MC_RO_CH`` line that other dies answer with RO Hit and XI Sent therefore combines as RO Hit
+and XI Sent with the requester as the source, and the requester keeps its changed data.
 
 The combined response carries in its flags the FV of the request and the CH and LC flags of the
 IM partial response.
@@ -1245,7 +1292,7 @@ slow but legal core or memory is still producing:
      - on expiry
    * - ``TO_XI``
      - all acknowledgments of an XI job, from its start
-     - core fenced, its copy treated as gone
+     - every core that has not acknowledged is fenced and logged, its copy treated as gone
    * - ``TO_PRESP``
      - all partial responses
      - ``ABORT``, reissue with the next sequence number
@@ -1375,8 +1422,8 @@ AXI slave
 Each AXI slave port takes coherent DMA. It holds up to 8 read and 8 write bursts in flight,
 counted from address acceptance to the last R beat or the B response. ``s_axi_wready`` is
 asserted only for a burst whose address has been accepted. Bursts must be INCR with
-``AxSIZE`` = 5, start on a line (64-byte aligned) and have an even number of beats (2 to 256), so
-that they cover whole lines. Partial writes are made with ``WSTRB``. The slave splits a burst into
+``AxSIZE`` = 5, start on a line (64-byte aligned), have an even number of beats (2 to 256) and
+stay inside one 4 KB page, so that they cover whole lines. Partial writes are made with ``WSTRB``. The slave splits a burst into
 line operations, one per line. ``RUSER`` is 1 on the beats of a poisoned line.
 The two slave ports of the UP build each keep these limits and orders, with no order between
 them.
@@ -1395,7 +1442,8 @@ them.
   order, and their beats are not interleaved.
 * B responses of one AWID return in acceptance order, each after all lines of its burst are
   visible, so a later read from any agent sees it. Writes of one AWID take effect in acceptance
-  order.
+  order. A line of a write burst is sent to its slice only when every line of the earlier bursts
+  of its AWID is visible, whichever slices hold them.
 
 .. list-table::
    :header-rows: 1
@@ -1403,14 +1451,34 @@ them.
 
    * - DMA error
      - answer
-   * - burst not INCR, size not 5, address not line-aligned, odd beat count
-     - ``SLVERR`` on each beat (read) or on B (write), no access, logged
+   * - burst not INCR, size not 5, address not line-aligned, odd beat count, or crossing a
+       4 KB boundary
+     - ``SLVERR`` on each beat (read) or on B (write), no access, logged as I/O code 1 (read) or 2
+       (write)
+   * - write burst whose ``WLAST`` is not on beat ``AWLEN`` (early or missing)
+     - ``SLVERR`` on B, logged as I/O code 2, the line with the wrong beat and every later line
+       left unchanged
    * - address outside ``[ADDR_LO, ADDR_HI)`` and outside the buffer window
      - ``DECERR``, no access, logged
    * - poisoned line read
      - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats
    * - reject limit or memory error on a line
      - ``SLVERR`` on its beats (read) or on B (write), logged
+
+The write data of a burst ends at its ``WLAST`` beat, so the port stays in step with the master
+when ``WLAST`` and ``AWLEN`` disagree.
+
+* An early ``WLAST`` ends the burst on that beat. The next beat is the first of the next
+  accepted burst.
+* A missing ``WLAST`` on beat ``AWLEN`` makes the port take and drop further beats until one
+  with ``WLAST``. If the burst reaches 256 beats without it, the 256th beat ends the burst.
+* ``WREADY`` is never held back for the missing or extra beats, so neither case hangs the port.
+
+Lines are written as their data arrives, and the port holds no copy of a whole burst. The lines
+whose two beats both came before the wrong beat are therefore written, and ``SLVERR`` does not
+undo them. The event is logged once per burst when the wrong beat is taken, with the burst's
+start address, and with ``AWID`` and ``AWLEN`` in the syndrome as for a shape error. A burst that
+already failed its shape check logs no second event.
 
 The DMA buffer window is a non-coherent buffer in the ways named by ``RSV_WAYS``, reached only by
 DMA. It covers ``RSV_SIZE`` lines from line ``RSV_BASE``, and the size must not exceed the
@@ -1432,6 +1500,10 @@ address is answered ``PSLVERR``, and a read of one returns 0. Writes to read-onl
 fields are ignored. The register headers (``include/bl2_regs.h`` for
 software, ``rtl/include/bl2_regs.vh`` for the RTL) hold the same offsets, fields and reset
 values.
+
+Every register is a 32-bit word at one of the offsets listed below. An address whose
+``PADDR[1:0]`` is not 0 is undefined, even inside a register word, so software writes single
+bytes with ``PSTRB`` at the word offset.
 
 Configuration
 -------------
@@ -1652,7 +1724,7 @@ Error codes
 
 Codes are numbered per unit. Events marked fatal set ``INT_STATUS.FATAL``, the others set
 ``INT_STATUS.ERROR``. The register headers and the pass include file hold the codes of the units
-built so far. The codes of the requester, snooper and link below must be added to the register
+built so far. The codes of the requester and snooper below must be added to the register
 headers in the same form when those units land. The RAS unit (11) logs no events of its own.
 
 .. list-table::
@@ -1689,6 +1761,9 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - cif
      - 9
      - acknowledgment from a fenced core
+   * - cif
+     - 10
+     - request with the tag of an outstanding request
    * - pipe (1)
      - 0x12
      - store from a core that is not the exclusive owner
@@ -1806,16 +1881,71 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - link
      - 6
      - link down (fatal when unplanned)
+   * - link
+     - 7
+     - ``INIT`` from a die other than the configured neighbour
 
 I/O code 3 is reserved.
 
-Syndromes: the core interface puts the command in [3:0] (the XI id in [5:0] for
-acknowledgments), the tag in [9:4], the core in [13:10], and sets [15] when no ``ERROR`` response
-was sent. The home and I/O units put the AXI ID in [7:0], and the home adds the AXI response in
-[9:8]. Data and tag errors carry the SECDED syndrome. Fabric and link events carry the link in [1:0]
-and the remote die in [3:2]. Link events add the region in [4] (1 for region 2) and in [15:8]
-the message number, or for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or
-disable).
+The syndrome layout depends on the unit and code. Bits not listed read 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - unit
+     - codes
+     - syndrome
+   * - cif
+     - 1 to 7, 10
+     - [3:0] command, [9:4] tag, [13:10] core, [15] set when no ``ERROR`` response was sent
+   * - cif
+     - 8, 9
+     - [5:0] XI id, [13:10] core, [15] as above
+   * - pipe
+     - 0x12
+     - 0
+   * - dir
+     - 0x10, 0x11
+     - [7:0] SECDED syndrome of the entry, [15:12] its way
+   * - data
+     - 0x20, 0x21
+     - [7:0] SECDED syndrome of the lowest failing 8-byte word of the beat, [11:8] failing words
+       of the beat (bit ``i`` for beat bytes ``8i`` to ``8i+7``)
+   * - lfc
+     - 1
+     - [5:0] tracker, [11:6] tag, [15:12] core
+   * - lfc
+     - 2
+     - [15:12] core
+   * - xi
+     - 1, 2
+     - [3:0] XI slot, [15:12] core
+   * - home
+     - 1 to 6
+     - [7:0] AXI ID, [9:8] AXI response (0 for a time-out)
+   * - home
+     - 7
+     - [3:0] cast-out tracker
+   * - io
+     - all
+     - [7:0] AXI ID, and for codes 1 and 2 the burst's ``AxLEN`` in [15:8]
+   * - freq, fsnp
+     - all
+     - [1:0] link, [3:2] remote die
+   * - link
+     - 1 to 6
+     - [1:0] link, [3:2] remote die, [4] region (1 for region 2), [15:8] the message number, or
+       for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or disable)
+   * - link
+     - 7
+     - [1:0] link, [3:2] configured neighbour, [9:8] die id carried by the ``INIT`` flit
+
+A pipeline pass logs at most one event of the pipe and directory units. An uncorrectable entry
+goes first, then a store from a core that is not the owner, then a corrected entry, and a
+directory event names the lowest failing way. The pipe, directory, local fetch (code 1) and XI
+(code 1) events carry the line address with offset 0. Data events carry the line address with
+``PA[5]`` set for beat 1. Local fetch code 2, XI code 2 and link events carry address 0.
 
 Reset and init
 ==============

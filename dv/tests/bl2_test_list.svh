@@ -1,3 +1,5 @@
+`include "bl2_tests_core.svh"
+
   // UP BUILD END TO END
   task automatic test_up_e2e();
     ldata_t data;
@@ -62,6 +64,22 @@
   `BL2_TEST("reset_mid", test_reset_mid())
   `BL2_TEST("stream", test_stream())
   `BL2_TEST("up_e2e", test_up_e2e())
+`ifndef BL2_TB_UP
+  `BL2_TEST("fab_link_init", test_fab_link_init())
+  `BL2_TEST("fab_miss", test_fab_miss())
+  `BL2_TEST("fab_intervention", test_fab_intervention())
+  `BL2_TEST("fab_upgrade", test_fab_upgrade())
+  `BL2_TEST("fab_castout", test_fab_castout())
+  `BL2_TEST("fab_snooped", test_fab_snooped())
+  `BL2_TEST("fab_link_reset", test_fab_link_reset())
+`endif
+  `BL2_TEST("regs_map", test_regs_map())
+  `BL2_TEST("regs_offset", test_regs_offset())
+  `BL2_TEST("counters", test_counters())
+  `BL2_TEST("ack_log", test_ack_log())
+  `BL2_TEST("tag_reuse", test_tag_reuse())
+  `BL2_TEST("xi_blame", test_xi_blame())
+  `BL2_TEST("reset_open", test_reset_open())
 
   task automatic run_test();
     test_started = 1;

@@ -152,3 +152,7 @@ localparam [7:0] FS_EVT_CRESP_TIMEOUT = 8'd1;
 localparam [7:0] FS_EVT_IM_TIMEOUT    = 8'd2;        // poisoned write-back after IM data
 localparam [7:0] FS_EVT_CRESP_STRAY   = 8'd3;        // combined response for a snoop not tracked
 localparam [7:0] FS_EVT_QUERY_STRAY   = 8'd4;
+
+// LINK RECOVERY
+localparam integer FH_HELD         = 30;             // with ackv: the message after ack is held for delivery (the former crdv bit)
+localparam [7:0]   LK_EVT_INIT_ID  = 8'd7;           // INIT from a die other than the configured neighbour

@@ -348,6 +348,10 @@ module tb_io_path;
           .home_io_rd_ready(home_io_rd_ready),
           .io_rd_trk(io_rd_trk),
           .io_rd_line(io_rd_line),
+          .fsnp_rd_valid(1'b0),
+          .home_fsnp_rd_ready(),
+          .fsnp_rd_slot(3'd0),
+          .fsnp_rd_line({LINE_W{1'b0}}),
           .home_rdat_valid(home_rdat_valid),
           .home_rdat_class(home_rdat_class),
           .home_rdat_trk(home_rdat_trk),
@@ -1242,6 +1246,7 @@ module tb_io_path;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (10) @(posedge clk);
+    @(negedge clk);
     init_done = 1'b1;
 
     mode_traffic = 1;

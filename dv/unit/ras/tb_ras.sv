@@ -75,6 +75,7 @@ module tb_ras;
   wire [LINKS-1:0] ras_link_rst;
   wire [CORES-1:0] ras_core_fence;
   wire ras_partition_clr;
+  wire ras_partition;
   wire irq_error;
   wire irq_fatal;
 
@@ -136,6 +137,7 @@ module tb_ras;
       .ras_link_rst(ras_link_rst),
       .ras_core_fence(ras_core_fence),
       .ras_partition_clr(ras_partition_clr),
+      .ras_partition(ras_partition),
       .irq_error(irq_error),
       .irq_fatal(irq_fatal)
   );
@@ -165,6 +167,7 @@ module tb_ras;
   bit int_fatal;
   logic [CORES-1:0] fence_model;
   int clr_pulses;
+  bit partition_model;
 
   function automatic void fail(string text);
     errors++;
@@ -223,6 +226,7 @@ module tb_ras;
     int_err = 0;
     int_fatal = 0;
     fence_model = '0;
+    partition_model = 0;
   endfunction
 
   function automatic int plain_index(logic [11:0] offset);
@@ -315,6 +319,8 @@ module tb_ras;
         fail("credit, cap or threshold outputs");
       if (ras_link_en !== value[BL2_REG_LINK_CTRL][LINKS-1:0] || ras_link_rst !== value[BL2_REG_LINK_CTRL][8+:LINKS])
         fail("link outputs");
+      if (ras_partition !== partition_model)
+        fail($sformatf("partition state %b, expected %b", ras_partition, partition_model));
       if (ras_core_fence !== fence_model)
         fail($sformatf("fence %b, expected %b", ras_core_fence, fence_model));
       if (irq_error !== (int_err & value[BL2_REG_INT_ENABLE][0]) || irq_fatal !== (int_fatal & value[BL2_REG_INT_ENABLE][1]))
@@ -340,7 +346,7 @@ module tb_ras;
     status = '0;
     status[0] = init_done;
     status[1] = value[BL2_REG_CTRL][0];
-    status[2] = fab_partition;
+    status[2] = partition_model;
     status[4+:LINKS] = lnk_up;
     status[9:8] = die_id;
     expect_reg(BL2_REG_STATUS, status, "STATUS");
@@ -403,6 +409,17 @@ module tb_ras;
     repeat (4) @(negedge clk);  // counting finishes three cycles after the last event
   endtask
 
+  // LINK STATES
+  // A link that falls while its enable bit is set puts the model in the partition state.
+  task automatic set_links(logic [LINKS-1:0] up);
+    @(negedge clk);
+    for (int l = 0; l < LINKS; l++) begin
+      if (lnk_up[l] && !up[l] && value[BL2_REG_LINK_CTRL][l]) partition_model = 1;
+    end
+    lnk_up = up;
+    @(negedge clk);
+  endtask
+
   // PARTITION CLEAR PULSES
   always @(posedge clk) if (ras_partition_clr) clr_pulses++;
 
@@ -436,8 +453,39 @@ module tb_ras;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
 
-    // reset values
+    // an access whose setup phase falls inside the reset, as behind the reset synchronizer
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = BL2_REG_ID;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    if (apb_prdata !== 32'h424C3200 || apb_pslverr)
+      fail($sformatf("read set up during reset returned %08h", apb_prdata));
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+
+    // STATUS.INIT_DONE rises in the cycle after init_done, with the port readies
+    @(negedge clk);
     init_done = 1'b1;
+    apb_psel = 1'b1;
+    apb_paddr = BL2_REG_STATUS;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    if (apb_prdata[0] !== 1'b0) fail("STATUS.INIT_DONE set in the cycle the sweep reported its end");
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+
+    // reset values
     lnk_up = 3'b101;
     check_all_registers("reset value");
 
@@ -477,12 +525,71 @@ module tb_ras;
     write_reg(BL2_REG_ID, 32'h0, 4'hF, 0);
     check_all_registers("after unmapped accesses");
 
+    // byte offsets inside a register word are undefined addresses
+    for (int b = 1; b < 4; b++) begin
+      read_reg(BL2_REG_ID + b, got, 1);
+      if (got !== 32'd0) fail($sformatf("read %03h returned %08h, expected 0", BL2_REG_ID + b, got));
+      read_reg(BL2_REG_UNIT_CNT + 4 * 3 + b, got, 1);
+      if (got !== 32'd0) fail($sformatf("read %03h returned %08h, expected 0", BL2_REG_UNIT_CNT + 12 + b, got));
+      write_reg(BL2_REG_CTRL + b, 32'hFFFF_FFFF, 4'hF, 1);
+      write_reg(BL2_REG_TO_XI + b, 32'h0000_0123, 4'hF, 1);
+      write_reg(BL2_REG_FENCE + b, 32'hFFFF_FFFF, 4'hF, 1);
+      write_reg(BL2_REG_UNIT_CNT + 4 * 3 + b, 32'h0000_0077, 4'hF, 1);
+    end
+    check_all_registers("after accesses inside register words");
+
     // partition clear is a pulse and reads back as zero
     clr_pulses = 0;
     write_reg(BL2_REG_CTRL, 32'h2);
     repeat (2) @(posedge clk);
     if (clr_pulses != 1) fail($sformatf("partition clear gave %0d pulses", clr_pulses));
     check_all_registers("after partition clear");
+
+    // fabric partition state
+    model_write(BL2_REG_LINK_CTRL, 32'h7, 4'hF);
+    set_links(3'b111);
+    check_all_registers("with every link up");
+    set_links(3'b101);
+    if (!partition_model) fail("bench: the unplanned loss did not reach the model");
+    check_all_registers("after an unplanned link loss");
+    set_links(3'b111);
+    check_all_registers("after the lost link came back");
+    model_write(BL2_REG_CTRL, value[BL2_REG_CTRL] | 32'h2, 4'hF);
+    partition_model = 0;
+    check_all_registers("after leaving the partition state");
+
+    // a planned removal clears the enable first, so the loss that follows is not a partition
+    model_write(BL2_REG_LINK_CTRL, 32'h6, 4'hF);
+    set_links(3'b110);
+    if (partition_model) fail("bench: the planned removal reached the model as a partition");
+    check_all_registers("after a planned removal");
+
+    // a loss in the cycle of the clear keeps the state
+    fork
+      model_write(BL2_REG_CTRL, value[BL2_REG_CTRL] | 32'h2, 4'hF);
+      begin
+        @(posedge ras_partition_clr);
+        #1;
+        lnk_up[1] = 1'b0;
+      end
+    join
+    partition_model = 1;
+    check_all_registers("after a loss racing the clear");
+    set_links(3'b111);
+    model_write(BL2_REG_CTRL, value[BL2_REG_CTRL] | 32'h2, 4'hF);
+    partition_model = 0;
+    check_all_registers("after the second clear");
+
+    // a report from the fabric units also enters the state
+    @(negedge clk);
+    fab_partition = 1'b1;
+    @(negedge clk);
+    fab_partition = 1'b0;
+    partition_model = 1;
+    check_all_registers("after a fabric report");
+    model_write(BL2_REG_LINK_CTRL, 32'h0, 4'hF);
+    set_links(3'b101);
+    check_all_registers("after the links were disabled");
 
     // events, log, counters and interrupts
     model_write(BL2_REG_INT_ENABLE, 32'h3, 4'hF);
@@ -597,7 +704,7 @@ module tb_ras;
       end
     join
     value[BL2_REG_TO_MEM] = 32'h1111;
-    check_all_registers("after second reset");
+    check_all_registers("after second reset, which also left the partition state");
 
     if (errors != 0) $fatal(1, "tb_ras: FAIL with %0d errors", errors);
     $display("tb_ras: PASS after %0d cycles", cycle);
