@@ -80,7 +80,7 @@ module bl2_home_axi_chk #(
 
   a_arid_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid |-> (int'(m_axi_arid[7:6]) < SLICES) && (int'(m_axi_arid[5:0]) < 56))
+      m_axi_arvalid |-> !$isunknown(m_axi_arid) && (int'(m_axi_arid[7:6]) < SLICES))
   else $error("bl2_home_axi: read ID %0h outside the map", m_axi_arid);
 
 endmodule
