@@ -51,14 +51,15 @@ UNIT_TEST = {
     "cif": "unit.cif", "pipe": "unit.pipe", "dir": "unit.pipe", "data": "unit.pipe",
     "lfc": "unit.lfc", "xi": "unit.xi", "link": "unit.link", "ras": "unit.ras",
     "io": "unit.io_path", "slice": "random.s11", "die": "random.s11",
-    "freq": "fabric_fetch", "fsnp": "fabric_fetch",
+    "freq": "unit.fabric", "fsnp": "unit.fabric",
 }
 FILE_TEST = {
     "bl2_fifo.v": "unit.fifo", "bl2_rr_arb.v": "unit.rr_arb", "bl2_secded_enc.v": "unit.secded",
     "bl2_secded_dec.v": "unit.secded", "bl2_crc16.v": "unit.crc16", "bl2_ram_sp.v": "unit.ram",
     "bl2_ram_1r1w.v": "unit.ram", "bl2_rst_sync.v": "smoke", "bl2_home_axi.v": "unit.home_axi",
     "bl2_home_pwb.v": "unit.home_axi", "bl2_home_slice.v": "unit.io_path",
-    "bl2_io_front.v": "unit.io_front",
+    "bl2_io_front.v": "unit.io_front", "bl2_fab_mux.v": "unit.fab_mux",
+    "bl2_lfc_pick.v": "unit.lfc_pick",
 }
 
 

@@ -23,11 +23,18 @@ def read_table():
 
 
 def apply(row, copy):
+    """Apply the fault at its line, or at the one line that still holds its old text when edits
+    above it have moved it."""
     path = copy / row["file"]
+    if not path.exists():
+        return False
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        return False
+    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
+        matches = [i for i, l in enumerate(lines) if l.split("//", 1)[0].strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     return True
