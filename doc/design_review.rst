@@ -16,9 +16,10 @@ and a row without one stays open.
 * DR-27, DR-28, DR-31 and DR-32 come from the protocol models.
 * DR-29, DR-30 and DR-34 were found while the units were built and measured.
 
-A row's last column names the test or run that shows the fix. ``make model`` runs the protocol
-models, and a row names the model file where its run checks the case. Otherwise the column reads
-"not yet covered" until a test exists.
+A row's last column names the test or run that shows the fix, and whether it passes or fails.
+Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
+the protocol models, and a row names the model file where its run checks the case. Otherwise the
+column reads "not yet covered" until a test exists.
 
 .. list-table::
    :header-rows: 1
@@ -37,7 +38,8 @@ models, and a row names the model file where its run checks the case. Otherwise 
        source. E's fill overwrote its changed data with stale memory.
      - The requester is the data source whenever its own entry is Local IM Hit, and keeps CH. The
        combined response names its source explicitly.
-     - ``make model`` (``bl2_fabric.m``, with one ``MC_RO`` copy); two copies not yet covered
+     - ``make model`` (``bl2_fabric.m``, one ``MC_RO`` copy); ``unit.fabric`` (one copy, passes);
+       ``fab_upgrade`` and ``sys_upgrade`` fail, in the known-issues list
    * - DR-02
      - high
      - Die B holds ``IM_RO_CH`` with a core copy. A reads the line, gets B's IM Hit, fills and
@@ -47,7 +49,8 @@ models, and a row names the model file where its run checks the case. Otherwise 
      - After a non-reject combined response the requester keeps rejecting snoops of the line until
        it has the final response of every die that must act, the old master included, and has
        written its directory (conflict rule 2).
-     - ``make model`` (``bl2_fabric.m``, three dies)
+     - ``make model`` (``bl2_fabric.m``, three dies); ``sys_migrate`` runs the two requests in
+       sequence and fails, in the known-issues list
    * - DR-03
      - high
      - Core 2 sends ``UNTOUCH`` X and then ``FETCH_RO`` X. The fetch overtakes the untouch, is
@@ -56,7 +59,7 @@ models, and a row names the model file where its run checks the case. Otherwise 
        in the same way.
      - A fetch is not offered while an older store-class request of the same core to the same line
        is queued.
-     - ``make test``: tests ``untouch_then_fetch`` and ``demote_then_fetch``
+     - ``untouch_then_fetch`` and ``demote_then_fetch`` (pass)
    * - DR-04
      - high
      - A miss picks victim V (``IM_CX_CH``, owned by core 5). Before the cast-out, core 2's
@@ -64,7 +67,8 @@ models, and a row names the model file where its run checks the case. Otherwise 
        V while core 2 holds it.
      - The miss protects its victim line from victim choice until the fill. Local requests wait
        and the owner's stores still merge. Snoops are handled by DR-21.
-     - ``make model`` (``bl2_pipe.m``, local requests); the snoop ``make test``: test ``victim_hit`` (local hit to the victim); the snoop half waits for the snooper
+     - ``make model`` (``bl2_pipe.m``, local requests); ``victim_hit`` (local half, passes); the
+       snoop half not yet covered
    * - DR-05
      - high
      - A asks for X exclusive, held IM at home B. C's snoop reaches A before A combines, so A
@@ -73,7 +77,8 @@ models, and a row names the model file where its run checks the case. Otherwise 
      - A requester holds the line from its broadcast. A pending requester rejects a lower-priority
        snoop or marks its own attempt lost (conflict rules 2 and 3). Priority is FV first, then the
        lower die id.
-     - ``make model`` (``bl2_fabric.m``, channels delivered in any order)
+     - ``make model`` (``bl2_fabric.m``, channels delivered in any order); ``sys_random`` with
+       skewed wires fails, in the known-issues list
    * - DR-06
      - high
      - B sources IM data to A and waits for the combined response, which is delayed by replays or
@@ -101,7 +106,7 @@ models, and a row names the model file where its run checks the case. Otherwise 
        IM.
      - Victim choice skips every way pinned by an active tracker, and each tracker working on a
        resident line exports its set and way.
-     - ``make test``: test ``pinned_set`` (local pins); the snoop half waits for the snooper
+     - ``pinned_set`` (local pins, passes); the snoop half not yet covered
    * - DR-09
      - high
      - Die D holds X changed. D's link is disabled, goes down, or D is reset. A's next fetch of X
@@ -124,14 +129,16 @@ models, and a row names the model file where its run checks the case. Otherwise 
        passes per cycle.
      - A 48-line posted write buffer in front of the AXI master, and the victim read in the fill
        pass, so a miss costs two passes.
-     - ``make test``: test ``stream``, figure ``stream_changed_victims`` (51%, below the target, see the known-issues list)
+     - ``stream``, figure ``stream_changed_victims`` (51%, below the target); fails, in the
+       known-issues list
    * - DR-12
      - high
      - Go-back-N resends every message after the bad one, so under load the last resent message
        lands up to 118 cycles after detection, and a lost nak falls back to the ack timer.
      - Selective repeat with a 64-entry receive window, the nak repeated in two later headers, and
        the bound measured from detection to the good copy.
-     - ``make test``: unit test ``unit.link``, figure ``link_replay`` (59 cycles at full load with the error injector)
+     - ``unit.link``, figure ``link_replay`` (59 cycles at full load with the error injector);
+       passes
    * - DR-13
      - high
      - A remote line owned exclusive by a remote core needs an XI before the data: 82 cycles for
@@ -139,7 +146,8 @@ models, and a row names the model file where its run checks the case. Otherwise 
      - An exclusive grant waits only for dies that answered RO Hit and XI Sent, because a rank-1
        die sends data only after its acknowledgments. The data read after the acknowledgments goes
        straight to the bank.
-     - not yet covered
+     - ``fab_intervention`` (89 cycles, 95 with a core owner) and ``sys_latency``; both fail, in
+       the known-issues list
    * - DR-14
      - medium
      - A 3-bit attempt number wraps inside the reject limit of 64, so a response eight attempts old
@@ -152,7 +160,7 @@ models, and a row names the model file where its run checks the case. Otherwise 
        egress. The core acknowledges an XI for a line it does not yet hold, and then installs it.
      - No XI is offered to a core while a grant of the same line to that core is in its egress, and
        a tracker completes only when its core takes the last beat.
-     - ``make test``: test ``xi_behind_grant``
+     - ``xi_behind_grant`` (passes)
    * - DR-16
      - high
      - Found while the fixes were applied. Die D is IM and a lower-priority requester, and A is a
@@ -218,7 +226,8 @@ models, and a row names the model file where its run checks the case. Otherwise 
        80, and a streaming tracker 139 cycles against 137.
      - Fill data goes from the tracker buffer to the egress once the combine allows it, in parallel
        with the fill pass. Not yet in the design, where the fill pass itself sends the data.
-     - not yet covered
+     - not yet covered (``fab_intervention`` measures the intervention and fails, in the
+       known-issues list)
    * - DR-24
      - medium
      - With the same slice streaming on two dies, each slice makes 0.7 passes per cycle for its own
@@ -234,7 +243,8 @@ models, and a row names the model file where its run checks the case. Otherwise 
        time-out equal to it, a slow memory read at a remote home is reissued instead of poisoned.
      - The time-outs are ordered (XI below snooper below final response, memory below final
        response) and the reset values keep that order.
-     - ``make test``: test ``regs_reset`` checks the reset values that keep the order; the fabric time-outs wait for the fabric units
+     - ``regs_reset`` checks the reset values that keep the order (passes); the fabric time-outs
+       not yet covered
    * - DR-26
      - high
      - A credit returned by a header bit rides a flit whose CRC fails. The flit is discarded, the
@@ -256,7 +266,8 @@ models, and a row names the model file where its run checks the case. Otherwise 
        bank use the single-port bank in one cycle, because the set and directory-bank holds do not
        see it.
      - A pass is held at P0 while one of its data-bank cycles would meet one of an older pass.
-     - ``make model`` (``bl2_pipe.m``); in the RTL the data-bank checker (``a_bank_once``) runs in every top-level test
+     - ``make model`` (``bl2_pipe.m``); the data-bank checker (``a_bank_once``) runs in every
+       top-level test
    * - DR-29
      - medium
      - A fill books its data bank for four cycles even when its victim is empty or clean and needs
@@ -265,7 +276,8 @@ models, and a row names the model file where its run checks the case. Otherwise 
        ``make test`` ran at 51%.
      - A fill books the victim read only when the victim is changed or owned by a core, and a fill
        that finds a changed victim without the read yields and passes again.
-     - ``make test``: test ``stream``, figure ``stream_one_slice`` (64% with the change, 51% before it)
+     - ``stream``, figure ``stream_one_slice`` (62% in the last run, 51% before the change);
+       fails, in the known-issues list
    * - DR-30
      - medium
      - A streaming miss as built holds its tracker about 31 cycles beyond the memory latency
@@ -274,7 +286,7 @@ models, and a row names the model file where its run checks the case. Otherwise 
        DR-29 change.
      - None yet. Closing it needs the memory read issued from the pipeline at P3 or P4, or more
        trackers. Both change the architecture and need a review.
-     - not yet covered
+     - ``stream`` (below the target); fails, in the known-issues list
    * - DR-31
      - medium
      - Shown by the fabric model as an unfair schedule. A rejected request comes back before the
@@ -289,7 +301,8 @@ models, and a row names the model file where its run checks the case. Otherwise 
        XI time-out fences the core.
      - The core contract forbids new stores to a line after an accepted XI for it. The block
        cannot enforce it, and the fence contains a core that breaks it.
-     - not yet covered
+     - not yet covered (``xi_blame`` fences cores that never acknowledge, not one that keeps
+       storing)
    * - DR-33
      - high
      - A rejected request moves on to its next attempt with a new sequence number. The final
@@ -302,4 +315,5 @@ models, and a row names the model file where its run checks the case. Otherwise 
      - A link end comes up and then receives the last ``INIT`` flits of the other end's handshake.
        Taking the link down on any ``INIT`` while up would restart the handshake again and again.
      - Only an ``INIT`` with bit 2 clear takes an up link down. One with bit 2 set is ignored.
-     - ``make test``: unit test ``unit.link`` (every link init sees the peer's last ``INIT`` flits while up)
+     - ``unit.link`` (the two ends start apart, so every link init sees the peer's last ``INIT``
+       flits while up); passes

@@ -21,15 +21,12 @@ copy beside an exclusive one, inclusion of every core copy, and a serial order o
 stores. Expected values come only from the reference model. Every test runs with the bound
 assertions on and ends with a cycle watchdog, so a hang fails the test.
 
-Tests run under ``make test`` on fixed seeds. Test inputs written by the project are in
-``dv/tests/cases/``. The status column is filled in as tests land. "Not yet written" means that
-nothing exists for that row under its planned name. Several core-port, AXI, register, reset and
-random rows below are covered by tests that landed under other names (``smoke``, ``miss_memory``,
-``store_merge``, ``xi``, ``demote``, ``untouch``, ``prefetch``, ``cex``, ``dma``, ``dma_partial``,
-``dma_meets_miss``, ``illegal``, ``illegal_burst``, ``store_before_grant``, ``mem_error``,
-``regs_reset``, ``backpressure``, ``reset_mid``, the ``random.*`` runs and ``up_e2e``), listed in
-``dv/tests/tests.txt`` and described in ``dv/README.rst``. Their rows will be renamed as the plan
-is brought up to date.
+Tests run under ``make test`` on fixed seeds and are listed in ``dv/tests/tests.txt``. Test inputs
+written by the project are in ``dv/tests/cases/``. The status column names the landed test that
+covers a row. "Passes" means the test passed in its last run. "Fails, in the known-issues list"
+means it fails for the reason given in ``dv/known_issues.txt``, where it stays until it passes.
+"Not yet written" means that nothing exists for the row. The core-port, AXI, register, reset and
+random rows carry the names of the tests that landed for them.
 
 Directed tests
 ==============
@@ -51,11 +48,13 @@ One test per row of the Benson-L2 design review.
      - ``test_upgrade_changed_im_mc``
      - exclusive upgrade of an ``IM_MC_RO_CH`` line with ``MC_RO`` copies on two other dies; data
        is the requester's changed data
-     - not yet written
+     - ``fab_upgrade`` (two copies) and ``sys_upgrade`` fail, in the known-issues list.
+       ``unit.fabric`` upgrades with one copy on the home die and passes
    * - DR-02
      - ``test_read_migration_race``
      - three dies, a read that moves the master overlapped by an exclusive request from a third die
-     - not yet written
+     - ``sys_migrate`` runs the read and the exclusive fetch one after the other, not overlapped,
+       and fails, in the known-issues list. The overlapped race is not yet written
    * - DR-03
      - ``test_untouch_then_fetch``
      - ``UNTOUCH`` then ``FETCH_RO`` and ``DEMOTE`` then ``FETCH_EX`` back to back on one line, then
@@ -68,7 +67,9 @@ One test per row of the Benson-L2 design review.
    * - DR-05
      - ``test_skewed_link_exclusive_race``
      - two dies request one line exclusive with link delays skewed per pair
-     - not yet written
+     - not yet written as a directed test. ``unit.fabric`` has both dies request one line in the
+       same cycle over equal wires and passes. The ``sys_random`` runs with skewed wires fail, in
+       the known-issues list
    * - DR-06
      - ``test_lost_cresp_after_intervention``
      - the combined response after an intervention is dropped, and separately delayed past
@@ -94,16 +95,17 @@ One test per row of the Benson-L2 design review.
    * - DR-11
      - ``test_perf_stream_changed``
      - streaming measurement with changed, locally homed victims
-     - runs in ``stream``: 51%, target missed
+     - runs in ``stream``: 51% with changed victims, target missed, in the known-issues list
    * - DR-12
      - ``test_perf_replay``
      - replay latency under full link load with the error injector
-     - runs in ``unit.link``: 59 cycles
+     - runs in ``unit.link``: 59 cycles, passes
    * - DR-13
      - ``test_perf_intervention``
      - intervention latency for an IM line with no core owner and for a core-owned line, with
        ``FETCH_RO`` and ``FETCH_EX``
-     - not yet written
+     - ``fab_intervention`` measures 89 cycles (95 with a core owner) and fails, in the
+       known-issues list. ``sys_latency`` fails, in the known-issues list
    * - DR-14
      - ``test_reissue_seq_wrap``
      - one request reissued more than eight times while late responses of old attempts arrive
@@ -149,7 +151,8 @@ One test per row of the Benson-L2 design review.
    * - DR-23
      - ``test_perf_intervention``, ``test_perf_stream_up``
      - the direct fill path, through the latency and streaming measurements
-     - not yet written
+     - the intervention half as ``fab_intervention``, which fails, in the known-issues list. The
+       streaming half is not yet written
    * - DR-24
      - ``test_perf_stream_two_dies``
      - one slice streaming on two dies at once; the figure is recorded, the case is open
@@ -176,7 +179,7 @@ One test per row of the Benson-L2 design review.
    * - DR-29, DR-30
      - ``test_perf_stream_up``
      - the one-slice streaming figure; open until it reaches the target
-     - not yet written
+     - runs in ``stream``: 62% on one slice, target missed, in the known-issues list
    * - DR-31
      - ``test_perf_contention_64``
      - the reject bound with ``LIMITS.BACKOFF`` at 200, and a run at the reset value that records
@@ -186,7 +189,8 @@ One test per row of the Benson-L2 design review.
      - ``test_core_store_after_xi``
      - a core BFM that keeps storing after an accepted XI; the XI time-out fences it and the
        waiting request completes
-     - not yet written
+     - not yet written. ``xi_blame`` (passes) fences cores that never acknowledge, not a core that
+       keeps storing
    * - DR-33
      - ``test_reject_credit_return``
      - repeated rejects with snoop trackers taken at other dies; credits stay at ``SNP_CRD``
@@ -195,7 +199,8 @@ One test per row of the Benson-L2 design review.
    * - DR-34
      - ``test_link_init``
      - both ends starting apart and one end coming up while the other still sends ``INIT``
-     - not yet written
+     - ``unit.link`` starts the two ends apart, so one end is up while the other still sends
+       ``INIT``, and passes
 
 Corner cases of the requirements
 --------------------------------
@@ -215,7 +220,7 @@ Corner cases of the requirements
      - not yet written
    * - ``test_castout_full_home_set``
      - a remote cast-out into a home set with no ``INV`` way; ``FR_CO_MEMORY``
-     - not yet written
+     - ``fab_castout`` and ``sys_castout`` fail, in the known-issues list
    * - ``test_dma_partial_remote_exclusive``
      - a DMA partial write to a line held ``IM_CX_LC`` on another die
      - not yet written
@@ -225,6 +230,7 @@ Corner cases of the requirements
    * - ``test_line_delete_during_miss``
      - an uncorrectable tag deletes the victim way while a miss to the set is outstanding
      - not yet written
+
 
 Core ports
 ----------
@@ -236,40 +242,51 @@ Core ports
    * - test
      - case
      - status
-   * - ``test_local_commands``
-     - every row of the local results table, from each starting state
-     - not yet written
+   * - ``smoke``, ``miss_memory``, ``demote``, ``untouch``, ``cex``
+     - the local results table for ``DEMOTE``, ``UNTOUCH`` and ``FETCH_CEX``, plain misses and hits
+       for the fetches; the other rows of the table from each starting state are not yet written
+     - passes
    * - ``test_credits``
      - initial counts, return timing per class and slice, refill from zero
-     - not yet written
-   * - ``test_illegal_requests``
-     - every row of the legality table, including the second request without a credit
-     - not yet written
-   * - ``test_store_masks``
-     - single bytes, full halves, both halves, masks at the ``PA[4:0]`` limit
-     - not yet written
-   * - ``test_xi_contract``
-     - XIs with stores in flight, demote and invalidate, several XIs outstanding at one core
-     - not yet written
-   * - ``test_core_fence``
-     - fence by software and by ``TO_XI``; waiting requests complete, late acknowledgments logged
-     - not yet written
+     - not yet written (every test checks at its end that every credit came back)
+   * - ``illegal``, ``illegal_burst``, ``store_before_grant``, ``tag_reuse``
+     - the legality table including the request sent without a credit, undefined commands back
+       to back under response backpressure, a store ahead of its grant, a fetch reusing the tag
+       of the same core's outstanding miss
+     - passes
+   * - ``store_merge``
+     - byte-masked stores in both halves, demote and upgrade; masks at the ``PA[4:0]`` limit are
+       not checked on their own
+     - passes
+   * - ``xi``, ``store_merge``
+     - invalidate and demote, six read-only copies, delayed acknowledgments, stores in flight
+       during an XI
+     - passes
+   * - ``xi_blame``
+     - fence by ``TO_XI``: exactly the silent cores are fenced, a slow core inside the time-out is
+       not, the request completes, late acknowledgments are logged, software clears the fence;
+       a fence set by software is not yet written
+     - passes
    * - ``test_poison_beat1``
      - an uncorrectable beat 1 after a good beat 0; ``POISON`` on beat 1
      - not yet written
-   * - ``test_prefetch_drop``
-     - ``PF_THRESH`` refusal and the first fabric reject
-     - not yet written
+   * - ``prefetch``
+     - a prefetch kept and one dropped by ``PF_THRESH``; the drop on the first fabric reject is
+       not yet written
+     - passes
    * - ``test_core_cap``
      - one core at ``CORE_CAP`` trackers while others are admitted
      - not yet written
-   * - ``test_fetch_ordering``
-     - two cores on one line, two fetches of one core, fetch after the same core's store-class
-       request
-     - not yet written
+   * - ``untouch_then_fetch``, ``demote_then_fetch``
+     - a fetch after the same core's store-class request; two cores on one line and two fetches
+       of one core are not yet written as directed tests
+     - passes
 
 Fabric
 ------
+
+The ``fab_*`` tests run the single-die testbench with its links enabled and the remote-die BFMs
+answering. The ``sys_*`` tests join two or four real dies in the system harness.
 
 .. list-table::
    :header-rows: 1
@@ -278,12 +295,25 @@ Fabric
    * - test
      - case
      - status
-   * - ``test_fabric_basic``
-     - each fabric command against each snooper state, every partial response and data source
-     - not yet written
+   * - ``fab_link_init``, ``sys_links``, ``sys_links.4``
+     - every link comes up with its neighbour and stays up; one per-link reset without traffic
+     - passes
+   * - ``fab_miss``
+     - each fetch command answered Miss by every remote die, homed here and on each remote die
+     - passed in the last run, though the known-issues list still names it
+   * - ``fab_intervention``, ``fab_snooped``, ``sys_fetch``, ``sys_intervene``
+     - interventions in both directions, with and without a core owner, and misses at a local and
+       a remote home
+     - fail, in the known-issues list
+   * - ``unit.fabric``, ``unit.fabric.rounds``
+     - two dies on one link: every fetch command and both homes, interventions, upgrades, a
+       same-cycle contention, random rounds on a small pool, and a miss homed on an unreachable
+       die answered ``POISON``
+     - passes
    * - ``test_cex_promotion``
      - ``FETCH_CEX`` of a line held ``IM_CX_LC`` on another die
-     - not yet written
+     - passes in ``unit.fabric``; ``fab_intervention`` and ``sys_intervene`` fail, in the
+       known-issues list
    * - ``test_inconsistent_presp``
      - each inconsistent set: two IM Hits, IM Hit and Local IM Hit, MM Reject from a non-home,
        two responses from one die, Local IM Hit from another die
@@ -312,18 +342,26 @@ Fabric
    * - ``test_partition_state``
      - unplanned link down; memory fills poisoned until ``CTRL.PART_CLR``
      - not yet written
-   * - ``test_link_errors``
-     - CRC failure, double-bit beat, gap, duplicate, undefined type; nak and selective resend
-     - not yet written
-   * - ``test_link_ack_timeout``
-     - every copy of a nak dropped; the ack time-out resends
-     - not yet written
+   * - ``unit.link``, ``unit.link.idle_gap``
+     - random single-bit flips on both regions with nak and selective resend, and lone messages
+       lost before idle flits; double-bit beats, duplicates and undefined types are in the bench
+       but in no line of the test list
+     - passes
+   * - ``unit.link.stall``
+     - deliveries stalled past ``TO_LINK``, so the sender resends on its ack time-out; a nak lost
+       in every copy is not yet written
+     - passes
    * - ``test_link_replay_limit``
      - one message failing more than ``LIMITS.REPLAY`` times; link down
-     - not yet written
-   * - ``test_link_init``
-     - both ends starting apart, ``INIT`` while up, enable set and cleared
-     - not yet written
+     - not yet written (``unit.link`` has it behind ``+blackout_at``, which no test line sets)
+   * - ``unit.link``, ``unit.link.init_id``, ``fab_link_init``
+     - both ends starting apart, a neighbour with the wrong die id, a per-link reset; the enable
+       cleared and set is in the bench but in no line of the test list
+     - passes
+   * - ``unit.fab_mux``, ``unit.fab_mux.s2``, ``unit.fab_pair``
+     - the per-link multiplexer alone, with its tag order filled and a link down in mid-traffic,
+       and two links with multiplexers joined through faulty wires against a scoreboard
+     - passes
 
 AXI and registers
 -----------------
@@ -337,36 +375,49 @@ AXI and registers
      - status
    * - ``test_axi_master_shape``
      - burst shape, IDs, one write per line, ``WUSER`` on poisoned lines
-     - not yet written
-   * - ``test_mem_errors``
-     - ``SLVERR``, ``DECERR``, ``RUSER``, read and write time-outs, stray responses
-     - not yet written
+     - not yet written at top level (the memory master checker refuses an unknown read ID in
+       every test)
+   * - ``mem_error``
+     - ``SLVERR``, ``DECERR`` and ``RUSER`` on reads give ``POISON`` fills and a logged event
+     - passes
+   * - ``mem_write_error``, ``mem_late_read``
+     - a cast-out write answered ``SLVERR`` once and every time, and read data arriving after the
+       first and after the second ``TO_MEM`` expiry
+     - fail, in the known-issues list
    * - ``test_pwb_read_hit``
      - a read of a line waiting in the posted write buffer; buffer full
      - not yet written
-   * - ``test_dma_bursts``
-     - lengths 2 to 256 beats, strobe patterns none, partial and full in each line
-     - not yet written
-   * - ``test_dma_ordering``
-     - R order per ARID, B order per AWID, B only after the data is visible to a core
-     - not yet written
+   * - ``dma``, ``dma_partial``, ``dma_same_id``
+     - full and partial writes, 8 reads and 8 writes in flight, bursts of up to 8 lines; longer
+       bursts up to 256 beats are not yet written
+     - passes
+   * - ``dma``, ``dma_same_id``, ``dma_meets_miss``
+     - same-ID order, one AWID across slices with B only after the data is visible, a DMA read
+       meeting waiting core fetches
+     - passes
+   * - ``dma_4k``
+     - bursts across a 4 KB page refused and logged, with no line changed
+     - passes
+   * - ``dma_wlast``
+     - early and missing WLAST refused and logged, the port working afterwards
+     - fails, in the known-issues list
    * - ``test_dma_illegal``
-     - FIXED and WRAP bursts, narrow size, address not line-aligned, odd beat count, out of
-       range
-     - not yet written
+     - FIXED and WRAP bursts, narrow size, address not line-aligned, odd beat count, out of range
+     - not yet written at top level
    * - ``test_dma_window``
      - the buffer window: mapping to ways, reads after writes, core access refused
      - not yet written
    * - ``test_dma_poison``
      - DMA read of a poisoned line; full and partial writes into one
-     - not yet written
-   * - ``test_regs``
-     - reset values against the register header, read and write, locked registers while enabled,
-       undefined addresses
-     - not yet written
-   * - ``test_error_log``
-     - first event kept, overflow, per-unit counters, interrupt enable and clear
-     - not yet written
+     - not yet written as a directed test (``mem_write_error`` reads a lost line by DMA)
+   * - ``regs_reset``, ``regs_map``, ``regs_offset``, ``unit.check_regs``
+     - reset values, patterns through every register, byte strobes, read-only and locked
+       registers, undefined and byte offsets, and the register header against the register tables
+     - passes
+   * - ``counters``, ``ack_log``
+     - first event kept, overflow, per-unit counters, saturation, interrupt enable and clear, and
+       the acknowledgment event with no outstanding XI
+     - passes
 
 Reset tests
 ===========
@@ -380,36 +431,34 @@ Every reset is tested alone, in mid-traffic, and with an access in the first cyc
    * - test
      - case
      - status
-   * - ``test_reset_first_cycle``
-     - a core request, a DMA burst and an APB access presented in the first cycle each port opens
-       after ``rst_n``
-     - not yet written
-   * - ``test_reset_mid_traffic``
+   * - ``reset_open``, ``reset_mid``
+     - requests on every core, the DMA port and the register port presented during the sweep and
+       taken in the first cycle each port opens; nothing served while the block is disabled
+     - passes
+   * - ``reset_mid``, ``reset_open``
      - ``rst_n`` during random traffic; no port transfers during reset and the sweep, and traffic
        after it is correct
-     - not yet written
-   * - ``test_reset_random_state``
-     - the block started from random flop values, then reset and run
-     - not yet written
-   * - ``test_link_reset_mid_traffic``
-     - a per-link reset under traffic; transactions on other links complete, those on the link
-       finish by the time-out rules
-     - not yet written
-   * - ``test_link_reset_first_cycle``
-     - a broadcast in the first cycle after link init completes
-     - not yet written
+     - passes
+   * - ``randinit`` runs
+     - the block started from random flop values, then reset and run (``backpressure``,
+       ``random.*``, ``reset_mid``, ``reset_open``)
+     - passes
+   * - ``fab_link_reset``
+     - link 0 reset under misses, and a request in the first cycle after its link init
+     - fails, in the known-issues list
    * - ``test_link_disable_planned``
      - planned removal: flush, clear the enable under traffic, no partition state
      - not yet written
-   * - ``test_remote_die_reset``
-     - another die resets while this die has transactions with it
-     - not yet written
+   * - ``sys_die_reset``, ``sys_die_reset.4``
+     - one die reset alone with its links up and no line in flight; a reset with transactions in
+       flight is not yet written
+     - passes
 
 Random tests
 ============
 
-Each random test runs on fixed seeds listed in ``dv/tests/cases/``, with random backpressure on
-every ready the testbench drives.
+Each random test runs on fixed seeds given in ``dv/tests/tests.txt``, with random backpressure on
+the readies the testbench drives.
 
 .. list-table::
    :header-rows: 1
@@ -418,22 +467,26 @@ every ready the testbench drives.
    * - test
      - mix
      - status
-   * - ``test_rand_up``
-     - UP build, 16 cores, all commands, DMA on both slave ports
-     - not yet written
-   * - ``test_rand_mp``
-     - four dies, all commands, DMA, no errors
-     - not yet written
+   * - ``random.up21``, ``up_e2e``
+     - UP build, 16 cores, DMA on both slave ports
+     - passes
+   * - ``random.s11`` to ``random.s16``, ``random.dmard12``, ``backpressure``
+     - MP build with idle links, sixteen cores with evictions, DMA in most seeds
+     - passes
+   * - ``sys_random.s21``, ``sys_random.s22``, ``sys_random.s41``
+     - two and four dies, every home, skewed wires, no errors
+     - fail, in the known-issues list
    * - ``test_rand_mp_errors``
      - four dies with a flipped bit on one beat in 10,000 and random duplicated and dropped
        responses; every transaction completes
-     - not yet written
-   * - ``test_rand_hot_lines``
-     - few lines shared by every core and die, with cast-outs forced by small sets
-     - not yet written
-   * - ``test_rand_errors_local``
-     - random data and tag errors, illegal core commands and memory errors
-     - not yet written
+     - not yet written (the system harness has plain-delay wires)
+   * - ``random.hot31``, ``random.hot32``, ``random.hot46``
+     - a small pool of lines (``+tags=4``) shared by every core of one die
+     - passes
+   * - ``random.s13``, ``random.hot32``
+     - illegal core commands and stray acknowledgments; random data, tag and memory errors are
+       not yet in the mix
+     - passes
 
 Measurements
 ============
@@ -450,22 +503,23 @@ Each target is the requirement's figure and is measured by the test named here u
      - set-up
      - status
    * - local hit, first beat within 14 cycles
-     - ``test_perf_local_hit``
-     - unloaded, from the cycle the request is taken to the first beat
-     - runs in ``hit_latency`` (reduced and full size): 10 cycles
+     - ``hit_latency``, ``hit_latency.full``
+     - unloaded, from request valid to the first beat, on every slice
+     - 10 cycles, passes
    * - streaming misses, at least 70% of a slice's data port
-     - ``test_perf_stream_up``, ``test_perf_stream_mp``, ``test_perf_stream_changed``
-     - 120-cycle memory, locally homed lines, remote dies answering Miss, enough cores to fill 48
-       trackers; on one slice and spread over four; clean and changed victims
-     - runs in ``stream`` (MP build, links idle): 64% one slice, 51% changed victims, 100% four slices; one-slice target missed
+     - ``stream``
+     - 120-cycle memory, locally homed lines, MP build with idle links; one slice, four slices,
+       changed victims
+     - 62% one slice, 51% changed victims, 100% four slices; fails, in the known-issues list.
+       The MP case with remote dies answering is not yet written
    * - remote intervention, first beat within 80 cycles
-     - ``test_perf_intervention``
+     - ``fab_intervention``, ``sys_latency``
      - 24-cycle links, line IM on another die, with and without a core owner
-     - not yet written
+     - 89 cycles, 95 with a core owner (``fab_intervention``); fails, in the known-issues list
    * - each replay within 64 cycles
-     - ``test_perf_replay``
-     - full link load, from detection of the bad message to delivery of the good copy
-     - runs in ``unit.link``: 59 cycles
+     - ``unit.link``
+     - full link load, from the nak of the missing message to delivery of the good copy
+     - 59 cycles, passes
    * - no request rejected more than 8 times
      - ``test_perf_contention_64``
      - 64 requesters on one line across four dies, ``LIMITS.BACKOFF`` at 200
@@ -478,8 +532,8 @@ Protocol model and formal
 three dies with a limit) and of the slice pipeline, and checks that each rule put back as first
 written is caught. Each counterexample they found is a directed test above, named after its case
 file in ``dv/tests/cases/`` (``test_model_*``). The formal properties (one intervention master,
-inclusion, bounded retry on a one-set, two-way, two-core build) are also run in simulation as
-concurrent assertions.
+inclusion, bounded retry on a one-set, two-way, two-core build) are also to be run in simulation
+as concurrent assertions.
 
 .. list-table::
    :header-rows: 1
@@ -490,7 +544,8 @@ concurrent assertions.
      - status
    * - single master
      - formal build and every simulation
-     - not yet written
+     - no proof yet. In simulation the reference model checks exclusive grants across cores, and
+       the system checker across dies
    * - inclusion
      - formal build and every simulation
      - not yet written
@@ -498,10 +553,19 @@ concurrent assertions.
      - formal build, with its depth stated
      - not yet written
 
+Mutants
+=======
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the
+test that the row names. The 30 rows are deliberate test bugs, drawn across the units with half
+in control logic. No complete run has been recorded yet, and mutant 4 (``bl2_home_pwb``, minus to
+plus) has survived ``unit.home_axi``.
+
 Cover points
 ============
 
-Coverage counts each of these at least once over ``make test``.
+Coverage is to count each of these at least once over ``make test``. Line and branch coverage is
+not scripted yet, so no point below has been counted.
 
 .. list-table::
    :header-rows: 1
@@ -512,30 +576,30 @@ Coverage counts each of these at least once over ``make test``.
      - status
    * - local commands
      - every command against every state of the local results table
-     - not yet written
+     - not collected
    * - fabric responses
      - every partial response rank, every combined code, every data source, NOTICE copies
-     - not yet written
+     - not collected
    * - conflict rules
      - each of the five rules, victim answered from the directory, victim chosen again
-     - not yet written
+     - not collected
    * - fairness
      - FV token passed, FV entry time-out, admission held, reject limit reached
-     - not yet written
+     - not collected
    * - resources full
      - ingress queue, egress slots, XI slots, snoop queue (24), snoop trackers with the reserved
        ones used, cast-out trackers, posted write buffer (48), DMA reads and writes in flight (8)
-     - not yet written
+     - not collected
    * - link
      - each error kind, nak repeat used, ack time-out resend, 64 messages unacknowledged, link
        init from each side
-     - not yet written
+     - not collected
    * - cast-out
      - installed, written to memory, rejected and retried, speculative read discarded
-     - not yet written
+     - not collected
    * - errors
      - poison on beat 1, fence by time-out, partition state, line delete, every log code
-     - not yet written
+     - not collected
    * - DMA
      - burst length classes, strobe patterns, window access, same-ID ordering hazards
-     - not yet written
+     - not collected
