@@ -253,6 +253,24 @@ die, for that die's FV request. Incoming cast-outs also take a snoop tracker at 
 Every wait in the requester and snooper has a timer from the RAS registers. The timers are
 ordered so that a snooper gives up before the requester does.
 
+As built, the two units carry the main path:
+
+* A miss or an upgrade with an enabled die broadcasts from a one-entry send stage, with snoop
+  credits per link that are reloaded at link init and returned by the first final response. A
+  locally homed miss starts its memory read with the broadcast and fills only after a non-reject
+  combine. A remote home reads memory when the combined response names it.
+* The snooper answers Miss and RO Hit in its pass. A hit that needs XIs or data takes a snoop
+  tracker, which posts its XI job on the XI engine's I/O job port (job numbers 16 and up), reads
+  the bank directly after the acknowledgments, sends the data tag and line, applies the combined
+  response in a second pass and sends the final response.
+* Conflict rules 1 to 4 are applied in the snoop pass, rule 3 by die order only. A rejected
+  request releases its line while it waits, collects the finals of its attempt, backs off and
+  makes a fresh directory pass. Late fabric data is dropped by sequence number.
+
+The fairness interlock (FV token, FV table, admission hold), the time-outs of the fabric, the
+query, the NOTICE copies, the reserved FV snoop trackers and the DMA path over the fabric are not
+built yet. The known-issues list names each of them.
+
 Cast-out path
 =============
 
@@ -359,5 +377,7 @@ Builds
 
 The MP build has three links and one AXI slave. The UP build has no links, requester or snooper,
 has two AXI slaves, and serves all misses from its own memory. Both are wrappers with their own
-port lists around ``bl2_die``. Reduced builds change only the parameters: the formal build uses one
-set, two ways and two cores, and the layout build two slices of 128 KB, four cores and one link.
+port lists around ``bl2_die``. The reduced builds are ``bl2_mp_top`` itself with smaller
+parameters, given by the Makefile to lint, elaboration and synthesis: the formal build uses one
+slice of one set, two ways, two cores and four trackers, and the layout build two slices of
+128 KB, four cores and one link.

@@ -32,9 +32,10 @@ The RTL is Verilog-2005 for ASAP7 on one 360 MHz clock.
 ```
 
 Two builds are shipped. `bl2_mp_top` has three fabric links and one DMA slave. `bl2_up_top`
-has no links and two DMA slaves. Both wrap the same die core, `bl2_die`. Reduced builds for the
-layout (`bl2_pnr_top`: two slices of 128 KB, four cores, one link) and for proofs
-(`bl2_formal_top`: one set, two ways, two cores) wrap the same core with smaller parameters.
+has no links and two DMA slaves. Both wrap the same die core, `bl2_die`. The reduced builds for
+the layout (two slices of 128 KB, four cores, one link) and for proofs (one set, two ways, two
+cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pnr`,
+`PARAMS_formal`).
 
 ## Documents
 
