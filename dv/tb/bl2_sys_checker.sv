@@ -245,6 +245,214 @@ module bl2_sys_checker #(
     end
   end
 
+  // FABRIC MESSAGES
+  // A message is taken once, at its first send: it is new when its number is the next one
+  // of its link, region and direction, and a resend otherwise. A link's init flits restart
+  // its numbering. Requests are keyed by requester tag and sequence number.
+  localparam int SNP_CRD = 24;
+  localparam logic [2:0] R2_PRESP = 3'd1;
+  localparam logic [2:0] R2_CRESP = 3'd2;
+  localparam logic [2:0] R2_FRESP = 3'd3;
+  localparam logic [2:0] R2_DTAG  = 3'd4;
+
+  typedef struct {
+    logic [3:0]  code;
+    logic [17:0] key;
+    logic [7:0]  adr;
+    logic        poison;
+  } data_tag_t;
+
+  int        next_mseq[DIES*LINKS][2];
+  logic [255:0] first_beat[DIES*LINKS];
+  data_tag_t data_tags[DIES*LINKS][$];
+  line_t     request_line[int];        // broadcast key to line
+  line_t     castout_line[int];        // cast-out key to line
+  bit        request_sent[int];        // (key, target die)
+  bit        request_answered[int];
+  bit        request_credited[int];
+  bit        castout_sent[int];
+  bit        castout_credited[int];
+  int        owed[DIES][4][SLICES];     // credits in use, requester die by target die and slice
+  int unsigned n_messages;
+  int unsigned n_data_checked;
+
+  function automatic int keyed(logic [17:0] key, int die);
+    return int'(key) * 4 + die;
+  endfunction
+
+  function automatic void take_credit(int d, int e, int slice, string what);
+    owed[d][e][slice]++;
+    if (owed[d][e][slice] > SNP_CRD)
+      tb_fail("sys_chk", $sformatf("die %0d sends a %s to die %0d slice %0d with %0d snoop credits in use, more than %0d",
+                                   d, what, e, slice, owed[d][e][slice], SNP_CRD));
+  endfunction
+
+  function automatic void return_credit(int d, int e, int slice);
+    owed[d][e][slice]--;
+  endfunction
+
+  function automatic void region1_message(int f, int d, int e, logic [2:0] kind, logic [255:0] payload);
+    logic [17:0] key = payload[17:0];
+    line_t line = payload[66:25];
+    int slice = int'(payload[7:6]);
+    n_messages++;
+    case (kind)
+      R1_BCAST: begin
+        request_line[int'(key)] = line;
+        request_sent[keyed(key, e)] = 1;
+        take_credit(d, e, slice, "broadcast");
+      end
+      R1_CO: begin
+        castout_line[int'(key)] = line;
+        castout_sent[keyed(key, e)] = 1;
+        take_credit(d, e, slice, "cast-out");
+      end
+      R1_DATA: begin
+        data_tag_t tag;
+        ldata_t data = {payload, first_beat[f]};
+        bit known;
+        if (data_tags[f].size() == 0) begin
+          tb_fail("sys_chk", $sformatf("die %0d sends a data message to die %0d with no data tag before it", d, e));
+          return;
+        end
+        tag = data_tags[f].pop_front();
+        if (tag.code == 4'd0) begin
+          known = request_line.exists(int'(tag.key)) && tag.key[17:16] == 2'(e);
+          if (known) line = request_line[int'(tag.key)];
+        end else begin
+          known = castout_line.exists(int'(tag.key)) && tag.key[17:16] == 2'(d);
+          if (known) line = castout_line[int'(tag.key)];
+        end
+        if (!known) begin
+          tb_fail("sys_chk", $sformatf("die %0d sends data to die %0d under a data tag (code %0d, tag %h) that names no request or cast-out",
+                                       d, e, tag.code, tag.key));
+          return;
+        end
+        if (tag.adr != line[7:0])
+          tb_fail("sys_chk", $sformatf("die %0d data tag for %s quotes address bits %h", d, bl2_ref_model::lname(line), tag.adr));
+        // Data leaves a die only when no core anywhere can still store to the line, so it
+        // must be the newest value of the line's store order.
+        if (!tag.poison) begin
+          n_data_checked++;
+          if (!bl2_ref_model::read_ok(line, data, bl2_ref_model::commits_of(line)))
+            tb_fail("sys_chk", $sformatf("die %0d sends %s to die %0d with a value that is not its newest\n  sent     %h\n  expected %h",
+                                         d, bl2_ref_model::lname(line), e, data, bl2_ref_model::get(line).value));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void region2_message(int d, int e, int f, logic [2:0] kind, logic [63:0] payload);
+    logic [17:0] key = payload[17:0];
+    int owner = int'(payload[9:8]);
+    int slice = int'(payload[7:6]);
+    logic [7:0] adr = payload[25:18];
+    logic [3:0] code = payload[31:28];
+    logic [3:0] flags = payload[35:32];
+    n_messages++;
+    case (kind)
+      R2_PRESP: begin
+        if (owner != e || !request_sent.exists(keyed(key, d))) begin
+          tb_fail("sys_chk", $sformatf("die %0d sends a partial response (tag %h) to die %0d for no broadcast it received", d, key, e));
+          return;
+        end
+        if (adr != request_line[int'(key)][7:0])
+          tb_fail("sys_chk", $sformatf("die %0d partial response for %s quotes address bits %h", d,
+                                       bl2_ref_model::lname(request_line[int'(key)]), adr));
+        if (request_answered.exists(keyed(key, d)))
+          tb_fail("sys_chk", $sformatf("die %0d answers broadcast %h of die %0d twice", d, key, e));
+        request_answered[keyed(key, d)] = 1;
+        if (flags[3] && !request_credited.exists(keyed(key, d))) begin
+          request_credited[keyed(key, d)] = 1;
+          return_credit(e, d, slice);
+        end
+      end
+      R2_CRESP: begin
+        if (owner != d || !request_sent.exists(keyed(key, e)))
+          tb_fail("sys_chk", $sformatf("die %0d sends a combined response (tag %h) to die %0d for no broadcast of its own to that die", d, key, e));
+      end
+      R2_FRESP: begin
+        if (owner != e) begin
+          tb_fail("sys_chk", $sformatf("die %0d sends a final response (tag %h) to die %0d that names die %0d", d, key, e, owner));
+        end else if (code inside {4'd1, 4'd2, 4'd3}) begin
+          if (!castout_sent.exists(keyed(key, d)))
+            tb_fail("sys_chk", $sformatf("die %0d answers a cast-out (tag %h) that die %0d never sent it", d, key, e));
+          else if (!castout_credited.exists(keyed(key, d))) begin
+            castout_credited[keyed(key, d)] = 1;
+            return_credit(e, d, slice);
+          end
+        end else if (!request_sent.exists(keyed(key, d))) begin
+          tb_fail("sys_chk", $sformatf("die %0d sends a final response (tag %h) to die %0d for no broadcast it received", d, key, e));
+        end else if (!request_credited.exists(keyed(key, d))) begin
+          request_credited[keyed(key, d)] = 1;
+          return_credit(e, d, slice);
+        end
+      end
+      R2_DTAG: begin
+        data_tag_t tag;
+        tag.code = code;
+        tag.key = key;
+        tag.adr = adr;
+        tag.poison = payload[40];
+        data_tags[f].push_back(tag);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    for (int f = 0; f < DIES * LINKS; f++) begin
+      int d;
+      int e;
+      logic [46:0] hdr;
+      d = f / LINKS;
+      e = (d + f % LINKS + 1) % 4;
+      if (e >= DIES || !rst_n[d]) continue;
+
+      if (lnk_tx_r1_valid[f] === 1'b1) begin
+        hdr = lnk_tx_r1_hdr[f*47 +: 47];
+        if (hdr[2:0] == R1_INIT) begin
+          next_mseq[f][0] = 0;
+          for (int s = 0; s < SLICES; s++) owed[d][e][s] = 0;
+        end else if (hdr[2:0] != R1_IDLE) begin
+          if (!hdr[11]) begin
+            first_beat[f] = lnk_tx_r1_data[f*256 +: 256];
+          end else if (int'(hdr[10:3]) == next_mseq[f][0]) begin
+            next_mseq[f][0] = (next_mseq[f][0] + 1) % 256;
+            region1_message(f, d, e, hdr[2:0], lnk_tx_r1_data[f*256 +: 256]);
+          end
+        end
+      end
+
+      if (lnk_tx_r2_valid[f] === 1'b1) begin
+        hdr = lnk_tx_r2_hdr[f*47 +: 47];
+        if (hdr[2:0] == R2_INIT) begin
+          next_mseq[f][1] = 0;
+        end else if (hdr[2:0] != R2_IDLE && int'(hdr[10:3]) == next_mseq[f][1]) begin
+          next_mseq[f][1] = (next_mseq[f][1] + 1) % 256;
+          region2_message(d, e, f, hdr[2:0], lnk_tx_r2_data[f*64 +: 64]);
+        end
+      end
+    end
+  end
+
+  // At the end of a test every data tag has its data and every snoop credit
+  // has come back.
+  function automatic void final_report();
+    for (int f = 0; f < DIES * LINKS; f++)
+      if (data_tags[f].size() != 0)
+        tb_fail("sys_chk", $sformatf("die %0d link %0d sent %0d data tags with no data message", f / LINKS, f % LINKS,
+                                     data_tags[f].size()));
+    for (int d = 0; d < DIES; d++)
+      for (int e = 0; e < DIES; e++)
+        for (int s = 0; s < SLICES; s++)
+          if (owed[d][e][s] != 0)
+            tb_fail("sys_chk", $sformatf("die %0d still uses %0d snoop credits of die %0d slice %0d at the end",
+                                         d, owed[d][e][s], e, s));
+    $display("sys_chk: %0d fabric messages, %0d data messages checked against the store order", n_messages, n_data_checked);
+  endfunction
+
   // MEMORY AT THE HOME ONLY
   for (genvar d = 0; d < DIES; d++) begin : g_mem
     wire [41:0] read_line = m_axi_araddr[d*48+6 +: 42];

@@ -8,6 +8,6 @@ bl2_core_bfm.sv
 bl2_axi_mem.sv
 bl2_apb_bfm.sv
 bl2_watchdog.sv
-bl2_fab_wire_delay.sv
+bl2_fab_wire.sv
 bl2_sys_checker.sv
 tb_sys.sv

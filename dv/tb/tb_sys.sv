@@ -389,6 +389,9 @@ module tb_sys;
   // placed at its lower die, and links to absent dies receive nothing.
   int   wire_delay_ab[DIES][LINKS];
   int   wire_delay_ba[DIES][LINKS];
+  int   wire_flip_one_in = 0;
+  int   wire_drop_one_in = 0;
+  int   wire_dup_one_in = 0;
   event wire_delays_set;
 
   for (genvar d = 0; d < DIES; d++) begin : g_pair_die
@@ -406,7 +409,9 @@ module tb_sys;
         assign lnk_rx_r2_hdr[A*HDR_W +: HDR_W] = '0;
         assign lnk_rx_r2_data[A*R2_W +: R2_W] = '0;
       end else if (PEER > d) begin : g_wire
-        bl2_fab_wire u_wire (
+        bl2_fab_wire #(
+            .SALT(A)
+        ) u_wire (
             .clk(clk),
             .a_tx_r1_valid(lnk_tx_r1_valid[A]),
             .a_tx_r1_hdr(lnk_tx_r1_hdr[A*HDR_W +: HDR_W]),
@@ -441,6 +446,7 @@ module tb_sys;
         always @(wire_delays_set) begin
           u_wire.set_delay(1'b0, wire_delay_ab[d][l]);
           u_wire.set_delay(1'b1, wire_delay_ba[d][l]);
+          u_wire.set_all_rates(wire_flip_one_in, wire_drop_one_in, wire_dup_one_in);
         end
       end
     end
@@ -802,6 +808,7 @@ module tb_sys;
     for (int g = 0; g < SYS_CORES; g++) `BL2_SYS_CORE(g, check_copies())
     bl2_ref_model::final_report();
     bl2_sys_model::final_report();
+    u_sys_checker.final_report();
     $display("tb: %0d cycles", cycle);
     if (tb_errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", tb_errors);

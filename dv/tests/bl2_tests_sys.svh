@@ -252,7 +252,8 @@
   // Plusargs: ops (requests per core), tags (lines per slice), slices (slices the pool
   // covers), bp (ready percentage of the
   // core response and XI channels and of memory, 100 for none), base and skew (wire delay of
-  // each pair and direction, base plus up to skew). The pool spreads over every home and
+  // each pair and direction, base plus up to skew), flip, drop and dup (link faults of the wire
+  // model, one in N flits or messages, 0 for none). The pool spreads over every home and
   // two sets per slice with more lines than ways, so remote cast-outs happen. Every line is
   // read back at the end and must hold its last stored value.
   task automatic test_sys_random();
@@ -269,6 +270,9 @@
     void'($value$plusargs("bp=%d", bp));
     void'($value$plusargs("base=%d", base));
     void'($value$plusargs("skew=%d", skew));
+    void'($value$plusargs("flip=%d", wire_flip_one_in));
+    void'($value$plusargs("drop=%d", wire_drop_one_in));
+    void'($value$plusargs("dup=%d", wire_dup_one_in));
     sys_start(base, skew);
     for (int d = 0; d < DIES; d++)
       for (int l = 0; l < LINKS; l++)
