@@ -287,8 +287,9 @@ module bl2_sys_checker #(
                                    d, what, e, slice, owed[d][e][slice], SNP_CRD));
   endfunction
 
+  // Link init restores every credit, so a final response that arrives after it returns none.
   function automatic void return_credit(int d, int e, int slice);
-    owed[d][e][slice]--;
+    if (owed[d][e][slice] > 0) owed[d][e][slice]--;
   endfunction
 
   function automatic void region1_message(int f, int d, int e, logic [2:0] kind, logic [255:0] payload);
@@ -298,13 +299,17 @@ module bl2_sys_checker #(
     n_messages++;
     case (kind)
       R1_BCAST: begin
+        // a tracker's sequence number wraps, so a key may come back
         request_line[int'(key)] = line;
         request_sent[keyed(key, e)] = 1;
+        request_answered.delete(keyed(key, e));
+        request_credited.delete(keyed(key, e));
         take_credit(d, e, slice, "broadcast");
       end
       R1_CO: begin
         castout_line[int'(key)] = line;
         castout_sent[keyed(key, e)] = 1;
+        castout_credited.delete(keyed(key, e));
         take_credit(d, e, slice, "cast-out");
       end
       R1_DATA: begin
