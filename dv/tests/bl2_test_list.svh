@@ -1,3 +1,5 @@
+`include "bl2_tests_core.svh"
+
   // UP BUILD END TO END
   task automatic test_up_e2e();
     ldata_t data;
@@ -71,6 +73,13 @@
   `BL2_TEST("fab_snooped", test_fab_snooped())
   `BL2_TEST("fab_link_reset", test_fab_link_reset())
 `endif
+  `BL2_TEST("regs_map", test_regs_map())
+  `BL2_TEST("regs_offset", test_regs_offset())
+  `BL2_TEST("counters", test_counters())
+  `BL2_TEST("ack_log", test_ack_log())
+  `BL2_TEST("tag_reuse", test_tag_reuse())
+  `BL2_TEST("xi_blame", test_xi_blame())
+  `BL2_TEST("reset_open", test_reset_open())
 
   task automatic run_test();
     test_started = 1;
