@@ -206,10 +206,10 @@ module bl2_sys_checker #(
       else tb_fail("sys_chk", $sformatf("die %0d link %0d first flit of R1_DATA carries ack, nak or CRC fields", d, l));
 
       a_r1_idle_init_seq: assert property (@(posedge clk) r1_valid && r1_type inside {R1_IDLE, R1_INIT} |-> r1_hdr[10:3] == '0 && r1_last)
-      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 idle or init flit with a message number", d, l));
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 idle or init flit with a message number or without last (header %h)", d, l, $sampled(r1_hdr)));
 
       a_r2_idle_init_seq: assert property (@(posedge clk) r2_valid && r2_type inside {R2_IDLE, R2_INIT} |-> r2_hdr[10:3] == '0)
-      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 idle or init flit with a message number", d, l));
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 idle or init flit with a message number (header %h)", d, l, $sampled(r2_hdr)));
 
       a_crdv_zero: assert property (@(posedge clk) (r1_valid |-> !r1_hdr[30]) and (r2_valid |-> !r2_hdr[30]))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d sends crdv set", d, l));
@@ -275,6 +275,7 @@ module bl2_sys_checker #(
   int        owed[DIES][4][SLICES];     // credits in use, requester die by target die and slice
   int unsigned n_messages;
   int unsigned n_data_checked;
+  bit        trace = $test$plusargs("trace_fabric");
 
   function automatic int keyed(logic [17:0] key, int die);
     return int'(key) * 4 + die;
@@ -297,6 +298,9 @@ module bl2_sys_checker #(
     line_t line = payload[66:25];
     int slice = int'(payload[7:6]);
     n_messages++;
+    if (trace)
+      $display("%0t fabric: die %0d to %0d region 1 type %0d tag %h cmd %0d flags %b %s", $time, d, e, kind, key,
+               payload[20:18], payload[24:21], bl2_ref_model::lname(line));
     case (kind)
       R1_BCAST: begin
         // a tracker's sequence number wraps, so a key may come back
@@ -356,6 +360,9 @@ module bl2_sys_checker #(
     logic [3:0] code = payload[31:28];
     logic [3:0] flags = payload[35:32];
     n_messages++;
+    if (trace)
+      $display("%0t fabric: die %0d to %0d region 2 type %0d tag %h adr %h src %0d code %0d flags %b dsrc %0d ddie %0d",
+               $time, d, e, kind, key, adr, payload[27:26], code, flags, payload[37:36], payload[39:38]);
     case (kind)
       R2_PRESP: begin
         if (owner != e || !request_sent.exists(keyed(key, d))) begin

@@ -1,6 +1,11 @@
   // START
   // Every test starts the system with 24-cycle wires unless it sets its own delays.
+  // The cycle bound keeps a system run that stalls in retries from running for minutes;
+  // +max_cycles raises it for long runs.
   task automatic sys_start(int base = 24, int skew = 0);
+    int max_cycles = 30000;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    u_watchdog.set_limits(20000, max_cycles);
     set_wire_delays(base, skew);
     reset_system();
   endtask
