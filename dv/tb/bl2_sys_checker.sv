@@ -212,7 +212,8 @@ module bl2_sys_checker #(
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 idle or init flit with a message number (header %h)", d, l, $sampled(r2_hdr)));
 
       a_crdv_zero: assert property (@(posedge clk) (r1_valid |-> !r1_hdr[30]) and (r2_valid |-> !r2_hdr[30]))
-      else tb_fail("sys_chk", $sformatf("die %0d link %0d sends crdv set", d, l));
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d sends crdv set (region 1 %0d header %h, region 2 %0d header %h)", d, l,
+                                        $sampled(r1_valid), $sampled(r1_hdr), $sampled(r2_valid), $sampled(r2_hdr)));
 
       // check bits and CRC
       a_r1_ecc: assert property (@(posedge clk) r1_valid |-> r1_ecc == ecc_of(r1_data))
