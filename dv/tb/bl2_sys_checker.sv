@@ -327,10 +327,10 @@ module bl2_sys_checker #(
         end
         tag = data_tags[f].pop_front();
         if (tag.code == 4'd0) begin
-          known = request_line.exists(int'(tag.key)) && tag.key[17:16] == 2'(e);
+          known = request_line.exists(int'(tag.key)) && tag.key[9:8] == 2'(e);
           if (known) line = request_line[int'(tag.key)];
         end else begin
-          known = castout_line.exists(int'(tag.key)) && tag.key[17:16] == 2'(d);
+          known = castout_line.exists(int'(tag.key)) && tag.key[9:8] == 2'(d);
           if (known) line = castout_line[int'(tag.key)];
         end
         if (!known) begin
