@@ -545,8 +545,9 @@ A core must follow this contract (the core BFMs implement it):
   accepted an invalidate or demote for it. Otherwise the acknowledgment, which waits for the
   stores, could be held back for good.
 
-An XI that is not acknowledged within ``TO_XI`` cycles of being offered fences the core (see
-`Core fence`_).
+An XI job that is not complete within ``TO_XI`` cycles fences every core that has not yet
+acknowledged its XI, and no other (see `Core fence`_). The slice reports these cores one per
+cycle, and each is logged with its own XI time-out event.
 
 Legality checks
 ---------------
@@ -1291,7 +1292,7 @@ slow but legal core or memory is still producing:
      - on expiry
    * - ``TO_XI``
      - all acknowledgments of an XI job, from its start
-     - core fenced, its copy treated as gone
+     - every core that has not acknowledged is fenced and logged, its copy treated as gone
    * - ``TO_PRESP``
      - all partial responses
      - ``ABORT``, reissue with the next sequence number
@@ -1421,8 +1422,8 @@ AXI slave
 Each AXI slave port takes coherent DMA. It holds up to 8 read and 8 write bursts in flight,
 counted from address acceptance to the last R beat or the B response. ``s_axi_wready`` is
 asserted only for a burst whose address has been accepted. Bursts must be INCR with
-``AxSIZE`` = 5, start on a line (64-byte aligned) and have an even number of beats (2 to 256), so
-that they cover whole lines. Partial writes are made with ``WSTRB``. The slave splits a burst into
+``AxSIZE`` = 5, start on a line (64-byte aligned), have an even number of beats (2 to 256) and
+stay inside one 4 KB page, so that they cover whole lines. Partial writes are made with ``WSTRB``. The slave splits a burst into
 line operations, one per line. ``RUSER`` is 1 on the beats of a poisoned line.
 The two slave ports of the UP build each keep these limits and orders, with no order between
 them.
@@ -1441,7 +1442,8 @@ them.
   order, and their beats are not interleaved.
 * B responses of one AWID return in acceptance order, each after all lines of its burst are
   visible, so a later read from any agent sees it. Writes of one AWID take effect in acceptance
-  order.
+  order. A line of a write burst is sent to its slice only when every line of the earlier bursts
+  of its AWID is visible, whichever slices hold them.
 
 .. list-table::
    :header-rows: 1
@@ -1449,14 +1451,34 @@ them.
 
    * - DMA error
      - answer
-   * - burst not INCR, size not 5, address not line-aligned, odd beat count
-     - ``SLVERR`` on each beat (read) or on B (write), no access, logged
+   * - burst not INCR, size not 5, address not line-aligned, odd beat count, or crossing a
+       4 KB boundary
+     - ``SLVERR`` on each beat (read) or on B (write), no access, logged as I/O code 1 (read) or 2
+       (write)
+   * - write burst whose ``WLAST`` is not on beat ``AWLEN`` (early or missing)
+     - ``SLVERR`` on B, logged as I/O code 2, the line with the wrong beat and every later line
+       left unchanged
    * - address outside ``[ADDR_LO, ADDR_HI)`` and outside the buffer window
      - ``DECERR``, no access, logged
    * - poisoned line read
      - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats
    * - reject limit or memory error on a line
      - ``SLVERR`` on its beats (read) or on B (write), logged
+
+The write data of a burst ends at its ``WLAST`` beat, so the port stays in step with the master
+when ``WLAST`` and ``AWLEN`` disagree.
+
+* An early ``WLAST`` ends the burst on that beat. The next beat is the first of the next
+  accepted burst.
+* A missing ``WLAST`` on beat ``AWLEN`` makes the port take and drop further beats until one
+  with ``WLAST``. If the burst reaches 256 beats without it, the 256th beat ends the burst.
+* ``WREADY`` is never held back for the missing or extra beats, so neither case hangs the port.
+
+Lines are written as their data arrives, and the port holds no copy of a whole burst. The lines
+whose two beats both came before the wrong beat are therefore written, and ``SLVERR`` does not
+undo them. The event is logged once per burst when the wrong beat is taken, with the burst's
+start address, and with ``AWID`` and ``AWLEN`` in the syndrome as for a shape error. A burst that
+already failed its shape check logs no second event.
 
 The DMA buffer window is a non-coherent buffer in the ways named by ``RSV_WAYS``, reached only by
 DMA. It covers ``RSV_SIZE`` lines from line ``RSV_BASE``, and the size must not exceed the
@@ -1478,6 +1500,10 @@ address is answered ``PSLVERR``, and a read of one returns 0. Writes to read-onl
 fields are ignored. The register headers (``include/bl2_regs.h`` for
 software, ``rtl/include/bl2_regs.vh`` for the RTL) hold the same offsets, fields and reset
 values.
+
+Every register is a 32-bit word at one of the offsets listed below. An address whose
+``PADDR[1:0]`` is not 0 is undefined, even inside a register word, so software writes single
+bytes with ``PSTRB`` at the word offset.
 
 Configuration
 -------------
@@ -1698,7 +1724,7 @@ Error codes
 
 Codes are numbered per unit. Events marked fatal set ``INT_STATUS.FATAL``, the others set
 ``INT_STATUS.ERROR``. The register headers and the pass include file hold the codes of the units
-built so far. The codes of the requester, snooper and link below must be added to the register
+built so far. The codes of the requester and snooper below must be added to the register
 headers in the same form when those units land. The RAS unit (11) logs no events of its own.
 
 .. list-table::
@@ -1855,16 +1881,71 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - link
      - 6
      - link down (fatal when unplanned)
+   * - link
+     - 7
+     - ``INIT`` from a die other than the configured neighbour
 
 I/O code 3 is reserved.
 
-Syndromes: the core interface puts the command in [3:0] (the XI id in [5:0] for
-acknowledgments), the tag in [9:4], the core in [13:10], and sets [15] when no ``ERROR`` response
-was sent. The home and I/O units put the AXI ID in [7:0], and the home adds the AXI response in
-[9:8]. Data and tag errors carry the SECDED syndrome. Fabric and link events carry the link in [1:0]
-and the remote die in [3:2]. Link events add the region in [4] (1 for region 2) and in [15:8]
-the message number, or for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or
-disable).
+The syndrome layout depends on the unit and code. Bits not listed read 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - unit
+     - codes
+     - syndrome
+   * - cif
+     - 1 to 7, 10
+     - [3:0] command, [9:4] tag, [13:10] core, [15] set when no ``ERROR`` response was sent
+   * - cif
+     - 8, 9
+     - [5:0] XI id, [13:10] core, [15] as above
+   * - pipe
+     - 0x12
+     - 0
+   * - dir
+     - 0x10, 0x11
+     - [7:0] SECDED syndrome of the entry, [15:12] its way
+   * - data
+     - 0x20, 0x21
+     - [7:0] SECDED syndrome of the lowest failing 8-byte word of the beat, [11:8] failing words
+       of the beat (bit ``i`` for beat bytes ``8i`` to ``8i+7``)
+   * - lfc
+     - 1
+     - [5:0] tracker, [11:6] tag, [15:12] core
+   * - lfc
+     - 2
+     - [15:12] core
+   * - xi
+     - 1, 2
+     - [3:0] XI slot, [15:12] core
+   * - home
+     - 1 to 6
+     - [7:0] AXI ID, [9:8] AXI response (0 for a time-out)
+   * - home
+     - 7
+     - [3:0] cast-out tracker
+   * - io
+     - all
+     - [7:0] AXI ID, and for codes 1 and 2 the burst's ``AxLEN`` in [15:8]
+   * - freq, fsnp
+     - all
+     - [1:0] link, [3:2] remote die
+   * - link
+     - 1 to 6
+     - [1:0] link, [3:2] remote die, [4] region (1 for region 2), [15:8] the message number, or
+       for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or disable)
+   * - link
+     - 7
+     - [1:0] link, [3:2] configured neighbour, [9:8] die id carried by the ``INIT`` flit
+
+A pipeline pass logs at most one event of the pipe and directory units. An uncorrectable entry
+goes first, then a store from a core that is not the owner, then a corrected entry, and a
+directory event names the lowest failing way. The pipe, directory, local fetch (code 1) and XI
+(code 1) events carry the line address with offset 0. Data events carry the line address with
+``PA[5]`` set for beat 1. Local fetch code 2, XI code 2 and link events carry address 0.
 
 Reset and init
 ==============

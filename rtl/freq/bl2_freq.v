@@ -22,12 +22,14 @@ module bl2_freq #(
     lfc_fab_cmd,
     lfc_fab_line,
     lfc_fab_local_im,
+    lfc_fab_upgrade,
     lfc_fab_first,
     lfc_fab_done_valid,
     lfc_fab_done_trk,
     freq_go_valid,
     freq_go_trk,
     freq_go_fill,
+    freq_go_data,
     freq_rej_valid,
     freq_rej_trk,
     freq_rej_kind,
@@ -103,12 +105,14 @@ module bl2_freq #(
   input wire [2:0] lfc_fab_cmd;
   input wire [BL2_LINE_W-1:0] lfc_fab_line;
   input wire lfc_fab_local_im;
+  input wire lfc_fab_upgrade;  // exclusive request on a line kept in place
   input wire lfc_fab_first;  // first attempt of this request, the reject count starts again
   input wire lfc_fab_done_valid;
   input wire [TRK_W-1:0] lfc_fab_done_trk;
   output reg freq_go_valid;
   output reg [TRK_W-1:0] freq_go_trk;
   output reg [2:0] freq_go_fill;
+  output reg freq_go_data;
   output reg freq_rej_valid;
   output reg [TRK_W-1:0] freq_rej_trk;
   output reg [1:0] freq_rej_kind;
@@ -173,9 +177,16 @@ module bl2_freq #(
 
   assign freq_fab_on = (live != {LW{1'b0}});
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  wire [LW*CRD_W-1:0] credit_flat;
+  wire [LW-1:0] link_init = lnk_up & ~up_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   generate
     for (gl = 0; gl < LW; gl = gl + 1) begin : g_credit
       assign credit_ok[gl] = !live[gl] || (credit_q[gl] != {CRD_W{1'b0}});
+      assign credit_flat[gl*CRD_W+:CRD_W] = credit_q[gl];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -219,6 +230,9 @@ module bl2_freq #(
   reg [LIM_W-1:0] rej_count_q[0:NTRK-1];
   reg [LIM_W-1:0] backoff_q[0:NTRK-1];
   reg [2:0] fill_q[0:NTRK-1];  // fill kind after a non-reject combine
+  reg fab_data_q[0:NTRK-1];  // the line comes over the fabric
+  reg upgrade_q[0:NTRK-1];
+  reg data_got_q[0:NTRK-1];  // both beats already in the LFC buffer
 
   // HOME OF A LINE
   function [1:0] home_of;
@@ -372,7 +386,12 @@ module bl2_freq #(
       wire dq_full;
       wire [$clog2(DQ_DEPTH+1)-1:0] dq_count;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire tag_ok = rx_match[gl] && data_wait_q[rx_trk[gl]];
+      // An IM die sends its data ahead of the combined response, after its partial response on
+      // the same link.
+      wire [2:0] pr_here = pr_code_q[rx_trk[gl]][gl*3+:3];
+      wire early_ok = (state_q[rx_trk[gl]] == Q_PRESP) && pr_valid_q[rx_trk[gl]][gl] &&
+          ((pr_here == PR_IM_HIT_XI) || (pr_here == PR_IM_HIT));
+      wire tag_ok = rx_match[gl] && (data_wait_q[rx_trk[gl]] || early_ok);
 
       bl2_fifo #(
           .DEPTH(DQ_DEPTH),
@@ -524,9 +543,10 @@ module bl2_freq #(
     else cb_code = {1'b0, cb_best};
     cb_reject = (cb_code == CR_ABORT) || (cb_code == CR_IM_REJ) || (cb_code == CR_MM_REJ);
 
+    // The requester's own Local IM Hit makes it the source even below an RO Hit.
     if (cb_reject) cb_dsrc = DSRC_NONE;
     else if ((cb_code == CR_IM_HIT_XI) || (cb_code == CR_IM_HIT)) cb_dsrc = DSRC_IM_DIE;
-    else if (cb_code == CR_LOCAL_IM) cb_dsrc = DSRC_REQUESTER;
+    else if (local_im_q[cb]) cb_dsrc = DSRC_REQUESTER;
     else cb_dsrc = DSRC_MEMORY;
     if (cb_dsrc == DSRC_REQUESTER) cb_ddie = die_id;
   end
@@ -541,6 +561,9 @@ module bl2_freq #(
       default: cb_fill = FK_ALONE;
     endcase
     if ((cmd_q[cb] == FC_READ_CEX) && cb_flags[RF_LC] && (cb_dsrc == DSRC_IM_DIE)) cb_fill = FK_CEX_LC;
+    // An upgrade keeps its own data, since every read-only copy holds the same bytes, and takes
+    // only CH from the old master.
+    if (upgrade_q[cb]) cb_fill = cb_flags[RF_CH] ? FK_UPGRADE_CH : FK_UPGRADE;
   end
 
   // GO AND REJECT TO THE LFC
@@ -579,6 +602,7 @@ module bl2_freq #(
       freq_go_valid <= 1'b0;
       freq_go_trk <= {TRK_W{1'b0}};
       freq_go_fill <= FK_ALONE;
+      freq_go_data <= 1'b0;
       freq_rej_valid <= 1'b0;
       freq_rej_trk <= {TRK_W{1'b0}};
       freq_rej_kind <= FJ_RETRY;
@@ -586,6 +610,7 @@ module bl2_freq #(
       freq_go_valid <= go_any;
       freq_go_trk <= go_pick;
       freq_go_fill <= cr_fill_kind(go_pick);
+      freq_go_data <= fab_data_q[go_pick];
       freq_rej_valid <= rej_any;
       freq_rej_trk <= rej_pick;
       freq_rej_kind <= rej_kind_q[rej_pick];
@@ -690,6 +715,9 @@ module bl2_freq #(
         data_wait_q[t] <= 1'b0;
         fill_wait_q[t] <= 1'b0;
         fill_q[t] <= FK_ALONE;
+        fab_data_q[t] <= 1'b0;
+        data_got_q[t] <= 1'b0;
+        upgrade_q[t] <= 1'b0;
         rej_kind_q[t] <= FJ_RETRY;
         rej_count_q[t] <= {LIM_W{1'b0}};
         backoff_q[t] <= {LIM_W{1'b0}};
@@ -701,6 +729,7 @@ module bl2_freq #(
         cmd_q[lfc_fab_trk] <= lfc_fab_cmd;
         line_q[lfc_fab_trk] <= lfc_fab_line;
         local_im_q[lfc_fab_trk] <= lfc_fab_local_im;
+        upgrade_q[lfc_fab_trk] <= lfc_fab_upgrade;
         if (lfc_fab_first) rej_count_q[lfc_fab_trk] <= {LIM_W{1'b0}};
       end
 
@@ -715,6 +744,7 @@ module bl2_freq #(
         lost_q[bcast_pick] <= 1'b0;
         abort_q[bcast_pick] <= 1'b0;
         ro_xi_q[bcast_pick] <= {LW{1'b0}};
+        data_got_q[bcast_pick] <= 1'b0;
       end
 
       // conflict rule 3 at this die's snooper
@@ -753,14 +783,20 @@ module bl2_freq #(
           else rej_kind_q[cb] <= FJ_RETRY;
         end else begin
           state_q[cb] <= Q_OWNED;
-          data_wait_q[cb] <= (cb_dsrc == DSRC_IM_DIE) ||
-              ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
+          fab_data_q[cb] <= !upgrade_q[cb] &&
+              ((cb_dsrc == DSRC_IM_DIE) || ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id)));
+          data_wait_q[cb] <= !upgrade_q[cb] &&
+              (((cb_dsrc == DSRC_IM_DIE) && !data_got_q[cb] && !(dat_busy && dat_beat && (dat_trk == cb))) ||
+               ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id)));
           fill_wait_q[cb] <= 1'b1;
         end
       end
 
       // data written into the LFC buffer
-      if (dat_busy && dat_beat) data_wait_q[dat_trk] <= 1'b0;
+      if (dat_busy && dat_beat) begin
+        data_wait_q[dat_trk] <= 1'b0;
+        data_got_q[dat_trk] <= 1'b1;
+      end
 
       // LFC told
       if (go_any) go_wait_q[go_pick] <= 1'b0;
@@ -789,6 +825,11 @@ module bl2_freq #(
         end
         if ((state_q[t] == Q_BACKOFF) && (backoff_q[t] != {LIM_W{1'b0}}))
           backoff_q[t] <= backoff_q[t] - 1'b1;
+
+        // Link init restores every credit of the link, so nothing stays owed on it.
+        for (l = 0; l < LW; l = l + 1) begin
+          if (lnk_up[l] && !up_q[l]) owed_q[t][l] <= 1'b0;
+        end
       end
     end
   end

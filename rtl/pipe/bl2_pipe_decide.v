@@ -188,6 +188,36 @@ module bl2_pipe_decide #(
     endcase
   end
 
+  // UPGRADE AFTER A COMBINE
+  // The lookup that follows an upgrade's non-reject combine may grant exclusive on a multicopy
+  // line, since every other die has given up its copy.
+  wire upgrade_ok = (pass_class == PC_REPASS) &&
+      ((pass_status == FK_UPGRADE) || (pass_status == FK_UPGRADE_CH));
+  wire upgrade_ch = upgrade_ok && (pass_status == FK_UPGRADE_CH);
+
+  // SNOOP APPLY
+  reg [3:0] apply_state;
+  reg [CORES-1:0] apply_vec;
+
+  always @* begin
+    apply_state = hit_state;
+    apply_vec = hit_vec;
+    if (pass_xi_kind == XI_INV) begin
+      apply_vec = hit_vec & ~pass_xi_vec;
+      if (xi_hit_owner) apply_state = is_changed(hit_state) ? DS_IM_EX_CH : DS_IM_EX;
+    end else if (xi_hit_owner) begin
+      apply_state = is_changed(hit_state) ? DS_IM_RO_CH : DS_IM_RO;
+    end
+    case (pass_status)
+      AK_SHARE: apply_state = DS_MC_RO;
+      AK_INV: begin
+        apply_state = DS_INV;
+        apply_vec = {CORES{1'b0}};
+      end
+      default: ;
+    endcase
+  end
+
   // GRANT HELPERS
   reg [3:0] ro_state;
 
@@ -275,7 +305,7 @@ module bl2_pipe_decide #(
             if (pass_cmd == CMD_PREFETCH) begin
               dec_rsp_beats = 2'd1;
             end else if ((pass_cmd == CMD_FETCH_EX) || promote) begin
-              if ((FABRIC != 0) && is_mc(eff_state)) begin
+              if ((FABRIC != 0) && is_mc(eff_state) && !upgrade_ok) begin
                 dec_code = RC_FABRIC;
               end else if (others != {CORES{1'b0}}) begin
                 dec_code   = RC_XI;
@@ -283,7 +313,7 @@ module bl2_pipe_decide #(
               end else begin
                 dec_code = RC_GRANT;
                 dec_we = 1'b1;
-                dec_state = e_owner ? eff_state : (e_ch ? DS_IM_CX_CH : DS_IM_CX);
+                dec_state = e_owner ? eff_state : ((e_ch || upgrade_ch) ? DS_IM_CX_CH : DS_IM_CX);
                 dec_vec = me;
                 dec_rsp_beats = 2'd2;
                 dec_rsp_status = ST_GRANT_EX;
@@ -451,10 +481,27 @@ module bl2_pipe_decide #(
           end
         end
 
-        // lookup only, until the snooper lands
+        // snoop lookup, answered by the snooper from the state it reports
         PT_SNOOP: begin
           if (conflict) dec_code = RC_CONFLICT;
           else if (!hit) dec_code = RC_MISS;
+        end
+
+        // IM data sourced by a snoop tracker that holds the line and its way
+        PT_DIRECT_RD: begin
+          dec_way = pass_way;
+          dec_rd_line = pass_rd_booked;
+          dec_dat_out = pass_rd_booked;
+          if (!pass_rd_booked) dec_code = RC_HOLD;
+        end
+
+        // combined response applied by a snoop tracker, after the effect of its XIs
+        PT_SNP_APPLY: begin
+          if (hit) begin
+            dec_we = 1'b1;
+            dec_state = apply_state;
+            dec_vec = apply_vec;
+          end
         end
 
         // Both beats are read and written back corrected, or as poison when uncorrectable.
