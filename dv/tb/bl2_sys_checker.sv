@@ -205,14 +205,18 @@ module bl2_sys_checker #(
       a_r1_first_flit_fields: assert property (@(posedge clk) r1_valid && !r1_last |-> r1_hdr[46:12] == '0)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d first flit of R1_DATA carries ack, nak or CRC fields", d, l));
 
-      a_r1_idle_init_seq: assert property (@(posedge clk) r1_valid && r1_type inside {R1_IDLE, R1_INIT} |-> r1_hdr[10:3] == '0 && r1_last)
-      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 idle or init flit with a message number or without last (header %h)", d, l, $sampled(r1_hdr)));
+      // Init flits carry message number 0. An idle flit names the sender's next number, so only
+      // its last bit is checked here.
+      a_r1_idle_init_seq: assert property (@(posedge clk) r1_valid && r1_type inside {R1_IDLE, R1_INIT} |->
+          r1_last && (r1_type == R1_IDLE || r1_hdr[10:3] == '0))
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 init flit with a message number or idle or init flit without last (header %h)", d, l, $sampled(r1_hdr)));
 
-      a_r2_idle_init_seq: assert property (@(posedge clk) r2_valid && r2_type inside {R2_IDLE, R2_INIT} |-> r2_hdr[10:3] == '0)
-      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 idle or init flit with a message number (header %h)", d, l, $sampled(r2_hdr)));
+      a_r2_idle_init_seq: assert property (@(posedge clk) r2_valid && r2_type == R2_INIT |-> r2_hdr[10:3] == '0)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 init flit with a message number (header %h)", d, l, $sampled(r2_hdr)));
 
-      a_crdv_zero: assert property (@(posedge clk) (r1_valid |-> !r1_hdr[30]) and (r2_valid |-> !r2_hdr[30]))
-      else tb_fail("sys_chk", $sformatf("die %0d link %0d sends crdv set (region 1 %0d header %h, region 2 %0d header %h)", d, l,
+      // The held bit is meaningful only beside an ack.
+      a_held_with_ack: assert property (@(posedge clk) (r1_valid && r1_hdr[30] |-> r1_hdr[12]) and (r2_valid && r2_hdr[30] |-> r2_hdr[12]))
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d sends held without ackv (region 1 %0d header %h, region 2 %0d header %h)", d, l,
                                         $sampled(r1_valid), $sampled(r1_hdr), $sampled(r2_valid), $sampled(r2_hdr)));
 
       // check bits and CRC
