@@ -152,6 +152,7 @@ module tb_home_axi;
   int mode_lat_max;
   int mode_b_lat_max;
   bit mode_stream;  // fresh lines, no writes
+  bit mode_low_id;  // slices take their lowest free read ID, so that IDs are reused at once
   bit [SLICES-1:0] mode_slices;
   int errors = 0;
   longint cycle = 0;
@@ -234,6 +235,7 @@ module tb_home_axi;
   int n_writes = 0;
   int n_fwd_hits = 0;
   int n_poison_seen = 0;
+  int n_reuse_late = 0;  // requests made on an ID whose late data memory still owes
   int exp_ev_rd_resp = 0;
   int exp_ev_timeout = 0;
   int exp_ev_wr_resp = 0;
@@ -371,6 +373,7 @@ module tb_home_axi;
       if (m_axi_arlen != 8'd1 || m_axi_arsize != 3'd5 || m_axi_arburst != 2'b01 || m_axi_araddr[5:0] != 0)
         fail("read burst shape");
       if (!rd_out[s][id]) fail($sformatf("read address for idle slice %0d ID %0d", s, id));
+      foreach (rd_pend[i]) if (rd_pend[i].id == m_axi_arid) fail($sformatf("read ID %0h issued again while memory owes its late data", m_axi_arid));
       b.id = m_axi_arid;
       b.line = m_axi_araddr[47:6];
       b.ready_at = cycle + mode_lat_min + (mode_lat_max > mode_lat_min ? $urandom_range(mode_lat_max - mode_lat_min) : 0);
@@ -502,7 +505,7 @@ module tb_home_axi;
       end else if (!home_mrd_valid[s] && mode_slices[s] && ($urandom_range(99) < mode_rd_rate)) begin
         int id = -1;
         int k = -1;
-        int base = $urandom_range(RD_IDS - 1);
+        int base = mode_low_id ? 0 : $urandom_range(RD_IDS - 1);
         for (int n = 0; n < RD_IDS; n++) begin
           int c = (base + n) % RD_IDS;
           if (!rd_out[s][c] && id < 0) id = c;
@@ -521,6 +524,7 @@ module tb_home_axi;
           if (mode_stream) stream_next = stream_next + 1;
           home_mrd_valid[s] <= 1'b1;
           home_mrd_id[s*LID_W+:LID_W] <= id[5:0];
+          foreach (rd_pend[i]) if (rd_pend[i].dropped && rd_pend[i].id == {s[1:0], id[5:0]}) n_reuse_late = n_reuse_late + 1;
           home_mrd_line[s*LINE_W+:LINE_W] <= line;
           rd_k[s][id] = k;
           rd_got0[s][id] = 0;
@@ -633,6 +637,7 @@ module tb_home_axi;
     mode_lat_max = 60;
     mode_b_lat_max = 80;
     mode_stream = 0;
+    mode_low_id = 0;
     mode_slices = '1;
   endtask
 
@@ -766,6 +771,22 @@ module tb_home_axi;
     repeat (3 * 400) @(posedge clk);
     ras_to_mem = 16'd2048;
     final_memory_check();
+
+    // late data of a timed-out read while its ID is asked for again
+    defaults();
+    ras_to_mem = 16'd400;
+    mode_slices = 4'b0011;
+    mode_low_id = 1;
+    mode_rd_rate = 4;
+    mode_wr_rate = 0;
+    mode_drop_pct = 40;
+    mode_late_pct = 100;
+    repeat (8000) @(posedge clk);
+    drain(40000);
+    repeat (3 * 400) @(posedge clk);
+    ras_to_mem = 16'd2048;
+    if (n_reuse_late == 0) fail("no read ID was asked for again while its late data was owed");
+    $display("tb_home_axi: %0d requests on an ID with late data owed", n_reuse_late);
 
     // write errors
     defaults();
