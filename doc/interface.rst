@@ -1411,10 +1411,27 @@ these rules toward memory:
 * A cast-out frees its tracker when the posted write buffer (48 lines) takes the line. The write
   is visible to later reads from then on.
 * ``SLVERR`` or ``DECERR`` on a read, or ``TO_MEM`` expiry, poisons the fill and is logged.
-  ``SLVERR`` or ``DECERR`` on a write is logged. A read that timed out keeps its ID until the late
-  response arrives, which is discarded. After a second ``TO_MEM`` the ID is freed and logged, and
-  a response arriving later is logged as stray and discarded.
+  A read that timed out keeps its ID until the late response arrives, which is discarded. After a
+  second ``TO_MEM`` the ID is freed and logged, and a response arriving later is logged as stray
+  and discarded.
 * The block may hold ``m_axi_rready`` and ``m_axi_bready`` low.
+
+A write that memory refuses must not leave the old data readable as good. We handle it as
+follows:
+
+* A write answered ``SLVERR`` or ``DECERR`` is logged (home code 5) and sent once more, with the
+  same ``AWID`` and data, while it is still the newest copy of its line. Reads of the line take
+  the buffered data meanwhile. A copy that a newer write of the line has replaced is not sent
+  again, because the newer write will overwrite it.
+* When the second attempt is refused as well, the buffer entry is freed, the line is entered in
+  the poison list and the event is logged with home code 8. The list holds 8 lines. From the
+  cycle after the entry is freed, a memory read of a listed line is returned to the slice
+  poisoned, as if ``RUSER`` were 1.
+* A write of a listed line that memory answers ``OKAY`` takes the line off the list. While such
+  a write is in the posted write buffer, reads take its data.
+* When the list is full, the line is not entered, its old memory data can be read as good, and
+  the event is logged with home code 9, which is fatal.
+* Reset empties the poison list together with the posted write buffer.
 
 AXI slave
 =========

@@ -71,7 +71,8 @@ module bl2_home_axi #(
   localparam integer LINE_W = BL2_LINE_W;
   localparam integer BEAT_W = BL2_BEAT_W;
   localparam integer ID_W = BL2_AXIM_ID_W;
-  localparam integer AQ_W = ID_W + LINE_W;
+  localparam integer AQ_W = ID_W + LINE_W + 1;
+  localparam integer PLIST = 8;  // lines poisoned by failed writes
   localparam integer FQ_W = PWB_W + SEL_W + LID_W;
 
   localparam [1:0] ID_IDLE = 2'd0;
@@ -187,6 +188,7 @@ module bl2_home_axi #(
   wire [IDS-1:0] id_cnt;
   wire [IDS-1:0] id_err;
   wire [IDS-1:0] id_exp;
+  wire [IDS-1:0] id_poison;
 
   // READ ACCEPT
   // A slice whose request reuses an ID still waiting on late memory data is held back, so the
@@ -245,6 +247,50 @@ module bl2_home_axi #(
     end
   end
 
+  // POISON LIST
+  // A line whose write memory refused twice is listed, so that reads of the stale copy in
+  // memory return poison. The list is updated in the cycle the buffer entry is freed, because
+  // from the next cycle on the buffer no longer catches reads of the line.
+  wire pwb_done_ok;
+  wire pwb_done_fail;
+  wire [LINE_W-1:0] pwb_done_line;
+  reg [PLIST-1:0] pl_valid_q;
+  reg [PLIST*LINE_W-1:0] pl_line_q;
+  reg [PLIST-1:0] pl_done_match;
+  reg pl_listed;
+  reg pl_any_free;
+  reg [$clog2(PLIST)-1:0] pl_free_idx;
+  reg a_poison;
+  wire pl_full = pwb_done_fail && !pl_listed && !pl_any_free;
+
+  always @* begin
+    pl_listed = 1'b0;
+    pl_any_free = 1'b0;
+    pl_free_idx = {$clog2(PLIST) {1'b0}};
+    a_poison = 1'b0;
+    for (i = PLIST - 1; i >= 0; i = i - 1) begin
+      pl_done_match[i] = pl_valid_q[i] && (pl_line_q[i*LINE_W+:LINE_W] == pwb_done_line);
+      if (pl_done_match[i]) pl_listed = 1'b1;
+      if (!pl_valid_q[i]) begin
+        pl_any_free = 1'b1;
+        pl_free_idx = i[$clog2(PLIST)-1:0];
+      end
+      if (pl_valid_q[i] && (pl_line_q[i*LINE_W+:LINE_W] == a_line_q)) a_poison = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_valid_q <= {PLIST{1'b0}};
+      pl_line_q <= {PLIST * LINE_W{1'b0}};
+    end else if (pwb_done_ok) begin
+      pl_valid_q <= pl_valid_q & ~pl_done_match;
+    end else if (pwb_done_fail && !pl_listed && pl_any_free) begin
+      pl_valid_q[pl_free_idx] <= 1'b1;
+      pl_line_q[pl_free_idx*LINE_W+:LINE_W] <= pwb_done_line;
+    end
+  end
+
   // DISPATCH TO MEMORY OR TO THE BUFFER
   wire pwb_hit;
   wire [PWB_W-1:0] pwb_hit_idx;
@@ -252,6 +298,7 @@ module bl2_home_axi #(
   reg ev_ram_q;
   reg b_valid_q;
   reg b_hit_q;
+  reg b_poison_q;
   reg [PWB_W-1:0] b_idx_q;
   reg [SEL_W-1:0] b_sel_q;
   reg [LID_W-1:0] b_lid_q;
@@ -270,6 +317,7 @@ module bl2_home_axi #(
     if (!rst_n) begin
       b_valid_q <= 1'b0;
       b_hit_q <= 1'b0;
+      b_poison_q <= 1'b0;
       b_idx_q <= {PWB_W{1'b0}};
       b_sel_q <= {SEL_W{1'b0}};
       b_lid_q <= {LID_W{1'b0}};
@@ -278,6 +326,7 @@ module bl2_home_axi #(
       b_valid_q <= a_valid_q;
       if (a_valid_q) begin
         b_hit_q <= pwb_hit;
+        b_poison_q <= a_poison;
         b_idx_q <= pwb_hit_idx;
         b_sel_q <= a_sel_q;
         b_lid_q <= a_lid_q;
@@ -303,7 +352,7 @@ module bl2_home_axi #(
       .clk(clk),
       .rst_n(rst_n),
       .push(b_move && !b_hit_q),
-      .wdata({axi_id(b_sel_q, b_lid_q), b_line_q}),
+      .wdata({b_poison_q, axi_id(b_sel_q, b_lid_q), b_line_q}),
       .pop(ar_fire),
       .rdata(arq_head),
       .full(arq_full),
@@ -452,6 +501,7 @@ module bl2_home_axi #(
       reg err_q;
       reg exp_q;
       reg gone_q;
+      reg poison_q;
       wire hit_r = r1_known && (r1_tid == gi);
       wire ends_now = hit_r && cnt_q;
 
@@ -463,6 +513,7 @@ module bl2_home_axi #(
           err_q <= 1'b0;
           exp_q <= 1'b0;
           gone_q <= 1'b0;
+          poison_q <= 1'b0;
         end else if (ar_fire && (ar_tid == gi)) begin
           state_q <= ID_OUT;
           age_q <= 2'd0;
@@ -470,6 +521,7 @@ module bl2_home_axi #(
           err_q <= 1'b0;
           exp_q <= 1'b0;
           gone_q <= 1'b0;
+          poison_q <= arq_head[AQ_W-1];
         end else begin
           if (tick && ((state_q == ID_OUT) || (state_q == ID_ORPH)) && !exp_q) begin
             if (age_q == 2'd3) exp_q <= 1'b1;
@@ -506,6 +558,7 @@ module bl2_home_axi #(
       assign id_state[gi*2+:2] = state_q;
       assign id_cnt[gi] = cnt_q;
       assign id_err[gi] = err_q;
+      assign id_poison[gi] = poison_q;
       assign id_exp[gi] = exp_q && ((state_q == ID_OUT) || (state_q == ID_ORPH));
     end
   endgenerate
@@ -612,7 +665,7 @@ module bl2_home_axi #(
           home_mret_valid[i] <= 1'b1;
           home_mret_id[i*LID_W+:LID_W] <= r1_id_q[LID_W-1:0];
           home_mret_beat[i] <= r1_beat;
-          home_mret_poison[i] <= r1_user_q | r1_bad_resp;
+          home_mret_poison[i] <= r1_user_q | r1_bad_resp | id_poison[r1_tid];
         end else if (to_taken && (to_sel == i[SEL_W-1:0])) begin
           home_mret_valid[i] <= 1'b1;
           home_mret_id[i*LID_W+:LID_W] <= to_tid_q[LID_W-1:0];
@@ -686,6 +739,9 @@ module bl2_home_axi #(
       .m_axi_bready(m_axi_bready),
       .m_axi_bid(m_axi_bid),
       .m_axi_bresp(m_axi_bresp),
+      .pwb_done_ok(pwb_done_ok),
+      .pwb_done_fail(pwb_done_fail),
+      .pwb_done_line(pwb_done_line),
       .pwb_evt_block(ev_ram_q),
       .pwb_evt_valid(pwb_evt_valid),
       .pwb_evt_code(pwb_evt_code),
@@ -730,7 +786,8 @@ module bl2_home_axi #(
         home_evt_syndrome <= ev_syn_q;
       end else if (pwb_evt_valid) begin
         home_evt_valid <= 1'b1;
-        home_evt_code <= pwb_evt_code;
+        home_evt_code <= pl_full ? BL2_HOME_EVT_WR_LIST_FULL :
+            pwb_done_fail ? BL2_HOME_EVT_WR_POISON : pwb_evt_code;
         home_evt_addr <= pwb_evt_addr;
         home_evt_syndrome <= pwb_evt_syndrome;
       end

@@ -1,7 +1,8 @@
 // Assertions on the read side of the die memory master, bound to bl2_home_axi
 module bl2_home_axi_chk #(
     parameter integer SLICES = 4,
-    parameter integer LID_W = 6
+    parameter integer LID_W = 6,
+    parameter integer PLIST = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,7 +16,10 @@ module bl2_home_axi_chk #(
     input wire m_axi_arvalid,
     input wire m_axi_arready,
     input wire [7:0] m_axi_arid,
-    input wire [47:0] m_axi_araddr
+    input wire [47:0] m_axi_araddr,
+    input wire [PLIST-1:0] pl_done_match,
+    input wire pwb_done_ok,
+    input wire pwb_done_fail
 );
 
   // AXI MASTER HANDSHAKES
@@ -83,11 +87,21 @@ module bl2_home_axi_chk #(
       m_axi_arvalid |-> (int'(m_axi_arid[7:6]) < SLICES) && (int'(m_axi_arid[5:0]) < 56))
   else $error("bl2_home_axi: read ID %0h outside the map", m_axi_arid);
 
+  // POISON LIST
+  a_list_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pl_done_match))
+  else $error("bl2_home_axi: line held twice in the poison list");
+
+  a_list_one_update :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pwb_done_ok && pwb_done_fail))
+  else $error("bl2_home_axi: poison list taken and cleared in one cycle");
+
 endmodule
 
 bind bl2_home_axi bl2_home_axi_chk #(
     .SLICES(SLICES),
-    .LID_W(LID_W)
+    .LID_W(LID_W),
+    .PLIST(PLIST)
 ) u_bl2_home_axi_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -101,5 +115,8 @@ bind bl2_home_axi bl2_home_axi_chk #(
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_arid(m_axi_arid),
-    .m_axi_araddr(m_axi_araddr)
+    .m_axi_araddr(m_axi_araddr),
+    .pl_done_match(pl_done_match),
+    .pwb_done_ok(pwb_done_ok),
+    .pwb_done_fail(pwb_done_fail)
 );

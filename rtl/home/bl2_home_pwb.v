@@ -39,6 +39,9 @@ module bl2_home_pwb #(
     m_axi_bready,
     m_axi_bid,
     m_axi_bresp,
+    pwb_done_ok,
+    pwb_done_fail,
+    pwb_done_line,
     pwb_evt_block,
     pwb_evt_valid,
     pwb_evt_code,
@@ -102,6 +105,9 @@ module bl2_home_pwb #(
   output wire m_axi_bready;
   input wire [ID_W-1:0] m_axi_bid;
   input wire [1:0] m_axi_bresp;
+  output wire pwb_done_ok;  // memory took a buffered line
+  output wire pwb_done_fail;  // memory refused the newest copy of a line twice
+  output wire [LINE_W-1:0] pwb_done_line;
   input wire pwb_evt_block;
   output wire pwb_evt_valid;
   output wire [7:0] pwb_evt_code;
@@ -118,12 +124,14 @@ module bl2_home_pwb #(
   wire [PWB_IDX-1:0] pwb_full;  // newest copy of its line, matched by reads and writes
   wire [PWB_IDX-1:0] pwb_issued;
   wire [PWB_IDX-1:0] pwb_blk;
+  wire [PWB_IDX-1:0] pwb_retried;
   wire [PWB_IDX*PWB_W-1:0] pwb_blk_idx;
   wire [PWB_IDX*LINE_W-1:0] pwb_line;
 
   assign pwb_full[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
   assign pwb_issued[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
   assign pwb_blk[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
+  assign pwb_retried[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
   assign pwb_blk_idx[PWB_IDX*PWB_W-1:PWB*PWB_W] = {(PWB_IDX - PWB) * PWB_W{1'b0}};
   assign pwb_line[PWB_IDX*LINE_W-1:PWB*LINE_W] = {(PWB_IDX - PWB) * LINE_W{1'b0}};
 
@@ -290,9 +298,18 @@ module bl2_home_pwb #(
   wire b_proc;
   wire [PWB_W-1:0] b_idx = b_q_id[PWB_W-1:0];
   wire b_bad = ((b_q_id >> PWB_W) != {ID_W{1'b0}}) || (b_idx > PWB_LAST) || !pwb_issued[b_idx];
-  wire b_free_entry = b_proc && !b_bad;
-
   wire old_live = lock_old_hit_q && pwb_full[lock_old_idx_q];
+
+  // A refused write is sent once more while it is still the newest copy of its line. A copy
+  // replaced in this cycle is let go instead, because the new copy would wait on the retry.
+  wire b_newest = pwb_full[b_idx] && !(w1_fire && old_live && (lock_old_idx_q == b_idx));
+  wire b_retry = b_proc && !b_bad && b_q_resp[1] && b_newest && !pwb_retried[b_idx];
+  wire b_free_entry = b_proc && !b_bad && !b_retry;
+
+  assign pwb_done_ok = b_free_entry && !b_q_resp[1];
+  assign pwb_done_fail = b_free_entry && b_q_resp[1] && b_newest;
+  assign pwb_done_line = pwb_line[b_idx*LINE_W+:LINE_W];
+
   wire old_sent = pwb_issued[lock_old_idx_q] || (pick_fire && (pick_idx == lock_old_idx_q));
   wire old_blk_idx_match = pwb_blk_idx[lock_old_idx_q*PWB_W+:PWB_W] == b_idx;
   wire new_blk = old_live && (old_sent ? !(b_free_entry && (b_idx == lock_old_idx_q)) :
@@ -335,6 +352,7 @@ module bl2_home_pwb #(
       reg full_q;
       reg issued_q;
       reg blk_q;
+      reg retried_q;
       reg [PWB_W-1:0] blk_idx_q;
       reg [2:0] fwd_cnt_q;
       reg rel_q;  // released, freed once no forward reads it
@@ -348,6 +366,7 @@ module bl2_home_pwb #(
           full_q <= 1'b0;
           issued_q <= 1'b0;
           blk_q <= 1'b0;
+          retried_q <= 1'b0;
           blk_idx_q <= {PWB_W{1'b0}};
           fwd_cnt_q <= 3'd0;
           rel_q <= 1'b0;
@@ -361,6 +380,7 @@ module bl2_home_pwb #(
             full_q <= 1'b0;
             issued_q <= 1'b0;
             blk_q <= 1'b0;
+            retried_q <= 1'b0;
             rel_q <= 1'b0;
             line_q <= w0_line;
           end else begin
@@ -382,6 +402,11 @@ module bl2_home_pwb #(
 
             if (pick_fire && (pick_idx == gi)) issued_q <= 1'b1;
 
+            if (b_retry && (b_idx == gi)) begin
+              issued_q <= 1'b0;
+              retried_q <= 1'b1;
+            end
+
             if (b_free_entry && (b_idx == gi)) begin
               issued_q <= 1'b0;
               full_q <= 1'b0;
@@ -397,6 +422,7 @@ module bl2_home_pwb #(
       assign pwb_full[gi] = full_q;
       assign pwb_issued[gi] = issued_q;
       assign pwb_blk[gi] = blk_q;
+      assign pwb_retried[gi] = retried_q;
       assign pwb_blk_idx[gi*PWB_W+:PWB_W] = blk_idx_q;
       assign pwb_line[gi*LINE_W+:LINE_W] = line_q;
     end

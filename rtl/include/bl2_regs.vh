@@ -162,6 +162,8 @@ localparam [7:0] BL2_HOME_EVT_RD_STRAY      = 8'd4;  // read data for an ID with
 localparam [7:0] BL2_HOME_EVT_WR_RESP       = 8'd5;  // SLVERR or DECERR on a memory write
 localparam [7:0] BL2_HOME_EVT_WR_STRAY      = 8'd6;  // write response for no buffered write
 localparam [7:0] BL2_HOME_EVT_CO_REMOTE     = 8'd7;  // remote-homed cast-out in a build with no fabric, line dropped
+localparam [7:0] BL2_HOME_EVT_WR_POISON     = 8'd8;  // memory write refused again after its retry, line listed poisoned
+localparam [7:0] BL2_HOME_EVT_WR_LIST_FULL  = 8'd9;  // as code 8 with the poison list full, line left stale (fatal)
 
 // HOME EVENT SYNDROME
 localparam integer BL2_HOME_SYN_ID_LSB      = 0;   // 8 bits, AXI ID

@@ -10,12 +10,16 @@ module tb_home_axi;
   localparam int WR_IDS = 16;
   localparam int MEM_LAT = 120;
   localparam int WATCHDOG = 200000;
+  localparam int POISON_LIST = 8;
+  localparam int LIST_SETTLE = 20;  // cycles from a refused write response to a listed line
 
   // EVENT CODES, as the specification lists them
   localparam bit [7:0] EV_RD_RESP = 8'd1;
   localparam bit [7:0] EV_RD_TIMEOUT = 8'd2;
   localparam bit [7:0] EV_RD_LOST = 8'd3;
   localparam bit [7:0] EV_WR_RESP = 8'd5;
+  localparam bit [7:0] EV_WR_POISON = 8'd8;
+  localparam bit [7:0] EV_WR_LIST_FULL = 8'd9;
 
   reg clk = 1'b0;
   reg rst_n;
@@ -169,7 +173,12 @@ module tb_home_axi;
   bit [255:0] ref_b0[int];
   bit [255:0] ref_b1[int];
   bit ref_p[int];
-  bit ref_unknown[int];  // a write to this line failed at the memory
+  bit ref_unknown[int];  // a refused write of this line found the poison list full
+  bit ref_listed[int];  // refused twice, reads return poison until a good write
+  longint ref_listed_at[int];
+  bit [263:0] ref_refused[bit [41:0]];  // AWID and beat 0 of the last first refusal
+  bit [255:0] newest_b0[bit [41:0]];  // beat 0 of the newest write the buffer took
+  int refusal_open[bit [41:0]];  // refused responses whose event has not been seen
   int line_reads[POOL];
   bit line_write[POOL];
 
@@ -213,6 +222,8 @@ module tb_home_axi;
   bit rd_exp_p[SLICES][64];
   bit rd_mem_bad[SLICES][64];  // memory was told to fail this read
   bit rd_skip_data[SLICES][64];
+  bit rd_poison_ok[SLICES][64];  // the line was listed during the read
+  bit rd_poison_need[SLICES][64];  // listed before the read and not written since
   bit rd_got0[SLICES][64];
   bit rd_got1[SLICES][64];
   longint rd_start[SLICES][64];
@@ -236,6 +247,12 @@ module tb_home_axi;
   int n_fwd_hits = 0;
   int n_poison_seen = 0;
   int n_reuse_late = 0;  // requests made on an ID whose late data memory still owes
+  int n_listed_reads = 0;
+  int n_unlisted = 0;
+  int exp_ev_wr_poison = 0;
+  int exp_ev_list_full = 0;
+  int ev_wr_poison = 0;
+  int ev_list_full = 0;
   int exp_ev_rd_resp = 0;
   int exp_ev_timeout = 0;
   int exp_ev_wr_resp = 0;
@@ -318,7 +335,11 @@ module tb_home_axi;
           if (rd_mem_bad[s][id]) begin
             if (!p) fail($sformatf("slice %0d ID %0d: failed memory read returned without poison", s, id));
           end else if (!rd_skip_data[s][id] && !(rd_k[s][id] >= 0 && ref_unknown.exists(rd_k[s][id]))) begin
-            if (p != rd_exp_p[s][id]) fail($sformatf("slice %0d ID %0d beat %0d poison %0d, expected %0d", s, id, beat, p, rd_exp_p[s][id]));
+            if (p && !rd_exp_p[s][id] && !rd_poison_ok[s][id])
+              fail($sformatf("slice %0d ID %0d beat %0d poisoned, line %0h not listed", s, id, beat, pool_line(rd_k[s][id])));
+            if (!p && (rd_exp_p[s][id] || rd_poison_need[s][id]))
+              fail($sformatf("slice %0d ID %0d beat %0d not poisoned, line %0h poisoned or listed", s, id, beat, pool_line(rd_k[s][id])));
+            if (p && rd_poison_need[s][id]) n_listed_reads = n_listed_reads + 1;
             if (!p && d !== (beat ? rd_exp1[s][id] : rd_exp0[s][id]))
               fail($sformatf("slice %0d ID %0d beat %0d data mismatch line %0h", s, id, beat, pool_line(rd_k[s][id])));
           end
@@ -348,12 +369,21 @@ module tb_home_axi;
   endtask
 
   task automatic step_events();
+    if (home_evt_valid && home_evt_code inside {EV_WR_RESP, EV_WR_POISON, EV_WR_LIST_FULL}) begin
+      bit [41:0] line = home_evt_addr[47:6];
+      if (refusal_open.exists(line)) begin
+        refusal_open[line] = refusal_open[line] - 1;
+        if (refusal_open[line] == 0) refusal_open.delete(line);
+      end
+    end
     if (home_evt_valid) begin
       case (home_evt_code)
         EV_RD_RESP: ev_rd_resp = ev_rd_resp + 1;
         EV_RD_TIMEOUT: ev_timeout = ev_timeout + 1;
         EV_RD_LOST: ev_lost = ev_lost + 1;
         EV_WR_RESP: ev_wr_resp = ev_wr_resp + 1;
+        EV_WR_POISON: ev_wr_poison = ev_wr_poison + 1;
+        EV_WR_LIST_FULL: ev_list_full = ev_list_full + 1;
         default: begin
           ev_other = ev_other + 1;
           fail($sformatf("unexpected event code %0d", home_evt_code));
@@ -361,6 +391,48 @@ module tb_home_axi;
       endcase
     end
   endtask
+
+  // POISON LIST AS THE SPECIFICATION STATES IT
+  // A refused write is sent once more. A second refusal of the same write lists its line, up
+  // to eight lines, and a good write of the line takes it off.
+  // A copy that a newer write of its line replaced before its refusal is let go.
+  task automatic write_refused(wr_burst_t w);
+    int k = -1;
+    for (int c = 0; c < POOL; c++) if (pool_line(c) == w.line) k = c;
+    refusal_open[w.line] = refusal_open.exists(w.line) ? refusal_open[w.line] + 1 : 1;
+    if (newest_b0[w.line] != w.b0) begin
+      exp_ev_wr_resp = exp_ev_wr_resp + 1;
+      return;
+    end
+    if (!(ref_refused.exists(w.line) && ref_refused[w.line] == {w.id, w.b0})) begin
+      ref_refused[w.line] = {w.id, w.b0};
+      exp_ev_wr_resp = exp_ev_wr_resp + 1;
+      return;
+    end
+    ref_refused.delete(w.line);
+    if (ref_listed.exists(k) || ref_listed.size() < POISON_LIST) begin
+      exp_ev_wr_poison = exp_ev_wr_poison + 1;
+      ref_listed_at[k] = cycle;
+      if (!ref_listed.exists(k)) begin
+        ref_listed[k] = 1;
+        for (int sl = 0; sl < SLICES; sl++) for (int i = 0; i < 64; i++) if (rd_k[sl][i] == k) rd_poison_ok[sl][i] = 1;
+      end
+    end else begin
+      exp_ev_list_full = exp_ev_list_full + 1;
+      ref_unknown[k] = 1;
+    end
+  endtask
+
+  task automatic unlist(int k);
+    ref_listed.delete(k);
+    n_unlisted = n_unlisted + 1;
+    for (int sl = 0; sl < SLICES; sl++) for (int i = 0; i < 64; i++) if (rd_k[sl][i] == k) rd_poison_need[sl][i] = 0;
+  endtask
+
+  function automatic bit line_offered(bit [41:0] line);
+    for (int s = 0; s < SLICES; s++) if (home_mwr_valid[s] && home_mwr_line[s*LINE_W+:LINE_W] == line) return 1;
+    return 0;
+  endfunction
 
   // AXI MEMORY MODEL
   task automatic step_memory();
@@ -468,7 +540,10 @@ module tb_home_axi;
     if (m_axi_bvalid && m_axi_bready) m_axi_bvalid <= 1'b0;
     if (!m_axi_bvalid || m_axi_bready) begin
       int cand[$];
-      foreach (b_pend[i]) if (b_pend[i].ready_at <= cycle) cand.push_back(i);
+      // A refusal is held while a slice offers a write of its line, and a slice offers no write of
+      // a line whose refusal the master has not yet logged, so that the model knows whether the
+      // refused copy was replaced.
+      foreach (b_pend[i]) if (b_pend[i].ready_at <= cycle && !(b_pend[i].resp != 2'b00 && line_offered(b_pend[i].line))) cand.push_back(i);
       if (cand.size() > 0) begin
         int i = cand[$urandom_range(cand.size() - 1)];
         wr_burst_t w = b_pend[i];
@@ -480,9 +555,10 @@ module tb_home_axi;
           mem_b0[w.line] = w.b0;
           mem_b1[w.line] = w.b1;
           mem_p[w.line] = w.poison;
+          ref_refused.delete(w.line);
+          for (int k = 0; k < POOL; k++) if (pool_line(k) == w.line && ref_listed.exists(k)) unlist(k);
         end else begin
-          exp_ev_wr_resp = exp_ev_wr_resp + 1;
-          for (int k = 0; k < POOL; k++) if (pool_line(k) == w.line) ref_unknown[k] = 1;
+          write_refused(w);
         end
       end
     end
@@ -536,11 +612,15 @@ module tb_home_axi;
             rd_exp1[s][id] = ref_beat(k, 1);
             rd_exp_p[s][id] = ref_p.exists(k) ? ref_p[k] : 1'b0;
             rd_skip_data[s][id] = ref_unknown.exists(k);
+            rd_poison_ok[s][id] = ref_listed.exists(k);
+            rd_poison_need[s][id] = ref_listed.exists(k) && (ref_listed_at[k] >= 0) && (cycle - ref_listed_at[k] >= LIST_SETTLE);
           end else begin
             rd_exp0[s][id] = init_beat(line, 0);
             rd_exp1[s][id] = init_beat(line, 1);
             rd_exp_p[s][id] = 0;
             rd_skip_data[s][id] = 0;
+            rd_poison_ok[s][id] = 0;
+            rd_poison_need[s][id] = 0;
           end
         end
       end
@@ -556,10 +636,16 @@ module tb_home_axi;
           wr_beat[s] = 0;
           wr_out[s][j.id] = 1;
           wr_done_map[s][j.id] = j;
+          newest_b0[pool_line(j.k)] = j.b0;
+          // Reads of the line take the buffered copy from here on.
+          if (ref_listed.exists(j.k)) begin
+            ref_listed_at[j.k] = -1;
+            for (int sl = 0; sl < SLICES; sl++) for (int i = 0; i < 64; i++) if (rd_k[sl][i] == j.k) rd_poison_need[sl][i] = 0;
+          end
           home_mwr_valid[s] <= 1'b0;
           n_writes = n_writes + 1;
         end
-      end else if (!home_mwr_valid[s] && wr_q[s].size() > 0) begin
+      end else if (!home_mwr_valid[s] && wr_q[s].size() > 0 && !refusal_open.exists(pool_line(wr_q[s][0].k))) begin
         home_mwr_valid[s] <= 1'b1;
         home_mwr_beat[s] <= 1'b0;
         home_mwr_id[s*LID_W+:LID_W] <= wr_q[s][0].id;
@@ -659,7 +745,10 @@ module tb_home_axi;
       line_reads[k] = 0;
       line_write[k] = 0;
     end
-    // The reset drops every posted write, so memory is the truth from here on.
+    // The reset drops every posted write and the poison list, so memory is the truth from here on.
+    ref_listed.delete();
+    ref_refused.delete();
+    refusal_open.delete();
     for (int k = 0; k < POOL; k++) begin
       ref_b0[k] = mem_beat(pool_line(k), 1'b0);
       ref_b1[k] = mem_beat(pool_line(k), 1'b1);
@@ -671,7 +760,7 @@ module tb_home_axi;
     int bad = 0;
     for (int k = 0; k < POOL; k++) begin
       bit [41:0] line = pool_line(k);
-      if (ref_unknown.exists(k)) continue;
+      if (ref_unknown.exists(k) || ref_listed.exists(k)) continue;
       if (mem_beat(line, 0) !== ref_beat(k, 0) || mem_beat(line, 1) !== ref_beat(k, 1)) bad = bad + 1;
       if ((mem_p.exists(line) ? mem_p[line] : 1'b0) != (ref_p.exists(k) ? ref_p[k] : 1'b0)) bad = bad + 1;
     end
@@ -794,6 +883,21 @@ module tb_home_axi;
     repeat (3000) @(posedge clk);
     drain(20000);
 
+    // writes refused twice, with the poison list filled past its size and emptied by good writes
+    defaults();
+    mode_wr_err_pct = 80;
+    mode_wr_rate = 50;
+    repeat (4000) @(posedge clk);
+    mode_wr_err_pct = 0;
+    repeat (6000) @(posedge clk);
+    drain(20000);
+    final_memory_check();
+    if (n_listed_reads == 0) fail("no read of a listed line");
+    if (n_unlisted == 0) fail("no listed line written again");
+    if (exp_ev_list_full == 0) fail("the poison list never overflowed");
+    $display("tb_home_axi: %0d reads of listed lines, %0d lines written off the list, %0d lines listed at the end",
+             n_listed_reads, n_unlisted, ref_listed.size());
+
     // reset under traffic, then an access in the first cycle after reset
     defaults();
     mode_rd_rate = 60;
@@ -815,8 +919,10 @@ module tb_home_axi;
     if (exp_ev_timeout != ev_timeout) fail($sformatf("%0d timeout events, expected %0d", ev_timeout, exp_ev_timeout));
     if (exp_ev_lost != ev_lost) fail($sformatf("%0d lost-read events, expected %0d", ev_lost, exp_ev_lost));
     if (exp_ev_wr_resp != ev_wr_resp) fail($sformatf("%0d write error events, expected %0d", ev_wr_resp, exp_ev_wr_resp));
-    $display("tb_home_axi: %0d reads, %0d writes, %0d poisoned beats, events: %0d read, %0d timeout, %0d lost, %0d write",
-             n_reads, n_writes, n_poison_seen, ev_rd_resp, ev_timeout, ev_lost, ev_wr_resp);
+    if (exp_ev_wr_poison != ev_wr_poison) fail($sformatf("%0d line-listed events, expected %0d", ev_wr_poison, exp_ev_wr_poison));
+    if (exp_ev_list_full != ev_list_full) fail($sformatf("%0d list-full events, expected %0d", ev_list_full, exp_ev_list_full));
+    $display("tb_home_axi: %0d reads, %0d writes, %0d poisoned beats, events: %0d read, %0d timeout, %0d lost, %0d write, %0d listed, %0d list full",
+             n_reads, n_writes, n_poison_seen, ev_rd_resp, ev_timeout, ev_lost, ev_wr_resp, ev_wr_poison, ev_list_full);
     if (errors == 0) $display("tb_home_axi: PASS");
     else $display("tb_home_axi: FAIL with %0d errors", errors);
     if (errors != 0) $fatal(1);
