@@ -431,7 +431,10 @@ module bl2_home_axi #(
   reg to_lost_q;
   reg to_beat_q;
   reg [TID_W-1:0] pick_tid;
-  reg pick_any;
+  reg [IDS-1:0] pick_onehot;
+  reg [TID_W-1:0] pick_tid_q;
+  reg [IDS-1:0] pick_onehot_q;
+  wire [IDS-1:0] pick_now;
   wire to_ret_valid = (ts_q == TS_RET);
   wire [SEL_W-1:0] to_sel;
 
@@ -443,22 +446,33 @@ module bl2_home_axi #(
     end
   endgenerate
   wire to_taken;
-  wire to_pick;
+  wire to_pick = (ts_q == TS_IDLE) && (pick_now != {IDS{1'b0}});
   wire to_end = ((ts_q == TS_EMIT) && to_lost_q) || (to_ret_valid && to_taken && to_beat_q);
   wire to_ram_rd = (ts_q == TS_EVT) && !r1_needs_ram;
 
+  // The expired ID is chosen a cycle ahead and checked again by its own entry, to keep the
+  // search over all IDs out of the path into the entries.
   always @* begin
-    pick_any = 1'b0;
     pick_tid = {TID_W{1'b0}};
+    pick_onehot = {IDS{1'b0}};
     for (i = IDS - 1; i >= 0; i = i - 1) begin
       if (id_exp[i]) begin
-        pick_any = 1'b1;
         pick_tid = i[TID_W-1:0];
+        pick_onehot = {IDS{1'b0}};
+        pick_onehot[i] = 1'b1;
       end
     end
   end
 
-  assign to_pick = (ts_q == TS_IDLE) && pick_any && !(r1_valid_q && !r1_outside && (r1_tid == pick_tid));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_tid_q <= {TID_W{1'b0}};
+      pick_onehot_q <= {IDS{1'b0}};
+    end else begin
+      pick_tid_q <= pick_tid;
+      pick_onehot_q <= pick_onehot;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,9 +485,9 @@ module bl2_home_axi #(
         TS_IDLE: begin
           if (to_pick) begin
             ts_q <= TS_EVT;
-            to_tid_q <= pick_tid;
-            to_lost_q <= (id_state[pick_tid*2+:2] == ID_ORPH);
-            to_beat_q <= id_cnt[pick_tid];
+            to_tid_q <= pick_tid_q;
+            to_lost_q <= (id_state[pick_tid_q*2+:2] == ID_ORPH);
+            to_beat_q <= id_cnt[pick_tid_q];
           end
         end
         TS_EVT: begin
@@ -502,8 +516,9 @@ module bl2_home_axi #(
       reg exp_q;
       reg gone_q;
       reg poison_q;
-      wire hit_r = r1_known && (r1_tid == gi);
+      wire hit_r = r1_valid_q && !r1_outside && (r1_tid == gi) && (state_q != ID_IDLE);
       wire ends_now = hit_r && cnt_q;
+      wire expired = exp_q && ((state_q == ID_OUT) || (state_q == ID_ORPH));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -541,7 +556,7 @@ module bl2_home_axi #(
             end
           end
 
-          if (to_pick && (pick_tid == gi)) begin
+          if (pick_now[gi]) begin
             state_q <= ID_TOUT;
             exp_q <= 1'b0;
             gone_q <= 1'b0;
@@ -559,7 +574,9 @@ module bl2_home_axi #(
       assign id_cnt[gi] = cnt_q;
       assign id_err[gi] = err_q;
       assign id_poison[gi] = poison_q;
-      assign id_exp[gi] = exp_q && ((state_q == ID_OUT) || (state_q == ID_ORPH));
+      assign id_exp[gi] = expired;
+      assign pick_now[gi] = (ts_q == TS_IDLE) && pick_onehot_q[gi] && expired &&
+          !(r1_valid_q && !r1_outside && (r1_tid == gi));
     end
   endgenerate
 
@@ -648,7 +665,9 @@ module bl2_home_axi #(
   // RETURN TO THE SLICES
   // Memory data always wins the slice's return bus because R is never stalled, then timeout
   // poison, then buffer forwards.
-  assign to_taken = to_ret_valid && !(r1_deliver && (r1_sel == to_sel));
+  // Any memory beat for the slice holds the poison beat back, not only a delivered one, to keep
+  // the read-ID table out of the path into the entries.
+  assign to_taken = to_ret_valid && !(r1_valid_q && (r1_sel == to_sel));
   assign f1_taken = f1_valid_q && !(r1_deliver && (r1_sel == f1_sel_q)) &&
       !(to_ret_valid && (to_sel == f1_sel_q));
 

@@ -289,7 +289,8 @@ module bl2_home_pwb #(
   // WRITE COMPLETION AND REPLACEMENT
   // A newer write of a buffered line takes a new entry. An older copy not yet sent is dropped,
   // and one already sent stays until its response while the new copy waits, because AXI keeps
-  // no order between writes of different IDs.
+  // no order between writes of different IDs. The older copy is not picked while the newer one
+  // is being written, which keeps the pick out of the replacement path for timing.
   wire pick_fire;
   wire [PWB_W-1:0] pick_idx;
   reg b_q_valid;
@@ -299,10 +300,12 @@ module bl2_home_pwb #(
   wire [PWB_W-1:0] b_idx = b_q_id[PWB_W-1:0];
   wire b_bad = ((b_q_id >> PWB_W) != {ID_W{1'b0}}) || (b_idx > PWB_LAST) || !pwb_issued[b_idx];
   wire old_live = lock_old_hit_q && pwb_full[lock_old_idx_q];
+  wire old_held = lock_q && lock_old_hit_q;
 
   // A refused write is sent once more while it is still the newest copy of its line. A copy
-  // replaced in this cycle is let go instead, because the new copy would wait on the retry.
-  wire b_newest = pwb_full[b_idx] && !(w1_fire && old_live && (lock_old_idx_q == b_idx));
+  // that a newer write of the line is replacing, from its beat 0 on, is let go instead, because
+  // the new copy would wait on the retry.
+  wire b_newest = pwb_full[b_idx] && !(old_held && (lock_old_idx_q == b_idx));
   wire b_retry = b_proc && !b_bad && b_q_resp[1] && b_newest && !pwb_retried[b_idx];
   wire b_free_entry = b_proc && !b_bad && !b_retry;
 
@@ -310,7 +313,7 @@ module bl2_home_pwb #(
   assign pwb_done_fail = b_free_entry && b_q_resp[1] && b_newest;
   assign pwb_done_line = pwb_line[b_idx*LINE_W+:LINE_W];
 
-  wire old_sent = pwb_issued[lock_old_idx_q] || (pick_fire && (pick_idx == lock_old_idx_q));
+  wire old_sent = pwb_issued[lock_old_idx_q];
   wire old_blk_idx_match = pwb_blk_idx[lock_old_idx_q*PWB_W+:PWB_W] == b_idx;
   wire new_blk = old_live && (old_sent ? !(b_free_entry && (b_idx == lock_old_idx_q)) :
       (pwb_blk[lock_old_idx_q] && !(b_free_entry && old_blk_idx_match)));
@@ -328,7 +331,8 @@ module bl2_home_pwb #(
   always @* begin
     pick_enc = {PWB_W{1'b0}};
     for (i = 0; i < PWB; i = i + 1) begin
-      pick_ready[i] = pwb_full[i] && !pwb_issued[i] && !pwb_blk[i];
+      pick_ready[i] = pwb_full[i] && !pwb_issued[i] && !pwb_blk[i] &&
+          !(old_held && (lock_old_idx_q == i[PWB_W-1:0]));
       if (pick_grant[i]) pick_enc = i[PWB_W-1:0];
     end
   end
