@@ -749,6 +749,7 @@ module tb_home_axi;
     ref_listed.delete();
     ref_refused.delete();
     refusal_open.delete();
+    ref_unknown.delete();
     for (int k = 0; k < POOL; k++) begin
       ref_b0[k] = mem_beat(pool_line(k), 1'b0);
       ref_b1[k] = mem_beat(pool_line(k), 1'b1);
