@@ -1868,6 +1868,12 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - home
      - 7
      - remote-homed cast-out in a build with no fabric, line dropped
+   * - home
+     - 8
+     - memory write refused again after its retry, line listed poisoned
+   * - home
+     - 9
+     - as 8 with the poison list full, line left stale (fatal)
    * - io (9)
      - 1
      - illegal DMA read burst
@@ -1939,7 +1945,7 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
      - 1, 2
      - [3:0] XI slot, [15:12] core
    * - home
-     - 1 to 6
+     - 1 to 6, 8, 9
      - [7:0] AXI ID, [9:8] AXI response (0 for a time-out)
    * - home
      - 7

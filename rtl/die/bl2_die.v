@@ -807,7 +807,7 @@ module bl2_die #(
   );
 
   assign evt_unit[EVT_HOME*4+:4] = BL2_UNIT_HOME;
-  assign evt_fatal[EVT_HOME] = 1'b0;
+  assign evt_fatal[EVT_HOME] = (evt_code[EVT_HOME*8+:8] == BL2_HOME_EVT_WR_LIST_FULL);
 
   // DMA FRONT ENDS
   generate
