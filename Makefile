@@ -41,7 +41,7 @@ SYNTH_TIE_HIGH    = $(ASAP7_TIE_HIGH)
 SYNTH_TIE_LOW     = $(ASAP7_TIE_LOW)
 SYNTH_PORT_BUFFER = $(ASAP7_PORT_BUFFER)
 
-.PHONY: all lint test elab model mutants synth pnr clean
+.PHONY: all lint test test-long elab model mutants synth pnr clean
 
 all: lint test elab
 
@@ -65,6 +65,10 @@ TEST_ARGS ?=
 
 test:
 	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
+
+# Longer random seeds, outside CI.
+test-long:
+	$(PYTHON) dv/run_tests.py --tests dv/tests/tests_long.txt $(TEST_ARGS)
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the repository.

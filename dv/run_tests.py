@@ -235,13 +235,19 @@ def main():
         for name, (figure, measured, unit, target) in sorted(figures):
             print(f"  {figure:22} measured {measured:>6} {unit:7} target {target:>4}  ({name})")
 
+    # A known issue must name a test of some list; one of this list must have run.
+    listed = {t["name"] for t in read_tests(Path(args.tests))}
+    for other in sorted((DV_DIR / "tests").glob("tests*.txt")):
+        listed |= {t["name"] for t in read_tests(other)}
+    this_list = {t["name"] for t in read_tests(Path(args.tests))}
     ran = {r["test"]["name"] for r in results}
-    not_run = sorted(n for n in known if n not in ran and not args.only)
+    not_run = sorted(n for n in known if n in this_list and n not in ran and not args.only)
+    not_run += sorted(n for n in known if n not in listed)
     known_passing = sorted(r["test"]["name"] for r in results if r["tag"] == "PASS" and r["test"]["name"] in known)
     for name in known_passing:
         print(f"note: {name} is listed as a known issue but passed")
     for name in not_run:
-        print(f"error: {name} is listed as a known issue but did not run")
+        print(f"error: {name} is listed as a known issue but did not run or is in no test list")
 
     passed = sum(1 for r in results if r["tag"] == "PASS")
     failed = sum(1 for r in results if r["tag"] == "FAIL")

@@ -52,6 +52,8 @@ cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pn
 | command | what it does |
 |---|---|
 | `make test` | unit and top-level simulation tests, with measured figures; the test command |
+| `make test-long` | the longer random seeds of `dv/tests/tests_long.txt` (outside CI) |
+| `make mutants` | the mutant table of deliberate test bugs, each run on a copy (outside CI) |
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
@@ -64,23 +66,34 @@ cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pn
 
 Built and tested at the top level:
 
-- core ports with credits per slice and class, legality checks, response and XI egress
+- core ports with credits per slice and class, legality checks (a reused tag of an outstanding
+  request included), exactly one answer to every request, response and XI egress
 - local hits, misses from memory with victim choice and cast-out of changed victims
 - FETCH_RO, FETCH_EX, FETCH_CEX, PREFETCH, STORE with byte-mask merge, DEMOTE, UNTOUCH
-- XI invalidate and demote with acknowledgment collection and the early-response flag
-- directory and data SECDED, poison from memory errors
-- DMA reads and writes through the AXI slave, partial writes merged under I/O lock
-- the fabric link layer with SECDED, CRC, selective repeat and link init (tested on its own; the
-  die does not yet send fabric messages over it)
+- XI invalidate and demote with acknowledgment collection, the early-response flag, and a
+  time-out that fences every core that has not acknowledged
+- directory and data SECDED, poison from memory errors, memory writes refused twice kept on a
+  poison list that reads compare against
+- DMA reads and writes through the AXI slave, partial writes merged under I/O lock, 4 KB and
+  WLAST checks, same-AWID write order across slices
+- the fabric requester and snooper on the main path: misses broadcast to every enabled die with
+  snoop credits and per-tracker sequence numbers, partial responses combined by rank with an
+  explicit data source, remote intervention with XIs at the snooper, exclusive upgrade, memory
+  data from a local or remote home, conflict rules 1 to 4 by die order, reject with backoff and
+  a fresh pass, the reject limit
+- the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
+  neighbour check at link init, and the fabric partition state in the register block
 - APB register block with error log, counters and interrupts
 
-Not built yet: see the known-issues list.
+Not built yet, among others: the fairness interlock, the fabric time-outs other than the
+final-response one, DMA over the fabric, reserved-way compartments, line delete and poison
+write-back. The known-issues list names each gap.
 
 ## Measured results
 
 Figures from `make test` print beside their targets at the end of the run. The stream figures are
 for read misses to locally homed lines with a 120-cycle memory, measured over the middle half of
-the stream.
+the stream. The intervention figures use 24-cycle links.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -89,16 +102,19 @@ the stream.
 | streaming misses, one slice, changed victims | 70% of 32 B per cycle | 51%, missed | `make test`, test `stream` |
 | streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 59 cycles | `make test`, unit test `unit.link` |
-| remote intervention, first beat | within 80 cycles | not measured, fabric path not built | |
-| rejects per request, 64 requesters | at most 8 | not measured, fabric path not built | |
-| full-size synthesis at 2.78 ns | no negative slack | 1,257,942 cells; the layout estimate meets with 7 ps to spare, the timing report has -430 ps in the tracker arbiters, missed | `make synth` |
+| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 89 cycles with remote-die BFMs, 98 between two real dies, missed | `make test`, tests `fab_intervention` and `sys_latency` |
+| remote intervention, first beat, remote core owns the line | within 80 cycles | 95 cycles with remote-die BFMs, 107 between two real dies, missed | `make test`, tests `fab_intervention` and `sys_latency` |
+| rejects per request, 64 requesters | at most 8 | not measured, the fairness interlock is not built | |
+| full-size synthesis at 2.78 ns | no negative slack | -174 ps worst setup slack, 1,256,134 cells, layout estimate met with 3 ps to spare, missed; measured before the fabric units landed | `make synth` |
 
-`make pnr` has not been run on the shipped RTL.
+`make pnr` has not been run on the shipped RTL. The mutant table (`dv/mutants`, run by
+`make mutants` outside CI) and its outcome are described in `dv/mutants/README.rst`.
 
 ## Known issues
 
 The one known-issues list is `dv/known_issues.txt`. `make test` reads it, so a listed failing
 test is reported without failing the run. Missed targets, features not yet built and known
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
-run prints them. The largest gaps are the fabric requester and snooper, which are not built, so the
-MP build serves every miss from local memory as a die with no enabled neighbour does.
+run prints them. The largest gaps are in the fabric: random traffic over two and four real dies
+still finds stale data crossing the fabric, a lost snoop credit and requests that pass the reject
+limit, and the fairness interlock and most fabric time-outs are not built.
