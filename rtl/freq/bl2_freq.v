@@ -3,6 +3,7 @@ module bl2_freq #(
     parameter integer LINKS = 3,
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
+    parameter integer CO_TRK = 16,
     parameter integer SLICE_ID = 0
 ) (
     clk,
@@ -18,6 +19,17 @@ module bl2_freq #(
     freq_fab_on,
     freq_busy,
     freq_released,
+    home_fco_valid,
+    freq_fco_ready,
+    home_fco_trk,
+    home_fco_line,
+    freq_fco_done_valid,
+    freq_fco_done_trk,
+    freq_fco_rd_valid,
+    freq_fco_rd_trk,
+    freq_fco_rd_beat,
+    home_fco_rd_ready,
+    home_fco_rdata,
     lfc_fab_valid,
     lfc_fab_trk,
     lfc_fab_cmd,
@@ -80,6 +92,7 @@ module bl2_freq #(
   localparam integer LIM_W = BL2_LIMITS_FIELD_W;
   localparam integer DQ_DEPTH = 4;  // data tags delivered ahead of their data, per link
   localparam [1:0] SLICE_NUM = SLICE_ID[1:0];
+  localparam integer CO_W = $clog2(CO_TRK);
 
   // TRACKER STATES
   localparam [2:0] Q_IDLE = 3'd0;
@@ -102,6 +115,17 @@ module bl2_freq #(
   output wire freq_fab_on;
   output wire [LFC_TRK-1:0] freq_busy;
   output wire [LFC_TRK-1:0] freq_released;  // rejected, so the tracker protects nothing
+  input wire home_fco_valid;
+  output wire freq_fco_ready;
+  input wire [CO_W-1:0] home_fco_trk;
+  input wire [BL2_LINE_W-1:0] home_fco_line;
+  output reg freq_fco_done_valid;
+  output reg [CO_W-1:0] freq_fco_done_trk;
+  output wire freq_fco_rd_valid;
+  output wire [CO_W-1:0] freq_fco_rd_trk;
+  output wire freq_fco_rd_beat;
+  input wire home_fco_rd_ready;
+  input wire [BL2_BEAT_W:0] home_fco_rdata;
   input wire lfc_fab_valid;
   input wire [TRK_W-1:0] lfc_fab_trk;
   input wire [2:0] lfc_fab_cmd;
@@ -270,8 +294,11 @@ module bl2_freq #(
   reg [LW-1:0] bc_pend_q;
   reg [BL2_BEAT_W-1:0] bc_data_q;
   wire bc_free = (bc_pend_q & ~mux_frq_r1_ready) == {LW{1'b0}};
+  wire co_start;
+  reg [LW-1:0] co_r1_show;
+  reg [LW-1:0] cr_out_valid_q;
   wire bc_fire = bc_free && (want_bcast != {NTRK{1'b0}}) && (credit_ok == {LW{1'b1}}) &&
-      freq_fab_on;
+      freq_fab_on && !co_start;
 
   always @* begin
     for (t = 0; t < NTRK; t = t + 1) want_bcast[t] = (state_q[t] == Q_BCAST);
@@ -309,15 +336,121 @@ module bl2_freq #(
       bc_pend_q <= live;
       bc_data_q <= bc_payload;
     end else begin
-      bc_pend_q <= bc_pend_q & ~mux_frq_r1_ready;
+      bc_pend_q <= bc_pend_q & ~(mux_frq_r1_ready & ~co_r1_show);
     end
   end
 
+  // REMOTE CAST-OUT
+  // A changed victim homed on another die is sent to the home alone, one cast-out at a time:
+  // R1_CO, then its data tag (code 1) and the line. The entry waits for the home's answer and
+  // the cast-out tracker keeps rejecting snoops of the line until then.
+  localparam [1:0] C_IDLE = 2'd0;
+  localparam [1:0] C_SEND = 2'd1;  // waiting for the send engine and a credit at the home
+  localparam [1:0] C_WAIT = 2'd2;  // sent, answer outstanding
+  localparam [1:0] C_BACKOFF = 2'd3;  // home rejected, retry after LIMITS.BACKOFF
+
+  localparam [2:0] E_IDLE = 3'd0;
+  localparam [2:0] E_READ = 3'd1;  // both beats read from the cast-out buffer
+  localparam [2:0] E_CMD = 3'd2;
+  localparam [2:0] E_TAG = 3'd3;
+  localparam [2:0] E_DAT0 = 3'd4;
+  localparam [2:0] E_DAT1 = 3'd5;
+
+  reg [1:0] co_st_q[0:CO_TRK-1];
+  reg [BL2_LINE_W-1:0] co_line_q[0:CO_TRK-1];
+  reg [FB_SEQ_W-1:0] co_seq_q[0:CO_TRK-1];
+  reg [1:0] co_link_q[0:CO_TRK-1];
+  reg [LIM_W-1:0] co_backoff_q[0:CO_TRK-1];
+  reg [CO_TRK-1:0] co_done_q;
+
+  reg [2:0] eng_q;
+  reg [CO_W-1:0] eng_trk_q;
+  reg [1:0] eng_link_q;
+  reg eng_rd_beat_q;
+  reg eng_rd_done_q;
+  reg eng_rd_pend_q;
+  reg eng_rd_pend_beat_q;
+  reg [BL2_BEAT_W-1:0] eng_beat0_q;
+  reg [BL2_BEAT_W-1:0] eng_beat1_q;
+  reg eng_poison_q;
+
+  // Entry choice, lowest first, among those whose home link is up and has a credit
+  reg [CO_W-1:0] co_pick;
+  reg co_pick_any;
+
+  always @* begin
+    co_pick = {CO_W{1'b0}};
+    co_pick_any = 1'b0;
+    for (t = CO_TRK - 1; t >= 0; t = t - 1) begin
+      if ((co_st_q[t] == C_SEND) && (co_link_q[t] < LW[1:0]) && live[co_link_q[t]] &&
+          credit_ok[co_link_q[t]]) begin
+        co_pick = t[CO_W-1:0];
+        co_pick_any = 1'b1;
+      end
+    end
+  end
+
+  assign co_start = (eng_q == E_IDLE) && co_pick_any;
+
+  wire [1:0] fco_home = home_of(home_fco_line);
+  wire [1:0] fco_link = fco_home - die_id - 2'd1;
+  wire eng_link_live = live[eng_link_q];
+
+  assign freq_fco_ready = 1'b1;
+  assign freq_fco_rd_valid = (eng_q == E_READ) && !eng_rd_done_q;
+  assign freq_fco_rd_trk = eng_trk_q;
+  assign freq_fco_rd_beat = eng_rd_beat_q;
+
+  // Region 1 and region 2 flits of the engine
+  reg [LW-1:0] co_r2_show;
+  reg [BL2_BEAT_W-1:0] co_r1_data;
+  reg [2:0] co_r1_type;
+  reg [R2_PAY_W-1:0] co_tag_payload;
+
+  always @* begin
+    co_r1_data = {BL2_BEAT_W{1'b0}};
+    co_r1_type = R1_CO;
+    case (eng_q)
+      E_DAT0: begin
+        co_r1_type = R1_DATA;
+        co_r1_data = eng_beat0_q;
+      end
+      E_DAT1: begin
+        co_r1_type = R1_DATA;
+        co_r1_data = eng_beat1_q;
+      end
+      default: begin
+        co_r1_data[B1_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, {(TRK_W - CO_W) {1'b0}}, eng_trk_q};
+        co_r1_data[B1_SEQ_LSB+:FB_SEQ_W] = co_seq_q[eng_trk_q];
+        co_r1_data[B1_CMD_LSB+:3] = FC_CASTOUT;
+        co_r1_data[B1_LINE_LSB+:BL2_LINE_W] = co_line_q[eng_trk_q];
+      end
+    endcase
+
+    co_tag_payload = {R2_PAY_W{1'b0}};
+    co_tag_payload[B2_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, {(TRK_W - CO_W) {1'b0}}, eng_trk_q};
+    co_tag_payload[B2_SEQ_LSB+:FB_SEQ_W] = co_seq_q[eng_trk_q];
+    co_tag_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = co_line_q[eng_trk_q][FB_LOW_ADR_W-1:0];
+    co_tag_payload[B2_SRC_LSB+:2] = die_id;
+    co_tag_payload[B2_CODE_LSB+:4] = 4'd1;
+    co_tag_payload[B2_POISON] = eng_poison_q;
+
+    // Beat 1 goes out in the cycle after beat 0, ahead of any broadcast.
+    for (l = 0; l < LW; l = l + 1) begin
+      co_r1_show[l] = (eng_link_q == l[1:0]) &&
+          ((eng_q == E_DAT1) || (((eng_q == E_CMD) || (eng_q == E_DAT0)) && !bc_pend_q[l]));
+      co_r2_show[l] = (eng_link_q == l[1:0]) && (eng_q == E_TAG) && !cr_out_valid_q[l];
+    end
+  end
+
+  wire eng_r1_sent = co_r1_show[eng_link_q] && mux_frq_r1_ready[eng_link_q];
+  wire eng_r2_sent = co_r2_show[eng_link_q] && mux_frq_r2_ready[eng_link_q];
+
   generate
     for (gl = 0; gl < LW; gl = gl + 1) begin : g_r1_tx
-      assign frq_r1_valid[gl] = bc_pend_q[gl];
-      assign frq_r1_type[gl*3+:3] = R1_BCAST;
-      assign frq_r1_data[gl*BL2_BEAT_W+:BL2_BEAT_W] = bc_data_q;
+      assign frq_r1_valid[gl] = co_r1_show[gl] || bc_pend_q[gl];
+      assign frq_r1_type[gl*3+:3] = co_r1_show[gl] ? co_r1_type : R1_BCAST;
+      assign frq_r1_data[gl*BL2_BEAT_W+:BL2_BEAT_W] = co_r1_show[gl] ? co_r1_data : bc_data_q;
     end
   endgenerate
 
@@ -328,6 +461,8 @@ module bl2_freq #(
   reg [LW-1:0] rx_tag;
   reg [LW-1:0] rx_match;  // tag, sequence and line bits name an outstanding request
   reg [LW-1:0] rx_stray;
+  reg [LW-1:0] rx_co;  // home's answer to one of this slice's cast-outs
+  reg [CO_W-1:0] rx_co_trk[0:LW-1];
   reg [TRK_W-1:0] rx_trk[0:LW-1];
   reg [3:0] rx_code[0:LW-1];
   reg [RF_W:0] rx_flags[0:LW-1];
@@ -366,9 +501,15 @@ module bl2_freq #(
       rx_pr[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_PRESP) && rx_match[l] &&
           (state_q[rx_trk[l]] == Q_PRESP);
       rx_fr[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_FRESP) && rx_match[l] &&
-          fr_wait_q[rx_trk[l]][l];
+          fr_wait_q[rx_trk[l]][l] && (rx_code[l] == {2'b00, FR_DONE});
+      rx_co_trk[l] = rx_field[CO_W-1:0];
+      rx_co[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_FRESP) && (rx_code[l] != {2'b00, FR_DONE}) &&
+          (rx_code[l][3:2] == 2'b00) && (rx_field < CO_TRK[TRK_W-1:0]) && (rx_die == die_id) &&
+          (rx_slice == SLICE_NUM) && (co_st_q[rx_co_trk[l]] == C_WAIT) &&
+          (co_link_q[rx_co_trk[l]] == l[1:0]) && (co_seq_q[rx_co_trk[l]] == rx_seq) &&
+          (co_line_q[rx_co_trk[l]][FB_LOW_ADR_W-1:0] == rx_adr);
       rx_tag[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_DTAG);
-      rx_stray[l] = mux_frq_r2_dlv_valid[l] && !rx_pr[l] && !rx_fr[l] && !rx_tag[l] &&
+      rx_stray[l] = mux_frq_r2_dlv_valid[l] && !rx_pr[l] && !rx_fr[l] && !rx_tag[l] && !rx_co[l] &&
           (rx_type != R2_QUERY);
     end
   end
@@ -674,7 +815,6 @@ module bl2_freq #(
 
   // COMBINED RESPONSE SEND
   // Each link sends the combined responses owed to its die, lowest tracker first.
-  reg [LW-1:0] cr_out_valid_q;
   reg [R2_PAY_W-1:0] cr_out_q[0:LW-1];
   reg [TRK_W-1:0] cr_pick[0:LW-1];
   reg [LW-1:0] cr_any;
@@ -691,7 +831,8 @@ module bl2_freq #(
           cr_any[l] = 1'b1;
         end
       end
-      cr_load[l] = cr_any[l] && (!cr_out_valid_q[l] || mux_frq_r2_ready[l]);
+      cr_load[l] = cr_any[l] && (!cr_out_valid_q[l] ||
+          (mux_frq_r2_ready[l] && !((eng_q == E_TAG) && (eng_link_q == l[1:0]))));
       cr_payload[l] = {R2_PAY_W{1'b0}};
       cr_payload[l][B2_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, tag_of_index(cr_pick[l])};
       cr_payload[l][B2_SEQ_LSB+:FB_SEQ_W] = seq_q[cr_pick[l]];
@@ -713,14 +854,14 @@ module bl2_freq #(
         end else if (cr_load[gl]) begin
           cr_out_valid_q[gl] <= 1'b1;
           cr_out_q[gl] <= cr_payload[gl];
-        end else if (mux_frq_r2_ready[gl]) begin
+        end else if (mux_frq_r2_ready[gl] && !co_r2_show[gl]) begin
           cr_out_valid_q[gl] <= 1'b0;
         end
       end
 
-      assign frq_r2_valid[gl] = cr_out_valid_q[gl];
-      assign frq_r2_type[gl*3+:3] = R2_CRESP;
-      assign frq_r2_data[gl*R2_PAY_W+:R2_PAY_W] = cr_out_q[gl];
+      assign frq_r2_valid[gl] = cr_out_valid_q[gl] || co_r2_show[gl];
+      assign frq_r2_type[gl*3+:3] = co_r2_show[gl] ? R2_DTAG : R2_CRESP;
+      assign frq_r2_data[gl*R2_PAY_W+:R2_PAY_W] = co_r2_show[gl] ? co_tag_payload : cr_out_q[gl];
     end
   endgenerate
 
@@ -729,9 +870,13 @@ module bl2_freq #(
 
   always @* begin
     credit_take = bc_fire ? live : {LW{1'b0}};
+    for (l = 0; l < LW; l = l + 1) begin
+      if (co_start && (co_link_q[co_pick] == l[1:0])) credit_take[l] = 1'b1;
+    end
     give = {LW{1'b0}};
     for (l = 0; l < LW; l = l + 1) begin
       if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l]) give[l] = owed_q[rx_trk[l]][l];
+      if (rx_co[l]) give[l] = 1'b1;
     end
     credit_give = give;
   end
@@ -880,6 +1025,123 @@ module bl2_freq #(
         for (l = 0; l < LW; l = l + 1) begin
           if (lnk_up[l] && !up_q[l]) owed_q[t][l] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // CAST-OUT ENTRIES AND ENGINE
+  // A send cut short by its link going down, or an answer lost with it, is sent again after
+  // link init, which also restores the credit.
+  reg co_done_any;
+  reg [CO_W-1:0] co_done_pick;
+
+  always @* begin
+    co_done_any = 1'b0;
+    co_done_pick = {CO_W{1'b0}};
+    for (t = CO_TRK - 1; t >= 0; t = t - 1) begin
+      if (co_done_q[t]) begin
+        co_done_any = 1'b1;
+        co_done_pick = t[CO_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < CO_TRK; t = t + 1) begin
+        co_st_q[t] <= C_IDLE;
+        co_line_q[t] <= {BL2_LINE_W{1'b0}};
+        co_seq_q[t] <= {FB_SEQ_W{1'b0}};
+        co_link_q[t] <= 2'd0;
+        co_backoff_q[t] <= {LIM_W{1'b0}};
+      end
+      co_done_q <= {CO_TRK{1'b0}};
+      freq_fco_done_valid <= 1'b0;
+      freq_fco_done_trk <= {CO_W{1'b0}};
+      eng_q <= E_IDLE;
+      eng_trk_q <= {CO_W{1'b0}};
+      eng_link_q <= 2'd0;
+      eng_rd_beat_q <= 1'b0;
+      eng_rd_done_q <= 1'b0;
+      eng_rd_pend_q <= 1'b0;
+      eng_rd_pend_beat_q <= 1'b0;
+      eng_beat0_q <= {BL2_BEAT_W{1'b0}};
+      eng_beat1_q <= {BL2_BEAT_W{1'b0}};
+      eng_poison_q <= 1'b0;
+    end else begin
+      // hand-off from the cast-out tracker
+      if (home_fco_valid) begin
+        co_st_q[home_fco_trk] <= C_SEND;
+        co_line_q[home_fco_trk] <= home_fco_line;
+        co_link_q[home_fco_trk] <= fco_link;
+      end
+
+      // backoff after a reject, and resend after link init
+      for (t = 0; t < CO_TRK; t = t + 1) begin
+        if (co_st_q[t] == C_BACKOFF) begin
+          if (co_backoff_q[t] == {LIM_W{1'b0}}) co_st_q[t] <= C_SEND;
+          else co_backoff_q[t] <= co_backoff_q[t] - 1'b1;
+        end
+        for (l = 0; l < LW; l = l + 1) begin
+          if (lnk_up[l] && !up_q[l] && (co_st_q[t] == C_WAIT) && (co_link_q[t] == l[1:0]))
+            co_st_q[t] <= C_SEND;
+        end
+      end
+
+      // answers from the home
+      for (l = 0; l < LW; l = l + 1) begin
+        if (rx_co[l]) begin
+          if (rx_code[l][1:0] == FR_CO_REJECT) begin
+            co_st_q[rx_co_trk[l]] <= C_BACKOFF;
+            co_backoff_q[rx_co_trk[l]] <= ras_backoff;
+          end else begin
+            co_st_q[rx_co_trk[l]] <= C_IDLE;
+            co_done_q[rx_co_trk[l]] <= 1'b1;
+          end
+        end
+      end
+
+      // tracker told, one per cycle
+      freq_fco_done_valid <= co_done_any;
+      freq_fco_done_trk <= co_done_pick;
+      if (co_done_any) co_done_q[co_done_pick] <= 1'b0;
+
+      // send engine
+      if (eng_rd_pend_q) begin
+        if (eng_rd_pend_beat_q) eng_beat1_q <= home_fco_rdata[BL2_BEAT_W-1:0];
+        else eng_beat0_q <= home_fco_rdata[BL2_BEAT_W-1:0];
+        eng_poison_q <= eng_poison_q || home_fco_rdata[BL2_BEAT_W];
+      end
+      eng_rd_pend_q <= freq_fco_rd_valid && home_fco_rd_ready;
+      eng_rd_pend_beat_q <= eng_rd_beat_q;
+
+      if (co_start) begin
+        eng_q <= E_READ;
+        eng_trk_q <= co_pick;
+        eng_link_q <= co_link_q[co_pick];
+        eng_rd_beat_q <= 1'b0;
+        eng_rd_done_q <= 1'b0;
+        eng_poison_q <= 1'b0;
+        co_st_q[co_pick] <= C_WAIT;
+        co_seq_q[co_pick] <= co_seq_q[co_pick] + 1'b1;
+      end else if ((eng_q != E_IDLE) && !eng_link_live) begin
+        eng_q <= E_IDLE;
+        co_st_q[eng_trk_q] <= C_SEND;
+      end else begin
+        case (eng_q)
+          E_READ: begin
+            if (freq_fco_rd_valid && home_fco_rd_ready) begin
+              if (eng_rd_beat_q) eng_rd_done_q <= 1'b1;
+              eng_rd_beat_q <= 1'b1;
+            end
+            if (eng_rd_pend_q && eng_rd_pend_beat_q) eng_q <= E_CMD;
+          end
+          E_CMD: if (eng_r1_sent) eng_q <= E_TAG;
+          E_TAG: if (eng_r2_sent) eng_q <= E_DAT0;
+          E_DAT0: if (eng_r1_sent) eng_q <= E_DAT1;
+          E_DAT1: if (eng_r1_sent) eng_q <= E_IDLE;
+          default: eng_q <= E_IDLE;
+        endcase
       end
     end
   end

@@ -52,6 +52,11 @@ module bl2_home_slice #(
     home_fco_line,
     freq_fco_done_valid,
     freq_fco_done_trk,
+    freq_fco_rd_valid,
+    freq_fco_rd_trk,
+    freq_fco_rd_beat,
+    home_fco_rd_ready,
+    home_fco_rdata,
     home_mrd_valid,
     home_mrd_ready,
     home_mrd_id,
@@ -155,6 +160,11 @@ module bl2_home_slice #(
   output wire [LINE_W-1:0] home_fco_line;
   input wire freq_fco_done_valid;
   input wire [CO_W-1:0] freq_fco_done_trk;
+  input wire freq_fco_rd_valid;
+  input wire [CO_W-1:0] freq_fco_rd_trk;
+  input wire freq_fco_rd_beat;
+  output wire home_fco_rd_ready;  // data follows one cycle after the read is taken
+  output wire [BEAT_W:0] home_fco_rdata;  // {poison, beat}
   output wire home_mrd_valid;
   input wire home_mrd_ready;
   output wire [LID_W-1:0] home_mrd_id;
@@ -371,13 +381,19 @@ module bl2_home_slice #(
   wire [BEAT_W:0] co_rdata;
   reg [LINE_W-1:0] co_line_mux;
 
+  // The requester reads a remote cast-out in cycles the memory drain leaves free.
+  wire fco_rd = freq_fco_rd_valid && !co_rd;
+
+  assign home_fco_rd_ready = !co_rd;
+  assign home_fco_rdata = co_rdata;
+
   bl2_ram_1r1w #(
       .DEPTH(CO_TRK * 2),
       .WIDTH(BEAT_W + 1)
   ) u_co_buf (
       .clk(clk),
-      .re(co_rd),
-      .raddr({co_rd_trk, co_rd_beat}),
+      .re(co_rd || fco_rd),
+      .raddr(co_rd ? {co_rd_trk, co_rd_beat} : {freq_fco_rd_trk, freq_fco_rd_beat}),
       .rdata(co_rdata),
       .we(pipe_co_valid),
       .waddr({fill_trk, pipe_co_beat}),

@@ -491,9 +491,6 @@ module bl2_slice #(
   wire [3:0] ras_mnt_type = PT_DELETE;
   wire [BL2_LINE_W-1:0] ras_mnt_line = {BL2_LINE_W{1'b0}};
   wire [WAY_W-1:0] ras_mnt_way = {WAY_W{1'b0}};
-  wire freq_fco_ready = 1'b0;
-  wire freq_fco_done_valid = 1'b0;
-  wire [CO_W-1:0] freq_fco_done_trk = {CO_W{1'b0}};
 
   wire [CORES-1:0] pipe_res_vec;
 
@@ -501,10 +498,20 @@ module bl2_slice #(
   // Outputs toward the units that are not built yet
   wire pipe_cin_ready;
   wire pipe_mnt_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // REMOTE CAST-OUT HAND-OFF
   wire home_fco_valid;
   wire [CO_W-1:0] home_fco_trk;
   wire [BL2_LINE_W-1:0] home_fco_line;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire freq_fco_ready;
+  wire freq_fco_done_valid;
+  wire [CO_W-1:0] freq_fco_done_trk;
+  wire freq_fco_rd_valid;
+  wire [CO_W-1:0] freq_fco_rd_trk;
+  wire freq_fco_rd_beat;
+  wire home_fco_rd_ready;
+  wire [BL2_BEAT_W:0] home_fco_rdata;
 
   // PIPELINE
   bl2_pipe #(
@@ -880,6 +887,11 @@ module bl2_slice #(
       .home_fco_line(home_fco_line),
       .freq_fco_done_valid(freq_fco_done_valid),
       .freq_fco_done_trk(freq_fco_done_trk),
+      .freq_fco_rd_valid(freq_fco_rd_valid),
+      .freq_fco_rd_trk(freq_fco_rd_trk),
+      .freq_fco_rd_beat(freq_fco_rd_beat),
+      .home_fco_rd_ready(home_fco_rd_ready),
+      .home_fco_rdata(home_fco_rdata),
       .home_mrd_valid(home_mrd_valid),
       .home_mrd_ready(home_mrd_ready),
       .home_mrd_id(home_mrd_id),
@@ -1050,6 +1062,7 @@ module bl2_slice #(
           .LINKS(LINKS),
           .LFC_TRK(LFC_TRK),
           .IO_TRK(IO_TRK),
+          .CO_TRK(CO_TRK),
           .SLICE_ID(SLICE_ID)
       ) u_freq (
           .clk(clk),
@@ -1065,6 +1078,17 @@ module bl2_slice #(
           .freq_fab_on(freq_fab_on),
           .freq_busy(freq_busy),
           .freq_released(freq_released),
+          .home_fco_valid(home_fco_valid),
+          .freq_fco_ready(freq_fco_ready),
+          .home_fco_trk(home_fco_trk),
+          .home_fco_line(home_fco_line),
+          .freq_fco_done_valid(freq_fco_done_valid),
+          .freq_fco_done_trk(freq_fco_done_trk),
+          .freq_fco_rd_valid(freq_fco_rd_valid),
+          .freq_fco_rd_trk(freq_fco_rd_trk),
+          .freq_fco_rd_beat(freq_fco_rd_beat),
+          .home_fco_rd_ready(home_fco_rd_ready),
+          .home_fco_rdata(home_fco_rdata),
           .lfc_fab_valid(lfc_fab_valid),
           .lfc_fab_trk(lfc_fab_trk),
           .lfc_fab_cmd(lfc_fab_cmd),
@@ -1287,6 +1311,12 @@ module bl2_slice #(
       assign freq_fab_on = 1'b0;
       assign freq_busy = {LFC_TRK{1'b0}};
       assign freq_released = {LFC_TRK{1'b0}};
+      assign freq_fco_ready = 1'b0;
+      assign freq_fco_done_valid = 1'b0;
+      assign freq_fco_done_trk = {CO_W{1'b0}};
+      assign freq_fco_rd_valid = 1'b0;
+      assign freq_fco_rd_trk = {CO_W{1'b0}};
+      assign freq_fco_rd_beat = 1'b0;
       assign freq_go_valid = 1'b0;
       assign freq_go_trk = {BL2_TRK_ID_W{1'b0}};
       assign freq_go_fill = FK_ALONE;
