@@ -534,11 +534,73 @@ module tb_fabric;
   // SEQUENCE
   int unsigned seed = 1;
   int rounds = 12;
+  bit castout_only;
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("rounds=%d", rounds));
+    castout_only = $test$plusargs("castout");
   end
+
+  // REMOTE CAST-OUT
+  // A line homed on the other die is stored on the sender and then pushed out of its set by
+  // twenty local misses, so it leaves as a changed victim. With an empty home set the home
+  // installs it and then reads it with no broadcast. With a home set filled by sixteen local
+  // lines it goes to memory, and the home's read misses and takes memory data. Either way both
+  // dies then read the stored bytes.
+  function automatic line_t line_in_set(int home, int slice, int set, int index);
+    line_t line;
+    line = line_at(home, slice, index);
+    line[5:2] = 4'(set);
+    return line;
+  endfunction
+
+  task automatic castout_case(int sender, int round);
+    int home;
+    int slice;
+    int set;
+    line_t line;
+    int unsigned bcast_before;
+    home = 1 - sender;
+    slice = (2 * sender + round) % SLICES;
+    set = 4 + 2 * sender + round;
+    line = line_in_set(home, slice, set, 200);
+    mem_poke(line);
+    fetch(sender, 0, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+    store(sender, 0, line, 1'(round), 32'h0FF0_F00F, {8{32'hCA57_0000 | 32'(4 * sender + round)}});
+
+    // home set full for the memory fallback
+    if (round == 1) begin
+      for (int i = 0; i < WAYS; i++) begin
+        line_t other;
+        other = line_in_set(home, slice, set, 300 + i);
+        mem_poke(other);
+        fetch(home, i % CORES, CMD_FETCH_RO, other, ST_GRANT_RO, 1'b1);
+      end
+    end
+
+    for (int i = 0; i < WAYS + 4; i++) begin
+      line_t other;
+      other = line_in_set(sender, slice, set, 400 + i);
+      mem_poke(other);
+      fetch(sender, 1, CMD_FETCH_RO, other, ST_GRANT_RO, 1'b1);
+    end
+    repeat (2000) @(posedge clk);
+
+    bcast_before = n_bcast[home];
+    fetch(home, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    checks++;
+    if ((round == 0) && (n_bcast[home] != bcast_before)) begin
+      failures++;
+      $display("FAIL die %0d broadcast for line 0x%0h, which its cast-out install should have made resident",
+               home, line);
+    end
+    if ((round == 1) && (n_bcast[home] == bcast_before)) begin
+      failures++;
+      $display("FAIL die %0d read line 0x%0h with no broadcast, although its set was full", home, line);
+    end
+    fetch(sender, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+  endtask
   // The intervention cases add these broadcasts and data tags to those of the plain fetches.
   localparam int bcast_more[DIES] = '{5, 6};
   localparam int dtag_more[DIES] = '{6, 4};
@@ -574,6 +636,16 @@ module tb_fabric;
       failures++;
     end
     repeat (50) @(posedge clk);
+
+    if (castout_only) begin
+      for (int sender = 0; sender < DIES; sender++) begin
+        castout_case(sender, 0);
+        castout_case(sender, 1);
+      end
+      if (failures == 0 && checks > 0) $display("tb_fabric: PASS (%0d requests checked)", checks);
+      else $display("tb_fabric: FAIL (%0d of %0d requests)", failures, checks);
+      $finish;
+    end
 
     // plain fetches, every command, both homes, from both dies and on every slice
     for (int req = 0; req < DIES; req++) begin
