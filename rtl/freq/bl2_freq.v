@@ -15,6 +15,7 @@ module bl2_freq #(
     ras_snp_credits,
     ras_reject_limit,
     ras_backoff,
+    ras_to_fresp,
     lnk_up,
     freq_fab_on,
     freq_busy,
@@ -111,6 +112,7 @@ module bl2_freq #(
   input wire [CRD_W-1:0] ras_snp_credits;
   input wire [LIM_W-1:0] ras_reject_limit;
   input wire [LIM_W-1:0] ras_backoff;
+  input wire [BL2_TO_W-1:0] ras_to_fresp;
   input wire [LW-1:0] lnk_up;
   output wire freq_fab_on;
   output wire [LFC_TRK-1:0] freq_busy;
@@ -259,6 +261,8 @@ module bl2_freq #(
   reg fab_data_q[0:NTRK-1];  // the line comes over the fabric
   reg upgrade_q[0:NTRK-1];
   reg data_got_q[0:NTRK-1];  // both beats already in the LFC buffer
+  reg [2:0] fr_quarter_q[0:NTRK-1];  // quarters of TO_FRESP spent waiting for final responses
+  reg [1:0] fr_resend_q[0:NTRK-1];
 
   // HOME OF A LINE
   function [1:0] home_of;
@@ -865,6 +869,45 @@ module bl2_freq #(
     end
   endgenerate
 
+  // FINAL RESPONSE TIME-OUT
+  // One prescaler ticks every quarter of TO_FRESP, so a wait expires after three to four
+  // quarters. An expired wait resends the combined response to the dies still owing a final
+  // response, at most twice, and then completes without them. Their credits stay owed.
+  reg [BL2_TO_W-3:0] fr_tick_q;
+  wire fr_tick = (fr_tick_q >= ras_to_fresp[BL2_TO_W-1:2]);
+  reg [NTRK-1:0] fr_waiting;
+  reg [TRK_W-1:0] to_pick;
+  reg to_any;
+  reg [1:0] to_link;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fr_tick_q <= {(BL2_TO_W - 2) {1'b0}};
+    else if (fr_tick) fr_tick_q <= {(BL2_TO_W - 2) {1'b0}};
+    else fr_tick_q <= fr_tick_q + 1'b1;
+  end
+
+  always @* begin
+    to_pick = {TRK_W{1'b0}};
+    to_any = 1'b0;
+    for (t = NTRK - 1; t >= 0; t = t - 1) begin
+      fr_waiting[t] = ((state_q[t] == Q_OWNED) || (state_q[t] == Q_REJECT)) &&
+          (fr_wait_q[t] != {LW{1'b0}}) && (cr_send_q[t] == {LW{1'b0}});
+      if (fr_waiting[t] && (fr_quarter_q[t] == 3'd4)) begin
+        to_pick = t[TRK_W-1:0];
+        to_any = 1'b1;
+      end
+    end
+    to_link = 2'd0;
+    for (l = LW - 1; l >= 0; l = l - 1) begin
+      if (fr_wait_q[to_pick][l]) to_link = l[1:0];
+    end
+  end
+
+  // An expiry waits for a cycle with no other requester event, so that its log entry is kept.
+  wire ev_other;
+  wire to_fire = to_any && !ev_other;
+  wire to_give_up = to_fire && (fr_resend_q[to_pick] == 2'd2);
+
   // TRACKER UPDATE
   reg [LW-1:0] give;
 
@@ -910,6 +953,8 @@ module bl2_freq #(
         fill_q[t] <= FK_ALONE;
         fab_data_q[t] <= 1'b0;
         data_got_q[t] <= 1'b0;
+        fr_quarter_q[t] <= 3'd0;
+        fr_resend_q[t] <= 2'd0;
         upgrade_q[t] <= 1'b0;
         rej_kind_q[t] <= FJ_RETRY;
         rej_count_q[t] <= {LIM_W{1'b0}};
@@ -938,6 +983,17 @@ module bl2_freq #(
         abort_q[bcast_pick] <= 1'b0;
         ro_xi_q[bcast_pick] <= {LW{1'b0}};
         data_got_q[bcast_pick] <= 1'b0;
+        fr_resend_q[bcast_pick] <= 2'd0;
+      end
+
+      // final response time-out
+      for (t = 0; t < NTRK; t = t + 1) begin
+        if (!fr_waiting[t]) fr_quarter_q[t] <= 3'd0;
+        else if (fr_tick && (fr_quarter_q[t] != 3'd4)) fr_quarter_q[t] <= fr_quarter_q[t] + 3'd1;
+      end
+      if (to_fire) begin
+        fr_quarter_q[to_pick] <= 3'd0;
+        if (!to_give_up) fr_resend_q[to_pick] <= fr_resend_q[to_pick] + 2'd1;
       end
 
       // conflict rule 3 at this die's snooper
@@ -986,6 +1042,10 @@ module bl2_freq #(
           fill_wait_q[cb] <= 1'b1;
         end
       end
+
+      // expired wait: resend, or give up on the missing final responses
+      if (to_fire && to_give_up) fr_wait_q[to_pick] <= {LW{1'b0}};
+      else if (to_fire) cr_send_q[to_pick] <= fr_wait_q[to_pick] & live;
 
       // data written into the LFC buffer
       if ((dat_busy || pz_fire) && dat_beat) begin
@@ -1179,6 +1239,7 @@ module bl2_freq #(
       (rej_count_q[cb] >= ras_reject_limit);
   wire ev_poison = (dat_busy || pz_fire) && dat_poison && !dat_beat;
   wire ev_stray = (stray_seen != {LW{1'b0}});
+  assign ev_other = ev_bad || ev_limit || ev_poison || ev_stray;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1187,7 +1248,7 @@ module bl2_freq #(
       freq_evt_addr <= {BL2_PA_W{1'b0}};
       freq_evt_syndrome <= 16'd0;
     end else begin
-      freq_evt_valid <= ev_bad || ev_limit || ev_poison || ev_stray;
+      freq_evt_valid <= ev_other || to_give_up;
       if (ev_bad || ev_limit) begin
         freq_evt_code <= ev_bad ? FQ_EVT_INCONSISTENT : FQ_EVT_REJECT_LIMIT;
         freq_evt_addr <= {line_q[cb], {BL2_LINE_OFF_W{1'b0}}};
@@ -1200,6 +1261,10 @@ module bl2_freq #(
         freq_evt_code <= FQ_EVT_STRAY;
         freq_evt_addr <= {BL2_PA_W{1'b0}};
         freq_evt_syndrome <= mux_r2_dlv_data[stray_link*R2_PAY_W+:16];
+      end else if (to_give_up) begin
+        freq_evt_code <= FQ_EVT_FRESP_TIMEOUT;
+        freq_evt_addr <= {line_q[to_pick], {BL2_LINE_OFF_W{1'b0}}};
+        freq_evt_syndrome <= {12'd0, die_of_link(to_link), to_link};
       end
     end
   end

@@ -531,6 +531,23 @@ module tb_fabric;
     return line;
   endfunction
 
+  // FINAL RESPONSE DROPPER
+  // Final responses on die 0's link to die 1 are hidden from slice 0's requester while
+  // drop_fresp counts down. The link has delivered them, so they are lost for good.
+  int drop_fresp;
+  int dropped_fresp;
+
+  always @(negedge clk) begin
+    if ((drop_fresp > 0) && g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_freq.mux_frq_r2_dlv_valid[0] &&
+        (g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_freq.mux_r2_dlv_type[2:0] == 3'd3)) begin
+      force g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_freq.mux_frq_r2_dlv_valid = '0;
+      drop_fresp--;
+      dropped_fresp++;
+      @(negedge clk);
+      release g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_freq.mux_frq_r2_dlv_valid;
+    end
+  end
+
   // SEQUENCE
   int unsigned seed = 1;
   int rounds = 12;
@@ -809,6 +826,30 @@ module tb_fabric;
         end
       end
     end
+
+    // MISSING FINAL RESPONSES
+    // With TO_FRESP cut to 600 cycles on die 0, the bench hides die 1's final responses from the
+    // requester of die 0's slice 0: the first one, and then the first one and both resends. The
+    // request must complete all the same, which shows when die 1 then takes the line exclusive,
+    // because die 0 rejects it for as long as the request waits.
+    repeat (200) @(posedge clk);
+    apb_write(0, BL2_REG_TO_FRESP, 32'd600);
+    for (int hidden = 1; hidden <= 3; hidden += 2) begin
+      line_t line;
+      line = line_at(1, 0, 90 + hidden);
+      mem_poke(line);
+      drop_fresp = hidden;
+      fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+      wait (drop_fresp == 0);
+      fetch(1, 0, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+      checks++;
+      if (dropped_fresp != hidden) begin
+        failures++;
+        $display("FAIL %0d final responses hidden from die 0, expected %0d", dropped_fresp, hidden);
+      end
+      dropped_fresp = 0;
+    end
+    apb_write(0, BL2_REG_TO_FRESP, BL2_TO_FRESP_RESET);
 
     // UNREACHABLE HOME
     // With the map changed so that some lines are homed on die 2, which has no link, a miss on
