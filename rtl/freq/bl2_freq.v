@@ -112,7 +112,9 @@ module bl2_freq #(
   input wire [CRD_W-1:0] ras_snp_credits;
   input wire [LIM_W-1:0] ras_reject_limit;
   input wire [LIM_W-1:0] ras_backoff;
-  input wire [BL2_TO_W-1:0] ras_to_fresp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BL2_TO_W-1:0] ras_to_fresp;  // counted in quarters, so bits [1:0] are not used
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [LW-1:0] lnk_up;
   output wire freq_fab_on;
   output wire [LFC_TRK-1:0] freq_busy;
@@ -301,8 +303,9 @@ module bl2_freq #(
   wire co_start;
   reg [LW-1:0] co_r1_show;
   reg [LW-1:0] cr_out_valid_q;
+  // A broadcast waits while a cast-out flit is offered, because an offer is held until taken.
   wire bc_fire = bc_free && (want_bcast != {NTRK{1'b0}}) && (credit_ok == {LW{1'b1}}) &&
-      freq_fab_on && !co_start;
+      freq_fab_on && !co_start && (co_r1_show == {LW{1'b0}});
 
   always @* begin
     for (t = 0; t < NTRK; t = t + 1) want_bcast[t] = (state_q[t] == Q_BCAST);
@@ -366,6 +369,15 @@ module bl2_freq #(
   reg [1:0] co_link_q[0:CO_TRK-1];
   reg [LIM_W-1:0] co_backoff_q[0:CO_TRK-1];
   reg [CO_TRK-1:0] co_done_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  reg [CO_TRK-1:0] co_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    for (t = 0; t < CO_TRK; t = t + 1) co_busy[t] = (co_st_q[t] != C_IDLE) || co_done_q[t];
+  end
 
   reg [2:0] eng_q;
   reg [CO_W-1:0] eng_trk_q;
@@ -835,7 +847,10 @@ module bl2_freq #(
           cr_any[l] = 1'b1;
         end
       end
-      cr_load[l] = cr_any[l] && (!cr_out_valid_q[l] ||
+      // A data tag on offer keeps the link until taken, and goes next after the response in the
+      // register.
+      if (co_r2_show[l]) cr_load[l] = cr_any[l] && mux_frq_r2_ready[l];
+      else cr_load[l] = cr_any[l] && (!cr_out_valid_q[l] ||
           (mux_frq_r2_ready[l] && !((eng_q == E_TAG) && (eng_link_q == l[1:0]))));
       cr_payload[l] = {R2_PAY_W{1'b0}};
       cr_payload[l][B2_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, tag_of_index(cr_pick[l])};

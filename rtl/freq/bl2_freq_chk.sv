@@ -3,7 +3,8 @@ module bl2_freq_chk #(
     parameter integer LW = 3,
     parameter integer LFC_TRK = 48,
     parameter integer CRD_W = 6,
-    parameter integer TRK_W = 6
+    parameter integer TRK_W = 6,
+    parameter integer CO_TRK = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,7 +29,10 @@ module bl2_freq_chk #(
     input wire [LW-1:0] live,
     input wire [LW*CRD_W-1:0] credit_flat,
     input wire [LW-1:0] link_init,
-    input wire [CRD_W-1:0] ras_snp_credits
+    input wire [CRD_W-1:0] ras_snp_credits,
+    input wire home_fco_valid,
+    input wire [$clog2(CO_TRK)-1:0] home_fco_trk,
+    input wire [CO_TRK-1:0] co_busy
 );
 
   // DEFINED HANDSHAKES
@@ -78,13 +82,19 @@ module bl2_freq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) freq_dat_valid |-> freq_dat_ready)
   else $error("bl2_freq: fabric data written while the return bus is taken");
 
+  // A cast-out tracker is handed over only while the requester holds nothing for it
+  a_castout_handover :
+  assert property (@(posedge clk) disable iff (!rst_n) home_fco_valid |-> !co_busy[home_fco_trk])
+  else $error("bl2_freq: cast-out tracker %0d handed over twice", home_fco_trk);
+
 endmodule
 
 bind bl2_freq bl2_freq_chk #(
     .LW(LW),
     .LFC_TRK(LFC_TRK),
     .CRD_W(CRD_W),
-    .TRK_W(TRK_W)
+    .TRK_W(TRK_W),
+    .CO_TRK(CO_TRK)
 ) u_bl2_freq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -109,5 +119,8 @@ bind bl2_freq bl2_freq_chk #(
     .live(live),
     .credit_flat(credit_flat),
     .link_init(link_init),
-    .ras_snp_credits(ras_snp_credits)
+    .ras_snp_credits(ras_snp_credits),
+    .home_fco_valid(home_fco_valid),
+    .home_fco_trk(home_fco_trk),
+    .co_busy(co_busy)
 );
