@@ -501,17 +501,20 @@ module bl2_slice #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // REMOTE CAST-OUT HAND-OFF
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A build with no fabric leaves the home's side of the hand-off unread
   wire home_fco_valid;
   wire [CO_W-1:0] home_fco_trk;
   wire [BL2_LINE_W-1:0] home_fco_line;
+  wire home_fco_rd_ready;
+  wire [BL2_BEAT_W:0] home_fco_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire freq_fco_ready;
   wire freq_fco_done_valid;
   wire [CO_W-1:0] freq_fco_done_trk;
   wire freq_fco_rd_valid;
   wire [CO_W-1:0] freq_fco_rd_trk;
   wire freq_fco_rd_beat;
-  wire home_fco_rd_ready;
-  wire [BL2_BEAT_W:0] home_fco_rdata;
 
   // PIPELINE
   bl2_pipe #(
