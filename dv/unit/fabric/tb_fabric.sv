@@ -838,6 +838,7 @@ module tb_fabric;
       line_t line;
       line = line_at(1, 0, 90 + hidden);
       mem_poke(line);
+      apb_write(0, BL2_REG_LOG_STATUS, 32'h1 << BL2_LOG_VALID_BIT);
       drop_fresp = hidden;
       fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
       wait (drop_fresp == 0);
@@ -846,6 +847,20 @@ module tb_fabric;
       if (dropped_fresp != hidden) begin
         failures++;
         $display("FAIL %0d final responses hidden from die 0, expected %0d", dropped_fresp, hidden);
+      end
+
+      // only the request that gave up is logged
+      apb_read(0, BL2_REG_LOG_STATUS, status_word);
+      checks++;
+      if (status_word[BL2_LOG_VALID_BIT] != (hidden == 3)) begin
+        failures++;
+        $display("FAIL die 0 error log valid %0b after %0d hidden final responses", status_word[BL2_LOG_VALID_BIT],
+                 hidden);
+      end else if ((hidden == 3) && ((status_word[BL2_LOG_UNIT_LSB+:4] != BL2_UNIT_FREQ) ||
+                                     (status_word[BL2_LOG_CODE_LSB+:8] != 8'd3))) begin
+        failures++;
+        $display("FAIL die 0 logged unit %0d code %0d, expected a final response time-out (unit 6, code 3)",
+                 status_word[BL2_LOG_UNIT_LSB+:4], status_word[BL2_LOG_CODE_LSB+:8]);
       end
       dropped_fresp = 0;
     end
