@@ -3,6 +3,7 @@ module bl2_freq #(
     parameter integer LINKS = 3,
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
+    parameter integer CO_TRK = 16,
     parameter integer SLICE_ID = 0
 ) (
     clk,
@@ -14,10 +15,22 @@ module bl2_freq #(
     ras_snp_credits,
     ras_reject_limit,
     ras_backoff,
+    ras_to_fresp,
     lnk_up,
     freq_fab_on,
     freq_busy,
     freq_released,
+    home_fco_valid,
+    freq_fco_ready,
+    home_fco_trk,
+    home_fco_line,
+    freq_fco_done_valid,
+    freq_fco_done_trk,
+    freq_fco_rd_valid,
+    freq_fco_rd_trk,
+    freq_fco_rd_beat,
+    home_fco_rd_ready,
+    home_fco_rdata,
     lfc_fab_valid,
     lfc_fab_trk,
     lfc_fab_cmd,
@@ -80,6 +93,7 @@ module bl2_freq #(
   localparam integer LIM_W = BL2_LIMITS_FIELD_W;
   localparam integer DQ_DEPTH = 4;  // data tags delivered ahead of their data, per link
   localparam [1:0] SLICE_NUM = SLICE_ID[1:0];
+  localparam integer CO_W = $clog2(CO_TRK);
 
   // TRACKER STATES
   localparam [2:0] Q_IDLE = 3'd0;
@@ -98,10 +112,24 @@ module bl2_freq #(
   input wire [CRD_W-1:0] ras_snp_credits;
   input wire [LIM_W-1:0] ras_reject_limit;
   input wire [LIM_W-1:0] ras_backoff;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BL2_TO_W-1:0] ras_to_fresp;  // counted in quarters, so bits [1:0] are not used
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [LW-1:0] lnk_up;
   output wire freq_fab_on;
   output wire [LFC_TRK-1:0] freq_busy;
   output wire [LFC_TRK-1:0] freq_released;  // rejected, so the tracker protects nothing
+  input wire home_fco_valid;
+  output wire freq_fco_ready;
+  input wire [CO_W-1:0] home_fco_trk;
+  input wire [BL2_LINE_W-1:0] home_fco_line;
+  output reg freq_fco_done_valid;
+  output reg [CO_W-1:0] freq_fco_done_trk;
+  output wire freq_fco_rd_valid;
+  output wire [CO_W-1:0] freq_fco_rd_trk;
+  output wire freq_fco_rd_beat;
+  input wire home_fco_rd_ready;
+  input wire [BL2_BEAT_W:0] home_fco_rdata;
   input wire lfc_fab_valid;
   input wire [TRK_W-1:0] lfc_fab_trk;
   input wire [2:0] lfc_fab_cmd;
@@ -235,6 +263,8 @@ module bl2_freq #(
   reg fab_data_q[0:NTRK-1];  // the line comes over the fabric
   reg upgrade_q[0:NTRK-1];
   reg data_got_q[0:NTRK-1];  // both beats already in the LFC buffer
+  reg [2:0] fr_quarter_q[0:NTRK-1];  // quarters of TO_FRESP spent waiting for final responses
+  reg [1:0] fr_resend_q[0:NTRK-1];
 
   // HOME OF A LINE
   function [1:0] home_of;
@@ -270,8 +300,12 @@ module bl2_freq #(
   reg [LW-1:0] bc_pend_q;
   reg [BL2_BEAT_W-1:0] bc_data_q;
   wire bc_free = (bc_pend_q & ~mux_frq_r1_ready) == {LW{1'b0}};
+  wire co_start;
+  reg [LW-1:0] co_r1_show;
+  reg [LW-1:0] cr_out_valid_q;
+  // A broadcast waits while a cast-out flit is offered, because an offer is held until taken.
   wire bc_fire = bc_free && (want_bcast != {NTRK{1'b0}}) && (credit_ok == {LW{1'b1}}) &&
-      freq_fab_on;
+      freq_fab_on && !co_start && (co_r1_show == {LW{1'b0}});
 
   always @* begin
     for (t = 0; t < NTRK; t = t + 1) want_bcast[t] = (state_q[t] == Q_BCAST);
@@ -309,15 +343,130 @@ module bl2_freq #(
       bc_pend_q <= live;
       bc_data_q <= bc_payload;
     end else begin
-      bc_pend_q <= bc_pend_q & ~mux_frq_r1_ready;
+      bc_pend_q <= bc_pend_q & ~(mux_frq_r1_ready & ~co_r1_show);
     end
   end
 
+  // REMOTE CAST-OUT
+  // A changed victim homed on another die is sent to the home alone, one cast-out at a time:
+  // R1_CO, then its data tag (code 1) and the line. The entry waits for the home's answer and
+  // the cast-out tracker keeps rejecting snoops of the line until then.
+  localparam [1:0] C_IDLE = 2'd0;
+  localparam [1:0] C_SEND = 2'd1;  // waiting for the send engine and a credit at the home
+  localparam [1:0] C_WAIT = 2'd2;  // sent, answer outstanding
+  localparam [1:0] C_BACKOFF = 2'd3;  // home rejected, retry after LIMITS.BACKOFF
+
+  localparam [2:0] E_IDLE = 3'd0;
+  localparam [2:0] E_READ = 3'd1;  // both beats read from the cast-out buffer
+  localparam [2:0] E_CMD = 3'd2;
+  localparam [2:0] E_TAG = 3'd3;
+  localparam [2:0] E_DAT0 = 3'd4;
+  localparam [2:0] E_DAT1 = 3'd5;
+
+  reg [1:0] co_st_q[0:CO_TRK-1];
+  reg [BL2_LINE_W-1:0] co_line_q[0:CO_TRK-1];
+  reg [FB_SEQ_W-1:0] co_seq_q[0:CO_TRK-1];
+  reg [1:0] co_link_q[0:CO_TRK-1];
+  reg [LIM_W-1:0] co_backoff_q[0:CO_TRK-1];
+  reg [CO_TRK-1:0] co_done_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read only by the bound checker
+  reg [CO_TRK-1:0] co_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    for (t = 0; t < CO_TRK; t = t + 1) co_busy[t] = (co_st_q[t] != C_IDLE) || co_done_q[t];
+  end
+
+  reg [2:0] eng_q;
+  reg [CO_W-1:0] eng_trk_q;
+  reg [1:0] eng_link_q;
+  reg eng_rd_beat_q;
+  reg eng_rd_done_q;
+  reg eng_rd_pend_q;
+  reg eng_rd_pend_beat_q;
+  reg [BL2_BEAT_W-1:0] eng_beat0_q;
+  reg [BL2_BEAT_W-1:0] eng_beat1_q;
+  reg eng_poison_q;
+
+  // Entry choice, lowest first, among those whose home link is up and has a credit
+  reg [CO_W-1:0] co_pick;
+  reg co_pick_any;
+
+  always @* begin
+    co_pick = {CO_W{1'b0}};
+    co_pick_any = 1'b0;
+    for (t = CO_TRK - 1; t >= 0; t = t - 1) begin
+      if ((co_st_q[t] == C_SEND) && (co_link_q[t] < LW[1:0]) && live[co_link_q[t]] &&
+          credit_ok[co_link_q[t]]) begin
+        co_pick = t[CO_W-1:0];
+        co_pick_any = 1'b1;
+      end
+    end
+  end
+
+  assign co_start = (eng_q == E_IDLE) && co_pick_any;
+
+  wire [1:0] fco_home = home_of(home_fco_line);
+  wire [1:0] fco_link = fco_home - die_id - 2'd1;
+  wire eng_link_live = live[eng_link_q];
+
+  assign freq_fco_ready = 1'b1;
+  assign freq_fco_rd_valid = (eng_q == E_READ) && !eng_rd_done_q;
+  assign freq_fco_rd_trk = eng_trk_q;
+  assign freq_fco_rd_beat = eng_rd_beat_q;
+
+  // Region 1 and region 2 flits of the engine
+  reg [LW-1:0] co_r2_show;
+  reg [BL2_BEAT_W-1:0] co_r1_data;
+  reg [2:0] co_r1_type;
+  reg [R2_PAY_W-1:0] co_tag_payload;
+
+  always @* begin
+    co_r1_data = {BL2_BEAT_W{1'b0}};
+    co_r1_type = R1_CO;
+    case (eng_q)
+      E_DAT0: begin
+        co_r1_type = R1_DATA;
+        co_r1_data = eng_beat0_q;
+      end
+      E_DAT1: begin
+        co_r1_type = R1_DATA;
+        co_r1_data = eng_beat1_q;
+      end
+      default: begin
+        co_r1_data[B1_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, {(TRK_W - CO_W) {1'b0}}, eng_trk_q};
+        co_r1_data[B1_SEQ_LSB+:FB_SEQ_W] = co_seq_q[eng_trk_q];
+        co_r1_data[B1_CMD_LSB+:3] = FC_CASTOUT;
+        co_r1_data[B1_LINE_LSB+:BL2_LINE_W] = co_line_q[eng_trk_q];
+      end
+    endcase
+
+    co_tag_payload = {R2_PAY_W{1'b0}};
+    co_tag_payload[B2_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, {(TRK_W - CO_W) {1'b0}}, eng_trk_q};
+    co_tag_payload[B2_SEQ_LSB+:FB_SEQ_W] = co_seq_q[eng_trk_q];
+    co_tag_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = co_line_q[eng_trk_q][FB_LOW_ADR_W-1:0];
+    co_tag_payload[B2_SRC_LSB+:2] = die_id;
+    co_tag_payload[B2_CODE_LSB+:4] = 4'd1;
+    co_tag_payload[B2_POISON] = eng_poison_q;
+
+    // Beat 1 goes out in the cycle after beat 0, ahead of any broadcast.
+    for (l = 0; l < LW; l = l + 1) begin
+      co_r1_show[l] = (eng_link_q == l[1:0]) &&
+          ((eng_q == E_DAT1) || (((eng_q == E_CMD) || (eng_q == E_DAT0)) && !bc_pend_q[l]));
+      co_r2_show[l] = (eng_link_q == l[1:0]) && (eng_q == E_TAG) && !cr_out_valid_q[l];
+    end
+  end
+
+  wire eng_r1_sent = co_r1_show[eng_link_q] && mux_frq_r1_ready[eng_link_q];
+  wire eng_r2_sent = co_r2_show[eng_link_q] && mux_frq_r2_ready[eng_link_q];
+
   generate
     for (gl = 0; gl < LW; gl = gl + 1) begin : g_r1_tx
-      assign frq_r1_valid[gl] = bc_pend_q[gl];
-      assign frq_r1_type[gl*3+:3] = R1_BCAST;
-      assign frq_r1_data[gl*BL2_BEAT_W+:BL2_BEAT_W] = bc_data_q;
+      assign frq_r1_valid[gl] = co_r1_show[gl] || bc_pend_q[gl];
+      assign frq_r1_type[gl*3+:3] = co_r1_show[gl] ? co_r1_type : R1_BCAST;
+      assign frq_r1_data[gl*BL2_BEAT_W+:BL2_BEAT_W] = co_r1_show[gl] ? co_r1_data : bc_data_q;
     end
   endgenerate
 
@@ -328,6 +477,8 @@ module bl2_freq #(
   reg [LW-1:0] rx_tag;
   reg [LW-1:0] rx_match;  // tag, sequence and line bits name an outstanding request
   reg [LW-1:0] rx_stray;
+  reg [LW-1:0] rx_co;  // home's answer to one of this slice's cast-outs
+  reg [CO_W-1:0] rx_co_trk[0:LW-1];
   reg [TRK_W-1:0] rx_trk[0:LW-1];
   reg [3:0] rx_code[0:LW-1];
   reg [RF_W:0] rx_flags[0:LW-1];
@@ -366,9 +517,15 @@ module bl2_freq #(
       rx_pr[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_PRESP) && rx_match[l] &&
           (state_q[rx_trk[l]] == Q_PRESP);
       rx_fr[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_FRESP) && rx_match[l] &&
-          fr_wait_q[rx_trk[l]][l];
+          fr_wait_q[rx_trk[l]][l] && (rx_code[l] == {2'b00, FR_DONE});
+      rx_co_trk[l] = rx_field[CO_W-1:0];
+      rx_co[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_FRESP) && (rx_code[l] != {2'b00, FR_DONE}) &&
+          (rx_code[l][3:2] == 2'b00) && (rx_field < CO_TRK[TRK_W-1:0]) && (rx_die == die_id) &&
+          (rx_slice == SLICE_NUM) && (co_st_q[rx_co_trk[l]] == C_WAIT) &&
+          (co_link_q[rx_co_trk[l]] == l[1:0]) && (co_seq_q[rx_co_trk[l]] == rx_seq) &&
+          (co_line_q[rx_co_trk[l]][FB_LOW_ADR_W-1:0] == rx_adr);
       rx_tag[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_DTAG);
-      rx_stray[l] = mux_frq_r2_dlv_valid[l] && !rx_pr[l] && !rx_fr[l] && !rx_tag[l] &&
+      rx_stray[l] = mux_frq_r2_dlv_valid[l] && !rx_pr[l] && !rx_fr[l] && !rx_tag[l] && !rx_co[l] &&
           (rx_type != R2_QUERY);
     end
   end
@@ -674,7 +831,6 @@ module bl2_freq #(
 
   // COMBINED RESPONSE SEND
   // Each link sends the combined responses owed to its die, lowest tracker first.
-  reg [LW-1:0] cr_out_valid_q;
   reg [R2_PAY_W-1:0] cr_out_q[0:LW-1];
   reg [TRK_W-1:0] cr_pick[0:LW-1];
   reg [LW-1:0] cr_any;
@@ -691,7 +847,11 @@ module bl2_freq #(
           cr_any[l] = 1'b1;
         end
       end
-      cr_load[l] = cr_any[l] && (!cr_out_valid_q[l] || mux_frq_r2_ready[l]);
+      // A data tag on offer keeps the link until taken, and goes next after the response in the
+      // register.
+      if (co_r2_show[l]) cr_load[l] = cr_any[l] && mux_frq_r2_ready[l];
+      else cr_load[l] = cr_any[l] && (!cr_out_valid_q[l] ||
+          (mux_frq_r2_ready[l] && !((eng_q == E_TAG) && (eng_link_q == l[1:0]))));
       cr_payload[l] = {R2_PAY_W{1'b0}};
       cr_payload[l][B2_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, tag_of_index(cr_pick[l])};
       cr_payload[l][B2_SEQ_LSB+:FB_SEQ_W] = seq_q[cr_pick[l]];
@@ -713,25 +873,68 @@ module bl2_freq #(
         end else if (cr_load[gl]) begin
           cr_out_valid_q[gl] <= 1'b1;
           cr_out_q[gl] <= cr_payload[gl];
-        end else if (mux_frq_r2_ready[gl]) begin
+        end else if (mux_frq_r2_ready[gl] && !co_r2_show[gl]) begin
           cr_out_valid_q[gl] <= 1'b0;
         end
       end
 
-      assign frq_r2_valid[gl] = cr_out_valid_q[gl];
-      assign frq_r2_type[gl*3+:3] = R2_CRESP;
-      assign frq_r2_data[gl*R2_PAY_W+:R2_PAY_W] = cr_out_q[gl];
+      assign frq_r2_valid[gl] = cr_out_valid_q[gl] || co_r2_show[gl];
+      assign frq_r2_type[gl*3+:3] = co_r2_show[gl] ? R2_DTAG : R2_CRESP;
+      assign frq_r2_data[gl*R2_PAY_W+:R2_PAY_W] = co_r2_show[gl] ? co_tag_payload : cr_out_q[gl];
     end
   endgenerate
+
+  // FINAL RESPONSE TIME-OUT
+  // One prescaler ticks every quarter of TO_FRESP, so a wait expires after three to four
+  // quarters. An expired wait resends the combined response to the dies still owing a final
+  // response, at most twice, and then completes without them. Their credits stay owed.
+  reg [BL2_TO_W-3:0] fr_tick_q;
+  wire fr_tick = (fr_tick_q >= ras_to_fresp[BL2_TO_W-1:2]);
+  reg [NTRK-1:0] fr_waiting;
+  reg [TRK_W-1:0] to_pick;
+  reg to_any;
+  reg [1:0] to_link;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fr_tick_q <= {(BL2_TO_W - 2) {1'b0}};
+    else if (fr_tick) fr_tick_q <= {(BL2_TO_W - 2) {1'b0}};
+    else fr_tick_q <= fr_tick_q + 1'b1;
+  end
+
+  always @* begin
+    to_pick = {TRK_W{1'b0}};
+    to_any = 1'b0;
+    for (t = NTRK - 1; t >= 0; t = t - 1) begin
+      fr_waiting[t] = ((state_q[t] == Q_OWNED) || (state_q[t] == Q_REJECT)) &&
+          (fr_wait_q[t] != {LW{1'b0}}) && (cr_send_q[t] == {LW{1'b0}});
+      if (fr_waiting[t] && (fr_quarter_q[t] == 3'd4)) begin
+        to_pick = t[TRK_W-1:0];
+        to_any = 1'b1;
+      end
+    end
+    to_link = 2'd0;
+    for (l = LW - 1; l >= 0; l = l - 1) begin
+      if (fr_wait_q[to_pick][l]) to_link = l[1:0];
+    end
+  end
+
+  // An expiry waits for a cycle with no other requester event, so that its log entry is kept.
+  wire ev_other;
+  wire to_fire = to_any && !ev_other;
+  wire to_give_up = to_fire && (fr_resend_q[to_pick] == 2'd2);
 
   // TRACKER UPDATE
   reg [LW-1:0] give;
 
   always @* begin
     credit_take = bc_fire ? live : {LW{1'b0}};
+    for (l = 0; l < LW; l = l + 1) begin
+      if (co_start && (co_link_q[co_pick] == l[1:0])) credit_take[l] = 1'b1;
+    end
     give = {LW{1'b0}};
     for (l = 0; l < LW; l = l + 1) begin
       if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l]) give[l] = owed_q[rx_trk[l]][l];
+      if (rx_co[l]) give[l] = 1'b1;
     end
     credit_give = give;
   end
@@ -765,6 +968,8 @@ module bl2_freq #(
         fill_q[t] <= FK_ALONE;
         fab_data_q[t] <= 1'b0;
         data_got_q[t] <= 1'b0;
+        fr_quarter_q[t] <= 3'd0;
+        fr_resend_q[t] <= 2'd0;
         upgrade_q[t] <= 1'b0;
         rej_kind_q[t] <= FJ_RETRY;
         rej_count_q[t] <= {LIM_W{1'b0}};
@@ -793,6 +998,17 @@ module bl2_freq #(
         abort_q[bcast_pick] <= 1'b0;
         ro_xi_q[bcast_pick] <= {LW{1'b0}};
         data_got_q[bcast_pick] <= 1'b0;
+        fr_resend_q[bcast_pick] <= 2'd0;
+      end
+
+      // final response time-out
+      for (t = 0; t < NTRK; t = t + 1) begin
+        if (!fr_waiting[t]) fr_quarter_q[t] <= 3'd0;
+        else if (fr_tick && (fr_quarter_q[t] != 3'd4)) fr_quarter_q[t] <= fr_quarter_q[t] + 3'd1;
+      end
+      if (to_fire) begin
+        fr_quarter_q[to_pick] <= 3'd0;
+        if (!to_give_up) fr_resend_q[to_pick] <= fr_resend_q[to_pick] + 2'd1;
       end
 
       // conflict rule 3 at this die's snooper
@@ -842,6 +1058,10 @@ module bl2_freq #(
         end
       end
 
+      // expired wait: resend, or give up on the missing final responses
+      if (to_fire && to_give_up) fr_wait_q[to_pick] <= {LW{1'b0}};
+      else if (to_fire) cr_send_q[to_pick] <= fr_wait_q[to_pick] & live;
+
       // data written into the LFC buffer
       if ((dat_busy || pz_fire) && dat_beat) begin
         data_wait_q[dat_trk] <= 1'b0;
@@ -884,6 +1104,123 @@ module bl2_freq #(
     end
   end
 
+  // CAST-OUT ENTRIES AND ENGINE
+  // A send cut short by its link going down, or an answer lost with it, is sent again after
+  // link init, which also restores the credit.
+  reg co_done_any;
+  reg [CO_W-1:0] co_done_pick;
+
+  always @* begin
+    co_done_any = 1'b0;
+    co_done_pick = {CO_W{1'b0}};
+    for (t = CO_TRK - 1; t >= 0; t = t - 1) begin
+      if (co_done_q[t]) begin
+        co_done_any = 1'b1;
+        co_done_pick = t[CO_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < CO_TRK; t = t + 1) begin
+        co_st_q[t] <= C_IDLE;
+        co_line_q[t] <= {BL2_LINE_W{1'b0}};
+        co_seq_q[t] <= {FB_SEQ_W{1'b0}};
+        co_link_q[t] <= 2'd0;
+        co_backoff_q[t] <= {LIM_W{1'b0}};
+      end
+      co_done_q <= {CO_TRK{1'b0}};
+      freq_fco_done_valid <= 1'b0;
+      freq_fco_done_trk <= {CO_W{1'b0}};
+      eng_q <= E_IDLE;
+      eng_trk_q <= {CO_W{1'b0}};
+      eng_link_q <= 2'd0;
+      eng_rd_beat_q <= 1'b0;
+      eng_rd_done_q <= 1'b0;
+      eng_rd_pend_q <= 1'b0;
+      eng_rd_pend_beat_q <= 1'b0;
+      eng_beat0_q <= {BL2_BEAT_W{1'b0}};
+      eng_beat1_q <= {BL2_BEAT_W{1'b0}};
+      eng_poison_q <= 1'b0;
+    end else begin
+      // hand-off from the cast-out tracker
+      if (home_fco_valid) begin
+        co_st_q[home_fco_trk] <= C_SEND;
+        co_line_q[home_fco_trk] <= home_fco_line;
+        co_link_q[home_fco_trk] <= fco_link;
+      end
+
+      // backoff after a reject, and resend after link init
+      for (t = 0; t < CO_TRK; t = t + 1) begin
+        if (co_st_q[t] == C_BACKOFF) begin
+          if (co_backoff_q[t] == {LIM_W{1'b0}}) co_st_q[t] <= C_SEND;
+          else co_backoff_q[t] <= co_backoff_q[t] - 1'b1;
+        end
+        for (l = 0; l < LW; l = l + 1) begin
+          if (lnk_up[l] && !up_q[l] && (co_st_q[t] == C_WAIT) && (co_link_q[t] == l[1:0]))
+            co_st_q[t] <= C_SEND;
+        end
+      end
+
+      // answers from the home
+      for (l = 0; l < LW; l = l + 1) begin
+        if (rx_co[l]) begin
+          if (rx_code[l][1:0] == FR_CO_REJECT) begin
+            co_st_q[rx_co_trk[l]] <= C_BACKOFF;
+            co_backoff_q[rx_co_trk[l]] <= ras_backoff;
+          end else begin
+            co_st_q[rx_co_trk[l]] <= C_IDLE;
+            co_done_q[rx_co_trk[l]] <= 1'b1;
+          end
+        end
+      end
+
+      // tracker told, one per cycle
+      freq_fco_done_valid <= co_done_any;
+      freq_fco_done_trk <= co_done_pick;
+      if (co_done_any) co_done_q[co_done_pick] <= 1'b0;
+
+      // send engine
+      if (eng_rd_pend_q) begin
+        if (eng_rd_pend_beat_q) eng_beat1_q <= home_fco_rdata[BL2_BEAT_W-1:0];
+        else eng_beat0_q <= home_fco_rdata[BL2_BEAT_W-1:0];
+        eng_poison_q <= eng_poison_q || home_fco_rdata[BL2_BEAT_W];
+      end
+      eng_rd_pend_q <= freq_fco_rd_valid && home_fco_rd_ready;
+      eng_rd_pend_beat_q <= eng_rd_beat_q;
+
+      if (co_start) begin
+        eng_q <= E_READ;
+        eng_trk_q <= co_pick;
+        eng_link_q <= co_link_q[co_pick];
+        eng_rd_beat_q <= 1'b0;
+        eng_rd_done_q <= 1'b0;
+        eng_poison_q <= 1'b0;
+        co_st_q[co_pick] <= C_WAIT;
+        co_seq_q[co_pick] <= co_seq_q[co_pick] + 1'b1;
+      end else if ((eng_q != E_IDLE) && !eng_link_live) begin
+        eng_q <= E_IDLE;
+        co_st_q[eng_trk_q] <= C_SEND;
+      end else begin
+        case (eng_q)
+          E_READ: begin
+            if (freq_fco_rd_valid && home_fco_rd_ready) begin
+              if (eng_rd_beat_q) eng_rd_done_q <= 1'b1;
+              eng_rd_beat_q <= 1'b1;
+            end
+            if (eng_rd_pend_q && eng_rd_pend_beat_q) eng_q <= E_CMD;
+          end
+          E_CMD: if (eng_r1_sent) eng_q <= E_TAG;
+          E_TAG: if (eng_r2_sent) eng_q <= E_DAT0;
+          E_DAT0: if (eng_r1_sent) eng_q <= E_DAT1;
+          E_DAT1: if (eng_r1_sent) eng_q <= E_IDLE;
+          default: eng_q <= E_IDLE;
+        endcase
+      end
+    end
+  end
+
   // HOLDS FOR THE SNOOPER
   // A request protects its line from its broadcast until it has combined as a reject, or after
   // a non-reject combine until every final response is in and its fill has been written.
@@ -917,6 +1254,7 @@ module bl2_freq #(
       (rej_count_q[cb] >= ras_reject_limit);
   wire ev_poison = (dat_busy || pz_fire) && dat_poison && !dat_beat;
   wire ev_stray = (stray_seen != {LW{1'b0}});
+  assign ev_other = ev_bad || ev_limit || ev_poison || ev_stray;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -925,7 +1263,7 @@ module bl2_freq #(
       freq_evt_addr <= {BL2_PA_W{1'b0}};
       freq_evt_syndrome <= 16'd0;
     end else begin
-      freq_evt_valid <= ev_bad || ev_limit || ev_poison || ev_stray;
+      freq_evt_valid <= ev_other || to_give_up;
       if (ev_bad || ev_limit) begin
         freq_evt_code <= ev_bad ? FQ_EVT_INCONSISTENT : FQ_EVT_REJECT_LIMIT;
         freq_evt_addr <= {line_q[cb], {BL2_LINE_OFF_W{1'b0}}};
@@ -938,6 +1276,10 @@ module bl2_freq #(
         freq_evt_code <= FQ_EVT_STRAY;
         freq_evt_addr <= {BL2_PA_W{1'b0}};
         freq_evt_syndrome <= mux_r2_dlv_data[stray_link*R2_PAY_W+:16];
+      end else if (to_give_up) begin
+        freq_evt_code <= FQ_EVT_FRESP_TIMEOUT;
+        freq_evt_addr <= {line_q[to_pick], {BL2_LINE_OFF_W{1'b0}}};
+        freq_evt_syndrome <= {12'd0, die_of_link(to_link), to_link};
       end
     end
   end
