@@ -269,19 +269,22 @@ module bl2_freq #(
   // HOME OF A LINE
   function [1:0] home_of;
     input [BL2_LINE_W-1:0] line;
+    input [BL2_HOME_SHIFT_W-1:0] shift;
+    input [BL2_HOME_MAP_W-1:0] map;
     reg [BL2_PA_W+17:0] wide;
     reg [1:0] index;
     begin
       wide = {18'd0, line, {BL2_LINE_OFF_W{1'b0}}};
-      index = wide[{1'b0, ras_home_shift}+:2];
-      home_of = ras_home_map[index*2+:2];
+      index = wide[{1'b0, shift}+:2];
+      home_of = map[index*2+:2];
     end
   endfunction
 
   function [1:0] die_of_link;
     input [1:0] link;
+    input [1:0] die;
     begin
-      die_of_link = die_id + link + 2'd1;
+      die_of_link = die + link + 2'd1;
     end
   endfunction
 
@@ -408,7 +411,7 @@ module bl2_freq #(
 
   assign co_start = (eng_q == E_IDLE) && co_pick_any;
 
-  wire [1:0] fco_home = home_of(home_fco_line);
+  wire [1:0] fco_home = home_of(home_fco_line, ras_home_shift, ras_home_map);
   wire [1:0] fco_link = fco_home - die_id - 2'd1;
   wire eng_link_live = live[eng_link_q];
 
@@ -709,7 +712,7 @@ module bl2_freq #(
   reg [1:0] cb_home;
 
   always @* begin
-    cb_home = home_of(line_q[cb]);
+    cb_home = home_of(line_q[cb], ras_home_shift, ras_home_map);
     cb_best = local_im_q[cb] ? PR_LOCAL_IM : PR_MISS;
     cb_im_count = 2'd0;
     cb_im_rej = 1'b0;
@@ -725,13 +728,13 @@ module bl2_freq #(
       if (target_q[cb][l] && pr_valid_q[cb][l]) begin
         if ((pr == PR_IM_HIT_XI) || (pr == PR_IM_HIT)) begin
           cb_im_count = cb_im_count + 2'd1;
-          cb_ddie = die_of_link(l[1:0]);
+          cb_ddie = die_of_link(l[1:0], die_id);
           cb_flags = pr_flag_q[cb][l*RF_W+:RF_W];
         end
         if (pr == PR_IM_REJ) cb_im_rej = 1'b1;
         if (pr == PR_MM_REJ) begin
           cb_mm_rej = 1'b1;
-          if (die_of_link(l[1:0]) != cb_home) cb_bad = 1'b1;
+          if (die_of_link(l[1:0], die_id) != cb_home) cb_bad = 1'b1;
         end
         if (pr == PR_LOCAL_IM) cb_bad = 1'b1;
         if (pr == PR_RO_HIT_XI) cb_ro_xi[l] = 1'b1;
@@ -814,20 +817,13 @@ module bl2_freq #(
     end else begin
       freq_go_valid <= go_any;
       freq_go_trk <= go_pick;
-      freq_go_fill <= cr_fill_kind(go_pick);
+      freq_go_fill <= fill_q[go_pick];
       freq_go_data <= fab_data_q[go_pick];
       freq_rej_valid <= rej_any;
       freq_rej_trk <= rej_pick;
       freq_rej_kind <= rej_kind_q[rej_pick];
     end
   end
-
-  function [2:0] cr_fill_kind;
-    input [TRK_W-1:0] index;
-    begin
-      cr_fill_kind = fill_q[index];
-    end
-  endfunction
 
   // COMBINED RESPONSE SEND
   // Each link sends the combined responses owed to its die, lowest tracker first.
@@ -1279,7 +1275,7 @@ module bl2_freq #(
       end else if (to_give_up) begin
         freq_evt_code <= FQ_EVT_FRESP_TIMEOUT;
         freq_evt_addr <= {line_q[to_pick], {BL2_LINE_OFF_W{1'b0}}};
-        freq_evt_syndrome <= {12'd0, die_of_link(to_link), to_link};
+        freq_evt_syndrome <= {12'd0, die_of_link(to_link, die_id), to_link};
       end
     end
   end
