@@ -80,12 +80,14 @@ Built and tested at the top level:
   snoop credits and per-tracker sequence numbers, partial responses combined by rank with an
   explicit data source, remote intervention with XIs at the snooper, exclusive upgrade, memory
   data from a local or remote home, conflict rules 1 to 4 by die order, reject with backoff and
-  a fresh pass, the reject limit
+  a fresh pass, the reject limit, the final-response time-out, and the sending end of a cast-out
+  to a remote home
 - the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
   neighbour check at link init, and the fabric partition state in the register block
 - APB register block with error log, counters and interrupts
 
-Not built yet, among others: the fairness interlock, the fabric time-outs other than the
+Not built yet, among others: the home end of a remote cast-out (so a changed line homed on
+another die is not written back yet), the fairness interlock, the fabric time-outs other than the
 final-response one, DMA over the fabric, reserved-way compartments, line delete and poison
 write-back. The known-issues list names each gap.
 
