@@ -267,9 +267,15 @@ As built, the two units carry the main path:
   request releases its line while it waits, collects the finals of its attempt, backs off and
   makes a fresh directory pass. Late fabric data is dropped by sequence number.
 
-The fairness interlock (FV token, FV table, admission hold), the time-outs of the fabric, the
-query, the NOTICE copies, the reserved FV snoop trackers and the DMA path over the fabric are not
-built yet. The known-issues list names each of them.
+* A changed victim homed on another die leaves its cast-out tracker through the requester, as
+  ``R1_CO`` to the home followed by a code-1 data tag and the line, and the tracker keeps
+  rejecting snoops of the line until the home answers. One cast-out is on the wire at a time.
+* A request that misses a final response after a non-reject combine resends the combined
+  response twice, one ``TO_FRESP`` apart, and then completes and logs, leaving the credit owed.
+
+The home end of a remote cast-out, the fairness interlock (FV token, FV table, admission hold),
+the other fabric time-outs, the query, the NOTICE copies, the reserved FV snoop trackers and the
+DMA path over the fabric are not built yet. The known-issues list names each of them.
 
 Cast-out path
 =============
