@@ -40,7 +40,20 @@ def apply(row, copy):
     return True
 
 
+def prove_one(row, work):
+    script = row["test"].split(":", 1)[1]
+    argv = [sys.executable, str(MUTANT_DIR / "equiv" / script), "--id", row["id"], "--work", str(work / "equiv")]
+    done = subprocess.run(argv, cwd=REPO_DIR, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          errors="replace")
+    if done.returncode == 0 and re.search(r"^EQUIV\s", done.stdout, re.M):
+        return row, "proven", ""
+    return row, "unproven", done.stdout[-400:]
+
+
 def run_one(row, work, timeout):
+    # A row proved equivalent runs its proof in place of a test.
+    if row["test"].startswith("equiv:"):
+        return prove_one(row, work)
     copy = work / f"m{int(row['id']):03d}"
     if copy.exists():
         shutil.rmtree(copy)
@@ -99,9 +112,11 @@ def main():
     for _, outcome in results:
         counts[outcome] = counts.get(outcome, 0) + 1
     print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
-    # Every row must be killed; a survivor, a time-out, an unparsed result or a row that no
-    # longer applies fails the run until the table or the tests are mended.
-    return 0 if counts.get("killed", 0) == len(results) else 1
+    # Every row must be killed or proved equivalent; a survivor, a time-out, an unparsed result, an
+    # undecided proof or a row that no longer applies fails the run until the table or the tests
+    # are mended.
+    settled = counts.get("killed", 0) + counts.get("proven", 0)
+    return 0 if settled == len(results) else 1
 
 
 if __name__ == "__main__":
