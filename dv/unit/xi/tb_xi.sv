@@ -20,6 +20,8 @@ module tb_xi;
   localparam int SLOW_CORE = 1;  // sometimes acks late, within the time-out
   localparam int FENCE_SLACK = CORES + 8;  // expiry to fence, one report per core
   localparam int RESET_AT = NJOBS / 4;
+  localparam int STRAY_CORE = CORES - 1;  // acks a slot it does not hold, once quiet
+  localparam int STRAY_SLOT = 5;
   localparam int MAXJOB = NJOBS + 64;
   localparam int LINE_BASE = 32'h1234_0000;
 
@@ -157,6 +159,8 @@ module tb_xi;
   int dlv_pend[CORES];  // job whose delivery notice goes out next cycle
   int ack_job[CORES];  // job whose ack goes out next cycle
   bit fenced[CORES];
+  bit stray_armed = 0;
+  int stray_events = 0;
   int lfc_drv_id = -1;  // job on each intake port
   int io_drv_id = -1;
 
@@ -391,10 +395,19 @@ module tb_xi;
         ras_core_fence[xi_timeout_core] <= 1'b1;
       end
     end
-    if (xi_evt_valid && xi_evt_code != BL2_XI_EVT_TIMEOUT) fail("unexpected XI event");
-    if (xi_evt_valid != xi_timeout_valid) fail("timeout event and report differ");
-    if (xi_evt_valid && xi_evt_syndrome[BL2_XI_SYN_CORE_LSB+:4] != xi_timeout_core)
-      fail("timeout event names another core than the report");
+    if (stray_armed && xi_evt_valid && xi_evt_code == BL2_XI_EVT_STRAY_ACK) begin
+      stray_events++;
+      if (xi_evt_syndrome[BL2_XI_SYN_CORE_LSB+:4] != STRAY_CORE ||
+          xi_evt_syndrome[BL2_XI_SYN_SLOT_LSB+:4] != STRAY_SLOT)
+        fail($sformatf("stray ack event names core %0d slot %0d, expected core %0d slot %0d",
+                       xi_evt_syndrome[BL2_XI_SYN_CORE_LSB+:4], xi_evt_syndrome[BL2_XI_SYN_SLOT_LSB+:4],
+                       STRAY_CORE, STRAY_SLOT));
+    end else begin
+      if (xi_evt_valid && xi_evt_code != BL2_XI_EVT_TIMEOUT) fail("unexpected XI event");
+      if (xi_evt_valid != xi_timeout_valid) fail("timeout event and report differ");
+      if (xi_evt_valid && xi_evt_syndrome[BL2_XI_SYN_CORE_LSB+:4] != xi_timeout_core)
+        fail("timeout event names another core than the report");
+    end
 
     // Every core that still owes an ack when the time-out expires is fenced within a report
     // per core, whatever its number.
@@ -539,6 +552,24 @@ module tb_xi;
     if (j_fenced[NJOBS] != 2)
       fail($sformatf("directed job: %0d cores fenced by its time-out, expected 2", j_fenced[NJOBS]));
     repeat (50) @(posedge clk);
+
+    // Stray ack
+    // A quiet core acks a slot it was never sent. It must be logged once, with its core and
+    // the slot it named. The core interface drops such acks ahead of the engine, so the
+    // engine's own check that none arrives is turned off for this one ack.
+    while (fenced[STRAY_CORE]) @(posedge clk);
+    repeat (10) @(posedge clk);
+    if (u_dut.busy_q != '0) fail("job slots busy before the stray ack");
+    stray_armed = 1;
+    $assertoff(0, u_dut.u_bl2_xi_chk.a_ack_outstanding);
+    @(negedge clk);
+    cif_xia_slot[STRAY_CORE*4+:4] = 4'(STRAY_SLOT);
+    cif_xia_valid[STRAY_CORE] = 1'b1;
+    repeat (20) @(posedge clk);
+    $asserton(0, u_dut.u_bl2_xi_chk.a_ack_outstanding);
+    stray_armed = 0;
+    if (stray_events != 1) fail($sformatf("stray ack logged %0d times, expected once", stray_events));
+
     if (errors == 0) begin
       $display(
           "tb_xi: PASS, %0d jobs, %0d cycles, %0d done, %0d early, %0d timeouts, %0d jobs with a fenced core, %0d with two, %0d multi-core offers, %0d resets",
