@@ -40,6 +40,7 @@ module tb_link #(
   int strict_replay = 1;
   int lone = 0;  // messages sent alone on a quiet link, each lost once on the wire
   int wrong_die = 0;  // die 1 starts with a die id that its neighbour does not expect
+  int ack_loss = 1;  // one message whose acks are lost, so that it is resent on the ack timer
   bit faults_on;
 
   logic clk = 1'b0;
@@ -621,6 +622,7 @@ module tb_link #(
     void'($value$plusargs("strict_replay=%d", strict_replay));
     void'($value$plusargs("lone=%d", lone));
     void'($value$plusargs("wrong_die=%d", wrong_die));
+    void'($value$plusargs("ack_loss=%d", ack_loss));
     // The simulator's seed reaches the test through $urandom unless +seed is given.
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom() % 1000000);
     rng_state = 32'(seed) * 32'd2654435761 + 32'd7;
@@ -743,6 +745,34 @@ module tb_link #(
       $display("tb_link: lone messages %0d, each lost once, worst taken to delivered %0d cycles, limit %0d",
                lone_sent, lone_worst, LONE_LIMIT);
       if (lone_worst > LONE_LIMIT) fail("a lone message lost on the wire was not recovered by a nak at the next idle flit");
+      last_progress = cycle;
+    end
+
+    // Both wires from die 1 go dark as die 0 sends a lone region 2 message, so its acks are
+    // lost and die 0 resends it on the ack timer. The resend counts toward the replay limit but
+    // is far below it, so the link must stay up.
+    if (ack_loss != 0) begin
+      int downs_before = downs;
+      int timeouts_before = timeouts;
+      longint start;
+      repeat (4 * DELAY + 100) @(posedge clk);
+      g_die[1].u_wire_r1.blackout = 1'b1;
+      g_die[1].u_wire_r2.blackout = 1'b1;
+      lone_r2[0][0] = 1'b1;
+      repeat (to_link + to_link / 2 + 4 * DELAY) @(posedge clk);
+      g_die[1].u_wire_r1.blackout = 1'b0;
+      g_die[1].u_wire_r2.blackout = 1'b0;
+      start = cycle;
+      while (!queues_settled() || lone_r2[0][0] || r2_busy[0][0]) begin
+        @(posedge clk);
+        if (cycle - start > 4 * to_link + 1000) break;
+      end
+      repeat (4 * DELAY) @(posedge clk);
+      if (!queues_settled()) fail("the message whose acks were lost was not delivered");
+      if (timeouts == timeouts_before) fail("no time-out resend while the acks were lost");
+      if (downs != downs_before) fail("a time-out resend well below the replay limit took the link down");
+      $display("tb_link: acks lost for %0d cycles, time-out resends %0d, link downs %0d",
+               to_link + to_link / 2 + 4 * DELAY, timeouts - timeouts_before, downs - downs_before);
       last_progress = cycle;
     end
 
