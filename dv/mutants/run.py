@@ -92,6 +92,11 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     args = parser.parse_args()
 
+    # Without the make include no simulator is defined, and every test would fail and count as
+    # a kill, so the runner refuses to start.
+    if not os.environ.get("SIM", "").strip():
+        sys.exit("mutants: SIM is not set; run through make mutants")
+
     rows = read_table()
     if args.only:
         wanted = set(args.only.split(","))
