@@ -9,8 +9,10 @@ accepted. Where a row gives a fix, the architecture and the interface specificat
 and a row without one stays open.
 
 * DR-01 to DR-16 come from the first review.
-* DR-17 to DR-22 come from a second pass over the fabric protocol, which is not built yet, so
-  their rules are in the interface specification and their cases in the test plan.
+* DR-17 to DR-22 come from a second pass over the fabric protocol. Their rules are in the
+  interface specification and their cases in the test plan. The fabric now carries its main
+  path, but the rejects, fairness and containment that most of these rows need are only partly
+  built.
 * DR-23 to DR-26 and DR-33 were found while the budgets were recomputed and the specification was
   written.
 * DR-27, DR-28, DR-31 and DR-32 come from the protocol models.
