@@ -107,7 +107,7 @@ the stream. The intervention figures use 24-cycle links.
 | remote intervention, first beat, remote L2 holds the line | within 80 cycles | 89 cycles with remote-die BFMs, 98 between two real dies, missed | `make test`, tests `fab_intervention` and `sys_latency` |
 | remote intervention, first beat, remote core owns the line | within 80 cycles | 95 cycles with remote-die BFMs, 107 between two real dies, missed | `make test`, tests `fab_intervention` and `sys_latency` |
 | rejects per request, 64 requesters | at most 8 | not measured, the fairness interlock is not built | |
-| full-size synthesis at 2.78 ns | no negative slack | -174 ps worst setup slack, 1,256,134 cells, layout estimate met with 3 ps to spare, missed; measured before the fabric units landed | `make synth` |
+| full-size synthesis at 2.78 ns | no negative slack | -174 ps worst setup slack, 1,256,134 cells, layout estimate met with 3 ps to spare, missed; measured before the fabric units landed, and a later run with them was stopped when the machine ran out of memory | `make synth` |
 
 `make pnr` has not been run on the shipped RTL. The mutant table (`dv/mutants`, run by
 `make mutants` outside CI) and its outcome are described in `dv/mutants/README.rst`.
