@@ -20,7 +20,9 @@ cif/bl2_cif_xi.v
 pipe/bl2_pipe.v
 pipe/bl2_pipe_arb.v
 pipe/bl2_pipe_cmp.v
+pipe/bl2_pipe_datapath.v
 pipe/bl2_pipe_decide.v
+pipe/bl2_pipe_lookup.v
 pipe/bl2_pipe_plru.v
 dir/bl2_dir.v
 data/bl2_data.v

@@ -10,4 +10,6 @@ bl2_pipe_plru.v
 bl2_pipe_decide.v
 bl2_pipe_cmp.v
 bl2_pipe_arb.v
+bl2_pipe_lookup.v
+bl2_pipe_datapath.v
 bl2_pipe.v
