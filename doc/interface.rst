@@ -989,7 +989,9 @@ Every broadcast carries the requester tag and an 8-bit sequence number. The sequ
 advances on each broadcast of that tracker, including reissues, and is not reset when the
 tracker is reused. Every region-2 message quotes the tag, the sequence number and ``PA[13:6]``.
 A response that matches no outstanding broadcast, or matches a broadcast but not its line bits,
-is discarded and logged.
+is discarded and logged. A discarded data tag keeps its place in the pairing, so its data message
+is dropped with it. A data message that reaches the requester with no data tag ahead of it is
+dropped and logged as well.
 
 The requester holds snoop credits per target die and slice, ``SNP_CRD`` of each after link
 init. It broadcasts only with a credit at every enabled die, so region 1 never blocks. A cast-out
@@ -1294,11 +1296,13 @@ slow but legal core or memory is still producing:
      - all acknowledgments of an XI job, from its start
      - every core that has not acknowledged is fenced and logged, its copy treated as gone
    * - ``TO_PRESP``
-     - all partial responses
-     - ``ABORT``, reissue with the next sequence number
+     - all partial responses, from the broadcast
+     - ``ABORT``, also sent to every die that has not answered; reissue with the next sequence
+       number
    * - ``TO_FRESP``
      - data after a non-reject combine
-     - memory source: reissue; IM source: ``POISON`` to the requester, nothing installed
+     - memory source: reissue; IM source: the fill is made poisoned, so the core is answered
+       ``POISON`` and the line is installed poisoned; an upgrade keeps its own copy and completes
    * - ``TO_FRESP``
      - all final responses
      - combined response resent, at most twice, then complete and log; the credit waits for the
@@ -1318,6 +1322,26 @@ slow but legal core or memory is still producing:
    * - ``TO_LINK``
      - a link ack
      - oldest unacknowledged message resent
+
+The requester handles its own waits as follows:
+
+* A set that is still missing answers when ``TO_PRESP`` expires combines as ``ABORT``. The dies
+  that did not answer get the ``ABORT`` as well. A snooper that tracks the snoop applies it, and
+  one that does not answers with a final response again, so the credit comes back either way.
+* A target whose link goes down before it answers counts as missing at once, and the set
+  combines as ``ABORT`` without waiting for ``TO_PRESP``. Later broadcasts go only to live dies.
+  Combined responses owed to that die are dropped, a final response it owes is given up at the
+  next ``TO_FRESP`` expiry without resends, and its credits come back at link init.
+* An IM source whose data times out has already given the line up when it applied the
+  combined response, so a reissue could read stale memory. The requester therefore installs
+  the line poisoned. A memory source still holds the line, so the request is reissued.
+* A partial response that arrives after its set has combined is discarded and logged. If it
+  has FINAL set and the combined response is still waiting for that die's final response, it
+  stands for that final response and returns the credit.
+* Every reissue (after ``TO_PRESP``, an inconsistent set or a data time-out) counts toward
+  ``LIMITS.REJECT`` like a reject, and past the limit the request completes with ``ERROR``.
+* A time-out is logged when it expires. A requester logs at most one event per cycle, and an
+  event that meets another of its own kind still waiting for the log is lost.
 
 A snooper that gives up does so in a state that is safe whatever the requester decided:
 
@@ -1810,7 +1834,7 @@ headers in the same form when those units land. The RAS unit (11) logs no events
      - acknowledgment for an XI slot not outstanding at that core
    * - freq (6)
      - 1
-     - partial response time-out
+     - partial response time-out, or a target's link down before it answered
    * - freq
      - 2
      - inconsistent partial responses
@@ -1822,7 +1846,7 @@ headers in the same form when those units land. The RAS unit (11) logs no events
      - data time-out
    * - freq
      - 5
-     - stray response discarded
+     - stray response, data tag or data message discarded
    * - freq
      - 6
      - reject limit
@@ -1831,7 +1855,7 @@ headers in the same form when those units land. The RAS unit (11) logs no events
      - FV entry time-out
    * - freq
      - 8
-     - poisoned fill from the fabric
+     - poisoned fill from the fabric, or from an unreachable home
    * - freq
      - 9
      - snoop credits of a die lost, link re-initialised
@@ -1953,7 +1977,11 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
    * - io
      - all
      - [7:0] AXI ID, and for codes 1 and 2 the burst's ``AxLEN`` in [15:8]
-   * - freq, fsnp
+   * - freq
+     - all
+     - [1:0] link, [3:2] remote die, [15:8] sequence number of the broadcast, or of the stray
+       message (0 for a data message); [3:0] is 0 for the reject limit
+   * - fsnp
      - all
      - [1:0] link, [3:2] remote die
    * - link
@@ -1969,6 +1997,8 @@ goes first, then a store from a core that is not the owner, then a corrected ent
 directory event names the lowest failing way. The pipe, directory, local fetch (code 1) and XI
 (code 1) events carry the line address with offset 0. Data events carry the line address with
 ``PA[5]`` set for beat 1. Local fetch code 2, XI code 2 and link events carry address 0.
+Requester events carry the line address with offset 0, except strays (code 5), which carry
+address 0.
 
 Reset and init
 ==============
