@@ -47,6 +47,8 @@ io/bl2_io_trk_entry.v
 
 // FABRIC REQUESTER AND SNOOPER
 freq/bl2_freq.v
+freq/bl2_freq_to.v
+freq/bl2_freq_tolog.v
 fsnp/bl2_fsnp.v
 
 // FABRIC

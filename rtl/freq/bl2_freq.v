@@ -15,6 +15,7 @@ module bl2_freq #(
     ras_snp_credits,
     ras_reject_limit,
     ras_backoff,
+    ras_to_presp,
     ras_to_fresp,
     lnk_up,
     freq_fab_on,
@@ -91,7 +92,7 @@ module bl2_freq #(
   localparam integer LW = (LINKS > 0) ? LINKS : 1;
   localparam integer CRD_W = BL2_SNP_CRD_W;
   localparam integer LIM_W = BL2_LIMITS_FIELD_W;
-  localparam integer DQ_DEPTH = 4;  // data tags delivered ahead of their data, per link
+  localparam integer DQ_DEPTH = 16;  // as deep as the multiplexer's tag order queue
   localparam [1:0] SLICE_NUM = SLICE_ID[1:0];
   localparam integer CO_W = $clog2(CO_TRK);
 
@@ -113,6 +114,7 @@ module bl2_freq #(
   input wire [LIM_W-1:0] ras_reject_limit;
   input wire [LIM_W-1:0] ras_backoff;
   /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BL2_TO_W-1:0] ras_to_presp;
   input wire [BL2_TO_W-1:0] ras_to_fresp;  // counted in quarters, so bits [1:0] are not used
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LW-1:0] lnk_up;
@@ -176,10 +178,10 @@ module bl2_freq #(
   input wire [LW*R2_PAY_W-1:0] mux_r2_dlv_data;
   input wire [LW-1:0] mux_frq_r2_dlv_valid;
   output wire [LW-1:0] frq_r2_dlv_ready;
-  output reg freq_evt_valid;
-  output reg [7:0] freq_evt_code;
-  output reg [BL2_PA_W-1:0] freq_evt_addr;
-  output reg [15:0] freq_evt_syndrome;
+  output wire freq_evt_valid;
+  output wire [7:0] freq_evt_code;
+  output wire [BL2_PA_W-1:0] freq_evt_addr;
+  output wire [15:0] freq_evt_syndrome;
 
   integer t;
   integer l;
@@ -265,6 +267,8 @@ module bl2_freq #(
   reg data_got_q[0:NTRK-1];  // both beats already in the LFC buffer
   reg [2:0] fr_quarter_q[0:NTRK-1];  // quarters of TO_FRESP spent waiting for final responses
   reg [1:0] fr_resend_q[0:NTRK-1];
+  reg presp_out_q[0:NTRK-1];  // TO_PRESP expired, combines as ABORT
+  reg poison_fill_q[0:NTRK-1];  // data time-out on an IM source, the fill is made poisoned
 
   // HOME OF A LINE
   function [1:0] home_of;
@@ -346,7 +350,7 @@ module bl2_freq #(
       bc_pend_q <= live;
       bc_data_q <= bc_payload;
     end else begin
-      bc_pend_q <= bc_pend_q & ~(mux_frq_r1_ready & ~co_r1_show);
+      bc_pend_q <= bc_pend_q & ~(mux_frq_r1_ready & ~co_r1_show) & live;
     end
   end
 
@@ -480,6 +484,8 @@ module bl2_freq #(
   reg [LW-1:0] rx_tag;
   reg [LW-1:0] rx_match;  // tag, sequence and line bits name an outstanding request
   reg [LW-1:0] rx_stray;
+  reg [LW-1:0] rx_late;  // partial response with FINAL after its set was combined
+  reg [LW-1:0] rx_tag_stray;
   reg [LW-1:0] rx_co;  // home's answer to one of this slice's cast-outs
   reg [CO_W-1:0] rx_co_trk[0:LW-1];
   reg [TRK_W-1:0] rx_trk[0:LW-1];
@@ -528,8 +534,13 @@ module bl2_freq #(
           (co_link_q[rx_co_trk[l]] == l[1:0]) && (co_seq_q[rx_co_trk[l]] == rx_seq) &&
           (co_line_q[rx_co_trk[l]][FB_LOW_ADR_W-1:0] == rx_adr);
       rx_tag[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_DTAG);
+      rx_tag_stray[l] = rx_tag[l] && !rx_match[l];
       rx_stray[l] = mux_frq_r2_dlv_valid[l] && !rx_pr[l] && !rx_fr[l] && !rx_tag[l] && !rx_co[l] &&
           (rx_type != R2_QUERY);
+      // A late partial response is still logged, but one with FINAL set stands for the final
+      // response that the set's combined response was waiting for, and returns the credit.
+      rx_late[l] = mux_frq_r2_dlv_valid[l] && (rx_type == R2_PRESP) && rx_match[l] &&
+          (state_q[rx_trk[l]] != Q_PRESP) && fr_wait_q[rx_trk[l]][l] && rx_flags[l][3];
     end
   end
 
@@ -566,7 +577,7 @@ module bl2_freq #(
           .rst_n(rst_n),
           .push(rx_tag[gl]),
           .wdata({rx_seq_of[gl], tag_ok, rx_poison[gl], rx_trk[gl]}),
-          .pop(dat_take[gl] && mux_r1_dlv_beat[gl]),
+          .pop(((dat_take[gl] && mux_r1_dlv_beat[gl]) || !lnk_up[gl]) && !dq_empty[gl]),
           .rdata(dq_head[gl*DQ_W+:DQ_W]),
           .full(dq_full),
           .empty(dq_empty[gl]),
@@ -581,17 +592,23 @@ module bl2_freq #(
   // the data after the final responses on region 2.
   reg dat_busy;
   reg [LW-1:0] dat_live;
+  reg [LW-1:0] dat_stray;  // data message with no data tag before it
   reg [TRK_W-1:0] dq_trk;
 
   always @* begin
     dat_sel = {LW{1'b0}};
     dat_take = {LW{1'b0}};
+    dat_stray = {LW{1'b0}};
     dat_busy = 1'b0;
     for (l = 0; l < LW; l = l + 1) begin
       dq_trk = dq_head[l*DQ_W+:TRK_W];
       dat_live[l] = dq_head[l*DQ_W+TRK_W+1] &&
-          (seq_q[dq_trk] == dq_head[l*DQ_W+TRK_W+2+:FB_SEQ_W]) &&
+          (seq_q[dq_trk] == dq_head[l*DQ_W+TRK_W+2+:FB_SEQ_W]) && !poison_fill_q[dq_trk] &&
           ((state_q[dq_trk] == Q_PRESP) || ((state_q[dq_trk] == Q_OWNED) && data_wait_q[dq_trk]));
+      if (mux_frq_r1_dlv_valid[l] && dq_empty[l]) begin
+        dat_take[l] = 1'b1;
+        dat_stray[l] = 1'b1;
+      end
       if (mux_frq_r1_dlv_valid[l] && !dq_empty[l]) begin
         if (!dat_live[l]) begin
           dat_take[l] = 1'b1;
@@ -611,34 +628,45 @@ module bl2_freq #(
   reg [BL2_BEAT_W-1:0] dat_data;
   reg dat_poison;
 
-  // UNREACHABLE HOME
+  // UNREACHABLE HOME AND POISONED FILLS
   // A combine that names the memory of a die with no live link gets a poisoned line instead, made
-  // here two beats at a time in cycles the links leave the buffer port free.
+  // here two beats at a time in cycles the links leave the buffer port free. So does an IM source
+  // whose data timed out. Beat 1 goes to the tracker that took beat 0.
   reg [NTRK-1:0] want_poison;
-  reg [TRK_W-1:0] pz_pick;
-  reg pz_any;
+  reg [TRK_W-1:0] pz_first;
+  reg pz_first_any;
   reg pz_beat_q;
+  reg [TRK_W-1:0] pz_trk_q;
   reg [1:0] pz_link;
 
   always @* begin
-    pz_pick = {TRK_W{1'b0}};
-    pz_any = 1'b0;
+    pz_first = {TRK_W{1'b0}};
+    pz_first_any = 1'b0;
     for (t = NTRK - 1; t >= 0; t = t - 1) begin
       pz_link = cr_ddie_q[t] - die_id - 2'd1;
-      want_poison[t] = (state_q[t] == Q_OWNED) && data_wait_q[t] && (cr_dsrc_q[t] == DSRC_MEMORY) &&
-          ((pz_link >= LW[1:0]) || !live[pz_link]);
+      want_poison[t] = (state_q[t] == Q_OWNED) && data_wait_q[t] && (poison_fill_q[t] ||
+          ((cr_dsrc_q[t] == DSRC_MEMORY) && ((pz_link >= LW[1:0]) || !live[pz_link])));
       if (want_poison[t]) begin
-        pz_pick = t[TRK_W-1:0];
-        pz_any = 1'b1;
+        pz_first = t[TRK_W-1:0];
+        pz_first_any = 1'b1;
       end
     end
   end
 
+  wire [TRK_W-1:0] pz_pick = pz_beat_q ? pz_trk_q : pz_first;
+  wire pz_any = pz_beat_q ? want_poison[pz_trk_q] : pz_first_any;
   wire pz_fire = pz_any && !dat_busy && freq_dat_ready;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pz_beat_q <= 1'b0;
-    else if (pz_fire) pz_beat_q <= !pz_beat_q;
+    if (!rst_n) begin
+      pz_beat_q <= 1'b0;
+      pz_trk_q <= {TRK_W{1'b0}};
+    end else if (pz_fire) begin
+      pz_beat_q <= !pz_beat_q;
+      pz_trk_q <= pz_pick;
+    end else if (pz_beat_q && !want_poison[pz_trk_q]) begin
+      pz_beat_q <= 1'b0;
+    end
   end
 
   always @* begin
@@ -668,17 +696,20 @@ module bl2_freq #(
   assign freq_dat_poison = dat_poison;
 
   // COMBINE
-  // A tracker whose every target has answered, or whose missing target has gone down, combines.
-  // One tracker combines per cycle.
+  // A tracker whose every target has answered, whose missing target has gone down, or whose
+  // TO_PRESP has expired, combines. One tracker combines per cycle.
   reg [NTRK-1:0] want_combine;
   wire [NTRK-1:0] combine_grant;
   reg [TRK_W-1:0] cb;
-  wire cb_fire = (want_combine != {NTRK{1'b0}});
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [6:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cb_fire = (want_combine != {NTRK{1'b0}}) && !log_held[2];
 
   always @* begin
     for (t = 0; t < NTRK; t = t + 1) begin
       want_combine[t] = (state_q[t] == Q_PRESP) &&
-          ((target_q[t] & ~pr_valid_q[t] & live) == {LW{1'b0}});
+          (((target_q[t] & ~pr_valid_q[t] & live) == {LW{1'b0}}) || presp_out_q[t]);
     end
     cb = {TRK_W{1'b0}};
     for (t = 0; t < NTRK; t = t + 1) begin
@@ -710,6 +741,7 @@ module bl2_freq #(
   reg [LW-1:0] cb_ro_xi;
   reg [2:0] pr;
   reg [1:0] cb_home;
+  reg [1:0] cb_link;  // first missing target, or else the first that answered
 
   always @* begin
     cb_home = home_of(line_q[cb], ras_home_shift, ras_home_map);
@@ -719,7 +751,14 @@ module bl2_freq #(
     cb_mm_rej = 1'b0;
     cb_bad = abort_q[cb];
     cb_gone = 1'b0;
+    cb_link = 2'd0;
     cb_ro_xi = {LW{1'b0}};
+    for (l = LW - 1; l >= 0; l = l - 1) begin
+      if (target_q[cb][l] && pr_valid_q[cb][l]) cb_link = l[1:0];
+    end
+    for (l = LW - 1; l >= 0; l = l - 1) begin
+      if (target_q[cb][l] && !pr_valid_q[cb][l]) cb_link = l[1:0];
+    end
     cb_ddie = cb_home;
     cb_flags = {RF_W{1'b0}};
     for (l = 0; l < LW; l = l + 1) begin
@@ -745,7 +784,7 @@ module bl2_freq #(
     if ((cb_im_count != 2'd0) && local_im_q[cb]) cb_bad = 1'b1;
 
     cb_flags[RF_FV] = 1'b0;
-    if (cb_bad || cb_gone) cb_code = CR_ABORT;
+    if (cb_bad || cb_gone || presp_out_q[cb]) cb_code = CR_ABORT;
     else if (cb_im_rej || lost_q[cb]) cb_code = CR_IM_REJ;
     else if (cb_mm_rej) cb_code = CR_MM_REJ;
     else cb_code = {1'b0, cb_best};
@@ -866,6 +905,8 @@ module bl2_freq #(
         if (!rst_n) begin
           cr_out_valid_q[gl] <= 1'b0;
           cr_out_q[gl] <= {R2_PAY_W{1'b0}};
+        end else if (!live[gl]) begin
+          cr_out_valid_q[gl] <= 1'b0;
         end else if (cr_load[gl]) begin
           cr_out_valid_q[gl] <= 1'b1;
           cr_out_q[gl] <= cr_payload[gl];
@@ -914,10 +955,58 @@ module bl2_freq #(
     end
   end
 
-  // An expiry waits for a cycle with no other requester event, so that its log entry is kept.
-  wire ev_other;
-  wire to_fire = to_any && !ev_other;
-  wire to_give_up = to_fire && (fr_resend_q[to_pick] == 2'd2);
+  // An expiry waits while an earlier final-response event is still held for the log. Resending
+  // is pointless when no die that owes a final response is reachable.
+  wire to_fire = to_any && !log_held[4];
+  wire to_give_up = to_fire &&
+      ((fr_resend_q[to_pick] == 2'd2) || ((fr_wait_q[to_pick] & live) == {LW{1'b0}}));
+
+  // PARTIAL-RESPONSE AND DATA TIME-OUTS
+  // TO_PRESP makes the set combine as ABORT. A data wait that expires after a non-reject combine
+  // is given up: an upgrade keeps its own copy, a memory source is reissued, and an IM source
+  // gets a poisoned fill, because the old master has already given the line up.
+  reg [NTRK-1:0] presp_waiting;
+  reg [NTRK-1:0] data_waiting;
+  wire presp_due;
+  wire [TRK_W-1:0] presp_pick;
+  wire data_due;
+  wire [TRK_W-1:0] data_pick;
+
+  always @* begin
+    for (t = 0; t < NTRK; t = t + 1) begin
+      presp_waiting[t] = (state_q[t] == Q_PRESP) && !presp_out_q[t];
+      data_waiting[t] = (state_q[t] == Q_OWNED) && data_wait_q[t] && !poison_fill_q[t];
+    end
+  end
+
+  wire presp_take = presp_due && !log_held[5] && !(cb_fire && (cb == presp_pick));
+  wire data_take = data_due && !log_held[6] && !((dat_busy || pz_fire) && (dat_trk == data_pick));
+  reg [1:0] presp_link;
+
+  always @* begin
+    presp_link = 2'd0;
+    for (l = LW - 1; l >= 0; l = l - 1) begin
+      if (target_q[presp_pick][l] && !pr_valid_q[presp_pick][l]) presp_link = l[1:0];
+    end
+  end
+
+  bl2_freq_to #(
+      .NTRK(NTRK),
+      .TRK_W(TRK_W)
+  ) u_to (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ras_to_presp(ras_to_presp),
+      .ras_to_fresp(ras_to_fresp),
+      .presp_wait(presp_waiting),
+      .presp_take(presp_take),
+      .presp_due(presp_due),
+      .presp_pick(presp_pick),
+      .data_wait(data_waiting),
+      .data_take(data_take),
+      .data_due(data_due),
+      .data_pick(data_pick)
+  );
 
   // TRACKER UPDATE
   reg [LW-1:0] give;
@@ -929,7 +1018,7 @@ module bl2_freq #(
     end
     give = {LW{1'b0}};
     for (l = 0; l < LW; l = l + 1) begin
-      if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l]) give[l] = owed_q[rx_trk[l]][l];
+      if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l] || rx_late[l]) give[l] = owed_q[rx_trk[l]][l];
       if (rx_co[l]) give[l] = 1'b1;
     end
     credit_give = give;
@@ -966,6 +1055,8 @@ module bl2_freq #(
         data_got_q[t] <= 1'b0;
         fr_quarter_q[t] <= 3'd0;
         fr_resend_q[t] <= 2'd0;
+        presp_out_q[t] <= 1'b0;
+        poison_fill_q[t] <= 1'b0;
         upgrade_q[t] <= 1'b0;
         rej_kind_q[t] <= FJ_RETRY;
         rej_count_q[t] <= {LIM_W{1'b0}};
@@ -995,7 +1086,12 @@ module bl2_freq #(
         ro_xi_q[bcast_pick] <= {LW{1'b0}};
         data_got_q[bcast_pick] <= 1'b0;
         fr_resend_q[bcast_pick] <= 2'd0;
+        presp_out_q[bcast_pick] <= 1'b0;
+        poison_fill_q[bcast_pick] <= 1'b0;
       end
+
+      // partial-response time-out
+      if (presp_take) presp_out_q[presp_pick] <= 1'b1;
 
       // final response time-out
       for (t = 0; t < NTRK; t = t + 1) begin
@@ -1019,8 +1115,8 @@ module bl2_freq #(
           pr_code_q[rx_trk[l]][l*3+:3] <= rx_code[l][2:0];
           pr_flag_q[rx_trk[l]][l*RF_W+:RF_W] <= rx_flags[l][RF_W-1:0];
         end
-        if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l]) owed_q[rx_trk[l]][l] <= 1'b0;
-        if (rx_fr[l]) fr_wait_q[rx_trk[l]][l] <= 1'b0;
+        if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l] || rx_late[l]) owed_q[rx_trk[l]][l] <= 1'b0;
+        if (rx_fr[l] || rx_late[l]) fr_wait_q[rx_trk[l]][l] <= 1'b0;
         if (cr_load[l]) cr_send_q[cr_pick[l]][l] <= 1'b0;
       end
 
@@ -1031,8 +1127,10 @@ module bl2_freq #(
         cr_ddie_q[cb] <= cb_ddie;
         cr_flag_q[cb] <= cb_flags;
         fill_q[cb] <= cb_fill;
-        cr_send_q[cb] <= target_q[cb] & pr_valid_q[cb] & ~pr_final_q[cb] & live;
-        fr_wait_q[cb] <= target_q[cb] & pr_valid_q[cb] & ~pr_final_q[cb] & live;
+        // A target that never answered gets the ABORT too. Its final response, or the one a
+        // snooper sends for a snoop it no longer tracks, brings back the credit.
+        cr_send_q[cb] <= target_q[cb] & ~(pr_valid_q[cb] & pr_final_q[cb]) & live;
+        fr_wait_q[cb] <= target_q[cb] & ~(pr_valid_q[cb] & pr_final_q[cb]) & live;
         ro_xi_q[cb] <= cb_ro_xi;
         go_wait_q[cb] <= 1'b1;
         if (cb_reject) begin
@@ -1058,10 +1156,29 @@ module bl2_freq #(
       if (to_fire && to_give_up) fr_wait_q[to_pick] <= {LW{1'b0}};
       else if (to_fire) cr_send_q[to_pick] <= fr_wait_q[to_pick] & live;
 
+      // data time-out
+      if (data_take) begin
+        if (upgrade_q[data_pick]) begin
+          data_wait_q[data_pick] <= 1'b0;
+        end else if (cr_dsrc_q[data_pick] == DSRC_IM_DIE) begin
+          poison_fill_q[data_pick] <= 1'b1;
+        end else begin
+          state_q[data_pick] <= Q_REJECT;
+          data_wait_q[data_pick] <= 1'b0;
+          fill_wait_q[data_pick] <= 1'b0;
+          go_wait_q[data_pick] <= 1'b1;
+          rej_count_q[data_pick] <= rej_count_q[data_pick] + 1'b1;
+          if (cmd_q[data_pick] == FC_PREFETCH) rej_kind_q[data_pick] <= FJ_DROP;
+          else if (rej_count_q[data_pick] >= ras_reject_limit) rej_kind_q[data_pick] <= FJ_ERROR;
+          else rej_kind_q[data_pick] <= FJ_RETRY;
+        end
+      end
+
       // data written into the LFC buffer
       if ((dat_busy || pz_fire) && dat_beat) begin
         data_wait_q[dat_trk] <= 1'b0;
         data_got_q[dat_trk] <= 1'b1;
+        poison_fill_q[dat_trk] <= 1'b0;
       end
 
       // LFC told
@@ -1092,9 +1209,11 @@ module bl2_freq #(
         if ((state_q[t] == Q_BACKOFF) && (backoff_q[t] != {LIM_W{1'b0}}))
           backoff_q[t] <= backoff_q[t] - 1'b1;
 
-        // Link init restores every credit of the link, so nothing stays owed on it.
+        // Link init restores every credit of the link, so nothing stays owed on it. Nothing is
+        // sent on a link that is not live.
         for (l = 0; l < LW; l = l + 1) begin
           if (lnk_up[l] && !up_q[l]) owed_q[t][l] <= 1'b0;
+          if (!live[l]) cr_send_q[t][l] <= 1'b0;
         end
       end
     end
@@ -1234,50 +1353,108 @@ module bl2_freq #(
   endgenerate
 
   // EVENTS
+  // Each kind of event waits in its own register until the log takes it, lowest kind first.
+  // Syndrome: [1:0] link, [3:2] remote die, [15:8] sequence number.
+  localparam integer KINDS = 7;
+  localparam integer EV_LIMIT = 0;
+  localparam integer EV_POISON = 1;
+  localparam integer EV_COMBINE = 2;  // inconsistent set, or a target gone down
+  localparam integer EV_STRAY = 3;
+  localparam integer EV_FRESP = 4;
+  localparam integer EV_PRESP = 5;
+  localparam integer EV_DATA = 6;
+
   reg [LW-1:0] stray_seen;
   reg [1:0] stray_link;
+  reg [1:0] ev_link[0:KINDS-1];
+  reg [FB_SEQ_W-1:0] ev_seq[0:KINDS-1];
+  reg [KINDS-1:0] ev_set;
+  reg [KINDS*8-1:0] ev_code;
+  reg [KINDS*BL2_PA_W-1:0] ev_addr;
+  reg [KINDS*16-1:0] ev_syndrome;
+  reg [1:0] pz_home_link;
 
   always @* begin
-    stray_seen = rx_stray;
+    stray_seen = rx_stray | rx_tag_stray | dat_stray;
     stray_link = 2'd0;
     for (l = LW - 1; l >= 0; l = l - 1) begin
-      if (rx_stray[l]) stray_link = l[1:0];
+      if (stray_seen[l]) stray_link = l[1:0];
     end
+    pz_home_link = cr_ddie_q[dat_trk] - die_id - 2'd1;
+
+    ev_set = {KINDS{1'b0}};
+    ev_code = {KINDS * 8{1'b0}};
+    ev_addr = {KINDS * BL2_PA_W{1'b0}};
+    for (l = 0; l < KINDS; l = l + 1) begin
+      ev_link[l] = 2'd0;
+      ev_seq[l] = {FB_SEQ_W{1'b0}};
+    end
+
+    ev_set[EV_LIMIT] = rej_any && (rej_kind_q[rej_pick] == FJ_ERROR);
+    ev_code[EV_LIMIT*8+:8] = FQ_EVT_REJECT_LIMIT;
+    ev_addr[EV_LIMIT*BL2_PA_W+:BL2_PA_W] = {line_q[rej_pick], {BL2_LINE_OFF_W{1'b0}}};
+    ev_seq[EV_LIMIT] = seq_q[rej_pick];
+
+    // A poisoned fill made after a data time-out was logged by the time-out.
+    ev_set[EV_POISON] = (dat_busy || pz_fire) && dat_poison && !dat_beat && !poison_fill_q[dat_trk];
+    ev_code[EV_POISON*8+:8] = FQ_EVT_POISON;
+    ev_addr[EV_POISON*BL2_PA_W+:BL2_PA_W] = {line_q[dat_trk], {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_POISON] = pz_home_link;
+    ev_seq[EV_POISON] = seq_q[dat_trk];
+    for (l = 0; l < LW; l = l + 1) begin
+      if (dat_sel[l]) ev_link[EV_POISON] = l[1:0];
+    end
+
+    ev_set[EV_COMBINE] = cb_fire && (cb_bad || (cb_gone && !presp_out_q[cb]));
+    ev_code[EV_COMBINE*8+:8] = cb_bad ? FQ_EVT_INCONSISTENT : FQ_EVT_PRESP_TIMEOUT;
+    ev_addr[EV_COMBINE*BL2_PA_W+:BL2_PA_W] = {line_q[cb], {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_COMBINE] = cb_link;
+    ev_seq[EV_COMBINE] = seq_q[cb];
+
+    ev_set[EV_STRAY] = (stray_seen != {LW{1'b0}});
+    ev_code[EV_STRAY*8+:8] = FQ_EVT_STRAY;
+    ev_link[EV_STRAY] = stray_link;
+    ev_seq[EV_STRAY] = dat_stray[stray_link] ? {FB_SEQ_W{1'b0}} : rx_seq_of[stray_link];
+
+    ev_set[EV_FRESP] = to_give_up;
+    ev_code[EV_FRESP*8+:8] = FQ_EVT_FRESP_TIMEOUT;
+    ev_addr[EV_FRESP*BL2_PA_W+:BL2_PA_W] = {line_q[to_pick], {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_FRESP] = to_link;
+    ev_seq[EV_FRESP] = seq_q[to_pick];
+
+    ev_set[EV_PRESP] = presp_take;
+    ev_code[EV_PRESP*8+:8] = FQ_EVT_PRESP_TIMEOUT;
+    ev_addr[EV_PRESP*BL2_PA_W+:BL2_PA_W] = {line_q[presp_pick], {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_PRESP] = presp_link;
+    ev_seq[EV_PRESP] = seq_q[presp_pick];
+
+    ev_set[EV_DATA] = data_take;
+    ev_code[EV_DATA*8+:8] = FQ_EVT_DATA_TIMEOUT;
+    ev_addr[EV_DATA*BL2_PA_W+:BL2_PA_W] = {line_q[data_pick], {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_DATA] = cr_ddie_q[data_pick] - die_id - 2'd1;
+    ev_seq[EV_DATA] = seq_q[data_pick];
+
+    for (l = 0; l < KINDS; l = l + 1) begin
+      ev_syndrome[l*16+:16] = {ev_seq[l], 4'd0, die_of_link(ev_link[l], die_id), ev_link[l]};
+    end
+    ev_syndrome[EV_LIMIT*16+:16] = {ev_seq[EV_LIMIT], 8'd0};
   end
 
-  wire ev_bad = cb_fire && (cb_code == CR_ABORT);
-  wire ev_limit = cb_fire && cb_reject && (cmd_q[cb] != FC_PREFETCH) &&
-      (rej_count_q[cb] >= ras_reject_limit);
-  wire ev_poison = (dat_busy || pz_fire) && dat_poison && !dat_beat;
-  wire ev_stray = (stray_seen != {LW{1'b0}});
-  assign ev_other = ev_bad || ev_limit || ev_poison || ev_stray;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      freq_evt_valid <= 1'b0;
-      freq_evt_code <= 8'd0;
-      freq_evt_addr <= {BL2_PA_W{1'b0}};
-      freq_evt_syndrome <= 16'd0;
-    end else begin
-      freq_evt_valid <= ev_other || to_give_up;
-      if (ev_bad || ev_limit) begin
-        freq_evt_code <= ev_bad ? FQ_EVT_INCONSISTENT : FQ_EVT_REJECT_LIMIT;
-        freq_evt_addr <= {line_q[cb], {BL2_LINE_OFF_W{1'b0}}};
-        freq_evt_syndrome <= {2'd0, cb, seq_q[cb]};
-      end else if (ev_poison) begin
-        freq_evt_code <= FQ_EVT_POISON;
-        freq_evt_addr <= {line_q[dat_trk], {BL2_LINE_OFF_W{1'b0}}};
-        freq_evt_syndrome <= {2'd0, dat_trk, seq_q[dat_trk]};
-      end else if (ev_stray) begin
-        freq_evt_code <= FQ_EVT_STRAY;
-        freq_evt_addr <= {BL2_PA_W{1'b0}};
-        freq_evt_syndrome <= mux_r2_dlv_data[stray_link*R2_PAY_W+:16];
-      end else if (to_give_up) begin
-        freq_evt_code <= FQ_EVT_FRESP_TIMEOUT;
-        freq_evt_addr <= {line_q[to_pick], {BL2_LINE_OFF_W{1'b0}}};
-        freq_evt_syndrome <= {12'd0, die_of_link(to_link, die_id), to_link};
-      end
-    end
-  end
+  bl2_freq_tolog #(
+      .KINDS(KINDS),
+      .PA_W(BL2_PA_W)
+  ) u_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .set_valid(ev_set),
+      .set_code(ev_code),
+      .set_addr(ev_addr),
+      .set_syndrome(ev_syndrome),
+      .held(log_held),
+      .evt_valid(freq_evt_valid),
+      .evt_code(freq_evt_code),
+      .evt_addr(freq_evt_addr),
+      .evt_syndrome(freq_evt_syndrome)
+  );
 
 endmodule

@@ -43,17 +43,18 @@ module bl2_freq_chk #(
   else $error("bl2_freq: unknown handshake output");
 
   // OFFERS HELD UNTIL TAKEN
+  // An offer on a link that is no longer live is dropped, since that die is out of the fabric.
   for (genvar l = 0; l < LW; l++) begin : g_link
     a_r1_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     frq_r1_valid[l] && !mux_frq_r1_ready[l] |=>
-                     frq_r1_valid[l] && $stable(frq_r1_data[l*256+:256]))
+                     frq_r1_valid[l] && !mux_frq_r1_ready[l] && live[l] |=>
+                     !live[l] || (frq_r1_valid[l] && $stable(frq_r1_data[l*256+:256])))
     else $error("bl2_freq: broadcast on link %0d withdrawn or changed before it was taken", l);
 
     a_r2_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     frq_r2_valid[l] && !mux_frq_r2_ready[l] |=>
-                     frq_r2_valid[l] && $stable(frq_r2_data[l*64+:64]))
+                     frq_r2_valid[l] && !mux_frq_r2_ready[l] && live[l] |=>
+                     !live[l] || (frq_r2_valid[l] && $stable(frq_r2_data[l*64+:64])))
     else $error("bl2_freq: combined response on link %0d withdrawn or changed before it was taken", l);
 
     a_r2_sunk :

@@ -1077,6 +1077,7 @@ module bl2_slice #(
           .ras_snp_credits(ras_snp_credits),
           .ras_reject_limit(ras_reject_limit),
           .ras_backoff(ras_backoff),
+          .ras_to_presp(ras_to_presp),
           .ras_to_fresp(ras_to_fresp),
           .lnk_up(lnk_up),
           .freq_fab_on(freq_fab_on),
