@@ -980,7 +980,9 @@ module bl2_freq #(
   end
 
   wire presp_take = presp_due && !log_held[5] && !(cb_fire && (cb == presp_pick));
-  wire data_take = data_due && !log_held[6] && !((dat_busy || pz_fire) && (dat_trk == data_pick));
+  // A data time-out waits for a cycle in which its tracker neither takes a beat nor is told go.
+  wire data_take = data_due && !log_held[6] && !((dat_busy || pz_fire) && (dat_trk == data_pick)) &&
+      !(go_any && (go_pick == data_pick));
   reg [1:0] presp_link;
 
   always @* begin
