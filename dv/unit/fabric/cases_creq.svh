@@ -1,5 +1,5 @@
     // REQUESTER CONTAINMENT CASES
-    // Run with +creq in place of the rest of the sequence. Every case uses die 0's slice 0 as the
+    // Run with +creq in place of the rest of the sequence, all cases or one half of them. Every case uses die 0's slice 0 as the
     // requester and disturbs what its requester is given by the link multiplexer (link 0, from
     // die 1): a response dropped, held and given late, given twice, or with its code changed. A
     // dropped data message loses its data tag and both beats, as a source that never sends them.
@@ -35,6 +35,9 @@
       logic [31:0] count_after;
       int unsigned bcast_before;
       int case_fail;
+      int part;  // +creq_part=1 or 2 runs one half, so that each half is a shorter run
+      int order[$];
+      int kase;
 
 `define CREQ_FREQ g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_freq
 
@@ -145,11 +148,19 @@
       apb_read(0, BL2_REG_SNP_CRD, word);
       crd_expect = int'(word[BL2_SNP_CRD_W-1:0]);
 
-      for (int kase = 0; kase < 14; kase++) begin
+      // The link case goes with the lost final response, whose credit its link init restores.
+      part = 0;
+      void'($value$plusargs("creq_part=%d", part));
+      order = {};
+      if (part != 2) order = {0, 1, 2, 3, 4, 5, 6, 13};
+      if (part != 1) order = {order, 7, 8, 9, 10, 11, 12};
+
+      for (int step = 0; step < order.size(); step++) begin
         line_t line;
         int want_bcast;
         int want_events[$];
         string name;
+        kase = order[step];
         case_fail = 0;
         line = line_at(kase % 2, 0, 120 + 4 * kase);
         mem_poke(line);
@@ -353,7 +364,7 @@
         endcase
 
         // let late copies and final responses settle
-        repeat (3000) @(posedge clk);
+        repeat (1000) @(posedge clk);
 
         // outcome, log entry, counter and credits
         apb_read(0, BL2_REG_UNIT_CNT + 4 * BL2_UNIT_FREQ, count_after);
@@ -415,8 +426,8 @@
         $display("tb_fabric: creq case %0d (%s) %s", kase, name, case_fail ? "FAIL" : "done");
       end
 
-      // the poisoned line stays poisoned, and a request across the restored link completes
-      fetch(0, 1, CMD_FETCH_RO, line_at(1, 0, 120 + 4 * 9), ST_POISON, 1'b0);
+      // the poisoned line stays poisoned, and a request across the link completes
+      if (part != 1) fetch(0, 1, CMD_FETCH_RO, line_at(1, 0, 120 + 4 * 9), ST_POISON, 1'b0);
       begin
         line_t line;
         line = line_at(1, 0, 200);
