@@ -80,7 +80,11 @@ module bl2_fsnp #(
     fsnp_evt_valid,
     fsnp_evt_code,
     fsnp_evt_addr,
-    fsnp_evt_syndrome
+    fsnp_evt_syndrome,
+    lnk_up,
+    ras_to_cresp,
+    ras_to_snp,
+    ras_query_limit
 );
 
   `include "bl2_defs.vh"
@@ -88,6 +92,7 @@ module bl2_fsnp #(
   `include "bl2_dir_state.vh"
   `include "bl2_fabric.vh"
   `include "bl2_pass.vh"
+  `include "bl2_regs.vh"
 
   localparam integer NREQ = LFC_TRK + IO_TRK;
   localparam integer LW = (LINKS > 0) ? LINKS : 1;
@@ -205,6 +210,10 @@ module bl2_fsnp #(
   output reg [7:0] fsnp_evt_code;
   output reg [BL2_PA_W-1:0] fsnp_evt_addr;
   output reg [15:0] fsnp_evt_syndrome;
+  input wire [LW-1:0] lnk_up;
+  input wire [BL2_TO_W-1:0] ras_to_cresp;
+  input wire [BL2_TO_W-1:0] ras_to_snp;
+  input wire [BL2_LIMITS_FIELD_W-1:0] ras_query_limit;
 
   integer i;
   integer l;
@@ -217,6 +226,18 @@ module bl2_fsnp #(
       link_index = 2'd0;
       for (k = 0; k < LW; k = k + 1) begin
         if (onehot[k]) link_index = k[1:0];
+      end
+    end
+  endfunction
+
+  function link_live;
+    input [LW-1:0] up;
+    input [1:0] link;
+    integer k;
+    begin
+      link_live = 1'b0;
+      for (k = 0; k < LW; k = k + 1) begin
+        if (link == k[1:0]) link_live = up[k];
       end
     end
   endfunction
@@ -306,7 +327,7 @@ module bl2_fsnp #(
           .rst_n(rst_n),
           .push(out_push[gl]),
           .wdata(out_wdata[gl]),
-          .pop(!out_empty[gl] && mux_snp_r2_ready[gl]),
+          .pop(!out_empty[gl] && (mux_snp_r2_ready[gl] || !lnk_up[gl])),
           .rdata(out_head[gl*OUT_W+:OUT_W]),
           .full(out_full[gl]),
           .empty(out_empty[gl]),
@@ -328,13 +349,15 @@ module bl2_fsnp #(
   wire trk_pass;
   wire [ST_W-1:0] tp_idx;
   wire [3:0] tp_type;
-  wire queue_pass = !sq_empty && all_room && !trk_pass;
+  // A downed die's queued snoops are dropped from the head, one a cycle.
+  wire sq_head_down = !sq_empty && !link_live(lnk_up, sq_head[SQ_W-1-:2]);
+  wire queue_pass = !sq_empty && !sq_head_down && all_room && !trk_pass;
   wire queue_grant = queue_pass && pipe_snp_ready;
   wire trk_grant = trk_pass && pipe_snp_ready;
   wire res_queue = pipe_res_valid && (pipe_res_class == PC_SNOOP) && pipe_res_trk[5];
   wire res_trk = pipe_res_valid && (pipe_res_class == PC_SNOOP) && !pipe_res_trk[5];
 
-  assign sq_pop = queue_grant;
+  assign sq_pop = queue_grant || sq_head_down;
   assign fsnp_pass_valid = queue_pass || trk_pass;
   assign fsnp_pass_trk = trk_pass ? {{(BL2_TRK_ID_W - ST_W) {1'b0}}, tp_idx} :
       (QUEUE_TRK_BASE | {3'd0, flight_ptr_q});
@@ -370,6 +393,13 @@ module bl2_fsnp #(
   reg [BL2_LINE_W-1:0] t_line_q[0:SNP_TRK-1];
   reg t_home_q[0:SNP_TRK-1];
   reg [RS_W-1:0] t_slot_q[0:SNP_TRK-1];
+  reg [SNP_TRK-1:0] t_gu_q;  // gave up waiting for the combined response
+  reg [SNP_TRK-1:0] t_dead_q;  // its link went down, so it sends nothing more
+  reg [SNP_TRK-1:0] dead_now;
+
+  always @* begin
+    for (i = 0; i < SNP_TRK; i = i + 1) dead_now[i] = t_dead_q[i] || !link_live(lnk_up, t_link_q[i]);
+  end
 
   reg [SNP_TRK-1:0] t_free;
   reg [ST_W-1:0] free_idx;
@@ -392,6 +422,7 @@ module bl2_fsnp #(
   wire [FB_RTAG_W-1:0] res_rtag = res_entry[BL2_LINE_W+7+FB_SEQ_W+:FB_RTAG_W];
   wire [1:0] res_link = res_entry[SQ_W-1-:2];
   wire [1:0] res_die = res_rtag[FB_RTAG_W-1-:2];
+  wire res_up = link_live(lnk_up, res_link);
   wire res_excl = (res_cmd == FC_READ_EX) || (res_cmd == FC_IO_WRITE);
 
   // Conflict rules 2 and 3 against this slice's own requests.
@@ -510,7 +541,7 @@ module bl2_fsnp #(
     end
   end
 
-  wire take_trk = res_queue && need_trk;
+  wire take_trk = res_queue && need_trk && res_up;
 
   reg [R2_PAY_W-1:0] presp_payload;
 
@@ -530,7 +561,7 @@ module bl2_fsnp #(
       fsnp_lost_valid <= 1'b0;
       fsnp_lost_trk <= {BL2_TRK_ID_W{1'b0}};
     end else begin
-      fsnp_lost_valid <= res_queue && mark_lost;
+      fsnp_lost_valid <= res_queue && mark_lost && res_up;
       fsnp_lost_trk <= hold_trk;
     end
   end
@@ -570,14 +601,20 @@ module bl2_fsnp #(
   wire [1:0] cr_dsrc = cr_msg[B2_DSRC_LSB+:2];
   wire [1:0] cr_ddie = cr_msg[B2_DDIE_LSB+:2];
   wire cr_notice = cr_msg[B2_FLAG_LSB+3];
+  wire [FB_LOW_ADR_W-1:0] cr_adr = cr_msg[B2_ADR_LSB+:FB_LOW_ADR_W];
+  reg [SNP_TRK-1:0] cr_tag_match;
   reg [SNP_TRK-1:0] cr_match;
   reg [ST_W-1:0] cr_idx;
 
+  // A tracker that gave up or lost its link no longer matches, so a late combined response is
+  // answered as a stray.
   always @* begin
     cr_idx = {ST_W{1'b0}};
     for (i = 0; i < SNP_TRK; i = i + 1) begin
-      cr_match[i] = cr_take && (tst_q[i] != T_FREE) && !t_cr_q[i] && (t_link_q[i] == cr_link) &&
-          (t_rtag_q[i] == cr_msg[B2_RTAG_LSB+:FB_RTAG_W]) && (t_seq_q[i] == cr_msg[B2_SEQ_LSB+:FB_SEQ_W]);
+      cr_tag_match[i] = cr_take && (tst_q[i] != T_FREE) && !t_cr_q[i] && !t_gu_q[i] && !t_dead_q[i] &&
+          (t_link_q[i] == cr_link) && (t_rtag_q[i] == cr_msg[B2_RTAG_LSB+:FB_RTAG_W]) &&
+          (t_seq_q[i] == cr_msg[B2_SEQ_LSB+:FB_SEQ_W]);
+      cr_match[i] = cr_tag_match[i] && (t_line_q[i][FB_LOW_ADR_W-1:0] == cr_adr);
       if (cr_match[i]) cr_idx = i[ST_W-1:0];
     end
   end
@@ -593,7 +630,8 @@ module bl2_fsnp #(
   end
 
   wire cr_hit = (cr_match != {SNP_TRK{1'b0}});
-  wire cr_stray = cr_take && !cr_hit && !cr_notice;
+  wire cr_bad_adr = !cr_hit && (cr_tag_match != {SNP_TRK{1'b0}}) && !cr_notice;  // dropped unanswered
+  wire cr_stray = cr_take && !cr_hit && !cr_bad_adr && !cr_notice;
   wire cr_reject = (cr_code == CR_ABORT) || (cr_code == CR_IM_REJ) || (cr_code == CR_MM_REJ);
   wire cr_reads = (cr_dsrc == DSRC_MEMORY) && (cr_ddie == die_id) && t_home_q[cr_idx] && !cr_reject;
 
@@ -717,10 +755,16 @@ module bl2_fsnp #(
   end
 
   // TRACKER MESSAGES
-  // One tracker message (data tag or final response) or one repeated final response is queued
-  // per cycle, on a link whose queue takes no partial response in that cycle.
+  // One tracker message (data tag, final response or query) or one repeated final response is
+  // queued per cycle, on a link whose queue takes no partial response in that cycle. A tracker
+  // whose link went down drops its messages as if they were sent.
   reg [ST_W-1:0] msg_idx;
   reg msg_any;
+  reg msg_query;
+  reg [ST_W-1:0] query_idx;
+  reg query_any;
+  reg [SNP_TRK-1:0] msg_room;
+  wire [SNP_TRK-1:0] query_want;
   reg [1:0] msg_link;
   reg [2:0] msg_type;
   reg [R2_PAY_W-1:0] msg_payload;
@@ -728,33 +772,44 @@ module bl2_fsnp #(
 
   generate
     for (gl = 0; gl < LW; gl = gl + 1) begin : g_presp
-      assign presp_push[gl] = res_queue && (res_link == gl);
+      assign presp_push[gl] = res_queue && (res_link == gl) && lnk_up[gl];
     end
   endgenerate
 
   always @* begin
     msg_idx = {ST_W{1'b0}};
     msg_any = 1'b0;
+    query_idx = {ST_W{1'b0}};
+    query_any = 1'b0;
     for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
-      if (((tst_q[i] == T_DTAG) || (tst_q[i] == T_FRESP)) && out_room[t_link_q[i]] &&
-          !presp_push[t_link_q[i]]) begin
+      msg_room[i] = dead_now[i] || (out_room[t_link_q[i]] && !presp_push[t_link_q[i]]);
+      if (((tst_q[i] == T_DTAG) || (tst_q[i] == T_FRESP)) && msg_room[i]) begin
         msg_idx = i[ST_W-1:0];
         msg_any = 1'b1;
       end
+      if (query_want[i] && msg_room[i]) begin
+        query_idx = i[ST_W-1:0];
+        query_any = 1'b1;
+      end
     end
+    msg_query = !msg_any && query_any;
+    if (msg_query) msg_idx = query_idx;
     msg_link = t_link_q[msg_idx];
-    msg_type = (tst_q[msg_idx] == T_DTAG) ? R2_DTAG : R2_FRESP;
+    msg_type = msg_query ? R2_QUERY : (tst_q[msg_idx] == T_DTAG) ? R2_DTAG : R2_FRESP;
     msg_payload = {R2_PAY_W{1'b0}};
     msg_payload[B2_RTAG_LSB+:FB_RTAG_W] = t_rtag_q[msg_idx];
     msg_payload[B2_SEQ_LSB+:FB_SEQ_W] = t_seq_q[msg_idx];
     msg_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = t_line_q[msg_idx][FB_LOW_ADR_W-1:0];
     msg_payload[B2_SRC_LSB+:2] = die_id;
     msg_payload[B2_CODE_LSB+:4] = {2'b00, FR_DONE};
-    msg_payload[B2_POISON] = (tst_q[msg_idx] == T_DTAG) && slot_poison_q[t_slot_q[msg_idx]];
+    msg_payload[B2_POISON] = !msg_query && (tst_q[msg_idx] == T_DTAG) && slot_poison_q[t_slot_q[msg_idx]];
   end
 
-  wire stray_send = stray_q && !msg_any && out_room[stray_link_q] && !presp_push[stray_link_q];
-  wire msg_send = msg_any;
+  wire stray_up = link_live(lnk_up, stray_link_q);
+  wire msg_send = msg_any || msg_query;
+  wire msg_drop = dead_now[msg_idx];
+  wire stray_send = stray_q && !msg_send &&
+      (!stray_up || (out_room[stray_link_q] && !presp_push[stray_link_q]));
 
   always @* begin
     for (l = 0; l < LW; l = l + 1) begin
@@ -762,10 +817,10 @@ module bl2_fsnp #(
       out_wdata[l] = {R2_PRESP, presp_payload};
       if (presp_push[l]) begin
         out_push[l] = 1'b1;
-      end else if (msg_send && (msg_link == l[1:0])) begin
+      end else if (msg_send && !msg_drop && (msg_link == l[1:0])) begin
         out_push[l] = 1'b1;
         out_wdata[l] = {msg_type, msg_payload};
-      end else if (stray_send && (stray_link_q == l[1:0])) begin
+      end else if (stray_send && stray_up && (stray_link_q == l[1:0])) begin
         out_push[l] = 1'b1;
         out_wdata[l] = {R2_FRESP, stray_q_payload};
       end
@@ -786,7 +841,7 @@ module bl2_fsnp #(
       tx_pick[l] = {ST_W{1'b0}};
       tx_any[l] = 1'b0;
       for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
-        if ((tst_q[i] == T_DATA) && (t_link_q[i] == l[1:0])) begin
+        if ((tst_q[i] == T_DATA) && !dead_now[i] && (t_link_q[i] == l[1:0])) begin
           tx_pick[l] = i[ST_W-1:0];
           tx_any[l] = 1'b1;
         end
@@ -802,6 +857,8 @@ module bl2_fsnp #(
           tx_busy_q[gl] <= 1'b0;
           tx_trk_q[gl] <= {ST_W{1'b0}};
           tx_beat_q[gl] <= 1'b0;
+        end else if (!lnk_up[gl]) begin
+          tx_busy_q[gl] <= 1'b0;
         end else if (!tx_busy_q[gl]) begin
           if (tx_any[gl]) begin
             tx_busy_q[gl] <= 1'b1;
@@ -820,6 +877,48 @@ module bl2_fsnp #(
           slot_data_q[{t_slot_q[tx_trk_q[gl]], tx_beat_q[gl]}];
     end
   endgenerate
+
+  reg [SNP_TRK-1:0] tx_owns;
+
+  always @* begin
+    tx_owns = {SNP_TRK{1'b0}};
+    for (l = 0; l < LW; l = l + 1) begin
+      if (tx_busy_q[l]) tx_owns[tx_trk_q[l]] = 1'b1;
+    end
+  end
+
+  // COMBINED RESPONSE TIME-OUTS
+  reg [SNP_TRK-1:0] trk_start;
+  reg [SNP_TRK-1:0] trk_waiting;
+  reg [SNP_TRK-1:0] query_sent;
+  wire to_expire;
+  wire [ST_W-1:0] to_idx;
+  wire evt_other = cr_stray || cr_bad_adr;
+
+  always @* begin
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      trk_start[i] = take_trk && (free_idx == i[ST_W-1:0]);
+      trk_waiting[i] = (tst_q[i] != T_FREE) && !t_cr_q[i] && !t_gu_q[i] && !cr_match[i];
+      query_sent[i] = msg_query && (msg_idx == i[ST_W-1:0]);
+    end
+  end
+
+  bl2_fsnp_to #(
+      .SNP_TRK(SNP_TRK)
+  ) u_to (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ras_to_cresp(ras_to_cresp),
+      .ras_to_snp(ras_to_snp),
+      .ras_query_limit(ras_query_limit),
+      .trk_start(trk_start),
+      .trk_waiting(trk_waiting),
+      .query_sent(query_sent),
+      .expire_hold(evt_other),
+      .query_want(query_want),
+      .expire_valid(to_expire),
+      .expire_idx(to_idx)
+  );
 
   // TRACKER UPDATE
   always @(posedge clk or negedge rst_n) begin
@@ -850,6 +949,8 @@ module bl2_fsnp #(
       stray_q <= 1'b0;
       stray_link_q <= 2'd0;
       stray_q_payload <= {R2_PAY_W{1'b0}};
+      t_gu_q <= {SNP_TRK{1'b0}};
+      t_dead_q <= {SNP_TRK{1'b0}};
     end else begin
       if (take_trk) begin
         if (xi_vec != {CORES{1'b0}}) tst_q[free_idx] <= T_XI;
@@ -897,7 +998,8 @@ module bl2_fsnp #(
         slot_poison_q[tp_pick[RS_W-1:0]] <= 1'b0;
       end
       if (apply_grant) tst_q[tp_pick] <= T_APPLY_WAIT;
-      if (res_trk && (tst_q[pipe_res_trk[ST_W-1:0]] == T_APPLY_WAIT)) tst_q[pipe_res_trk[ST_W-1:0]] <= T_FRESP;
+      if (res_trk && (tst_q[pipe_res_trk[ST_W-1:0]] == T_APPLY_WAIT))
+        tst_q[pipe_res_trk[ST_W-1:0]] <= t_gu_q[pipe_res_trk[ST_W-1:0]] ? T_FREE : T_FRESP;
 
       if (dat_mine) begin
         slot_beats_q[dat_slot] <= dat_beats;
@@ -928,7 +1030,7 @@ module bl2_fsnp #(
         if (rdat_beats == 2'b11) tst_q[slot_trk_q[rdat_slot]] <= T_DTAG;
       end
 
-      if (msg_send) tst_q[msg_idx] <= (tst_q[msg_idx] == T_DTAG) ? T_DATA : T_FREE;
+      if (msg_send && !msg_query) tst_q[msg_idx] <= (tst_q[msg_idx] == T_DTAG) ? T_DATA : T_FREE;
 
       for (l = 0; l < LW; l = l + 1) begin
         if (tx_last[l]) begin
@@ -938,6 +1040,33 @@ module bl2_fsnp #(
           else tst_q[tx_trk_q[l]] <= T_WAIT;
           slot_busy_q[t_slot_q[tx_trk_q[l]]] <= 1'b0;
         end
+      end
+
+      // CONTAINMENT
+      // A tracker whose link is down skips its data send. One that gave up releases from the
+      // wait: an IM or read-only copy is invalidated by an apply pass first, after the XIs the
+      // tracker already started, and no final response is sent.
+      for (i = 0; i < SNP_TRK; i = i + 1) begin
+        if ((tst_q[i] != T_FREE) && dead_now[i]) t_dead_q[i] <= 1'b1;
+        if ((tst_q[i] == T_DATA) && dead_now[i] && !tx_owns[i]) begin
+          if (t_role_q[i] == ROLE_HOME) tst_q[i] <= T_FRESP;
+          else if (t_cr_q[i]) tst_q[i] <= T_APPLY;
+          else tst_q[i] <= T_WAIT;
+          slot_busy_q[t_slot_q[i]] <= 1'b0;
+        end
+        if ((tst_q[i] == T_WAIT) && t_gu_q[i]) begin
+          if (t_role_q[i] == ROLE_HOME) begin
+            tst_q[i] <= T_FREE;
+          end else begin
+            tst_q[i] <= T_APPLY;
+            t_apply_q[i] <= AK_INV;
+          end
+        end
+      end
+      if (to_expire) t_gu_q[to_idx] <= 1'b1;
+      if (take_trk) begin
+        t_gu_q[free_idx] <= 1'b0;
+        t_dead_q[free_idx] <= 1'b0;
       end
     end
   end
@@ -950,11 +1079,19 @@ module bl2_fsnp #(
       fsnp_evt_addr <= {BL2_PA_W{1'b0}};
       fsnp_evt_syndrome <= 16'd0;
     end else begin
-      fsnp_evt_valid <= cr_stray;
-      if (cr_stray) begin
+      fsnp_evt_valid <= evt_other || to_expire;
+      if (evt_other) begin
         fsnp_evt_code <= FS_EVT_CRESP_STRAY;
         fsnp_evt_addr <= {BL2_PA_W{1'b0}};
-        fsnp_evt_syndrome <= cr_msg[15:0];
+        fsnp_evt_syndrome <= {12'd0, cr_msg[B2_SRC_LSB+:2], cr_link};
+      end else if (to_expire) begin
+        if ((tst_q[to_idx] == T_XI) || (tst_q[to_idx] == T_XI_WAIT) || (tst_q[to_idx] == T_DIRECT) ||
+            (tst_q[to_idx] == T_MEM))
+          fsnp_evt_code <= FS_EVT_OWN_TIMEOUT;
+        else if (t_role_q[to_idx] == ROLE_IM) fsnp_evt_code <= FS_EVT_IM_TIMEOUT;
+        else fsnp_evt_code <= FS_EVT_CRESP_TIMEOUT;
+        fsnp_evt_addr <= {t_line_q[to_idx], 6'd0};
+        fsnp_evt_syndrome <= {12'd0, t_rtag_q[to_idx][FB_RTAG_W-1-:2], t_link_q[to_idx]};
       end
     end
   end

@@ -10,6 +10,7 @@ module bl2_fsnp_chk #(
     input wire [LW-1:0] snp_r1_valid,
     input wire [LW*256-1:0] snp_r1_data,
     input wire [LW-1:0] mux_snp_r1_ready,
+    input wire [LW-1:0] lnk_up,
     input wire [LW-1:0] snp_r2_valid,
     input wire [LW-1:0] snp_r1_dlv_ready,
     input wire [LW-1:0] snp_r2_dlv_ready,
@@ -35,10 +36,11 @@ module bl2_fsnp_chk #(
 
   // DATA AND RESPONSES
   for (genvar l = 0; l < LW; l++) begin : g_link
-    a_r1_held :
+    // A link that goes down drops the beat.
+    a_r1_held_up :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     snp_r1_valid[l] && !mux_snp_r1_ready[l] |=>
-                     snp_r1_valid[l] && $stable(snp_r1_data[l*256+:256]))
+                     snp_r1_valid[l] && !mux_snp_r1_ready[l] && lnk_up[l] |=> !lnk_up[l] ||
+                     (snp_r1_valid[l] && $stable(snp_r1_data[l*256+:256])))
     else $error("bl2_fsnp: data beat on link %0d withdrawn or changed before it was taken", l);
 
     // The room count keeps a queue from taking a message it has no entry for.
@@ -87,6 +89,7 @@ bind bl2_fsnp bl2_fsnp_chk #(
     .snp_r1_valid(snp_r1_valid),
     .snp_r1_data(snp_r1_data),
     .mux_snp_r1_ready(mux_snp_r1_ready),
+    .lnk_up(lnk_up),
     .snp_r2_valid(snp_r2_valid),
     .snp_r1_dlv_ready(snp_r1_dlv_ready),
     .snp_r2_dlv_ready(snp_r2_dlv_ready),

@@ -156,3 +156,6 @@ localparam [7:0] FS_EVT_QUERY_STRAY   = 8'd4;
 // LINK RECOVERY
 localparam integer FH_HELD         = 30;             // with ackv: the message after ack is held for delivery (the former crdv bit)
 localparam [7:0]   LK_EVT_INIT_ID  = 8'd7;           // INIT from a die other than the configured neighbour
+
+// SNOOPER CONTAINMENT
+localparam [7:0] FS_EVT_OWN_TIMEOUT   = 8'd5;        // TO_SNP while the tracker's XIs or bank read were outstanding

@@ -1222,7 +1222,11 @@ module bl2_slice #(
           .fsnp_evt_valid(fsnp_evt_valid),
           .fsnp_evt_code(fsnp_evt_code),
           .fsnp_evt_addr(fsnp_evt_addr),
-          .fsnp_evt_syndrome(fsnp_evt_syndrome)
+          .fsnp_evt_syndrome(fsnp_evt_syndrome),
+          .lnk_up(lnk_up),
+          .ras_to_cresp(ras_to_cresp),
+          .ras_to_snp(ras_to_snp),
+          .ras_query_limit(ras_query_limit)
       );
 
       genvar l;
