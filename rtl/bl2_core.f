@@ -49,6 +49,7 @@ io/bl2_io_trk_entry.v
 freq/bl2_freq.v
 fsnp/bl2_fsnp.v
 fsnp/bl2_fsnp_to.v
+fsnp/bl2_fsnp_to_wb.v
 
 // FABRIC
 link/bl2_fab_mux.v

@@ -84,7 +84,10 @@ module bl2_fsnp #(
     lnk_up,
     ras_to_cresp,
     ras_to_snp,
-    ras_query_limit
+    ras_query_limit,
+    fsnp_wb_valid,
+    fsnp_wb_ready,
+    fsnp_wb_line
 );
 
   `include "bl2_defs.vh"
@@ -123,6 +126,7 @@ module bl2_fsnp #(
   localparam [3:0] T_DIRECT = 4'd9;  // bank read of the IM line to issue
   localparam [3:0] T_APPLY = 4'd10;  // apply pass to issue
   localparam [3:0] T_APPLY_WAIT = 4'd11;
+  localparam [3:0] T_WBACK = 4'd12;  // poisoned write-back to this die's memory after giving up
 
   // SNOOP TRACKER ROLES
   localparam [1:0] ROLE_HOME = 2'd0;  // owes memory data
@@ -214,6 +218,9 @@ module bl2_fsnp #(
   input wire [BL2_TO_W-1:0] ras_to_cresp;
   input wire [BL2_TO_W-1:0] ras_to_snp;
   input wire [BL2_LIMITS_FIELD_W-1:0] ras_query_limit;
+  output wire fsnp_wb_valid;
+  input wire fsnp_wb_ready;
+  output wire [BL2_LINE_W-1:0] fsnp_wb_line;
 
   integer i;
   integer l;
@@ -604,6 +611,7 @@ module bl2_fsnp #(
   wire [FB_LOW_ADR_W-1:0] cr_adr = cr_msg[B2_ADR_LSB+:FB_LOW_ADR_W];
   reg [SNP_TRK-1:0] cr_tag_match;
   reg [SNP_TRK-1:0] cr_match;
+  reg [SNP_TRK-1:0] cr_repeat;
   reg [ST_W-1:0] cr_idx;
 
   // A tracker that gave up or lost its link no longer matches, so a late combined response is
@@ -615,6 +623,9 @@ module bl2_fsnp #(
           (t_link_q[i] == cr_link) && (t_rtag_q[i] == cr_msg[B2_RTAG_LSB+:FB_RTAG_W]) &&
           (t_seq_q[i] == cr_msg[B2_SEQ_LSB+:FB_SEQ_W]);
       cr_match[i] = cr_tag_match[i] && (t_line_q[i][FB_LOW_ADR_W-1:0] == cr_adr);
+      cr_repeat[i] = cr_take && (tst_q[i] != T_FREE) && t_cr_q[i] && !t_dead_q[i] &&
+          (t_link_q[i] == cr_link) && (t_rtag_q[i] == cr_msg[B2_RTAG_LSB+:FB_RTAG_W]) &&
+          (t_seq_q[i] == cr_msg[B2_SEQ_LSB+:FB_SEQ_W]) && (t_line_q[i][FB_LOW_ADR_W-1:0] == cr_adr);
       if (cr_match[i]) cr_idx = i[ST_W-1:0];
     end
   end
@@ -630,8 +641,11 @@ module bl2_fsnp #(
   end
 
   wire cr_hit = (cr_match != {SNP_TRK{1'b0}});
-  wire cr_bad_adr = !cr_hit && (cr_tag_match != {SNP_TRK{1'b0}}) && !cr_notice;  // dropped unanswered
-  wire cr_stray = cr_take && !cr_hit && !cr_bad_adr && !cr_notice;
+  // A repeat of a combined response that a tracker already holds is dropped, because the
+  // tracker's own final response follows and an early one would release the requester.
+  wire cr_dup = !cr_hit && (cr_repeat != {SNP_TRK{1'b0}}) && !cr_notice;
+  wire cr_bad_adr = !cr_hit && !cr_dup && (cr_tag_match != {SNP_TRK{1'b0}}) && !cr_notice;
+  wire cr_stray = cr_take && !cr_hit && !cr_dup && !cr_bad_adr && !cr_notice;
   wire cr_reject = (cr_code == CR_ABORT) || (cr_code == CR_IM_REJ) || (cr_code == CR_MM_REJ);
   wire cr_reads = (cr_dsrc == DSRC_MEMORY) && (cr_ddie == die_id) && t_home_q[cr_idx] && !cr_reject;
 
@@ -887,13 +901,34 @@ module bl2_fsnp #(
     end
   end
 
+  // POISONED WRITE-BACK
+  // A line homed here goes to the home's write port. A line homed on another die is only
+  // invalidated, since the snooper has no path to a remote home's memory.
+  wire [ST_W-1:0] res_idx = pipe_res_trk[ST_W-1:0];
+  reg [ST_W-1:0] wb_idx;
+  reg wb_any;
+
+  always @* begin
+    wb_idx = {ST_W{1'b0}};
+    wb_any = 1'b0;
+    for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+      if (tst_q[i] == T_WBACK) begin
+        wb_idx = i[ST_W-1:0];
+        wb_any = 1'b1;
+      end
+    end
+  end
+
+  assign fsnp_wb_valid = wb_any;
+  assign fsnp_wb_line = t_line_q[wb_idx];
+
   // COMBINED RESPONSE TIME-OUTS
   reg [SNP_TRK-1:0] trk_start;
   reg [SNP_TRK-1:0] trk_waiting;
   reg [SNP_TRK-1:0] query_sent;
   wire to_expire;
   wire [ST_W-1:0] to_idx;
-  wire evt_other = cr_stray || cr_bad_adr;
+  wire evt_other = cr_stray || cr_bad_adr || cr_dup;
 
   always @* begin
     for (i = 0; i < SNP_TRK; i = i + 1) begin
@@ -998,8 +1033,12 @@ module bl2_fsnp #(
         slot_poison_q[tp_pick[RS_W-1:0]] <= 1'b0;
       end
       if (apply_grant) tst_q[tp_pick] <= T_APPLY_WAIT;
-      if (res_trk && (tst_q[pipe_res_trk[ST_W-1:0]] == T_APPLY_WAIT))
-        tst_q[pipe_res_trk[ST_W-1:0]] <= t_gu_q[pipe_res_trk[ST_W-1:0]] ? T_FREE : T_FRESP;
+      if (res_trk && (tst_q[res_idx] == T_APPLY_WAIT)) begin
+        if (!t_gu_q[res_idx]) tst_q[res_idx] <= T_FRESP;
+        else if ((t_role_q[res_idx] == ROLE_IM) && t_home_q[res_idx]) tst_q[res_idx] <= T_WBACK;
+        else tst_q[res_idx] <= T_FREE;
+      end
+      if (wb_any && fsnp_wb_ready) tst_q[wb_idx] <= T_FREE;
 
       if (dat_mine) begin
         slot_beats_q[dat_slot] <= dat_beats;

@@ -407,6 +407,18 @@ module bl2_slice #(
   wire home_wr_poison;
   wire home_wr_done_valid;
   wire [IO_W-1:0] home_wr_done_trk;
+  wire io_wr_valid;
+  wire io_wr_ready;
+  wire [IO_W-1:0] io_wr_trk;
+  wire [BL2_LINE_W-1:0] io_wr_line;
+  wire io_wr_beat;
+  wire [BL2_BEAT_W-1:0] io_wr_data;
+  wire io_wr_poison;
+  wire io_wr_done_valid;
+  wire [IO_W-1:0] io_wr_done_trk;
+  wire fsnp_wb_valid;
+  wire fsnp_wb_ready;
+  wire [BL2_LINE_W-1:0] fsnp_wb_line;
 
   // EVENTS
   wire [PIPE_EVT-1:0] pipe_evt_valid;
@@ -919,6 +931,35 @@ module bl2_slice #(
       .home_evt_syndrome(home_evt_syndrome)
   );
 
+  // SNOOPER WRITE-BACK ON THE I/O WRITE PORT
+  bl2_fsnp_to_wb #(
+      .IO_TRK(IO_TRK)
+  ) u_fsnp_wb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .snp_wb_valid(fsnp_wb_valid),
+      .snp_wb_ready(fsnp_wb_ready),
+      .snp_wb_line(fsnp_wb_line),
+      .io_wr_valid(io_wr_valid),
+      .io_wr_ready(io_wr_ready),
+      .io_wr_trk(io_wr_trk),
+      .io_wr_line(io_wr_line),
+      .io_wr_beat(io_wr_beat),
+      .io_wr_data(io_wr_data),
+      .io_wr_poison(io_wr_poison),
+      .io_wr_done_valid(io_wr_done_valid),
+      .io_wr_done_trk(io_wr_done_trk),
+      .home_wr_valid(home_wr_valid),
+      .home_wr_ready(home_wr_ready),
+      .home_wr_trk(home_wr_trk),
+      .home_wr_line(home_wr_line),
+      .home_wr_beat(home_wr_beat),
+      .home_wr_data(home_wr_data),
+      .home_wr_poison(home_wr_poison),
+      .home_wr_done_valid(home_wr_done_valid),
+      .home_wr_done_trk(home_wr_done_trk)
+  );
+
   // I/O TRACKERS
   bl2_io_trk #(
       .SLICE_ID(SLICE_ID),
@@ -983,15 +1024,15 @@ module bl2_slice #(
       .home_rdat_beat(home_rdat_beat),
       .home_rdat_data(home_rdat_data),
       .home_rdat_poison(home_rdat_poison),
-      .home_wr_valid(home_wr_valid),
-      .home_wr_ready(home_wr_ready),
-      .home_wr_trk(home_wr_trk),
-      .home_wr_line(home_wr_line),
-      .home_wr_beat(home_wr_beat),
-      .home_wr_data(home_wr_data),
-      .home_wr_poison(home_wr_poison),
-      .home_wr_done_valid(home_wr_done_valid),
-      .home_wr_done_trk(home_wr_done_trk),
+      .home_wr_valid(io_wr_valid),
+      .home_wr_ready(io_wr_ready),
+      .home_wr_trk(io_wr_trk),
+      .home_wr_line(io_wr_line),
+      .home_wr_beat(io_wr_beat),
+      .home_wr_data(io_wr_data),
+      .home_wr_poison(io_wr_poison),
+      .home_wr_done_valid(io_wr_done_valid),
+      .home_wr_done_trk(io_wr_done_trk),
       .io_xi_valid(io_xi_valid),
       .xi_job_ready_io(xi_job_ready_shared && !fsnp_xi_valid),
       .io_xi_trk(io_xi_trk),
@@ -1226,7 +1267,10 @@ module bl2_slice #(
           .lnk_up(lnk_up),
           .ras_to_cresp(ras_to_cresp),
           .ras_to_snp(ras_to_snp),
-          .ras_query_limit(ras_query_limit)
+          .ras_query_limit(ras_query_limit),
+          .fsnp_wb_valid(fsnp_wb_valid),
+          .fsnp_wb_ready(fsnp_wb_ready),
+          .fsnp_wb_line(fsnp_wb_line)
       );
 
       genvar l;
@@ -1313,7 +1357,8 @@ module bl2_slice #(
         lnk_r2_dlv_valid,
         lnk_r2_dlv_type,
         lnk_r2_dlv_data,
-        lnk_up
+        lnk_up,
+        fsnp_wb_ready
       };
       /* verilator lint_on UNUSEDSIGNAL */
       assign freq_fab_on = 1'b0;
@@ -1365,6 +1410,8 @@ module bl2_slice #(
       assign fsnp_evt_code = 8'd0;
       assign fsnp_evt_addr = {BL2_PA_W{1'b0}};
       assign fsnp_evt_syndrome = 16'd0;
+      assign fsnp_wb_valid = 1'b0;
+      assign fsnp_wb_line = {BL2_LINE_W{1'b0}};
       assign fab_r1_valid = {LINKS_W{1'b0}};
       assign fab_r1_type = {LINKS_W * 3{1'b0}};
       assign fab_r1_data = {LINKS_W * BL2_BEAT_W{1'b0}};
