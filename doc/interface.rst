@@ -1304,10 +1304,12 @@ slow but legal core or memory is still producing:
      - combined response resent, at most twice, then complete and log; the credit waits for the
        final response or link init
    * - ``TO_CRESP``
-     - the combined response, at a snooper
-     - ``R2_QUERY`` sent, at most ``LIMITS.QUERY`` times
+     - the combined response, at a snooper, from its partial response or its last query
+     - ``R2_QUERY`` sent, at most ``LIMITS.QUERY`` times; one more expiry after the last query
+       gives up as ``TO_SNP`` does
    * - ``TO_SNP``
-     - the combined response, at a snooper, from its partial response
+     - the combined response, at a snooper, from its partial response; time spent on the
+       tracker's own XIs and bank read counts
      - the snooper gives up (below)
    * - ``TO_MEM``
      - an AXI read or write response
@@ -1328,9 +1330,24 @@ A snooper that gives up does so in a state that is safe whatever the requester d
   a plain RO Hit die before an exclusive grant, so this case needs the same care.
 * Otherwise (its answer leaves the line readable) it releases with its state unchanged.
 
+A snooper that gives up while its XIs, its bank read or its data message are still under way
+finishes them first, and then acts as above. It sends no final response, so the credit stays
+owed until a late combined response is answered or the link is initialised. Each give-up is
+logged once, when the timer expires, with the line address (offset 0). A discarded or repeated
+combined response is logged with address 0.
+
+A query carries the region-2 fields of the snoop it asks about (rtag, seq, adr, src) with code 0.
+
 A snooper that gets a combined response for a snoop it no longer tracks answers with a final
-response again, without changing state. A query for a request that the requester no longer
-tracks is discarded and logged.
+response again, without changing state. A combined response that repeats one a snoop tracker
+already holds, or whose tag and sequence number match a snoop tracker but whose line bits do
+not, is discarded without an answer, because that tracker sends its own final response. Each of
+these is logged. A query for a request that the requester no longer tracks is discarded and
+logged.
+
+When a link goes down, the snooper drops that die's queued snoops and the region-2 messages
+still queued for it. Snoop trackers of that die send nothing more on the link, even after it
+comes back up, skip their data messages, and give up by ``TO_SNP``.
 
 Protocol model results
 ----------------------
@@ -1847,6 +1864,9 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - fsnp
      - 4
      - query for a request not tracked
+   * - fsnp
+     - 5
+     - combined response time-out while the snoop tracker's XIs or bank read were outstanding
    * - home (8)
      - 1
      - ``SLVERR`` or ``DECERR`` on a memory read, fill poisoned
