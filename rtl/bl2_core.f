@@ -50,6 +50,8 @@ freq/bl2_freq.v
 freq/bl2_freq_to.v
 freq/bl2_freq_tolog.v
 fsnp/bl2_fsnp.v
+fsnp/bl2_fsnp_to.v
+fsnp/bl2_fsnp_to_wb.v
 
 // FABRIC
 link/bl2_fab_mux.v

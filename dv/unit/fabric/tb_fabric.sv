@@ -654,6 +654,7 @@ module tb_fabric;
     end
     repeat (50) @(posedge clk);
 `include "cases_creq.svh"
+`include "cases_csnp.svh"
 
     if (castout_only) begin
       for (int sender = 0; sender < DIES; sender++) begin
