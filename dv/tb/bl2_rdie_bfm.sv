@@ -41,6 +41,10 @@ module bl2_rdie_bfm #(
   int          mem_latency = 120;
   logic [3:0]  siblings = '0;          // other BFM dies that this die's requests reach
   bit          verbose = 0;
+  int          credit_limit = 24;      // SNP_CRD of the far end
+  int          cresp_hold = 0;         // cycles a combined response is held back, -1 for never
+  int          cresp_copy_delay = 0;   // cycles to a second copy of the combined response, 0 for none
+  int          co_answer_delay = 2;    // home: data in to cast-out answer
 
   // COUNTERS
   int unsigned n_sent[2];
@@ -55,6 +59,13 @@ module bl2_rdie_bfm #(
   int unsigned n_snoops;
   int unsigned n_stray;
   int unsigned n_cresp_after_final;
+  int unsigned n_queries;
+  int unsigned n_fv_snoops;
+  int unsigned n_notices;
+  int unsigned n_muted_cresps;
+  int unsigned n_credit_returns;
+  int unsigned n_late_finals;
+  int unsigned n_peer_codes[16];       // partial responses of the far end to this die's requests
   longint      up_cycle = -1;
 
   longint      cycle;
@@ -400,6 +411,7 @@ module bl2_rdie_bfm #(
             lstate[r] = UP;
             if (link_up()) begin
               up_cycle = cycle;
+              reset_credits();
               if (verbose) $display("%s: link up in cycle %0d", who(), cycle);
             end
           end
@@ -561,8 +573,13 @@ module bl2_rdie_bfm #(
       case (m.kind)
         T2_DTAG: dtag_fifo.push_back(m);
         T2_CRESP: on_cresp(m);
+        T2_QUERY: on_query(m);
         default: begin
-          if ((m.rtag >> 8) == DIE) req_inbox.push_back(m);
+          if ((m.rtag >> 8) == DIE) begin
+            if (m.kind == T2_PRESP) n_peer_codes[m.code]++;
+            take_credit_return(m);
+            req_inbox.push_back(m);
+          end
           else begin
             n_stray++;
             if (verbose) $display("%s: stray %0d message for rtag %0h discarded", who(), m.kind, m.rtag);
@@ -585,14 +602,7 @@ module bl2_rdie_bfm #(
   int         forced_code[line_t];
 
   function automatic misbehave_t plain();
-    misbehave_t m;
-    m.code = -1;
-    m.delay = 0;
-    m.duplicate = 0;
-    m.no_fresp = 0;
-    m.fresp_delay = 0;
-    m.bad_ecc = 0;
-    return m;
+    return misbehave_none();
   endfunction
 
   typedef struct {
@@ -607,6 +617,9 @@ module bl2_rdie_bfm #(
 
   snoop_t snoops[longint];
   bit     answered[longint];
+  line_t  snoop_line[longint];
+  bit     muted[longint];
+  int     cresps_by_line[line_t];   // combined responses received for snoops of a line, copies included
   bit     im_pending[line_t];
 
   function automatic longint snoop_key(int rtag, int seq);
@@ -676,6 +689,7 @@ module bl2_rdie_bfm #(
     bit xi = 0;
 
     n_snoops++;
+    if ((b.flags & FL_FV) != 0) n_fv_snoops++;
     if (forced_code.exists(line) && how.code < 0) how.code = forced_code[line];
 
     // conflict rules, then the state
@@ -715,8 +729,8 @@ module bl2_rdie_bfm #(
       int delay = snoop_latency + (xi ? xi_cycles : 0) + how.delay;
       r2_t m = reply(T2_PRESP, b.rtag, b.seq, line, code, flags);
       send_r2(m, delay);
-      if (how.duplicate) send_r2(m, delay + 1);
-      if (code == R_IM_HIT || code == R_IM_HIT_XI) begin
+      if (how.duplicate) send_r2(m, delay + how.dup_delay);
+      if ((code == R_IM_HIT || code == R_IM_HIT_XI) && !how.no_data) begin
         ldata_t value = st_valid(st) ? me.data[line] : bl2_ref_model::value_of(line);
         bad_ecc_next = how.bad_ecc;
         send_data(b.rtag, b.seq, line, 0, value, delay);
@@ -724,7 +738,7 @@ module bl2_rdie_bfm #(
       end
     end
 
-    if (!final_answer) begin
+    if (!final_answer && code != R_NONE) begin
       s.b = b;
       s.code = code;
       s.final_sent = 0;
@@ -734,6 +748,7 @@ module bl2_rdie_bfm #(
       s.how = how;
       snoops[snoop_key(b.rtag, b.seq)] = s;
     end else answered[snoop_key(b.rtag, b.seq)] = 1;
+    snoop_line[snoop_key(b.rtag, b.seq)] = line;
   endfunction
 
   function automatic void on_cresp(r2_t m);
@@ -742,8 +757,16 @@ module bl2_rdie_bfm #(
     line_t line;
     int delay = 1;
 
+    if (snoop_line.exists(key) && (m.flags & FL_FINAL) == 0) cresps_by_line[snoop_line[key]]++;
     if (!snoops.exists(key)) begin
-      if ((m.flags & FL_FINAL) != 0) return;      // NOTICE copy of an FV request
+      if ((m.flags & FL_FINAL) != 0) begin       // NOTICE copy of an FV request
+        n_notices++;
+        return;
+      end
+      if (muted.exists(key)) begin
+        n_muted_cresps++;
+        return;
+      end
       if (answered.exists(key)) n_cresp_after_final++;
       else n_stray++;
       send_r2(reply(T2_FRESP, m.rtag, m.seq, line_t'(m.adr), FR_DONE));
@@ -773,13 +796,16 @@ module bl2_rdie_bfm #(
         if (!s.home) tb_fail(who(), $sformatf("combined response names die %0d memory for %s, which it does not home",
                                               DIE, bl2_ref_model::lname(line)));
         home_busy[line] = 1;
-        send_data(s.b.rtag, s.b.seq, line, 0, me.read_memory(line), mem_latency);
+        if (!s.how.no_data) send_data(s.b.rtag, s.b.seq, line, 0, me.read_memory(line), mem_latency);
         delay = mem_latency + 1;
         fork_home_release(line, mem_latency);
       end
     end
-    if (!s.how.no_fresp)
+    if (s.how.mute) muted[key] = 1;
+    if (!s.how.no_fresp && !s.how.mute)
       send_r2(reply(T2_FRESP, m.rtag, m.seq, line, FR_DONE), delay + s.how.fresp_delay);
+    if (s.how.fresp_copy > 0)
+      send_r2(reply(T2_FRESP, m.rtag, m.seq, line, FR_DONE), delay + s.how.fresp_delay + s.how.fresp_copy);
     if (verbose)
       $display("%s: cycle %0d combined %s for %s, now %s", who(), cycle, resp_name(m.code),
                bl2_ref_model::lname(line), st_name(me.get_state(line)));
@@ -845,7 +871,70 @@ module bl2_rdie_bfm #(
       me.memory[line] = d.value;
     end
     if (verbose) $display("%s: cast-out of %s in, answered %0d", who(), bl2_ref_model::lname(line), code);
-    send_r2(reply(T2_FRESP, d.tag.rtag, d.tag.seq, line, code), 2);
+    send_r2(reply(T2_FRESP, d.tag.rtag, d.tag.seq, line, code), co_answer_delay);
+  endfunction
+
+  // SNOOP CREDITS TOWARD THE FAR END
+  // One count per slice of the far end. A broadcast or a cast-out command takes one, and the
+  // first final response for it (a final response, or a partial response with FINAL) returns it.
+  int     credits[4];
+  int     credit_owed[longint];     // slice of each broadcast whose credit is still out
+  bit     cresp_sent[longint];
+  r2_t    cresp_msg[longint];       // combined responses sent, for a query
+
+  function automatic void reset_credits();
+    foreach (credits[s]) credits[s] = credit_limit;
+    credit_owed.delete();
+  endfunction
+
+  task automatic take_credit(int slice, longint key);
+    longint deadline = cycle + to_fresp * 2;
+    while (credits[slice] == 0 && cycle < deadline) @(posedge clk);
+    if (credits[slice] == 0) begin
+      tb_fail(who(), $sformatf("no snoop credit toward die %0d slice %0d for %0d cycles", PEER, slice, to_fresp * 2));
+      return;
+    end
+    credits[slice]--;
+    credit_owed[key] = slice;
+  endtask
+
+  function automatic void take_credit_return(r2_t m);
+    longint key = snoop_key(m.rtag, m.seq);
+    bit final_answer = m.kind == T2_FRESP || (m.kind == T2_PRESP && (m.flags & FL_FINAL) != 0);
+    if (!final_answer) return;
+    if (m.kind == T2_FRESP && !cresp_sent.exists(key) && (m.code == FR_DONE))
+      tb_fail(who(), $sformatf("final response from die %0d for rtag %0h seq %0d, which got no combined response",
+                               PEER, m.rtag, m.seq));
+    if (credit_owed.exists(key)) begin
+      credits[credit_owed[key]]++;
+      credit_owed.delete(key);
+      n_credit_returns++;
+    end else if (m.kind == T2_FRESP) n_late_finals++;
+  endfunction
+
+  function automatic int unsigned credits_out();
+    return credit_owed.size();
+  endfunction
+
+  // Every credit is back, or owed by a broadcast that is listed, when the die is idle.
+  function automatic void check_credits();
+    int owed[4] = '{0, 0, 0, 0};
+    if (!link_up()) return;
+    foreach (credit_owed[key]) owed[credit_owed[key]]++;
+    foreach (credits[s])
+      if (credits[s] + owed[s] != credit_limit || credits[s] < 0)
+        tb_fail(who(), $sformatf("snoop credits toward die %0d slice %0d: %0d held and %0d owed, SNP_CRD %0d",
+                                 PEER, s, credits[s], owed[s], credit_limit));
+  endfunction
+
+  function automatic void on_query(r2_t m);
+    longint key = snoop_key(m.rtag, m.seq);
+    n_queries++;
+    if ((m.rtag >> 8) != DIE) begin
+      n_stray++;
+      return;
+    end
+    if (cresp_msg.exists(key) && cresp_hold == 0) send_r2(cresp_msg[key]);
   endfunction
 
   // REQUESTER
@@ -975,6 +1064,8 @@ module bl2_rdie_bfm #(
       attempts++;
       tracker_seq[t] = (tracker_seq[t] + 1) & 255;
       seq = tracker_seq[t];
+      cresp_sent.delete(snoop_key(rtag, seq));
+      cresp_msg.delete(snoop_key(rtag, seq));
       own_st = me.get_state(line);
       lo_commit = bl2_ref_model::commits_of(line);
       req_phase[line] = 1;
@@ -989,6 +1080,7 @@ module bl2_rdie_bfm #(
 
       // broadcast to the far end of the link
       peer_up = link_up();
+      if (peer_up) take_credit(int'(line[1:0]), snoop_key(rtag, seq));
       if (peer_up) begin
         bcast_t b;
         msg_t msg = '{default: '0};
@@ -1011,6 +1103,13 @@ module bl2_rdie_bfm #(
           a.die = d;
           a.code = answer_from_state(cmd, st, dies[d].get_cores(line));
           a.flags = (st_ch(st) ? FL_CH : 0) | (st == S_IM_CX_LC ? FL_LC : 0);
+          if (dies[d].castout_busy.exists(line)) begin
+            a.code = R_IM_REJECT;
+            a.flags = 0;
+            answers.push_back(a);
+            sib_after[d] = st;
+            continue;
+          end
           answers.push_back(a);
           snoop_effect(cmd, st, dies[d].get_cores(line), xi_st, xi_cores, sib_after[d]);
           if (a.code == R_IM_HIT || a.code == R_IM_HIT_XI) begin
@@ -1060,7 +1159,19 @@ module bl2_rdie_bfm #(
         r2_t c = reply(T2_CRESP, rtag, seq, line, code, flags | (fv ? FL_FV : 0));
         c.dsrc = dsrc;
         c.ddie = ddie;
-        send_r2(c);
+        // A requester that never sends its combined response leaves the far end's snooper
+        // to time out, so the attempt ends here with nothing installed.
+        if (cresp_hold < 0) begin
+          if (verbose) $display("%s: cycle %0d combined response for %s held back", who(), cycle, bl2_ref_model::lname(line));
+          result = code;
+          req_phase.delete(line);
+          tracker_busy[t] = 0;
+          return;
+        end
+        send_r2(c, cresp_hold);
+        if (cresp_copy_delay > 0) send_r2(c, cresp_hold + cresp_copy_delay);
+        cresp_sent[snoop_key(rtag, seq)] = 1;
+        cresp_msg[snoop_key(rtag, seq)] = c;
         sent_cresp = 1;
       end
       req_phase[line] = is_reject(code) ? 1 : 2;
@@ -1085,7 +1196,7 @@ module bl2_rdie_bfm #(
         else if (!have_value) got = 0;
         if (!got) tb_fail(who(), $sformatf("no data for %s after %s", bl2_ref_model::lname(line), resp_name(code)));
         if (sent_cresp) begin
-          wait_inbox(T2_FRESP, rtag, seq, to_fresp, found, m);
+          wait_inbox(T2_FRESP, rtag, seq, to_fresp + cresp_hold, found, m);
           if (!found) tb_fail(who(), $sformatf("no final response for %s", bl2_ref_model::lname(line)));
         end
         if (got) install(cmd, line, code, flags, dsrc == DSRC_REQUESTER, value, lo_commit);
@@ -1097,7 +1208,7 @@ module bl2_rdie_bfm #(
 
       // rejected: collect the final response of the attempt, back off and retry
       if (sent_cresp) begin
-        wait_inbox(T2_FRESP, rtag, seq, to_fresp, found, m);
+        wait_inbox(T2_FRESP, rtag, seq, to_fresp + cresp_hold, found, m);
         if (!found) tb_fail(who(), $sformatf("no final response to a rejected attempt on %s", bl2_ref_model::lname(line)));
       end
       req_phase.delete(line);
@@ -1174,6 +1285,7 @@ module bl2_rdie_bfm #(
       return;
     end
     co_busy[line] = 1;
+    me.castout_busy[line] = 1;
     t = int'(line[5:2]);
     while (tries < reject_limit) begin
       bcast_t b;
@@ -1190,6 +1302,7 @@ module bl2_rdie_bfm #(
       b.line = line;
       msg.kind = T1_CO;
       msg.beat0 = pack_bcast(b);
+      take_credit(int'(line[1:0]), snoop_key(rtag, b.seq));
       send(0, msg);
       send_data(rtag, b.seq, line, 1, me.data[line]);
       wait_inbox(T2_FRESP, rtag, b.seq, to_fresp, found, m);
@@ -1209,6 +1322,7 @@ module bl2_rdie_bfm #(
       repeat (backoff) @(posedge clk);
     end
     co_busy.delete(line);
+    me.castout_busy.delete(line);
   endtask
 
   // MISBEHAVIOUR
@@ -1219,6 +1333,12 @@ module bl2_rdie_bfm #(
   function automatic void force_answer(line_t line, int code);
     if (code < 0) forced_code.delete(line);
     else forced_code[line] = code;
+  endfunction
+
+  // Any region-2 message, for stray and late cases that the test builds itself.
+  function automatic void send_raw(logic [2:0] kind, int rtag, int seq, line_t line, int code, int flags = 0);
+    if (kind == T2_CRESP) cresp_sent[snoop_key(rtag, seq)] = 1;
+    send_r2(reply(kind, rtag, seq, line, code, flags));
   endfunction
 
   // A response that matches no request of the far end.

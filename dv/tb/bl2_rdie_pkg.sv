@@ -286,7 +286,26 @@ package bl2_rdie_pkg;
     bit     no_fresp;      // no final response to the combined response
     int     fresp_delay;   // extra cycles before the final response
     bit     bad_ecc;       // data message sent with a bad beat first
+    bit     no_data;       // IM data, or home memory data, never sent
+    int     dup_delay;     // cycles from the partial response to its duplicate
+    bit     mute;          // no final response to the combined response nor to its resends
+    int     fresp_copy;    // cycles to a second copy of the final response, 0 for none
   } misbehave_t;
+
+  function automatic misbehave_t misbehave_none();
+    misbehave_t m;
+    m.code = -1;
+    m.delay = 0;
+    m.duplicate = 0;
+    m.no_fresp = 0;
+    m.fresp_delay = 0;
+    m.bad_ecc = 0;
+    m.no_data = 0;
+    m.dup_delay = 1;
+    m.mute = 0;
+    m.fresp_copy = 0;
+    return m;
+  endfunction
 
   // LINES OF ONE REMOTE DIE
   // Each remote-die BFM registers its line model here, so that a BFM's own request can
@@ -298,6 +317,7 @@ package bl2_rdie_pkg;
     ldata_t data[line_t];
     ldata_t memory[line_t];      // this die's memory, for lines homed here
     bit     set_full;            // a cast-out into this die finds no way
+    bit     castout_busy[line_t];  // cast-out in flight, so snoops of the line are IM-rejected
 
     function new(int die_number);
       die = die_number;
