@@ -88,6 +88,7 @@
   task automatic fabric_report();
     for (int d = 1; d <= LINKS; d++) begin
       `BL2_DIE(d, report())
+      `BL2_DIE(d, check_credits())
       case (d)
         1: g_die[0].u_wire.report();
         2: g_die[1].u_wire.report();
@@ -114,6 +115,17 @@
       tb_fail("test", $sformatf("die %0d holds %s in %s, expected %s", d, bl2_ref_model::lname(line),
                                 bl2_rdie_pkg::st_name(seen), bl2_rdie_pkg::st_name(expected)));
   endfunction
+
+  // A remote die applies the combined response when it arrives, which can be after the core
+  // grant, because the requester sends data to its core once the combined response is issued.
+  // The wait covers one wire crossing and the link layer on both ends.
+  localparam int CRESP_FLIGHT = 200;
+
+  task automatic expect_die_state_soon(int d, line_t line, int expected);
+    longint started = cycle;
+    while (die_state(d, line) != expected && cycle - started < CRESP_FLIGHT) @(posedge clk);
+    expect_die_state(d, line, expected);
+  endtask
 
   // A line held by a remote die with a store of its own, so that its data differs from memory.
   function automatic void die_owns(int d, line_t line, int st, bit core_owner);
@@ -219,17 +231,17 @@
     xi_before = core_xi_count(1, line);
     core_expect(0, CMD_FETCH_EX, line, ST_GRANT_EX);
     expect_equal("XIs to the other local reader", core_xi_count(1, line) - xi_before, 1);
-    expect_die_state(2, line, bl2_rdie_pkg::S_INV);
-    expect_die_state(3, line, bl2_rdie_pkg::S_INV);
+    expect_die_state_soon(2, line, bl2_rdie_pkg::S_INV);
+    expect_die_state_soon(3, line, bl2_rdie_pkg::S_INV);
     core_expect(0, CMD_STORE, line, ST_DONE, 1'b0, 32'h00ff_00ff, {8{$urandom}});
 
     // IM_MC_RO_CH here after reading a changed line from die 1, then the upgrade
     line = fab_line(2, 33, 2, 3);
     die_owns(1, line, bl2_rdie_pkg::S_IM_CX_LC, 1'b1);
     core_expect(2, CMD_FETCH_RO, line, ST_GRANT_RO);
-    expect_die_state(1, line, bl2_rdie_pkg::S_MC_RO);
+    expect_die_state_soon(1, line, bl2_rdie_pkg::S_MC_RO);
     core_expect(3, CMD_FETCH_EX, line, ST_GRANT_EX);
-    expect_die_state(1, line, bl2_rdie_pkg::S_INV);
+    expect_die_state_soon(1, line, bl2_rdie_pkg::S_INV);
     expect_hold(2, line, HOLD_NONE);
     core_expect(3, CMD_STORE, line, ST_DONE, 1'b1, 32'hffff_0000, {8{$urandom}});
     core_expect(4, CMD_FETCH_RO, line, ST_GRANT_RO);
@@ -309,7 +321,8 @@
     expect_equal("combined response for an exclusive snoop", result, bl2_rdie_pkg::R_IM_HIT_XI);
     expect_hold(6, line, HOLD_NONE);
     expect_hold(7, line, HOLD_NONE);
-    expect_die_state(1, line, bl2_rdie_pkg::S_IM_CX);
+    // This die's copy was changed by core 6, so its IM Hit carries CH and die 1 keeps it.
+    expect_die_state(1, line, bl2_rdie_pkg::S_IM_CX_CH);
     `BL2_DIE(1, store(line, 64'hff, random_line_data()))
 
     // and back to a local core, which must see die 1's store
@@ -318,28 +331,60 @@
   endtask
 
   // ONE LINK RESET IN MID-TRAFFIC
-  // Link 0 is reset while misses are in flight. Requests waiting on die 1 finish by the
-  // time-out rules, and a request presented in the first cycle after link init ends is
-  // served with die 1 taking part.
+  // Link 0 is reset with its enable bit set, which is an unplanned loss, while misses are in
+  // flight. The die enters the fabric partition state and logs the fatal link-down event, and
+  // the misses, all sourced from memory, are answered POISON. Software clears the state, and a
+  // request presented as soon as STATUS shows link 0 up again is served with die 1 taking part.
   task automatic test_fab_link_reset();
     int ids[16];
     int unsigned counts[4];
     core_op_t result;
     longint taken;
+    logic [31:0] status;
+    line_t line;
     fabric_start(3'b111);
-    for (int i = 0; i < 16; i++) ids[i] = core_post(i, (i % 2) != 0 ? CMD_FETCH_EX : CMD_FETCH_RO, fab_line(i % 4, 44, i, i % 4));
+    clear_events();
+    for (int i = 0; i < 16; i++) begin
+      line = fab_line(i % 4, 44, i, i % 4);
+      bl2_ref_model::mark_poison(line);
+      ids[i] = core_post(i, (i % 2) != 0 ? CMD_FETCH_EX : CMD_FETCH_RO, line);
+    end
     repeat (60) @(posedge clk);
     u_apb.write(BL2_REG_LINK_CTRL, 32'h107);
     repeat (100) @(posedge clk);
+    u_apb.read(BL2_REG_STATUS, status);
+    expect_equal("STATUS.PARTITION after a per-link reset with the link enabled", status[BL2_STATUS_PARTITION_BIT], 1);
+    expect_equal("STATUS link 0 up during its reset", status[BL2_STATUS_LINK_UP_LSB], 0);
+    // Fills that meet the loss can log after it, so the overflow bit is not checked.
+    u_apb.read(BL2_REG_LOG_STATUS, status);
+    if (!status[BL2_LOG_VALID_BIT] || !status[BL2_LOG_FATAL_BIT] || status[BL2_LOG_UNIT_LSB +: 4] != BL2_UNIT_LINK ||
+        status[BL2_LOG_CODE_LSB +: 8] != 8'd6)
+      tb_fail("test", $sformatf("LOG_STATUS after the unplanned link loss is 0x%08h, expected the fatal link-down event", status));
+    expect_reg("LOG_SYND after the unplanned link loss", BL2_REG_LOG_SYND, 32'h0304, 32'hff0f);
+    expect_reg("FATAL_CNT after the unplanned link loss", BL2_REG_FATAL_CNT, 1);
+    for (int i = 0; i < 16; i++) core_wait(i, ids[i], result);
+
+    // leave the partition state while link 0 is still down
+    for (int i = 0; i < 16; i++) bl2_ref_model::get(fab_line(i % 4, 44, i, i % 4)).poison = 0;
+    u_apb.write(BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
+    u_apb.read(BL2_REG_STATUS, status);
+    expect_equal("STATUS.PARTITION after CTRL.PART_CLR", status[BL2_STATUS_PARTITION_BIT], 0);
+
+    // The request goes out on the APB read that first shows link 0 up. An APB read takes two
+    // cycles, so it is presented at most two cycles after the design reports the link up.
     u_apb.write(BL2_REG_LINK_CTRL, 32'h7);
-    while (!die_link_up(1) && cycle < LINK_UP_LIMIT * 10) @(posedge clk);
+    taken = cycle;
+    status = '0;
+    while (!status[BL2_STATUS_LINK_UP_LSB] && cycle - taken < LINK_UP_LIMIT) u_apb.read(BL2_REG_STATUS, status);
+    if (!status[BL2_STATUS_LINK_UP_LSB]) tb_fail("test", "link 0 not up again after its reset bit was cleared");
     save_snoops(counts);
     core_wait(15, core_post(15, CMD_FETCH_RO, fab_line(0, 45, 0, 1)), result);
-    expect_equal("status of the request in the first cycle after link init", result.status, ST_GRANT_RO);
+    expect_equal("status of the request in the first cycles after link init", result.status, ST_GRANT_RO);
     expect_snooped("request after link init", counts, 3'b111);
-    for (int i = 0; i < 16; i++) core_wait(i, ids[i], result);
     wait_links_up(3'b111, taken);
     fabric_report();
   endtask
+
+`include "bl2_tests_contain.svh"
 
 `undef BL2_DIE
