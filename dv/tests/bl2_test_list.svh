@@ -91,6 +91,7 @@
   `BL2_TEST("fab_model_victim_swap", test_fab_model_victim_swap())
   `BL2_TEST("fab_model_fv_local_clear", test_fab_model_fv_local_clear())
   `BL2_TEST("fab_home_read", test_fab_home_read())
+  `BL2_TEST("fab_snoop_trackers", test_fab_snoop_trackers())
   `BL2_TEST("model_list_tail", test_model_list_tail())
   `BL2_TEST("model_data_bank", test_model_data_bank())
 `endif

@@ -803,6 +803,63 @@
     fabric_report();
   endtask
 
+  // SNOOP TRACKERS EXHAUSTED (review row DR-20)
+  // Die 1 holds the combined responses of thirteen reads of lines homed here, each of which
+  // takes a snoop tracker at this die. Of the sixteen trackers three are reserved, one for the
+  // FV request of each other die, so a fourteenth read is IM-rejected, while an FV read from
+  // die 1 still gets a tracker and is answered from the directory.
+  localparam int SNOOP_TRACKERS_FREE = 13;
+
+  task automatic test_fab_snoop_trackers();
+    int results[16];
+    int fv_result;
+    int unsigned rejects;
+    int unsigned misses;
+    int unsigned done_count;
+    fabric_start(3'b111);
+    clear_events();
+    g_die[0].u_bfm.cresp_hold = 800;
+    done_count = 0;
+    for (int i = 0; i < SNOOP_TRACKERS_FREE; i++)
+      fork
+        automatic int k = i;
+        begin
+          g_die[0].u_bfm.request(bl2_rdie_pkg::FC_READ_RO, fab_line(0, 46, k, 0), results[k]);
+          done_count++;
+        end
+      join_none
+    repeat (150) @(posedge clk);
+    expect_equal("Miss answers to the reads that take a tracker",
+                 die_peer_code(1, bl2_rdie_pkg::R_MISS), SNOOP_TRACKERS_FREE);
+    rejects = die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT);
+    fork
+      begin
+        g_die[0].u_bfm.request(bl2_rdie_pkg::FC_READ_RO, fab_line(0, 46, 13, 0), results[13]);
+        done_count++;
+      end
+    join_none
+    repeat (150) @(posedge clk);
+    if (die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT) == rejects)
+      tb_fail("test", "a read past the free snoop trackers was not IM-rejected");
+    misses = die_peer_code(1, bl2_rdie_pkg::R_MISS);
+    fork
+      begin
+        g_die[0].u_bfm.request(bl2_rdie_pkg::FC_READ_RO, fab_line(0, 46, 14, 0), fv_result, 1'b1);
+        done_count++;
+      end
+    join_none
+    repeat (150) @(posedge clk);
+    if (die_peer_code(1, bl2_rdie_pkg::R_MISS) == misses)
+      tb_fail("test", "an FV read found no reserved snoop tracker");
+    while (done_count < SNOOP_TRACKERS_FREE + 2) @(posedge clk);
+    g_die[0].u_bfm.cresp_hold = 0;
+    for (int i = 0; i < SNOOP_TRACKERS_FREE + 1; i++)
+      expect_equal($sformatf("combined response of read %0d", i), results[i], bl2_rdie_pkg::R_MISS);
+    expect_equal("combined response of the FV read", fv_result, bl2_rdie_pkg::R_MISS);
+    expect_no_events("after the snoop trackers ran out");
+    fabric_report();
+  endtask
+
   // LIST TAIL COMPLETING (case model_list_tail)
   // Core 0 asks for the line core 1 is filling, at every offset around the fill, so that one
   // of them meets the fill between its compare and its link. Every fetch must complete, and
