@@ -41,7 +41,7 @@ column reads "not yet covered" until a test exists.
      - The requester is the data source whenever its own entry is Local IM Hit, and keeps CH. The
        combined response names its source explicitly.
      - ``make model`` (``bl2_fabric.m``, one ``MC_RO`` copy); ``unit.fabric`` (one copy, passes);
-       ``fab_upgrade`` and ``sys_upgrade`` fail, in the known-issues list
+       ``fab_upgrade`` (two copies, passes); ``sys_upgrade`` fails, in the known-issues list
    * - DR-02
      - high
      - Die B holds ``IM_RO_CH`` with a core copy. A reads the line, gets B's IM Hit, fills and
@@ -177,7 +177,8 @@ column reads "not yet covered" until a test exists.
        rule 3), and A later reads memory. Two masters follow, and A's read is stale.
      - Any IM Reject, else any MM Reject, makes the combined response a reject even beside an IM
        Hit. The IM die keeps its state and the requester discards early data.
-     - ``make model`` (``bl2_fabric.m``)
+     - ``make model`` (``bl2_fabric.m``); ``fab_model_combine_rank`` (IM Hit beside IM Reject
+       and beside the home's MM Reject, passes)
    * - DR-18
      - high
      - Shown by the fabric model at two and three dies. Home H installs A's cast-out of X while its
@@ -187,7 +188,8 @@ column reads "not yet covered" until a test exists.
        broadcast or a snoop of the line it answered is uncombined, and MM-rejects snoops of the
        line meanwhile. The sender keeps IM-rejecting until the home answers. ``FR_CO_REJECT`` is
        left for a home with no free snoop tracker.
-     - ``make model`` (``bl2_fabric.m``)
+     - ``make model`` (``bl2_fabric.m``); ``fab_model_castout_install`` and ``fab_castout_race``
+       fail, in the known-issues list
    * - DR-19
      - high
      - Shown by the fabric model at two and three dies. A snooper answers RO Hit and XI Sent (or RO
@@ -195,7 +197,8 @@ column reads "not yet covered" until a test exists.
        ``MC_RO`` and its core copy while the requester grants exclusive.
      - On a time-out after either answer to an exclusive request, it collects its XI
        acknowledgments and invalidates its copy before it releases.
-     - ``make model`` (``bl2_fabric.m``)
+     - ``make model`` (``bl2_fabric.m``); ``fab_model_snoop_timeout`` fails, in the known-issues
+       list
    * - DR-20
      - high
      - Die A's snoop trackers are all held by snoops waiting for combined responses of die B's
@@ -204,7 +207,7 @@ column reads "not yet covered" until a test exists.
        toward A.
      - A snoop that needs a tracker when none is free is answered IM Reject, and one tracker per
        other die is reserved for that die's FV request.
-     - not yet covered
+     - ``fab_snoop_trackers`` (this die's trackers only) fails, in the known-issues list
    * - DR-21
      - high
      - Die A's miss on X picked victim V, and die B's miss on V picked victim X. Each protects its
@@ -212,7 +215,8 @@ column reads "not yet covered" until a test exists.
      - Until a miss has combined non-reject, a snoop of its victim is answered from the directory
        state, and the miss chooses another victim before its fill if the snoop took the line. The
        case is reasoned. The fabric model holds one line and cannot show it.
-     - not yet covered
+     - ``fab_model_victim_swap`` (one side played by a forced BFM answer) fails, in the
+       known-issues list
    * - DR-22
      - medium
      - The memory read of a locally homed line started after the combine puts about 63 cycles of
@@ -220,7 +224,8 @@ column reads "not yet covered" until a test exists.
      - The read starts with the broadcast. Its data is held until the combined response names
        memory, and is discarded and read again if a cast-out or write to the line reaches the home
        meanwhile.
-     - not yet covered
+     - ``fab_home_read`` (the early read and a cast-out, no DMA write) fails, in the known-issues
+       list
    * - DR-23
      - medium
      - Fill data sent to the core through the fill pass (P0 to P6 and egress) takes 6 cycles more
@@ -261,7 +266,7 @@ column reads "not yet covered" until a test exists.
        it.
      - Completions are compared against the new-request passes in P2 to P4, and a pass whose tail
        has gone becomes head and passes again.
-     - ``make model`` (``bl2_pipe.m``)
+     - ``make model`` (``bl2_pipe.m``); ``model_list_tail`` (passes)
    * - DR-28
      - high
      - Shown by the pipeline model. A fill to one set and a pass to another set of the same data
@@ -269,7 +274,7 @@ column reads "not yet covered" until a test exists.
        see it.
      - A pass is held at P0 while one of its data-bank cycles would meet one of an older pass.
      - ``make model`` (``bl2_pipe.m``); the data-bank checker (``a_bank_once``) runs in every
-       top-level test
+       top-level test; ``model_data_bank`` (passes)
    * - DR-29
      - medium
      - A fill books its data bank for four cycles even when its victim is empty or clean and needs

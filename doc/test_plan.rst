@@ -48,7 +48,7 @@ One test per row of the Benson-L2 design review.
      - ``test_upgrade_changed_im_mc``
      - exclusive upgrade of an ``IM_MC_RO_CH`` line with ``MC_RO`` copies on two other dies; data
        is the requester's changed data
-     - ``fab_upgrade`` (two copies) and ``sys_upgrade`` fail, in the known-issues list.
+     - ``fab_upgrade`` (two copies) passes. ``sys_upgrade`` fails, in the known-issues list.
        ``unit.fabric`` upgrades with one copy on the home die and passes
    * - DR-02
      - ``test_read_migration_race``
@@ -119,35 +119,41 @@ One test per row of the Benson-L2 design review.
      - an IM die with a lower-priority pending request meets an FV request from another die
      - not yet written
    * - DR-17
-     - ``test_model_combine_rank``
-     - the model's counterexample (case ``model_combine_rank``), and a partial set with IM Hit and
-       MM Reject; the IM die keeps its state and early data is discarded
-     - not yet written
+     - ``fab_model_combine_rank``
+     - the model's counterexample (case ``model_combine_rank``) as IM Hit beside IM Reject, and a
+       partial set with IM Hit and the home's MM Reject; the IM die keeps its state and early data
+       is discarded. The three-die race of the case is not run, because BFM dies do not race
+     - passes
    * - DR-18
-     - ``test_model_castout_install``
+     - ``fab_model_castout_install``, ``fab_castout_race``
      - the model's counterexample (case ``model_castout_install``): a cast-out reaches a home with
-       its own broadcast out, and one with an uncombined snoop answer; the home holds it and
-       MM-rejects; also a home with no free snoop tracker (``FR_CO_REJECT`` and retry)
-     - not yet written
+       its own broadcast out (``fab_model_castout_install``), and one with an uncombined snoop
+       answer (``fab_castout_race``); the home holds it and MM-rejects. A home with no free snoop
+       tracker (``FR_CO_REJECT`` and retry) is not yet written
+     - fail, in the known-issues list
    * - DR-19
-     - ``test_model_snoop_timeout``
+     - ``fab_model_snoop_timeout``
      - the model's counterexample (case ``model_snoop_timeout``): a snooper that answered RO Hit,
        and one that answered RO Hit and XI Sent, to an exclusive request time out; their copies
        are invalid afterwards
-     - not yet written
+     - fails, in the known-issues list
    * - DR-20
-     - ``test_snoop_tracker_exhaustion``
-     - every snoop tracker busy on two dies, with FV requests needing the reserved ones
-     - not yet written
+     - ``fab_snoop_trackers``
+     - every snoop tracker that a plain request may use held by one remote die's uncombined reads,
+       a further read IM-rejected and an FV read given a reserved tracker; trackers busy on two
+       dies at once are not run, because the BFM has no tracker limit
+     - fails, in the known-issues list
    * - DR-21
-     - ``test_model_victim_swap``
-     - two dies whose misses pick each other's requested lines as victims (case
-       ``model_victim_swap``, derived by reasoning)
-     - not yet written
+     - ``fab_model_victim_swap``
+     - a miss here that a remote die keeps rejecting, while that die reads every line of the full
+       set, the victim among them (case ``model_victim_swap``, derived by reasoning; the remote
+       half is played by the BFM's forced answer)
+     - fails, in the known-issues list
    * - DR-22
-     - ``test_speculative_home_read``
-     - a locally homed miss whose speculative read meets a cast-out and a DMA write of the line
-     - not yet written
+     - ``fab_home_read``
+     - a locally homed miss whose read starts before the earliest combined response, and one that
+       meets a cast-out of the line; the meeting with a DMA write is not yet written
+     - fails, in the known-issues list (the cast-out half)
    * - DR-23
      - ``test_perf_intervention``, ``test_perf_stream_up``
      - the direct fill path, through the latency and streaming measurements
@@ -167,15 +173,16 @@ One test per row of the Benson-L2 design review.
      - a long run with errors on every flit kind, idle flits included; the window never shrinks
      - not yet written
    * - DR-27
-     - ``test_model_list_tail``
-     - the model's counterexample (case ``model_list_tail``): a list tail completes between a new
-       pass's P1 and P4
-     - not yet written
+     - ``model_list_tail``
+     - the model's counterexample (case ``model_list_tail``): a second fetch of a filling line at
+       every offset around the fill, each within the hit latency of the later of its request and
+       the first fetch's data
+     - passes
    * - DR-28
-     - ``test_model_data_bank``
-     - the model's counterexample (case ``model_data_bank``): a fill and a pass to another set of
-       the same data bank one cycle apart
-     - not yet written
+     - ``model_data_bank``
+     - the model's counterexample (case ``model_data_bank``): a fill and hits to two other sets of
+       the same data bank at every offset around the fill, data checked
+     - passes
    * - DR-29, DR-30
      - ``test_perf_stream_up``
      - the one-slice streaming figure; open until it reaches the target
@@ -212,21 +219,22 @@ Corner cases of the requirements
    * - test
      - case
      - status
-   * - ``test_castout_snoop_race``
+   * - ``fab_castout_race``
      - a cast-out racing a remote snoop of the same line, at the sender and at the home
-     - not yet written
-   * - ``test_reject_after_local_xi``
+     - fails, in the known-issues list (the home half)
+   * - ``fab_reject_after_xi``
      - a reject combined response after the requester's own cores were cross-interrogated
-     - not yet written
-   * - ``test_castout_full_home_set``
-     - a remote cast-out into a home set with no ``INV`` way; ``FR_CO_MEMORY``
-     - ``fab_castout`` and ``sys_castout`` fail, in the known-issues list
+     - passes
+   * - ``fab_castout_full_home``
+     - a remote cast-out into a home set with no ``INV`` way here; ``FR_CO_MEMORY``
+     - fails, in the known-issues list. ``fab_castout`` (this die casting out to a BFM home with
+       a full set) and ``sys_castout`` are listed separately
    * - ``test_dma_partial_remote_exclusive``
      - a DMA partial write to a line held ``IM_CX_LC`` on another die
      - not yet written
-   * - ``test_two_im_hits_missing_fresp``
+   * - ``fab_two_masters_fresp``
      - two IM Hits in one partial set (``ABORT``, reissue), then a missing final response
-     - not yet written
+     - fails, in the known-issues list (syndrome layout)
    * - ``test_line_delete_during_miss``
      - an uncorrectable tag deletes the victim way while a miss to the set is outstanding
      - not yet written
@@ -304,7 +312,7 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``fab_intervention``, ``fab_snooped``, ``sys_fetch``, ``sys_intervene``
      - interventions in both directions, with and without a core owner, and misses at a local and
        a remote home
-     - fail, in the known-issues list
+     - ``fab_snooped`` passes; the others fail, in the known-issues list
    * - ``unit.fabric``, ``unit.fabric.rounds``
      - two dies on one link: every fetch command and both homes, interventions, upgrades, a
        same-cycle contention, random rounds on a small pool, and a miss homed on an unreachable
@@ -314,25 +322,42 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - ``FETCH_CEX`` of a line held ``IM_CX_LC`` on another die
      - passes in ``unit.fabric``; ``fab_intervention`` and ``sys_intervene`` fail, in the
        known-issues list
-   * - ``test_inconsistent_presp``
+   * - ``fab_presp_inconsistent``
      - each inconsistent set: two IM Hits, IM Hit and Local IM Hit, MM Reject from a non-home,
-       two responses from one die, Local IM Hit from another die
-     - not yet written
-   * - ``test_stray_responses``
-     - responses with a wrong sequence number, wrong line bits, unknown tag, duplicates
-     - not yet written
-   * - ``test_presp_timeout``
+       two responses from one die; Local IM Hit from another die is not run, because only the
+       requester's own entry can carry it
+     - fails, in the known-issues list (syndrome layout)
+   * - ``fab_stray_responses``
+     - a partial response after ``TO_PRESP``, duplicate partial, combined and final responses,
+       and partial, combined and final responses for trackers or snoops that do not exist; wrong
+       line bits of a live request are not yet written
+     - fails, in the known-issues list
+   * - ``fab_presp_missing``
      - a missing partial response; ``ABORT`` and reissue
-     - not yet written
-   * - ``test_fresp_timeout``
+     - fails, in the known-issues list
+   * - ``fab_fresp_missing``
      - a missing final response; combined response resent twice, then completion and a log entry
-     - not yet written
-   * - ``test_data_timeout``
+     - passes
+   * - ``fab_data_missing``
      - missing data from memory (reissue) and from an IM die (``POISON``)
-     - not yet written
-   * - ``test_snoop_query``
-     - a delayed combined response answered after an ``R2_QUERY``; a query for an untracked request
-     - not yet written
+     - fails, in the known-issues list
+   * - ``fab_cresp_missing``
+     - a combined response that never comes after IM data (query, then invalidate and a poisoned
+       write to memory) and after a Miss at the home (release); a query answered by a resend and
+       a query for an untracked request are not yet written
+     - fails, in the known-issues list
+   * - ``fab_bad_beat``
+     - a data message with an uncorrectable beat, from the BFM and from the wire's injector; nak,
+       resend and the link's event
+     - passes
+   * - ``fab_reject_limit``
+     - a DMA read rejected on every attempt, by IM Reject and by the home's MM Reject; ``SLVERR``
+       and the reject-limit event. The core round needs the reference model to allow ``ERROR``
+     - fails, in the known-issues list
+   * - ``fab_model_fv_local_clear``
+     - an FV request that completes on a local pass; every die's FV entry cleared (case
+       ``model_fv_local_clear``)
+     - fails, in the known-issues list
    * - ``test_fv_table``
      - FV entry set, cleared by the combined response, and cleared by ``TO_FV``; admission held
      - not yet written
@@ -444,7 +469,8 @@ Every reset is tested alone, in mid-traffic, and with an access in the first cyc
        ``random.*``, ``reset_mid``, ``reset_open``)
      - passes
    * - ``fab_link_reset``
-     - link 0 reset under misses, and a request in the first cycle after its link init
+     - link 0 reset with its enable set under misses: partition state, fatal event, ``POISON``
+       fills, ``CTRL.PART_CLR``, and a request as soon as ``STATUS`` shows the link up again
      - fails, in the known-issues list
    * - ``test_link_disable_planned``
      - planned removal: flush, clear the enable under traffic, no partition state
