@@ -324,8 +324,7 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        known-issues list
    * - ``fab_presp_inconsistent``
      - each inconsistent set: two IM Hits, IM Hit and Local IM Hit, MM Reject from a non-home,
-       two responses from one die; Local IM Hit from another die is not run, because only the
-       requester's own entry can carry it
+       two responses from one die, Local IM Hit from another die
      - fails, in the known-issues list (syndrome layout)
    * - ``fab_stray_responses``
      - a partial response after ``TO_PRESP``, duplicate partial, combined and final responses,

@@ -179,6 +179,12 @@
     die_misbehave(2, how);
     die_misbehave(3, how);
     inconsistent_round("two answers from one die", 4, CMD_FETCH_RO, line, ST_GRANT_RO, 1);
+
+    // Local IM Hit, which only the requester's own entry may carry, from die 3
+    line = fab_line(1, 52, 0, 0);
+    clear_events();
+    die_misbehave(3, answer_with(bl2_rdie_pkg::R_LOCAL_IM));
+    inconsistent_round("Local IM Hit from another die", 5, CMD_FETCH_RO, line, ST_GRANT_RO, 3);
     fabric_report();
   endtask
 
@@ -208,8 +214,8 @@
   endtask
 
   // MISSING DATA AFTER THE COMBINE
-  // The home sends no memory data, so the requester reissues. An IM die sends none, so the
-  // fill is answered POISON and nothing is installed.
+  // An IM die sends no data, so the fill is answered POISON and nothing is installed. The
+  // home sends no memory data, so the requester reissues.
   task automatic test_fab_data_missing();
     line_t line;
     int unsigned counts[4];
@@ -217,15 +223,6 @@
     how.no_data = 1;
     fabric_start(3'b111);
     fab_short_fresp();
-
-    line = fab_line(1, 53, 0, 1);
-    clear_events();
-    die_misbehave(1, how);
-    save_snoops(counts);
-    core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
-    expect_equal("snoops at the home, first attempt and reissue", die_snoops(1) - counts[1], 2);
-    expect_fab_event("after missing memory data", BL2_UNIT_FREQ, FREQ_DATA_TIMEOUT, 1, line);
-    expect_unit_count("after missing memory data", BL2_UNIT_FREQ, 1);
 
     line = fab_line(2, 53, 0, 2);
     die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
@@ -236,6 +233,15 @@
     expect_hold(2, line, HOLD_NONE);
     expect_fab_event("after missing IM data", BL2_UNIT_FREQ, FREQ_DATA_TIMEOUT, 1, line);
     expect_unit_count("after missing IM data", BL2_UNIT_FREQ, 1);
+
+    line = fab_line(1, 53, 0, 1);
+    clear_events();
+    die_misbehave(1, how);
+    save_snoops(counts);
+    core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
+    expect_equal("snoops at the home, first attempt and reissue", die_snoops(1) - counts[1], 2);
+    expect_fab_event("after missing memory data", BL2_UNIT_FREQ, FREQ_DATA_TIMEOUT, 1, line);
+    expect_unit_count("after missing memory data", BL2_UNIT_FREQ, 1);
     fabric_report();
   endtask
 
