@@ -617,9 +617,7 @@ module bl2_rdie_bfm #(
 
   snoop_t snoops[longint];
   bit     answered[longint];
-  line_t  snoop_line[longint];
   bit     muted[longint];
-  int     cresps_by_line[line_t];   // combined responses received for snoops of a line, copies included
   bit     im_pending[line_t];
 
   function automatic longint snoop_key(int rtag, int seq);
@@ -748,7 +746,6 @@ module bl2_rdie_bfm #(
       s.how = how;
       snoops[snoop_key(b.rtag, b.seq)] = s;
     end else answered[snoop_key(b.rtag, b.seq)] = 1;
-    snoop_line[snoop_key(b.rtag, b.seq)] = line;
   endfunction
 
   function automatic void on_cresp(r2_t m);
@@ -757,7 +754,6 @@ module bl2_rdie_bfm #(
     line_t line;
     int delay = 1;
 
-    if (snoop_line.exists(key) && (m.flags & FL_FINAL) == 0) cresps_by_line[snoop_line[key]]++;
     if (!snoops.exists(key)) begin
       if ((m.flags & FL_FINAL) != 0) begin       // NOTICE copy of an FV request
         n_notices++;
@@ -1351,6 +1347,8 @@ module bl2_rdie_bfm #(
     $display("%s: link %s, %0d/%0d sent, %0d/%0d delivered, %0d corrected, %0d bad, %0d duplicates, %0d naks, %0d resends, %0d ack time-outs, %0d snoops, %0d stray",
              who(), link_up() ? "up" : "down", n_sent[0], n_sent[1], n_delivered[0], n_delivered[1],
              n_corrected, n_bad, n_duplicates, n_naks_sent, n_resends, n_ack_timeouts, n_snoops, n_stray);
+    $display("%s: %0d snoop credits returned, %0d owed, %0d late final responses, %0d queries, %0d notices",
+             who(), n_credit_returns, credit_owed.size(), n_late_finals, n_queries, n_notices);
   endfunction
 
   function automatic bit quiet();
