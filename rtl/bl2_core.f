@@ -47,6 +47,7 @@ io/bl2_io_trk_entry.v
 
 // FABRIC REQUESTER AND SNOOPER
 freq/bl2_freq.v
+freq/bl2_freq_fv.v
 fsnp/bl2_fsnp.v
 
 // FABRIC

@@ -16,6 +16,7 @@ module bl2_freq #(
     ras_reject_limit,
     ras_backoff,
     ras_to_fresp,
+    ras_to_fv,
     lnk_up,
     freq_fab_on,
     freq_busy,
@@ -58,6 +59,16 @@ module bl2_freq #(
     freq_hold_line,
     fsnp_lost_valid,
     fsnp_lost_trk,
+    freq_hold_fv,
+    freq_admit_hold,
+    fsnp_fv_valid,
+    fsnp_fv_link,
+    fsnp_fv_rtag,
+    fsnp_fv_line,
+    fsnp_cr_valid,
+    fsnp_cr_link,
+    fsnp_cr_rtag,
+    fsnp_cr_reject,
     frq_r1_valid,
     frq_r1_type,
     frq_r1_data,
@@ -115,6 +126,7 @@ module bl2_freq #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [BL2_TO_W-1:0] ras_to_fresp;  // counted in quarters, so bits [1:0] are not used
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BL2_TO_W-1:0] ras_to_fv;
   input wire [LW-1:0] lnk_up;
   output wire freq_fab_on;
   output wire [LFC_TRK-1:0] freq_busy;
@@ -157,6 +169,16 @@ module bl2_freq #(
   output wire [NTRK*BL2_LINE_W-1:0] freq_hold_line;
   input wire fsnp_lost_valid;
   input wire [TRK_W-1:0] fsnp_lost_trk;
+  output wire [NTRK-1:0] freq_hold_fv;  // the open broadcast carries FV
+  output wire freq_admit_hold;  // no new core request may take a tracker
+  input wire fsnp_fv_valid;
+  input wire [1:0] fsnp_fv_link;
+  input wire [FB_RTAG_W-1:0] fsnp_fv_rtag;
+  input wire [BL2_LINE_W-1:0] fsnp_fv_line;
+  input wire fsnp_cr_valid;
+  input wire [1:0] fsnp_cr_link;
+  input wire [FB_RTAG_W-1:0] fsnp_cr_rtag;
+  input wire fsnp_cr_reject;
   output wire [LW-1:0] frq_r1_valid;
   output wire [LW*3-1:0] frq_r1_type;
   output wire [LW*BL2_BEAT_W-1:0] frq_r1_data;
@@ -265,6 +287,8 @@ module bl2_freq #(
   reg data_got_q[0:NTRK-1];  // both beats already in the LFC buffer
   reg [2:0] fr_quarter_q[0:NTRK-1];  // quarters of TO_FRESP spent waiting for final responses
   reg [1:0] fr_resend_q[0:NTRK-1];
+  reg fv_q[0:NTRK-1];  // this attempt was broadcast with FV
+  reg [LW-1:0] notice_q[0:NTRK-1];  // NOTICE copy still to send
 
   // HOME OF A LINE
   function [1:0] home_of;
@@ -295,6 +319,62 @@ module bl2_freq #(
     end
   endfunction
 
+  // FAIRNESS
+  // Only the holder of the FV token may rebroadcast a rejected request, and no tracker on the
+  // line of a valid FV entry may broadcast unless its own FV request ranks above the entry's.
+  wire fv_token_valid;
+  wire [TRK_W-1:0] fv_token_trk;
+  wire [NTRK-1:0] fv_waiting;
+  wire [NTRK-1:0] fv_block;
+  wire fv_exp_valid;
+  wire fv_exp_take;
+  wire [1:0] fv_exp_link;
+  wire [BL2_LINE_W-1:0] fv_exp_line;
+  wire fv_rej_valid;
+  wire [TRK_W-1:0] fv_rej_trk;
+  reg [NTRK-1:0] fv_end;
+  reg [NTRK-1:0] fv_may_send;
+
+  bl2_freq_fv #(
+      .LINKS(LINKS),
+      .NTRK(NTRK)
+  ) u_fv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_id(die_id),
+      .ras_to_fv(ras_to_fv),
+      .trk_line(freq_hold_line),
+      .rej_valid(fv_rej_valid),
+      .rej_trk(fv_rej_trk),
+      .end_vec(fv_end),
+      .snp_fv_valid(fsnp_fv_valid),
+      .snp_fv_link(fsnp_fv_link),
+      .snp_fv_rtag(fsnp_fv_rtag),
+      .snp_fv_line(fsnp_fv_line),
+      .snp_cr_valid(fsnp_cr_valid),
+      .snp_cr_link(fsnp_cr_link),
+      .snp_cr_rtag(fsnp_cr_rtag),
+      .snp_cr_reject(fsnp_cr_reject),
+      .fv_token_valid(fv_token_valid),
+      .fv_token_trk(fv_token_trk),
+      .fv_waiting(fv_waiting),
+      .fv_block(fv_block),
+      .fv_admit_hold(freq_admit_hold),
+      .fv_exp_valid(fv_exp_valid),
+      .fv_exp_take(fv_exp_take),
+      .fv_exp_link(fv_exp_link),
+      .fv_exp_line(fv_exp_line)
+  );
+
+  always @* begin
+    for (t = 0; t < NTRK; t = t + 1) begin
+      fv_may_send[t] = !fv_block[t] &&
+          (!fv_waiting[t] || (fv_token_valid && (fv_token_trk == t[TRK_W-1:0])));
+      fv_end[t] = (lfc_fab_done_valid && (lfc_fab_done_trk == t[TRK_W-1:0])) ||
+          (lfc_fab_valid && lfc_fab_first && (lfc_fab_trk == t[TRK_W-1:0]));
+    end
+  end
+
   // BROADCAST SEND STAGE
   // One broadcast at a time is offered to every target link, and each link takes it on its own.
   reg [NTRK-1:0] want_bcast;
@@ -311,7 +391,7 @@ module bl2_freq #(
       freq_fab_on && !co_start && (co_r1_show == {LW{1'b0}});
 
   always @* begin
-    for (t = 0; t < NTRK; t = t + 1) want_bcast[t] = (state_q[t] == Q_BCAST);
+    for (t = 0; t < NTRK; t = t + 1) want_bcast[t] = (state_q[t] == Q_BCAST) && fv_may_send[t];
     bcast_pick = {TRK_W{1'b0}};
     for (t = 0; t < NTRK; t = t + 1) begin
       if (bcast_grant[t]) bcast_pick = bcast_pick | t[TRK_W-1:0];
@@ -335,6 +415,7 @@ module bl2_freq #(
     bc_payload[B1_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, tag_of_index(bcast_pick)};
     bc_payload[B1_SEQ_LSB+:FB_SEQ_W] = seq_q[bcast_pick] + 1'b1;
     bc_payload[B1_CMD_LSB+:3] = cmd_q[bcast_pick];
+    bc_payload[B1_FLAG_LSB+RF_FV] = fv_token_valid && (fv_token_trk == bcast_pick);
     bc_payload[B1_LINE_LSB+:BL2_LINE_W] = line_q[bcast_pick];
   end
 
@@ -744,7 +825,7 @@ module bl2_freq #(
     if (cb_im_count > 2'd1) cb_bad = 1'b1;
     if ((cb_im_count != 2'd0) && local_im_q[cb]) cb_bad = 1'b1;
 
-    cb_flags[RF_FV] = 1'b0;
+    cb_flags[RF_FV] = fv_q[cb];
     if (cb_bad || cb_gone) cb_code = CR_ABORT;
     else if (cb_im_rej || lost_q[cb]) cb_code = CR_IM_REJ;
     else if (cb_mm_rej) cb_code = CR_MM_REJ;
@@ -774,6 +855,26 @@ module bl2_freq #(
     if (upgrade_q[cb]) cb_fill = cb_flags[RF_CH] ? FK_UPGRADE_CH : FK_UPGRADE;
   end
 
+  // Lowest link that answered a reject, named by the reject limit event
+  reg [1:0] cb_rej_link;
+  reg cb_rej_seen;
+
+  always @* begin
+    cb_rej_link = 2'd3;
+    cb_rej_seen = 1'b0;
+    for (l = LW - 1; l >= 0; l = l - 1) begin
+      if (target_q[cb][l] && pr_valid_q[cb][l] &&
+          ((pr_code_q[cb][l*3+:3] == PR_IM_REJ) || (pr_code_q[cb][l*3+:3] == PR_MM_REJ))) begin
+        cb_rej_link = l[1:0];
+        cb_rej_seen = 1'b1;
+      end
+    end
+  end
+
+  assign fv_rej_valid = cb_fire && cb_reject && (cmd_q[cb] != FC_PREFETCH) &&
+      (rej_count_q[cb] < ras_reject_limit);
+  assign fv_rej_trk = cb;
+
   // GO AND REJECT TO THE LFC
   // The LFC hears at most one of each per cycle. An exclusive grant waits for the final
   // responses of the dies that answered RO Hit and XI Sent.
@@ -792,7 +893,7 @@ module bl2_freq #(
     for (t = NTRK - 1; t >= 0; t = t - 1) begin
       want_go[t] = (state_q[t] == Q_OWNED) && go_wait_q[t] &&
           (!is_exclusive(cmd_q[t]) || ((fr_wait_q[t] & ro_xi_q[t]) == {LW{1'b0}}));
-      want_rej[t] = ((state_q[t] == Q_BACKOFF) && (backoff_q[t] == {LIM_W{1'b0}})) ||
+      want_rej[t] = ((state_q[t] == Q_BACKOFF) && (backoff_q[t] == {LIM_W{1'b0}}) && fv_may_send[t]) ||
           ((state_q[t] == Q_REJECT) && (rej_kind_q[t] != FJ_RETRY) && go_wait_q[t]);
       if (want_go[t]) begin
         go_pick = t[TRK_W-1:0];
@@ -838,7 +939,7 @@ module bl2_freq #(
       cr_pick[l] = {TRK_W{1'b0}};
       cr_any[l] = 1'b0;
       for (t = NTRK - 1; t >= 0; t = t - 1) begin
-        if (cr_send_q[t][l]) begin
+        if (cr_send_q[t][l] || notice_q[t][l]) begin
           cr_pick[l] = t[TRK_W-1:0];
           cr_any[l] = 1'b1;
         end
@@ -855,6 +956,7 @@ module bl2_freq #(
       cr_payload[l][B2_SRC_LSB+:2] = die_id;
       cr_payload[l][B2_CODE_LSB+:4] = cr_code_q[cr_pick[l]];
       cr_payload[l][B2_FLAG_LSB+:RF_W] = cr_flag_q[cr_pick[l]];
+      cr_payload[l][B2_FLAG_LSB+3] = !cr_send_q[cr_pick[l]][l];
       cr_payload[l][B2_DSRC_LSB+:2] = cr_dsrc_q[cr_pick[l]];
       cr_payload[l][B2_DDIE_LSB+:2] = cr_ddie_q[cr_pick[l]];
     end
@@ -970,6 +1072,8 @@ module bl2_freq #(
         rej_kind_q[t] <= FJ_RETRY;
         rej_count_q[t] <= {LIM_W{1'b0}};
         backoff_q[t] <= {LIM_W{1'b0}};
+        fv_q[t] <= 1'b0;
+        notice_q[t] <= {LW{1'b0}};
       end
     end else begin
       // new request from the LFC
@@ -995,6 +1099,8 @@ module bl2_freq #(
         ro_xi_q[bcast_pick] <= {LW{1'b0}};
         data_got_q[bcast_pick] <= 1'b0;
         fr_resend_q[bcast_pick] <= 2'd0;
+        fv_q[bcast_pick] <= fv_token_valid && (fv_token_trk == bcast_pick);
+        notice_q[bcast_pick] <= {LW{1'b0}};
       end
 
       // final response time-out
@@ -1021,7 +1127,10 @@ module bl2_freq #(
         end
         if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l]) owed_q[rx_trk[l]][l] <= 1'b0;
         if (rx_fr[l]) fr_wait_q[rx_trk[l]][l] <= 1'b0;
-        if (cr_load[l]) cr_send_q[cr_pick[l]][l] <= 1'b0;
+        if (cr_load[l]) begin
+          cr_send_q[cr_pick[l]][l] <= 1'b0;
+          notice_q[cr_pick[l]][l] <= 1'b0;
+        end
       end
 
       // combine
@@ -1035,6 +1144,9 @@ module bl2_freq #(
         fr_wait_q[cb] <= target_q[cb] & pr_valid_q[cb] & ~pr_final_q[cb] & live;
         ro_xi_q[cb] <= cb_ro_xi;
         go_wait_q[cb] <= 1'b1;
+        // The dies that get no combined response of an FV request learn the result by NOTICE.
+        if (fv_q[cb] && !cb_reject)
+          notice_q[cb] <= live & ~(target_q[cb] & pr_valid_q[cb] & ~pr_final_q[cb]);
         if (cb_reject) begin
           state_q[cb] <= Q_REJECT;
           rej_count_q[cb] <= rej_count_q[cb] + 1'b1;
@@ -1078,7 +1190,7 @@ module bl2_freq #(
       for (t = 0; t < NTRK; t = t + 1) begin
         if ((state_q[t] == Q_OWNED) && !go_wait_q[t] && !data_wait_q[t] && !fill_wait_q[t] &&
             (fr_wait_q[t] == {LW{1'b0}}) && (cr_send_q[t] == {LW{1'b0}}) &&
-            !(cb_fire && (cb == t[TRK_W-1:0])))
+            (notice_q[t] == {LW{1'b0}}) && !(cb_fire && (cb == t[TRK_W-1:0])))
           state_q[t] <= Q_IDLE;
         if ((state_q[t] == Q_REJECT) && (fr_wait_q[t] == {LW{1'b0}}) &&
             (cr_send_q[t] == {LW{1'b0}}) && !(cb_fire && (cb == t[TRK_W-1:0]))) begin
@@ -1091,6 +1203,13 @@ module bl2_freq #(
         end
         if ((state_q[t] == Q_BACKOFF) && (backoff_q[t] != {LIM_W{1'b0}}))
           backoff_q[t] <= backoff_q[t] - 1'b1;
+
+        // A held attempt goes back to the LFC as an uncounted retry, released meanwhile.
+        if ((state_q[t] == Q_BCAST) && !fv_may_send[t]) begin
+          state_q[t] <= Q_BACKOFF;
+          backoff_q[t] <= {LIM_W{1'b0}};
+          rej_kind_q[t] <= FJ_RETRY;
+        end
 
         // Link init restores every credit of the link, so nothing stays owed on it.
         for (l = 0; l < LW; l = l + 1) begin
@@ -1225,6 +1344,7 @@ module bl2_freq #(
     for (gt = 0; gt < NTRK; gt = gt + 1) begin : g_hold
       assign freq_hold_valid[gt] = (state_q[gt] == Q_PRESP) || (state_q[gt] == Q_OWNED);
       assign freq_hold_open[gt] = (state_q[gt] == Q_PRESP);
+      assign freq_hold_fv[gt] = fv_q[gt];
       assign freq_hold_line[gt*BL2_LINE_W+:BL2_LINE_W] = line_q[gt];
       if (gt < LFC_TRK) begin : g_busy
         assign freq_busy[gt] = (state_q[gt] != Q_IDLE);
@@ -1251,6 +1371,7 @@ module bl2_freq #(
   wire ev_poison = (dat_busy || pz_fire) && dat_poison && !dat_beat;
   wire ev_stray = (stray_seen != {LW{1'b0}});
   assign ev_other = ev_bad || ev_limit || ev_poison || ev_stray;
+  assign fv_exp_take = fv_exp_valid && !ev_other && !to_give_up;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1259,11 +1380,13 @@ module bl2_freq #(
       freq_evt_addr <= {BL2_PA_W{1'b0}};
       freq_evt_syndrome <= 16'd0;
     end else begin
-      freq_evt_valid <= ev_other || to_give_up;
+      freq_evt_valid <= ev_other || to_give_up || fv_exp_take;
       if (ev_bad || ev_limit) begin
         freq_evt_code <= ev_bad ? FQ_EVT_INCONSISTENT : FQ_EVT_REJECT_LIMIT;
         freq_evt_addr <= {line_q[cb], {BL2_LINE_OFF_W{1'b0}}};
-        freq_evt_syndrome <= {2'd0, cb, seq_q[cb]};
+        if (ev_bad) freq_evt_syndrome <= {2'd0, cb, seq_q[cb]};
+        else if (cb_rej_seen) freq_evt_syndrome <= {12'd0, die_of_link(cb_rej_link, die_id), cb_rej_link};
+        else freq_evt_syndrome <= {12'd0, die_id, 2'd3};
       end else if (ev_poison) begin
         freq_evt_code <= FQ_EVT_POISON;
         freq_evt_addr <= {line_q[dat_trk], {BL2_LINE_OFF_W{1'b0}}};
@@ -1276,6 +1399,10 @@ module bl2_freq #(
         freq_evt_code <= FQ_EVT_FRESP_TIMEOUT;
         freq_evt_addr <= {line_q[to_pick], {BL2_LINE_OFF_W{1'b0}}};
         freq_evt_syndrome <= {12'd0, die_of_link(to_link, die_id), to_link};
+      end else if (fv_exp_take) begin
+        freq_evt_code <= FQ_EVT_FV_TIMEOUT;
+        freq_evt_addr <= {fv_exp_line, {BL2_LINE_OFF_W{1'b0}}};
+        freq_evt_syndrome <= {12'd0, die_of_link(fv_exp_link, die_id), fv_exp_link};
       end
     end
   end

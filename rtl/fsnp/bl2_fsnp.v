@@ -49,8 +49,17 @@ module bl2_fsnp #(
     freq_hold_valid,
     freq_hold_open,
     freq_hold_line,
+    freq_hold_fv,
     fsnp_lost_valid,
     fsnp_lost_trk,
+    fsnp_fv_valid,
+    fsnp_fv_link,
+    fsnp_fv_rtag,
+    fsnp_fv_line,
+    fsnp_cr_valid,
+    fsnp_cr_link,
+    fsnp_cr_rtag,
+    fsnp_cr_reject,
     fsnp_rd_valid,
     home_fsnp_rd_ready,
     fsnp_rd_slot,
@@ -171,8 +180,17 @@ module bl2_fsnp #(
   input wire [NREQ-1:0] freq_hold_valid;
   input wire [NREQ-1:0] freq_hold_open;
   input wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
+  input wire [NREQ-1:0] freq_hold_fv;
   output reg fsnp_lost_valid;
   output reg [BL2_TRK_ID_W-1:0] fsnp_lost_trk;
+  output wire fsnp_fv_valid;  // FV broadcast taken into the snoop queue
+  output wire [1:0] fsnp_fv_link;
+  output wire [FB_RTAG_W-1:0] fsnp_fv_rtag;
+  output wire [BL2_LINE_W-1:0] fsnp_fv_line;
+  output wire fsnp_cr_valid;  // combined response or NOTICE copy taken
+  output wire [1:0] fsnp_cr_link;
+  output wire [FB_RTAG_W-1:0] fsnp_cr_rtag;
+  output wire fsnp_cr_reject;
   output wire fsnp_rd_valid;
   input wire home_fsnp_rd_ready;
   output wire [RS_W-1:0] fsnp_rd_slot;
@@ -252,6 +270,12 @@ module bl2_fsnp #(
   wire [BL2_BEAT_W-1:0] r1_payload = mux_r1_dlv_data[r1_link*BL2_BEAT_W+:BL2_BEAT_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire sq_push = (r1_grant != {LW{1'b0}});
+
+  // FV broadcasts for the requester's FV table
+  assign fsnp_fv_valid = sq_push && r1_payload[B1_FLAG_LSB+RF_FV];
+  assign fsnp_fv_link = r1_link;
+  assign fsnp_fv_rtag = r1_payload[B1_RTAG_LSB+:FB_RTAG_W];
+  assign fsnp_fv_line = r1_payload[B1_LINE_LSB+:BL2_LINE_W];
 
   // Cast-out commands and their data are not taken by this build and are dropped.
   assign snp_r1_dlv_ready = r1_grant | (mux_snp_r1_dlv_valid & ~r1_bcast);
@@ -373,12 +397,13 @@ module bl2_fsnp #(
 
   reg [SNP_TRK-1:0] t_free;
   reg [ST_W-1:0] free_idx;
+  wire [SNP_TRK-1:0] t_allowed;  // trackers this snoop may take
 
   always @* begin
     free_idx = {ST_W{1'b0}};
     for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
       t_free[i] = (tst_q[i] == T_FREE);
-      if (t_free[i]) free_idx = i[ST_W-1:0];
+      if (t_free[i] && t_allowed[i]) free_idx = i[ST_W-1:0];
     end
   end
 
@@ -394,20 +419,36 @@ module bl2_fsnp #(
   wire [1:0] res_die = res_rtag[FB_RTAG_W-1-:2];
   wire res_excl = (res_cmd == FC_READ_EX) || (res_cmd == FC_IO_WRITE);
 
+  // Tracker n below LINKS is kept for the FV snoops of link n, so that the FV request of every
+  // other die always finds a tracker here.
+  genvar gr;
+  generate
+    for (gr = 0; gr < SNP_TRK; gr = gr + 1) begin : g_allowed
+      if (gr < LW) begin : g_reserved
+        assign t_allowed[gr] = res_flags[RF_FV] && (res_link == gr);
+      end else begin : g_general
+        assign t_allowed[gr] = 1'b1;
+      end
+    end
+  endgenerate
+
   // Conflict rules 2 and 3 against this slice's own requests.
   reg hold_owned;
   reg hold_open;
+  reg hold_fv;
   reg [BL2_TRK_ID_W-1:0] hold_trk;
   integer r;
 
   always @* begin
     hold_owned = 1'b0;
     hold_open = 1'b0;
+    hold_fv = 1'b0;
     hold_trk = {BL2_TRK_ID_W{1'b0}};
     for (r = 0; r < NREQ; r = r + 1) begin
       if (freq_hold_valid[r] && (freq_hold_line[r*BL2_LINE_W+:BL2_LINE_W] == res_line)) begin
         if (freq_hold_open[r]) begin
           hold_open = 1'b1;
+          hold_fv = freq_hold_fv[r];
           hold_trk = r[BL2_TRK_ID_W-1:0];
         end else begin
           hold_owned = 1'b1;
@@ -433,7 +474,7 @@ module bl2_fsnp #(
   end
 
   // Priority is FV first, then the lower die.
-  wire mine_first = !res_flags[RF_FV] && (die_id < res_die);
+  wire mine_first = (hold_fv && !res_flags[RF_FV]) || ((hold_fv == res_flags[RF_FV]) && (die_id < res_die));
 
   reg [2:0] answer;
   reg need_trk;
@@ -503,7 +544,7 @@ module bl2_fsnp #(
         // DMA reads of a remote master and I/O locks are not served by this build.
         answer = PR_IM_REJ;
       end
-      if (need_trk && (t_free == {SNP_TRK{1'b0}})) begin
+      if (need_trk && ((t_free & t_allowed) == {SNP_TRK{1'b0}})) begin
         answer = PR_IM_REJ;
         need_trk = 1'b0;
       end
@@ -570,6 +611,10 @@ module bl2_fsnp #(
   wire [1:0] cr_dsrc = cr_msg[B2_DSRC_LSB+:2];
   wire [1:0] cr_ddie = cr_msg[B2_DDIE_LSB+:2];
   wire cr_notice = cr_msg[B2_FLAG_LSB+3];
+
+  assign fsnp_cr_valid = cr_take;
+  assign fsnp_cr_link = cr_link;
+  assign fsnp_cr_rtag = cr_msg[B2_RTAG_LSB+:FB_RTAG_W];
   reg [SNP_TRK-1:0] cr_match;
   reg [ST_W-1:0] cr_idx;
 
@@ -595,6 +640,7 @@ module bl2_fsnp #(
   wire cr_hit = (cr_match != {SNP_TRK{1'b0}});
   wire cr_stray = cr_take && !cr_hit && !cr_notice;
   wire cr_reject = (cr_code == CR_ABORT) || (cr_code == CR_IM_REJ) || (cr_code == CR_MM_REJ);
+  assign fsnp_cr_reject = cr_reject;
   wire cr_reads = (cr_dsrc == DSRC_MEMORY) && (cr_ddie == die_id) && t_home_q[cr_idx] && !cr_reject;
 
   // What the apply pass writes, from the combined response and the snooped command.

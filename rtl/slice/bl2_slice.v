@@ -430,6 +430,7 @@ module bl2_slice #(
   wire freq_fab_on;
   wire [LFC_TRK-1:0] freq_busy;
   wire [LFC_TRK-1:0] freq_released;
+  wire freq_admit_hold;
   wire lfc_fab_valid;
   wire [BL2_TRK_ID_W-1:0] lfc_fab_trk;
   wire [2:0] lfc_fab_cmd;
@@ -768,6 +769,7 @@ module bl2_slice #(
       .freq_fab_on(freq_fab_on),
       .freq_busy(freq_busy),
       .freq_released(freq_released),
+      .freq_admit_hold(freq_admit_hold),
       .pipe_res_home_local(pipe_res_home_local),
       .lfc_fab_valid(lfc_fab_valid),
       .lfc_fab_trk(lfc_fab_trk),
@@ -1031,6 +1033,15 @@ module bl2_slice #(
       wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
       wire fsnp_lost_valid;
       wire [BL2_TRK_ID_W-1:0] fsnp_lost_trk;
+      wire [NREQ-1:0] freq_hold_fv;
+      wire fsnp_fv_valid;
+      wire [1:0] fsnp_fv_link;
+      wire [FB_RTAG_W-1:0] fsnp_fv_rtag;
+      wire [BL2_LINE_W-1:0] fsnp_fv_line;
+      wire fsnp_cr_valid;
+      wire [1:0] fsnp_cr_link;
+      wire [FB_RTAG_W-1:0] fsnp_cr_rtag;
+      wire fsnp_cr_reject;
       wire [LINKS-1:0] frq_r1_valid;
       wire [LINKS*3-1:0] frq_r1_type;
       wire [LINKS*BL2_BEAT_W-1:0] frq_r1_data;
@@ -1078,10 +1089,12 @@ module bl2_slice #(
           .ras_reject_limit(ras_reject_limit),
           .ras_backoff(ras_backoff),
           .ras_to_fresp(ras_to_fresp),
+          .ras_to_fv(ras_to_fv),
           .lnk_up(lnk_up),
           .freq_fab_on(freq_fab_on),
           .freq_busy(freq_busy),
           .freq_released(freq_released),
+          .freq_admit_hold(freq_admit_hold),
           .home_fco_valid(home_fco_valid),
           .freq_fco_ready(freq_fco_ready),
           .home_fco_trk(home_fco_trk),
@@ -1120,6 +1133,15 @@ module bl2_slice #(
           .freq_hold_line(freq_hold_line),
           .fsnp_lost_valid(fsnp_lost_valid),
           .fsnp_lost_trk(fsnp_lost_trk),
+          .freq_hold_fv(freq_hold_fv),
+          .fsnp_fv_valid(fsnp_fv_valid),
+          .fsnp_fv_link(fsnp_fv_link),
+          .fsnp_fv_rtag(fsnp_fv_rtag),
+          .fsnp_fv_line(fsnp_fv_line),
+          .fsnp_cr_valid(fsnp_cr_valid),
+          .fsnp_cr_link(fsnp_cr_link),
+          .fsnp_cr_rtag(fsnp_cr_rtag),
+          .fsnp_cr_reject(fsnp_cr_reject),
           .frq_r1_valid(frq_r1_valid),
           .frq_r1_type(frq_r1_type),
           .frq_r1_data(frq_r1_data),
@@ -1193,6 +1215,15 @@ module bl2_slice #(
           .freq_hold_line(freq_hold_line),
           .fsnp_lost_valid(fsnp_lost_valid),
           .fsnp_lost_trk(fsnp_lost_trk),
+          .freq_hold_fv(freq_hold_fv),
+          .fsnp_fv_valid(fsnp_fv_valid),
+          .fsnp_fv_link(fsnp_fv_link),
+          .fsnp_fv_rtag(fsnp_fv_rtag),
+          .fsnp_fv_line(fsnp_fv_line),
+          .fsnp_cr_valid(fsnp_cr_valid),
+          .fsnp_cr_link(fsnp_cr_link),
+          .fsnp_cr_rtag(fsnp_cr_rtag),
+          .fsnp_cr_reject(fsnp_cr_reject),
           .fsnp_rd_valid(fsnp_rd_valid),
           .home_fsnp_rd_ready(home_fsnp_rd_ready),
           .fsnp_rd_slot(fsnp_rd_slot),
@@ -1315,6 +1346,7 @@ module bl2_slice #(
       assign freq_fab_on = 1'b0;
       assign freq_busy = {LFC_TRK{1'b0}};
       assign freq_released = {LFC_TRK{1'b0}};
+      assign freq_admit_hold = 1'b0;
       assign freq_fco_ready = 1'b0;
       assign freq_fco_done_valid = 1'b0;
       assign freq_fco_done_trk = {CO_W{1'b0}};
