@@ -1218,15 +1218,30 @@ non-reject combine on, rule 1 applies to the victim.
 Fairness
 --------
 
-A slice lets one of its rejected requests at a time rebroadcast with FV set. Its other rejected
-requests wait, oldest reject first, and take the FV token in turn. Each slice keeps one FV entry
-per other die. An entry is set when an FV broadcast from that die is snooped, and cleared by that
-request's non-reject combined response or after ``TO_FV`` cycles (logged).
+A slice lets one of its rejected requests at a time rebroadcast with FV set. A request joins the
+slice's order of rejected requests at its first reject, and the oldest one holds the FV token. It
+broadcasts with FV from then on, and keeps the token, through further rejects, until its request
+completes or fails at the reject limit. The other rejected requests wait past their backoff until
+they take the token in turn. A first attempt carries no FV.
 
-While any entry is valid, or the slice's own FV request is out, the slice admits no new core
-request to its trackers. Admitted requests continue. A tracker whose line matches a valid entry
-neither starts as head of its list nor rebroadcasts until the entry clears, unless its own
-request carries FV with the higher priority.
+Each slice keeps one FV entry per other die, holding the line and the requester tag. An entry is
+set, or replaced, when an FV broadcast from that die is snooped, and its timer starts again with
+each such broadcast. It is cleared by a non-reject combined response of that requester tag, a
+NOTICE copy included, or after ``TO_FV`` cycles. The
+expiry is logged as requester code 7 with the line address, and the syndrome names the link and
+the die of the entry. A reject combined response leaves the entry valid, since the request will
+rebroadcast with FV.
+
+While any entry is valid, or a request of the slice holds the FV token, the slice admits no new
+core request to its trackers. Admitted requests continue. A tracker whose line matches a valid
+entry does not broadcast, neither its first attempt nor a retry, until the entry clears, unless it
+holds the token and its die id is lower than the entry's. An attempt held this way after its
+directory pass gives up its hold on the line and makes a fresh directory pass once it may go, as
+after a reject, but it is not counted as a reject.
+
+The reject limit event (requester code 6) carries the line address, and its syndrome names the
+lowest link that answered IM Reject or MM Reject and the die on it. An attempt that combined as a
+reject for another reason (lost under conflict rule 3 at this die) names link 3 and this die.
 
 No request on a line contended by 64 requesters is rejected more than 8 times. The bound relies
 on ``LIMITS.BACKOFF`` being longer than the operation behind a reject, from the winner's combined
