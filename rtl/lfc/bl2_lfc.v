@@ -96,7 +96,6 @@ module bl2_lfc #(
     freq_fab_on,
     freq_busy,
     freq_released,
-    freq_admit_hold,
     pipe_res_home_local,
     lfc_fab_valid,
     lfc_fab_trk,
@@ -226,7 +225,6 @@ module bl2_lfc #(
   input wire freq_fab_on;
   input wire [LFC_TRK-1:0] freq_busy;  // requester still holds the tracker's last request
   input wire [LFC_TRK-1:0] freq_released;  // rejected on the fabric and waiting to retry
-  input wire freq_admit_hold;  // fairness interlock, admitted requests continue
   input wire pipe_res_home_local;
   output wire lfc_fab_valid;
   output wire [BL2_TRK_ID_W-1:0] lfc_fab_trk;
@@ -291,7 +289,7 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] free_vec = ~trk_valid & ~freq_busy;
   wire [LFC_TRK-1:0] alloc_onehot = free_vec & (~free_vec + 1'b1);
   wire have_free = (free_vec != {LFC_TRK{1'b0}});
-  wire admit = cif_fch_valid && have_free && !freq_admit_hold;
+  wire admit = cif_fch_valid && have_free;
 
   reg [TRK_W-1:0] alloc_idx;
   integer scan;

@@ -682,7 +682,7 @@ module bl2_slice #(
       .rst_n(rst_n),
       .ras_core_cap(ras_core_cap),
       .ras_pf_thresh(ras_pf_thresh),
-      .cif_fch_valid(cif_fch_valid),
+      .cif_fch_valid(cif_fch_valid && !freq_admit_hold),  // fairness interlock, admitted requests continue
       .cif_fch_core(cif_fch_core),
       .cif_fch_cmd(cif_fch_cmd),
       .cif_fch_tag(cif_fch_tag),
@@ -769,7 +769,6 @@ module bl2_slice #(
       .freq_fab_on(freq_fab_on),
       .freq_busy(freq_busy),
       .freq_released(freq_released),
-      .freq_admit_hold(freq_admit_hold),
       .pipe_res_home_local(pipe_res_home_local),
       .lfc_fab_valid(lfc_fab_valid),
       .lfc_fab_trk(lfc_fab_trk),
