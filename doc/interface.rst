@@ -1205,7 +1205,8 @@ A snooper answers a snoop of line X from request R by the first rule that applie
    incoming cast-out of X: MM Reject.
 5. Otherwise it answers from the directory state.
 
-Priority is the FV flag first, then the lower die id. A requester holds X from its broadcast.
+Priority is the FV flag first, then the lower die id. Under rule 3 the local requester ranks by
+the FV flag of its open broadcast. A requester holds X from its broadcast.
 After a non-reject combined response it keeps rejecting until it has the final response of every
 die that must act, the old master included, and has written its directory. A snooper that sourced
 IM data keeps rejecting (rule 1) until it applies the combined response.
