@@ -363,7 +363,70 @@
         apb_write(1, BL2_REG_LIMITS, (BL2_LIMITS_RESET & ~32'h0000_FF00) | (32'd200 << BL2_LIMITS_BACKOFF_LSB));
       end
 
-      // every first attempt without FV and every retry with it, over all four cases
+      // ONE FV REQUEST PER SLICE
+      // Both dies read two lines of one slice at once, so die 1 can be rejected on both. Its two
+      // rejected requests must then take the FV token one after the other: the second line's
+      // first FV broadcast comes only after die 1's core has its answer for the first line.
+      begin
+        line_t pair[2];
+        int unsigned pair_bcast[2];
+        longint first_fv[2];
+        longint answered[2];
+        int tries;
+        bit both;
+        both = 1'b0;
+        tries = 0;
+        while (!both && tries < 6) begin
+          for (int k = 0; k < 2; k++) begin
+            pair[k] = line_at(0, 1, 160 + 2 * tries + k);
+            mem_poke(pair[k]);
+            pair_bcast[k] = 0;
+            first_fv[k] = 0;
+            answered[k] = 0;
+          end
+          watch_line = pair[0];
+          fork
+            fetch(0, 0, CMD_FETCH_RO, pair[0], ST_GRANT_RO, 1'b1);
+            fetch(0, 1, CMD_FETCH_RO, pair[1], ST_GRANT_RO, 1'b1);
+            fetch(1, 0, CMD_FETCH_RO, pair[0], ST_GRANT_RO, 1'b1);
+            fetch(1, 1, CMD_FETCH_RO, pair[1], ST_GRANT_RO, 1'b1);
+            begin : pair_watch
+              while (answered[0] == 0 || answered[1] == 0) begin
+                logic [255:0] r1;
+                @(posedge clk);
+                r1 = tx_r1_data[1][LINK_OF[1]*256+:256];
+                for (int k = 0; k < 2; k++) begin
+                  if (tx_r1_valid[1][LINK_OF[1]] && (tx_r1_hdr[1][LINK_OF[1]*FH+:3] == 3'd1) &&
+                      (r1[66:25] == pair[k])) begin
+                    pair_bcast[k]++;
+                    if (r1[23] && (first_fv[k] == 0)) first_fv[k] = cycle;
+                  end
+                  if (rsp_valid[1][k] && !rsp_beat[1][k] && (answered[k] == 0)) answered[k] = cycle;
+                end
+              end
+            end
+          join
+          both = (pair_bcast[0] > 1) && (pair_bcast[1] > 1);
+          tries++;
+        end
+        checks++;
+        if (!both) begin
+          failures++;
+          $display("FAIL die 1 was not rejected on both lines of one slice in %0d tries", tries);
+        end else begin
+          int first;
+          first = (first_fv[0] < first_fv[1]) ? 0 : 1;
+          $display("tb_fabric: two rejected requests of one slice: FV broadcasts at cycles %0d and %0d, answers at %0d and %0d",
+                   first_fv[0], first_fv[1], answered[0], answered[1]);
+          if ((first_fv[0] == 0) || (first_fv[1] == 0) || (first_fv[1 - first] <= answered[first])) begin
+            failures++;
+            $display("FAIL die 1's second rejected request of slice 1 broadcast with FV at cycle %0d, before its first was answered at cycle %0d",
+                     first_fv[1 - first], answered[first]);
+          end
+        end
+      end
+
+      // every first attempt without FV and every retry with it, over all five cases
       checks++;
       if (fv_bad != 0) begin
         failures++;
