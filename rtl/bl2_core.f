@@ -49,6 +49,7 @@ io/bl2_io_trk_entry.v
 freq/bl2_freq.v
 freq/bl2_freq_to.v
 freq/bl2_freq_tolog.v
+freq/bl2_freq_fv.v
 fsnp/bl2_fsnp.v
 fsnp/bl2_fsnp_to.v
 fsnp/bl2_fsnp_to_wb.v

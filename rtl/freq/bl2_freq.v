@@ -17,6 +17,7 @@ module bl2_freq #(
     ras_backoff,
     ras_to_presp,
     ras_to_fresp,
+    ras_to_fv,
     lnk_up,
     freq_fab_on,
     freq_busy,
@@ -59,6 +60,16 @@ module bl2_freq #(
     freq_hold_line,
     fsnp_lost_valid,
     fsnp_lost_trk,
+    freq_hold_fv,
+    freq_admit_hold,
+    fsnp_fv_valid,
+    fsnp_fv_link,
+    fsnp_fv_rtag,
+    fsnp_fv_line,
+    fsnp_cr_valid,
+    fsnp_cr_link,
+    fsnp_cr_rtag,
+    fsnp_cr_reject,
     frq_r1_valid,
     frq_r1_type,
     frq_r1_data,
@@ -117,6 +128,7 @@ module bl2_freq #(
   input wire [BL2_TO_W-1:0] ras_to_presp;
   input wire [BL2_TO_W-1:0] ras_to_fresp;  // counted in quarters, so bits [1:0] are not used
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BL2_TO_W-1:0] ras_to_fv;
   input wire [LW-1:0] lnk_up;
   output wire freq_fab_on;
   output wire [LFC_TRK-1:0] freq_busy;
@@ -159,6 +171,16 @@ module bl2_freq #(
   output wire [NTRK*BL2_LINE_W-1:0] freq_hold_line;
   input wire fsnp_lost_valid;
   input wire [TRK_W-1:0] fsnp_lost_trk;
+  output wire [NTRK-1:0] freq_hold_fv;  // the open broadcast carries FV
+  output wire freq_admit_hold;  // no new core request may take a tracker
+  input wire fsnp_fv_valid;
+  input wire [1:0] fsnp_fv_link;
+  input wire [FB_RTAG_W-1:0] fsnp_fv_rtag;
+  input wire [BL2_LINE_W-1:0] fsnp_fv_line;
+  input wire fsnp_cr_valid;
+  input wire [1:0] fsnp_cr_link;
+  input wire [FB_RTAG_W-1:0] fsnp_cr_rtag;
+  input wire fsnp_cr_reject;
   output wire [LW-1:0] frq_r1_valid;
   output wire [LW*3-1:0] frq_r1_type;
   output wire [LW*BL2_BEAT_W-1:0] frq_r1_data;
@@ -269,6 +291,8 @@ module bl2_freq #(
   reg [1:0] fr_resend_q[0:NTRK-1];
   reg presp_out_q[0:NTRK-1];  // TO_PRESP expired, combines as ABORT
   reg poison_fill_q[0:NTRK-1];  // data time-out on an IM source, the fill is made poisoned
+  reg fv_q[0:NTRK-1];  // this attempt was broadcast with FV
+  reg [LW-1:0] notice_q[0:NTRK-1];  // NOTICE copy still to send
 
   // HOME OF A LINE
   function [1:0] home_of;
@@ -299,6 +323,62 @@ module bl2_freq #(
     end
   endfunction
 
+  // FAIRNESS
+  // Only the holder of the FV token may rebroadcast a rejected request, and no tracker on the
+  // line of a valid FV entry may broadcast unless its own FV request ranks above the entry's.
+  wire fv_token_valid;
+  wire [TRK_W-1:0] fv_token_trk;
+  wire [NTRK-1:0] fv_waiting;
+  wire [NTRK-1:0] fv_block;
+  wire fv_exp_valid;
+  wire fv_exp_take;
+  wire [1:0] fv_exp_link;
+  wire [BL2_LINE_W-1:0] fv_exp_line;
+  wire fv_rej_valid;
+  wire [TRK_W-1:0] fv_rej_trk;
+  reg [NTRK-1:0] fv_end;
+  reg [NTRK-1:0] fv_may_send;
+
+  bl2_freq_fv #(
+      .LINKS(LINKS),
+      .NTRK(NTRK)
+  ) u_fv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_id(die_id),
+      .ras_to_fv(ras_to_fv),
+      .trk_line(freq_hold_line),
+      .rej_valid(fv_rej_valid),
+      .rej_trk(fv_rej_trk),
+      .end_vec(fv_end),
+      .snp_fv_valid(fsnp_fv_valid),
+      .snp_fv_link(fsnp_fv_link),
+      .snp_fv_rtag(fsnp_fv_rtag),
+      .snp_fv_line(fsnp_fv_line),
+      .snp_cr_valid(fsnp_cr_valid),
+      .snp_cr_link(fsnp_cr_link),
+      .snp_cr_rtag(fsnp_cr_rtag),
+      .snp_cr_reject(fsnp_cr_reject),
+      .fv_token_valid(fv_token_valid),
+      .fv_token_trk(fv_token_trk),
+      .fv_waiting(fv_waiting),
+      .fv_block(fv_block),
+      .fv_admit_hold(freq_admit_hold),
+      .fv_exp_valid(fv_exp_valid),
+      .fv_exp_take(fv_exp_take),
+      .fv_exp_link(fv_exp_link),
+      .fv_exp_line(fv_exp_line)
+  );
+
+  always @* begin
+    for (t = 0; t < NTRK; t = t + 1) begin
+      fv_may_send[t] = !fv_block[t] &&
+          (!fv_waiting[t] || (fv_token_valid && (fv_token_trk == t[TRK_W-1:0])));
+      fv_end[t] = (lfc_fab_done_valid && (lfc_fab_done_trk == t[TRK_W-1:0])) ||
+          (lfc_fab_valid && lfc_fab_first && (lfc_fab_trk == t[TRK_W-1:0]));
+    end
+  end
+
   // BROADCAST SEND STAGE
   // One broadcast at a time is offered to every target link, and each link takes it on its own.
   reg [NTRK-1:0] want_bcast;
@@ -315,7 +395,7 @@ module bl2_freq #(
       freq_fab_on && !co_start && (co_r1_show == {LW{1'b0}});
 
   always @* begin
-    for (t = 0; t < NTRK; t = t + 1) want_bcast[t] = (state_q[t] == Q_BCAST);
+    for (t = 0; t < NTRK; t = t + 1) want_bcast[t] = (state_q[t] == Q_BCAST) && fv_may_send[t];
     bcast_pick = {TRK_W{1'b0}};
     for (t = 0; t < NTRK; t = t + 1) begin
       if (bcast_grant[t]) bcast_pick = bcast_pick | t[TRK_W-1:0];
@@ -339,6 +419,7 @@ module bl2_freq #(
     bc_payload[B1_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, tag_of_index(bcast_pick)};
     bc_payload[B1_SEQ_LSB+:FB_SEQ_W] = seq_q[bcast_pick] + 1'b1;
     bc_payload[B1_CMD_LSB+:3] = cmd_q[bcast_pick];
+    bc_payload[B1_FLAG_LSB+RF_FV] = fv_token_valid && (fv_token_trk == bcast_pick);
     bc_payload[B1_LINE_LSB+:BL2_LINE_W] = line_q[bcast_pick];
   end
 
@@ -702,7 +783,7 @@ module bl2_freq #(
   wire [NTRK-1:0] combine_grant;
   reg [TRK_W-1:0] cb;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [6:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
+  wire [7:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
   /* verilator lint_on UNUSEDSIGNAL */
   wire cb_fire = (want_combine != {NTRK{1'b0}}) && !log_held[2];
 
@@ -783,7 +864,7 @@ module bl2_freq #(
     if (cb_im_count > 2'd1) cb_bad = 1'b1;
     if ((cb_im_count != 2'd0) && local_im_q[cb]) cb_bad = 1'b1;
 
-    cb_flags[RF_FV] = 1'b0;
+    cb_flags[RF_FV] = fv_q[cb];
     if (cb_bad || cb_gone || presp_out_q[cb]) cb_code = CR_ABORT;
     else if (cb_im_rej || lost_q[cb]) cb_code = CR_IM_REJ;
     else if (cb_mm_rej) cb_code = CR_MM_REJ;
@@ -813,6 +894,26 @@ module bl2_freq #(
     if (upgrade_q[cb]) cb_fill = cb_flags[RF_CH] ? FK_UPGRADE_CH : FK_UPGRADE;
   end
 
+  // Lowest link that answered a reject, named by the reject limit event
+  reg [1:0] cb_rej_link;
+  reg cb_rej_seen;
+
+  always @* begin
+    cb_rej_link = 2'd3;
+    cb_rej_seen = 1'b0;
+    for (l = LW - 1; l >= 0; l = l - 1) begin
+      if (target_q[cb][l] && pr_valid_q[cb][l] &&
+          ((pr_code_q[cb][l*3+:3] == PR_IM_REJ) || (pr_code_q[cb][l*3+:3] == PR_MM_REJ))) begin
+        cb_rej_link = l[1:0];
+        cb_rej_seen = 1'b1;
+      end
+    end
+  end
+
+  assign fv_rej_valid = cb_fire && cb_reject && (cmd_q[cb] != FC_PREFETCH) &&
+      (rej_count_q[cb] < ras_reject_limit);
+  assign fv_rej_trk = cb;
+
   // GO AND REJECT TO THE LFC
   // The LFC hears at most one of each per cycle. An exclusive grant waits for the final
   // responses of the dies that answered RO Hit and XI Sent.
@@ -831,7 +932,7 @@ module bl2_freq #(
     for (t = NTRK - 1; t >= 0; t = t - 1) begin
       want_go[t] = (state_q[t] == Q_OWNED) && go_wait_q[t] &&
           (!is_exclusive(cmd_q[t]) || ((fr_wait_q[t] & ro_xi_q[t]) == {LW{1'b0}}));
-      want_rej[t] = ((state_q[t] == Q_BACKOFF) && (backoff_q[t] == {LIM_W{1'b0}})) ||
+      want_rej[t] = ((state_q[t] == Q_BACKOFF) && (backoff_q[t] == {LIM_W{1'b0}}) && fv_may_send[t]) ||
           ((state_q[t] == Q_REJECT) && (rej_kind_q[t] != FJ_RETRY) && go_wait_q[t]);
       if (want_go[t]) begin
         go_pick = t[TRK_W-1:0];
@@ -877,7 +978,7 @@ module bl2_freq #(
       cr_pick[l] = {TRK_W{1'b0}};
       cr_any[l] = 1'b0;
       for (t = NTRK - 1; t >= 0; t = t - 1) begin
-        if (cr_send_q[t][l]) begin
+        if (cr_send_q[t][l] || notice_q[t][l]) begin
           cr_pick[l] = t[TRK_W-1:0];
           cr_any[l] = 1'b1;
         end
@@ -894,6 +995,7 @@ module bl2_freq #(
       cr_payload[l][B2_SRC_LSB+:2] = die_id;
       cr_payload[l][B2_CODE_LSB+:4] = cr_code_q[cr_pick[l]];
       cr_payload[l][B2_FLAG_LSB+:RF_W] = cr_flag_q[cr_pick[l]];
+      cr_payload[l][B2_FLAG_LSB+3] = !cr_send_q[cr_pick[l]][l];
       cr_payload[l][B2_DSRC_LSB+:2] = cr_dsrc_q[cr_pick[l]];
       cr_payload[l][B2_DDIE_LSB+:2] = cr_ddie_q[cr_pick[l]];
     end
@@ -1063,6 +1165,8 @@ module bl2_freq #(
         rej_kind_q[t] <= FJ_RETRY;
         rej_count_q[t] <= {LIM_W{1'b0}};
         backoff_q[t] <= {LIM_W{1'b0}};
+        fv_q[t] <= 1'b0;
+        notice_q[t] <= {LW{1'b0}};
       end
     end else begin
       // new request from the LFC
@@ -1090,6 +1194,8 @@ module bl2_freq #(
         fr_resend_q[bcast_pick] <= 2'd0;
         presp_out_q[bcast_pick] <= 1'b0;
         poison_fill_q[bcast_pick] <= 1'b0;
+        fv_q[bcast_pick] <= fv_token_valid && (fv_token_trk == bcast_pick);
+        notice_q[bcast_pick] <= {LW{1'b0}};
       end
 
       // partial-response time-out
@@ -1119,7 +1225,10 @@ module bl2_freq #(
         end
         if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l] || rx_late[l]) owed_q[rx_trk[l]][l] <= 1'b0;
         if (rx_fr[l] || rx_late[l]) fr_wait_q[rx_trk[l]][l] <= 1'b0;
-        if (cr_load[l]) cr_send_q[cr_pick[l]][l] <= 1'b0;
+        if (cr_load[l]) begin
+          cr_send_q[cr_pick[l]][l] <= 1'b0;
+          notice_q[cr_pick[l]][l] <= 1'b0;
+        end
       end
 
       // combine
@@ -1135,6 +1244,9 @@ module bl2_freq #(
         fr_wait_q[cb] <= target_q[cb] & ~(pr_valid_q[cb] & pr_final_q[cb]) & live;
         ro_xi_q[cb] <= cb_ro_xi;
         go_wait_q[cb] <= 1'b1;
+        // The dies that get no combined response of an FV request learn the result by NOTICE.
+        if (fv_q[cb] && !cb_reject)
+          notice_q[cb] <= live & ~(target_q[cb] & pr_valid_q[cb] & ~pr_final_q[cb]);
         if (cb_reject) begin
           state_q[cb] <= Q_REJECT;
           rej_count_q[cb] <= rej_count_q[cb] + 1'b1;
@@ -1197,7 +1309,7 @@ module bl2_freq #(
       for (t = 0; t < NTRK; t = t + 1) begin
         if ((state_q[t] == Q_OWNED) && !go_wait_q[t] && !data_wait_q[t] && !fill_wait_q[t] &&
             (fr_wait_q[t] == {LW{1'b0}}) && (cr_send_q[t] == {LW{1'b0}}) &&
-            !(cb_fire && (cb == t[TRK_W-1:0])))
+            (notice_q[t] == {LW{1'b0}}) && !(cb_fire && (cb == t[TRK_W-1:0])))
           state_q[t] <= Q_IDLE;
         if ((state_q[t] == Q_REJECT) && (fr_wait_q[t] == {LW{1'b0}}) &&
             (cr_send_q[t] == {LW{1'b0}}) && !(cb_fire && (cb == t[TRK_W-1:0]))) begin
@@ -1210,6 +1322,13 @@ module bl2_freq #(
         end
         if ((state_q[t] == Q_BACKOFF) && (backoff_q[t] != {LIM_W{1'b0}}))
           backoff_q[t] <= backoff_q[t] - 1'b1;
+
+        // A held attempt goes back to the LFC as an uncounted retry, released meanwhile.
+        if ((state_q[t] == Q_BCAST) && !fv_may_send[t]) begin
+          state_q[t] <= Q_BACKOFF;
+          backoff_q[t] <= {LIM_W{1'b0}};
+          rej_kind_q[t] <= FJ_RETRY;
+        end
 
         // Link init restores every credit of the link, so nothing stays owed on it. Nothing is
         // sent on a link that is not live.
@@ -1346,6 +1465,7 @@ module bl2_freq #(
     for (gt = 0; gt < NTRK; gt = gt + 1) begin : g_hold
       assign freq_hold_valid[gt] = (state_q[gt] == Q_PRESP) || (state_q[gt] == Q_OWNED);
       assign freq_hold_open[gt] = (state_q[gt] == Q_PRESP);
+      assign freq_hold_fv[gt] = fv_q[gt];
       assign freq_hold_line[gt*BL2_LINE_W+:BL2_LINE_W] = line_q[gt];
       if (gt < LFC_TRK) begin : g_busy
         assign freq_busy[gt] = (state_q[gt] != Q_IDLE);
@@ -1357,7 +1477,7 @@ module bl2_freq #(
   // EVENTS
   // Each kind of event waits in its own register until the log takes it, lowest kind first.
   // Syndrome: [1:0] link, [3:2] remote die, [15:8] sequence number.
-  localparam integer KINDS = 7;
+  localparam integer KINDS = 8;
   localparam integer EV_LIMIT = 0;
   localparam integer EV_POISON = 1;
   localparam integer EV_COMBINE = 2;  // inconsistent set, or a target gone down
@@ -1365,6 +1485,7 @@ module bl2_freq #(
   localparam integer EV_FRESP = 4;
   localparam integer EV_PRESP = 5;
   localparam integer EV_DATA = 6;
+  localparam integer EV_FV = 7;
 
   reg [LW-1:0] stray_seen;
   reg [1:0] stray_link;
@@ -1392,10 +1513,19 @@ module bl2_freq #(
       ev_seq[l] = {FB_SEQ_W{1'b0}};
     end
 
-    ev_set[EV_LIMIT] = rej_any && (rej_kind_q[rej_pick] == FJ_ERROR);
+    // The reject limit names the lowest link that rejected, or link 3 and this die for an
+    // attempt lost at this die.
+    ev_set[EV_LIMIT] = cb_fire && cb_reject && (cmd_q[cb] != FC_PREFETCH) &&
+        (rej_count_q[cb] >= ras_reject_limit);
     ev_code[EV_LIMIT*8+:8] = FQ_EVT_REJECT_LIMIT;
-    ev_addr[EV_LIMIT*BL2_PA_W+:BL2_PA_W] = {line_q[rej_pick], {BL2_LINE_OFF_W{1'b0}}};
-    ev_seq[EV_LIMIT] = seq_q[rej_pick];
+    ev_addr[EV_LIMIT*BL2_PA_W+:BL2_PA_W] = {line_q[cb], {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_LIMIT] = cb_rej_link;
+    ev_seq[EV_LIMIT] = seq_q[cb];
+
+    ev_set[EV_FV] = fv_exp_valid;
+    ev_code[EV_FV*8+:8] = FQ_EVT_FV_TIMEOUT;
+    ev_addr[EV_FV*BL2_PA_W+:BL2_PA_W] = {fv_exp_line, {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_FV] = fv_exp_link;
 
     // A poisoned fill made after a data time-out was logged by the time-out.
     ev_set[EV_POISON] = (dat_busy || pz_fire) && dat_poison && !dat_beat && !poison_fill_q[dat_trk];
@@ -1439,7 +1569,7 @@ module bl2_freq #(
     for (l = 0; l < KINDS; l = l + 1) begin
       ev_syndrome[l*16+:16] = {ev_seq[l], 4'd0, die_of_link(ev_link[l], die_id), ev_link[l]};
     end
-    ev_syndrome[EV_LIMIT*16+:16] = {ev_seq[EV_LIMIT], 8'd0};
+    if (!cb_rej_seen) ev_syndrome[EV_LIMIT*16+:16] = {ev_seq[EV_LIMIT], 4'd0, die_id, 2'd3};
   end
 
   bl2_freq_tolog #(
@@ -1458,5 +1588,8 @@ module bl2_freq #(
       .evt_addr(freq_evt_addr),
       .evt_syndrome(freq_evt_syndrome)
   );
+
+  // An FV entry time-out waits in the FV table until its kind is free.
+  assign fv_exp_take = fv_exp_valid && !log_held[EV_FV];
 
 endmodule

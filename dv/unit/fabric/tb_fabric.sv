@@ -655,6 +655,7 @@ module tb_fabric;
     repeat (50) @(posedge clk);
 `include "cases_creq.svh"
 `include "cases_csnp.svh"
+`include "cases_fair.svh"
 
     if (castout_only) begin
       for (int sender = 0; sender < DIES; sender++) begin
