@@ -205,8 +205,8 @@ module bl2_sys_checker #(
       a_r1_first_flit_fields: assert property (@(posedge clk) r1_valid && !r1_last |-> r1_hdr[46:12] == '0)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d first flit of R1_DATA carries ack, nak or CRC fields", d, l));
 
-      // Init flits carry message number 0. An idle flit names the sender's next number, so only
-      // its last bit is checked here.
+      // Init flits carry message number 0. The number of an idle flit is checked against the
+      // sender's next new number with the message tracking below.
       a_r1_idle_init_seq: assert property (@(posedge clk) r1_valid && r1_type inside {R1_IDLE, R1_INIT} |->
           r1_last && (r1_type == R1_IDLE || r1_hdr[10:3] == '0))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 init flit with a message number or idle or init flit without last (header %h)", d, l, $sampled(r1_hdr)));
@@ -282,6 +282,33 @@ module bl2_sys_checker #(
   int unsigned n_data_checked;
   bit        trace = $test$plusargs("trace_fabric");
 
+  // Link layer: an idle flit names the number that the sender's next new message will take.
+  int unsigned n_idle_checked;
+  int unsigned n_idle_wrong;
+
+  function automatic void idle_number(int d, int l, int region, int seen, int expected);
+    n_idle_checked++;
+    if (seen == expected) return;
+    n_idle_wrong++;
+    if (n_idle_wrong <= 10)
+      tb_fail("sys_chk", $sformatf("die %0d link %0d region %0d idle flit carries message number %0d, the next new message is %0d",
+                                   d, l, region, seen, expected));
+  endfunction
+
+  // FABRIC ATTEMPTS
+  // A broadcast reaches every enabled die on its own link, so one attempt is counted at the
+  // first link that carries its requester tag and sequence number.
+  longint cycle;
+  longint attempt_seen[int];
+
+  always @(posedge clk) cycle++;
+
+  function automatic void note_attempt(int d, logic [17:0] key, line_t line);
+    if (attempt_seen.exists(int'(key)) && cycle - attempt_seen[int'(key)] < 4096) return;
+    attempt_seen[int'(key)] = cycle;
+    bl2_sys_model::fabric_attempt(d, line);
+  endfunction
+
   function automatic int keyed(logic [17:0] key, int die);
     return int'(key) * 4 + die;
   endfunction
@@ -314,8 +341,15 @@ module bl2_sys_checker #(
         request_answered.delete(keyed(key, e));
         request_credited.delete(keyed(key, e));
         take_credit(d, e, slice, "broadcast");
+        note_attempt(d, key, line);
       end
       R1_CO: begin
+        // inclusion: a line leaves a die only after its cores gave up their copies
+        for (int c = 0; c < CORES; c++)
+          if (bl2_sys_model::hold_of(d * CORES + c, line) != HOLD_NONE)
+            tb_fail("sys_chk", $sformatf("die %0d casts out %s while %s still holds it in state %0d", d,
+                                         bl2_ref_model::lname(line), bl2_sys_model::who(d * CORES + c),
+                                         bl2_sys_model::hold_of(d * CORES + c, line)));
         castout_line[int'(key)] = line;
         castout_sent[keyed(key, e)] = 1;
         castout_credited.delete(keyed(key, e));
@@ -432,7 +466,9 @@ module bl2_sys_checker #(
         if (hdr[2:0] == R1_INIT) begin
           next_mseq[f][0] = 0;
           for (int s = 0; s < SLICES; s++) owed[d][e][s] = 0;
-        end else if (hdr[2:0] != R1_IDLE) begin
+        end else if (hdr[2:0] == R1_IDLE) begin
+          idle_number(d, f % LINKS, 1, int'(hdr[10:3]), next_mseq[f][0]);
+        end else begin
           if (!hdr[11]) begin
             first_beat[f] = lnk_tx_r1_data[f*256 +: 256];
           end else if (int'(hdr[10:3]) == next_mseq[f][0]) begin
@@ -446,7 +482,9 @@ module bl2_sys_checker #(
         hdr = lnk_tx_r2_hdr[f*47 +: 47];
         if (hdr[2:0] == R2_INIT) begin
           next_mseq[f][1] = 0;
-        end else if (hdr[2:0] != R2_IDLE && int'(hdr[10:3]) == next_mseq[f][1]) begin
+        end else if (hdr[2:0] == R2_IDLE) begin
+          idle_number(d, f % LINKS, 2, int'(hdr[10:3]), next_mseq[f][1]);
+        end else if (int'(hdr[10:3]) == next_mseq[f][1]) begin
           next_mseq[f][1] = (next_mseq[f][1] + 1) % 256;
           region2_message(d, e, f, hdr[2:0], lnk_tx_r2_data[f*64 +: 64]);
         end
@@ -467,7 +505,8 @@ module bl2_sys_checker #(
           if (owed[d][e][s] != 0)
             tb_fail("sys_chk", $sformatf("die %0d still uses %0d snoop credits of die %0d slice %0d at the end",
                                          d, owed[d][e][s], e, s));
-    $display("sys_chk: %0d fabric messages, %0d data messages checked against the store order", n_messages, n_data_checked);
+    $display("sys_chk: %0d fabric messages, %0d data messages checked against the store order, %0d idle numbers checked (%0d wrong)",
+             n_messages, n_data_checked, n_idle_checked, n_idle_wrong);
   endfunction
 
   // MEMORY AT THE HOME ONLY

@@ -3,7 +3,7 @@ package bl2_sys_model;
   import bl2_tb_pkg::*;
 
   localparam int MAX_DIES  = 4;
-  localparam int MAX_CORES = 16;
+  localparam int MAX_CORES = 64;
   localparam int TAGS      = 64;
   localparam int XI_IDS    = 64;
 
@@ -116,6 +116,50 @@ package bl2_sys_model;
     return most;
   endfunction
 
+  // REJECTS PER REQUEST
+  // Only the head of a die's list on a line makes passes and broadcasts, and the list is
+  // served in order, so the attempts a die broadcasts for a line belong to the next fetch of
+  // that line answered on that die. Every attempt after the first follows a reject or abort.
+  int          attempts_open[MAX_DIES][line_t];
+  int unsigned n_fabric_fetches;
+  int unsigned n_rejected_fetches;
+  int          reject_worst;
+  string       reject_worst_of;
+  int unsigned reject_histogram[int];
+
+  function automatic void fabric_attempt(int d, line_t line);
+    if (!attempts_open[d].exists(line)) attempts_open[d][line] = 0;
+    attempts_open[d][line]++;
+    if (verbose) $display("sys: die %0d attempt %0d on %s", d, attempts_open[d][line], bl2_ref_model::lname(line));
+  endfunction
+
+  function automatic void close_attempts(int g, int tag, logic [3:0] cmd, line_t line, logic [2:0] status);
+    int d = g / cores_per_die;
+    int rejects;
+    if (!(cmd inside {CMD_FETCH_RO, CMD_FETCH_EX, CMD_FETCH_CEX, CMD_PREFETCH})) return;
+    if (!attempts_open[d].exists(line) || attempts_open[d][line] == 0) return;
+    rejects = attempts_open[d][line] - 1;
+    attempts_open[d][line] = 0;
+    n_fabric_fetches++;
+    if (rejects > 0) n_rejected_fetches++;
+    if (!reject_histogram.exists(rejects)) reject_histogram[rejects] = 0;
+    reject_histogram[rejects]++;
+    if (rejects > reject_worst) begin
+      reject_worst = rejects;
+      reject_worst_of = $sformatf("%s tag %0d %s %s answered %s", who(g), tag, cmd_name(cmd),
+                                  bl2_ref_model::lname(line), status_name(status));
+    end
+  endfunction
+
+  function automatic void reject_report();
+    string text = "";
+    foreach (reject_histogram[n]) text = {text, $sformatf(" %0d:%0d", n, reject_histogram[n])};
+    $display("sys: %0d fetches went to the fabric, %0d of them rejected at least once, most rejects %0d%s",
+             n_fabric_fetches, n_rejected_fetches, reject_worst,
+             reject_worst > 0 ? {" (", reject_worst_of, ")"} : "");
+    $display("sys: rejects per fetch (rejects:fetches)%s", text);
+  endfunction
+
   // A request crossing the core port. UNTOUCH and DEMOTE take effect in the core at once.
   function automatic void request(int g, int tag, logic [3:0] cmd, line_t line);
     line_state_t state = state_of(line);
@@ -155,6 +199,7 @@ package bl2_sys_model;
     if (!known) return -1;
     requests[g][tag].busy = 0;
     line = requests[g][tag].line;
+    close_attempts(g, tag, requests[g][tag].cmd, line, status);
     if (status != ST_GRANT_RO && status != ST_GRANT_EX) return -1;
     state = state_of(line);
     n_checks++;
@@ -241,6 +286,7 @@ package bl2_sys_model;
       foreach (lines[line]) lines[line].hold[g] = HOLD_NONE;
     end
     writes_open[d].delete();
+    attempts_open[d].delete();
   endfunction
 
   // END OF TEST
