@@ -45,6 +45,9 @@ module bl2_fab_wire #(
   typedef struct {
     longint due;
     flit_t  flit;
+    bit     bad;      // the receiver must discard it: a header flip, a region 2 flip or a double
+    bit     message;  // last flit of a numbered message
+    int     mseq;     // its number as sent
   } slot_t;
 
   // INJECTION KNOBS
@@ -75,10 +78,29 @@ module bl2_fab_wire #(
   slot_t       line_q[2][2][$];
   longint      last_due[2][2];
 
+  // REPLAY TIMING
+  // A message copy that the receiver must discard, or a dropped one, opens a replay at its
+  // detection: the arrival of the bad copy, or for a drop the arrival of the next flit of
+  // that region. The replay closes when a good copy of the same number arrives. Copies of a
+  // message that already arrived good are not replays.
+  int          next_new[2][2];
+  bit          got_good[2][2][256];
+  longint      replay_open[2][2][int];      // number to detection cycle
+  longint      drop_due[2][2][$];           // cycle a dropped message would have arrived
+  int          drop_mseq[2][2][$];
+  int          undetected[2][2][$];         // dropped numbers waiting for the next flit
+  bit          msg_bad[2][2];
+  int unsigned n_replays;
+  longint      replay_worst;
+  longint      replay_sum;
+  string       replay_worst_at;
+
   // message being dropped or duplicated, flit by flit until its last flit
   bit          dropping[2][2];
   bit          copying[2][2];
   flit_t       copy_flits[2][2][$];
+
+  bit          trace_replays = $test$plusargs("trace_replays");
 
   initial begin
     automatic int unsigned seed = 1;
@@ -114,6 +136,15 @@ module bl2_fab_wire #(
         drop_one_in[d][r] = drop;
         dup_one_in[d][r] = dup;
       end
+  endfunction
+
+  // Flips on every flit, drops and duplicates on region 2 only.
+  function automatic void set_response_rates(int flip, int drop, int dup);
+    set_all_rates(flip, 0, 0);
+    for (int d = 0; d < 2; d++) begin
+      drop_one_in[d][1] = drop;
+      dup_one_in[d][1] = dup;
+    end
   endfunction
 
   function automatic void set_cut(bit dir_ba, bit value);
@@ -160,6 +191,19 @@ module bl2_fab_wire #(
                    n_doubles[d][r], n_drops[d][r], n_dups[d][r]);
   endfunction
 
+  function automatic int open_replays();
+    int total = 0;
+    for (int d = 0; d < 2; d++)
+      for (int r = 0; r < 2; r++) total += replay_open[d][r].size() + undetected[d][r].size() + drop_due[d][r].size();
+    return total;
+  endfunction
+
+  function automatic void report_open_replays();
+    foreach (replay_open[d, r, m])
+      $display("wire %0d %s r%0d: message %0d discarded at cycle %0d has no good copy yet", SALT,
+                   d != 0 ? "B to A" : "A to B", r + 1, m, replay_open[d][r][m]);
+  endfunction
+
   // FAULTS
   function automatic int unsigned rnd(int unsigned range);
     return range == 0 ? 0 : xorshift(rng) % range;
@@ -201,13 +245,74 @@ module bl2_fab_wire #(
     return -1;
   endfunction
 
-  function automatic void enqueue(int d, int r, flit_t flit);
+  function automatic void enqueue(int d, int r, flit_t flit, bit bad = 0, bit message = 0, int mseq = 0);
     slot_t slot;
     slot.due = cycle + longint'(delay[d]) - 1;
     if (slot.due <= last_due[d][r]) slot.due = last_due[d][r] + 1;
     slot.flit = flit;
+    slot.bad = bad;
+    slot.message = message;
+    slot.mseq = mseq;
     last_due[d][r] = slot.due;
     line_q[d][r].push_back(slot);
+  endfunction
+
+  // A single flip is corrected by the region 1 check bits unless it hits the header.
+  function automatic bit spoils(int r, flit_t original, flit_t carried);
+    if (original == carried) return 0;
+    if (r == 2 || original[46:0] != carried[46:0]) return 1;
+    for (int w = 0; w < 4; w++) begin
+      int flips = $countones(original[47 + 64*w +: 64] ^ carried[47 + 64*w +: 64]) +
+                  $countones(original[303 + 8*w +: 8] ^ carried[303 + 8*w +: 8]);
+      if (flips > 1) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Numbers restart at link init, and a number seen for the first time is a new message.
+  function automatic void track_send(int d, int r, logic [2:0] flit_type, bit last, int mseq);
+    if (flit_type == 3'd7) begin
+      next_new[d][r] = 0;
+      replay_open[d][r].delete();
+      undetected[d][r].delete();
+      drop_due[d][r].delete();
+      drop_mseq[d][r].delete();
+      return;
+    end
+    if (flit_type == 3'd0 || !last) return;
+    if (mseq == next_new[d][r]) begin
+      got_good[d][r][mseq] = 0;
+      next_new[d][r] = (next_new[d][r] + 1) % 256;
+    end
+  endfunction
+
+  function automatic void open_replay(int d, int r, int mseq, string how);
+    if (got_good[d][r][mseq] || replay_open[d][r].exists(mseq)) return;
+    replay_open[d][r][mseq] = cycle;
+    if (trace_replays)
+      $display("wire %0d %s r%0d: message %0d %s at cycle %0d", SALT, d != 0 ? "B to A" : "A to B", r + 1, mseq, how, cycle);
+  endfunction
+
+  function automatic void arrive(int d, int r, slot_t slot);
+    for (int i = 0; i < undetected[d][r].size(); i++) open_replay(d, r, undetected[d][r][i], "dropped");
+    undetected[d][r].delete();
+    if (!slot.message) return;
+    if (slot.bad) begin
+      open_replay(d, r, slot.mseq, "discarded");
+      return;
+    end
+    if (replay_open[d][r].exists(slot.mseq)) begin
+      longint took = cycle - replay_open[d][r][slot.mseq];
+      n_replays++;
+      replay_sum += took;
+      if (took > replay_worst) begin
+        replay_worst = took;
+        replay_worst_at = $sformatf("wire %0d %s region %0d message %0d at cycle %0d", SALT,
+                                    d != 0 ? "B to A" : "A to B", r + 1, slot.mseq, cycle);
+      end
+      replay_open[d][r].delete(slot.mseq);
+    end
+    got_good[d][r][slot.mseq] = 1;
   endfunction
 
   // One flit entering the wire. Drops and duplicates take whole messages, so that a
@@ -217,6 +322,12 @@ module bl2_fab_wire #(
     bit last = flit[11];
     bit first_flit = !dropping[d][r] && !copying[d][r];
     int index;
+    int mseq = int'(flit[10:3]);
+    bit message = last && flit_type != 3'd0 && flit_type != 3'd7;
+    flit_t sent = flit;
+    bit bad;
+
+    track_send(d, r, flit_type, last, mseq);
 
     n_flits[d][r]++;
     if (last) n_messages[d][r]++;
@@ -252,13 +363,23 @@ module bl2_fab_wire #(
       end
     end
 
-    if (!dropping[d][r]) enqueue(d, r, flit);
+    // a two-flit message is bad when either flit is
+    if (first_flit) msg_bad[d][r] = 0;
+    msg_bad[d][r] |= spoils(r + 1, sent, flit);
+    bad = msg_bad[d][r];
+
+    if (dropping[d][r] && message) begin
+      drop_due[d][r].push_back(cycle + longint'(delay[d]) - 1);
+      drop_mseq[d][r].push_back(mseq);
+    end
+    if (!dropping[d][r]) enqueue(d, r, flit, bad, message, mseq);
     if (copying[d][r]) copy_flits[d][r].push_back(flit);
     if (last) begin
       dropping[d][r] = 0;
       if (copying[d][r]) begin
         copying[d][r] = 0;
-        for (int i = 0; i < copy_flits[d][r].size(); i++) enqueue(d, r, copy_flits[d][r][i]);
+        for (int i = 0; i < copy_flits[d][r].size(); i++)
+          enqueue(d, r, copy_flits[d][r][i], bad, i == copy_flits[d][r].size() - 1 && message, mseq);
         copy_flits[d][r].delete();
       end
     end
@@ -270,6 +391,12 @@ module bl2_fab_wire #(
 
   always @(posedge clk) begin
     cycle++;
+    for (int d = 0; d < 2; d++)
+      for (int r = 0; r < 2; r++)
+        while (drop_due[d][r].size() != 0 && drop_due[d][r][0] <= cycle) begin
+          void'(drop_due[d][r].pop_front());
+          undetected[d][r].push_back(drop_mseq[d][r].pop_front());
+        end
     if (a_tx_r1_valid && !cut[0]) take(0, 0, {a_tx_r1_ecc, a_tx_r1_data, a_tx_r1_hdr});
     if (a_tx_r2_valid && !cut[0]) take(0, 1, flit_t'({a_tx_r2_data, a_tx_r2_hdr}));
     if (b_tx_r1_valid && !cut[1]) take(1, 0, {b_tx_r1_ecc, b_tx_r1_data, b_tx_r1_hdr});
@@ -281,6 +408,7 @@ module bl2_fab_wire #(
         if (line_q[d][r].size() != 0 && line_q[d][r][0].due <= cycle) begin
           out_valid[d][r] <= 1'b1;
           out_flit[d][r] <= line_q[d][r][0].flit;
+          arrive(d, r, line_q[d][r][0]);
           void'(line_q[d][r].pop_front());
         end
       end

@@ -5,14 +5,19 @@ module tb_sys;
 `include "bl2_regs.vh"
 
   // SYSTEM SIZE
-  // Each die has four cores, so that the core BFMs of up to four dies number 0 to 15 and
-  // share the one reference model of line values and private copies.
+  // Each die has four cores, or sixteen with BL2_SYS_CORES16, and the core BFMs of every die
+  // share the one reference model of line values and private copies. Sixteen cores per die
+  // need a reference model sized for 64 cores.
 `ifdef BL2_SYS4
   localparam int DIES = 4;
 `else
   localparam int DIES = 2;
 `endif
+`ifdef BL2_SYS_CORES16
+  localparam int CORES = 16;
+`else
   localparam int CORES = 4;
+`endif
   localparam int SYS_CORES = DIES * CORES;
   localparam int SLICES = 4;
   localparam int SETS = 64;
@@ -392,7 +397,22 @@ module tb_sys;
   int   wire_flip_one_in = 0;
   int   wire_drop_one_in = 0;
   int   wire_dup_one_in = 0;
+  bit   wire_responses_only = 0;         // drops and duplicates on region 2 only
   event wire_delays_set;
+  event wire_rates_set;
+  event wire_stats_take;
+
+  // replay times gathered from every wire, at the end and as they happen
+  int unsigned replays_of_wire[DIES*LINKS];
+  longint      replay_worst_live;
+  string       replay_worst_at_live;
+  bit          replay_figure_wanted;
+  bit          replay_figure_done;
+  int unsigned replay_count;
+  longint      replay_worst;
+  longint      replay_sum;
+  string       replay_worst_at;
+  int          replay_open_total;
 
   for (genvar d = 0; d < DIES; d++) begin : g_pair_die
     for (genvar l = 0; l < LINKS; l++) begin : g_pair
@@ -446,11 +466,99 @@ module tb_sys;
         always @(wire_delays_set) begin
           u_wire.set_delay(1'b0, wire_delay_ab[d][l]);
           u_wire.set_delay(1'b1, wire_delay_ba[d][l]);
-          u_wire.set_all_rates(wire_flip_one_in, wire_drop_one_in, wire_dup_one_in);
+          -> wire_rates_set;
+        end
+
+        always @(wire_rates_set) begin
+          if (wire_responses_only) u_wire.set_response_rates(wire_flip_one_in, wire_drop_one_in, wire_dup_one_in);
+          else u_wire.set_all_rates(wire_flip_one_in, wire_drop_one_in, wire_dup_one_in);
+        end
+
+        always @(posedge clk) begin
+          replays_of_wire[A] = u_wire.n_replays;
+          if (u_wire.replay_worst > replay_worst_live) begin
+            replay_worst_live = u_wire.replay_worst;
+            replay_worst_at_live = u_wire.replay_worst_at;
+          end
+        end
+
+        always @(wire_stats_take) begin
+          replay_count += u_wire.n_replays;
+          replay_sum += u_wire.replay_sum;
+          if (u_wire.replay_worst > replay_worst) begin
+            replay_worst = u_wire.replay_worst;
+            replay_worst_at = u_wire.replay_worst_at;
+          end
+          replay_open_total += u_wire.open_replays();
+          u_wire.report_open_replays();
+          u_wire.report();
         end
       end
     end
   end
+
+  // LINK INIT WATCH
+  // First INIT flit with bit 2 set that each end sends and receives per region after
+  // watch_link_init(), and the last port transfer of each core. One block stamps them all
+  // with its own count of rising edges, so that the stamps compare without races.
+  longint watch_cycle;
+  longint init_sent[DIES*LINKS][2];
+  longint init_heard[DIES*LINKS][2];
+  longint init_up[DIES*LINKS][2];
+  longint port_taken[SYS_CORES];
+
+  function automatic void watch_link_init();
+    foreach (init_sent[f, r]) begin
+      init_sent[f][r] = -1;
+      init_heard[f][r] = -1;
+      init_up[f][r] = -1;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    watch_cycle++;
+    for (int g = 0; g < SYS_CORES; g++) if (core_req_valid[g] && core_req_ready[g]) port_taken[g] = watch_cycle;
+    for (int f = 0; f < DIES * LINKS; f++) begin
+      bit tx[2];
+      bit rx[2];
+      if (!rst_n[f / LINKS]) continue;
+      tx[0] = lnk_tx_r1_valid[f] && lnk_tx_r1_hdr[f*HDR_W +: 3] == 3'd7 && lnk_tx_r1_data[f*BL2_BEAT_W + 2];
+      tx[1] = lnk_tx_r2_valid[f] && lnk_tx_r2_hdr[f*HDR_W +: 3] == 3'd7 && lnk_tx_r2_data[f*R2_W + 2];
+      rx[0] = lnk_rx_r1_valid[f] && lnk_rx_r1_hdr[f*HDR_W +: 3] == 3'd7 && lnk_rx_r1_data[f*BL2_BEAT_W + 2];
+      rx[1] = lnk_rx_r2_valid[f] && lnk_rx_r2_hdr[f*HDR_W +: 3] == 3'd7 && lnk_rx_r2_data[f*R2_W + 2];
+      for (int r = 0; r < 2; r++) begin
+        if (rx[r] && init_heard[f][r] < 0) init_heard[f][r] = watch_cycle;
+        if (rx[r] && init_sent[f][r] >= 0 && init_up[f][r] < 0) init_up[f][r] = watch_cycle;
+        if (tx[r] && init_sent[f][r] < 0) init_sent[f][r] = watch_cycle;
+      end
+    end
+  end
+
+  // Cycle in which both regions of end f were up, from what the wires showed, or -1.
+  function automatic longint link_end_up(int f);
+    if (init_up[f][0] < 0 || init_up[f][1] < 0) return -1;
+    return init_up[f][0] > init_up[f][1] ? init_up[f][0] : init_up[f][1];
+  endfunction
+
+  // The same cycle foretold from the first INIT flits with bit 2 that both ends sent: an end
+  // is up when the far end's first such flit arrives, or in the cycle after its own first one
+  // when that comes later. -1 until both ends have sent one in both regions.
+  function automatic longint link_end_due(int f);
+    int d = f / LINKS;
+    int l = f % LINKS;
+    int e = peer_die(d, l);
+    int far = e * LINKS + (2 - l);
+    int delay = d < e ? wire_delay_ba[d][l] : wire_delay_ab[e][2 - l];
+    longint due = -1;
+    for (int r = 0; r < 2; r++) begin
+      longint region_due;
+      if (init_sent[f][r] < 0 || init_sent[far][r] < 0) return -1;
+      region_due = init_sent[far][r] + delay;
+      if (init_sent[f][r] + 1 > region_due) region_due = init_sent[f][r] + 1;
+      if (region_due > due) due = region_due;
+    end
+    return due;
+  endfunction
 
   // WATCHDOG
   // One for the system: a die with nothing to do must not trip it while the others work.
@@ -517,16 +625,35 @@ module tb_sys;
   // CORE, MEMORY AND REGISTER DISPATCH
   // Generate-block instances take only constant indices, so a call for global core g goes
   // through a case over the core BFMs of every die.
+`define BL2_SYS_DIE_CORES4(D, LHS, CALL) \
+    D*CORES+0: LHS g_die[D].g_core[0].u_bfm.CALL; \
+    D*CORES+1: LHS g_die[D].g_core[1].u_bfm.CALL; \
+    D*CORES+2: LHS g_die[D].g_core[2].u_bfm.CALL; \
+    D*CORES+3: LHS g_die[D].g_core[3].u_bfm.CALL;
+
+`ifdef BL2_SYS_CORES16
+`define BL2_SYS_DIE_CORES(D, LHS, CALL) \
+    `BL2_SYS_DIE_CORES4(D, LHS, CALL) \
+    D*CORES+4: LHS g_die[D].g_core[4].u_bfm.CALL; \
+    D*CORES+5: LHS g_die[D].g_core[5].u_bfm.CALL; \
+    D*CORES+6: LHS g_die[D].g_core[6].u_bfm.CALL; \
+    D*CORES+7: LHS g_die[D].g_core[7].u_bfm.CALL; \
+    D*CORES+8: LHS g_die[D].g_core[8].u_bfm.CALL; \
+    D*CORES+9: LHS g_die[D].g_core[9].u_bfm.CALL; \
+    D*CORES+10: LHS g_die[D].g_core[10].u_bfm.CALL; \
+    D*CORES+11: LHS g_die[D].g_core[11].u_bfm.CALL; \
+    D*CORES+12: LHS g_die[D].g_core[12].u_bfm.CALL; \
+    D*CORES+13: LHS g_die[D].g_core[13].u_bfm.CALL; \
+    D*CORES+14: LHS g_die[D].g_core[14].u_bfm.CALL; \
+    D*CORES+15: LHS g_die[D].g_core[15].u_bfm.CALL;
+`else
+`define BL2_SYS_DIE_CORES(D, LHS, CALL) `BL2_SYS_DIE_CORES4(D, LHS, CALL)
+`endif
+
 `ifdef BL2_SYS4
 `define BL2_SYS_CORE_HIGH(G, LHS, CALL) \
-    8: LHS g_die[2].g_core[0].u_bfm.CALL; \
-    9: LHS g_die[2].g_core[1].u_bfm.CALL; \
-    10: LHS g_die[2].g_core[2].u_bfm.CALL; \
-    11: LHS g_die[2].g_core[3].u_bfm.CALL; \
-    12: LHS g_die[3].g_core[0].u_bfm.CALL; \
-    13: LHS g_die[3].g_core[1].u_bfm.CALL; \
-    14: LHS g_die[3].g_core[2].u_bfm.CALL; \
-    15: LHS g_die[3].g_core[3].u_bfm.CALL;
+    `BL2_SYS_DIE_CORES(2, LHS, CALL) \
+    `BL2_SYS_DIE_CORES(3, LHS, CALL)
 `define BL2_SYS_DIE_HIGH(D, LHS, UNIT, CALL) \
     2: LHS g_die[2].UNIT.CALL; \
     3: LHS g_die[3].UNIT.CALL;
@@ -537,14 +664,8 @@ module tb_sys;
 
 `define BL2_SYS_CORE_GET(G, LHS, CALL) \
   case (G) \
-    0: LHS g_die[0].g_core[0].u_bfm.CALL; \
-    1: LHS g_die[0].g_core[1].u_bfm.CALL; \
-    2: LHS g_die[0].g_core[2].u_bfm.CALL; \
-    3: LHS g_die[0].g_core[3].u_bfm.CALL; \
-    4: LHS g_die[1].g_core[0].u_bfm.CALL; \
-    5: LHS g_die[1].g_core[1].u_bfm.CALL; \
-    6: LHS g_die[1].g_core[2].u_bfm.CALL; \
-    7: LHS g_die[1].g_core[3].u_bfm.CALL; \
+    `BL2_SYS_DIE_CORES(0, LHS, CALL) \
+    `BL2_SYS_DIE_CORES(1, LHS, CALL) \
     `BL2_SYS_CORE_HIGH(G, LHS, CALL) \
     default: tb_fail("tb", $sformatf("no core %0d in this system", G)); \
   endcase
@@ -638,6 +759,17 @@ module tb_sys;
       ticket_core.delete(finished[i]);
     end
   end
+
+  // Hands a request straight to the BFM, outside the dispatch process, so that a call made
+  // between clock edges reaches the port valid at the second rising edge after it.
+  function automatic int core_post_now(int g, logic [3:0] cmd, line_t line);
+    int ticket = next_ticket++;
+    int id = 0;
+    `BL2_SYS_CORE(g, post_id(cmd, line, 1'b0, '0, '0, ILL_NONE, id))
+    ticket_core[ticket] = g;
+    ticket_op[ticket] = id;
+    return ticket;
+  endfunction
 
   // Runs one request and compares its status with the one the test expects.
   task automatic core_expect(int g, logic [3:0] cmd, line_t line, logic [2:0] expected,
@@ -808,6 +940,7 @@ module tb_sys;
     for (int g = 0; g < SYS_CORES; g++) `BL2_SYS_CORE(g, check_copies())
     bl2_ref_model::final_report();
     bl2_sys_model::final_report();
+    bl2_sys_model::reject_report();
     u_sys_checker.final_report();
     $display("tb: %0d cycles", cycle);
     if (tb_errors == 0) $display("TEST PASSED");
@@ -821,6 +954,17 @@ module tb_sys;
     $display("tb: requests in flight when the watchdog tripped:");
     for (int g = 0; g < SYS_CORES; g++) `BL2_SYS_CORE(g, dump_state())
     bl2_sys_model::dump_state();
+  end
+
+  // A run stopped by the watchdog or a failure still reports the replays it saw.
+  final begin
+    if (replay_figure_wanted && !replay_figure_done) begin
+      automatic int unsigned total = 0;
+      foreach (replays_of_wire[f]) total += replays_of_wire[f];
+      $display("tb: the run stopped before its replay check; %0d replays finished by then, the longest %0d cycles (%s)",
+               total, replay_worst_live, replay_worst_at_live);
+      if (total != 0) $display("figure replay_cycles: measured %0d cycles, target 64", replay_worst_live);
+    end
   end
 
   initial begin

@@ -258,9 +258,11 @@
   // covers), bp (ready percentage of the
   // core response and XI channels and of memory, 100 for none), base and skew (wire delay of
   // each pair and direction, base plus up to skew), flip, drop and dup (link faults of the wire
-  // model, one in N flits or messages, 0 for none). The pool spreads over every home and
-  // two sets per slice with more lines than ways, so remote cast-outs happen. Every line is
-  // read back at the end and must hold its last stored value.
+  // model, one in N flits or messages, 0 for none), responses_only (drops and duplicates on
+  // region 2 only), warm (requests per core on clean wires before the faults start) and
+  // replay_figure (print the replay time against its target). The pool spreads over every
+  // home and two sets per slice with more lines than ways, so remote cast-outs happen. Every
+  // line is read back at the end and must hold its last stored value.
   task automatic test_sys_random();
     int ops = 80;
     int tags = 40;
@@ -268,16 +270,30 @@
     int bp = 100;
     int base = 16;
     int skew = 16;
+    int flip = 0;
+    int drop = 0;
+    int dup = 0;
+    int warm = 0;
     line_t pool[$];
-    void'($value$plusargs("ops=%d", ops));
     void'($value$plusargs("tags=%d", tags));
     void'($value$plusargs("slices=%d", pool_slices));
     void'($value$plusargs("bp=%d", bp));
     void'($value$plusargs("base=%d", base));
     void'($value$plusargs("skew=%d", skew));
-    void'($value$plusargs("flip=%d", wire_flip_one_in));
-    void'($value$plusargs("drop=%d", wire_drop_one_in));
-    void'($value$plusargs("dup=%d", wire_dup_one_in));
+    void'($value$plusargs("ops=%d", ops));
+    void'($value$plusargs("flip=%d", flip));
+    void'($value$plusargs("drop=%d", drop));
+    void'($value$plusargs("dup=%d", dup));
+    void'($value$plusargs("warm=%d", warm));
+    wire_responses_only = $test$plusargs("responses_only");
+    replay_figure_wanted = $test$plusargs("replay_figure");
+
+    // Faults start with the first traffic unless a warm-up fills the caches first.
+    if (warm == 0) begin
+      wire_flip_one_in = flip;
+      wire_drop_one_in = drop;
+      wire_dup_one_in = dup;
+    end
     sys_start(base, skew);
     for (int d = 0; d < DIES; d++)
       for (int l = 0; l < LINKS; l++)
@@ -295,6 +311,18 @@
     end else begin
       all_knobs(100, 100, 1, 4);
     end
+    // warm-up on clean wires, so that the faulty phase starts with lines spread over the dies
+    if (warm > 0) begin
+      for (int g = 0; g < SYS_CORES; g++) `BL2_SYS_CORE(g, start_random(pool, warm, 0, 50))
+      wait_all_idle();
+      $display("tb: warm-up of %0d requests per core done at cycle %0d", warm, cycle);
+      wire_flip_one_in = flip;
+      wire_drop_one_in = drop;
+      wire_dup_one_in = dup;
+      -> wire_rates_set;
+      @(posedge clk);
+    end
+
     for (int g = 0; g < SYS_CORES; g++) `BL2_SYS_CORE(g, start_random(pool, ops, 0, 50))
     wait_all_idle();
     all_knobs(100, 100, 1, 0);
@@ -302,6 +330,38 @@
     // read back, spread over every core
     for (int i = 0; i < pool.size(); i++) void'(core_post(i % SYS_CORES, CMD_FETCH_RO, pool[i]));
     wait_all_idle();
+    if (flip > 0 || drop > 0 || dup > 0) replay_check($test$plusargs("replay_figure"));
+  endtask
+
+  // REPLAY TIME
+  // Faults stop, the links get time to settle, and every message discarded or dropped on a
+  // wire must have arrived good by then. The figure counts from the arrival of the bad copy,
+  // or of the flit after a dropped message, to the arrival of the good copy.
+  task automatic replay_check(bit figure);
+    wire_flip_one_in = 0;
+    wire_drop_one_in = 0;
+    wire_dup_one_in = 0;
+    -> wire_rates_set;
+    repeat (3000) @(posedge clk);
+    u_watchdog.kick();
+    replay_count = 0;
+    replay_worst = 0;
+    replay_sum = 0;
+    replay_open_total = 0;
+    replay_worst_at = "";
+    -> wire_stats_take;
+    @(posedge clk);
+    $display("tb: %0d replays, mean %0d cycles, longest %0d cycles (%s)", replay_count,
+             replay_count != 0 ? replay_sum / replay_count : 0, replay_worst, replay_worst_at);
+    if (replay_open_total != 0)
+      tb_fail("test", $sformatf("%0d discarded or dropped messages never arrived good", replay_open_total));
+    if (figure) begin
+      replay_figure_done = 1;
+      if (replay_count == 0) tb_fail("test", "no replay happened, so the replay time was not measured");
+      $display("figure replay_cycles: measured %0d cycles, target 64", replay_worst);
+      if (replay_worst > 64)
+        tb_fail("test", $sformatf("a replay took %0d cycles from detection to the good copy, target 64", replay_worst));
+    end
   endtask
 
   // RESET OF ONE DIE
@@ -345,6 +405,307 @@
     wait_links_up(cycle);
   endtask
 
+  // CONTENTION ON ONE LINE
+  // Every core of every die takes one line exclusive and stores to it, round after round, so
+  // that the requesters of all dies meet on the fabric. LIMITS.BACKOFF is 200, as for the
+  // specification's contention bound. The rejects of each request are the attempts its die
+  // broadcast for it less one (system model). Plusarg rounds sets the fetches per core.
+  task automatic contend_core(int g, line_t line, int rounds);
+    core_op_t result;
+    for (int i = 0; i < rounds; i++) begin
+      beat_t data;
+      repeat ($urandom_range(8)) @(posedge clk);
+      core_wait(core_post(g, CMD_FETCH_EX, line), result);
+      if (result.status != ST_GRANT_EX || core_hold(g, line) != HOLD_EX) continue;
+      for (int w = 0; w < 8; w++) data[w*32 +: 32] = $urandom;
+      core_wait(core_post(g, CMD_STORE, line, 1'(i % 2), 32'hffff_ffff, data), result);
+    end
+  endtask
+
+  task automatic test_sys_contend();
+    int rounds = 10;
+    int max_cycles = 400000;
+    line_t line = sys_line(1, 2, 33, 60);
+    logic [31:0] limits = BL2_LIMITS_RESET;
+    void'($value$plusargs("rounds=%d", rounds));
+    sys_start();
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    u_watchdog.set_limits(20000, max_cycles);
+    limits[BL2_LIMITS_BACKOFF_LSB +: BL2_LIMITS_FIELD_W] = 8'd200;
+    for (int d = 0; d < DIES; d++) apb_write(d, BL2_REG_LIMITS, limits);
+    all_knobs(100, 100, 1, 4);
+
+    for (int g = 0; g < SYS_CORES; g++)
+      fork
+        automatic int core = g;
+        contend_core(core, line, rounds);
+      join_none
+    wait fork;
+    wait_all_idle();
+
+    $display("tb: %0d requesters, %0d exclusive fetches each, on %s", SYS_CORES, rounds, bl2_ref_model::lname(line));
+    if (bl2_sys_model::n_fabric_fetches == 0) tb_fail("test", "no fetch went to the fabric, so no reject count was taken");
+    $display("figure reject_bound_%0d: measured %0d rejects, target 8", SYS_CORES, bl2_sys_model::reject_worst);
+    if (bl2_sys_model::reject_worst > 8)
+      tb_fail("test", $sformatf("a request was rejected %0d times on a line contended by %0d requesters, target at most 8 (%s)",
+                                bl2_sys_model::reject_worst, SYS_CORES, bl2_sys_model::reject_worst_of));
+  endtask
+
+  // PARTITION STATE
+  // STATUS.PARTITION holds from the cycle after a loss until it is cleared, so polling it
+  // cannot miss a link that went down and came back between two reads.
+  task automatic wait_partition(int d, string why, int limit = 6000);
+    longint start = cycle;
+    forever begin
+      logic [31:0] status;
+      apb_read(d, BL2_REG_STATUS, status);
+      if (status[BL2_STATUS_PARTITION_BIT]) break;
+      if (cycle - start > limit) begin
+        tb_fail("test", $sformatf("die %0d STATUS.PARTITION still 0 %0d cycles %s", d, limit, why));
+        break;
+      end
+    end
+  endtask
+
+  task automatic expect_partition(int d, bit expected, string why);
+    logic [31:0] status;
+    apb_read(d, BL2_REG_STATUS, status);
+    if (status[BL2_STATUS_PARTITION_BIT] != expected)
+      tb_fail("test", $sformatf("die %0d STATUS.PARTITION is %0d %s, expected %0d", d, status[BL2_STATUS_PARTITION_BIT],
+                                why, expected));
+  endtask
+
+  task automatic clear_partition(int d);
+    apb_write(d, BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
+  endtask
+
+  task automatic wait_link_state(int d, int l, bit up, int limit = 6000);
+    longint start = cycle;
+    forever begin
+      logic [31:0] status;
+      apb_read(d, BL2_REG_STATUS, status);
+      if (status[BL2_STATUS_LINK_UP_LSB + l] == up) break;
+      if (cycle - start > limit) begin
+        tb_fail("test", $sformatf("die %0d link %0d not %s %0d cycles later", d, l, up ? "up" : "down", limit));
+        break;
+      end
+    end
+  endtask
+
+  function automatic int link_toward(int d, int e);
+    for (int l = 0; l < LINKS; l++) if (peer_die(d, l) == e) return l;
+    return -1;
+  endfunction
+
+  // Random traffic of the given dies' cores over a pool of lines homed on those dies.
+  function automatic void start_die_traffic(int dies_mask, int ops, int set, output line_t pool[$]);
+    pool.delete();
+    for (int t = 0; t < 24; t++)
+      for (int h = 0; h < DIES; h++)
+        if (dies_mask[h] && pool.size() < 24) pool.push_back(sys_line(h, t % SLICES, set + (t / SLICES) % 2, 80 + t));
+    for (int g = 0; g < SYS_CORES; g++)
+      if (dies_mask[g / CORES]) `BL2_SYS_CORE(g, start_random(pool, ops, 0, 50))
+  endfunction
+
+  // Waits until both ends of a link are due up, then has core g present a request that must
+  // cross its port in the first cycle after link init has ended at both ends.
+  task automatic access_after_link_init(int g, int d, int e, line_t line, output int ticket);
+    int f = d * LINKS + link_toward(d, e);
+    int far = e * LINKS + link_toward(e, d);
+    longint due;
+    longint start = watch_cycle;
+    forever begin
+      @(negedge clk);
+      if (link_end_due(f) >= 0 && link_end_due(far) >= 0) break;
+      if (watch_cycle - start > 8000) begin
+        tb_fail("test", $sformatf("link between dies %0d and %0d not back in link init 8000 cycles later", d, e));
+        ticket = core_post(g, CMD_FETCH_RO, line);
+        return;
+      end
+    end
+    due = link_end_due(f) > link_end_due(far) ? link_end_due(f) : link_end_due(far);
+    while (watch_cycle < due - 1) @(negedge clk);
+    if (watch_cycle != due - 1)
+      tb_fail("tb", $sformatf("link due up in cycle %0d, too soon to present a request for the cycle after", due));
+    ticket = core_post_now(g, CMD_FETCH_RO, line);
+    while (watch_cycle < due + 2) @(negedge clk);
+    $display("tb: link between dies %0d and %0d due up in cycle %0d, seen up in cycles %0d and %0d, request of %s taken in cycle %0d",
+             d, e, due, link_end_up(f), link_end_up(far), bl2_sys_model::who(g), port_taken[g]);
+    if (link_end_up(f) != link_end_due(f) || link_end_up(far) != link_end_due(far))
+      tb_fail("tb", "link init did not end in the cycle the wires foretold");
+    if (port_taken[g] != due + 1)
+      tb_fail("test", $sformatf("%s request taken in cycle %0d, not in cycle %0d, the first after link init",
+                                bl2_sys_model::who(g), port_taken[g], due + 1));
+  endtask
+
+  // SINGLE-LINK RESET UNDER TRAFFIC
+  // Dies 0 and 1 run random traffic on their own lines, which snoops dies 2 and 3, while die 2
+  // holds the reset of its link to die 3. Both ends lose the link with its enable set, so both
+  // must enter the partition state, which the test then clears. The moment both ends are up
+  // again, each die reads a line homed on the other over the link.
+  task automatic test_sys_link_reset();
+    int d = 2;
+    int e = 3;
+    int l;
+    int el;
+    line_t pool[$];
+    line_t to_far = sys_line(3, 1, 44, 90);
+    line_t to_near = sys_line(2, 2, 44, 91);
+    int ticket[2];
+    core_op_t result;
+    if (DIES < 4) begin
+      tb_fail("test", "sys_link_reset needs four dies");
+      return;
+    end
+    l = link_toward(d, e);
+    el = link_toward(e, d);
+    sys_start();
+    all_knobs(100, 100, 1, 4);
+    start_die_traffic(4'b0011, 60, 42, pool);
+    repeat (300) @(posedge clk);
+
+    // hold the reset, then release it while the traffic goes on
+    apb_write(d, BL2_REG_LINK_CTRL, 32'(link_enables(d)) | (32'h1 << (BL2_LINK_CTRL_RST_LSB + l)));
+    wait_link_state(d, l, 1'b0);
+    repeat (200) @(posedge clk);
+    wait_partition(d, "after a per-link reset with the enable set");
+    clear_partition(d);
+    watch_link_init();
+    apb_write(d, BL2_REG_LINK_CTRL, 32'(link_enables(d)));
+    wait_partition(e, "after its neighbour restarted link init while the link was up");
+    clear_partition(e);
+
+    // the first cycle after link init has ended at both ends
+    fork
+      access_after_link_init(core_of(d, 0), d, e, to_far, ticket[0]);
+      access_after_link_init(core_of(e, 0), e, d, to_near, ticket[1]);
+    join
+    foreach (ticket[i]) begin
+      core_wait(ticket[i], result);
+      if (result.status != ST_GRANT_RO)
+        tb_fail("test", $sformatf("read over the reset link right after link init answered %s, expected GRANT_RO",
+                                  status_name(result.status)));
+    end
+    wait_all_idle();
+    for (int dd = 0; dd < DIES; dd++) expect_partition(dd, 1'b0, "at the end");
+  endtask
+
+  // LINK ENABLE CLEARED UNDER TRAFFIC
+  // Dies 0 to 2 run random traffic on their own lines while every die clears its link to die
+  // 3, which holds no line. Broadcasts that wait for die 3 must abort and go again without it,
+  // every request must complete, no later broadcast may go toward die 3, and a planned removal
+  // must not enter the partition state.
+  task automatic test_sys_link_off();
+    int off = 3;
+    line_t pool[$];
+    int unsigned toward_off;
+    if (DIES < 4) begin
+      tb_fail("test", "sys_link_off needs four dies");
+      return;
+    end
+    sys_start();
+    all_knobs(100, 100, 1, 4);
+    start_die_traffic(4'b0111, 80, 46, pool);
+    repeat (400) @(posedge clk);
+
+    for (int dd = 0; dd < DIES; dd++)
+      fork
+        automatic int die = dd;
+        apb_write(die, BL2_REG_LINK_CTRL, die == off ? 32'h0 : 32'(link_enables(die) & ~(3'b1 << link_toward(die, off))));
+      join_none
+    wait fork;
+    for (int dd = 0; dd < off; dd++) wait_link_state(dd, link_toward(dd, off), 1'b0);
+    repeat (4) @(posedge clk);
+    toward_off = 0;
+    for (int dd = 0; dd < off; dd++) toward_off += u_sys_checker.n_bcast[dd * LINKS + link_toward(dd, off)];
+    $display("tb: links to die %0d down at cycle %0d after %0d broadcasts toward it", off, cycle, toward_off);
+
+    wait_all_idle();
+    begin
+      int unsigned later = 0;
+      for (int dd = 0; dd < off; dd++) later += u_sys_checker.n_bcast[dd * LINKS + link_toward(dd, off)];
+      if (later != toward_off)
+        tb_fail("test", $sformatf("%0d broadcasts went toward die %0d after its links were disabled", later - toward_off, off));
+    end
+    for (int dd = 0; dd < DIES; dd++) expect_partition(dd, 1'b0, "after a planned removal");
+
+    // read back every line from the dies that stay
+    for (int i = 0; i < pool.size(); i++) void'(core_post(i % (off * CORES), CMD_FETCH_RO, pool[i]));
+    wait_all_idle();
+  endtask
+
+  // DIE RESET UNDER TRAFFIC
+  // The cores of the last die run random traffic on lines homed on that die when it is reset.
+  // Those lines lose the stores the die held, so their values are no longer checked. A request
+  // presented during the reset must cross the port in the first cycle it opens. The other
+  // dies lose their links with the enables set and enter the partition state, which the test
+  // clears, and then read a line homed on the reset die in the first cycle after link init.
+  task automatic test_sys_die_reset_busy();
+    int d = DIES - 1;
+    line_t pool[$];
+    line_t first = sys_line(d, 3, 50, 95);
+    line_t remote = sys_line(d, 0, 50, 96);
+    longint open_at = -1;
+    longint taken = -1;
+    int ticket;
+    core_op_t result;
+    sys_start();
+    all_knobs(100, 100, 1, 4);
+    start_die_traffic(1 << d, 200, 48, pool);
+    repeat (600) @(posedge clk);
+
+    @(negedge clk);
+    rst_n[d] = 1'b0;
+    bl2_sys_model::die_reset(d);
+    foreach (pool[i]) begin
+      bl2_ref_model::line_rec rec = bl2_ref_model::get(pool[i]);
+      rec.known = 0;
+      rec.pending.delete();
+      rec.ro_vec = '0;
+      rec.ex_vec = '0;
+      rec.lc_core = -1;
+    end
+    repeat (50) @(posedge clk);
+    @(negedge clk);
+    rst_n[d] = 1'b1;
+    watch_link_init();
+    ticket = core_post(core_of(d, 0), CMD_FETCH_RO, first);
+    fork
+      begin
+        repeat (4) @(posedge clk);
+        configure_die(d);
+      end
+      while (open_at < 0) begin
+        @(posedge clk);
+        if (core_req_ready[core_of(d, 0)]) begin
+          open_at = cycle;
+          if (core_req_valid[core_of(d, 0)]) taken = cycle;
+        end
+      end
+    join
+    if (taken != open_at)
+      tb_fail("test", $sformatf("die %0d port opened in cycle %0d, but the request waiting for it was not taken then", d, open_at));
+    core_wait(ticket, result);
+    if (result.status != ST_GRANT_RO)
+      tb_fail("test", $sformatf("read in the first cycle after the reset answered %s, expected GRANT_RO", status_name(result.status)));
+
+    // The other dies see their links to the reset die go down and come back. Die 0 leaves the
+    // partition state first, well before its read combines.
+    fork
+      for (int dd = 0; dd < d; dd++) begin
+        wait_partition(dd, $sformatf("after die %0d was reset", d));
+        clear_partition(dd);
+      end
+      access_after_link_init(core_of(0, 1), 0, d, remote, ticket);
+    join
+    core_wait(ticket, result);
+    if (result.status != ST_GRANT_RO)
+      tb_fail("test", $sformatf("read of a line homed on the reset die right after link init answered %s, expected GRANT_RO",
+                                status_name(result.status)));
+    wait_links_up(cycle);
+    wait_all_idle();
+  endtask
+
   // TEST SELECTION
   bit test_started;
   bit test_found;
@@ -369,6 +730,10 @@
   `BL2_SYS_TEST("sys_latency", test_sys_latency())
   `BL2_SYS_TEST("sys_random", test_sys_random())
   `BL2_SYS_TEST("sys_die_reset", test_sys_die_reset())
+  `BL2_SYS_TEST("sys_contend", test_sys_contend())
+  `BL2_SYS_TEST("sys_link_reset", test_sys_link_reset())
+  `BL2_SYS_TEST("sys_link_off", test_sys_link_off())
+  `BL2_SYS_TEST("sys_die_reset_busy", test_sys_die_reset_busy())
 
   task automatic run_sys_test();
     test_started = 1;
