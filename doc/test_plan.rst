@@ -446,13 +446,28 @@ Every reset is tested alone, in mid-traffic, and with an access in the first cyc
    * - ``fab_link_reset``
      - link 0 reset under misses, and a request in the first cycle after its link init
      - fails, in the known-issues list
-   * - ``test_link_disable_planned``
-     - planned removal: flush, clear the enable under traffic, no partition state
-     - not yet written
+   * - ``sys_link_reset``
+     - four dies: dies 0 and 1 run random traffic, which snoops dies 2 and 3, while die 2 holds
+       the reset of its link to die 3; both ends must enter the partition state, which the test
+       clears, and each die then reads a line homed on the other in the first cycle after link
+       init has ended at both ends (the cycle is foretold from the INIT flits on the wires)
+     - STATUS_LINK_RESET
+   * - ``sys_link_off``
+     - planned removal: every die clears its link to die 3 (which holds no line) while dies 0 to
+       2 run random traffic; every request completes, no later broadcast goes toward die 3, and
+       no die enters the partition state. The flush before the removal is not exercised
+     - STATUS_LINK_OFF
    * - ``sys_die_reset``, ``sys_die_reset.4``
-     - one die reset alone with its links up and no line in flight; a reset with transactions in
-       flight is not yet written
+     - one die reset alone with its links up and no line in flight
      - passes
+   * - ``sys_die_reset_busy``
+     - four dies: the cores of die 3 run random traffic on lines homed on die 3 when it is reset;
+       a request presented during the reset must cross the port in the cycle the port opens, the
+       other dies must enter the partition state, and die 0 reads a line homed on die 3 in the
+       first cycle after link init. The other dies are idle during the reset, because fills from
+       memory in the partition state are answered ``POISON``, which the reference model cannot
+       predict, and the lines of die 3 are no longer checked after the reset
+     - STATUS_DIE_RESET_BUSY
 
 Random tests
 ============
@@ -476,10 +491,20 @@ the readies the testbench drives.
    * - ``sys_random.s21``, ``sys_random.s22``, ``sys_random.s41``
      - two and four dies, every home, skewed wires, no errors
      - fail, in the known-issues list
-   * - ``test_rand_mp_errors``
-     - four dies with a flipped bit on one beat in 10,000 and random duplicated and dropped
-       responses; every transaction completes
-     - not yet written (the system harness has plain-delay wires)
+   * - ``sys_random.rate61``
+     - four dies on 24-cycle wires with a flipped bit in one flit in 10,000 and one response in
+       1,000 dropped and one duplicated, after a warm-up on clean wires; every transaction
+       completes with data and states checked, every discarded or dropped message arrives good,
+       and the longest replay is the error-rate figure
+     - STATUS_RATE61
+   * - ``sys_random.e62``, ``sys_random.le63`` (``make test-long``)
+     - four dies from random flop values, warmed up on clean wires, then skewed wires with
+       backpressure, flips and dropped and duplicated messages of both regions (responses only in
+       ``le63``)
+     - STATUS_E62
+   * - ``sys_random.err23``, ``sys_random.lerr53`` (``make test-long``)
+     - two and four dies with link faults from the first request
+     - ``err23`` fails, in the known-issues list
    * - ``random.hot31``, ``random.hot32``, ``random.hot46``
      - a small pool of lines (``+tags=4``) shared by every core of one die
      - passes
@@ -520,10 +545,19 @@ Each target is the requirement's figure and is measured by the test named here u
      - ``unit.link``
      - full link load, from the nak of the missing message to delivery of the good copy
      - 59 cycles, passes
+   * - each replay within 64 cycles, under one flip in 10,000 flits with dropped and duplicated
+       responses
+     - ``sys_random.rate61``
+     - four real dies, 24-cycle wires, from the arrival of a bad copy (or of the flit after a
+       dropped message) to the arrival of the good copy, measured in the wire model
+     - FIG_RATE61
    * - no request rejected more than 8 times
-     - ``test_perf_contention_64``
-     - 64 requesters on one line across four dies, ``LIMITS.BACKOFF`` at 200
-     - not yet written
+     - ``sys_contend``
+     - 16 requesters (four cores on each of four dies) taking one line exclusive and storing,
+       ``LIMITS.BACKOFF`` at 200; a request's rejects are its die's broadcasts for it less one
+     - FIG_CONTEND. The 64-requester case needs sixteen cores per die in the harness
+       (``BL2_SYS_CORES16``), which needs a reference model sized for 64 cores and a build in the
+       test runner, so it is not yet run
 
 Protocol model and formal
 =========================
@@ -548,7 +582,9 @@ as concurrent assertions.
        the system checker across dies
    * - inclusion
      - formal build and every simulation
-     - not yet written
+     - no proof yet. In the system harness the checker fails a cast-out sent while a core of the
+       sending die still holds the line; a locally homed line goes through the posted write
+       buffer, whose hand-off is not visible at the ports, so it is not checked there
    * - bounded retry
      - formal build, with its depth stated
      - not yet written

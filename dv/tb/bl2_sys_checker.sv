@@ -320,6 +320,12 @@ module bl2_sys_checker #(
                                    d, what, e, slice, owed[d][e][slice], SNP_CRD));
   endfunction
 
+  // A link taken down by a cleared enable keeps its credits owed until its next link init, so
+  // a test that leaves a link disabled stops counting them at the end.
+  function automatic void release_credits(int d, int e);
+    for (int s = 0; s < SLICES; s++) owed[d][e][s] = 0;
+  endfunction
+
   // Link init restores every credit, so a final response that arrives after it returns none.
   function automatic void return_credit(int d, int e, int slice);
     if (owed[d][e][slice] > 0) owed[d][e][slice]--;

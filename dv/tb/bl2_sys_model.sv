@@ -278,6 +278,13 @@ package bl2_sys_model;
     if (verbose) $display("sys: die %0d writes %s to memory", d, bl2_ref_model::lname(entry.line));
   endfunction
 
+  function automatic int requests_in_flight(int d);
+    int total = 0;
+    for (int g = d * cores_per_die; g < (d + 1) * cores_per_die; g++)
+      for (int t = 0; t < TAGS; t++) total += requests[g][t].busy;
+    return total;
+  endfunction
+
   // A reset of one die drops what its cores had in flight, and their copies.
   function automatic void die_reset(int d);
     for (int g = d * cores_per_die; g < (d + 1) * cores_per_die; g++) begin

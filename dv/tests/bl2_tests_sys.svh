@@ -565,6 +565,10 @@
     repeat (300) @(posedge clk);
 
     // hold the reset, then release it while the traffic goes on
+    $display("tb: link reset at cycle %0d with %0d requests in flight", cycle,
+             bl2_sys_model::requests_in_flight(0) + bl2_sys_model::requests_in_flight(1));
+    if (bl2_sys_model::requests_in_flight(0) + bl2_sys_model::requests_in_flight(1) == 0)
+      tb_fail("test", "no request was in flight at the link reset");
     apb_write(d, BL2_REG_LINK_CTRL, 32'(link_enables(d)) | (32'h1 << (BL2_LINK_CTRL_RST_LSB + l)));
     wait_link_state(d, l, 1'b0);
     repeat (200) @(posedge clk);
@@ -607,6 +611,12 @@
     all_knobs(100, 100, 1, 4);
     start_die_traffic(4'b0111, 80, 46, pool);
     repeat (400) @(posedge clk);
+    begin
+      int busy = 0;
+      for (int dd = 0; dd < off; dd++) busy += bl2_sys_model::requests_in_flight(dd);
+      $display("tb: links to die %0d disabled at cycle %0d with %0d requests in flight", off, cycle, busy);
+      if (busy == 0) tb_fail("test", "no request was in flight when the links were disabled");
+    end
 
     for (int dd = 0; dd < DIES; dd++)
       fork
@@ -632,6 +642,10 @@
     // read back every line from the dies that stay
     for (int i = 0; i < pool.size(); i++) void'(core_post(i % (off * CORES), CMD_FETCH_RO, pool[i]));
     wait_all_idle();
+    for (int dd = 0; dd < off; dd++) begin
+      u_sys_checker.release_credits(dd, off);
+      u_sys_checker.release_credits(off, dd);
+    end
   endtask
 
   // DIE RESET UNDER TRAFFIC
@@ -648,6 +662,7 @@
     longint open_at = -1;
     longint taken = -1;
     int ticket;
+    int remote_ticket;
     core_op_t result;
     sys_start();
     all_knobs(100, 100, 1, 4);
@@ -656,6 +671,9 @@
 
     @(negedge clk);
     rst_n[d] = 1'b0;
+    $display("tb: die %0d reset at cycle %0d with %0d requests of its cores in flight", d, cycle,
+             bl2_sys_model::requests_in_flight(d));
+    if (bl2_sys_model::requests_in_flight(d) == 0) tb_fail("test", "no request was in flight at the reset");
     bl2_sys_model::die_reset(d);
     foreach (pool[i]) begin
       bl2_ref_model::line_rec rec = bl2_ref_model::get(pool[i]);
@@ -685,9 +703,6 @@
     join
     if (taken != open_at)
       tb_fail("test", $sformatf("die %0d port opened in cycle %0d, but the request waiting for it was not taken then", d, open_at));
-    core_wait(ticket, result);
-    if (result.status != ST_GRANT_RO)
-      tb_fail("test", $sformatf("read in the first cycle after the reset answered %s, expected GRANT_RO", status_name(result.status)));
 
     // The other dies see their links to the reset die go down and come back. Die 0 leaves the
     // partition state first, well before its read combines.
@@ -696,8 +711,12 @@
         wait_partition(dd, $sformatf("after die %0d was reset", d));
         clear_partition(dd);
       end
-      access_after_link_init(core_of(0, 1), 0, d, remote, ticket);
+      access_after_link_init(core_of(0, 1), 0, d, remote, remote_ticket);
     join
+    core_wait(ticket, result);
+    if (result.status != ST_GRANT_RO)
+      tb_fail("test", $sformatf("read in the first cycle after the reset answered %s, expected GRANT_RO", status_name(result.status)));
+    ticket = remote_ticket;
     core_wait(ticket, result);
     if (result.status != ST_GRANT_RO)
       tb_fail("test", $sformatf("read of a line homed on the reset die right after link init answered %s, expected GRANT_RO",
