@@ -451,7 +451,7 @@ Every reset is tested alone, in mid-traffic, and with an access in the first cyc
        the reset of its link to die 3; both ends must enter the partition state, which the test
        clears, and each die then reads a line homed on the other in the first cycle after link
        init has ended at both ends (the cycle is foretold from the INIT flits on the wires)
-     - STATUS_LINK_RESET
+     - passes
    * - ``sys_link_off``
      - planned removal: every die clears its link to die 3 (which holds no line) while dies 0 to
        2 run random traffic; every request completes, no later broadcast goes toward die 3, and
@@ -467,7 +467,7 @@ Every reset is tested alone, in mid-traffic, and with an access in the first cyc
        first cycle after link init. The other dies are idle during the reset, because fills from
        memory in the partition state are answered ``POISON``, which the reference model cannot
        predict, and the lines of die 3 are no longer checked after the reset
-     - STATUS_DIE_RESET_BUSY
+     - passes
 
 Random tests
 ============
@@ -496,7 +496,7 @@ the readies the testbench drives.
        1,000 dropped and one duplicated, after a warm-up on clean wires; every transaction
        completes with data and states checked, every discarded or dropped message arrives good,
        and the longest replay is the error-rate figure
-     - STATUS_RATE61
+     - fails, in the known-issues list
    * - ``sys_random.e62``, ``sys_random.le63`` (``make test-long``)
      - four dies from random flop values, warmed up on clean wires, then skewed wires with
        backpressure, flips and dropped and duplicated messages of both regions (responses only in
@@ -550,12 +550,13 @@ Each target is the requirement's figure and is measured by the test named here u
      - ``sys_random.rate61``
      - four real dies, 24-cycle wires, from the arrival of a bad copy (or of the flit after a
        dropped message) to the arrival of the good copy, measured in the wire model
-     - FIG_RATE61
+     - 58 cycles, the longest of the 17 replays before the run stopped on stale data and a
+       hang; fails, in the known-issues list
    * - no request rejected more than 8 times
      - ``sys_contend``
      - 16 requesters (four cores on each of four dies) taking one line exclusive and storing,
        ``LIMITS.BACKOFF`` at 200; a request's rejects are its die's broadcasts for it less one
-     - FIG_CONTEND. The 64-requester case needs sixteen cores per die in the harness
+     - 15 rejects; fails, in the known-issues list. The 64-requester case needs sixteen cores per die in the harness
        (``BL2_SYS_CORES16``), which needs a reference model sized for 64 cores and a build in the
        test runner, so it is not yet run
 

@@ -102,6 +102,12 @@ module bl2_sys_checker #(
     assign die_open[d] = core_req_ready[d*CORES];
   end
 
+  // Outputs are checked from the second rising edge of a reset on, because the first edge
+  // samples flops that no edge has reset yet (random in a run from random flop values).
+  logic [DIES-1:0] reset_seen = '0;
+
+  always @(posedge clk) reset_seen <= ~rst_n;
+
   // LINK CHECKS
   // Message counts per link, resends included, for the tests.
   int unsigned n_bcast[DIES*LINKS];
@@ -138,6 +144,7 @@ module bl2_sys_checker #(
       wire         r1_last = r1_hdr[11];
       wire         r2_last = r2_hdr[11];
 
+      wire         settling = !rst_n[d] && !reset_seen[d];
       logic [15:0] r1_crc_open = 16'hffff;
       logic        r1_mid = 1'b0;
       logic [2:0]  r1_mid_type;
@@ -149,7 +156,7 @@ module bl2_sys_checker #(
       always @(posedge clk) begin
         r1_crc_bad <= 1'b0;
         r2_crc_bad <= 1'b0;
-        if (r1_valid === 1'b1) begin
+        if (r1_valid === 1'b1 && !settling) begin
           logic [15:0] crc;
           crc = crc_flit(r1_mid ? r1_crc_open : 16'hffff, r1_hdr, r1_data, 256);
           if (r1_last) begin
@@ -168,7 +175,7 @@ module bl2_sys_checker #(
           if (r1_last && r1_type == R1_CO) n_castout[F]++;
           if (r1_last && r1_type == R1_DATA) n_data[F]++;
         end
-        if (r2_valid === 1'b1) begin
+        if (r2_valid === 1'b1 && !settling) begin
           logic [15:0] crc;
           crc = crc_flit(16'hffff, r2_hdr, {192'b0, r2_data}, 64);
           r2_crc_seen <= crc;
@@ -178,72 +185,72 @@ module bl2_sys_checker #(
       end
 
       // nothing leaves a die in reset or in its init sweep, and nothing toward an absent die
-      a_quiet_closed: assert property (@(posedge clk) !die_open[d] |-> !r1_valid && !r2_valid)
+      a_quiet_closed: assert property (@(posedge clk) disable iff (settling) !die_open[d] |-> !r1_valid && !r2_valid)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d sends a flit while its ports are closed", d, l));
 
       if (!PRESENT) begin : g_absent
-        a_quiet_absent: assert property (@(posedge clk) !r1_valid && !r2_valid)
+        a_quiet_absent: assert property (@(posedge clk) disable iff (settling) !r1_valid && !r2_valid)
         else tb_fail("sys_chk", $sformatf("die %0d link %0d sends a flit toward absent die %0d", d, l, PEER));
       end
 
       // framing
-      a_r1_type: assert property (@(posedge clk) r1_valid |-> r1_type inside {R1_IDLE, R1_BCAST, R1_CO, R1_DATA, R1_INIT})
+      a_r1_type: assert property (@(posedge clk) disable iff (settling) r1_valid |-> r1_type inside {R1_IDLE, R1_BCAST, R1_CO, R1_DATA, R1_INIT})
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 type %0d is undefined", d, l, $sampled(r1_type)));
 
-      a_r2_type: assert property (@(posedge clk) r2_valid |-> r2_type <= R2_QUERY || r2_type == R2_INIT)
+      a_r2_type: assert property (@(posedge clk) disable iff (settling) r2_valid |-> r2_type <= R2_QUERY || r2_type == R2_INIT)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 type %0d is undefined", d, l, $sampled(r2_type)));
 
-      a_r2_one_flit: assert property (@(posedge clk) r2_valid |-> r2_last)
+      a_r2_one_flit: assert property (@(posedge clk) disable iff (settling) r2_valid |-> r2_last)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 flit without last", d, l));
 
-      a_r1_multi_data: assert property (@(posedge clk) r1_valid && !r1_last |-> r1_type == R1_DATA)
+      a_r1_multi_data: assert property (@(posedge clk) disable iff (settling) r1_valid && !r1_last |-> r1_type == R1_DATA)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 type %0d spans two flits", d, l, $sampled(r1_type)));
 
-      a_r1_second_beat: assert property (@(posedge clk) r1_valid && !r1_last |=> r1_valid && r1_last && r1_type == R1_DATA)
+      a_r1_second_beat: assert property (@(posedge clk) disable iff (settling) r1_valid && !r1_last |=> r1_valid && r1_last && r1_type == R1_DATA)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d R1_DATA second flit missing in the next cycle", d, l));
 
-      a_r1_first_flit_fields: assert property (@(posedge clk) r1_valid && !r1_last |-> r1_hdr[46:12] == '0)
+      a_r1_first_flit_fields: assert property (@(posedge clk) disable iff (settling) r1_valid && !r1_last |-> r1_hdr[46:12] == '0)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d first flit of R1_DATA carries ack, nak or CRC fields", d, l));
 
       // Init flits carry message number 0. The number of an idle flit is checked against the
       // sender's next new number with the message tracking below.
-      a_r1_idle_init_seq: assert property (@(posedge clk) r1_valid && r1_type inside {R1_IDLE, R1_INIT} |->
+      a_r1_idle_init_seq: assert property (@(posedge clk) disable iff (settling) r1_valid && r1_type inside {R1_IDLE, R1_INIT} |->
           r1_last && (r1_type == R1_IDLE || r1_hdr[10:3] == '0))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 init flit with a message number or idle or init flit without last (header %h)", d, l, $sampled(r1_hdr)));
 
-      a_r2_idle_init_seq: assert property (@(posedge clk) r2_valid && r2_type == R2_INIT |-> r2_hdr[10:3] == '0)
+      a_r2_idle_init_seq: assert property (@(posedge clk) disable iff (settling) r2_valid && r2_type == R2_INIT |-> r2_hdr[10:3] == '0)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 init flit with a message number (header %h)", d, l, $sampled(r2_hdr)));
 
       // The held bit is meaningful only beside an ack.
-      a_held_with_ack: assert property (@(posedge clk) (r1_valid && r1_hdr[30] |-> r1_hdr[12]) and (r2_valid && r2_hdr[30] |-> r2_hdr[12]))
+      a_held_with_ack: assert property (@(posedge clk) disable iff (settling) (r1_valid && r1_hdr[30] |-> r1_hdr[12]) and (r2_valid && r2_hdr[30] |-> r2_hdr[12]))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d sends held without ackv (region 1 %0d header %h, region 2 %0d header %h)", d, l,
                                         $sampled(r1_valid), $sampled(r1_hdr), $sampled(r2_valid), $sampled(r2_hdr)));
 
       // check bits and CRC
-      a_r1_ecc: assert property (@(posedge clk) r1_valid |-> r1_ecc == ecc_of(r1_data))
+      a_r1_ecc: assert property (@(posedge clk) disable iff (settling) r1_valid |-> r1_ecc == ecc_of(r1_data))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 check bits %h, expected %h", d, l, $sampled(r1_ecc), ecc_of($sampled(r1_data))));
 
-      a_r1_crc: assert property (@(posedge clk) !r1_crc_bad)
+      a_r1_crc: assert property (@(posedge clk) disable iff (settling) !r1_crc_bad)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 message CRC does not match, computed %h", d, l, r1_crc_seen));
 
-      a_r2_crc: assert property (@(posedge clk) !r2_crc_bad)
+      a_r2_crc: assert property (@(posedge clk) disable iff (settling) !r2_crc_bad)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 message CRC does not match, computed %h", d, l, r2_crc_seen));
 
       // identity: init flits name their own die, messages name their sender
-      a_r1_init_die: assert property (@(posedge clk) r1_valid && r1_type == R1_INIT |-> r1_data[1:0] == 2'(d))
+      a_r1_init_die: assert property (@(posedge clk) disable iff (settling) r1_valid && r1_type == R1_INIT |-> r1_data[1:0] == 2'(d))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 init flit names die %0d", d, l, $sampled(r1_data[1:0])));
 
-      a_r2_init_die: assert property (@(posedge clk) r2_valid && r2_type == R2_INIT |-> r2_data[1:0] == 2'(d))
+      a_r2_init_die: assert property (@(posedge clk) disable iff (settling) r2_valid && r2_type == R2_INIT |-> r2_data[1:0] == 2'(d))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 init flit names die %0d", d, l, $sampled(r2_data[1:0])));
 
-      a_r1_rtag_die: assert property (@(posedge clk) r1_valid && r1_type inside {R1_BCAST, R1_CO} |-> r1_data[9:8] == 2'(d))
+      a_r1_rtag_die: assert property (@(posedge clk) disable iff (settling) r1_valid && r1_type inside {R1_BCAST, R1_CO} |-> r1_data[9:8] == 2'(d))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d broadcast or cast-out with requester die %0d", d, l, $sampled(r1_data[9:8])));
 
-      a_r2_src_die: assert property (@(posedge clk) r2_valid && r2_type inside {[3'd1:R2_QUERY]} |-> r2_data[27:26] == 2'(d))
+      a_r2_src_die: assert property (@(posedge clk) disable iff (settling) r2_valid && r2_type inside {[3'd1:R2_QUERY]} |-> r2_data[27:26] == 2'(d))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 message with source die %0d", d, l, $sampled(r2_data[27:26])));
 
       // a cast-out goes to the home of its line only
-      a_castout_home: assert property (@(posedge clk) r1_valid && r1_type == R1_CO |->
+      a_castout_home: assert property (@(posedge clk) disable iff (settling) r1_valid && r1_type == R1_CO |->
                                        bl2_sys_model::home_of(r1_data[66:25]) == PEER)
       else tb_fail("sys_chk", $sformatf("die %0d sends a cast-out of %s to die %0d, which is not its home", d,
                                         bl2_ref_model::lname($sampled(r1_data[66:25])), PEER));
@@ -517,14 +524,15 @@ module bl2_sys_checker #(
 
   // MEMORY AT THE HOME ONLY
   for (genvar d = 0; d < DIES; d++) begin : g_mem
+    wire        settling = !rst_n[d] && !reset_seen[d];
     wire [41:0] read_line = m_axi_araddr[d*48+6 +: 42];
     wire [41:0] write_line = m_axi_awaddr[d*48+6 +: 42];
 
-    a_read_home: assert property (@(posedge clk) m_axi_arvalid[d] |-> bl2_sys_model::home_of(read_line) == d)
+    a_read_home: assert property (@(posedge clk) disable iff (settling) m_axi_arvalid[d] |-> bl2_sys_model::home_of(read_line) == d)
     else tb_fail("sys_chk", $sformatf("die %0d reads %s from its memory, whose home is die %0d", d,
                                       bl2_ref_model::lname($sampled(read_line)), bl2_sys_model::home_of($sampled(read_line))));
 
-    a_write_home: assert property (@(posedge clk) m_axi_awvalid[d] |-> bl2_sys_model::home_of(write_line) == d)
+    a_write_home: assert property (@(posedge clk) disable iff (settling) m_axi_awvalid[d] |-> bl2_sys_model::home_of(write_line) == d)
     else tb_fail("sys_chk", $sformatf("die %0d writes %s to its memory, whose home is die %0d", d,
                                       bl2_ref_model::lname($sampled(write_line)), bl2_sys_model::home_of($sampled(write_line))));
 

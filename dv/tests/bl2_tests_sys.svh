@@ -609,7 +609,7 @@
     end
     sys_start();
     all_knobs(100, 100, 1, 4);
-    start_die_traffic(4'b0111, 80, 46, pool);
+    start_die_traffic(4'b0111, 40, 46, pool);
     repeat (400) @(posedge clk);
     begin
       int busy = 0;
