@@ -103,10 +103,11 @@ module bl2_sys_checker #(
   end
 
   // Outputs are checked from the second rising edge of a reset on, because the first edge
-  // samples flops that no edge has reset yet (random in a run from random flop values).
+  // samples flops that no edge has reset yet (random in a run from random flop values). The
+  // flag moves on the falling edge because disable iff reads it after the rising edge's updates.
   logic [DIES-1:0] reset_seen = '0;
 
-  always @(posedge clk) reset_seen <= ~rst_n;
+  always @(negedge clk) reset_seen <= ~rst_n;
 
   // LINK CHECKS
   // Message counts per link, resends included, for the tests.
