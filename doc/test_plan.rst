@@ -456,7 +456,7 @@ Every reset is tested alone, in mid-traffic, and with an access in the first cyc
      - planned removal: every die clears its link to die 3 (which holds no line) while dies 0 to
        2 run random traffic; every request completes, no later broadcast goes toward die 3, and
        no die enters the partition state. The flush before the removal is not exercised
-     - STATUS_LINK_OFF
+     - fails, in the known-issues list
    * - ``sys_die_reset``, ``sys_die_reset.4``
      - one die reset alone with its links up and no line in flight
      - passes
@@ -501,7 +501,7 @@ the readies the testbench drives.
      - four dies from random flop values, warmed up on clean wires, then skewed wires with
        backpressure, flips and dropped and duplicated messages of both regions (responses only in
        ``le63``)
-     - STATUS_E62
+     - ``e62`` fails, in the known-issues list; ``le63`` has not been run
    * - ``sys_random.err23``, ``sys_random.lerr53`` (``make test-long``)
      - two and four dies with link faults from the first request
      - ``err23`` fails, in the known-issues list
