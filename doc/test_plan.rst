@@ -558,7 +558,8 @@ Each target is the requirement's figure and is measured by the test named here u
        ``LIMITS.BACKOFF`` at 200; a request's rejects are its die's broadcasts for it less one
      - 15 rejects; fails, in the known-issues list. The 64-requester case needs sixteen cores per die in the harness
        (``BL2_SYS_CORES16``), which needs a reference model sized for 64 cores and a build in the
-       test runner, so it is not yet run
+       test runner. It is not in ``make test``; one run on an uncommitted copy with those two
+       changes measured 18 rejects
 
 Protocol model and formal
 =========================
