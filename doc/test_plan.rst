@@ -550,8 +550,8 @@ Each target is the requirement's figure and is measured by the test named here u
      - ``sys_random.rate61``
      - four real dies, 24-cycle wires, from the arrival of a bad copy (or of the flit after a
        dropped message) to the arrival of the good copy, measured in the wire model
-     - 58 cycles, the longest of the 17 replays before the run stopped on stale data and a
-       hang; fails, in the known-issues list
+     - 57 cycles, the longest of the 8 replays before the run stopped at its cycle bound with
+       requests unanswered; fails, in the known-issues list
    * - no request rejected more than 8 times
      - ``sys_contend``
      - 16 requesters (four cores on each of four dies) taking one line exclusive and storing,
