@@ -102,6 +102,13 @@ module bl2_sys_checker #(
     assign die_open[d] = core_req_ready[d*CORES];
   end
 
+  // Outputs are checked from the second rising edge of a reset on, because the first edge
+  // samples flops that no edge has reset yet (random in a run from random flop values). The
+  // flag moves on the falling edge because disable iff reads it after the rising edge's updates.
+  logic [DIES-1:0] reset_seen = '0;
+
+  always @(negedge clk) reset_seen <= ~rst_n;
+
   // LINK CHECKS
   // Message counts per link, resends included, for the tests.
   int unsigned n_bcast[DIES*LINKS];
@@ -138,6 +145,7 @@ module bl2_sys_checker #(
       wire         r1_last = r1_hdr[11];
       wire         r2_last = r2_hdr[11];
 
+      wire         settling = !rst_n[d] && !reset_seen[d];
       logic [15:0] r1_crc_open = 16'hffff;
       logic        r1_mid = 1'b0;
       logic [2:0]  r1_mid_type;
@@ -149,7 +157,7 @@ module bl2_sys_checker #(
       always @(posedge clk) begin
         r1_crc_bad <= 1'b0;
         r2_crc_bad <= 1'b0;
-        if (r1_valid === 1'b1) begin
+        if (r1_valid === 1'b1 && !settling) begin
           logic [15:0] crc;
           crc = crc_flit(r1_mid ? r1_crc_open : 16'hffff, r1_hdr, r1_data, 256);
           if (r1_last) begin
@@ -168,7 +176,7 @@ module bl2_sys_checker #(
           if (r1_last && r1_type == R1_CO) n_castout[F]++;
           if (r1_last && r1_type == R1_DATA) n_data[F]++;
         end
-        if (r2_valid === 1'b1) begin
+        if (r2_valid === 1'b1 && !settling) begin
           logic [15:0] crc;
           crc = crc_flit(16'hffff, r2_hdr, {192'b0, r2_data}, 64);
           r2_crc_seen <= crc;
@@ -178,72 +186,72 @@ module bl2_sys_checker #(
       end
 
       // nothing leaves a die in reset or in its init sweep, and nothing toward an absent die
-      a_quiet_closed: assert property (@(posedge clk) !die_open[d] |-> !r1_valid && !r2_valid)
+      a_quiet_closed: assert property (@(posedge clk) disable iff (settling) !die_open[d] |-> !r1_valid && !r2_valid)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d sends a flit while its ports are closed", d, l));
 
       if (!PRESENT) begin : g_absent
-        a_quiet_absent: assert property (@(posedge clk) !r1_valid && !r2_valid)
+        a_quiet_absent: assert property (@(posedge clk) disable iff (settling) !r1_valid && !r2_valid)
         else tb_fail("sys_chk", $sformatf("die %0d link %0d sends a flit toward absent die %0d", d, l, PEER));
       end
 
       // framing
-      a_r1_type: assert property (@(posedge clk) r1_valid |-> r1_type inside {R1_IDLE, R1_BCAST, R1_CO, R1_DATA, R1_INIT})
+      a_r1_type: assert property (@(posedge clk) disable iff (settling) r1_valid |-> r1_type inside {R1_IDLE, R1_BCAST, R1_CO, R1_DATA, R1_INIT})
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 type %0d is undefined", d, l, $sampled(r1_type)));
 
-      a_r2_type: assert property (@(posedge clk) r2_valid |-> r2_type <= R2_QUERY || r2_type == R2_INIT)
+      a_r2_type: assert property (@(posedge clk) disable iff (settling) r2_valid |-> r2_type <= R2_QUERY || r2_type == R2_INIT)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 type %0d is undefined", d, l, $sampled(r2_type)));
 
-      a_r2_one_flit: assert property (@(posedge clk) r2_valid |-> r2_last)
+      a_r2_one_flit: assert property (@(posedge clk) disable iff (settling) r2_valid |-> r2_last)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 flit without last", d, l));
 
-      a_r1_multi_data: assert property (@(posedge clk) r1_valid && !r1_last |-> r1_type == R1_DATA)
+      a_r1_multi_data: assert property (@(posedge clk) disable iff (settling) r1_valid && !r1_last |-> r1_type == R1_DATA)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 type %0d spans two flits", d, l, $sampled(r1_type)));
 
-      a_r1_second_beat: assert property (@(posedge clk) r1_valid && !r1_last |=> r1_valid && r1_last && r1_type == R1_DATA)
+      a_r1_second_beat: assert property (@(posedge clk) disable iff (settling) r1_valid && !r1_last |=> r1_valid && r1_last && r1_type == R1_DATA)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d R1_DATA second flit missing in the next cycle", d, l));
 
-      a_r1_first_flit_fields: assert property (@(posedge clk) r1_valid && !r1_last |-> r1_hdr[46:12] == '0)
+      a_r1_first_flit_fields: assert property (@(posedge clk) disable iff (settling) r1_valid && !r1_last |-> r1_hdr[46:12] == '0)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d first flit of R1_DATA carries ack, nak or CRC fields", d, l));
 
-      // Init flits carry message number 0. An idle flit names the sender's next number, so only
-      // its last bit is checked here.
-      a_r1_idle_init_seq: assert property (@(posedge clk) r1_valid && r1_type inside {R1_IDLE, R1_INIT} |->
+      // Init flits carry message number 0. The number of an idle flit is checked against the
+      // sender's next new number with the message tracking below.
+      a_r1_idle_init_seq: assert property (@(posedge clk) disable iff (settling) r1_valid && r1_type inside {R1_IDLE, R1_INIT} |->
           r1_last && (r1_type == R1_IDLE || r1_hdr[10:3] == '0))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 init flit with a message number or idle or init flit without last (header %h)", d, l, $sampled(r1_hdr)));
 
-      a_r2_idle_init_seq: assert property (@(posedge clk) r2_valid && r2_type == R2_INIT |-> r2_hdr[10:3] == '0)
+      a_r2_idle_init_seq: assert property (@(posedge clk) disable iff (settling) r2_valid && r2_type == R2_INIT |-> r2_hdr[10:3] == '0)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 init flit with a message number (header %h)", d, l, $sampled(r2_hdr)));
 
       // The held bit is meaningful only beside an ack.
-      a_held_with_ack: assert property (@(posedge clk) (r1_valid && r1_hdr[30] |-> r1_hdr[12]) and (r2_valid && r2_hdr[30] |-> r2_hdr[12]))
+      a_held_with_ack: assert property (@(posedge clk) disable iff (settling) (r1_valid && r1_hdr[30] |-> r1_hdr[12]) and (r2_valid && r2_hdr[30] |-> r2_hdr[12]))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d sends held without ackv (region 1 %0d header %h, region 2 %0d header %h)", d, l,
                                         $sampled(r1_valid), $sampled(r1_hdr), $sampled(r2_valid), $sampled(r2_hdr)));
 
       // check bits and CRC
-      a_r1_ecc: assert property (@(posedge clk) r1_valid |-> r1_ecc == ecc_of(r1_data))
+      a_r1_ecc: assert property (@(posedge clk) disable iff (settling) r1_valid |-> r1_ecc == ecc_of(r1_data))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 check bits %h, expected %h", d, l, $sampled(r1_ecc), ecc_of($sampled(r1_data))));
 
-      a_r1_crc: assert property (@(posedge clk) !r1_crc_bad)
+      a_r1_crc: assert property (@(posedge clk) disable iff (settling) !r1_crc_bad)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 message CRC does not match, computed %h", d, l, r1_crc_seen));
 
-      a_r2_crc: assert property (@(posedge clk) !r2_crc_bad)
+      a_r2_crc: assert property (@(posedge clk) disable iff (settling) !r2_crc_bad)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 message CRC does not match, computed %h", d, l, r2_crc_seen));
 
       // identity: init flits name their own die, messages name their sender
-      a_r1_init_die: assert property (@(posedge clk) r1_valid && r1_type == R1_INIT |-> r1_data[1:0] == 2'(d))
+      a_r1_init_die: assert property (@(posedge clk) disable iff (settling) r1_valid && r1_type == R1_INIT |-> r1_data[1:0] == 2'(d))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 1 init flit names die %0d", d, l, $sampled(r1_data[1:0])));
 
-      a_r2_init_die: assert property (@(posedge clk) r2_valid && r2_type == R2_INIT |-> r2_data[1:0] == 2'(d))
+      a_r2_init_die: assert property (@(posedge clk) disable iff (settling) r2_valid && r2_type == R2_INIT |-> r2_data[1:0] == 2'(d))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 init flit names die %0d", d, l, $sampled(r2_data[1:0])));
 
-      a_r1_rtag_die: assert property (@(posedge clk) r1_valid && r1_type inside {R1_BCAST, R1_CO} |-> r1_data[9:8] == 2'(d))
+      a_r1_rtag_die: assert property (@(posedge clk) disable iff (settling) r1_valid && r1_type inside {R1_BCAST, R1_CO} |-> r1_data[9:8] == 2'(d))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d broadcast or cast-out with requester die %0d", d, l, $sampled(r1_data[9:8])));
 
-      a_r2_src_die: assert property (@(posedge clk) r2_valid && r2_type inside {[3'd1:R2_QUERY]} |-> r2_data[27:26] == 2'(d))
+      a_r2_src_die: assert property (@(posedge clk) disable iff (settling) r2_valid && r2_type inside {[3'd1:R2_QUERY]} |-> r2_data[27:26] == 2'(d))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 message with source die %0d", d, l, $sampled(r2_data[27:26])));
 
       // a cast-out goes to the home of its line only
-      a_castout_home: assert property (@(posedge clk) r1_valid && r1_type == R1_CO |->
+      a_castout_home: assert property (@(posedge clk) disable iff (settling) r1_valid && r1_type == R1_CO |->
                                        bl2_sys_model::home_of(r1_data[66:25]) == PEER)
       else tb_fail("sys_chk", $sformatf("die %0d sends a cast-out of %s to die %0d, which is not its home", d,
                                         bl2_ref_model::lname($sampled(r1_data[66:25])), PEER));
@@ -282,6 +290,33 @@ module bl2_sys_checker #(
   int unsigned n_data_checked;
   bit        trace = $test$plusargs("trace_fabric");
 
+  // Link layer: an idle flit names the number that the sender's next new message will take.
+  int unsigned n_idle_checked;
+  int unsigned n_idle_wrong;
+
+  function automatic void idle_number(int d, int l, int region, int seen, int expected);
+    n_idle_checked++;
+    if (seen == expected) return;
+    n_idle_wrong++;
+    if (n_idle_wrong <= 10)
+      tb_fail("sys_chk", $sformatf("die %0d link %0d region %0d idle flit carries message number %0d, the next new message is %0d",
+                                   d, l, region, seen, expected));
+  endfunction
+
+  // FABRIC ATTEMPTS
+  // A broadcast reaches every enabled die on its own link, so one attempt is counted at the
+  // first link that carries its requester tag and sequence number.
+  longint cycle;
+  longint attempt_seen[int];
+
+  always @(posedge clk) cycle++;
+
+  function automatic void note_attempt(int d, logic [17:0] key, line_t line);
+    if (attempt_seen.exists(int'(key)) && cycle - attempt_seen[int'(key)] < 4096) return;
+    attempt_seen[int'(key)] = cycle;
+    bl2_sys_model::fabric_attempt(d, line);
+  endfunction
+
   function automatic int keyed(logic [17:0] key, int die);
     return int'(key) * 4 + die;
   endfunction
@@ -291,6 +326,12 @@ module bl2_sys_checker #(
     if (owed[d][e][slice] > SNP_CRD)
       tb_fail("sys_chk", $sformatf("die %0d sends a %s to die %0d slice %0d with %0d snoop credits in use, more than %0d",
                                    d, what, e, slice, owed[d][e][slice], SNP_CRD));
+  endfunction
+
+  // A link taken down by a cleared enable keeps its credits owed until its next link init, so
+  // a test that leaves a link disabled stops counting them at the end.
+  function automatic void release_credits(int d, int e);
+    for (int s = 0; s < SLICES; s++) owed[d][e][s] = 0;
   endfunction
 
   // Link init restores every credit, so a final response that arrives after it returns none.
@@ -314,8 +355,15 @@ module bl2_sys_checker #(
         request_answered.delete(keyed(key, e));
         request_credited.delete(keyed(key, e));
         take_credit(d, e, slice, "broadcast");
+        note_attempt(d, key, line);
       end
       R1_CO: begin
+        // inclusion: a line leaves a die only after its cores gave up their copies
+        for (int c = 0; c < CORES; c++)
+          if (bl2_sys_model::hold_of(d * CORES + c, line) != HOLD_NONE)
+            tb_fail("sys_chk", $sformatf("die %0d casts out %s while %s still holds it in state %0d", d,
+                                         bl2_ref_model::lname(line), bl2_sys_model::who(d * CORES + c),
+                                         bl2_sys_model::hold_of(d * CORES + c, line)));
         castout_line[int'(key)] = line;
         castout_sent[keyed(key, e)] = 1;
         castout_credited.delete(keyed(key, e));
@@ -432,7 +480,9 @@ module bl2_sys_checker #(
         if (hdr[2:0] == R1_INIT) begin
           next_mseq[f][0] = 0;
           for (int s = 0; s < SLICES; s++) owed[d][e][s] = 0;
-        end else if (hdr[2:0] != R1_IDLE) begin
+        end else if (hdr[2:0] == R1_IDLE) begin
+          idle_number(d, f % LINKS, 1, int'(hdr[10:3]), next_mseq[f][0]);
+        end else begin
           if (!hdr[11]) begin
             first_beat[f] = lnk_tx_r1_data[f*256 +: 256];
           end else if (int'(hdr[10:3]) == next_mseq[f][0]) begin
@@ -446,7 +496,9 @@ module bl2_sys_checker #(
         hdr = lnk_tx_r2_hdr[f*47 +: 47];
         if (hdr[2:0] == R2_INIT) begin
           next_mseq[f][1] = 0;
-        end else if (hdr[2:0] != R2_IDLE && int'(hdr[10:3]) == next_mseq[f][1]) begin
+        end else if (hdr[2:0] == R2_IDLE) begin
+          idle_number(d, f % LINKS, 2, int'(hdr[10:3]), next_mseq[f][1]);
+        end else if (int'(hdr[10:3]) == next_mseq[f][1]) begin
           next_mseq[f][1] = (next_mseq[f][1] + 1) % 256;
           region2_message(d, e, f, hdr[2:0], lnk_tx_r2_data[f*64 +: 64]);
         end
@@ -467,19 +519,21 @@ module bl2_sys_checker #(
           if (owed[d][e][s] != 0)
             tb_fail("sys_chk", $sformatf("die %0d still uses %0d snoop credits of die %0d slice %0d at the end",
                                          d, owed[d][e][s], e, s));
-    $display("sys_chk: %0d fabric messages, %0d data messages checked against the store order", n_messages, n_data_checked);
+    $display("sys_chk: %0d fabric messages, %0d data messages checked against the store order, %0d idle numbers checked (%0d wrong)",
+             n_messages, n_data_checked, n_idle_checked, n_idle_wrong);
   endfunction
 
   // MEMORY AT THE HOME ONLY
   for (genvar d = 0; d < DIES; d++) begin : g_mem
+    wire        settling = !rst_n[d] && !reset_seen[d];
     wire [41:0] read_line = m_axi_araddr[d*48+6 +: 42];
     wire [41:0] write_line = m_axi_awaddr[d*48+6 +: 42];
 
-    a_read_home: assert property (@(posedge clk) m_axi_arvalid[d] |-> bl2_sys_model::home_of(read_line) == d)
+    a_read_home: assert property (@(posedge clk) disable iff (settling) m_axi_arvalid[d] |-> bl2_sys_model::home_of(read_line) == d)
     else tb_fail("sys_chk", $sformatf("die %0d reads %s from its memory, whose home is die %0d", d,
                                       bl2_ref_model::lname($sampled(read_line)), bl2_sys_model::home_of($sampled(read_line))));
 
-    a_write_home: assert property (@(posedge clk) m_axi_awvalid[d] |-> bl2_sys_model::home_of(write_line) == d)
+    a_write_home: assert property (@(posedge clk) disable iff (settling) m_axi_awvalid[d] |-> bl2_sys_model::home_of(write_line) == d)
     else tb_fail("sys_chk", $sformatf("die %0d writes %s to its memory, whose home is die %0d", d,
                                       bl2_ref_model::lname($sampled(write_line)), bl2_sys_model::home_of($sampled(write_line))));
 
