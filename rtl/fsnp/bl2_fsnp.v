@@ -719,6 +719,17 @@ module bl2_fsnp #(
   // TRACKER MESSAGES
   // One tracker message (data tag or final response) or one repeated final response is queued
   // per cycle, on a link whose queue takes no partial response in that cycle.
+  // A data tag waits while another tracker still owes its line on the same link, because the
+  // data sender serves trackers by number and data messages must follow their tags in order.
+  reg [LW-1:0] data_owed;
+
+  always @* begin
+    data_owed = {LW{1'b0}};
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      if (tst_q[i] == T_DATA) data_owed[t_link_q[i]] = 1'b1;
+    end
+  end
+
   reg [ST_W-1:0] msg_idx;
   reg msg_any;
   reg [1:0] msg_link;
@@ -736,7 +747,8 @@ module bl2_fsnp #(
     msg_idx = {ST_W{1'b0}};
     msg_any = 1'b0;
     for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
-      if (((tst_q[i] == T_DTAG) || (tst_q[i] == T_FRESP)) && out_room[t_link_q[i]] &&
+      if (((tst_q[i] == T_FRESP) || ((tst_q[i] == T_DTAG) && !data_owed[t_link_q[i]])) &&
+          out_room[t_link_q[i]] &&
           !presp_push[t_link_q[i]]) begin
         msg_idx = i[ST_W-1:0];
         msg_any = 1'b1;

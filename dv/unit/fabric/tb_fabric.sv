@@ -653,6 +653,7 @@ module tb_fabric;
       failures++;
     end
     repeat (50) @(posedge clk);
+    `include "cases_sysdebug.svh"
 
     if (castout_only) begin
       for (int sender = 0; sender < DIES; sender++) begin
