@@ -91,7 +91,10 @@ module bl2_freq #(
   localparam integer LW = (LINKS > 0) ? LINKS : 1;
   localparam integer CRD_W = BL2_SNP_CRD_W;
   localparam integer LIM_W = BL2_LIMITS_FIELD_W;
-  localparam integer DQ_DEPTH = 4;  // data tags delivered ahead of their data, per link
+  // Data tags delivered ahead of their data, per link. The queue is as deep as the tag queue of
+  // the link multiplexer, which holds region 2 before more tags than that run ahead, because the
+  // requester must take every region-2 delivery at once.
+  localparam integer DQ_DEPTH = 16;
   localparam [1:0] SLICE_NUM = SLICE_ID[1:0];
   localparam integer CO_W = $clog2(CO_TRK);
 
