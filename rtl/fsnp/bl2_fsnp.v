@@ -486,7 +486,8 @@ module bl2_fsnp #(
       end else if (res_im && (res_cmd != FC_IO_READ)) begin
         need_trk = 1'b1;
         role = ROLE_IM;
-        answer_flags[RF_CH] = res_ch;
+        // An owner may store until it acknowledges the XI, so an IM_CX answer carries CH.
+        answer_flags[RF_CH] = res_ch || res_cx;
         if (res_excl && res_any_vec) begin
           xi_vec = pipe_res_vec;
         end else if (res_cx) begin
