@@ -565,7 +565,8 @@ module bl2_fsnp #(
       end else if (res_im && (res_cmd != FC_IO_READ)) begin
         need_trk = 1'b1;
         role = ROLE_IM;
-        answer_flags[RF_CH] = res_ch;
+        // An owner may store until it acknowledges the XI, so an IM_CX answer carries CH.
+        answer_flags[RF_CH] = res_ch || res_cx;
         if (res_excl && res_any_vec) begin
           xi_vec = pipe_res_vec;
         end else if (res_cx) begin
@@ -819,6 +820,17 @@ module bl2_fsnp #(
   // One tracker message (data tag, final response or query) or one repeated final response is
   // queued per cycle, on a link whose queue takes no partial response in that cycle. A tracker
   // whose link went down drops its messages as if they were sent.
+  // A data tag waits while another tracker still owes its line on the same link, because the
+  // data sender serves trackers by number and data messages must follow their tags in order.
+  reg [LW-1:0] data_owed;
+
+  always @* begin
+    data_owed = {LW{1'b0}};
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      if (tst_q[i] == T_DATA) data_owed[t_link_q[i]] = 1'b1;
+    end
+  end
+
   reg [ST_W-1:0] msg_idx;
   reg msg_any;
   reg msg_query;
@@ -844,7 +856,8 @@ module bl2_fsnp #(
     query_any = 1'b0;
     for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
       msg_room[i] = dead_now[i] || (out_room[t_link_q[i]] && !presp_push[t_link_q[i]]);
-      if (((tst_q[i] == T_DTAG) || (tst_q[i] == T_FRESP)) && msg_room[i]) begin
+      if (((tst_q[i] == T_FRESP) || ((tst_q[i] == T_DTAG) && (!data_owed[t_link_q[i]] || dead_now[i]))) &&
+          msg_room[i]) begin
         msg_idx = i[ST_W-1:0];
         msg_any = 1'b1;
       end

@@ -656,6 +656,7 @@ module tb_fabric;
 `include "cases_creq.svh"
 `include "cases_csnp.svh"
 `include "cases_fair.svh"
+`include "cases_sysdebug.svh"
 
     if (castout_only) begin
       for (int sender = 0; sender < DIES; sender++) begin
