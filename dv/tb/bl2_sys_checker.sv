@@ -508,6 +508,14 @@ module bl2_sys_checker #(
 
   // At the end of a test every data tag has its data and every snoop credit
   // has come back.
+  function automatic int credits_in_use();
+    int total = 0;
+    for (int d = 0; d < DIES; d++)
+      for (int e = 0; e < DIES; e++)
+        for (int s = 0; s < SLICES; s++) total += owed[d][e][s];
+    return total;
+  endfunction
+
   function automatic void final_report();
     for (int f = 0; f < DIES * LINKS; f++)
       if (data_tags[f].size() != 0)

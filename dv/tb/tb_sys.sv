@@ -935,8 +935,11 @@ module tb_sys;
   endfunction
 
   // END OF TEST
+  // A read is granted before the final responses of its snoopers, so their credits come back
+  // after the cores are idle; the wait is bounded, and a credit still out fails at the report.
   task automatic finish_sys_test();
     wait_all_idle();
+    for (int waited = 0; waited < 2000 && u_sys_checker.credits_in_use() != 0; waited++) @(posedge clk);
     for (int g = 0; g < SYS_CORES; g++) `BL2_SYS_CORE(g, check_copies())
     bl2_ref_model::final_report();
     bl2_sys_model::final_report();

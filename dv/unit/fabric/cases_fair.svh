@@ -22,6 +22,7 @@
       int workers_done;
       int unsigned reject_answers;  // IM or MM Reject from die 0 to die 1 on the watched line
       int unsigned reject_combines;  // reject combined responses sent by die 1 on the watched line
+      logic [7:0] last_seq[DIES];  // sequence number of each die's last broadcast on the watched line
       logic [2:0] limit_status;
       logic [31:0] word;
       logic [31:0] count_before;
@@ -71,6 +72,7 @@
                          d, open_bcast[d] + 1, watch_line, r1[23], cycle);
               end
               open_bcast[d]++;
+              last_seq[d] = r1[17:10];
             end
             r2 = tx_r2_data[d][LINK_OF[d]*64+:64];
             // die 0 answers die 1's request with XI Sent (code 0 or 4)
@@ -342,7 +344,7 @@
           end
           tries++;
         end
-        want_syndrome = (reject_answers != 0) ? 16'h0002 : 16'h0007;
+        want_syndrome = {last_seq[1], (reject_answers != 0) ? 8'h02 : 8'h07};
         apb_read(1, BL2_REG_UNIT_CNT + 4 * BL2_UNIT_FREQ, count_after);
         apb_read(1, BL2_REG_LOG_STATUS, word);
         apb_read(1, BL2_REG_LOG_ADDR_L, addr_low);
