@@ -1435,9 +1435,13 @@ these rules toward memory:
 * A cast-out frees its tracker when the posted write buffer (48 lines) takes the line. The write
   is visible to later reads from then on.
 * ``SLVERR`` or ``DECERR`` on a read, or ``TO_MEM`` expiry, poisons the fill and is logged.
-  A read that timed out keeps its ID until the late response arrives, which is discarded. After a
-  second ``TO_MEM`` the ID is freed and logged, and a response arriving later is logged as stray
-  and discarded.
+  A read that timed out keeps its ID until the late response arrives, which is discarded.
+* A read still unanswered after a second ``TO_MEM`` is logged (home code 3), and its ID stays
+  blocked, with no further timer, until the late response has arrived. That response is
+  discarded and logged with home code 4 when its last beat arrives, and the ID is free from the
+  next cycle. Freeing the ID earlier would let the late beats complete a later read with the
+  same ID. A memory that never answers keeps the ID, and the tracker that owns it, blocked until
+  reset.
 * The block may hold ``m_axi_rready`` and ``m_axi_bready`` low.
 
 A write that memory refuses must not leave the old data readable as good. We handle it as
@@ -1879,10 +1883,10 @@ headers in the same form when those units land. The RAS unit (11) logs no events
      - memory read timed out, fill poisoned
    * - home
      - 3
-     - timed-out read still unanswered after a second ``TO_MEM``, its ID freed
+     - timed-out read still unanswered after a second ``TO_MEM``, its ID kept blocked
    * - home
      - 4
-     - read data for an ID with no read outstanding
+     - read data for an ID with no read outstanding, or the late data of a code 3 read
    * - home
      - 5
      - ``SLVERR`` or ``DECERR`` on a memory write

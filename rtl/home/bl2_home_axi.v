@@ -78,7 +78,7 @@ module bl2_home_axi #(
   localparam [1:0] ID_IDLE = 2'd0;
   localparam [1:0] ID_OUT = 2'd1;  // read issued, data owed
   localparam [1:0] ID_TOUT = 2'd2;  // timed out, poison being returned
-  localparam [1:0] ID_ORPH = 2'd3;  // timed out, late data still expected
+  localparam [1:0] ID_ORPH = 2'd3;  // timed out, late data still expected, ID blocked
 
   localparam [1:0] TS_IDLE = 2'd0;
   localparam [1:0] TS_EVT = 2'd1;
@@ -189,6 +189,7 @@ module bl2_home_axi #(
   wire [IDS-1:0] id_err;
   wire [IDS-1:0] id_exp;
   wire [IDS-1:0] id_poison;
+  wire [IDS-1:0] id_lost;
 
   // READ ACCEPT
   // A slice whose request reuses an ID still waiting on late memory data is held back, so the
@@ -399,6 +400,10 @@ module bl2_home_axi #(
 
   assign m_axi_rready = rready_q;
 
+  reg [1:0] ts_q;
+  reg [TID_W-1:0] to_tid_q;
+  reg to_lost_q;
+
   // READ DATA ROUTING BY ID
   // The beat number comes from the per-ID count, not from RLAST, so a memory that drops RLAST
   // still fills the right half of the line.
@@ -411,7 +416,10 @@ module bl2_home_axi #(
   wire r1_bad_resp = r1_resp_q[1];
   wire r1_evt_resp = r1_deliver && r1_beat && (id_err[r1_tid] || r1_bad_resp);
   wire r1_evt_stray = r1_valid_q && !r1_known;
-  wire r1_needs_ram = r1_evt_resp || r1_evt_stray;
+  wire r1_lost_now = ((r1_state == ID_ORPH) && id_lost[r1_tid]) ||
+      ((r1_state == ID_TOUT) && (ts_q != TS_IDLE) && to_lost_q && (to_tid_q == r1_tid));
+  wire r1_evt_late = r1_known && id_cnt[r1_tid] && r1_lost_now;
+  wire r1_needs_ram = r1_evt_resp || r1_evt_stray || r1_evt_late;
   wire [SEL_W-1:0] r1_sel = id_slice(r1_id_q[ID_W-1:LID_W]);
 
   // MEMORY TIMEOUT
@@ -426,9 +434,6 @@ module bl2_home_axi #(
     else tick_cnt_q <= tick_cnt_q + 1'b1;
   end
 
-  reg [1:0] ts_q;
-  reg [TID_W-1:0] to_tid_q;
-  reg to_lost_q;
   reg to_beat_q;
   reg [TID_W-1:0] pick_tid;
   reg [IDS-1:0] pick_onehot;
@@ -516,9 +521,10 @@ module bl2_home_axi #(
       reg exp_q;
       reg gone_q;
       reg poison_q;
+      reg lost_q;  // second expiry logged, waiting for the late data without a timer
       wire hit_r = r1_valid_q && !r1_outside && (r1_tid == gi) && (state_q != ID_IDLE);
       wire ends_now = hit_r && cnt_q;
-      wire expired = exp_q && ((state_q == ID_OUT) || (state_q == ID_ORPH));
+      wire expired = exp_q && ((state_q == ID_OUT) || ((state_q == ID_ORPH) && !lost_q));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -529,6 +535,7 @@ module bl2_home_axi #(
           exp_q <= 1'b0;
           gone_q <= 1'b0;
           poison_q <= 1'b0;
+          lost_q <= 1'b0;
         end else if (ar_fire && (ar_tid == gi)) begin
           state_q <= ID_OUT;
           age_q <= 2'd0;
@@ -537,8 +544,9 @@ module bl2_home_axi #(
           exp_q <= 1'b0;
           gone_q <= 1'b0;
           poison_q <= arq_head[AQ_W-1];
+          lost_q <= 1'b0;
         end else begin
-          if (tick && ((state_q == ID_OUT) || (state_q == ID_ORPH)) && !exp_q) begin
+          if (tick && ((state_q == ID_OUT) || (state_q == ID_ORPH)) && !exp_q && !lost_q) begin
             if (age_q == 2'd3) exp_q <= 1'b1;
             else age_q <= age_q + 1'b1;
           end
@@ -552,6 +560,7 @@ module bl2_home_axi #(
               end else begin
                 state_q <= ID_IDLE;
                 exp_q <= 1'b0;
+                lost_q <= 1'b0;
               end
             end
           end
@@ -562,8 +571,11 @@ module bl2_home_axi #(
             gone_q <= 1'b0;
           end
 
+          // A second expiry does not free the ID. Memory may still answer, and its data must
+          // not reach a later read that reuses the ID.
           if (to_end && (to_tid_q == gi)) begin
-            state_q <= (to_lost_q || gone_q || ends_now) ? ID_IDLE : ID_ORPH;
+            state_q <= (gone_q || ends_now) ? ID_IDLE : ID_ORPH;
+            lost_q <= to_lost_q && !ends_now;
             age_q <= 2'd0;
             exp_q <= 1'b0;
           end
@@ -574,6 +586,7 @@ module bl2_home_axi #(
       assign id_cnt[gi] = cnt_q;
       assign id_err[gi] = err_q;
       assign id_poison[gi] = poison_q;
+      assign id_lost[gi] = lost_q;
       assign id_exp[gi] = expired;
       assign pick_now[gi] = (ts_q == TS_IDLE) && pick_onehot_q[gi] && expired &&
           !(r1_valid_q && !r1_outside && (r1_tid == gi));
@@ -788,7 +801,7 @@ module bl2_home_axi #(
     end else begin
       ev_ram_q <= log_re;
       if (r1_needs_ram) begin
-        ev_code_q <= r1_evt_stray ? BL2_HOME_EVT_RD_STRAY : BL2_HOME_EVT_RD_RESP;
+        ev_code_q <= (r1_evt_stray || r1_evt_late) ? BL2_HOME_EVT_RD_STRAY : BL2_HOME_EVT_RD_RESP;
         ev_syn_q <= {6'd0, r1_resp_q, r1_id_q};
         ev_addr_ok_q <= !r1_evt_stray;
       end else if (to_ram_rd) begin

@@ -17,6 +17,7 @@ module tb_home_axi;
   localparam bit [7:0] EV_RD_RESP = 8'd1;
   localparam bit [7:0] EV_RD_TIMEOUT = 8'd2;
   localparam bit [7:0] EV_RD_LOST = 8'd3;
+  localparam bit [7:0] EV_RD_LATE = 8'd4;
   localparam bit [7:0] EV_WR_RESP = 8'd5;
   localparam bit [7:0] EV_WR_POISON = 8'd8;
   localparam bit [7:0] EV_WR_LIST_FULL = 8'd9;
@@ -149,7 +150,7 @@ module tb_home_axi;
   int mode_err_pct;  // read bursts answered SLVERR or DECERR
   int mode_poison_pct;  // read bursts returned with RUSER poison
   int mode_drop_pct;  // read bursts never answered in time
-  int mode_late_pct;  // of dropped bursts, those answered after the timeout
+  int mode_late_pct;  // of dropped bursts, those answered between the two timeouts
   int mode_wr_err_pct;
   int mode_ready_pct;  // AR, AW and W ready
   int mode_lat_min;
@@ -257,9 +258,11 @@ module tb_home_axi;
   int exp_ev_timeout = 0;
   int exp_ev_wr_resp = 0;
   int exp_ev_lost = 0;
+  int exp_ev_late = 0;
   int ev_rd_resp = 0;
   int ev_timeout = 0;
   int ev_lost = 0;
+  int ev_late = 0;
   int ev_wr_resp = 0;
   int ev_other = 0;
   longint beats_window[SLICES];
@@ -381,6 +384,7 @@ module tb_home_axi;
         EV_RD_RESP: ev_rd_resp = ev_rd_resp + 1;
         EV_RD_TIMEOUT: ev_timeout = ev_timeout + 1;
         EV_RD_LOST: ev_lost = ev_lost + 1;
+        EV_RD_LATE: ev_late = ev_late + 1;
         EV_WR_RESP: ev_wr_resp = ev_wr_resp + 1;
         EV_WR_POISON: ev_wr_poison = ev_wr_poison + 1;
         EV_WR_LIST_FULL: ev_list_full = ev_list_full + 1;
@@ -457,12 +461,14 @@ module tb_home_axi;
       if (r < mode_drop_pct) begin
         b.dropped = 1;
         exp_ev_timeout = exp_ev_timeout + 1;
-        // A late answer comes after the timeout and before the ID is given up.
+        // A late answer comes between the two timeouts, a very late one after the second, when
+        // its ID must still be held back until the data has come.
         if ($urandom_range(99) < mode_late_pct) begin
           b.ready_at = cycle + 6 * ras_to_mem / 5 + $urandom_range(50);
         end else begin
-          b.ready_at = -1;
+          b.ready_at = cycle + 5 * ras_to_mem / 2 + $urandom_range(50);
           exp_ev_lost = exp_ev_lost + 1;
+          exp_ev_late = exp_ev_late + 1;
         end
         rd_mem_bad[s][id] = 1;
       end else if (r < mode_drop_pct + mode_err_pct) begin
@@ -848,7 +854,7 @@ module tb_home_axi;
     repeat (6000) @(posedge clk);
     drain(20000);
 
-    // memory timeouts, some answered late and some never
+    // memory timeouts, answered between the two timeouts or after the second
     defaults();
     // The memory is kept below its bandwidth here, so that only the dropped reads time out.
     ras_to_mem = 16'd400;
@@ -877,6 +883,23 @@ module tb_home_axi;
     ras_to_mem = 16'd2048;
     if (n_reuse_late == 0) fail("no read ID was asked for again while its late data was owed");
     $display("tb_home_axi: %0d requests on an ID with late data owed", n_reuse_late);
+
+    // data after the second timeout, while the ID is asked for again
+    defaults();
+    n_reuse_late = 0;
+    ras_to_mem = 16'd400;
+    mode_slices = 4'b0011;
+    mode_low_id = 1;
+    mode_rd_rate = 4;
+    mode_wr_rate = 0;
+    mode_drop_pct = 40;
+    mode_late_pct = 0;
+    repeat (8000) @(posedge clk);
+    drain(40000);
+    repeat (3 * 400) @(posedge clk);
+    ras_to_mem = 16'd2048;
+    if (n_reuse_late == 0) fail("no read ID was asked for again after its second timeout");
+    $display("tb_home_axi: %0d requests on an ID whose data came after its second timeout", n_reuse_late);
 
     // write errors
     defaults();
@@ -919,11 +942,13 @@ module tb_home_axi;
     if (exp_ev_rd_resp != ev_rd_resp) fail($sformatf("%0d read error events, expected %0d", ev_rd_resp, exp_ev_rd_resp));
     if (exp_ev_timeout != ev_timeout) fail($sformatf("%0d timeout events, expected %0d", ev_timeout, exp_ev_timeout));
     if (exp_ev_lost != ev_lost) fail($sformatf("%0d lost-read events, expected %0d", ev_lost, exp_ev_lost));
+    if (exp_ev_late != ev_late) fail($sformatf("%0d late-data events, expected %0d", ev_late, exp_ev_late));
+    if (exp_ev_late == 0) fail("no read was answered after its second timeout");
     if (exp_ev_wr_resp != ev_wr_resp) fail($sformatf("%0d write error events, expected %0d", ev_wr_resp, exp_ev_wr_resp));
     if (exp_ev_wr_poison != ev_wr_poison) fail($sformatf("%0d line-listed events, expected %0d", ev_wr_poison, exp_ev_wr_poison));
     if (exp_ev_list_full != ev_list_full) fail($sformatf("%0d list-full events, expected %0d", ev_list_full, exp_ev_list_full));
-    $display("tb_home_axi: %0d reads, %0d writes, %0d poisoned beats, events: %0d read, %0d timeout, %0d lost, %0d write, %0d listed, %0d list full",
-             n_reads, n_writes, n_poison_seen, ev_rd_resp, ev_timeout, ev_lost, ev_wr_resp, ev_wr_poison, ev_list_full);
+    $display("tb_home_axi: %0d reads, %0d writes, %0d poisoned beats, events: %0d read, %0d timeout, %0d lost, %0d late, %0d write, %0d listed, %0d list full",
+             n_reads, n_writes, n_poison_seen, ev_rd_resp, ev_timeout, ev_lost, ev_late, ev_wr_resp, ev_wr_poison, ev_list_full);
     if (errors == 0) $display("tb_home_axi: PASS");
     else $display("tb_home_axi: FAIL with %0d errors", errors);
     if (errors != 0) $fatal(1);
