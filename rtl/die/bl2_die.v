@@ -449,6 +449,10 @@ module bl2_die #(
   wire [AXIS_PORTS-1:0]                     iof_req_write;
   wire [AXIS_PORTS*IO_TAG_W-1:0]            iof_req_tag;
   wire [AXIS_PORTS*BL2_LINE_W-1:0]          iof_req_line;
+  // The slices take no window jobs yet, and the front ends are built to send none.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AXIS_PORTS-1:0]                     iof_req_win;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [AXIS_PORTS*2*BL2_BEAT_W-1:0]        iof_req_data;
   wire [AXIS_PORTS*2*BL2_AXI_STRB_W-1:0]    iof_req_strb;
   wire [AXIS_PORTS*SLICES-1:0]              iof_ret_ready;
@@ -824,6 +828,10 @@ module bl2_die #(
           .clk(clk),
           .rst_n(rst_n_sync),
           .init_done(init_done),
+          .ras_addr_lo(ras_addr_lo),
+          .ras_addr_hi(ras_addr_hi),
+          .ras_rsv_base(ras_rsv_base),
+          .ras_rsv_size(ras_rsv_size),
           .s_axi_awvalid(s_axi_awvalid[p]),
           .s_axi_awready(s_axi_awready[p]),
           .s_axi_awid(s_axi_awid[p*BL2_AXIS_ID_W+:BL2_AXIS_ID_W]),
@@ -859,6 +867,7 @@ module bl2_die #(
           .iof_req_write(iof_req_write[p]),
           .iof_req_tag(iof_req_tag[p*IO_TAG_W+:IO_TAG_W]),
           .iof_req_line(iof_req_line[p*BL2_LINE_W+:BL2_LINE_W]),
+          .iof_req_win(iof_req_win[p]),
           .iof_req_data(iof_req_data[p*2*BL2_BEAT_W+:2*BL2_BEAT_W]),
           .iof_req_strb(iof_req_strb[p*2*BL2_AXI_STRB_W+:2*BL2_AXI_STRB_W]),
           .iot_ret_valid(port_iot_ret_valid),

@@ -8,6 +8,14 @@ module tb_io_front;
   localparam int MAX_OUT = 8;
   localparam int WATCHDOG = 300000;
 
+  // Legal range and window, in lines. The window lies inside the range and does not start on a
+  // page, so that a burst can reach across its edges without leaving its page.
+  localparam bit [41:0] ADDR_LO = 42'h0_1000;
+  localparam bit [42:0] ADDR_HI = 43'h0_9000;
+  localparam bit [41:0] RSV_BASE = 42'h0_8010;
+  localparam int RSV_SIZE = 40;
+  localparam bit [41:0] WIN_KEY = 42'h3_0000_0000;  // window line n is kept under WIN_KEY + n
+
 `include "bl2_regs.vh"
 
   reg clk = 1'b0;
@@ -52,6 +60,7 @@ module tb_io_front;
   wire iof_req_write;
   wire [4:0] iof_req_tag;
   wire [LINE_W-1:0] iof_req_line;
+  wire iof_req_win;
   wire [511:0] iof_req_data;
   wire [63:0] iof_req_strb;
   reg [SLICES-1:0] iot_ret_valid;
@@ -67,11 +76,16 @@ module tb_io_front;
   wire [15:0] io_evt_syndrome;
 
   bl2_io_front #(
-      .SLICES(SLICES)
+      .SLICES(SLICES),
+      .WINDOW_JOBS(1)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .init_done(init_done),
+      .ras_addr_lo(ADDR_LO),
+      .ras_addr_hi(ADDR_HI),
+      .ras_rsv_base(RSV_BASE),
+      .ras_rsv_size(43'(RSV_SIZE)),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
       .s_axi_awid(s_axi_awid),
@@ -107,6 +121,7 @@ module tb_io_front;
       .iof_req_write(iof_req_write),
       .iof_req_tag(iof_req_tag),
       .iof_req_line(iof_req_line),
+      .iof_req_win(iof_req_win),
       .iof_req_data(iof_req_data),
       .iof_req_strb(iof_req_strb),
       .iot_ret_valid(iot_ret_valid),
@@ -131,7 +146,8 @@ module tb_io_front;
   int mode_lat_max;  // slice answer latency
   int mode_max_lines;
   int mode_ids;
-  int mode_wlast_pct;  // good write bursts whose WLAST comes early or late
+  int mode_wlast_pct;  // good write bursts whose WLAST comes early or never
+  int mode_place_pct;  // bursts in the window, outside the range or across a window edge
   bit mode_traffic;
   int errors = 0;
   longint cycle = 0;
@@ -185,6 +201,7 @@ module tb_io_front;
     int lines;
     int beats;
     bit bad;
+    bit dec;  // answered DECERR
     int uid;
     bit [511:0] exp[$];
     bit exp_p[$];
@@ -200,10 +217,12 @@ module tb_io_front;
     int lines;
     int beats;
     bit bad;
+    bit dec;
     int uid;
     bit exp_slverr;  // a partial write meets a poisoned line
     bit wlast_bad;
-    int sent;  // beats the master sends, up to its WLAST
+    int wlast_at;  // beat that carries WLAST, -1 for none
+    int sent;  // beats the master sends
     int apply_left;  // lines still to be written at the slices
     bit [255:0] beat_data[$];
     bit [31:0] beat_strb[$];
@@ -233,6 +252,12 @@ module tb_io_front;
   int wr_by_uid[int];
   int exp_events = 0;
   int events = 0;
+  int exp_by_code[8];
+  int ev_by_code[8];
+  int n_dec = 0;
+  int n_win = 0;
+  int n_edge = 0;
+  int n_fail_bursts = 0;
   int rd_accepted_open = 0;
   int wr_accepted_open = 0;
 
@@ -257,7 +282,11 @@ module tb_io_front;
       iot_ret_valid <= '0;
     end else begin
       if (!swept && (s_axi_arready || s_axi_awready || s_axi_wready)) fail("ready during the init sweep or in the cycle it ended");
-      if (io_evt_valid) events = events + 1;
+      if (io_evt_valid) begin
+        events = events + 1;
+        if (io_evt_code < 8) ev_by_code[io_evt_code] = ev_by_code[io_evt_code] + 1;
+        else fail($sformatf("event code %0d", io_evt_code));
+      end
       step_slices();
       step_r();
       step_b();
@@ -272,7 +301,7 @@ module tb_io_front;
         op_t o;
         o.write = iof_req_write;
         o.tag = iof_req_tag;
-        o.line = iof_req_line;
+        o.line = iof_req_win ? WIN_KEY + iof_req_line : iof_req_line;
         o.data = iof_req_data;
         o.strb = iof_req_strb;
         if (iof_req_write && iof_req_strb == '0) fail($sformatf("write line %0h with no strobe sent", iof_req_line));
@@ -285,17 +314,18 @@ module tb_io_front;
           foreach (wr_issued[i]) begin
             wr_t w = wr_all[wr_issued[i]];
             if (!found && wr_acc[wr_issued[i]] && iof_req_tag[2:0] == w.uid % MAX_OUT &&
-                iof_req_line >= w.line && iof_req_line < w.line + w.lines) begin
+                o.line >= w.line && o.line < w.line + w.lines) begin
               o.burst = w.uid;
               found = 1;
             end
           end
-          if (!found) fail($sformatf("write line %0h matches no open burst", iof_req_line));
+          if (!found) fail($sformatf("write line %0h matches no open burst", o.line));
           else wr_lines_pending[o.burst] = wr_lines_pending[o.burst] + 1;
-          if (found && wr_all[wr_by_uid[o.burst]].bad) fail($sformatf("line %0h of a rejected write burst sent", iof_req_line));
+          if (found && wr_all[wr_by_uid[o.burst]].bad) fail($sformatf("line %0h of a rejected write burst sent", o.line));
+          if (found && wr_all[wr_by_uid[o.burst]].wlast_bad) fail($sformatf("line %0h of a write burst with a wrong WLAST sent", o.line));
         end
-        if (iof_req_line < pool_line(0) || iof_req_line >= pool_line(POOL))
-          fail($sformatf("line %0h outside the pool sent, only a rejected burst reaches it", iof_req_line));
+        if ((o.line < pool_line(0) || o.line >= pool_line(POOL)) && (o.line < WIN_KEY || o.line >= WIN_KEY + RSV_SIZE))
+          fail($sformatf("line %0h outside the pool and the window sent, only a rejected burst reaches it", o.line));
         ops[s].push_back(o);
       end
       if (iot_ret_valid[s] && iof_ret_ready[s]) begin
@@ -383,7 +413,7 @@ module tb_io_front;
         bit is_last = (n == b.beats - 1);
         if (s_axi_rlast != is_last) fail($sformatf("RLAST %0d on beat %0d of %0d, ID %0d", s_axi_rlast, n, b.beats, b.id));
         if (b.bad) begin
-          if (s_axi_rresp != 2'b10) fail($sformatf("bad read burst answered %0d", s_axi_rresp));
+          if (s_axi_rresp != (b.dec ? 2'b11 : 2'b10)) fail($sformatf("refused read burst answered %0d", s_axi_rresp));
         end else begin
           bit [511:0] e = b.exp[n / 2];
           bit [1:0] exp_resp = b.exp_p[n / 2] ? 2'b10 : 2'b00;
@@ -418,7 +448,8 @@ module tb_io_front;
       end else begin
         wr_t b = wr_all[wr_issued[hit]];
         bit exp_err = b.bad || b.exp_slverr || b.wlast_bad;
-        if (s_axi_bresp != (exp_err ? 2'b10 : 2'b00)) fail($sformatf("ID %0d write answered %0d", b.id, s_axi_bresp));
+        bit [1:0] exp_resp = b.dec ? 2'b11 : exp_err ? 2'b10 : 2'b00;
+        if (s_axi_bresp != exp_resp) fail($sformatf("ID %0d write answered %0d, expected %0d", b.id, s_axi_bresp, exp_resp));
         foreach (wr_data_q[i]) if (wr_data_q[i] == wr_issued[hit]) fail("write response before all its data");
         if (wr_lines_pending.exists(b.uid) && wr_lines_pending[b.uid] != 0)
           fail($sformatf("write response for ID %0d with %0d lines not visible", b.id, wr_lines_pending[b.uid]));
@@ -445,6 +476,35 @@ module tb_io_front;
     return 1;
   endfunction
 
+  // BURST PLACEMENT
+  // Kind 0 is the pool and 1 the window, both served. Kind 2 lies outside the legal range and
+  // kind 3 reaches across an edge of the window, both answered DECERR.
+  task automatic place_burst(int lines, int kind, output bit [41:0] key, output bit [41:0] addr);
+    case (kind)
+      1: begin
+        int k = $urandom_range(RSV_SIZE - lines);
+        key = WIN_KEY + 42'(k);
+        addr = RSV_BASE + 42'(k);
+        n_win = n_win + 1;
+      end
+      2: begin
+        addr = ($urandom_range(1) ? 42'h0_9000 : 42'h0_0fc0) + 42'($urandom_range(64 - lines));
+        key = addr;
+        n_dec = n_dec + 1;
+      end
+      3: begin
+        if (lines > 9 || $urandom_range(1)) addr = RSV_BASE - 42'd1 - 42'($urandom_range(lines - 2));
+        else addr = RSV_BASE + 42'(RSV_SIZE) - 42'd1 - 42'($urandom_range(lines - 2));
+        key = addr;
+        n_edge = n_edge + 1;
+      end
+      default: begin
+        key = pool_line($urandom_range(POOL - lines));
+        addr = key;
+      end
+    endcase
+  endtask
+
   task automatic step_master();
     // read address
     if (s_axi_arvalid && s_axi_arready) begin
@@ -455,28 +515,37 @@ module tb_io_front;
     end else if (!s_axi_arvalid && mode_traffic && ($urandom_range(99) < mode_rd_rate)) begin
       rd_t b;
       int lines = 1 + $urandom_range(mode_max_lines - 1);
-      int k = $urandom_range(POOL - lines);
+      int kind = 0;
+      bit [41:0] addr;
       b.id = $urandom_range(mode_ids - 1);
-      b.line = pool_line(k);
       b.lines = lines;
       b.bad = ($urandom_range(99) < mode_bad_pct);
       b.beats = 2 * lines;
-      if (b.bad || lines_free_for_read(b.line, lines)) begin
+      if (!b.bad && ($urandom_range(99) < mode_place_pct)) kind = (lines > 1) ? 1 + $urandom_range(2) : 1 + $urandom_range(1);
+      place_burst(lines, kind, b.line, addr);
+      b.dec = (kind >= 2);
+      if (b.bad || b.dec || lines_free_for_read(b.line, lines)) begin
+        bit any_poison = 0;
         s_axi_arvalid <= 1'b1;
         s_axi_arid <= b.id;
-        s_axi_araddr <= {b.line, 6'd0};
+        s_axi_araddr <= {addr, 6'd0};
         s_axi_arlen <= 8'(2 * lines - 1);
         s_axi_arsize <= 3'd5;
         s_axi_arburst <= 2'b01;
-        if (b.bad) begin
-          int kind = $urandom_range(lines > 1 ? 3 : 2);
+        if (b.dec) begin
+          b.bad = 1;
+          exp_events = exp_events + 1;
+          exp_by_code[4] = exp_by_code[4] + 1;
+        end else if (b.bad) begin
+          int shape = $urandom_range(lines > 1 ? 3 : 2);
           n_bad = n_bad + 1;
           exp_events = exp_events + 1;
-          if (kind == 0) begin
+          exp_by_code[1] = exp_by_code[1] + 1;
+          if (shape == 0) begin
             s_axi_arsize <= 3'd4;
-          end else if (kind == 1) begin
+          end else if (shape == 1) begin
             s_axi_araddr <= {b.line, 6'd32};
-          end else if (kind == 2) begin
+          end else if (shape == 2) begin
             s_axi_arlen <= 8'(2 * lines - 2);
             b.beats = 2 * lines - 1;
           end else begin
@@ -488,7 +557,14 @@ module tb_io_front;
           for (int l = 0; l < lines; l++) begin
             b.exp.push_back(ref_line(b.line + l));
             b.exp_p.push_back(ref_poison.exists(b.line + l) ? ref_poison[b.line + l] : 1'b0);
+            if (b.exp_p[l]) any_poison = 1;
             line_rd_busy[b.line + l] = line_rd_busy.exists(b.line + l) ? line_rd_busy[b.line + l] + 1 : 1;
+          end
+          // one event for a burst with a failed line
+          if (any_poison) begin
+            exp_events = exp_events + 1;
+            exp_by_code[5] = exp_by_code[5] + 1;
+            n_fail_bursts = n_fail_bursts + 1;
           end
         end
         b.uid = h_next;
@@ -513,33 +589,44 @@ module tb_io_front;
     end else if (!s_axi_awvalid && mode_traffic && ($urandom_range(99) < mode_wr_rate)) begin
       wr_t b;
       int lines = 1 + $urandom_range(mode_max_lines - 1);
-      int k = $urandom_range(POOL - lines);
+      int kind = 0;
+      bit [41:0] addr;
       int written = lines;
       b.id = $urandom_range(mode_ids - 1);
-      b.line = pool_line(k);
       b.lines = lines;
       b.bad = ($urandom_range(99) < mode_bad_pct);
       b.beats = 2 * lines;
       b.exp_slverr = 0;
       b.wlast_bad = !b.bad && ($urandom_range(99) < mode_wlast_pct);
+      b.wlast_at = b.beats - 1;
       b.sent = b.beats;
       b.apply_left = 0;
+      if (!b.bad && ($urandom_range(99) < mode_place_pct)) kind = (lines > 1) ? 1 + $urandom_range(2) : 1 + $urandom_range(1);
+      place_burst(lines, kind, b.line, addr);
+      b.dec = (kind >= 2);
+      if (b.dec) b.wlast_bad = 0;
       if (lines_free_for_write(b.line, lines, b.id)) begin
         s_axi_awvalid <= 1'b1;
         s_axi_awid <= b.id;
-        s_axi_awaddr <= {b.line, 6'd0};
+        s_axi_awaddr <= {addr, 6'd0};
         s_axi_awlen <= 8'(2 * lines - 1);
         s_axi_awsize <= 3'd5;
         s_axi_awburst <= 2'b01;
-        if (b.bad) begin
-          int kind = $urandom_range(lines > 1 ? 3 : 2);
+        if (b.dec) begin
+          b.bad = 1;
+          written = 0;
+          exp_events = exp_events + 1;
+          exp_by_code[4] = exp_by_code[4] + 1;
+        end else if (b.bad) begin
+          int shape = $urandom_range(lines > 1 ? 3 : 2);
           n_bad = n_bad + 1;
           exp_events = exp_events + 1;
-          if (kind == 0) begin
+          exp_by_code[2] = exp_by_code[2] + 1;
+          if (shape == 0) begin
             s_axi_awburst <= 2'b00;
-          end else if (kind == 1) begin
+          end else if (shape == 1) begin
             s_axi_awaddr <= {b.line, 6'd8};
-          end else if (kind == 2) begin
+          end else if (shape == 2) begin
             s_axi_awlen <= 8'(2 * lines - 2);
             b.beats = 2 * lines - 1;
           end else begin
@@ -549,24 +636,21 @@ module tb_io_front;
             n_cross = n_cross + 1;
           end
           b.sent = b.beats;
+          b.wlast_at = b.beats - 1;
         end else if (b.wlast_bad) begin
-          // An early WLAST ends the data and loses the line it falls in. A late one loses the
-          // last line and the extra beats.
+          // AWLEN bounds the burst, so all its beats are sent, with WLAST early or on none.
+          // No line of the burst may be written.
           n_wlast = n_wlast + 1;
           exp_events = exp_events + 1;
-          if ($urandom_range(1)) begin
-            b.sent = 1 + $urandom_range(b.beats - 2);
-            written = (b.sent - 1) / 2;
-          end else begin
-            b.sent = b.beats + 1 + $urandom_range(2);
-            written = lines - 1;
-          end
+          exp_by_code[2] = exp_by_code[2] + 1;
+          b.wlast_at = $urandom_range(1) ? $urandom_range(b.beats - 2) : -1;
+          written = 0;
         end
         for (int n = 0; n < b.sent; n++) begin
           b.beat_data.push_back({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
           b.beat_strb.push_back(32'hFFFF_FFFF);
         end
-        if (!b.bad) begin
+        if (!b.bad && !b.wlast_bad) begin
           for (int l = 0; l < written; l++) begin
             bit [63:0] strb;
             bit [511:0] merged = ref_line(b.line + l);
@@ -597,6 +681,11 @@ module tb_io_front;
               end
             end
           end
+          if (b.exp_slverr) begin
+            exp_events = exp_events + 1;
+            exp_by_code[5] = exp_by_code[5] + 1;
+            n_fail_bursts = n_fail_bursts + 1;
+          end
         end
         for (int l = 0; l < lines; l++) begin
           line_wr_busy[b.line + l] = line_wr_busy.exists(b.line + l) ? line_wr_busy[b.line + l] + 1 : 1;
@@ -624,7 +713,7 @@ module tb_io_front;
       s_axi_wvalid <= 1'b1;
       s_axi_wdata <= wr_all[wr_data_q[0]].beat_data[w_beat];
       s_axi_wstrb <= wr_all[wr_data_q[0]].beat_strb[w_beat];
-      s_axi_wlast <= (w_beat == wr_all[wr_data_q[0]].sent - 1);
+      s_axi_wlast <= (w_beat == wr_all[wr_data_q[0]].wlast_at);
     end
   endtask
 
@@ -657,6 +746,7 @@ module tb_io_front;
     mode_max_lines = 4;
     mode_ids = 4;
     mode_wlast_pct = 0;
+    mode_place_pct = 0;
     mode_traffic = 1;
   endtask
 
@@ -667,6 +757,7 @@ module tb_io_front;
       bit rp = ref_poison.exists(pool_line(k)) ? ref_poison[pool_line(k)] : 1'b0;
       if (mem_line(pool_line(k)) !== ref_line(pool_line(k)) || mp != rp) bad = bad + 1;
     end
+    for (int n = 0; n < RSV_SIZE; n++) if (mem_line(WIN_KEY + 42'(n)) !== ref_line(WIN_KEY + 42'(n))) bad = bad + 1;
     if (bad != 0) fail($sformatf("%0d lines differ from the model after the drain", bad));
   endtask
 
@@ -745,6 +836,17 @@ module tb_io_front;
     drain(60000);
     final_check();
 
+    // bursts in the window, outside the legal range and across a window edge
+    defaults();
+    mode_place_pct = 40;
+    mode_strb_pct = 20;
+    mode_wlast_pct = 5;
+    mode_bad_pct = 5;
+    mode_max_lines = 8;
+    repeat (8000) @(posedge clk);
+    drain(60000);
+    final_check();
+
     // reset under traffic, then a burst in the first cycle after the sweep ends
     defaults();
     repeat (500) @(posedge clk);
@@ -766,6 +868,7 @@ module tb_io_front;
     foreach (mem[l]) ref_data[l] = mem[l];
     foreach (mem_poison[l]) ref_poison[l] = mem_poison[l];
     exp_events = events;
+    exp_by_code = ev_by_code;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     defaults();
@@ -779,11 +882,15 @@ module tb_io_front;
     final_check();
 
     if (events != exp_events) fail($sformatf("%0d events, expected %0d", events, exp_events));
+    foreach (exp_by_code[c]) if (ev_by_code[c] != exp_by_code[c]) fail($sformatf("%0d events of code %0d, expected %0d", ev_by_code[c], c, exp_by_code[c]));
+    if (n_dec == 0 || n_edge == 0 || n_win == 0 || n_fail_bursts == 0) fail("no burst outside the range, across a window edge, in the window, or with a failed line");
     if (n_merge_poison == 0 || n_skip == 0) fail("no partial write into a poisoned line, or no line without strobes");
     if (n_cross == 0 || n_wlast == 0 || n_order_checks == 0) fail("no page crossing, no wrong WLAST, or no write behind an open burst of its ID");
     $display("tb_io_front: %0d read bursts, %0d write bursts, %0d bad shapes (%0d across a page), %0d wrong WLAST, %0d partial lines (%0d poisoned), %0d skipped, in flight up to %0d reads and %0d writes",
              n_rd_bursts, n_wr_bursts, n_bad, n_cross, n_wlast, n_strb, n_merge_poison, n_skip, max_rd_out, max_wr_out);
     $display("tb_io_front: %0d lines written behind an open burst of their ID", n_order_checks);
+    $display("tb_io_front: %0d bursts outside the range, %0d across a window edge, %0d in the window, %0d with a failed line",
+             n_dec, n_edge, n_win, n_fail_bursts);
     if (errors == 0) $display("tb_io_front: PASS");
     else $display("tb_io_front: FAIL with %0d errors", errors);
     if (errors != 0) $fatal(1);
