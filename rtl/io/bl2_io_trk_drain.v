@@ -158,7 +158,8 @@ module bl2_io_trk_drain #(
     drain_trk_q,
     trk_line[drain_trk_q*LINE_W+:LINE_W],
     drain_nodata_push ? 1'b0 : drain_inflight_beat_q,
-    drain_nodata_push ? {trk_err[drain_trk_q], {BEAT_W{1'b0}}} : buf_rdata
+    drain_nodata_push ? {trk_err[drain_trk_q], {BEAT_W{1'b0}}} :
+        {buf_rdata[BEAT_W] || (trk_err[drain_trk_q] && !drain_mem_q), buf_rdata[BEAT_W-1:0]}
   };
 
   wire oq_mem = oq_head[OQ_W-1];

@@ -82,6 +82,11 @@ module bl2_io_trk_entry #(
   localparam [3:0] T_DRAIN = 4'd9;  // buffer being read out
   localparam [3:0] T_WRWAIT = 4'd10;
   localparam [3:0] T_RET = 4'd11;  // read data or write done to return to the front
+  localparam [3:0] T_WAIT = 4'd12;  // backoff after meeting another tracker's line
+
+  // Bound on a lookup that meets another tracker, as the specification gives it
+  localparam [4:0] MEET_BACKOFF = 5'd16;
+  localparam [6:0] MEET_LIMIT = 7'd64;
 
   input wire clk;
   input wire rst_n;
@@ -158,6 +163,8 @@ module bl2_io_trk_entry #(
   reg act_q;
   reg pin_q;
   reg [3:0] way_q;
+  reg [4:0] wait_q;
+  reg [6:0] meet_q;  // lookups that met another tracker
 
   wire [1:0] beats_next = beats_q | ({1'b0, dat_me && !dat_beat} | {dat_me && dat_beat, 1'b0}) |
       ({1'b0, hq_me && !hq_beat} | {hq_me && hq_beat, 1'b0});
@@ -186,6 +193,8 @@ module bl2_io_trk_entry #(
       act_q <= 1'b0;
       pin_q <= 1'b0;
       way_q <= 4'd0;
+      wait_q <= 5'd0;
+      meet_q <= 7'd0;
     end else begin
       dep_q <= dep_q & trk_busy;
       beats_q <= beats_next;
@@ -210,6 +219,7 @@ module bl2_io_trk_entry #(
             tag_q <= alloc_tag;
             act_q <= 1'b0;
             pin_q <= 1'b0;
+            meet_q <= 7'd0;
           end
         end
         T_ORDER: begin
@@ -270,6 +280,20 @@ module bl2_io_trk_entry #(
                 vic_xi_q <= 1'b0;
                 state_q <= T_XI;
               end
+              RC_CONFLICT: begin
+                // A lookup that meets another tracker backs off instead of passing again at
+                // once, and fails its line once the limit is reached.
+                if (lookup && (meet_q == MEET_LIMIT - 7'd1)) begin
+                  err_q <= 1'b1;
+                  state_q <= T_RET;
+                end else if (lookup) begin
+                  meet_q <= meet_q + 7'd1;
+                  wait_q <= MEET_BACKOFF - 5'd1;
+                  state_q <= T_WAIT;
+                end else begin
+                  state_q <= T_PASS;
+                end
+              end
               RC_NO_WAY, RC_TAG_ERROR: begin
                 // a victim way lost before the fill is given up, and the lookup is redone
                 if (ptype_q == PT_FILL) begin
@@ -284,6 +308,10 @@ module bl2_io_trk_entry #(
               end
             endcase
           end
+        end
+        T_WAIT: begin
+          if (wait_q == 5'd0) state_q <= T_PASS;
+          else wait_q <= wait_q - 5'd1;
         end
         T_XI: begin
           if (xi_me) state_q <= T_XIWAIT;

@@ -10,6 +10,8 @@ module tb_io_path;
   localparam int POOL = 64;
   localparam int IDS = 4;
   localparam int WATCHDOG = 400000;
+  localparam int MEET_BACKOFF = 16;  // cycles a lookup waits after meeting another tracker
+  localparam int MEET_LIMIT = 64;  // meetings after which the line fails
 
 `include "bl2_pass.vh"
 `include "bl2_regs.vh"
@@ -160,6 +162,11 @@ module tb_io_path;
   reg m_axi_rlast;
   reg [0:0] m_axi_ruser;
 
+  wire io_evt_valid;
+  wire [7:0] io_evt_code;
+  wire [47:0] io_evt_addr;
+  wire [15:0] io_evt_syndrome;
+
   bl2_io_front #(
       .SLICES(SLICES)
   ) u_front (
@@ -215,10 +222,10 @@ module tb_io_path;
       .iot_ret_beat(iot_ret_beat),
       .iot_ret_data(iot_ret_data),
       .iot_ret_poison(iot_ret_poison),
-      .io_evt_valid(),
-      .io_evt_code(),
-      .io_evt_addr(),
-      .io_evt_syndrome()
+      .io_evt_valid(io_evt_valid),
+      .io_evt_code(io_evt_code),
+      .io_evt_addr(io_evt_addr),
+      .io_evt_syndrome(io_evt_syndrome)
   );
 
   genvar gs;
@@ -501,6 +508,15 @@ module tb_io_path;
   int n_poison_rd = 0;
   int n_poison_merge = 0;
   int n_skip = 0;
+
+  // lines held by a modelled core request, until the cycle given
+  longint core_hold[bit [41:0]];
+  longint meet_last[bit [41:0]];
+  int meet_count[bit [41:0]];
+  int n_meet_gap_min = 1 << 30;
+  int ev_fail = 0;
+  bit [47:0] ev_fail_addr;
+  bit [15:0] ev_fail_syn;
 
   task automatic fail(string msg);
     errors = errors + 1;
@@ -803,6 +819,17 @@ module tb_io_path;
           vic_of[s].delete(p.trk);
           buffer_reads(s, p.trk, p.line, 2);
         end
+      end else if ((p.kind == PT_IO_READ || p.kind == PT_IO_WRITE) && core_hold.exists(p.line) &&
+                   core_hold[p.line] > cycle) begin
+        code = RC_CONFLICT;
+        if (meet_last.exists(p.line)) begin
+          if (p.due - 3 - meet_last[p.line] < n_meet_gap_min) n_meet_gap_min = p.due - 3 - meet_last[p.line];
+          if (p.due - 3 - meet_last[p.line] < MEET_BACKOFF)
+            fail($sformatf("line %0h passed again %0d cycles after meeting a core request", p.line, p.due - 3 - meet_last[p.line]));
+        end
+        meet_last[p.line] = p.due - 3;
+        meet_count[p.line] = meet_count.exists(p.line) ? meet_count[p.line] + 1 : 1;
+        if (meet_count[p.line] > MEET_LIMIT) fail($sformatf("line %0h met a core request %0d times", p.line, meet_count[p.line]));
       end else if (line_protected(s, p.line) || ($urandom_range(99) < 4)) begin
         code = RC_HOLD;
       end else if (p.kind == PT_IO_READ) begin
@@ -1171,6 +1198,69 @@ module tb_io_path;
     s_axi_bready <= ($urandom_range(99) < 85);
   endtask
 
+  // DIRECTED BURSTS OF ONE LINE
+  // A failed line reads as poisoned and a failed write leaves its line as it was.
+  task automatic post_read(bit [41:0] line, bit [7:0] id, bit fails);
+    burst_t b;
+    b.id = id;
+    b.line = line;
+    b.lines = 1;
+    b.exp.push_back(ref_line(line));
+    b.exp_p.push_back(fails || ref_p(line));
+    line_rd_busy[line] = line_rd_busy.exists(line) ? line_rd_busy[line] + 1 : 1;
+    rd_all[h_next] = b;
+    rd_acc[h_next] = 0;
+    rd_open.push_back(h_next);
+    h_next = h_next + 1;
+    @(negedge clk);
+    s_axi_arvalid = 1'b1;
+    s_axi_arid = id;
+    s_axi_araddr = {line, 6'd0};
+    s_axi_arlen = 8'd1;
+    while (rd_open.size() > 0) @(posedge clk);
+  endtask
+
+  task automatic post_write(bit [41:0] line, bit [7:0] id, bit fails);
+    burst_t b;
+    bit [511:0] d = {16{$urandom}};
+    b.id = id;
+    b.line = line;
+    b.lines = 1;
+    b.beats.push_back(d[255:0]);
+    b.beats.push_back(d[511:256]);
+    b.strbs.push_back('1);
+    b.strbs.push_back('1);
+    b.exp_err = fails;
+    if (!fails) begin
+      ref_data[line] = d;
+      ref_poison[line] = 0;
+    end
+    line_wr_busy[line] = line_wr_busy.exists(line) ? line_wr_busy[line] + 1 : 1;
+    wr_all[h_next] = b;
+    wr_acc[h_next] = 0;
+    wr_data_q.push_back(h_next);
+    wr_open.push_back(h_next);
+    h_next = h_next + 1;
+    @(negedge clk);
+    s_axi_awvalid = 1'b1;
+    s_axi_awid = id;
+    s_axi_awaddr = {line, 6'd0};
+    s_axi_awlen = 8'd1;
+    while (wr_open.size() > 0) @(posedge clk);
+  endtask
+
+  task automatic expect_meets(string what, bit [41:0] line, int low, int high);
+    int n = meet_count.exists(line) ? meet_count[line] : 0;
+    if (n < low || n > high) fail($sformatf("%s: %0d meetings with the core request, expected %0d to %0d", what, n, low, high));
+  endtask
+
+  task automatic expect_fail_event(string what, int ev_start, bit [41:0] line, bit [7:0] id);
+    repeat (20) @(posedge clk);
+    if (ev_fail != ev_start + 1) fail($sformatf("%s: %0d failed-line events, expected 1", what, ev_fail - ev_start));
+    else if (ev_fail_addr != {line, 6'd0} || ev_fail_syn != {8'd1, id})
+      fail($sformatf("%s: failed-line event at %0h with syndrome %0h", what, ev_fail_addr, ev_fail_syn));
+  endtask
+
   // ONE CYCLE
   always @(posedge clk) begin
     cycle = cycle + 1;
@@ -1194,6 +1284,11 @@ module tb_io_path;
       step_memory();
       for (int s = 0; s < SLICES; s++) step_pipe(s);
       step_dma();
+      if (io_evt_valid && io_evt_code == BL2_IO_EVT_LINE_FAIL) begin
+        ev_fail = ev_fail + 1;
+        ev_fail_addr = io_evt_addr;
+        ev_fail_syn = io_evt_syndrome;
+      end
     end
     if (cycle > WATCHDOG) begin
       $display("tb_io_path: FAIL watchdog at cycle %0d, %0d reads and %0d writes open", cycle, rd_open.size(), wr_open.size());
@@ -1266,9 +1361,43 @@ module tb_io_path;
     mode_partial_pct = 40;
     repeat (20000) @(posedge clk);
 
-    // drain the DMA traffic, then flush every cached line out to memory
+    // drain the DMA traffic
     mode_traffic = 0;
     while (rd_open.size() > 0 || wr_open.size() > 0) @(posedge clk);
+
+    // DMA lines that meet a core request: one wait that ends inside the bound, and a read and a
+    // write that reach it
+    begin
+      int ev_start;
+      bit [41:0] line;
+      repeat (200) @(posedge clk);
+      line = pool_line(5);
+      core_hold[line] = cycle + 300;
+      ev_start = ev_fail;
+      post_read(line, 8'd1, 0);
+      expect_meets("read behind a short core request", line, 2, 300 / MEET_BACKOFF + 1);
+      repeat (20) @(posedge clk);
+      if (ev_fail != ev_start) fail("a read that waited out a core request logged a failed line");
+
+      line = pool_line(9);
+      core_hold[line] = cycle + 1000000;
+      ev_start = ev_fail;
+      post_read(line, 8'd2, 1);
+      expect_meets("read behind a core request that stays", line, MEET_LIMIT, MEET_LIMIT);
+      expect_fail_event("read behind a core request that stays", ev_start, line, 8'd2);
+
+      line = pool_line(13);
+      core_hold[line] = cycle + 1000000;
+      ev_start = ev_fail;
+      post_write(line, 8'd3, 1);
+      expect_meets("write behind a core request that stays", line, MEET_LIMIT, MEET_LIMIT);
+      expect_fail_event("write behind a core request that stays", ev_start, line, 8'd3);
+      core_hold.delete();
+      $display("tb_io_path: DMA lines met core requests %0d times, passes at least %0d cycles apart",
+               meet_count.sum(), n_meet_gap_min);
+    end
+
+    // flush every cached line out to memory
     mode_flush = 1;
     while (cached_lines() > 0) @(posedge clk);
     repeat (3000) @(posedge clk);
