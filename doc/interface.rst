@@ -1489,6 +1489,19 @@ them.
   visible, so a later read from any agent sees it. Writes of one AWID take effect in acceptance
   order. A line of a write burst is sent to its slice only when every line of the earlier bursts
   of its AWID is visible, whichever slices hold them.
+* The write data of a burst is held in the port until its last beat has arrived, and only then
+  are its lines sent to the slices, in burst order. The port holds 64 lines of write data, which
+  is the largest legal burst.
+* A line operation whose pass finds the line held by another tracker (a core request, a snoop or
+  a cast-out) waits 16 cycles and passes again. At its 64th such meeting the line fails, as in
+  the error table below, with no change to the line. The wait of one line operation is therefore
+  bounded by 64 meetings, each followed by 16 cycles and one pass.
+
+Every burst is checked against the legal range and the DMA buffer window when it is accepted.
+A burst whose lines all lie in the window is a window burst. A burst whose lines all lie in
+``[ADDR_LO, ADDR_HI)`` and none in the window goes to the coherent space. Any other burst, one
+that leaves the legal range or reaches across an edge of the window, is answered ``DECERR``
+and reaches no line. A burst of the wrong shape is answered as such and is not range-checked.
 
 .. list-table::
    :header-rows: 1
@@ -1501,35 +1514,38 @@ them.
      - ``SLVERR`` on each beat (read) or on B (write), no access, logged as I/O code 1 (read) or 2
        (write)
    * - write burst whose ``WLAST`` is not on beat ``AWLEN`` (early or missing)
-     - ``SLVERR`` on B, logged as I/O code 2, the line with the wrong beat and every later line
-       left unchanged
-   * - address outside ``[ADDR_LO, ADDR_HI)`` and outside the buffer window
-     - ``DECERR``, no access, logged
+     - ``SLVERR`` on B once its ``AWLEN`` + 1 beats are in, logged as I/O code 2, no line of the
+       burst changed
+   * - burst outside the legal range and the window, or across an edge of the window
+     - ``DECERR`` on each beat (read) or on B (write), no access, logged as I/O code 4
    * - poisoned line read
-     - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats
-   * - reject limit or memory error on a line
-     - ``SLVERR`` on its beats (read) or on B (write), logged
+     - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats, logged as I/O code 5
+   * - line failed by its meeting limit, a memory error, or a partial write into a poisoned line
+     - ``SLVERR`` on its beats with ``RUSER`` = 1 (read) or on B (write), logged as I/O code 5
 
-The write data of a burst ends at its ``WLAST`` beat, so the port stays in step with the master
-when ``WLAST`` and ``AWLEN`` disagree.
+``AWLEN`` bounds a write burst, as AXI4 allows the slave to assume. The burst is ``AWLEN`` + 1
+beats, whatever ``WLAST`` says, and a ``WLAST`` on any other beat, or none on beat ``AWLEN``,
+fails the burst. Because the port sends no line before the last beat is in, no line of a failed
+burst changes. The event is logged once per burst, when the first wrong beat is taken. A burst
+that was already refused at acceptance logs no second event.
 
-* An early ``WLAST`` ends the burst on that beat. The next beat is the first of the next
-  accepted burst.
-* A missing ``WLAST`` on beat ``AWLEN`` makes the port take and drop further beats until one
-  with ``WLAST``. If the burst reaches 256 beats without it, the 256th beat ends the burst.
-* ``WREADY`` is never held back for the missing or extra beats, so neither case hangs the port.
+A master that really ends a burst at an early ``WLAST`` is out of step with the port from then
+on. The port takes the next burst's beats as the rest of the short one, every later burst sees
+its ``WLAST`` on a wrong beat and is answered ``SLVERR`` with no line changed, and the last burst
+waits for beats that never come. Extra beats after a missing ``WLAST`` are taken as the next
+burst's data in the same way.
 
-Lines are written as their data arrives, and the port holds no copy of a whole burst. The lines
-whose two beats both came before the wrong beat are therefore written, and ``SLVERR`` does not
-undo them. The event is logged once per burst when the wrong beat is taken, with the burst's
-start address, and with ``AWID`` and ``AWLEN`` in the syndrome as for a shape error. A burst that
-already failed its shape check logs no second event.
+I/O events carry the start address of the burst and, in the syndrome, its ``AxID`` and
+``AxLEN``. Codes 1, 2 and 4 are logged when the burst is accepted (code 2 for a wrong ``WLAST``
+when the beat is taken). Code 5 is logged once per burst with at least one failed line, when its
+last R beat is sent or its B is taken. A burst that fails more than one way logs the first.
 
 The DMA buffer window is a non-coherent buffer in the ways named by ``RSV_WAYS``, reached only by
 DMA. It covers ``RSV_SIZE`` lines from line ``RSV_BASE``, and the size must not exceed the
 reserved ways (``SLICES`` x ``SETS`` lines per way). Window line ``n``, counted from the base, is
 held in slice ``n[1:0]``, set ``n[13:2]`` (at full size) and the ``n[17:14]``-th reserved way,
-counted from way 0. Window accesses take no part in coherence. A line of the window that has not
+counted from way 0. The port sends each line of a window burst to slice ``n[1:0]`` as an I/O job
+with ``io_job_win`` set and ``n`` in its line field. Window accesses take no part in coherence. A line of the window that has not
 been written since reset reads as undefined data and may be answered ``SLVERR``. The window
 registers may change only while the block is disabled and the cache holds no valid line in the
 ways that ``RSV_WAYS`` adds.
@@ -1910,10 +1926,10 @@ headers in the same form when those units land. The RAS unit (11) logs no events
      - illegal DMA write burst
    * - io
      - 4
-     - DMA address outside the legal range and the window
+     - DMA burst outside the legal range and the window, or across a window edge
    * - io
      - 5
-     - DMA line failed (reject limit, memory error or poison)
+     - DMA burst with a failed line (meeting limit, memory error or poison)
    * - link (10)
      - 1
      - corrected beat
@@ -1980,7 +1996,7 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
      - [3:0] cast-out tracker
    * - io
      - all
-     - [7:0] AXI ID, and for codes 1 and 2 the burst's ``AxLEN`` in [15:8]
+     - [7:0] AXI ID, [15:8] the burst's ``AxLEN``
    * - freq
      - all
      - [1:0] link, [3:2] remote die, [15:8] sequence number of the broadcast, or of the stray
@@ -2069,6 +2085,9 @@ Where requests meet
      - free order; the read returns the line before or after each store
    * - DMA write and a snoop of the same line
      - IM Reject while the line is ``IOLOCK``
+   * - DMA line operation and a core request, snoop or cast-out holding the line
+     - the DMA operation waits as given in `AXI slave`_ (16 cycles between passes, at most 64
+       meetings), then fails its line
    * - DMA reads and writes of one line with different IDs
      - free order; each line operation is atomic
    * - DMA writes with the same AWID
