@@ -144,6 +144,7 @@ module tb_io_front;
   int mode_strb_pct;  // write lines with strobe holes, some with no strobe at all
   int mode_ready_pct;  // slice request ready, R and B ready
   int mode_lat_max;  // slice answer latency
+  int mode_min_lines;
   int mode_max_lines;
   int mode_ids;
   int mode_wlast_pct;  // good write bursts whose WLAST comes early or never
@@ -258,6 +259,9 @@ module tb_io_front;
   int n_win = 0;
   int n_edge = 0;
   int n_fail_bursts = 0;
+  int max_wbuf = 0;
+
+  always @(posedge clk) if (int'(dut.wbuf_cnt_q) > max_wbuf) max_wbuf = int'(dut.wbuf_cnt_q);
   int rd_accepted_open = 0;
   int wr_accepted_open = 0;
 
@@ -514,7 +518,7 @@ module tb_io_front;
       rd_acc[rd_issued[$]] = 1;
     end else if (!s_axi_arvalid && mode_traffic && ($urandom_range(99) < mode_rd_rate)) begin
       rd_t b;
-      int lines = 1 + $urandom_range(mode_max_lines - 1);
+      int lines = mode_min_lines + $urandom_range(mode_max_lines - mode_min_lines);
       int kind = 0;
       bit [41:0] addr;
       b.id = $urandom_range(mode_ids - 1);
@@ -588,7 +592,7 @@ module tb_io_front;
       wr_uid_next = wr_uid_next + 1;
     end else if (!s_axi_awvalid && mode_traffic && ($urandom_range(99) < mode_wr_rate)) begin
       wr_t b;
-      int lines = 1 + $urandom_range(mode_max_lines - 1);
+      int lines = mode_min_lines + $urandom_range(mode_max_lines - mode_min_lines);
       int kind = 0;
       bit [41:0] addr;
       int written = lines;
@@ -743,6 +747,7 @@ module tb_io_front;
     mode_strb_pct = 0;
     mode_ready_pct = 80;
     mode_lat_max = 60;
+    mode_min_lines = 1;
     mode_max_lines = 4;
     mode_ids = 4;
     mode_wlast_pct = 0;
@@ -846,6 +851,20 @@ module tb_io_front;
     repeat (8000) @(posedge clk);
     drain(60000);
     final_check();
+
+    // whole-page bursts, which fill the write buffer
+    defaults();
+    mode_min_lines = 64;
+    mode_max_lines = 64;
+    mode_rd_rate = 0;
+    mode_wr_rate = 20;
+    mode_ids = 2;
+    mode_strb_pct = 10;
+    mode_wlast_pct = 10;
+    repeat (8000) @(posedge clk);
+    drain(60000);
+    final_check();
+    if (max_wbuf < 64) fail($sformatf("the write buffer held at most %0d lines, never full", max_wbuf));
 
     // reset under traffic, then a burst in the first cycle after the sweep ends
     defaults();
