@@ -544,7 +544,7 @@ module bl2_io_front #(
   wire [1:0] rs_resp = rs_inflight_poison_q ? AXI_SLVERR : AXI_OKAY;
   wire [RS_W-1:0] rs_in = rs_inflight_q ?
       {rs_id_q, rob_rdata, rs_inflight_poison_q, rs_resp, rs_inflight_last_q} :
-      {ro_id, {BEAT_W{1'b0}}, 1'b0, ro_err_resp, ro_last};
+      {ro_id, {BEAT_W{1'b0}}, rb_fail_q[rb_rp_q], ro_err_resp, ro_last};
 
   // Queue status that nothing here needs
   /* verilator lint_off UNUSEDSIGNAL */

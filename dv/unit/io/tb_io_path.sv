@@ -162,6 +162,8 @@ module tb_io_path;
   reg m_axi_rlast;
   reg [0:0] m_axi_ruser;
 
+  reg [41:0] rsv_base = 42'h0_8000;
+  reg [42:0] rsv_size = 43'd0;
   wire io_evt_valid;
   wire [7:0] io_evt_code;
   wire [47:0] io_evt_addr;
@@ -175,8 +177,8 @@ module tb_io_path;
       .init_done(init_done),
       .ras_addr_lo(42'd0),
       .ras_addr_hi(43'h400_0000_0000),
-      .ras_rsv_base(42'd0),
-      .ras_rsv_size(43'd0),
+      .ras_rsv_base(rsv_base),
+      .ras_rsv_size(rsv_size),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
       .s_axi_awid(s_axi_awid),
@@ -780,6 +782,8 @@ module tb_io_path;
       p.way = io_pass_way[s*4+:4];
       p.xi_vec = io_pass_xi_vec[s*CORES+:CORES];
       p.line = io_pass_line[s*LINE_W+:LINE_W];
+      if (rsv_size != 0 && p.line >= rsv_base && p.line < rsv_base + rsv_size)
+        fail($sformatf("pass for line %0h of the window, which the slices do not serve yet", p.line));
       p.due = cycle + 3;
       passes[s].push_back(p);
       last_pass[s] = cycle;
@@ -1395,6 +1399,19 @@ module tb_io_path;
       core_hold.delete();
       $display("tb_io_path: DMA lines met core requests %0d times, passes at least %0d cycles apart",
                meet_count.sum(), n_meet_gap_min);
+
+      // With window jobs off, a window burst fails with no access. The window registers change
+      // only while no DMA burst is open.
+      rsv_size = 43'd16;
+      repeat (4) @(posedge clk);
+      line = rsv_base + 42'd3;
+      ev_start = ev_fail;
+      post_read(line, 8'd1, 1);
+      expect_fail_event("read in the window", ev_start, line, 8'd1);
+      ev_start = ev_fail;
+      post_write(line, 8'd2, 1);
+      expect_fail_event("write in the window", ev_start, line, 8'd2);
+      rsv_size = 43'd0;
     end
 
     // flush every cached line out to memory
