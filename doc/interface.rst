@@ -1538,17 +1538,17 @@ burst's data in the same way.
 I/O events carry the start address of the burst and, in the syndrome, its ``AxID`` and
 ``AxLEN``. Codes 1, 2 and 4 are logged when the burst is accepted (code 2 for a wrong ``WLAST``
 when the beat is taken). Code 5 is logged once per burst with at least one failed line, when its
-last R beat is sent or its B is taken. A burst that fails more than one way logs the first.
+last R beat leaves the reorder buffer or its B is taken. A burst that fails more than one way logs the first.
 
 The DMA buffer window is a non-coherent buffer in the ways named by ``RSV_WAYS``, reached only by
 DMA. It covers ``RSV_SIZE`` lines from line ``RSV_BASE``, and the size must not exceed the
 reserved ways (``SLICES`` x ``SETS`` lines per way). Window line ``n``, counted from the base, is
 held in slice ``n[1:0]``, set ``n[13:2]`` (at full size) and the ``n[17:14]``-th reserved way,
 counted from way 0. The port sends each line of a window burst to slice ``n[1:0]`` as an I/O job
-with ``io_job_win`` set and ``n`` in its line field. Window accesses take no part in coherence. A line of the window that has not
-been written since reset reads as undefined data and may be answered ``SLVERR``. The window
-registers may change only while the block is disabled and the cache holds no valid line in the
-ways that ``RSV_WAYS`` adds.
+with ``io_job_win`` set and ``n`` in its line field. Window accesses take no part in coherence.
+A line of the window that has not been written since reset reads as undefined data and may be
+answered ``SLVERR``. The window registers may change only while the block is disabled and the
+cache holds no valid line in the ways that ``RSV_WAYS`` adds.
 
 Registers
 =========
