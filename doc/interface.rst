@@ -1502,6 +1502,8 @@ A burst whose lines all lie in the window is a window burst. A burst whose lines
 ``[ADDR_LO, ADDR_HI)`` and none in the window goes to the coherent space. Any other burst, one
 that leaves the legal range or reaches across an edge of the window, is answered ``DECERR``
 and reaches no line. A burst of the wrong shape is answered as such and is not range-checked.
+Each line of a window burst is sent to the slice that holds its window line ``n`` (defined
+below) as an I/O job with ``io_job_win`` set and ``n`` in its line field.
 
 .. list-table::
    :header-rows: 1
@@ -1544,11 +1546,10 @@ The DMA buffer window is a non-coherent buffer in the ways named by ``RSV_WAYS``
 DMA. It covers ``RSV_SIZE`` lines from line ``RSV_BASE``, and the size must not exceed the
 reserved ways (``SLICES`` x ``SETS`` lines per way). Window line ``n``, counted from the base, is
 held in slice ``n[1:0]``, set ``n[13:2]`` (at full size) and the ``n[17:14]``-th reserved way,
-counted from way 0. The port sends each line of a window burst to slice ``n[1:0]`` as an I/O job
-with ``io_job_win`` set and ``n`` in its line field. Window accesses take no part in coherence.
-A line of the window that has not been written since reset reads as undefined data and may be
-answered ``SLVERR``. The window registers may change only while the block is disabled and the
-cache holds no valid line in the ways that ``RSV_WAYS`` adds.
+counted from way 0. Window accesses take no part in coherence. A line of the window that has not
+been written since reset reads as undefined data and may be answered ``SLVERR``. The window
+registers may change only while the block is disabled and the cache holds no valid line in the
+ways that ``RSV_WAYS`` adds.
 
 Registers
 =========
