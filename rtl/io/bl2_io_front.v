@@ -174,8 +174,8 @@ module bl2_io_front #(
   // only when all its lines lie in [ADDR_LO, ADDR_HI) and none in the window. Any other burst
   // is answered DECERR. A burst that passes the shape check stays inside one 4 KB page, so its
   // last line differs from the first only in the low six bits.
-  // The window end is registered. The window registers change only while the block is
-  // disabled, well ahead of any burst that is admitted.
+  // The window end is registered, a cycle behind the registers. Software writes them only
+  // while the block is disabled and before it sends DMA to the window.
   reg [LINE_W:0] win_end_q;
   reg win_on_q;
 
