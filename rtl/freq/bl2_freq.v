@@ -377,7 +377,9 @@ module bl2_freq #(
     for (t = 0; t < NTRK; t = t + 1) begin
       fv_may_send[t] = !fv_block[t] &&
           (!fv_waiting[t] || (fv_token_valid && (fv_token_trk == t[TRK_W-1:0])));
-      fv_end[t] = (lfc_fab_done_valid && (lfc_fab_done_trk == t[TRK_W-1:0])) ||
+      // With no live link a retry is served from local memory and never reports back here, so
+      // every place in the reject order ends.
+      fv_end[t] = !freq_fab_on || (lfc_fab_done_valid && (lfc_fab_done_trk == t[TRK_W-1:0])) ||
           (lfc_fab_valid && lfc_fab_first && (lfc_fab_trk == t[TRK_W-1:0]));
     end
   end
