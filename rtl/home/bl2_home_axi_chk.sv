@@ -82,10 +82,13 @@ module bl2_home_axi_chk #(
     end
   endgenerate
 
+  // Every ARID[5:0] is a reader (core-request trackers 0 to 47, I/O 48 to 55, snoop reads 56 to
+  // 63), so only the slice field is bounded. The message prints the ID sampled at the failing
+  // edge, since the action block runs after the flops have moved on.
   a_arid_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> !$isunknown(m_axi_arid) && (int'(m_axi_arid[7:6]) < SLICES))
-  else $error("bl2_home_axi: read ID %0h outside the map", m_axi_arid);
+  else $error("bl2_home_axi: read ID %0h outside the map", $sampled(m_axi_arid));
 
   // POISON LIST
   a_list_unique :
