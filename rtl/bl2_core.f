@@ -48,6 +48,7 @@ io/bl2_io_trk_entry.v
 // FABRIC REQUESTER AND SNOOPER
 freq/bl2_freq.v
 fsnp/bl2_fsnp.v
+fsnp/bl2_fsnp_co.v
 
 // FABRIC
 link/bl2_fab_mux.v

@@ -70,6 +70,7 @@ module bl2_fsnp #(
     snp_r2_data,
     mux_snp_r2_ready,
     mux_r1_dlv_type,
+    mux_r1_dlv_beat,
     mux_r1_dlv_data,
     mux_snp_r1_dlv_valid,
     snp_r1_dlv_ready,
@@ -80,7 +81,23 @@ module bl2_fsnp #(
     fsnp_evt_valid,
     fsnp_evt_code,
     fsnp_evt_addr,
-    fsnp_evt_syndrome
+    fsnp_evt_syndrome,
+    fsnp_cin_valid,
+    fsnp_cin_trk,
+    fsnp_cin_line,
+    pipe_cin_ready,
+    pipe_tb_rd_en,
+    pipe_tb_rd_class,
+    pipe_tb_rd_trk,
+    pipe_tb_rd_beat,
+    co_tb_rd_data,
+    co_tb_rd_poison,
+    fsnp_cow_valid,
+    fsnp_cow_beat,
+    fsnp_cow_line,
+    fsnp_cow_data,
+    fsnp_cow_poison,
+    home_cow_ready
 );
 
   `include "bl2_defs.vh"
@@ -124,6 +141,7 @@ module bl2_fsnp #(
   localparam [1:0] ROLE_IM = 2'd1;  // sources its IM line
   localparam [1:0] ROLE_RO = 2'd2;  // gives up a read-only copy to an exclusive request
   localparam [5:0] XI_TRK_BASE = 6'd16;  // XI jobs share the I/O job port above its trackers
+  localparam integer CO_SLOTS = 4;  // incoming cast-out lines held at once
 
   input wire clk;
   input wire rst_n;
@@ -194,6 +212,7 @@ module bl2_fsnp #(
   output wire [LW*R2_PAY_W-1:0] snp_r2_data;
   input wire [LW-1:0] mux_snp_r2_ready;
   input wire [LW*3-1:0] mux_r1_dlv_type;
+  input wire [LW-1:0] mux_r1_dlv_beat;
   input wire [LW*BL2_BEAT_W-1:0] mux_r1_dlv_data;
   input wire [LW-1:0] mux_snp_r1_dlv_valid;
   output wire [LW-1:0] snp_r1_dlv_ready;
@@ -205,6 +224,22 @@ module bl2_fsnp #(
   output reg [7:0] fsnp_evt_code;
   output reg [BL2_PA_W-1:0] fsnp_evt_addr;
   output reg [15:0] fsnp_evt_syndrome;
+  output wire fsnp_cin_valid;
+  output wire [BL2_TRK_ID_W-1:0] fsnp_cin_trk;
+  output wire [BL2_LINE_W-1:0] fsnp_cin_line;
+  input wire pipe_cin_ready;
+  input wire pipe_tb_rd_en;
+  input wire [2:0] pipe_tb_rd_class;
+  input wire [BL2_TRK_ID_W-1:0] pipe_tb_rd_trk;
+  input wire pipe_tb_rd_beat;
+  output wire [BL2_BEAT_W-1:0] co_tb_rd_data;
+  output wire co_tb_rd_poison;
+  output wire fsnp_cow_valid;
+  output wire fsnp_cow_beat;
+  output wire [BL2_LINE_W-1:0] fsnp_cow_line;
+  output wire [BL2_BEAT_W-1:0] fsnp_cow_data;
+  output wire fsnp_cow_poison;
+  input wire home_cow_ready;
 
   integer i;
   integer l;
@@ -253,8 +288,10 @@ module bl2_fsnp #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire sq_push = (r1_grant != {LW{1'b0}});
 
-  // Cast-out commands and their data are not taken by this build and are dropped.
-  assign snp_r1_dlv_ready = r1_grant | (mux_snp_r1_dlv_valid & ~r1_bcast);
+  // Cast-out commands and their data go to the cast-out intake.
+  wire [LW-1:0] co_r1_ready;
+  wire [LW-1:0] co_r2_ready;
+  assign snp_r1_dlv_ready = r1_grant | co_r1_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(SNPQ_DEPTH+1)-1:0] sq_count;
@@ -420,6 +457,8 @@ module bl2_fsnp #(
   // up the line holds it under rule 1.
   reg home_owes;
   reg line_held;
+  wire [CO_SLOTS-1:0] co_hold_valid;
+  wire [CO_SLOTS*BL2_LINE_W-1:0] co_hold_line;
 
   always @* begin
     home_owes = 1'b0;
@@ -429,6 +468,9 @@ module bl2_fsnp #(
         if (t_role_q[i] == ROLE_HOME) home_owes = 1'b1;
         else line_held = 1'b1;
       end
+    end
+    for (i = 0; i < CO_SLOTS; i = i + 1) begin
+      if (co_hold_valid[i] && (co_hold_line[i*BL2_LINE_W+:BL2_LINE_W] == res_line)) home_owes = 1'b1;
     end
   end
 
@@ -560,8 +602,16 @@ module bl2_fsnp #(
       .grant(r2_grant)
   );
 
-  // Data tags of incoming cast-outs are not taken by this build and are dropped.
-  assign snp_r2_dlv_ready = r2_grant | (mux_snp_r2_dlv_valid & ~r2_cresp);
+  // Data tags of incoming cast-outs go to the cast-out intake, anything else is dropped.
+  wire [LW-1:0] r2_dtag;
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_r2_tag
+      assign r2_dtag[gl] = mux_snp_r2_dlv_valid[gl] && (mux_r2_dlv_type[gl*3+:3] == R2_DTAG);
+    end
+  endgenerate
+
+  assign snp_r2_dlv_ready = r2_grant | co_r2_ready | (mux_snp_r2_dlv_valid & ~r2_cresp & ~r2_dtag);
 
   wire cr_take = (r2_grant != {LW{1'b0}});
   wire [1:0] cr_link = link_index(r2_grant);
@@ -755,6 +805,11 @@ module bl2_fsnp #(
 
   wire stray_send = stray_q && !msg_any && out_room[stray_link_q] && !presp_push[stray_link_q];
   wire msg_send = msg_any;
+  wire co_ans_valid;
+  wire [1:0] co_ans_link;
+  wire [R2_PAY_W-1:0] co_ans_payload;
+  wire co_ans_send = co_ans_valid && !msg_any && !stray_send && out_room[co_ans_link] &&
+      !presp_push[co_ans_link];
 
   always @* begin
     for (l = 0; l < LW; l = l + 1) begin
@@ -768,6 +823,9 @@ module bl2_fsnp #(
       end else if (stray_send && (stray_link_q == l[1:0])) begin
         out_push[l] = 1'b1;
         out_wdata[l] = {R2_FRESP, stray_q_payload};
+      end else if (co_ans_send && (co_ans_link == l[1:0])) begin
+        out_push[l] = 1'b1;
+        out_wdata[l] = {R2_FRESP, co_ans_payload};
       end
     end
   end
@@ -941,6 +999,69 @@ module bl2_fsnp #(
       end
     end
   end
+
+  // INCOMING CAST-OUTS
+  wire [SNP_TRK*BL2_LINE_W-1:0] snp_busy_line;
+  reg [SNP_TRK-1:0] snp_busy_valid;
+
+  generate
+    for (gt = 0; gt < SNP_TRK; gt = gt + 1) begin : g_busy
+      assign snp_busy_line[gt*BL2_LINE_W+:BL2_LINE_W] = t_line_q[gt];
+    end
+  endgenerate
+
+  always @* begin
+    for (i = 0; i < SNP_TRK; i = i + 1) snp_busy_valid[i] = (tst_q[i] != T_FREE);
+  end
+
+  bl2_fsnp_co #(
+      .LINKS(LINKS),
+      .NREQ(NREQ),
+      .SNP_TRK(SNP_TRK),
+      .SLOTS(CO_SLOTS)
+  ) u_co (
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_id(die_id),
+      .co_r1_valid(mux_snp_r1_dlv_valid & ~r1_bcast),
+      .mux_r1_dlv_type(mux_r1_dlv_type),
+      .mux_r1_dlv_beat(mux_r1_dlv_beat),
+      .mux_r1_dlv_data(mux_r1_dlv_data),
+      .co_r1_ready(co_r1_ready),
+      .co_r2_valid(r2_dtag),
+      .mux_r2_dlv_data(mux_r2_dlv_data),
+      .co_r2_ready(co_r2_ready),
+      .snp_busy_valid(snp_busy_valid),
+      .snp_busy_line(snp_busy_line),
+      .freq_hold_valid(freq_hold_valid),
+      .freq_hold_line(freq_hold_line),
+      .fsnp_cin_valid(fsnp_cin_valid),
+      .fsnp_cin_trk(fsnp_cin_trk),
+      .fsnp_cin_line(fsnp_cin_line),
+      .pipe_cin_ready(pipe_cin_ready),
+      .pipe_res_valid(pipe_res_valid),
+      .pipe_res_class(pipe_res_class),
+      .pipe_res_trk(pipe_res_trk),
+      .pipe_res_code(pipe_res_code),
+      .pipe_tb_rd_en(pipe_tb_rd_en),
+      .pipe_tb_rd_class(pipe_tb_rd_class),
+      .pipe_tb_rd_trk(pipe_tb_rd_trk),
+      .pipe_tb_rd_beat(pipe_tb_rd_beat),
+      .co_tb_rd_data(co_tb_rd_data),
+      .co_tb_rd_poison(co_tb_rd_poison),
+      .fsnp_cow_valid(fsnp_cow_valid),
+      .fsnp_cow_beat(fsnp_cow_beat),
+      .fsnp_cow_line(fsnp_cow_line),
+      .fsnp_cow_data(fsnp_cow_data),
+      .fsnp_cow_poison(fsnp_cow_poison),
+      .home_cow_ready(home_cow_ready),
+      .co_hold_valid(co_hold_valid),
+      .co_hold_line(co_hold_line),
+      .co_ans_valid(co_ans_valid),
+      .co_ans_link(co_ans_link),
+      .co_ans_payload(co_ans_payload),
+      .co_ans_ready(co_ans_send)
+  );
 
   // EVENTS
   always @(posedge clk or negedge rst_n) begin

@@ -42,6 +42,12 @@ module bl2_home_slice #(
     pipe_co_line,
     pipe_co_data,
     pipe_co_poison,
+    fsnp_cow_valid,
+    fsnp_cow_beat,
+    fsnp_cow_line,
+    fsnp_cow_data,
+    fsnp_cow_poison,
+    home_cow_ready,
     home_co_act_valid,
     home_co_act_line,
     home_co_pin_valid,
@@ -150,6 +156,12 @@ module bl2_home_slice #(
   input wire [LINE_W-1:0] pipe_co_line;
   input wire [BEAT_W-1:0] pipe_co_data;
   input wire pipe_co_poison;
+  input wire fsnp_cow_valid;  // line cast out to this home by another die, for memory
+  input wire fsnp_cow_beat;
+  input wire [LINE_W-1:0] fsnp_cow_line;
+  input wire [BEAT_W-1:0] fsnp_cow_data;
+  input wire fsnp_cow_poison;
+  output wire home_cow_ready;
   output wire [CO_TRK-1:0] home_co_act_valid;
   output wire [CO_TRK*LINE_W-1:0] home_co_act_line;
   output wire [CO_TRK-1:0] home_co_pin_valid;
@@ -284,6 +296,22 @@ module bl2_home_slice #(
 
   assign home_co_free = free_cnt > resv_q;
 
+  // INCOMING CAST-OUT FOR MEMORY
+  // The line takes a free cast-out tracker as a locally homed victim does, in cycles with no
+  // victim beat. Beat 0 needs two trackers beyond the reservations, because a fill may reserve
+  // one in the same cycle.
+  reg [CO_W-1:0] cow_trk_q;
+  wire cow_room = ({1'b0, free_cnt} > ({1'b0, resv_q} + 1'b1));
+  wire cow_start = fsnp_cow_valid && !fsnp_cow_beat && !pipe_co_valid && cow_room;
+  wire cow_end = fsnp_cow_valid && fsnp_cow_beat && !pipe_co_valid;
+
+  assign home_cow_ready = cow_start || cow_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cow_trk_q <= {CO_W{1'b0}};
+    else if (cow_start) cow_trk_q <= free_idx;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) resv_q <= {CO_CNT_W{1'b0}};
     else resv_q <= resv_q + {{(CO_CNT_W - 1) {1'b0}}, pipe_co_alloc} -
@@ -395,9 +423,9 @@ module bl2_home_slice #(
       .re(co_rd || fco_rd),
       .raddr(co_rd ? {co_rd_trk, co_rd_beat} : {freq_fco_rd_trk, freq_fco_rd_beat}),
       .rdata(co_rdata),
-      .we(pipe_co_valid),
-      .waddr({fill_trk, pipe_co_beat}),
-      .wdata({pipe_co_poison, pipe_co_data})
+      .we(pipe_co_valid || home_cow_ready),
+      .waddr(pipe_co_valid ? {fill_trk, pipe_co_beat} : {cow_start ? free_idx : cow_trk_q, fsnp_cow_beat}),
+      .wdata(pipe_co_valid ? {pipe_co_poison, pipe_co_data} : {fsnp_cow_poison, fsnp_cow_data})
   );
 
   // WRITES TO THE DIE
@@ -516,10 +544,16 @@ module bl2_home_slice #(
                 state_q <= CS_FILL;
                 line_q <= pipe_co_line;
                 local_q <= start_local;
+              end else if (cow_start && (free_idx == gi)) begin
+                state_q <= CS_FILL;
+                line_q <= fsnp_cow_line;
+                local_q <= 1'b1;
               end
             end
             CS_FILL: begin
-              if (pipe_co_valid && pipe_co_beat && (fill_trk_q == gi)) begin
+              if (cow_end && (cow_trk_q == gi)) begin
+                state_q <= CS_READY;
+              end else if (pipe_co_valid && pipe_co_beat && (fill_trk_q == gi)) begin
                 if (local_q) state_q <= CS_READY;
                 else if (FABRIC != 0) state_q <= CS_REMOTE;
                 else state_q <= CS_DROP;

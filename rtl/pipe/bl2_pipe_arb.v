@@ -345,6 +345,8 @@ module bl2_pipe_arb #(
     cand[PC_CO][PF_TRK+:6] = fsnp_cin_trk;
     cand[PC_CO][PF_TYPE+:4] = PT_CO_INSTALL;
     cand[PC_CO][PF_LINE+:42] = fsnp_cin_line;
+    cand[PC_CO][PF_BANK_MASK+:4] = 4'b1100;
+    cand[PC_CO][PF_TB] = 1'b1;
 
     cand[PC_MAINT] = {PASS_W{1'b0}};
     cand[PC_MAINT][PF_CLASS+:3] = PC_MAINT;

@@ -24,6 +24,7 @@ module bl2_pipe_decide #(
     way_pinned,
     vic_found,
     vic_way,
+    vic_invalid,
     port_busy,
     dec_code,
     dec_we,
@@ -78,6 +79,7 @@ module bl2_pipe_decide #(
   input wire way_pinned;
   input wire vic_found;
   input wire [3:0] vic_way;
+  input wire vic_invalid;  // the victim choice found an empty way
   input wire [1:0] port_busy;  // response port at offsets 6 and 7 from P0
   output reg [3:0] dec_code;
   output reg dec_we;
@@ -416,6 +418,25 @@ module bl2_pipe_decide #(
               dec_rsp_tb = 1'b0;
               dec_rsp_beats = 2'd0;
             end
+          end
+        end
+
+        // Line cast out by another die, into the home's own copy or an empty way. With neither,
+        // the snooper writes it to memory.
+        PT_CO_INSTALL: begin
+          if (conflict || (hit && (hit_state == DS_IOLOCK))) begin
+            dec_code = RC_CONFLICT;
+          end else if (hit || vic_invalid) begin
+            dec_code = RC_FILLED;
+            dec_we = 1'b1;
+            dec_way = hit ? hit_way : vic_way;
+            dec_new_tag = !hit;
+            dec_state = DS_IM_MC_RO_CH;
+            dec_vec = hit ? hit_vec : {CORES{1'b0}};
+            dec_wr_tb = 1'b1;
+            dec_plru_touch = 1'b1;
+          end else begin
+            dec_code = RC_NO_WAY;
           end
         end
 

@@ -325,6 +325,7 @@ module bl2_pipe_lookup #(
       .way_pinned(pass_way_pinned),
       .vic_found(vic_found),
       .vic_way(vic_way),
+      .vic_invalid((avail & invalid) != {WAYS{1'b0}}),
       .port_busy({busy7, booked6}),
       .dec_code(dec_code),
       .dec_we(dec_we),

@@ -481,12 +481,21 @@ module bl2_slice #(
   wire pipe_snp_ready;
   wire pipe_res_home_local;
 
+  // INCOMING CAST-OUTS
+  wire fsnp_cin_valid;
+  wire [BL2_TRK_ID_W-1:0] fsnp_cin_trk;
+  wire [BL2_LINE_W-1:0] fsnp_cin_line;
+  wire [BL2_BEAT_W-1:0] co_tb_rd_data;
+  wire co_tb_rd_poison;
+  wire fsnp_cow_valid;
+  wire fsnp_cow_beat;
+  wire [BL2_LINE_W-1:0] fsnp_cow_line;
+  wire [BL2_BEAT_W-1:0] fsnp_cow_data;
+  wire fsnp_cow_poison;
+  wire home_cow_ready;
+
   // TIE-OFFS
-  // The cast-out install and maintenance pass classes have no unit yet, and a remote-homed
-  // victim never leaves its cast-out tracker.
-  wire fsnp_cin_valid = 1'b0;
-  wire [BL2_TRK_ID_W-1:0] fsnp_cin_trk = {BL2_TRK_ID_W{1'b0}};
-  wire [BL2_LINE_W-1:0] fsnp_cin_line = {BL2_LINE_W{1'b0}};
+  // The maintenance pass class has no unit yet.
   wire ras_mnt_valid = 1'b0;
   wire [3:0] ras_mnt_type = PT_DELETE;
   wire [BL2_LINE_W-1:0] ras_mnt_line = {BL2_LINE_W{1'b0}};
@@ -496,7 +505,7 @@ module bl2_slice #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Outputs toward the units that are not built yet
-  wire pipe_cin_ready;
+  wire pipe_cin_ready;  // unread in a build with no fabric
   wire pipe_mnt_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -880,6 +889,12 @@ module bl2_slice #(
       .pipe_co_line(pipe_co_line),
       .pipe_co_data(pipe_co_data),
       .pipe_co_poison(pipe_co_poison),
+      .fsnp_cow_valid(fsnp_cow_valid),
+      .fsnp_cow_beat(fsnp_cow_beat),
+      .fsnp_cow_line(fsnp_cow_line),
+      .fsnp_cow_data(fsnp_cow_data),
+      .fsnp_cow_poison(fsnp_cow_poison),
+      .home_cow_ready(home_cow_ready),
       .home_co_act_valid(home_co_act_valid),
       .home_co_act_line(home_co_act_line),
       .home_co_pin_valid(home_co_pin_valid),
@@ -1013,14 +1028,20 @@ module bl2_slice #(
   // The LFC and I/O buffers answer one cycle after the read, and the class of the
   // read is kept for the return mux.
   reg tb_rd_io_q;
+  reg tb_rd_co_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tb_rd_io_q <= 1'b0;
-    else if (pipe_tb_rd_en) tb_rd_io_q <= (pipe_tb_rd_class == PC_IO);
+    if (!rst_n) begin
+      tb_rd_io_q <= 1'b0;
+      tb_rd_co_q <= 1'b0;
+    end else if (pipe_tb_rd_en) begin
+      tb_rd_io_q <= (pipe_tb_rd_class == PC_IO);
+      tb_rd_co_q <= (pipe_tb_rd_class == PC_CO);
+    end
   end
 
-  assign tb_rd_data = tb_rd_io_q ? io_tb_rd_data : lfc_tb_rd_data;
-  assign tb_rd_poison = tb_rd_io_q ? io_tb_rd_poison : lfc_tb_rd_poison;
+  assign tb_rd_data = tb_rd_co_q ? co_tb_rd_data : (tb_rd_io_q ? io_tb_rd_data : lfc_tb_rd_data);
+  assign tb_rd_poison = tb_rd_co_q ? co_tb_rd_poison : (tb_rd_io_q ? io_tb_rd_poison : lfc_tb_rd_poison);
   assign tb_rd_strb = tb_rd_io_q ? io_tb_rd_strb : {BL2_BEAT_BYTES{1'b1}};
 
   // FABRIC REQUESTER, SNOOPER AND LINK MULTIPLEXERS
@@ -1212,6 +1233,7 @@ module bl2_slice #(
           .snp_r2_data(snp_r2_data),
           .mux_snp_r2_ready(mux_snp_r2_ready),
           .mux_r1_dlv_type(mux_r1_dlv_type),
+          .mux_r1_dlv_beat(mux_r1_dlv_beat),
           .mux_r1_dlv_data(mux_r1_dlv_data),
           .mux_snp_r1_dlv_valid(mux_snp_r1_dlv_valid),
           .snp_r1_dlv_ready(snp_r1_dlv_ready),
@@ -1222,7 +1244,23 @@ module bl2_slice #(
           .fsnp_evt_valid(fsnp_evt_valid),
           .fsnp_evt_code(fsnp_evt_code),
           .fsnp_evt_addr(fsnp_evt_addr),
-          .fsnp_evt_syndrome(fsnp_evt_syndrome)
+          .fsnp_evt_syndrome(fsnp_evt_syndrome),
+          .fsnp_cin_valid(fsnp_cin_valid),
+          .fsnp_cin_trk(fsnp_cin_trk),
+          .fsnp_cin_line(fsnp_cin_line),
+          .pipe_cin_ready(pipe_cin_ready),
+          .pipe_tb_rd_en(pipe_tb_rd_en),
+          .pipe_tb_rd_class(pipe_tb_rd_class),
+          .pipe_tb_rd_trk(pipe_tb_rd_trk),
+          .pipe_tb_rd_beat(pipe_tb_rd_beat),
+          .co_tb_rd_data(co_tb_rd_data),
+          .co_tb_rd_poison(co_tb_rd_poison),
+          .fsnp_cow_valid(fsnp_cow_valid),
+          .fsnp_cow_beat(fsnp_cow_beat),
+          .fsnp_cow_line(fsnp_cow_line),
+          .fsnp_cow_data(fsnp_cow_data),
+          .fsnp_cow_poison(fsnp_cow_poison),
+          .home_cow_ready(home_cow_ready)
       );
 
       genvar l;
@@ -1309,7 +1347,8 @@ module bl2_slice #(
         lnk_r2_dlv_valid,
         lnk_r2_dlv_type,
         lnk_r2_dlv_data,
-        lnk_up
+        lnk_up,
+        home_cow_ready
       };
       /* verilator lint_on UNUSEDSIGNAL */
       assign freq_fab_on = 1'b0;
@@ -1361,6 +1400,16 @@ module bl2_slice #(
       assign fsnp_evt_code = 8'd0;
       assign fsnp_evt_addr = {BL2_PA_W{1'b0}};
       assign fsnp_evt_syndrome = 16'd0;
+      assign fsnp_cin_valid = 1'b0;
+      assign fsnp_cin_trk = {BL2_TRK_ID_W{1'b0}};
+      assign fsnp_cin_line = {BL2_LINE_W{1'b0}};
+      assign co_tb_rd_data = {BL2_BEAT_W{1'b0}};
+      assign co_tb_rd_poison = 1'b0;
+      assign fsnp_cow_valid = 1'b0;
+      assign fsnp_cow_beat = 1'b0;
+      assign fsnp_cow_line = {BL2_LINE_W{1'b0}};
+      assign fsnp_cow_data = {BL2_BEAT_W{1'b0}};
+      assign fsnp_cow_poison = 1'b0;
       assign fab_r1_valid = {LINKS_W{1'b0}};
       assign fab_r1_type = {LINKS_W * 3{1'b0}};
       assign fab_r1_data = {LINKS_W * BL2_BEAT_W{1'b0}};
