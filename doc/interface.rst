@@ -1005,7 +1005,7 @@ Snoopers and partial responses
 
 A snoop that only has to answer (for example Miss, or RO Hit on a read request) is answered in
 its pipeline pass. Its partial response has FINAL set and it takes no snoop tracker. A snoop that
-must act (XI, data, a memory read at the home, an IM or MM protection, a cast-out install) takes
+must act (XI, data, a memory read at the home, an IM or MM protection) takes
 one of the 16 snoop trackers and answers with FINAL clear. Every reject answer (IM Reject,
 MM Reject) has FINAL set.
 
@@ -1242,11 +1242,22 @@ Cast-out
 
 A CH line that leaves the cache goes to its home. A clean line leaves silently. A locally homed
 line goes to the posted write buffer in front of the AXI master. A line homed on another die is
-sent to the home as ``R1_CO`` followed by a data tag (code 1) and the data message. The sender
-keeps the line protected (rule 1) until the home answers with a final response. The home takes
-the cast-out on a snoop tracker. While its own broadcast for the line, or a snoop of the line that
-it has answered, is not yet combined, it holds the cast-out without installing or writing it, and
-MM-rejects snoops of the line (rule 4). It then installs or writes the line and answers:
+sent to the home as ``R1_CO`` followed by a data tag (code 1) and the data message. The cast-out
+command takes one snoop credit at the home, and the home's answer returns it. The sender keeps
+the line protected (rule 1) until the home answers with a final response, and keeps rejecting
+snoops of the line until it gets an install or memory answer.
+
+The home takes the command into one of four cast-out buffers of the line's slice. The data tag
+may arrive before the command, since the regions are not ordered, but the data message always
+follows the command on region 1. It is taken into the buffer of the command with the same link,
+rtag and sequence number. From the command on, the home MM-rejects snoops of the line (rule 4).
+
+While one of the home's own requests on the line has broadcast and not completed, or one of its
+snoop trackers holds the line (a snoop of the line that it has answered is not yet combined or
+not yet finished), the home holds the line without installing or writing it. It then makes one
+install pass through the slice pipeline. The pass finds the home's own copy, or else an ``INV``
+way that no tracker has chosen as a victim. It writes the directory entry and both beats of the
+line, and it never evicts a line, so an install starts no cast-out of its own. The home answers:
 
 .. list-table::
    :header-rows: 1
@@ -1261,13 +1272,22 @@ MM-rejects snoops of the line (rule 4). It then installs or writes the line and 
        copy's core vector) or in an ``INV`` way
    * - ``FR_CO_MEMORY``
      - 2
-     - no way free, written to memory
+     - no copy and no ``INV`` way (a full home set): the line is handed to the home's cast-out
+       path and written to memory, and the answer is sent once that path holds the line
    * - ``FR_CO_REJECT``
      - 3
-     - no snoop tracker free at the home, data discarded; the sender retries after
+     - every cast-out buffer was taken when the command arrived, or a local tracker of the home
+       held the line at the install pass; data discarded, the sender retries after
        ``LIMITS.BACKOFF`` cycles
 
-The sender keeps rejecting snoops of the line until it gets an install or memory answer.
+Once handed to the cast-out path, the line is protected and written like a locally homed victim,
+and memory reads of it take the buffered data (see `AXI master`_). Poison travels with the line.
+A cast-out whose data tag has poison set is installed poisoned, or written with ``WUSER`` = 1.
+
+The four buffers hold lines, and a command that finds every buffer taken is refused at once.
+Its answer waits in a queue with room for 48 refusals. Each other die can have at most 16
+cast-outs outstanding toward one home slice, one per cast-out tracker of that slice, so every
+cast-out command is taken when it arrives and region 1 never waits for the home.
 
 Time-outs
 ---------
@@ -2022,8 +2042,11 @@ Where requests meet
    * - local fetch of a line being cast out
      - waits until the cast-out completes, then misses
    * - cast-out and a snoop of the same line
-     - the sender answers IM Reject until the home answers; the home holds the cast-out, and
-       MM-rejects snoops of the line, while it has an uncombined snoop answer or broadcast for it
+     - the sender answers IM Reject until the home answers, so the snooping request is rejected
+       and retries; the home MM-rejects snoops of the line from the cast-out command until its
+       answer, and installs or writes the line only after every snoop of the line that it has
+       answered and every broadcast of its own for the line have finished; the retried request
+       then reads the cast-out value, from the home's cache or from memory
    * - snoops of one line from two dies
      - served in snoop-queue order; the second meets the first's protection by rules 1 and 4,
        otherwise it is answered from the directory
