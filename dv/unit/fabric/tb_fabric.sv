@@ -659,6 +659,7 @@ module tb_fabric;
         castout_case(sender, 0);
         castout_case(sender, 1);
       end
+`include "cases_fsnpco.svh"
       if (failures == 0 && checks > 0) $display("tb_fabric: PASS (%0d requests checked)", checks);
       else $display("tb_fabric: FAIL (%0d of %0d requests)", failures, checks);
       $finish;
