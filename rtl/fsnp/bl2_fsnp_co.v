@@ -1,4 +1,4 @@
-// Home end of a remote cast-out: command and data intake, install pass, memory hand-off, answer
+// Home end of a remote cast-out, from its command to the home's answer
 module bl2_fsnp_co #(
     parameter integer LINKS = 3,
     parameter integer NREQ = 56,
@@ -192,9 +192,11 @@ module bl2_fsnp_co #(
   reg [LW-1:0] in_want;
   wire [LW-1:0] in_grant;
 
+  wire co_room = (free != {SLOTS{1'b0}}) || !rej_full;
+
   always @* begin
     for (l = 0; l < LW; l = l + 1) begin
-      if (mux_r1_dlv_type[l*3+:3] == R1_CO) in_want[l] = co_r1_valid[l] && ((free != {SLOTS{1'b0}}) || !rej_full);
+      if (mux_r1_dlv_type[l*3+:3] == R1_CO) in_want[l] = co_r1_valid[l] && co_room;
       else in_want[l] = co_r1_valid[l] && !tag_empty[l];
     end
   end
@@ -281,6 +283,7 @@ module bl2_fsnp_co #(
   reg [2:0] mem_q;
   reg [SL_W-1:0] mem_slot_q;
   wire mem_read = ((mem_q == M_READ0) || (mem_q == M_READ1)) && !tb_mine;
+  wire [SL_W:0] mem_addr = {mem_slot_q, (mem_q == M_READ1)};
   wire [BL2_BEAT_W:0] buf_rdata;
   reg [SLOTS-1:0] poison_q;
   reg mem_pend_q;
@@ -291,7 +294,7 @@ module bl2_fsnp_co #(
   ) u_lines (
       .clk(clk),
       .re(tb_mine || mem_read),
-      .raddr(tb_mine ? {pipe_tb_rd_trk[SL_W-1:0], pipe_tb_rd_beat} : {mem_slot_q, (mem_q == M_READ1)}),
+      .raddr(tb_mine ? {pipe_tb_rd_trk[SL_W-1:0], pipe_tb_rd_beat} : mem_addr),
       .rdata(buf_rdata),
       .we(dat_write),
       .waddr({dat_idx, in_beat}),
@@ -312,10 +315,12 @@ module bl2_fsnp_co #(
   always @* begin
     line_busy = 1'b0;
     for (i = 0; i < SNP_TRK; i = i + 1) begin
-      if (snp_busy_valid[i] && (snp_busy_line[i*BL2_LINE_W+:BL2_LINE_W] == chk_line)) line_busy = 1'b1;
+      if (snp_busy_valid[i] && (snp_busy_line[i*BL2_LINE_W+:BL2_LINE_W] == chk_line))
+        line_busy = 1'b1;
     end
     for (i = 0; i < NREQ; i = i + 1) begin
-      if (freq_hold_valid[i] && (freq_hold_line[i*BL2_LINE_W+:BL2_LINE_W] == chk_line)) line_busy = 1'b1;
+      if (freq_hold_valid[i] && (freq_hold_line[i*BL2_LINE_W+:BL2_LINE_W] == chk_line))
+        line_busy = 1'b1;
     end
   end
 
