@@ -53,6 +53,7 @@ freq/bl2_freq_fv.v
 fsnp/bl2_fsnp.v
 fsnp/bl2_fsnp_to.v
 fsnp/bl2_fsnp_to_wb.v
+fsnp/bl2_fsnp_co.v
 
 // FABRIC
 link/bl2_fab_mux.v
