@@ -1502,9 +1502,11 @@ DMA. It covers ``RSV_SIZE`` lines from line ``RSV_BASE``, and the size must not 
 reserved ways (``SLICES`` x ``SETS`` lines per way). Window line ``n``, counted from the base, is
 held in slice ``n[1:0]``, set ``n[13:2]`` (at full size) and the ``n[17:14]``-th reserved way,
 counted from way 0. Window accesses take no part in coherence. A line of the window that has not
-been written since reset reads as undefined data and may be answered ``SLVERR``. The window
-registers may change only while the block is disabled and the cache holds no valid line in the
-ways that ``RSV_WAYS`` adds.
+been written since reset reads as undefined data and may be answered ``SLVERR``. ``RSV_BASE``
+and ``RSV_SIZE`` may change only while the block is disabled. ``RSV_WAYS`` may change under
+traffic, and the slices then flush the ways it adds (see `Reserved ways`_). A window access whose
+entry is not ``RSV`` (deleted, or not yet reached by the walk) is not performed and is answered
+``SLVERR``.
 
 Registers
 =========
@@ -1558,7 +1560,8 @@ Addresses in ``ADDR_*`` and ``RSV_*`` are line addresses (``PA[47:6]``), with bi
      - ``STATUS``
      - RO
      - 0
-     - [0] INIT_DONE, [1] ENABLE, [2] PARTITION, [4+l] link ``l`` up, [9:8] ``die_id``
+     - [0] INIT_DONE, [1] ENABLE, [2] PARTITION, [3] DEL_BUSY, [4+l] link ``l`` up, [9:8]
+       ``die_id``, [10] DEL_DONE, [11] RSV_BUSY
    * - 0x00C
      - ``CTRL``
      - RW
@@ -1591,9 +1594,9 @@ Addresses in ``ADDR_*`` and ``RSV_*`` are line addresses (``PA[47:6]``), with bi
      - lines in the window, 0 for none
    * - 0x034
      - ``RSV_WAYS``
-     - RW disabled
+     - RW
      - 0
-     - [15:0] ways reserved for the window
+     - [15:0] ways reserved for the window, see `Reserved ways`_
    * - 0x040
      - ``TO_XI``
      - RW
@@ -1664,9 +1667,88 @@ Addresses in ``ADDR_*`` and ``RSV_*`` are line addresses (``PA[47:6]``), with bi
      - RW
      - 0
      - [15:0] fenced cores; an XI time-out sets bits
+   * - 0x078
+     - ``SCRUB``
+     - RW
+     - 4096
+     - [15:0] cycles between patrol scrub passes of a slice, 0 stops the scrub
+   * - 0x07C
+     - ``DEL_CTRL``
+     - RW
+     - 0
+     - [3:0] way, [15:4] set, [17:16] slice; [31] START, write 1 to delete the named entry,
+       reads 0
 
 A time-out value of 0 turns that timer off. This is meant for tests only, because a wait with
 no timer can hang on a faulty neighbour. A ``CORE_CAP`` of 0 means no cap.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+Each slice walks its directory one entry per scrub pass, way 0 to 15 of set 0, then of set 1, and
+so on, wrapping after the last set. A scrub pass is offered when ``SCRUB`` cycles have passed since
+the slice's last scrub pass, and it may then wait behind other passes. A new ``SCRUB`` value takes
+effect at once, and 0 stops the walk where it is. A scrub pass skips an entry that is ``INV``,
+``DEL``, ``RSV`` or ``IOLOCK``, or whose way a tracker is using. Otherwise it reads both beats and
+writes them back, corrected, or poisoned where a beat is uncorrectable. The scrub logs data code
+0x20 or 0x21 for each failing beat it finds, and logs nothing for a beat that is already
+poisoned.
+
+Line delete
+~~~~~~~~~~~
+
+Software deletes one directory entry by writing ``DEL_CTRL`` with START set. The entry is named by
+slice, set and way, and set bits above the configured set count are ignored. ``STATUS.DEL_BUSY``
+is high from that write until the entry is ``DEL``, and ``STATUS.DEL_DONE`` then rises and stays
+high until the next START. A START written while ``DEL_BUSY`` is high is answered ``PSLVERR`` and
+ignored. Deletes run while the block is enabled and under traffic.
+
+The slice makes delete passes on the entry until it is deleted:
+
+* An entry that is ``INV`` or ``RSV``, or whose directory word is uncorrectable, is written
+  ``DEL``. An entry that is already ``DEL`` is left as it is. Either ends the delete.
+* While a tracker is using the way (a miss that chose it as victim, a request working on the line
+  it holds, a cast-out of that line) or the line is ``IOLOCK``, the delete waits and passes again.
+  A miss that chose the way as victim therefore fills it first, and the delete then flushes the
+  line that the miss installed, after the miss has answered its core.
+* A valid line with cores in its vector is flushed first: each of those cores is sent an
+  invalidate XI, and the delete passes again once every XI is acknowledged.
+* A valid line with no core copy is then removed as a victim is. A changed line is read and cast
+  out to its home, with its poison if it has any, and a clean line leaves silently. The entry is
+  written ``DEL`` in the same pass.
+
+From its first pass the delete holds the way, so a miss in that set chooses another victim, and
+from the pass that finds a valid line it holds that line as an active tracker does (see
+`Conflict rules`_). Local requests to the line wait and then miss, the owner's stores still
+merge, and snoops are answered as for an active tracker. A deleted entry is never filled again.
+The DMA buffer window does not use a deleted entry (see `AXI slave`_). Only ``rst_n`` returns an
+entry from ``DEL`` to ``INV``. A delete logs no event.
+
+Reserved ways
+~~~~~~~~~~~~~
+
+``RSV_WAYS`` names the ways that hold the DMA buffer window. Victim choice never picks a way whose
+``RSV_WAYS`` bit is set, nor an entry in state ``RSV``. A write to ``RSV_WAYS`` raises
+``STATUS.RSV_BUSY``, and every slice then walks all its sets. In each set an entry of a way that
+the write adds is flushed as a line delete flushes it and written ``RSV`` instead of ``DEL``, and
+an ``RSV`` entry of a way that the write removes is written ``INV``, dropping its window data.
+A ``DEL`` entry stays ``DEL``. ``RSV_BUSY`` falls when every slice has finished. The mask may be
+changed while the block is enabled and under traffic. A write to ``RSV_WAYS`` while ``RSV_BUSY``
+is high is answered ``PSLVERR`` and ignored, and software must not send DMA to the window until
+``RSV_BUSY`` is low.
+
+Poison write-back
+~~~~~~~~~~~~~~~~~
+
+A pass that reads a beat and finds it uncorrectable, and not yet poisoned, sends it on poisoned,
+logs data code 0x21 and queues a write-back of its entry. A write-back pass then reads both beats
+of the entry and writes them back as the scrub does, logging nothing, so that later reads find
+poison and log no further event. A cast-out of a poisoned line sets ``WUSER`` on its beats (see
+`AXI master`_). Each slice holds one write-back at a time. An uncorrectable beat found while
+one is queued is logged and sent poisoned but not written back, and is logged again by its next
+read. A read that entered the pipeline before the write-back pass wrote the entry may log the
+same beat again. Passes that write the beat in any case (a store or DMA merge, a scrub, a fill
+that casts the line out) queue no write-back.
 
 Error log, interrupts and counters
 ----------------------------------
@@ -1718,12 +1800,22 @@ syndrome. The log keeps the first event after it was last cleared, and counts al
      - ``ERR_CNT``
      - RW
      - 0
-     - events logged, saturating; a write sets the value
+     - events logged, saturating; a write sets the value, as for every counter below
    * - 0x0A4
      - ``FATAL_CNT``
      - RW
      - 0
      - fatal events, saturating
+   * - 0x0A8
+     - ``LOG_OVF_CNT``
+     - RW
+     - 0
+     - events not kept by the log because it held an earlier one, saturating
+   * - 0x0AC
+     - ``CE_CNT``
+     - RW
+     - 0
+     - corrected single-bit events (directory code 0x10, data code 0x20, link code 1), saturating
    * - 0x100 + 4u
      - ``UNIT_CNT[u]``
      - RW
@@ -1795,7 +1887,7 @@ headers in the same form when those units land. The RAS unit (11) logs no events
      - corrected data beat
    * - data
      - 0x21
-     - uncorrectable data beat, sent poisoned
+     - uncorrectable data beat, sent poisoned and written back poisoned
    * - lfc (4)
      - 1
      - request needs the fabric in a build without it, answered ``ERROR``
@@ -2045,5 +2137,16 @@ Where requests meet
      - read data discarded and the line read again
    * - line delete (uncorrectable tag) and a miss whose victim is in that way
      - the miss chooses another victim; a deleted way is never filled
+   * - line delete from ``DEL_CTRL`` and a miss that chose that way as victim
+     - the miss fills the way and answers its core, then the delete flushes the new line
+   * - line delete from ``DEL_CTRL`` and a request to the line the entry holds
+     - a request active before the delete's first pass on the line completes first; a later one
+       waits for the delete and then misses
+   * - line delete and a store from the line's exclusive owner
+     - the store is performed; the owner acknowledges the delete's XI after its ``DONE``, and the
+       cast-out carries the stored bytes
+   * - poison write-back and a read of the same line
+     - the read is answered ``POISON`` either way; it logs data code 0x21 again only when it
+       entered the pipeline before the write-back pass
    * - responses from different slices to one core
      - free order
