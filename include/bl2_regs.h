@@ -30,6 +30,8 @@
 #define BL2_REG_PF_THRESH            0x06Cu
 #define BL2_REG_LINK_CTRL            0x070u
 #define BL2_REG_FENCE                0x074u
+#define BL2_REG_SCRUB                0x078u
+#define BL2_REG_DEL_CTRL             0x07Cu
 #define BL2_REG_LOG_STATUS           0x080u
 #define BL2_REG_LOG_ADDR_L           0x084u
 #define BL2_REG_LOG_ADDR_H           0x088u
@@ -39,6 +41,8 @@
 #define BL2_REG_INT_CLEAR            0x098u
 #define BL2_REG_ERR_CNT              0x0A0u
 #define BL2_REG_FATAL_CNT            0x0A4u
+#define BL2_REG_LOG_OVF_CNT          0x0A8u
+#define BL2_REG_CE_CNT               0x0ACu
 #define BL2_REG_UNIT_CNT             0x100u /* 16 counters, one per event unit, 4 bytes apart */
 #define BL2_UNIT_CNT_NUM             16
 
@@ -50,8 +54,11 @@
 #define BL2_STATUS_INIT_DONE_BIT     0
 #define BL2_STATUS_ENABLE_BIT        1
 #define BL2_STATUS_PARTITION_BIT     2
+#define BL2_STATUS_DEL_BUSY_BIT      3
 #define BL2_STATUS_LINK_UP_LSB       4 /* one bit per link */
 #define BL2_STATUS_DIE_LSB           8 /* 2 bits */
+#define BL2_STATUS_DEL_DONE_BIT      10
+#define BL2_STATUS_RSV_BUSY_BIT      11
 
 /* CTRL FIELDS */
 #define BL2_CTRL_ENABLE_BIT          0
@@ -121,6 +128,8 @@
 #define BL2_LINK_CTRL_RESET          0x00000000u
 #define BL2_FENCE_RESET              0x00000000u
 #define BL2_INT_ENABLE_RESET         0x00000000u
+#define BL2_SCRUB_RESET              0x00001000u /* 4096 */
+#define BL2_DEL_CTRL_RESET           0x00000000u
 
 /* EVENT UNITS (evt_unit and LOG_STATUS unit field) */
 #define BL2_UNIT_CIF                 0
@@ -196,6 +205,48 @@
 /* CROSS-INTERROGATE EVENT SYNDROME */
 #define BL2_XI_SYN_SLOT_LSB          0 /* 4 bits, XI slot */
 #define BL2_XI_SYN_CORE_LSB          12 /* 4 bits */
+
+/* SCRUB AND LINE DELETE FIELDS */
+#define BL2_SCRUB_W                  16 /* cycles between scrub passes, 0 stops the scrub */
+#define BL2_DEL_WAY_LSB              0 /* 4 bits */
+#define BL2_DEL_SET_LSB              4 /* 12 bits at full size */
+#define BL2_DEL_SET_W                12
+#define BL2_DEL_SLICE_LSB            16 /* 2 bits */
+#define BL2_DEL_START_BIT            31 /* write 1 to start, reads 0 */
+
+/* PIPE, DIRECTORY AND DATA EVENT CODES */
+#define BL2_PIPE_EVT_STORE_OWNER     0x12 /* store from a core that is not the exclusive owner */
+#define BL2_DIR_EVT_CE               0x10 /* corrected directory entry, written back */
+#define BL2_DIR_EVT_UE               0x11 /* uncorrectable directory entry, way deleted (fatal) */
+#define BL2_DATA_EVT_CE              0x20 /* corrected data beat */
+#define BL2_DATA_EVT_UE              0x21 /* uncorrectable data beat, sent and written back poisoned */
+
+/* DIRECTORY AND DATA EVENT SYNDROME */
+#define BL2_DIR_SYN_SECDED_LSB       0 /* 8 bits, SECDED syndrome of the entry */
+#define BL2_DIR_SYN_WAY_LSB          12 /* 4 bits */
+#define BL2_DATA_SYN_SECDED_LSB      0 /* 8 bits, lowest failing word */
+#define BL2_DATA_SYN_WORDS_LSB       8 /* 4 bits, one per failing 8-byte word */
+
+/* FABRIC REQUESTER EVENT CODES */
+#define BL2_FREQ_EVT_PRESP_TIMEOUT   1 /* partial response time-out */
+#define BL2_FREQ_EVT_INCONSISTENT    2 /* inconsistent partial responses */
+#define BL2_FREQ_EVT_FRESP_TIMEOUT   3 /* final response time-out */
+#define BL2_FREQ_EVT_DATA_TIMEOUT    4 /* data time-out */
+#define BL2_FREQ_EVT_STRAY           5 /* stray response discarded */
+#define BL2_FREQ_EVT_REJECT_LIMIT    6 /* reject limit */
+#define BL2_FREQ_EVT_FV_TIMEOUT      7 /* FV entry time-out */
+#define BL2_FREQ_EVT_POISON_FILL     8 /* poisoned fill from the fabric */
+#define BL2_FREQ_EVT_CREDITS_LOST    9 /* snoop credits of a die lost, link re-initialised */
+
+/* FABRIC SNOOPER EVENT CODES */
+#define BL2_FSNP_EVT_CRESP_TIMEOUT   1 /* combined response time-out, released */
+#define BL2_FSNP_EVT_CRESP_POISON    2 /* combined response time-out after IM data, poisoned write-back */
+#define BL2_FSNP_EVT_CRESP_STRAY     3 /* combined response for a snoop not tracked */
+#define BL2_FSNP_EVT_QUERY_STRAY     4 /* query for a request not tracked */
+
+/* FABRIC REQUESTER AND SNOOPER EVENT SYNDROME */
+#define BL2_FAB_SYN_LINK_LSB         0 /* 2 bits */
+#define BL2_FAB_SYN_DIE_LSB          2 /* 2 bits, remote die */
 
 /* LINK EVENT CODES */
 #define BL2_LINK_EVT_CORRECTED       1 /* corrected region-1 beat */

@@ -29,6 +29,8 @@ localparam [11:0] BL2_REG_CORE_CAP    = 12'h068;
 localparam [11:0] BL2_REG_PF_THRESH   = 12'h06C;
 localparam [11:0] BL2_REG_LINK_CTRL   = 12'h070;
 localparam [11:0] BL2_REG_FENCE       = 12'h074;
+localparam [11:0] BL2_REG_SCRUB       = 12'h078;
+localparam [11:0] BL2_REG_DEL_CTRL    = 12'h07C;
 localparam [11:0] BL2_REG_LOG_STATUS  = 12'h080;
 localparam [11:0] BL2_REG_LOG_ADDR_L  = 12'h084;
 localparam [11:0] BL2_REG_LOG_ADDR_H  = 12'h088;
@@ -38,6 +40,8 @@ localparam [11:0] BL2_REG_INT_ENABLE  = 12'h094;
 localparam [11:0] BL2_REG_INT_CLEAR   = 12'h098;
 localparam [11:0] BL2_REG_ERR_CNT     = 12'h0A0;
 localparam [11:0] BL2_REG_FATAL_CNT   = 12'h0A4;
+localparam [11:0] BL2_REG_LOG_OVF_CNT = 12'h0A8;
+localparam [11:0] BL2_REG_CE_CNT      = 12'h0AC;
 localparam [11:0] BL2_REG_UNIT_CNT    = 12'h100;  // 16 counters, one per event unit, 4 bytes apart
 localparam integer BL2_UNIT_CNT_NUM   = 16;
 
@@ -49,8 +53,11 @@ localparam [31:0] BL2_VERSION_VALUE   = 32'h00010000;
 localparam integer BL2_STATUS_INIT_DONE_BIT = 0;
 localparam integer BL2_STATUS_ENABLE_BIT    = 1;
 localparam integer BL2_STATUS_PARTITION_BIT = 2;
+localparam integer BL2_STATUS_DEL_BUSY_BIT  = 3;
 localparam integer BL2_STATUS_LINK_UP_LSB   = 4;  // one bit per link
 localparam integer BL2_STATUS_DIE_LSB       = 8;  // 2 bits
+localparam integer BL2_STATUS_DEL_DONE_BIT  = 10;
+localparam integer BL2_STATUS_RSV_BUSY_BIT  = 11;
 
 // CTRL FIELDS
 localparam integer BL2_CTRL_ENABLE_BIT      = 0;
@@ -120,6 +127,8 @@ localparam [31:0] BL2_PF_THRESH_RESET       = 32'h00000008;
 localparam [31:0] BL2_LINK_CTRL_RESET       = 32'h00000000;
 localparam [31:0] BL2_FENCE_RESET           = 32'h00000000;
 localparam [31:0] BL2_INT_ENABLE_RESET      = 32'h00000000;
+localparam [31:0] BL2_SCRUB_RESET           = 32'h00001000; // 4096
+localparam [31:0] BL2_DEL_CTRL_RESET        = 32'h00000000;
 
 // EVENT UNITS (evt_unit and LOG_STATUS unit field)
 localparam [3:0] BL2_UNIT_CIF               = 4'd0;
@@ -195,6 +204,48 @@ localparam [7:0] BL2_XI_EVT_STRAY_ACK       = 8'd2;  // ack for an XI slot not o
 // CROSS-INTERROGATE EVENT SYNDROME
 localparam integer BL2_XI_SYN_SLOT_LSB      = 0;   // 4 bits, XI slot
 localparam integer BL2_XI_SYN_CORE_LSB      = 12;  // 4 bits
+
+// SCRUB AND LINE DELETE FIELDS
+localparam integer BL2_SCRUB_W              = 16;  // cycles between scrub passes, 0 stops the scrub
+localparam integer BL2_DEL_WAY_LSB          = 0;  // 4 bits
+localparam integer BL2_DEL_SET_LSB          = 4;  // 12 bits at full size
+localparam integer BL2_DEL_SET_W            = 12;
+localparam integer BL2_DEL_SLICE_LSB        = 16;  // 2 bits
+localparam integer BL2_DEL_START_BIT        = 31;  // write 1 to start, reads 0
+
+// PIPE, DIRECTORY AND DATA EVENT CODES
+localparam [7:0] BL2_PIPE_EVT_STORE_OWNER   = 8'h12;  // store from a core that is not the exclusive owner
+localparam [7:0] BL2_DIR_EVT_CE             = 8'h10;  // corrected directory entry, written back
+localparam [7:0] BL2_DIR_EVT_UE             = 8'h11;  // uncorrectable directory entry, way deleted (fatal)
+localparam [7:0] BL2_DATA_EVT_CE            = 8'h20;  // corrected data beat
+localparam [7:0] BL2_DATA_EVT_UE            = 8'h21;  // uncorrectable data beat, sent and written back poisoned
+
+// DIRECTORY AND DATA EVENT SYNDROME
+localparam integer BL2_DIR_SYN_SECDED_LSB   = 0;  // 8 bits, SECDED syndrome of the entry
+localparam integer BL2_DIR_SYN_WAY_LSB      = 12;  // 4 bits
+localparam integer BL2_DATA_SYN_SECDED_LSB  = 0;  // 8 bits, lowest failing word
+localparam integer BL2_DATA_SYN_WORDS_LSB   = 8;  // 4 bits, one per failing 8-byte word
+
+// FABRIC REQUESTER EVENT CODES
+localparam [7:0] BL2_FREQ_EVT_PRESP_TIMEOUT = 8'd1;  // partial response time-out
+localparam [7:0] BL2_FREQ_EVT_INCONSISTENT  = 8'd2;  // inconsistent partial responses
+localparam [7:0] BL2_FREQ_EVT_FRESP_TIMEOUT = 8'd3;  // final response time-out
+localparam [7:0] BL2_FREQ_EVT_DATA_TIMEOUT  = 8'd4;  // data time-out
+localparam [7:0] BL2_FREQ_EVT_STRAY         = 8'd5;  // stray response discarded
+localparam [7:0] BL2_FREQ_EVT_REJECT_LIMIT  = 8'd6;  // reject limit
+localparam [7:0] BL2_FREQ_EVT_FV_TIMEOUT    = 8'd7;  // FV entry time-out
+localparam [7:0] BL2_FREQ_EVT_POISON_FILL   = 8'd8;  // poisoned fill from the fabric
+localparam [7:0] BL2_FREQ_EVT_CREDITS_LOST  = 8'd9;  // snoop credits of a die lost, link re-initialised
+
+// FABRIC SNOOPER EVENT CODES
+localparam [7:0] BL2_FSNP_EVT_CRESP_TIMEOUT = 8'd1;  // combined response time-out, released
+localparam [7:0] BL2_FSNP_EVT_CRESP_POISON  = 8'd2;  // combined response time-out after IM data, poisoned write-back
+localparam [7:0] BL2_FSNP_EVT_CRESP_STRAY   = 8'd3;  // combined response for a snoop not tracked
+localparam [7:0] BL2_FSNP_EVT_QUERY_STRAY   = 8'd4;  // query for a request not tracked
+
+// FABRIC REQUESTER AND SNOOPER EVENT SYNDROME
+localparam integer BL2_FAB_SYN_LINK_LSB     = 0;  // 2 bits
+localparam integer BL2_FAB_SYN_DIE_LSB      = 2;  // 2 bits, remote die
 
 // LINK EVENT CODES
 localparam [7:0] BL2_LINK_EVT_CORRECTED     = 8'd1;  // corrected region-1 beat

@@ -29,6 +29,8 @@ module bl2_ras #(
     evt_fatal,
     xi_timeout_valid,
     xi_timeout_core,
+    slc_del_done,
+    slc_rsv_done,
     ras_enable,
     ras_home_shift,
     ras_home_map,
@@ -58,6 +60,13 @@ module bl2_ras #(
     ras_core_fence,
     ras_partition_clr,
     ras_partition,
+    ras_scrub_gap,
+    ras_del_start,
+    ras_del_slice,
+    ras_del_set,
+    ras_del_way,
+    ras_rsv_start,
+    ras_rsv_old,
     irq_error,
     irq_fatal
 );
@@ -103,6 +112,8 @@ module bl2_ras #(
   input wire [EVT_PORTS-1:0] evt_fatal;
   input wire [SLICES-1:0] xi_timeout_valid;
   input wire [SLICES*4-1:0] xi_timeout_core;
+  input wire [SLICES-1:0] slc_del_done;  // one cycle, the slice's delete has ended
+  input wire [SLICES-1:0] slc_rsv_done;  // one cycle, the slice's reserved-way walk has ended
 
   // CONFIGURATION OUT
   output wire ras_enable;
@@ -134,6 +145,13 @@ module bl2_ras #(
   output wire [CORES-1:0] ras_core_fence;
   output reg ras_partition_clr;
   output reg ras_partition;
+  output wire [BL2_SCRUB_W-1:0] ras_scrub_gap;
+  output reg ras_del_start;
+  output reg [1:0] ras_del_slice;
+  output reg [BL2_DEL_SET_W-1:0] ras_del_set;
+  output reg [3:0] ras_del_way;
+  output reg ras_rsv_start;
+  output reg [WAYS_W-1:0] ras_rsv_old;  // mask before the write that started the walk
   output wire irq_error;
   output wire irq_fatal;
 
@@ -151,6 +169,8 @@ module bl2_ras #(
   localparam [31:0] M_LINK = LINK_BITS | (LINK_BITS << BL2_LINK_CTRL_RST_LSB);
   localparam [31:0] M_FENCE = (CORES >= 32) ? 32'hFFFFFFFF : ((32'h1 << CORES) - 32'h1);
   localparam [31:0] M_INT = 32'h00000003;
+  localparam [31:0] M_SCRUB = 32'h0000FFFF;
+  localparam [31:0] M_DEL = 32'h0003FFFF;
   localparam [31:0] M_ALL = 32'hFFFFFFFF;
 
   // APB PHASES
@@ -205,6 +225,13 @@ module bl2_ras #(
   reg [31:0] r_link_ctrl;
   reg [31:0] r_fence;
   reg [31:0] r_int_enable;
+  reg [31:0] r_scrub;
+  reg [31:0] r_del_ctrl;
+  reg del_busy;
+  reg del_done;
+  reg [SLICES-1:0] rsv_walking;
+  reg [31:0] log_ovf_cnt;
+  reg [31:0] ce_cnt;
   reg [1:0] int_status;
   reg log_valid;
   reg log_fatal;
@@ -239,10 +266,12 @@ module bl2_ras #(
   // DECODE
   reg mapped;
   reg locked;
+  reg busy;
   reg [31:0] read_value;
   always @(*) begin
     mapped = 1'b1;
     locked = 1'b0;
+    busy = 1'b0;
     read_value = 32'd0;
     case (word)
       BL2_REG_ID[11:2]: read_value = BL2_ID_VALUE;
@@ -253,6 +282,9 @@ module bl2_ras #(
         read_value[BL2_STATUS_PARTITION_BIT] = ras_partition;
         read_value[BL2_STATUS_LINK_UP_LSB+:LINKS] = lnk_up;
         read_value[BL2_STATUS_DIE_LSB+:BL2_DIE_W] = die_id;
+        read_value[BL2_STATUS_DEL_BUSY_BIT] = del_busy;
+        read_value[BL2_STATUS_DEL_DONE_BIT] = del_done;
+        read_value[BL2_STATUS_RSV_BUSY_BIT] = |rsv_walking;
       end
       BL2_REG_CTRL[11:2]: read_value = r_ctrl;
       BL2_REG_HOME[11:2]: begin
@@ -293,7 +325,7 @@ module bl2_ras #(
       end
       BL2_REG_RSV_WAYS[11:2]: begin
         read_value = r_rsv_ways;
-        locked = 1'b1;
+        busy = |rsv_walking;
       end
       BL2_REG_TO_XI[11:2]: read_value = r_to_xi;
       BL2_REG_TO_MEM[11:2]: read_value = r_to_mem;
@@ -309,6 +341,11 @@ module bl2_ras #(
       BL2_REG_PF_THRESH[11:2]: read_value = r_pf_thresh;
       BL2_REG_LINK_CTRL[11:2]: read_value = r_link_ctrl;
       BL2_REG_FENCE[11:2]: read_value = r_fence;
+      BL2_REG_SCRUB[11:2]: read_value = r_scrub;
+      BL2_REG_DEL_CTRL[11:2]: begin
+        read_value = r_del_ctrl;
+        busy = del_busy & apb_pstrb[3] & apb_pwdata[BL2_DEL_START_BIT];
+      end
       BL2_REG_LOG_STATUS[11:2]: begin
         read_value[BL2_LOG_VALID_BIT] = log_valid;
         read_value[BL2_LOG_FATAL_BIT] = log_fatal;
@@ -324,6 +361,8 @@ module bl2_ras #(
       BL2_REG_INT_CLEAR[11:2]: read_value = 32'd0;
       BL2_REG_ERR_CNT[11:2]: read_value = err_cnt;
       BL2_REG_FATAL_CNT[11:2]: read_value = fatal_cnt;
+      BL2_REG_LOG_OVF_CNT[11:2]: read_value = log_ovf_cnt;
+      BL2_REG_CE_CNT[11:2]: read_value = ce_cnt;
       default: begin
         if ((word >= UNIT_CNT_WORD) && (word < UNIT_CNT_END)) begin
           read_value = unit_cnt[{word[3:0], 5'd0}+:32];
@@ -342,7 +381,8 @@ module bl2_ras #(
 
   // Writes to the home map, the address range and the reserved window are refused while
   // the block is enabled, because units read them as static.
-  wire refuse = ~mapped | (apb_pwrite & locked & r_ctrl[BL2_CTRL_ENABLE_BIT]);
+  // A delete START or a reserved-way change is refused while the previous one still runs.
+  wire refuse = ~mapped | (apb_pwrite & locked & r_ctrl[BL2_CTRL_ENABLE_BIT]) | (apb_pwrite & busy);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,6 +451,10 @@ module bl2_ras #(
   wire wr_err_cnt = wr & (word_q == BL2_REG_ERR_CNT[11:2]);
   wire wr_fatal_cnt = wr & (word_q == BL2_REG_FATAL_CNT[11:2]);
   wire wr_int_clear = wr & (word_q == BL2_REG_INT_CLEAR[11:2]);
+  wire wr_scrub = wr & (word_q == BL2_REG_SCRUB[11:2]);
+  wire wr_del_ctrl = wr & (word_q == BL2_REG_DEL_CTRL[11:2]);
+  wire wr_log_ovf_cnt = wr & (word_q == BL2_REG_LOG_OVF_CNT[11:2]);
+  wire wr_ce_cnt = wr & (word_q == BL2_REG_CE_CNT[11:2]);
 
   // CONFIGURATION REGISTERS
   always @(posedge clk or negedge rst_n) begin
@@ -440,6 +484,8 @@ module bl2_ras #(
       r_pf_thresh <= BL2_PF_THRESH_RESET;
       r_link_ctrl <= BL2_LINK_CTRL_RESET;
       r_int_enable <= BL2_INT_ENABLE_RESET;
+      r_scrub <= BL2_SCRUB_RESET;
+      r_del_ctrl <= BL2_DEL_CTRL_RESET;
       ras_partition_clr <= 1'b0;
     end else begin
       ras_partition_clr <= wr_ctrl & byte_mask_q[0] & wd[BL2_CTRL_PART_CLR_BIT];
@@ -468,6 +514,58 @@ module bl2_ras #(
       if (wr_pf_thresh) r_pf_thresh <= merge(r_pf_thresh, wd, byte_mask_q & M_SIX);
       if (wr_link_ctrl) r_link_ctrl <= merge(r_link_ctrl, wd, byte_mask_q & M_LINK);
       if (wr_int_enable) r_int_enable <= merge(r_int_enable, wd, byte_mask_q & M_INT);
+      if (wr_scrub) r_scrub <= merge(r_scrub, wd, byte_mask_q & M_SCRUB);
+      if (wr_del_ctrl) r_del_ctrl <= merge(r_del_ctrl, wd, byte_mask_q & M_DEL);
+    end
+  end
+
+  // LINE DELETE
+  // The start pulse carries the fields as merged by the same write, so that one write both
+  // names the entry and starts the delete.
+  wire del_go = wr_del_ctrl & byte_mask_q[BL2_DEL_START_BIT] & wd[BL2_DEL_START_BIT];
+  wire [17:0] del_fields = (r_del_ctrl[17:0] & ~byte_mask_q[17:0]) | (wd[17:0] & byte_mask_q[17:0]);
+  wire del_ended = |(slc_del_done & (({{(SLICES - 1) {1'b0}}, 1'b1}) << ras_del_slice));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_del_start <= 1'b0;
+      ras_del_slice <= 2'd0;
+      ras_del_set <= {BL2_DEL_SET_W{1'b0}};
+      ras_del_way <= 4'd0;
+      del_busy <= 1'b0;
+      del_done <= 1'b0;
+    end else begin
+      ras_del_start <= del_go;
+      if (del_go) begin
+        ras_del_slice <= del_fields[BL2_DEL_SLICE_LSB+:2];
+        ras_del_set <= del_fields[BL2_DEL_SET_LSB+:BL2_DEL_SET_W];
+        ras_del_way <= del_fields[BL2_DEL_WAY_LSB+:4];
+        del_busy <= 1'b1;
+        del_done <= 1'b0;
+      end else if (del_busy && del_ended) begin
+        del_busy <= 1'b0;
+        del_done <= 1'b1;
+      end
+    end
+  end
+
+  // RESERVED-WAY WALK
+  // A write to RSV_WAYS starts a walk in every slice, with the mask it replaced.
+  wire rsv_go = wr_rsv_ways & (byte_mask_q[15:0] != 16'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_rsv_start <= 1'b0;
+      ras_rsv_old <= {WAYS_W{1'b0}};
+      rsv_walking <= {SLICES{1'b0}};
+    end else begin
+      ras_rsv_start <= rsv_go;
+      if (rsv_go) begin
+        ras_rsv_old <= r_rsv_ways[WAYS_W-1:0];
+        rsv_walking <= {SLICES{1'b1}};
+      end else begin
+        rsv_walking <= rsv_walking & ~slc_rsv_done;
+      end
     end
   end
 
@@ -703,6 +801,60 @@ module bl2_ras #(
     end
   endgenerate
 
+  // LOG OVERFLOW AND CORRECTED-EVENT COUNTS
+  // Every event the log does not keep is counted, which is all of them while it holds an
+  // event and all but the kept one otherwise.
+  wire [PORT_CNT_W-1:0] all_n;
+  wire [EVT_PORTS-1:0] corrected;
+  wire [PORT_CNT_W-1:0] ce_n;
+  reg [PORT_CNT_W-1:0] ovf_n_q;
+  reg [PORT_CNT_W-1:0] ce_n_q;
+
+  bl2_ras_count #(
+      .N(EVT_PORTS)
+  ) u_count_all (
+      .bits (cnt_valid_q),
+      .count(all_n)
+  );
+
+  generate
+    for (q = 0; q < EVT_PORTS; q = q + 1) begin : gen_ce
+      wire [3:0] ce_unit = cnt_unit_q[q*4+:4];
+      wire [7:0] ce_code = evt_code_q[q*8+:8];
+      assign corrected[q] = cnt_valid_q[q] &
+          (((ce_unit == BL2_UNIT_DIR) & (ce_code == BL2_DIR_EVT_CE)) |
+          ((ce_unit == BL2_UNIT_DATA) & (ce_code == BL2_DATA_EVT_CE)) |
+        ((ce_unit == BL2_UNIT_LINK) & (ce_code == BL2_LINK_EVT_CORRECTED)));
+    end
+  endgenerate
+
+  bl2_ras_count #(
+      .N(EVT_PORTS)
+  ) u_count_ce (
+      .bits (corrected),
+      .count(ce_n)
+  );
+
+  wire [PORT_CNT_W-1:0] not_kept = (log_held || !first_found) ? all_n : (all_n - 1'b1);
+  wire [31:0] ovf_kept = bump(log_ovf_cnt, ovf_n_q);
+  wire [31:0] ovf_written = bump(merge(log_ovf_cnt, wd, byte_mask_q), ovf_n_q);
+  wire [31:0] ce_kept = bump(ce_cnt, ce_n_q);
+  wire [31:0] ce_written = bump(merge(ce_cnt, wd, byte_mask_q), ce_n_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_n_q <= {PORT_CNT_W{1'b0}};
+      ce_n_q <= {PORT_CNT_W{1'b0}};
+      log_ovf_cnt <= 32'd0;
+      ce_cnt <= 32'd0;
+    end else begin
+      ovf_n_q <= not_kept;
+      ce_n_q <= ce_n;
+      log_ovf_cnt <= wr_log_ovf_cnt ? ovf_written : ovf_kept;
+      ce_cnt <= wr_ce_cnt ? ce_written : ce_kept;
+    end
+  end
+
   // INTERRUPTS
   wire int_clear_err = wr_int_clear & byte_mask_q[0] & wd[BL2_INT_ERROR_BIT];
   wire int_clear_fatal = wr_int_clear & byte_mask_q[0] & wd[BL2_INT_FATAL_BIT];
@@ -767,5 +919,6 @@ module bl2_ras #(
   end
   assign ras_link_rst = r_link_ctrl[BL2_LINK_CTRL_RST_LSB+:LINKS];
   assign ras_core_fence = r_fence[CORES-1:0];
+  assign ras_scrub_gap = r_scrub[BL2_SCRUB_W-1:0];
 
 endmodule

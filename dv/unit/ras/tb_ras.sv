@@ -78,6 +78,15 @@ module tb_ras;
   wire ras_partition;
   wire irq_error;
   wire irq_fatal;
+  logic [SLICES-1:0] slc_del_done = '0;
+  logic [SLICES-1:0] slc_rsv_done = '0;
+  wire [15:0] ras_scrub_gap;
+  wire ras_del_start;
+  wire [1:0] ras_del_slice;
+  wire [11:0] ras_del_set;
+  wire [3:0] ras_del_way;
+  wire ras_rsv_start;
+  wire [15:0] ras_rsv_old;
 
   bl2_ras #(
       .CORES(CORES),
@@ -109,6 +118,8 @@ module tb_ras;
       .evt_fatal(evt_fatal),
       .xi_timeout_valid(xi_timeout_valid),
       .xi_timeout_core(xi_timeout_core),
+      .slc_del_done(slc_del_done),
+      .slc_rsv_done(slc_rsv_done),
       .ras_enable(ras_enable),
       .ras_home_shift(ras_home_shift),
       .ras_home_map(ras_home_map),
@@ -138,6 +149,13 @@ module tb_ras;
       .ras_core_fence(ras_core_fence),
       .ras_partition_clr(ras_partition_clr),
       .ras_partition(ras_partition),
+      .ras_scrub_gap(ras_scrub_gap),
+      .ras_del_start(ras_del_start),
+      .ras_del_slice(ras_del_slice),
+      .ras_del_set(ras_del_set),
+      .ras_del_way(ras_del_way),
+      .ras_rsv_start(ras_rsv_start),
+      .ras_rsv_old(ras_rsv_old),
       .irq_error(irq_error),
       .irq_fatal(irq_fatal)
   );
@@ -168,6 +186,11 @@ module tb_ras;
   logic [CORES-1:0] fence_model;
   int clr_pulses;
   bit partition_model;
+  longint ovf_count;
+  longint ce_count;
+  bit del_busy_model;
+  bit del_done_model;
+  bit rsv_busy_model;
 
   function automatic void fail(string text);
     errors++;
@@ -196,7 +219,7 @@ module tb_ras;
     add_plain(BL2_REG_RSV_BASE_H, 32'h000003FF, 32'h0, 1);
     add_plain(BL2_REG_RSV_SIZE_L, 32'hFFFFFFFF, 32'h0, 1);
     add_plain(BL2_REG_RSV_SIZE_H, 32'h000007FF, 32'h0, 1);
-    add_plain(BL2_REG_RSV_WAYS, 32'h0000FFFF, 32'h0, 1);
+    add_plain(BL2_REG_RSV_WAYS, 32'h0000FFFF, 32'h0, 0);
     add_plain(BL2_REG_TO_XI, 32'h0000FFFF, 32'd512, 0);
     add_plain(BL2_REG_TO_MEM, 32'h0000FFFF, 32'd2048, 0);
     add_plain(BL2_REG_TO_PRESP, 32'h0000FFFF, 32'd512, 0);
@@ -212,6 +235,8 @@ module tb_ras;
     add_plain(BL2_REG_LINK_CTRL, ((32'h1 << LINKS) - 32'h1) | (((32'h1 << LINKS) - 32'h1) << 8),
               32'h0, 0);
     add_plain(BL2_REG_INT_ENABLE, 32'h3, 32'h0, 0);
+    add_plain(BL2_REG_SCRUB, 32'h0000FFFF, 32'd4096, 0);
+    add_plain(BL2_REG_DEL_CTRL, 32'h0003FFFF, 32'h0, 0);
     foreach (plain[i]) value[plain[i].offset] = plain[i].reset;
     for (int u = 0; u < 16; u++) unit_count[u] = 0;
     err_count = 0;
@@ -227,6 +252,11 @@ module tb_ras;
     int_fatal = 0;
     fence_model = '0;
     partition_model = 0;
+    ovf_count = 0;
+    ce_count = 0;
+    del_busy_model = 0;
+    del_done_model = 0;
+    rsv_busy_model = 0;
   endfunction
 
   function automatic int plain_index(logic [11:0] offset);
@@ -281,9 +311,64 @@ module tb_ras;
     int i = plain_index(addr);
     logic [31:0] lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     bit refused = plain[i].locked && value[BL2_REG_CTRL][0];
+    bit starts_delete = (addr == BL2_REG_DEL_CTRL) && strb[3] && data[31];
+    bit starts_walk = (addr == BL2_REG_RSV_WAYS) && (strb[1:0] != 2'b00);
+    if (starts_delete || starts_walk) settle();
     write_reg(addr, data, strb, refused);
     if (!refused)
       value[addr] = (value[addr] & ~(lanes & plain[i].writable)) | (data & lanes & plain[i].writable);
+    if (starts_delete) begin
+      del_busy_model = 1;
+      del_done_model = 0;
+    end
+    if (starts_walk) rsv_busy_model = 1;
+  endtask
+
+  // The slices answer a delete or a walk a few cycles after its start unless held.
+  bit del_hold;
+  bit rsv_hold;
+  int del_due;
+  int rsv_due;
+  logic [1:0] del_slice_seen;
+  int del_starts;
+  int rsv_starts;
+
+  always @(posedge clk) begin
+    slc_del_done <= '0;
+    slc_rsv_done <= '0;
+    if (!rst_n) begin
+      del_due <= -1;
+      rsv_due <= -1;
+    end else begin
+      if (ras_del_start) begin
+        del_starts <= del_starts + 1;
+        del_slice_seen <= ras_del_slice;
+        del_due <= int'(cycle) + 5;
+      end
+      if (ras_rsv_start) begin
+        rsv_starts <= rsv_starts + 1;
+        rsv_due <= int'(cycle) + 3;
+      end
+      if (del_due >= 0 && del_due <= int'(cycle) && !del_hold) begin
+        slc_del_done[del_slice_seen] <= 1'b1;
+        del_due <= -1;
+      end
+      // a held walk keeps its answers back, then gives them one slice per cycle
+      if (rsv_due >= 0 && rsv_hold) rsv_due <= int'(cycle) + 1;
+      for (int sl = 0; sl < SLICES; sl++)
+        if (rsv_due >= 0 && rsv_due + sl == int'(cycle) && !rsv_hold) slc_rsv_done[sl] <= 1'b1;
+      if (rsv_due >= 0 && rsv_due + SLICES <= int'(cycle) && !rsv_hold) rsv_due <= -1;
+    end
+  end
+
+  // Waits until every started delete and walk has been answered and seen by the registers.
+  task automatic settle();
+    repeat (SLICES + 10) @(negedge clk);
+    if (del_busy_model) begin
+      del_busy_model = 0;
+      del_done_model = 1;
+    end
+    rsv_busy_model = 0;
   endtask
 
   // Outputs are checked one cycle after a write, and the reserved window end, which is added
@@ -321,6 +406,7 @@ module tb_ras;
         fail("link outputs");
       if (ras_partition !== partition_model)
         fail($sformatf("partition state %b, expected %b", ras_partition, partition_model));
+      if (ras_scrub_gap !== value[BL2_REG_SCRUB][15:0]) fail("ras_scrub_gap");
       if (ras_core_fence !== fence_model)
         fail($sformatf("fence %b, expected %b", ras_core_fence, fence_model));
       if (irq_error !== (int_err & value[BL2_REG_INT_ENABLE][0]) || irq_fatal !== (int_fatal & value[BL2_REG_INT_ENABLE][1]))
@@ -340,6 +426,7 @@ module tb_ras;
 
   task automatic check_all_registers(string when);
     logic [31:0] status;
+    settle();
     foreach (plain[i]) expect_reg(plain[i].offset, value[plain[i].offset], when);
     expect_reg(BL2_REG_ID, 32'h424C3200, "ID");
     expect_reg(BL2_REG_VERSION, 32'h00010000, "VERSION");
@@ -349,12 +436,17 @@ module tb_ras;
     status[2] = partition_model;
     status[4+:LINKS] = lnk_up;
     status[9:8] = die_id;
+    status[3] = del_busy_model;
+    status[10] = del_done_model;
+    status[11] = rsv_busy_model;
     expect_reg(BL2_REG_STATUS, status, "STATUS");
     expect_reg(BL2_REG_FENCE, {{(32 - CORES) {1'b0}}, fence_model}, "FENCE");
     expect_reg(BL2_REG_INT_STATUS, {30'd0, int_fatal, int_err}, "INT_STATUS");
     expect_reg(BL2_REG_INT_CLEAR, 32'd0, "INT_CLEAR");
     expect_reg(BL2_REG_ERR_CNT, err_count[31:0], "ERR_CNT");
     expect_reg(BL2_REG_FATAL_CNT, fatal_count[31:0], "FATAL_CNT");
+    expect_reg(BL2_REG_LOG_OVF_CNT, ovf_count[31:0], "LOG_OVF_CNT");
+    expect_reg(BL2_REG_CE_CNT, ce_count[31:0], "CE_CNT");
     for (int u = 0; u < 16; u++)
       expect_reg(BL2_REG_UNIT_CNT + 4 * u, unit_count[u], $sformatf("UNIT_CNT[%0d]", u));
     expect_reg(BL2_REG_LOG_STATUS, {
@@ -379,10 +471,21 @@ module tb_ras;
         evt_addr[p*48+:48] = {$urandom, $urandom};
         evt_syndrome[p*16+:16] = $urandom;
         evt_fatal[p] = ($urandom_range(9) == 0);
+        // a quarter of the events are the corrected kinds
+        case ($urandom_range(11))
+          0: {evt_unit[p*4+:4], evt_code[p*8+:8]} = {BL2_UNIT_DIR, BL2_DIR_EVT_CE};
+          1: {evt_unit[p*4+:4], evt_code[p*8+:8]} = {BL2_UNIT_DATA, BL2_DATA_EVT_CE};
+          2: {evt_unit[p*4+:4], evt_code[p*8+:8]} = {BL2_UNIT_LINK, BL2_LINK_EVT_CORRECTED};
+          default: ;
+        endcase
       end
       for (int p = 0; p < EVT_PORTS; p++) begin
         if (!evt_valid[p]) continue;
         unit_count[evt_unit[p*4+:4]]++;
+        if ((evt_unit[p*4+:4] == BL2_UNIT_DIR && evt_code[p*8+:8] == BL2_DIR_EVT_CE) ||
+            (evt_unit[p*4+:4] == BL2_UNIT_DATA && evt_code[p*8+:8] == BL2_DATA_EVT_CE) ||
+            (evt_unit[p*4+:4] == BL2_UNIT_LINK && evt_code[p*8+:8] == BL2_LINK_EVT_CORRECTED))
+          ce_count++;
         if (evt_fatal[p]) begin
           fatal_count++;
           int_fatal = 1;
@@ -400,6 +503,7 @@ module tb_ras;
           log_synd = evt_syndrome[p*16+:16];
         end else begin
           log_overflow = 1;
+          ovf_count++;
         end
       end
     end
@@ -426,6 +530,8 @@ module tb_ras;
   // MAIN SEQUENCE
   initial begin
     int seed;
+    int del_before;
+    int rsv_before;
     logic [31:0] got;
     // +seed=N overrides; otherwise the seed follows the simulator seed
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
@@ -664,6 +770,7 @@ module tb_ras;
     for (int p = 0; p < EVT_PORTS; p++) begin
       evt_valid[p] = (p < 3);
       evt_unit[p*4+:4] = 4'd3;
+      evt_code[p*8+:8] = 8'h21;
       evt_fatal[p] = 1'b0;
     end
     @(negedge clk);
@@ -672,7 +779,65 @@ module tb_ras;
     err_count = 32'hFFFF_FFFF;
     unit_count[3] += 3;
     log_overflow = 1;
+    ovf_count += 3;
     check_all_registers("after saturation");
+
+    // the overflow and corrected-event counters are writable and saturate as well
+    write_reg(BL2_REG_LOG_OVF_CNT, 32'hFFFF_FFFE);
+    write_reg(BL2_REG_CE_CNT, 32'hFFFF_FFFD);
+    @(negedge clk);
+    for (int p = 0; p < EVT_PORTS; p++) begin
+      evt_valid[p] = (p < 4);
+      evt_unit[p*4+:4] = BL2_UNIT_DATA;
+      evt_code[p*8+:8] = BL2_DATA_EVT_CE;
+      evt_fatal[p] = 1'b0;
+    end
+    @(negedge clk);
+    evt_valid = '0;
+    repeat (4) @(negedge clk);
+    unit_count[BL2_UNIT_DATA] += 4;
+    ovf_count = 32'hFFFF_FFFF;
+    ce_count = 32'hFFFF_FFFF;
+    check_all_registers("after overflow and corrected-count saturation");
+
+    // a line delete runs until its own slice answers, and a second START meanwhile is refused
+    settle();
+    del_before = del_starts;
+    del_hold = 1;
+    model_write(BL2_REG_DEL_CTRL, 32'h8001_5559, 4'hF);
+    repeat (2) @(negedge clk);
+    if (ras_del_slice !== 2'd1 || ras_del_set !== 12'h555 || ras_del_way !== 4'd9)
+      fail($sformatf("delete names slice %0d set %h way %0d", ras_del_slice, ras_del_set, ras_del_way));
+    if (del_starts != del_before + 1) fail($sformatf("%0d delete start pulses", del_starts - del_before));
+    expect_reg(BL2_REG_STATUS, {20'd0, 1'b0, 1'b0, die_id, 1'b0, lnk_up, 1'b1, partition_model,
+                                value[BL2_REG_CTRL][0], init_done}, "STATUS while deleting");
+    write_reg(BL2_REG_DEL_CTRL, 32'h8000_0001, 4'hF, 1);
+    @(negedge clk);
+    slc_del_done[0] = 1'b1;  // another slice's answer does not end it
+    @(negedge clk);
+    slc_del_done[0] = 1'b0;
+    expect_reg(BL2_REG_STATUS, {20'd0, 1'b0, 1'b0, die_id, 1'b0, lnk_up, 1'b1, partition_model,
+                                value[BL2_REG_CTRL][0], init_done}, "STATUS after another slice");
+    del_hold = 0;
+    check_all_registers("after the delete");
+    if (del_starts != del_before + 1) fail("a refused START started a delete");
+
+    // a mask write walks every slice, with the mask it replaced, until the last one answers
+    rsv_before = rsv_starts;
+    model_write(BL2_REG_RSV_WAYS, 32'h0000_00F0, 4'hF);
+    settle();
+    rsv_hold = 1;
+    model_write(BL2_REG_RSV_WAYS, 32'h0000_0F00, 4'hF);
+    repeat (2) @(negedge clk);
+    if (ras_rsv_old !== 16'h00F0) fail($sformatf("walk old mask %h", ras_rsv_old));
+    if (ras_rsv_ways !== 16'h0F00) fail($sformatf("walk new mask %h", ras_rsv_ways));
+    write_reg(BL2_REG_RSV_WAYS, 32'h0000_0001, 4'hF, 1);
+    if (ras_rsv_ways !== 16'h0F00) fail("a refused mask write changed the mask");
+    expect_reg(BL2_REG_STATUS, {20'd0, 1'b1, del_done_model, die_id, 1'b0, lnk_up, 1'b0, partition_model,
+                                value[BL2_REG_CTRL][0], init_done}, "STATUS while walking");
+    rsv_hold = 0;
+    check_all_registers("after the walks");
+    if (rsv_starts != rsv_before + 2) fail($sformatf("%0d walk start pulses", rsv_starts - rsv_before));
 
     // XI ack timeouts fence cores, software may also fence and unfence
     @(negedge clk);
