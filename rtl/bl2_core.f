@@ -21,6 +21,7 @@ pipe/bl2_pipe.v
 pipe/bl2_pipe_arb.v
 pipe/bl2_pipe_cmp.v
 pipe/bl2_pipe_datapath.v
+pipe/bl2_pipe_mnt.v
 pipe/bl2_pipe_decide.v
 pipe/bl2_pipe_lookup.v
 pipe/bl2_pipe_plru.v

@@ -295,6 +295,15 @@ module bl2_die #(
   wire [CORES-1:0]              ras_core_fence;
   wire                          ras_partition_clr;
   wire                          ras_partition;
+  wire [15:0]                   ras_scrub_gap;
+  wire                          ras_del_start;
+  wire [1:0]                    ras_del_slice;
+  wire [11:0]                   ras_del_set;
+  wire [3:0]                    ras_del_way;
+  wire                          ras_rsv_start;
+  wire [15:0]                   ras_rsv_old;
+  wire [SLICES-1:0]             slc_del_done;
+  wire [SLICES-1:0]             slc_rsv_done;
 
   wire [LINK_PORTS-1:0] lnk_up;
 
@@ -490,6 +499,8 @@ module bl2_die #(
       .evt_fatal(evt_fatal),
       .xi_timeout_valid(xi_timeout_valid),
       .xi_timeout_core(xi_timeout_core),
+      .slc_del_done(slc_del_done),
+      .slc_rsv_done(slc_rsv_done),
       .ras_enable(ras_enable),
       .ras_home_shift(ras_home_shift),
       .ras_home_map(ras_home_map),
@@ -518,6 +529,13 @@ module bl2_die #(
       .ras_link_rst(ras_link_rst),
       .ras_core_fence(ras_core_fence),
       .ras_partition_clr(ras_partition_clr),
+      .ras_scrub_gap(ras_scrub_gap),
+      .ras_del_start(ras_del_start),
+      .ras_del_slice(ras_del_slice),
+      .ras_del_set(ras_del_set),
+      .ras_del_way(ras_del_way),
+      .ras_rsv_start(ras_rsv_start),
+      .ras_rsv_old(ras_rsv_old),
       .ras_partition(ras_partition),
       .irq_error(irq_error),
       .irq_fatal(irq_fatal)
@@ -631,6 +649,15 @@ module bl2_die #(
           .die_id(die_id),
           .ras_home_shift(ras_home_shift),
           .ras_home_map(ras_home_map),
+          .ras_scrub_gap(ras_scrub_gap),
+          .ras_rsv_ways(ras_rsv_ways),
+          .ras_del_start(ras_del_start && (ras_del_slice == s)),
+          .ras_del_set(ras_del_set),
+          .ras_del_way(ras_del_way),
+          .ras_rsv_start(ras_rsv_start),
+          .ras_rsv_old(ras_rsv_old),
+          .slc_del_done(slc_del_done[s]),
+          .slc_rsv_done(slc_rsv_done[s]),
           .ras_core_cap(ras_core_cap),
           .ras_pf_thresh(ras_pf_thresh),
           .ras_core_fence(ras_core_fence),

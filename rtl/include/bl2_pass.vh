@@ -69,3 +69,13 @@ localparam [2:0] AK_INV   = 3'd2;                    // copy given up: INV
 // UPGRADE KINDS, in the status field of the lookup that follows an upgrade's combine
 localparam [2:0] FK_UPGRADE    = 3'd5;               // line kept, granted IM_CX
 localparam [2:0] FK_UPGRADE_CH = 3'd6;               // the same with CH taken from the old master
+
+// DELETE KINDS, carried in the status field of a delete pass
+localparam [2:0] DK_DEL   = 3'd0;                    // line delete: flush, then DEL
+localparam [2:0] DK_RSV   = 3'd1;                    // way added to RSV_WAYS: flush, then RSV
+localparam [2:0] DK_FREE  = 3'd2;                    // way taken out of RSV_WAYS: RSV becomes INV
+
+// MAINTENANCE TRACKER NUMBERS, in the tracker field of a maintenance pass
+localparam [5:0] MT_DELETE = 6'd0;                   // line delete or reserved-way walk
+localparam [5:0] MT_SCRUB  = 6'd1;                   // patrol scrub
+localparam [5:0] MT_PWB    = 6'd2;                   // poison write-back

@@ -10,8 +10,7 @@ module bl2_pipe #(
     parameter integer SLICES = 4,
     parameter integer SLICE_ID = 0,
     parameter integer FABRIC = 1,
-    parameter integer EGR_SLOTS = 2,
-    parameter integer SCRUB_GAP = 4096
+    parameter integer EGR_SLOTS = 2
 ) (
     clk,
     rst_n,
@@ -74,6 +73,19 @@ module bl2_pipe #(
     ras_mnt_type,
     ras_mnt_line,
     ras_mnt_way,
+    ras_mnt_status,
+    ras_mnt_xi_vec,
+    ras_mnt_quiet,
+    ras_scrub_gap,
+    ras_rsv_ways,
+    mnt_act_valid,
+    mnt_act_line,
+    mnt_pin_valid,
+    mnt_pin_line,
+    mnt_pin_way,
+    pipe_pwb_valid,
+    pipe_pwb_line,
+    pipe_pwb_way,
     pipe_mnt_ready,
     pipe_res_valid,
     pipe_res_class,
@@ -224,6 +236,19 @@ module bl2_pipe #(
   input wire [3:0] ras_mnt_type;
   input wire [41:0] ras_mnt_line;
   input wire [3:0] ras_mnt_way;
+  input wire [2:0] ras_mnt_status;
+  input wire [CORES-1:0] ras_mnt_xi_vec;
+  input wire ras_mnt_quiet;
+  input wire [15:0] ras_scrub_gap;
+  input wire [15:0] ras_rsv_ways;
+  input wire mnt_act_valid;  // line held by a delete or reserved-way walk
+  input wire [41:0] mnt_act_line;
+  input wire mnt_pin_valid;  // entry the delete or walk works on
+  input wire [41:0] mnt_pin_line;
+  input wire [3:0] mnt_pin_way;
+  output wire pipe_pwb_valid;  // uncorrectable beat read, entry to write back poisoned
+  output wire [41:0] pipe_pwb_line;
+  output wire [3:0] pipe_pwb_way;
   output wire pipe_mnt_ready;
   output wire pipe_res_valid;
   output wire [2:0] pipe_res_class;
@@ -326,8 +351,7 @@ module bl2_pipe #(
       .SETS(SETS),
       .WAYS(WAYS),
       .SLICES(SLICES),
-      .EGR_SLOTS(EGR_SLOTS),
-      .SCRUB_GAP(SCRUB_GAP)
+      .EGR_SLOTS(EGR_SLOTS)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -385,6 +409,10 @@ module bl2_pipe #(
       .ras_mnt_type(ras_mnt_type),
       .ras_mnt_line(ras_mnt_line),
       .ras_mnt_way(ras_mnt_way),
+      .ras_mnt_status(ras_mnt_status),
+      .ras_mnt_xi_vec(ras_mnt_xi_vec),
+      .ras_mnt_quiet(ras_mnt_quiet),
+      .ras_scrub_gap(ras_scrub_gap),
       .pipe_mnt_ready(pipe_mnt_ready),
       .home_co_free(home_co_free),
       .stage_valid(stage_valid[4:1]),
@@ -454,8 +482,10 @@ module bl2_pipe #(
   // The reservation is reported from P1, off the arbitration path. Fills use the tracker
   // buffer port in two cycles, so the next fill comes two cycles later at the earliest and sees
   // home_co_free updated.
-  assign pipe_co_alloc = stage_valid[1] && (pass_p1[PF_TYPE+:4] == PT_FILL) &&
-                         ((pass_p1[PF_CLASS+:3] == PC_REPASS) || (pass_p1[PF_CLASS+:3] == PC_IO));
+  assign pipe_co_alloc = stage_valid[1] &&
+      (((pass_p1[PF_TYPE+:4] == PT_FILL) &&
+        ((pass_p1[PF_CLASS+:3] == PC_REPASS) || (pass_p1[PF_CLASS+:3] == PC_IO))) ||
+       ((pass_p1[PF_TYPE+:4] == PT_DELETE) && (pass_p1[PF_CLASS+:3] == PC_MAINT)));
 
   // P1 DIRECTORY READ AND COMPARE
   wire [41:0] line_p1 = pass_p1[PF_LINE+:42];
@@ -535,6 +565,11 @@ module bl2_pipe #(
       .fsnp_act_line(fsnp_act_line),
       .fsnp_pin_valid(fsnp_pin_valid),
       .fsnp_pin_way(fsnp_pin_way),
+      .mnt_act_valid(mnt_act_valid),
+      .mnt_act_line(mnt_act_line),
+      .mnt_pin_valid(mnt_pin_valid),
+      .mnt_pin_line(mnt_pin_line),
+      .mnt_pin_way(mnt_pin_way),
       .cmp_conflict_p2(cmp_conflict_p2),
       .cmp_pinned_p2(cmp_pinned_p2)
   );
@@ -577,6 +612,7 @@ module bl2_pipe #(
       .die_id(die_id),
       .ras_home_shift(ras_home_shift),
       .ras_home_map(ras_home_map),
+      .ras_rsv_ways(ras_rsv_ways),
       .stage_valid(stage_valid[3:2]),
       .pass_p2(pass_p2),
       .pass_p3(pass_p3),
@@ -825,7 +861,10 @@ module bl2_pipe #(
       .dat6(dat6),
       .dat7(dat7),
       .co6(co6),
-      .co7(co7)
+      .co7(co7),
+      .pipe_pwb_valid(pipe_pwb_valid),
+      .pipe_pwb_line(pipe_pwb_line),
+      .pipe_pwb_way(pipe_pwb_way)
   );
 
 endmodule

@@ -4,8 +4,7 @@ module bl2_pipe_arb #(
     parameter integer SETS = 4096,
     parameter integer WAYS = 16,
     parameter integer SLICES = 4,
-    parameter integer EGR_SLOTS = 2,
-    parameter integer SCRUB_GAP = 4096
+    parameter integer EGR_SLOTS = 2
 ) (
     clk,
     rst_n,
@@ -63,6 +62,10 @@ module bl2_pipe_arb #(
     ras_mnt_type,
     ras_mnt_line,
     ras_mnt_way,
+    ras_mnt_status,
+    ras_mnt_xi_vec,
+    ras_mnt_quiet,
+    ras_scrub_gap,
     pipe_mnt_ready,
     home_co_free,
     stage_valid,
@@ -90,8 +93,6 @@ module bl2_pipe_arb #(
   localparam [2:0] DATA_BANK_MASK = DATA_BANK_LAST[2:0];
   localparam [1:0] DIR_BANK_MASK = DIR_BANK_LAST[1:0];
   localparam integer CNT_W = $clog2(EGR_SLOTS + 1);
-  localparam integer GAP_W = (SCRUB_GAP > 1) ? $clog2(SCRUB_GAP + 1) : 1;
-  localparam [GAP_W-1:0] GAP_LOAD = SCRUB_GAP[GAP_W-1:0];
   localparam integer LAST_WAY = WAYS - 1;
   localparam [3:0] SCRUB_LAST_WAY = LAST_WAY[3:0];
   localparam integer STAGES = 4;  // P1 to P4 seen by the holds
@@ -153,6 +154,10 @@ module bl2_pipe_arb #(
   input wire [3:0] ras_mnt_type;
   input wire [41:0] ras_mnt_line;
   input wire [3:0] ras_mnt_way;
+  input wire [2:0] ras_mnt_status;  // target state kind of a delete pass
+  input wire [CORES-1:0] ras_mnt_xi_vec;  // cores whose XIs a delete pass writes back
+  input wire ras_mnt_quiet;  // poison write-back scrub, logs nothing
+  input wire [15:0] ras_scrub_gap;
   output wire pipe_mnt_ready;
   input wire home_co_free;
   input wire [STAGES:1] stage_valid;
@@ -193,29 +198,31 @@ module bl2_pipe_arb #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PATROL SCRUB
-  // One scrub pass is offered every SCRUB_GAP cycles while no maintenance request waits, and the
-  // walk visits every way of every set. A gap of zero turns the scrub off.
-  reg [GAP_W-1:0] scrub_wait;
+  // A scrub pass is offered once the gap register's count of cycles has passed since the last
+  // one, while no maintenance request waits. The walk visits every way of every set. The count
+  // runs up and is compared with the register, so that a new gap applies at once, and a gap of
+  // zero stops the walk.
+  reg [15:0] scrub_wait;
   reg [SET_W-1:0] scrub_set;
   reg [3:0] scrub_way;
-  wire scrub_due = (SCRUB_GAP != 0) && (scrub_wait == {GAP_W{1'b0}});
+  wire scrub_due = (ras_scrub_gap != 16'd0) && (scrub_wait >= ras_scrub_gap);
   wire scrub_taken;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_wait <= GAP_LOAD;
+      scrub_wait <= 16'd0;
       scrub_set  <= {SET_W{1'b0}};
       scrub_way  <= 4'd0;
     end else if (scrub_taken) begin
-      scrub_wait <= GAP_LOAD;
+      scrub_wait <= 16'd1;
       if (scrub_way == SCRUB_LAST_WAY) begin
         scrub_way <= 4'd0;
         scrub_set <= (SETS > 1) ? (scrub_set + 1'b1) : {SET_W{1'b0}};
       end else begin
         scrub_way <= scrub_way + 1'b1;
       end
-    end else if (!scrub_due) begin
-      scrub_wait <= scrub_wait - 1'b1;
+    end else if (scrub_wait != 16'hFFFF) begin
+      scrub_wait <= scrub_wait + 1'b1;
     end
   end
 
@@ -348,13 +355,20 @@ module bl2_pipe_arb #(
 
     cand[PC_MAINT] = {PASS_W{1'b0}};
     cand[PC_MAINT][PF_CLASS+:3] = PC_MAINT;
+    cand[PC_MAINT][PF_TRK+:6] = (ras_mnt_type == PT_SCRUB) ? MT_PWB : MT_DELETE;
     cand[PC_MAINT][PF_TYPE+:4] = ras_mnt_type;
     cand[PC_MAINT][PF_LINE+:42] = ras_mnt_line;
     cand[PC_MAINT][PF_WAY+:4] = ras_mnt_way;
+    cand[PC_MAINT][PF_STATUS+:3] = ras_mnt_status;
+    cand[PC_MAINT][PF_XI_VEC+:CORES] = ras_mnt_xi_vec;
+    cand[PC_MAINT][PF_POISON] = ras_mnt_quiet;
+    // A delete reads both beats for a possible cast-out, and a write-back scrub also writes them.
+    if (ras_mnt_type == PT_DELETE) cand[PC_MAINT][PF_BANK_MASK+:4] = 4'b0011;
+    else if (ras_mnt_type == PT_SCRUB) cand[PC_MAINT][PF_BANK_MASK+:4] = 4'b1111;
 
     scrub_rec = {PASS_W{1'b0}};
     scrub_rec[PF_CLASS+:3] = PC_MAINT;
-    scrub_rec[PF_TRK+:6] = 6'd1;
+    scrub_rec[PF_TRK+:6] = MT_SCRUB;
     scrub_rec[PF_TYPE+:4] = PT_SCRUB;
     scrub_rec[PF_LINE+:42] = {{(42 - SET_W) {1'b0}}, scrub_set} << SLICE_BITS;
     scrub_rec[PF_WAY+:4] = scrub_way;
@@ -376,6 +390,7 @@ module bl2_pipe_arb #(
     cand_fill = {CANDS{1'b0}};
     cand_fill[PC_REPASS] = (lfc_rep_type == PT_FILL);
     cand_fill[PC_IO] = (io_pass_type == PT_FILL);
+    cand_fill[PC_MAINT] = (ras_mnt_type == PT_DELETE);
   end
 
   // EGRESS SLOTS

@@ -34,6 +34,11 @@ module bl2_pipe_cmp #(
     fsnp_act_line,
     fsnp_pin_valid,
     fsnp_pin_way,
+    mnt_act_valid,
+    mnt_act_line,
+    mnt_pin_valid,
+    mnt_pin_line,
+    mnt_pin_way,
     cmp_conflict_p2,
     cmp_pinned_p2
 );
@@ -73,6 +78,11 @@ module bl2_pipe_cmp #(
   input wire [SNP_TRK*42-1:0] fsnp_act_line;
   input wire [SNP_TRK-1:0] fsnp_pin_valid;
   input wire [SNP_TRK*4-1:0] fsnp_pin_way;
+  input wire mnt_act_valid;
+  input wire [41:0] mnt_act_line;
+  input wire mnt_pin_valid;
+  input wire [41:0] mnt_pin_line;
+  input wire [3:0] mnt_pin_way;
   output wire cmp_conflict_p2;
   output reg [WAYS-1:0] cmp_pinned_p2;
 
@@ -99,6 +109,28 @@ module bl2_pipe_cmp #(
   wire [PINS*4-1:0] pin_way = {fsnp_pin_way, home_co_pin_way, io_pin_way, lfc_pin_way};
   // The snooper compares its own passes against its trackers.
   wire snp_owner = (cmp_class_p1 == PC_SNOOP);
+
+  // MAINTENANCE ENTRY
+  // Maintenance passes never meet the delete's own hold, so that its passes, the scrub and the
+  // poison write-back of that entry go ahead.
+  wire mnt_owner = (cmp_class_p1 == PC_MAINT);
+  wire mnt_match = !mnt_owner && mnt_act_valid && (mnt_act_line == cmp_line_p1);
+  wire mnt_pin_match = !mnt_owner && mnt_pin_valid && (set_of(mnt_pin_line) == set_p1);
+  reg mnt_match_p2;
+  reg mnt_pin_match_p2;
+  reg [3:0] mnt_pin_way_p2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mnt_match_p2 <= 1'b0;
+      mnt_pin_match_p2 <= 1'b0;
+      mnt_pin_way_p2 <= 4'd0;
+    end else if (cmp_valid_p1) begin
+      mnt_match_p2 <= mnt_match;
+      mnt_pin_match_p2 <= mnt_pin_match;
+      mnt_pin_way_p2 <= mnt_pin_way;
+    end
+  end
 
   genvar trk;
   generate
@@ -154,7 +186,8 @@ module bl2_pipe_cmp #(
     end
   end
 
-  assign cmp_conflict_p2 = (|lfc_match_p2) || (|io_match_p2) || (|co_match_p2) || (|snp_match_p2);
+  assign cmp_conflict_p2 = (|lfc_match_p2) || (|io_match_p2) || (|co_match_p2) || (|snp_match_p2) ||
+                           mnt_match_p2;
 
   integer pin;
   integer way;
@@ -165,6 +198,7 @@ module bl2_pipe_cmp #(
       for (pin = 0; pin < PINS; pin = pin + 1) begin
         if (pin_match_p2[pin] && (pin_way_p2[pin*4+:4] == way[3:0])) cmp_pinned_p2[way] = 1'b1;
       end
+      if (mnt_pin_match_p2 && (mnt_pin_way_p2 == way[3:0])) cmp_pinned_p2[way] = 1'b1;
     end
   end
 

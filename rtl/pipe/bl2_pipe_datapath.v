@@ -98,7 +98,10 @@ module bl2_pipe_datapath #(
     dat6,
     dat7,
     co6,
-    co7
+    co7,
+    pipe_pwb_valid,
+    pipe_pwb_line,
+    pipe_pwb_way
 );
 
   `include "bl2_defs.vh"
@@ -228,6 +231,9 @@ module bl2_pipe_datapath #(
   output wire dat7;
   output wire co6;
   output wire co7;
+  output reg pipe_pwb_valid;
+  output reg [41:0] pipe_pwb_line;
+  output reg [3:0] pipe_pwb_way;
 
   // P4 DECISION RECORD
   reg [2:0] dec_used;
@@ -338,7 +344,7 @@ module bl2_pipe_datapath #(
   assign wr0_poison = from_read_p7 ? merge_poison_p7 : (fill0_poison_p7 || pass_p7[PF_POISON]);
   assign wr1_way = dec_p7[DF_WAY+:4];
   assign wr1_data = fill1_p8;
-  assign wr1_poison = fill1_poison_p8 || pass_p8[PF_POISON];
+  assign wr1_poison = fill1_poison_p8 || (pass_p8[PF_POISON] && !dec_p8[DF_SCRUB]);
 
   // TRACKER BUFFER READS
   assign tb0 = stage_valid[5] && (dec_p5[DF_WR_TB] || dec_p5[DF_RSP_TB]);
@@ -436,6 +442,21 @@ module bl2_pipe_datapath #(
     pipe_co_poison = co6 ? (dat_rd0_ue || dat_rd0_poison) : (dat_rd1_ue || dat_rd1_poison);
   end
 
+  // POISON WRITE-BACK
+  // A read that finds a new uncorrectable beat asks for its entry to be written back poisoned,
+  // unless the pass writes the entry itself or the line is leaving. Beat 1 belongs to the older
+  // pass, so it goes first when both lanes fail in one cycle.
+  wire keeps0 = !(dec_p6[DF_SCRUB] || dec_p6[DF_WR_MERGE] || dec_p6[DF_IO_MERGE] || dec_p6[DF_CO]);
+  wire keeps1 = !(dec_p7[DF_SCRUB] || dec_p7[DF_IO_MERGE] || dec_p7[DF_CO]);
+  wire pwb0 = rd0_done && dat_rd0_ue && keeps0;
+  wire pwb1 = rd1_done && dat_rd1_ue && keeps1;
+
+  always @* begin
+    pipe_pwb_valid = pwb0 || pwb1;
+    pipe_pwb_line = pwb1 ? line_p7 : line_p6;
+    pipe_pwb_way = pwb1 ? dec_p7[DF_WAY+:4] : dec_p6[DF_WAY+:4];
+  end
+
   // EVENTS
   // Source 0 is the pass at P4, sources 1 and 2 the two data read lanes. A poisoned beat
   // was logged when it was poisoned, so only new errors are reported here.
@@ -457,10 +478,14 @@ module bl2_pipe_datapath #(
     end
   endfunction
 
+  // A poison write-back reads a beat that its first read already logged.
+  wire quiet6 = dec_p6[DF_SCRUB] && pass_p6[PF_POISON];
+  wire quiet7 = dec_p7[DF_SCRUB] && pass_p7[PF_POISON];
+
   always @* begin
     pipe_evt_valid = {
-      (rd1_done && (dat_rd1_sbe || dat_rd1_ue)),
-      (rd0_done && (dat_rd0_sbe || dat_rd0_ue)),
+      (rd1_done && (dat_rd1_ue ? !quiet7 : dat_rd1_sbe)),
+      (rd0_done && (dat_rd0_ue ? !quiet6 : dat_rd0_sbe)),
       (stage_valid[4] && evt_p4)
     };
     pipe_evt_code = {

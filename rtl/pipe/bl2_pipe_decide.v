@@ -218,6 +218,14 @@ module bl2_pipe_decide #(
     endcase
   end
 
+  // DELETE EFFECT
+  // The pass after the delete's XIs first takes the acknowledged cores off the entry, as a
+  // finish pass does.
+  wire del_owner_gone = is_cx(way_state) && ((way_vec & pass_xi_vec) != {CORES{1'b0}});
+  wire [CORES-1:0] del_vec = way_vec & ~pass_xi_vec;
+  wire [3:0] del_state = del_owner_gone ? (is_changed(way_state) ? DS_IM_EX_CH : DS_IM_EX) : way_state;
+  wire [3:0] del_target = (pass_status == DK_RSV) ? DS_RSV : DS_DEL;
+
   // GRANT HELPERS
   reg [3:0] ro_state;
 
@@ -504,29 +512,64 @@ module bl2_pipe_decide #(
           end
         end
 
-        // Both beats are read and written back corrected, or as poison when uncorrectable.
+        // Both beats are read and written back corrected, or as poison when uncorrectable. A
+        // poison write-back (the poison flag) acts only while its line is still in the way, and
+        // is told to come back while a tracker uses the way.
         PT_SCRUB: begin
           dec_way = pass_way;
           dec_state = way_state;
           dec_vec = way_vec;
           dec_vic_from_way = 1'b1;
-          if (!way_bad && !way_pinned && !is_free(way_state) && (way_state != DS_IOLOCK)) begin
+          if (way_pinned) begin
+            dec_code = RC_CONFLICT;
+          end else if (!way_bad && !is_free(way_state) && (way_state != DS_IOLOCK) &&
+                       (!pass_poison || (hit && (hit_way == pass_way)))) begin
             dec_rd_line = 1'b1;
             dec_scrub = 1'b1;
           end
         end
 
-        // A valid line must be flushed before its way can be deleted.
+        // Delete or reserve a way. A valid line is flushed first: its cores are invalidated,
+        // then a changed line is cast out as a victim is, in the pass that writes the entry.
         PT_DELETE: begin
-          dec_way   = pass_way;
-          dec_state = way_state;
-          dec_vec   = way_vec;
-          if (way_pinned || !(is_free(way_state) || way_bad)) begin
+          dec_way = pass_way;
+          dec_state = del_state;
+          dec_vec = del_vec;
+          dec_vic_from_way = 1'b1;
+          dec_co_release = 1'b1;
+          if (way_bad) begin
+            if (pass_status != DK_FREE) begin
+              dec_we = 1'b1;
+              dec_state = DS_DEL;
+              dec_vec = {CORES{1'b0}};
+            end
+          end else if (way_state == DS_DEL) begin
+            dec_code = RC_DONE;
+          end else if (pass_status == DK_FREE) begin
+            if (way_state == DS_RSV) begin
+              dec_we = 1'b1;
+              dec_state = DS_INV;
+            end
+          end else if (way_pinned || (way_state == DS_IOLOCK)) begin
             dec_code = RC_CONFLICT;
+          end else if (is_free(way_state)) begin
+            dec_we = 1'b1;
+            dec_state = del_target;
+            dec_vec = {CORES{1'b0}};
+          end else if (del_vec != {CORES{1'b0}}) begin
+            dec_code = RC_XI;
+            dec_we = (pass_xi_vec != {CORES{1'b0}});
+            dec_xi_vec = del_vec;
           end else begin
             dec_we = 1'b1;
-            dec_state = DS_DEL;
+            dec_state = del_target;
             dec_vec = {CORES{1'b0}};
+            dec_vic_valid = 1'b1;
+            if (is_changed(del_state)) begin
+              dec_co_out = 1'b1;
+              dec_co_release = 1'b0;
+              dec_rd_line = 1'b1;
+            end
           end
         end
 

@@ -12,6 +12,7 @@ module bl2_pipe_lookup #(
     die_id,
     ras_home_shift,
     ras_home_map,
+    ras_rsv_ways,
     stage_valid,
     pass_p2,
     pass_p3,
@@ -82,6 +83,7 @@ module bl2_pipe_lookup #(
   input wire [1:0] die_id;
   input wire [5:0] ras_home_shift;
   input wire [7:0] ras_home_map;
+  input wire [15:0] ras_rsv_ways;  // ways victim choice skips
   input wire [3:2] stage_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PASS_W-1:0] pass_p2;  // line and port claim only
@@ -179,7 +181,7 @@ module bl2_pipe_lookup #(
       wire live = (state != DS_INV) && (state != DS_DEL) && (state != DS_RSV) && !dir_rd_dbe[way];
       assign match_p2[way] = live && (dir_rd_info[way*INFO_W+CORES+4+:TAG_W] == tag_p2);
       assign avail_p2[way] = (state != DS_DEL) && (state != DS_RSV) && (state != DS_IOLOCK) &&
-                             !dir_rd_dbe[way] && !cmp_pinned_p2[way];
+                             !dir_rd_dbe[way] && !cmp_pinned_p2[way] && !ras_rsv_ways[way];
       assign invalid_p2[way] = (state == DS_INV);
     end
   endgenerate

@@ -34,6 +34,15 @@ module bl2_slice #(
     ras_snp_credits,
     ras_link_en,
     ras_partition,
+    ras_scrub_gap,
+    ras_rsv_ways,
+    ras_del_start,
+    ras_del_set,
+    ras_del_way,
+    ras_rsv_start,
+    ras_rsv_old,
+    slc_del_done,
+    slc_rsv_done,
     dir_init_done,
     cif_fch_valid,
     cif_fch_core,
@@ -130,6 +139,7 @@ module bl2_slice #(
 );
 
   `include "bl2_defs.vh"
+  `include "bl2_cmd.vh"
   `include "bl2_fabric.vh"
   `include "bl2_pass.vh"
   `include "bl2_regs.vh"
@@ -169,6 +179,15 @@ module bl2_slice #(
   input wire [BL2_LIMITS_FIELD_W-1:0] ras_backoff;
   input wire [BL2_SNP_CRD_W-1:0] ras_snp_credits;
   input wire [LINKS_W-1:0] ras_link_en;
+  input wire [15:0] ras_scrub_gap;
+  input wire [15:0] ras_rsv_ways;
+  input wire ras_del_start;  // delete of an entry of this slice
+  input wire [11:0] ras_del_set;
+  input wire [3:0] ras_del_way;
+  input wire ras_rsv_start;
+  input wire [15:0] ras_rsv_old;
+  output wire slc_del_done;
+  output wire slc_rsv_done;
   output wire dir_init_done;
   input wire cif_fch_valid;
   input wire [CORE_W-1:0] cif_fch_core;
@@ -482,23 +501,39 @@ module bl2_slice #(
   wire pipe_res_home_local;
 
   // TIE-OFFS
-  // The cast-out install and maintenance pass classes have no unit yet, and a remote-homed
-  // victim never leaves its cast-out tracker.
+  // The cast-out install pass class has no unit yet, and a remote-homed victim never leaves its
+  // cast-out tracker.
   wire fsnp_cin_valid = 1'b0;
   wire [BL2_TRK_ID_W-1:0] fsnp_cin_trk = {BL2_TRK_ID_W{1'b0}};
   wire [BL2_LINE_W-1:0] fsnp_cin_line = {BL2_LINE_W{1'b0}};
-  wire ras_mnt_valid = 1'b0;
-  wire [3:0] ras_mnt_type = PT_DELETE;
-  wire [BL2_LINE_W-1:0] ras_mnt_line = {BL2_LINE_W{1'b0}};
-  wire [WAY_W-1:0] ras_mnt_way = {WAY_W{1'b0}};
+
+  // MAINTENANCE
+  wire ras_mnt_valid;
+  wire [3:0] ras_mnt_type;
+  wire [BL2_LINE_W-1:0] ras_mnt_line;
+  wire [WAY_W-1:0] ras_mnt_way;
+  wire [2:0] ras_mnt_status;
+  wire [CORES-1:0] ras_mnt_xi_vec;
+  wire ras_mnt_quiet;
+  wire mnt_act_valid;
+  wire [BL2_LINE_W-1:0] mnt_act_line;
+  wire mnt_pin_valid;
+  wire [BL2_LINE_W-1:0] mnt_pin_line;
+  wire [WAY_W-1:0] mnt_pin_way;
+  wire pipe_pwb_valid;
+  wire [BL2_LINE_W-1:0] pipe_pwb_line;
+  wire [WAY_W-1:0] pipe_pwb_way;
+  wire mnt_xi_valid;
+  wire [CORES-1:0] mnt_xi_vec;
+  wire [BL2_LINE_W-1:0] mnt_xi_line;
 
   wire [CORES-1:0] pipe_res_vec;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Outputs toward the units that are not built yet
   wire pipe_cin_ready;
-  wire pipe_mnt_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire pipe_mnt_ready;
 
   // REMOTE CAST-OUT HAND-OFF
   /* verilator lint_off UNUSEDSIGNAL */
@@ -515,6 +550,55 @@ module bl2_slice #(
   wire freq_fco_rd_valid;
   wire [CO_W-1:0] freq_fco_rd_trk;
   wire freq_fco_rd_beat;
+
+  // MAINTENANCE SEQUENCER
+  bl2_pipe_mnt #(
+      .CORES(CORES),
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .SLICES(SLICES),
+      .SLICE_ID(SLICE_ID)
+  ) u_mnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ras_del_start(ras_del_start),
+      .ras_del_set(ras_del_set),
+      .ras_del_way(ras_del_way),
+      .ras_rsv_start(ras_rsv_start),
+      .ras_rsv_old(ras_rsv_old),
+      .ras_rsv_ways(ras_rsv_ways),
+      .pipe_pwb_valid(pipe_pwb_valid),
+      .pipe_pwb_line(pipe_pwb_line),
+      .pipe_pwb_way(pipe_pwb_way),
+      .pipe_mnt_ready(pipe_mnt_ready),
+      .pipe_res_valid(pipe_res_valid),
+      .pipe_res_class(pipe_res_class),
+      .pipe_res_trk(pipe_res_trk),
+      .pipe_res_code(pipe_res_code),
+      .pipe_res_xi_vec(pipe_res_xi_vec),
+      .pipe_res_vic_line(pipe_res_vic_line),
+      .mnt_valid(ras_mnt_valid),
+      .mnt_type(ras_mnt_type),
+      .mnt_line(ras_mnt_line),
+      .mnt_way(ras_mnt_way),
+      .mnt_status(ras_mnt_status),
+      .mnt_xi_vec(ras_mnt_xi_vec),
+      .mnt_quiet(ras_mnt_quiet),
+      .mnt_act_valid(mnt_act_valid),
+      .mnt_act_line(mnt_act_line),
+      .mnt_pin_valid(mnt_pin_valid),
+      .mnt_pin_line(mnt_pin_line),
+      .mnt_pin_way(mnt_pin_way),
+      .mnt_xi_valid(mnt_xi_valid),
+      .mnt_xi_vec_out(mnt_xi_vec),
+      .mnt_xi_line(mnt_xi_line),
+      .xi_job_ready(xi_job_ready_shared && !fsnp_xi_valid && !io_xi_valid),
+      .xi_done_valid(xi_done_valid),
+      .xi_done_class(xi_done_class),
+      .xi_done_trk(xi_done_trk),
+      .mnt_del_done(slc_del_done),
+      .mnt_rsv_done(slc_rsv_done)
+  );
 
   // PIPELINE
   bl2_pipe #(
@@ -590,6 +674,19 @@ module bl2_slice #(
       .ras_mnt_type(ras_mnt_type),
       .ras_mnt_line(ras_mnt_line),
       .ras_mnt_way(ras_mnt_way),
+      .ras_mnt_status(ras_mnt_status),
+      .ras_mnt_xi_vec(ras_mnt_xi_vec),
+      .ras_mnt_quiet(ras_mnt_quiet),
+      .ras_scrub_gap(ras_scrub_gap),
+      .ras_rsv_ways(ras_rsv_ways),
+      .mnt_act_valid(mnt_act_valid),
+      .mnt_act_line(mnt_act_line),
+      .mnt_pin_valid(mnt_pin_valid),
+      .mnt_pin_line(mnt_pin_line),
+      .mnt_pin_way(mnt_pin_way),
+      .pipe_pwb_valid(pipe_pwb_valid),
+      .pipe_pwb_line(pipe_pwb_line),
+      .pipe_pwb_way(pipe_pwb_way),
       .pipe_mnt_ready(pipe_mnt_ready),
       .pipe_res_valid(pipe_res_valid),
       .pipe_res_class(pipe_res_class),
@@ -808,11 +905,12 @@ module bl2_slice #(
       .lfc_xi_ro(lfc_xi_ro),
       .lfc_xi_line(lfc_xi_line),
       .xi_job_ready_lfc(xi_job_ready_lfc),
-      .io_xi_valid(io_xi_valid || fsnp_xi_valid),
-      .io_xi_trk(fsnp_xi_valid ? fsnp_xi_trk : {{(BL2_TRK_ID_W - IO_W) {1'b0}}, io_xi_trk}),
-      .io_xi_vec(fsnp_xi_valid ? fsnp_xi_vec : io_xi_vec),
-      .io_xi_kind(fsnp_xi_valid ? fsnp_xi_kind : io_xi_kind),
-      .io_xi_line(fsnp_xi_valid ? fsnp_xi_line : io_xi_line),
+      .io_xi_valid(io_xi_valid || fsnp_xi_valid || mnt_xi_valid),
+      .io_xi_trk(fsnp_xi_valid ? fsnp_xi_trk :
+                 (io_xi_valid ? {{(BL2_TRK_ID_W - IO_W) {1'b0}}, io_xi_trk} : 6'd32)),
+      .io_xi_vec(fsnp_xi_valid ? fsnp_xi_vec : (io_xi_valid ? io_xi_vec : mnt_xi_vec)),
+      .io_xi_kind(fsnp_xi_valid ? fsnp_xi_kind : (io_xi_valid ? io_xi_kind : XI_INV)),
+      .io_xi_line(fsnp_xi_valid ? fsnp_xi_line : (io_xi_valid ? io_xi_line : mnt_xi_line)),
       .xi_job_ready_io(xi_job_ready_shared),
       .xi_out_valid(xi_out_valid),
       .xi_out_slot(xi_out_slot),
