@@ -85,11 +85,50 @@ module tb_pipe;
   logic [5:0] fsnp_cin_trk = '0;
   line_t fsnp_cin_line = '0;
   wire pipe_cin_ready;
-  logic ras_mnt_valid = 1'b0;
-  logic [3:0] ras_mnt_type = '0;
-  line_t ras_mnt_line = '0;
-  logic [3:0] ras_mnt_way = '0;
+  // Raw maintenance passes from the bench and the sequencer's share one port.
+  logic tb_mnt_valid = 1'b0;
+  logic [3:0] tb_mnt_type = '0;
+  line_t tb_mnt_line = '0;
+  logic [3:0] tb_mnt_way = '0;
+  wire seq_mnt_valid;
+  wire [3:0] seq_mnt_type;
+  line_t seq_mnt_line;
+  wire [3:0] seq_mnt_way;
+  wire [2:0] seq_mnt_status;
+  wire [CORES-1:0] seq_mnt_xi_vec;
+  wire seq_mnt_quiet;
+  wire ras_mnt_valid = tb_mnt_valid || seq_mnt_valid;
+  wire [3:0] ras_mnt_type = tb_mnt_valid ? tb_mnt_type : seq_mnt_type;
+  wire [41:0] ras_mnt_line = tb_mnt_valid ? tb_mnt_line : seq_mnt_line;
+  wire [3:0] ras_mnt_way = tb_mnt_valid ? tb_mnt_way : seq_mnt_way;
+  wire [2:0] ras_mnt_status = tb_mnt_valid ? 3'd0 : seq_mnt_status;
+  wire [CORES-1:0] ras_mnt_xi_vec = tb_mnt_valid ? '0 : seq_mnt_xi_vec;
+  wire ras_mnt_quiet = tb_mnt_valid ? 1'b0 : seq_mnt_quiet;
+  logic [15:0] ras_scrub_gap = 16'(SCRUB_GAP);
+  logic [15:0] ras_rsv_ways = '0;
+  wire mnt_act_valid;
+  wire [41:0] mnt_act_line;
+  wire mnt_pin_valid;
+  wire [41:0] mnt_pin_line;
+  wire [3:0] mnt_pin_way;
+  wire pipe_pwb_valid;
+  wire [41:0] pipe_pwb_line;
+  wire [3:0] pipe_pwb_way;
   wire pipe_mnt_ready;
+  logic del_start = 1'b0;
+  logic [11:0] del_set = '0;
+  logic [3:0] del_way = '0;
+  logic rsv_start = 1'b0;
+  logic [15:0] rsv_old = '0;
+  wire mnt_xi_valid;
+  wire [CORES-1:0] mnt_xi_vec;
+  wire [41:0] mnt_xi_line;
+  logic xi_job_ready = 1'b1;
+  logic xi_done_valid = 1'b0;
+  logic [2:0] xi_done_class = '0;
+  logic [5:0] xi_done_trk = '0;
+  wire del_done;
+  wire rsv_done;
   wire pipe_res_valid;
   wire [2:0] pipe_res_class;
   wire [5:0] pipe_res_trk;
@@ -170,11 +209,100 @@ module tb_pipe;
       .SLICES(1),
       .SLICE_ID(0),
       .FABRIC(FABRIC),
-      .EGR_SLOTS(EGR_SLOTS),
-      .SCRUB_GAP(SCRUB_GAP)
+      .EGR_SLOTS(EGR_SLOTS)
   ) u_dut (
       .*
   );
+
+  bl2_pipe_mnt #(
+      .CORES(CORES),
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .SLICES(1),
+      .SLICE_ID(0)
+  ) u_mnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ras_del_start(del_start),
+      .ras_del_set(del_set),
+      .ras_del_way(del_way),
+      .ras_rsv_start(rsv_start),
+      .ras_rsv_old(rsv_old),
+      .ras_rsv_ways(ras_rsv_ways),
+      .pipe_pwb_valid(pipe_pwb_valid),
+      .pipe_pwb_line(pipe_pwb_line),
+      .pipe_pwb_way(pipe_pwb_way),
+      .pipe_mnt_ready(pipe_mnt_ready && !tb_mnt_valid),
+      .pipe_res_valid(pipe_res_valid),
+      .pipe_res_class(pipe_res_class),
+      .pipe_res_trk(pipe_res_trk),
+      .pipe_res_code(pipe_res_code),
+      .pipe_res_xi_vec(pipe_res_xi_vec),
+      .pipe_res_vic_line(pipe_res_vic_line),
+      .mnt_valid(seq_mnt_valid),
+      .mnt_type(seq_mnt_type),
+      .mnt_line(seq_mnt_line),
+      .mnt_way(seq_mnt_way),
+      .mnt_status(seq_mnt_status),
+      .mnt_xi_vec(seq_mnt_xi_vec),
+      .mnt_quiet(seq_mnt_quiet),
+      .mnt_act_valid(mnt_act_valid),
+      .mnt_act_line(mnt_act_line),
+      .mnt_pin_valid(mnt_pin_valid),
+      .mnt_pin_line(mnt_pin_line),
+      .mnt_pin_way(mnt_pin_way),
+      .mnt_xi_valid(mnt_xi_valid),
+      .mnt_xi_vec_out(mnt_xi_vec),
+      .mnt_xi_line(mnt_xi_line),
+      .xi_job_ready(xi_job_ready),
+      .xi_done_valid(xi_done_valid),
+      .xi_done_class(xi_done_class),
+      .xi_done_trk(xi_done_trk),
+      .mnt_del_done(del_done),
+      .mnt_rsv_done(rsv_done)
+  );
+
+  // XI ENGINE OF THE SEQUENCER
+  // A job is taken at once and answered done some cycles later, as the cores' acks would be.
+  typedef struct {
+    logic [CORES-1:0] vec;
+    line_t line;
+  } xi_job_t;
+  xi_job_t mnt_xi_jobs[$];
+  int xi_done_due;
+
+  always @(posedge clk) begin
+    xi_done_valid <= 1'b0;
+    if (!rst_n) begin
+      xi_done_due <= -1;
+    end else begin
+      if (mnt_xi_valid && xi_job_ready) begin
+        xi_job_t job;
+        job.vec = mnt_xi_vec;
+        job.line = mnt_xi_line;
+        mnt_xi_jobs.push_back(job);
+        xi_done_due <= cycle + $urandom_range(3, 12);
+      end
+      if (xi_done_due == cycle) begin
+        xi_done_valid <= 1'b1;
+        xi_done_class <= PC_IO;
+        xi_done_trk <= 6'd32;
+        xi_done_due <= -1;
+      end
+    end
+  end
+
+  int del_done_count;
+  int rsv_done_count;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      del_done_count <= 0;
+      rsv_done_count <= 0;
+    end else begin
+      if (del_done) del_done_count <= del_done_count + 1;
+      if (rsv_done) rsv_done_count <= rsv_done_count + 1;
+    end
+  end
 
   always #5 clk = ~clk;
 
@@ -692,10 +820,10 @@ module tb_pipe;
   task automatic pass_mnt(int kind, line_t line, int way, output int grant);
     mnt_port.get(1);
     @(negedge clk);
-    ras_mnt_valid = 1'b1;
-    ras_mnt_type  = 4'(kind);
-    ras_mnt_line  = line;
-    ras_mnt_way   = 4'(way);
+    tb_mnt_valid = 1'b1;
+    tb_mnt_type  = 4'(kind);
+    tb_mnt_line  = line;
+    tb_mnt_way   = 4'(way);
     #1;
     while (!pipe_mnt_ready) begin
       @(negedge clk);
@@ -703,7 +831,7 @@ module tb_pipe;
     end
     grant = cycle;
     @(posedge clk);
-    #1 ras_mnt_valid = 1'b0;
+    #1 tb_mnt_valid = 1'b0;
     mnt_port.put(1);
   endtask
 
@@ -886,7 +1014,7 @@ module tb_pipe;
     retry = 0;
     if (r.code == RC_NO_WAY) begin
       bit any = 0;
-      for (int w = 0; w < WAYS; w++) if (!way_deleted[set][w] && !pinned(set, w, trk)) any = 1;
+      for (int w = 0; w < WAYS; w++) if (!way_deleted[set][w] && !ras_rsv_ways[w] && !pinned(set, w, trk)) any = 1;
       // pins of other trackers may have gone since the compare
       if (any && strict_victim) fail($sformatf("no way for %h though set %0d has one", line, set));
       retry = !strict_victim;
@@ -897,13 +1025,13 @@ module tb_pipe;
       return;
     end
     way = r.vic_way;
-    if (way >= WAYS || way_deleted[set][way] || pinned(set, way, trk))
+    if (way >= WAYS || way_deleted[set][way] || ras_rsv_ways[way] || pinned(set, way, trk))
       fail($sformatf("victim way %0d of set %0d is not available", way, set));
     if (strict_victim) begin
       int inv = -1;
       bit [WAYS-1:0] avail;
       for (int w = WAYS - 1; w >= 0; w--) begin
-        avail[w] = !way_deleted[set][w] && !pinned(set, w, trk);
+        avail[w] = !way_deleted[set][w] && !ras_rsv_ways[w] && !pinned(set, w, trk);
         if (!way_used[set][w] && avail[w]) inv = w;
       end
       if (inv >= 0 && inv != way)
@@ -914,7 +1042,7 @@ module tb_pipe;
     end else if (way_used[set][way]) begin
       bit inv = 0;
       for (int w = 0; w < WAYS; w++)
-      if (!way_used[set][w] && !way_deleted[set][w] && !pinned(set, w, trk)) inv = 1;
+      if (!way_used[set][w] && !way_deleted[set][w] && !ras_rsv_ways[w] && !pinned(set, w, trk)) inv = 1;
       if (inv)
         fail($sformatf("valid victim in way %0d of set %0d while an invalid way is free", way, set
              ));
@@ -1291,7 +1419,7 @@ module tb_pipe;
       int inv = -1;
       bit [WAYS-1:0] avail;
       for (int w = WAYS - 1; w >= 0; w--) begin
-        avail[w] = !way_deleted[set][w] && !pinned(set, w, -1);
+        avail[w] = !way_deleted[set][w] && !ras_rsv_ways[w] && !pinned(set, w, -1);
         if (!way_used[set][w] && avail[w]) inv = w;
       end
       if (inv >= 0 && inv != way)
@@ -1532,7 +1660,9 @@ module tb_pipe;
     lfc_rep_valid = 1'b0;
     cif_st_valid = 1'b0;
     io_pass_valid = 1'b0;
-    ras_mnt_valid = 1'b0;
+    tb_mnt_valid = 1'b0;
+    del_start = 1'b0;
+    rsv_start = 1'b0;
     lfc_act_valid = '0;
     lfc_vic_valid = '0;
     lfc_pin_valid = '0;
@@ -1679,10 +1809,14 @@ module tb_pipe;
     op_fetch_expect(0, 0, CMD_FETCH_RO, a, RC_CONFLICT);
     set_act(6, 0, 0);
 
-    // a delete of a valid line is refused, of an empty way done
+    // a delete of a way that a tracker uses is told to come back, of an empty way done
+    set_act(7, 1, a);
+    set_pin(7, 1, lines[a].way);
     pass_mnt(PT_DELETE, a, lines[a].way, grant);
     wait_result(PC_MAINT * 64, grant, r);
-    if (r.code !== RC_CONFLICT) fail($sformatf("delete of a valid way: code %0d", r.code));
+    if (r.code !== RC_CONFLICT) fail($sformatf("delete of a pinned way: code %0d", r.code));
+    set_pin(7, 0, 0);
+    set_act(7, 0, 0);
     for (int w = 0; w < WAYS; w++) begin
       if (!way_used[set_of(b)][w]) begin
         pass_mnt(PT_DELETE, b, w, grant);
@@ -1780,6 +1914,296 @@ module tb_pipe;
     // the scrub may still find the planted errors of this part, so events stay expected until reset
   endtask
 
+
+  // MAINTENANCE
+  // Line delete, poison write-back, scrub rate and reserved ways through the sequencer.
+  task automatic start_delete(int set, int way);
+    @(negedge clk);
+    del_start = 1'b1;
+    del_set = 12'(set);
+    del_way = 4'(way);
+    @(negedge clk);
+    del_start = 1'b0;
+  endtask
+
+  task automatic wait_del_done(int prior, string what);
+    int limit = cycle + 2000;
+    while (del_done_count == prior && cycle < limit) @(posedge clk);
+    checks++;
+    if (del_done_count != prior + 1) fail($sformatf("%s: delete did not end", what));
+  endtask
+
+  task automatic start_walk(logic [15:0] old_mask, logic [15:0] new_mask);
+    @(negedge clk);
+    ras_rsv_ways = new_mask;
+    rsv_old = old_mask;
+    rsv_start = 1'b1;
+    @(negedge clk);
+    rsv_start = 1'b0;
+  endtask
+
+  task automatic wait_rsv_done(int prior);
+    int limit = cycle + 40 * SETS * WAYS;
+    while (rsv_done_count == prior && cycle < limit) @(posedge clk);
+    checks++;
+    if (rsv_done_count != prior + 1) fail("reserved-way walk did not end");
+  endtask
+
+  // A cast-out from a maintenance pass has no grant known to the bench, so only its data is checked.
+  task automatic expect_castout(line_t vic, data_t data, logic [1:0] poison);
+    int limit = cycle + 200;
+    int found = -1;
+    while (cycle < limit && found < 0) begin
+      for (int i = 0; i + 1 < co_beats.size(); i++)
+      if (co_beats[i].line == vic && !co_beats[i].beat && found < 0) found = i;
+      if (found < 0) @(posedge clk);
+    end
+    checks++;
+    if (found < 0) begin
+      fail($sformatf("cast-out of %h missing", vic));
+      return;
+    end
+    begin
+      xfer_t b0 = co_beats[found];
+      xfer_t b1 = co_beats[found+1];
+      co_beats.delete(found + 1);
+      co_beats.delete(found);
+      if (!b1.beat || b1.line !== vic || b1.cycle != b0.cycle + 1)
+        fail($sformatf("cast-out of %h beats out of order", vic));
+      if (b0.poison !== poison[0] || b1.poison !== poison[1])
+        fail($sformatf("cast-out of %h poison %b%b, model %b", vic, b1.poison, b0.poison, poison));
+      if (!poison[0]) expect_eq($sformatf("cast-out %h beat 0", vic), 512'(b0.data), 512'(data[255:0]));
+      if (!poison[1])
+        expect_eq($sformatf("cast-out %h beat 1", vic), 512'(b1.data), 512'(data[511:256]));
+    end
+    memory[vic] = data;
+    mem_poison[vic] = poison;
+  endtask
+
+  function automatic bit castout_seen(line_t vic);
+    foreach (co_beats[i]) if (co_beats[i].line == vic) return 1;
+    return 0;
+  endfunction
+
+  // Delete the way of a resident line and check the flush against the model: an XI to every
+  // core in its vector, a cast-out when it is changed, and the way never filled again.
+  task automatic delete_line(line_t line, string what);
+    int set = set_of(line);
+    int way = lines[line].way;
+    int jobs = mnt_xi_jobs.size();
+    int done = del_done_count;
+    entry_t e = lines[line];
+    start_delete(set, way);
+    wait_del_done(done, what);
+    checks++;
+    if (e.vec != '0) begin
+      if (mnt_xi_jobs.size() != jobs + 1)
+        fail($sformatf("%s: %0d XI jobs, expected one", what, mnt_xi_jobs.size() - jobs));
+      else if (mnt_xi_jobs[jobs].vec !== e.vec || mnt_xi_jobs[jobs].line !== line)
+        fail($sformatf("%s: XI job vec %b line %h, model %b %h", what, mnt_xi_jobs[jobs].vec,
+                       mnt_xi_jobs[jobs].line, e.vec, line));
+    end else if (mnt_xi_jobs.size() != jobs) begin
+      fail($sformatf("%s: XI job for a line with no core copy", what));
+    end
+    if (st_ch(e.state)) begin
+      expect_castout(line, e.data, e.poison);
+    end else begin
+      repeat (10) @(posedge clk);
+      if (castout_seen(line)) fail($sformatf("%s: clean line %h was cast out", what, line));
+    end
+    lines.delete(line);
+    way_used[set][way] = 0;
+    way_deleted[set][way] = 1;
+  endtask
+
+  task automatic maintenance();
+    line_t clean = make_line(500, 2);
+    line_t changed = make_line(501, 3);
+    line_t owned = make_line(502, 4);
+    line_t shared = make_line(503, 5);
+    int ev;
+
+    // delete of a clean line, a changed line, a line a core owns and one two cores read
+    op_fetch(0, 0, CMD_PREFETCH, clean, 0);
+    delete_line(clean, "clean line");
+    op_fetch(0, 1, CMD_FETCH_RO, clean, 0);
+
+    op_fetch(0, 1, CMD_FETCH_EX, changed, 0);
+    op_store(1, PT_STORE, changed, 1'b1, 32'h00ff_00ff, {8{32'h5a5a_0001}});
+    op_store(1, PT_UNTOUCH, changed, 0, '0, '0);
+    if (lines[changed].state !== DS_IM_EX_CH) fail("changed line not IM_EX_CH before its delete");
+    delete_line(changed, "changed line");
+    op_fetch(0, 2, CMD_FETCH_RO, changed, 0);
+
+    op_fetch(0, 2, CMD_FETCH_EX, owned, 0);
+    op_store(2, PT_STORE, owned, 1'b0, 32'hffff_0000, {8{32'h0bad_beef}});
+    delete_line(owned, "owned line");
+    op_fetch(0, 3, CMD_FETCH_RO, owned, 0);
+
+    op_fetch(0, 0, CMD_FETCH_RO, shared, 0);
+    op_fetch(0, 3, CMD_FETCH_RO, shared, 0);
+    delete_line(shared, "shared line");
+
+    // a deleted way is never chosen again, and a second delete of it ends at once
+    for (int k = 0; k < WAYS + 2; k++) op_fetch(k % LFC_TRK, k % CORES, CMD_FETCH_RO, make_line(510 + k, 2), 0);
+    begin
+      int done = del_done_count;
+      int dway = -1;
+      for (int w = 0; w < WAYS; w++) if (way_deleted[2][w]) dway = w;
+      start_delete(2, dway);
+      wait_del_done(done, "second delete");
+    end
+
+    // delete of a way that a miss chose as victim: the miss fills and answers its core, a second
+    // miss in the set picks another way, and the delete then flushes the new line
+    begin
+      line_t m = make_line(520, 6);
+      line_t m2 = make_line(521, 6);
+      result_t r;
+      int grant;
+      int done = del_done_count;
+      int jobs;
+      bit retry;
+      set_act(3, 1, m);
+      pass_new(3, CMD_FETCH_RO, 1, m, grant);
+      wait_result(PC_NEW * 64 + 3, grant, r);
+      if (r.code !== RC_MISS) fail($sformatf("miss before the delete: code %0d", r.code));
+      set_pin(3, 1, r.vic_way);
+      start_delete(6, r.vic_way);
+      repeat (60) @(posedge clk);
+      checks++;
+      if (del_done_count != done) fail("delete ended while a miss held its way");
+      op_fetch(4, 2, CMD_FETCH_RO, m2, 0);
+      checks++;
+      if (lines[m2].way == r.vic_way) fail("a miss chose the way being deleted");
+      jobs = mnt_xi_jobs.size();
+      op_miss(3, 1, CMD_FETCH_RO, m, r, 0, retry);
+      set_act(3, 0, 0);
+      wait_del_done(done, "delete after a miss");
+      checks++;
+      if (mnt_xi_jobs.size() != jobs + 1 || mnt_xi_jobs[jobs].vec !== 4'b0010 || mnt_xi_jobs[jobs].line !== m)
+        fail("the delete did not invalidate the core that the miss answered");
+      lines.delete(m);
+      way_used[6][r.vic_way] = 0;
+      way_deleted[6][r.vic_way] = 1;
+      op_fetch(3, 1, CMD_FETCH_RO, m, 0);
+    end
+
+    // an uncorrectable beat is logged once: the write-back leaves poison, which logs nothing
+    begin
+      line_t p = make_line(530, 7);
+      quiet_events = 1;
+      op_fetch(0, 1, CMD_FETCH_EX, p, 0);
+      op_store(1, PT_STORE, p, 1'b1, 32'hffff_ffff, {8{32'h7777_0003}});
+      op_store(1, PT_UNTOUCH, p, 0, '0, '0);
+      ev = stat_ev[EV_DATA_UE];
+      flip_data(p, 0, 30, 31);
+      lines[p].poison[0] = 1'b1;
+      op_fetch(0, 2, CMD_FETCH_RO, p, 0);
+      checks++;
+      if (stat_ev[EV_DATA_UE] != ev + 1) fail("uncorrectable beat not logged on its first read");
+      repeat (40) @(posedge clk);
+      op_fetch(0, 3, CMD_FETCH_RO, p, 0);
+      op_io_read(0, p);
+      checks++;
+      if (stat_ev[EV_DATA_UE] != ev + 1)
+        fail($sformatf("uncorrectable beat logged %0d times", stat_ev[EV_DATA_UE] - ev));
+      // the poison goes out with the cast-out
+      delete_line(p, "poisoned line");
+      quiet_events = 0;
+    end
+
+    // the scrub rate register sets the interval, and 0 stops the scrub
+    begin
+      int key = PC_MAINT * 64 + int'(MT_SCRUB);
+      int last;
+      int seen;
+      int gaps[3] = '{10, 0, 4};
+      foreach (gaps[g]) begin
+        @(negedge clk);
+        ras_scrub_gap = 16'(gaps[g]);
+        repeat (gaps[g] + 8) @(posedge clk);
+        results[key] = {};
+        repeat (400) @(posedge clk);
+        seen = results[key].size();
+        checks++;
+        if (gaps[g] == 0) begin
+          if (seen != 0) fail($sformatf("%0d scrub passes with the scrub stopped", seen));
+        end else begin
+          if (seen < 400 / (gaps[g] + 2)) fail($sformatf("gap %0d: only %0d scrub passes", gaps[g], seen));
+          last = -1;
+          for (int i = 0; i < results[key].size(); i++) begin
+            int step = (last < 0) ? gaps[g] : results[key][i].cycle - last;
+            if (step < gaps[g] || (gaps[g] >= 8 && step != gaps[g]))
+              fail($sformatf("gap %0d: scrub passes %0d cycles apart", gaps[g], step));
+            last = results[key][i].cycle;
+          end
+        end
+      end
+      @(negedge clk);
+      ras_scrub_gap = 16'(SCRUB_GAP);
+    end
+
+    // ways named in the mask are never chosen as victims
+    @(negedge clk);
+    ras_rsv_ways = 16'b0101;
+    for (int k = 0; k < 6; k++) begin
+      line_t v = make_line(540 + k, 9);
+      op_fetch(k % LFC_TRK, k % CORES, CMD_FETCH_RO, v, 0);
+      checks++;
+      if (ras_rsv_ways[lines[v].way]) fail($sformatf("line %h filled reserved way %0d", v, lines[v].way));
+    end
+    @(negedge clk);
+    ras_rsv_ways = '0;
+
+    // a mask change flushes the ways it adds and marks them RSV, and taking them out frees them
+    begin
+      int prior = rsv_done_count;
+      int jobs;
+      int xi_lines = 0;
+      line_t held[$];
+      bit was_deleted[SETS][3];
+      for (int k = 0; k < WAYS; k++) op_fetch(k, k % CORES, CMD_FETCH_RO, make_line(550 + k, 10), 0);
+      op_fetch(0, 2, CMD_FETCH_EX, make_line(551, 10), 0);
+      op_store(2, PT_STORE, make_line(551, 10), 1'b0, 32'h0000_ffff, {8{32'h1357_9bdf}});
+      jobs = mnt_xi_jobs.size();
+      for (int st = 0; st < SETS; st++)
+      for (int w = 1; w <= 2; w++)
+      if (way_used[st][w]) begin
+        held.push_back(way_line[st][w]);
+        if (lines[way_line[st][w]].vec != '0) xi_lines++;
+      end
+      start_walk(16'b0000, 16'b0110);
+      wait_rsv_done(prior);
+      foreach (held[i]) begin
+        entry_t e = lines[held[i]];
+        if (st_ch(e.state)) expect_castout(held[i], e.data, e.poison);
+        lines.delete(held[i]);
+      end
+      checks++;
+      if (mnt_xi_jobs.size() != jobs + xi_lines)
+        fail($sformatf("walk sent %0d XI jobs for %0d lines held by cores", mnt_xi_jobs.size() - jobs,
+                       xi_lines));
+      for (int st = 0; st < SETS; st++) begin
+        for (int w = 1; w <= 2; w++) begin
+          was_deleted[st][w] = way_deleted[st][w];
+          way_used[st][w] = 0;
+          way_deleted[st][w] = 1;  // RSV keeps fills out as DEL does
+        end
+      end
+      // with the mask cleared but no walk, the RSV entries still keep fills out
+      @(negedge clk);
+      ras_rsv_ways = '0;
+      for (int k = 0; k < 4; k++) op_fetch(k, 1, CMD_FETCH_RO, make_line(560 + k, 10), 0);
+      prior = rsv_done_count;
+      start_walk(16'b0110, 16'b0000);
+      wait_rsv_done(prior);
+      for (int st = 0; st < SETS; st++)
+      for (int w = 1; w <= 2; w++) way_deleted[st][w] = was_deleted[st][w];
+      for (int k = 0; k < 4; k++) op_fetch(k, 2, CMD_FETCH_RO, make_line(570 + k, 10), 0);
+    end
+  endtask
+
   // A single pass whose code is known in advance, with no follow-up.
   task automatic op_fetch_expect(int trk, int core, int cmd, line_t line, logic [3:0] code);
     int grant;
@@ -1807,6 +2231,17 @@ module tb_pipe;
     strict_victim = 1;
     directed();
     $display("tb_pipe: directed part done at cycle %0d, %0d checks", cycle, checks);
+
+    // line delete, poison write-back, scrub rate and reserved ways
+    rst_n = 1'b0;
+    quiet_events = 0;
+    model_reset();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    wait (dir_init_done);
+    strict_victim = 1;
+    maintenance();
+    $display("tb_pipe: maintenance part done at cycle %0d, %0d checks", cycle, checks);
 
     // sequential random traffic on three sets, enough lines to evict
     rst_n = 1'b0;
