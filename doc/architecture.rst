@@ -54,7 +54,8 @@ Units
        result at P4.
    * - ``bl2_dir``
      - Directory array, SECDED per way, state and vector encoding, PLRU and victim choice that
-       skips ``DEL``, ``RSV``, ``IOLOCK`` and pinned ways, and the init sweep.
+       skips ``DEL``, ``RSV``, ``IOLOCK`` and pinned ways and the ways named in ``RSV_WAYS``, and the
+       init sweep.
    * - ``bl2_data``
      - Eight banks by ``set[2:0]``, SECDED per 64 bits, merge within a pass, poison as a stored
        check pattern, patrol scrub.
@@ -80,7 +81,7 @@ Units
        four slices onto one link.
    * - ``bl2_ras``
      - Registers, event arbiter and first-event log, counters, interrupts, core fence and link
-       control.
+       control. Starts line deletes and reserved-way walks in the slices and collects their end.
 
 Shared encodings live in the include files under ``rtl/include``: commands and status
 (``bl2_cmd.vh``), directory states (``bl2_dir_state.vh``), fabric messages and flits
@@ -183,10 +184,62 @@ away from any half with no available way. Grants and fills touch the tree, other
 it. Poison is stored as a beat whose check bits are all inverted, which decodes as uncorrectable
 in every word and is reported as poison rather than as a new error.
 
-Patrol scrub is a maintenance pass offered every ``SCRUB_GAP`` cycles (a parameter, 4096 by
-default, 0 for none) while no other maintenance waits. The passes walk every way of every set. A
-scrub of a valid way that no tracker pins reads both beats and writes them back corrected, or
-poisoned when a beat was uncorrectable, so that each error is logged once.
+Patrol scrub is a maintenance pass offered once ``SCRUB`` cycles have passed since the last one,
+while no other maintenance waits. The arbiter counts up from each scrub grant and compares the
+count with the register, so a new value applies at once and 0 stops the walk. The passes walk
+every way of every set. A scrub of a valid way that no tracker pins reads both beats and writes
+them back corrected, or poisoned when a beat was uncorrectable, so that each error is logged once.
+
+Maintenance sequencer
+---------------------
+
+Each slice has a maintenance sequencer (``bl2_pipe_mnt``) in front of the maintenance pass class.
+It runs one entry at a time, either a line delete from ``DEL_CTRL`` or one step of a reserved-way
+walk, and holds one poison write-back request. Its passes carry a kind in the status field (delete
+to ``DEL``, reserve to ``RSV``, or free ``RSV`` to ``INV``).
+
+* The delete pass reads the named entry at P3. A pinned way or an ``IOLOCK`` line answers
+  ``RC_CONFLICT`` and the sequencer passes again 16 cycles later. A line with cores answers
+  ``RC_XI``. The sequencer then holds the line as an active tracker does, posts an invalidate job
+  on the XI engine's I/O job port with job number 32, and passes again after the job completes,
+  carrying the vector so that the pass clears those bits first. A line with no cores is written
+  with the target state in that pass. A changed line is read at offsets 5 and 6 into a cast-out
+  tracker reserved at P1, exactly as a changed victim is, so every delete pass is held at P0
+  until a cast-out tracker is free.
+* While it works on an entry the sequencer pins that way in the P1 compare, so victim choice
+  skips it. It never meets its own pin or hold, and neither do the scrub and write-back passes.
+* A walk visits every set and, in each, the ways whose ``RSV_WAYS`` bit changed. Victim choice
+  also skips every way named in ``RSV_WAYS``, so the walk can run under traffic.
+* The data path asks for a write-back when a read lane finds a new uncorrectable beat in a pass
+  that neither writes the entry (scrub, store or DMA merge) nor casts it out. The write-back is
+  a scrub pass with the poison flag set (tracker number 2). It acts only while the line is still
+  in its way, logs no data event, and is told to come back while the way is pinned.
+
+A pinned way holds a delete back for as long as trackers keep using it. The sequencer only
+holds the line once it has found it free of trackers, because holding it earlier would refuse
+the re-passes of the tracker it waits for.
+
+DMA buffer window
+-----------------
+
+The DMA front end decodes the window (``RSV_BASE``, ``RSV_SIZE``) and sends a window read or
+write to the slice of window line ``n`` as an I/O job with ``io_job_win`` set. The job's line
+field then carries the window line index ``n`` counted from the base, not an address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - port
+     - width
+     - meaning
+   * - ``io_job_win``
+     - 1
+     - the I/O job is a window access; the line field holds the window line index
+
+The slice serves such a job with one pass at set ``n[13:2]`` and the ``n[17:14]``-th way named in
+``RSV_WAYS``, with no tracker compare, directory write, XI or fabric action. The window pass
+and the port are not built yet.
 
 Trackers and linked lists
 =========================
@@ -305,8 +358,8 @@ RAS
 ===
 
 Each unit reports events (unit, code, address, syndrome) to an arbiter in ``bl2_ras``. The first
-event after a clear is logged, events are counted per unit, and the kind of event (error or
-fatal) sets the interrupt status. The RAS unit also drives the core fence, the link enables and
+event after a clear is logged, events are counted per unit, by kind, as corrected events and as
+events the log did not keep, and the kind of event (error or fatal) sets the interrupt status. The RAS unit also drives the core fence, the link enables and
 resets, and the configuration fields, all quasi-static.
 
 Containment follows one pattern: correct and count where a code allows it, retry where the
