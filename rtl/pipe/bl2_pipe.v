@@ -55,6 +55,7 @@ module bl2_pipe #(
     io_pass_xi_vec,
     io_pass_way,
     io_pass_merge,
+    io_pass_win,
     pipe_io_ready,
     fsnp_pass_valid,
     fsnp_pass_trk,
@@ -218,6 +219,7 @@ module bl2_pipe #(
   input wire [CORES-1:0] io_pass_xi_vec;
   input wire [3:0] io_pass_way;  // fill victim way
   input wire io_pass_merge;  // write with strobe holes
+  input wire io_pass_win;  // DMA buffer window access
   output wire pipe_io_ready;
   input wire fsnp_pass_valid;
   input wire [5:0] fsnp_pass_trk;
@@ -391,6 +393,8 @@ module bl2_pipe #(
       .io_pass_xi_vec(io_pass_xi_vec),
       .io_pass_way(io_pass_way),
       .io_pass_merge(io_pass_merge),
+      .io_pass_win(io_pass_win),
+      .ras_rsv_ways(ras_rsv_ways),
       .pipe_io_ready(pipe_io_ready),
       .fsnp_pass_valid(fsnp_pass_valid),
       .fsnp_pass_trk(fsnp_pass_trk),

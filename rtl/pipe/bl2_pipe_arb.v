@@ -44,6 +44,8 @@ module bl2_pipe_arb #(
     io_pass_xi_vec,
     io_pass_way,
     io_pass_merge,
+    io_pass_win,
+    ras_rsv_ways,
     pipe_io_ready,
     fsnp_pass_valid,
     fsnp_pass_trk,
@@ -136,6 +138,8 @@ module bl2_pipe_arb #(
   input wire [CORES-1:0] io_pass_xi_vec;
   input wire [3:0] io_pass_way;
   input wire io_pass_merge;
+  input wire io_pass_win;  // window access, the line field holds the window line index
+  input wire [15:0] ras_rsv_ways;
   output wire pipe_io_ready;
   input wire fsnp_pass_valid;
   input wire [5:0] fsnp_pass_trk;
@@ -226,6 +230,30 @@ module bl2_pipe_arb #(
     end
   end
 
+  // WINDOW WAY
+  // Window line n sits in the n[17:14]-th way named in RSV_WAYS, counted from way 0. The line
+  // index carries the set in the bits a line address uses, so the holds below apply unchanged.
+  wire [3:0] win_rank = io_pass_line[SLICE_BITS+SET_BITS+:4];
+  reg [3:0] win_way;
+  reg win_found;
+  reg [4:0] win_seen;
+  integer win_scan;
+
+  always @* begin
+    win_way = 4'd0;
+    win_found = 1'b0;
+    win_seen = 5'd0;
+    for (win_scan = 0; win_scan < 16; win_scan = win_scan + 1) begin
+      if (ras_rsv_ways[win_scan]) begin
+        if (win_seen == {1'b0, win_rank}) begin
+          win_way = win_scan[3:0];
+          win_found = 1'b1;
+        end
+        win_seen = win_seen + 1'b1;
+      end
+    end
+  end
+
   // CANDIDATE RECORDS
   reg [PASS_W-1:0] cand[0:CANDS-1];
   reg [CANDS-1:0] cand_valid;
@@ -312,7 +340,9 @@ module bl2_pipe_arb #(
     cand[PC_IO][PF_TYPE+:4] = io_pass_type;
     cand[PC_IO][PF_LINE+:42] = io_pass_line;
     cand[PC_IO][PF_XI_VEC+:CORES] = io_pass_xi_vec;
-    cand[PC_IO][PF_WAY+:4] = io_pass_way;
+    cand[PC_IO][PF_WAY+:4] = io_pass_win ? win_way : io_pass_way;
+    cand[PC_IO][PF_STATUS] = io_pass_win;
+    cand[PC_IO][PF_STATUS+1] = io_pass_win && !win_found;
     case (io_pass_type)
       PT_IO_READ: begin
         cand[PC_IO][PF_BANK_MASK+:4] = 4'b0011;

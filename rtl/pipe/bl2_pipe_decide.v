@@ -166,6 +166,7 @@ module bl2_pipe_decide #(
   wire [CORES-1:0] others = eff_vec & ~me;
   wire owner = is_cx(hit_state) && ((hit_vec & me) != {CORES{1'b0}});
   wire fetch_class = (pass_class == PC_NEW) || (pass_class == PC_REPASS);
+  wire window = (pass_class == PC_IO) && pass_status[0];
   wire io_write = (pass_class == PC_IO) && ((pass_type == PT_IO_WRITE) || finish);
   wire lock_owner = (hit_state == DS_IOLOCK) && ((hit_vec & me) != {CORES{1'b0}});
   wire port_check = (pass_class == PC_NEW) ||
@@ -264,7 +265,21 @@ module bl2_pipe_decide #(
     dec_plru_touch = 1'b0;
     dec_illegal = 1'b0;
 
-    if (io_write) begin
+    if (window) begin
+      // DMA buffer window: data only, in a reserved entry, with no compare and no state change.
+      dec_way = pass_way;
+      if (way_bad || (way_state != DS_RSV) || pass_status[1]) begin
+        dec_code = RC_ILLEGAL;
+      end else if (pass_type == PT_IO_READ) begin
+        dec_rd_line = 1'b1;
+        dec_dat_out = 1'b1;
+      end else begin
+        dec_wr_tb = 1'b1;
+        dec_rd_line = pass_rd_booked;
+        dec_io_merge = pass_rd_booked;
+        dec_dat_out = pass_rd_booked;
+      end
+    end else if (io_write) begin
       // DMA write. Copies are invalidated first under IOLOCK, and only an exclusive owner keeps
       // its bit there, so that its stores sent before the XI still merge.
       if (conflict || (!finish && (hit_state == DS_IOLOCK))) begin

@@ -656,6 +656,7 @@ module bl2_slice #(
       .io_pass_xi_vec(io_pass_xi_vec),
       .io_pass_way(io_pass_way),
       .io_pass_merge(io_pass_merge),
+      .io_pass_win(1'b0),
       .pipe_io_ready(pipe_io_ready),
       .fsnp_pass_valid(fsnp_pass_valid),
       .fsnp_pass_trk(fsnp_pass_trk),

@@ -71,6 +71,7 @@ module tb_pipe;
   logic [CORES-1:0] io_pass_xi_vec = '0;
   logic [3:0] io_pass_way = '0;
   logic io_pass_merge = 1'b0;
+  logic io_pass_win = 1'b0;
   wire pipe_io_ready;
   logic fsnp_pass_valid = 1'b0;
   logic [5:0] fsnp_pass_trk = '0;
@@ -1660,6 +1661,7 @@ module tb_pipe;
     lfc_rep_valid = 1'b0;
     cif_st_valid = 1'b0;
     io_pass_valid = 1'b0;
+    io_pass_win = 1'b0;
     tb_mnt_valid = 1'b0;
     del_start = 1'b0;
     rsv_start = 1'b0;
@@ -2016,6 +2018,52 @@ module tb_pipe;
     way_deleted[set][way] = 1;
   endtask
 
+  // A window access: one pass on the reserved entry of window line n, data only.
+  data_t window[int];
+
+  task automatic op_window(int trk, int n, bit write, logic [63:0] strb, logic [3:0] code);
+    int grant;
+    result_t r;
+    data_t value;
+    bit merge = write && (strb != '1);
+    if (write) begin
+      for (int w = 0; w < 16; w++) value[w*32+:32] = $urandom();
+      tbuf_data[PC_IO][trk][0] = value[255:0];
+      tbuf_data[PC_IO][trk][1] = value[511:256];
+      tbuf_strb[PC_IO][trk][0] = strb[31:0];
+      tbuf_strb[PC_IO][trk][1] = strb[63:32];
+      tbuf_poison[PC_IO][trk] = 0;
+    end
+    io_pass_win = 1'b1;
+    pass_io_merge(trk, write ? PT_IO_WRITE : PT_IO_READ, line_t'(n), '0, merge, 0, grant);
+    io_pass_win = 1'b0;
+    wait_result(PC_IO * 64 + trk, grant, r);
+    checks++;
+    if (r.code !== code) begin
+      fail($sformatf("window line %h: code %0d, expected %0d", n, r.code, code));
+      return;
+    end
+    if (code != RC_DONE) return;
+    if (write) begin
+      window[n] = merge ? merge_line(window[n], strb, value) : value;
+      if (merge) begin
+        repeat (4) @(posedge clk);
+        dat_beats[trk].delete();
+      end
+    end else begin
+      int limit = cycle + 10;
+      while (dat_beats[trk].size() < 2 && cycle < limit) @(posedge clk);
+      #1;
+      if (dat_beats[trk].size() < 2) fail($sformatf("window read data of %h missing", n));
+      else begin
+        xfer_t b0 = dat_beats[trk].pop_front();
+        xfer_t b1 = dat_beats[trk].pop_front();
+        expect_eq("window read beat 0", 512'(b0.data), 512'(window[n][255:0]));
+        expect_eq("window read beat 1", 512'(b1.data), 512'(window[n][511:256]));
+      end
+    end
+  endtask
+
   task automatic maintenance();
     line_t clean = make_line(500, 2);
     line_t changed = make_line(501, 3);
@@ -2190,6 +2238,23 @@ module tb_pipe;
           way_used[st][w] = 0;
           way_deleted[st][w] = 1;  // RSV keeps fills out as DEL does
         end
+      end
+
+      // window lines land in the reserved entries, rank 0 in way 1 and rank 1 in way 2
+      op_window(1, (1 << SET_BITS) | 5, 1, '1, RC_DONE);
+      op_window(2, (0 << SET_BITS) | 5, 1, '1, RC_DONE);
+      op_window(1, (1 << SET_BITS) | 5, 0, '0, RC_DONE);
+      op_window(2, (0 << SET_BITS) | 5, 0, '0, RC_DONE);
+      op_window(1, (1 << SET_BITS) | 5, 1, 64'h0000_ffff_0000_00ff, RC_DONE);
+      op_window(1, (1 << SET_BITS) | 5, 0, '0, RC_DONE);
+      // a rank past the reserved ways and a deleted entry are refused
+      op_window(1, (2 << SET_BITS) | 5, 0, '0, RC_ILLEGAL);
+      begin
+        int done = del_done_count;
+        start_delete(7, 1);
+        wait_del_done(done, "delete of a reserved entry");
+        was_deleted[7][1] = 1;
+        op_window(1, (0 << SET_BITS) | 7, 0, '0, RC_ILLEGAL);
       end
       // with the mask cleared but no walk, the RSV entries still keep fills out
       @(negedge clk);
