@@ -237,9 +237,18 @@ field then carries the window line index ``n`` counted from the base, not an add
      - 1
      - the I/O job is a window access; the line field holds the window line index
 
-The slice serves such a job with one pass at set ``n[13:2]`` and the ``n[17:14]``-th way named in
-``RSV_WAYS``, with no tracker compare, directory write, XI or fabric action. The window pass
-and the port are not built yet.
+The slice serves such a job with one I/O pass with ``io_pass_win`` set and ``n`` in its line
+field, so the set bits and with them every P0 hold are those of set ``n[13:2]``. The arbiter picks
+the ``n[17:14]``-th way named in ``RSV_WAYS`` into the way field. At P3 the pass ignores the
+tracker compare and writes no directory entry. A read reads both beats to the tracker, and a write
+writes the tracker buffer's beats, merging them over the array beats when it has strobe holes, as
+a DMA write does. An entry that is not ``RSV``, or a rank past the reserved ways, gives
+``RC_ILLEGAL``, which the tracker answers ``SLVERR``. An I/O tracker that serves a window job must
+not export it as an active line, because the index is not an address.
+
+The pipeline side is built and tested in the pipe bench. The ``io_job_win`` port and the I/O
+trackers' window jobs are not built, so the slice ties ``io_pass_win`` low and no window access
+reaches the array yet.
 
 Trackers and linked lists
 =========================
