@@ -1698,7 +1698,8 @@ Line delete
 ~~~~~~~~~~~
 
 Software deletes one directory entry by writing ``DEL_CTRL`` with START set. The entry is named by
-slice, set and way, and set bits above the configured set count are ignored. ``STATUS.DEL_BUSY``
+slice, set and way, and set bits above the configured set count are ignored. A slice number
+that the build does not have ends the delete at once with no change. ``STATUS.DEL_BUSY``
 is high from that write until the entry is ``DEL``, and ``STATUS.DEL_DONE`` then rises and stays
 high until the next START. A START written while ``DEL_BUSY`` is high is answered ``PSLVERR`` and
 ignored. Deletes run while the block is enabled and under traffic.

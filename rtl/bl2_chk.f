@@ -6,6 +6,7 @@ common/bl2_secded_chk.sv
 cif/bl2_cif_chk.sv
 pipe/bl2_pipe_arb_chk.sv
 pipe/bl2_pipe_chk.sv
+pipe/bl2_pipe_mnt_chk.sv
 dir/bl2_dir_chk.sv
 data/bl2_data_chk.sv
 lfc/bl2_lfc_chk.sv

@@ -134,7 +134,10 @@ module bl2_pipe_mnt #(
   reg [3:0] del_way_q;
   reg walk_wait_q;
   reg [15:0] walk_add_q;  // ways the walk reserves
+  // Builds with fewer than 16 ways leave the upper mask bits unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [15:0] walk_diff_q;  // ways the walk visits
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ENGINE
   reg [2:0] state_q;

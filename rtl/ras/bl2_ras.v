@@ -524,7 +524,18 @@ module bl2_ras #(
   // names the entry and starts the delete.
   wire del_go = wr_del_ctrl & byte_mask_q[BL2_DEL_START_BIT] & wd[BL2_DEL_START_BIT];
   wire [17:0] del_fields = (r_del_ctrl[17:0] & ~byte_mask_q[17:0]) | (wd[17:0] & byte_mask_q[17:0]);
-  wire del_ended = |(slc_del_done & (({{(SLICES - 1) {1'b0}}, 1'b1}) << ras_del_slice));
+  // A slice the build does not have ends its delete at once.
+  localparam [2:0] SLICE_COUNT = SLICES[2:0];
+  wire del_absent = ({1'b0, ras_del_slice} >= SLICE_COUNT);
+  reg del_answer;
+  integer d;
+  always @(*) begin
+    del_answer = 1'b0;
+    for (d = 0; d < SLICES; d = d + 1) begin
+      if (slc_del_done[d] && (ras_del_slice == d[1:0])) del_answer = 1'b1;
+    end
+  end
+  wire del_ended = del_absent | del_answer;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
