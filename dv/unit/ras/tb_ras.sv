@@ -822,6 +822,15 @@ module tb_ras;
     check_all_registers("after the delete");
     if (del_starts != del_before + 1) fail("a refused START started a delete");
 
+    // a delete named for a slice the build lacks ends at once, with no slice answering
+    del_hold = 1;
+    model_write(BL2_REG_DEL_CTRL, 32'h8003_0012, 4'hF);
+    repeat (3) @(negedge clk);
+    expect_reg(BL2_REG_STATUS, {20'd0, 1'b0, 1'b1, die_id, 1'b0, lnk_up, 1'b0, partition_model,
+                                value[BL2_REG_CTRL][0], init_done}, "STATUS after a delete in no slice");
+    del_hold = 0;
+    check_all_registers("after a delete in no slice");
+
     // a mask write walks every slice, with the mask it replaced, until the last one answers
     rsv_before = rsv_starts;
     model_write(BL2_REG_RSV_WAYS, 32'h0000_00F0, 4'hF);
