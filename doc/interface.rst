@@ -1718,10 +1718,12 @@ The slice makes delete passes on the entry until it is deleted:
   out to its home, with its poison if it has any, and a clean line leaves silently. The entry is
   written ``DEL`` in the same pass.
 
-From its first pass the delete holds the way, so a miss in that set chooses another victim, and
-from the pass that finds a valid line it holds that line as an active tracker does (see
-`Conflict rules`_). Local requests to the line wait and then miss, the owner's stores still
-merge, and snoops are answered as for an active tracker. A deleted entry is never filled again.
+From its first pass the delete holds the way, so a miss in that set chooses another victim. From
+the pass that sends its XIs it also holds the line as an active tracker does (see
+`Conflict rules`_). Local requests to the line then wait and miss once it is deleted, the owner's
+stores still merge, and snoops are answered as for an active tracker. Before that pass a new
+request to the line is served as usual, and the delete waits for it, so a line in constant use
+can hold a delete back without a bound. A deleted entry is never filled again.
 The DMA buffer window does not use a deleted entry (see `AXI slave`_). Only ``rst_n`` returns an
 entry from ``DEL`` to ``INV``. A delete logs no event.
 
@@ -2141,7 +2143,7 @@ Where requests meet
    * - line delete from ``DEL_CTRL`` and a miss that chose that way as victim
      - the miss fills the way and answers its core, then the delete flushes the new line
    * - line delete from ``DEL_CTRL`` and a request to the line the entry holds
-     - a request active before the delete's first pass on the line completes first; a later one
+     - a request whose pass comes before the delete's XIs are sent completes first; a later one
        waits for the delete and then misses
    * - line delete and a store from the line's exclusive owner
      - the store is performed; the owner acknowledges the delete's XI after its ``DONE``, and the
