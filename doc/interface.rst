@@ -1735,7 +1735,10 @@ Reserved ways
 ``STATUS.RSV_BUSY``, and every slice then walks all its sets. In each set an entry of a way that
 the write adds is flushed as a line delete flushes it and written ``RSV`` instead of ``DEL``, and
 an ``RSV`` entry of a way that the write removes is written ``INV``, dropping its window data.
-A ``DEL`` entry stays ``DEL``. ``RSV_BUSY`` falls when every slice has finished. The mask may be
+A ``DEL`` entry stays ``DEL``. ``RSV_BUSY`` falls when every slice has finished. A write that
+changes no bit ends its walk at once. Otherwise a slice makes at least one pass per entry of a
+changed way, about five cycles each, so a walk over ``w`` changed ways takes about
+5 x ``SETS`` x ``w`` cycles on an idle slice, and longer where lines must be flushed. The mask may be
 changed while the block is enabled and under traffic. A write to ``RSV_WAYS`` while ``RSV_BUSY``
 is high is answered ``PSLVERR`` and ignored, and software must not send DMA to the window until
 ``RSV_BUSY`` is low.
