@@ -87,6 +87,12 @@ package bl2_ref_model;
     rec.poison = 1;
   endfunction
 
+  // A write of all 64 bytes of a poisoned line clears its poison.
+  function automatic void clear_poison(line_t line);
+    line_rec rec = get(line);
+    rec.poison = 0;
+  endfunction
+
   function automatic bit is_poison(line_t line);
     return get(line).poison;
   endfunction

@@ -1,5 +1,6 @@
 `include "bl2_tests_core.svh"
 `include "bl2_tests_io.svh"
+`include "bl2_tests_ras.svh"
 
   // UP BUILD END TO END
   task automatic test_up_e2e();
@@ -107,6 +108,15 @@
   `BL2_TEST("dma_same_id", test_dma_same_id())
   `BL2_TEST("mem_write_error", test_mem_write_error())
   `BL2_TEST("mem_late_read", test_mem_late_read())
+  `BL2_TEST("dma_window", test_dma_window())
+  `BL2_TEST("dma_poison", test_dma_poison())
+  `BL2_TEST("dma_range", test_dma_range())
+  `BL2_TEST("dma_hot_read", test_dma_hot_read())
+`ifndef BL2_TB_UP
+  `BL2_TEST("dma_remote_home", test_dma_remote_home())
+  `BL2_TEST("dma_remote_held", test_dma_remote_held())
+  `BL2_TEST("dma_remote_partial", test_dma_remote_partial())
+`endif
 
   task automatic run_test();
     test_started = 1;

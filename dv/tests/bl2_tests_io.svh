@@ -396,3 +396,185 @@
     late_read_round("data after the ID was freed", make_line(1, 62, 1), 1880, 1);
     u_apb.write(BL2_REG_TO_MEM, BL2_TO_MEM_RESET);
   endtask
+
+  // DMA ADDRESS RANGE
+  // The legal range is narrowed to 64 tags above BASE_LINE and a window of 16 lines is
+  // placed above it, so that a DMA just outside either bound, and just outside the window,
+  // can be compared with one just inside.
+  task automatic range_access(string what, line_t line, bit write, logic [7:0] id, logic [1:0] expected);
+    logic [1:0] resp;
+    burst_data_t data;
+    burst_strb_t strb = io_strobes(0);
+    int unsigned reads = u_mem.n_reads;
+    int unsigned writes = u_mem.n_writes;
+    if (expected != 0) g_dma[0].u_bfm.expect_error[line] = 1'b1;
+    data = io_random_data();
+    if (write) io_wait(0, io_post_write(0, line, 1, data, strb, id), resp, data);
+    else io_wait(0, io_post_read(0, line, 1, id), resp, data);
+    expect_equal({what, write ? " BRESP" : " RRESP"}, resp, expected);
+    if (expected != 0) begin
+      wait_all_idle();
+      expect_equal({what, ": memory reads"}, u_mem.n_reads - reads, 0);
+      expect_equal({what, ": memory writes"}, u_mem.n_writes - writes, 0);
+      if (u_mem.mem.exists(line)) tb_fail("test", $sformatf("%s: the line reached memory", what));
+    end
+  endtask
+
+  task automatic test_dma_range();
+    line_t low = make_line(0, 0, 64);
+    line_t high = make_line(0, 0, 128);
+    line_t window = make_line(0, 0, 160);
+
+    u_apb.write(BL2_REG_CTRL, 32'h0);
+    u_apb.write(BL2_REG_ADDR_LO_L, low[31:0]);
+    u_apb.write(BL2_REG_ADDR_LO_H, 32'(low[41:32]));
+    u_apb.write(BL2_REG_ADDR_HI_L, high[31:0]);
+    u_apb.write(BL2_REG_ADDR_HI_H, 32'(high[41:32]));
+    window_configure(window, 42'd16, 16'h8000);
+    clear_events();
+
+    // first refusal, checked in the log
+    range_access("read below ADDR_LO", low - 1, 0, 8'd21, 2'b11);
+    expect_log("after a read below ADDR_LO", BL2_UNIT_IO, BL2_IO_EVT_RANGE, 1'b0);
+    expect_log_addr("after a read below ADDR_LO", {low - 1, 6'b0});
+    expect_reg("LOG_SYND after a read below ADDR_LO", BL2_REG_LOG_SYND, 32'd21);
+
+    range_access("write at ADDR_HI", high, 1, 8'd22, 2'b11);
+    range_access("read above ADDR_HI", high + 5, 0, 8'd23, 2'b11);
+    range_access("write below the window", window - 1, 1, 8'd24, 2'b11);
+    range_access("write past the window", window + 16, 1, 8'd25, 2'b11);
+    wait_all_idle();
+    expect_only_unit("after five accesses out of range", BL2_UNIT_IO, 5);
+    expect_log("after five accesses out of range", BL2_UNIT_IO, BL2_IO_EVT_RANGE, 1'b1);
+
+    // inside the bounds
+    range_access("write at ADDR_LO", low, 1, 8'd26, 2'b00);
+    range_access("read at ADDR_LO", low, 0, 8'd26, 2'b00);
+    range_access("write below ADDR_HI", high - 1, 1, 8'd27, 2'b00);
+    range_access("write in the window", window + 15, 1, 8'd28, 2'b00);
+    range_access("read in the window", window + 15, 0, 8'd28, 2'b00);
+    wait_all_idle();
+    expect_only_unit("after accesses in range", BL2_UNIT_IO, 5);
+  endtask
+
+  // DMA READ OF A HOT LINE
+  // Eight cores fetch and store one line at random while sixteen DMA reads of it are made.
+  // Every read is checked by the reference model and must complete.
+  task automatic test_dma_hot_read();
+    line_t line = make_line(3, 20, 1);
+    line_t pool[$] = '{line};
+    longint worst = 0;
+    int under_traffic = 0;
+    ldata_t value;
+    logic [1:0] resp;
+
+    for (int c = 0; c < 8; c++) core_random(c, pool, 40, 0, 80);
+    for (int n = 0; n < 16; n++) begin
+      longint start = cycle;
+      if (!all_cores_idle()) under_traffic++;
+      dma_read(0, line, 8'(n % 4), value, resp);
+      expect_equal($sformatf("RRESP of hot read %0d", n), resp, 0);
+      if (cycle - start > worst) worst = cycle - start;
+      repeat ($urandom_range(0, 12)) @(posedge clk);
+    end
+    $display("tb: worst DMA read of the hot line took %0d cycles", worst);
+    if (under_traffic < 12)
+      tb_fail("test", $sformatf("only %0d of 16 hot reads were issued while the cores were storing", under_traffic));
+    wait_all_idle();
+  endtask
+
+`ifndef BL2_TB_UP
+  // DMA OVER THE FABRIC
+  // Every round checks the data by the reference model, the snoops the remote dies saw,
+  // and whether local memory was used.
+  task automatic test_dma_remote_home();
+    int unsigned counts[4];
+    int unsigned reads;
+    ldata_t value;
+    logic [1:0] resp;
+    fabric_start(3'b111);
+    for (int home = 1; home <= LINKS; home++) begin
+      line_t line = fab_line(home, 40, 0, home);
+      line_t written = fab_line(home, 41, 0, home);
+
+      save_snoops(counts);
+      reads = u_mem.n_reads;
+      dma_read(0, line, 8'd1, value, resp);
+      expect_equal($sformatf("RRESP of a line homed on die %0d", home), resp, 0);
+      expect_snooped($sformatf("DMA read of a line homed on die %0d", home), counts, 3'b111);
+      expect_equal($sformatf("local memory reads for a line homed on die %0d", home), u_mem.n_reads - reads, 0);
+
+      save_snoops(counts);
+      dma_write(0, written, random_line_data(), '1, 8'd2, resp);
+      expect_equal($sformatf("BRESP of a line homed on die %0d", home), resp, 0);
+      expect_snooped($sformatf("DMA write of a line homed on die %0d", home), counts, 3'b111);
+      core_expect(home, CMD_FETCH_RO, written, ST_GRANT_RO);
+      for (int d = 1; d <= LINKS; d++) expect_die_state(d, line, bl2_rdie_pkg::S_INV);
+    end
+    wait_all_idle();
+    fabric_report();
+  endtask
+
+  task automatic test_dma_remote_held();
+    int unsigned counts[4];
+    ldata_t value;
+    logic [1:0] resp;
+    fabric_start(3'b111);
+
+    // read of a line homed here that die 1 holds changed, and of one homed on die 3 that die 2 holds
+    begin
+      line_t lines[2] = '{fab_line(0, 42, 0, 0), fab_line(1, 42, 0, 3)};
+      int holders[2] = '{1, 2};
+      for (int i = 0; i < 2; i++) begin
+        die_owns(holders[i], lines[i], bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+        save_snoops(counts);
+        dma_read(0, lines[i], 8'd3, value, resp);
+        expect_equal($sformatf("RRESP of a line held by die %0d", holders[i]), resp, 0);
+        expect_snooped($sformatf("DMA read of a line held by die %0d", holders[i]), counts, 3'b111);
+        expect_die_state(holders[i], lines[i], bl2_rdie_pkg::S_IM_EX_CH);
+      end
+    end
+
+    // whole-line write of a line that die 3 holds with a core owner
+    begin
+      line_t line = fab_line(2, 42, 0, 0);
+      die_owns(3, line, bl2_rdie_pkg::S_IM_CX_LC, 1'b1);
+      dma_write(0, line, random_line_data(), '1, 8'd4, resp);
+      expect_equal("BRESP of a line held by die 3", resp, 0);
+      expect_die_state_soon(3, line, bl2_rdie_pkg::S_INV);
+      core_expect(4, CMD_FETCH_RO, line, ST_GRANT_RO);
+    end
+    wait_all_idle();
+    fabric_report();
+  endtask
+
+  // Die 2 holds the line IM_EX_CH with bytes of its own. A partial write must take the
+  // line with its data, merge the strobed bytes, keep the rest, and leave the line
+  // exclusive and changed here: a local fetch then sends no snoop, and die 1's read gets
+  // the merged line from this die.
+  task automatic test_dma_remote_partial();
+    int unsigned counts[4];
+    int result;
+    logic [1:0] resp;
+    fabric_start(3'b111);
+    for (int home = 0; home < 2; home++) begin
+      line_t line = fab_line(home, 43, 0, home == 0 ? 0 : 3);
+      die_owns(2, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+      dma_write(0, line, random_line_data(), 64'h0000_ffff_0000_00ff, 8'd5, resp);
+      expect_equal("BRESP of a partial write to a line held IM_EX_CH by die 2", resp, 0);
+      expect_die_state_soon(2, line, bl2_rdie_pkg::S_INV);
+
+      save_snoops(counts);
+      core_expect(6, CMD_FETCH_EX, line, ST_GRANT_EX);
+      for (int d = 1; d <= LINKS; d++)
+        expect_equal($sformatf("snoops at die %0d for a fetch of the written line", d), die_snoops(d) - counts[d], 0);
+      core_expect(6, CMD_UNTOUCH, line, ST_DONE);
+      wait_all_idle();
+      die_request(1, bl2_rdie_pkg::FC_READ_RO, line, result);
+      if (result != bl2_rdie_pkg::R_IM_HIT && result != bl2_rdie_pkg::R_IM_HIT_XI)
+        tb_fail("test", $sformatf("die 1's read of the written line combined as %0d, expected an IM Hit from this die", result));
+    end
+    wait_all_idle();
+    fabric_report();
+  endtask
+`endif
