@@ -229,15 +229,29 @@ Corner cases of the requirements
      - a remote cast-out into a home set with no ``INV`` way here; ``FR_CO_MEMORY``
      - fails, in the known-issues list. ``fab_castout`` (this die casting out to a BFM home with
        a full set) and ``sys_castout`` are listed separately
-   * - ``test_dma_partial_remote_exclusive``
-     - a DMA partial write to a line held ``IM_CX_LC`` on another die
-     - not yet written
+   * - ``dma_remote_partial``
+     - a DMA partial write to a line held ``IM_EX_CH`` on another die, homed here and on a third
+       die: the holder ends ``INV``, a local fetch then sends no snoop, and another die's read
+       combines as IM Hit with the merged line. The ``IM_CX_LC`` holder is not yet written
+     - fails, in the known-issues list
+   * - ``dma_remote_home``, ``dma_remote_held``
+     - DMA reads and whole-line writes of lines homed on each remote die, and of lines held
+       ``IM_EX_CH`` or ``IM_CX_LC`` on another die, with the snoops and local memory use checked
+     - fail, in the known-issues list
    * - ``fab_two_masters_fresp``
      - two IM Hits in one partial set (``ABORT``, reissue), then a missing final response
      - fails, in the known-issues list (syndrome layout)
    * - ``test_line_delete_during_miss``
      - an uncorrectable tag deletes the victim way while a miss to the set is outstanding
-     - not yet written
+     - not yet written (no port makes an uncorrectable tag)
+   * - ``line_delete``
+     - ``DEL_CTRL`` deletes of a clean line, a changed line and a line held exclusive by a core:
+       silent, cast out, invalidated and cast out
+     - fails, in the known-issues list
+   * - ``line_delete_miss``
+     - every way of a set deleted from ``DEL_CTRL`` while a miss into it waits for memory; the
+       miss completes with its data and its line is flushed after
+     - fails, in the known-issues list
 
 
 Core ports
@@ -426,14 +440,26 @@ AXI and registers
      - early and missing WLAST refused and logged, the port working afterwards
      - fails, in the known-issues list
    * - ``test_dma_illegal``
-     - FIXED and WRAP bursts, narrow size, address not line-aligned, odd beat count, out of range
+     - FIXED and WRAP bursts, narrow size, address not line-aligned, odd beat count
      - not yet written at top level
-   * - ``test_dma_window``
-     - the buffer window: mapping to ways, reads after writes, core access refused
-     - not yet written
-   * - ``test_dma_poison``
-     - DMA read of a poisoned line; full and partial writes into one
-     - not yet written as a directed test (``mem_write_error`` reads a lost line by DMA)
+   * - ``dma_range``
+     - ``DECERR`` just outside ``[ADDR_LO, ADDR_HI)`` and the window, with no memory access and
+       I/O code 4 logged, and ``OKAY`` just inside each bound
+     - fails, in the known-issues list
+   * - ``dma_window``, ``dma_window.up``
+     - the buffer window in two reserved ways: whole and partial writes, reads, a four-line
+       burst, no memory access, core fetches refused with cif code 3, and a set of sixteen core
+       lines that cannot all stay resident beside the reserved ways
+     - fail, in the known-issues list
+   * - ``dma_poison``
+     - DMA read of a line poisoned by ``RUSER`` (``SLVERR``, ``RUSER``, I/O code 5), a partial
+       write merged into it, its cast-out with ``WUSER``, and a whole-line write that clears it.
+       Poison write-back after an uncorrectable data beat is not tested, because no port makes one
+     - fails, in the known-issues list
+   * - ``dma_hot_read``
+     - sixteen DMA reads of a line that eight cores fetch and store; the specification gives no
+       bound, so completion and data are checked
+     - passes
    * - ``regs_reset``, ``regs_map``, ``regs_offset``, ``unit.check_regs``
      - reset values, patterns through every register, byte strobes, read-only and locked
        registers, undefined and byte offsets, and the register header against the register tables

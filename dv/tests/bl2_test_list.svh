@@ -112,6 +112,8 @@
   `BL2_TEST("dma_poison", test_dma_poison())
   `BL2_TEST("dma_range", test_dma_range())
   `BL2_TEST("dma_hot_read", test_dma_hot_read())
+  `BL2_TEST("line_delete", test_line_delete())
+  `BL2_TEST("line_delete_miss", test_line_delete_miss())
 `ifndef BL2_TB_UP
   `BL2_TEST("dma_remote_home", test_dma_remote_home())
   `BL2_TEST("dma_remote_held", test_dma_remote_held())

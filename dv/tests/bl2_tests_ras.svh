@@ -188,3 +188,135 @@
     dma_read(0, line, 8'd9, stored, resp);
     expect_equal("RRESP after the poison was cleared", resp, 0);
   endtask
+
+  // LINE DELETE
+  // The register header does not hold DEL_CTRL or the delete bits of STATUS yet, so they
+  // are named here from the register table of the Line delete section.
+  localparam logic [11:0] REG_DEL_CTRL = 12'h07C;
+  localparam int STATUS_DEL_BUSY_BIT = 3;
+  localparam int STATUS_DEL_DONE_BIT = 10;
+  localparam int DELETE_LIMIT = 3000;
+
+  // One delete, started and waited for. Returns 0 when the block refused it or never finished.
+  task automatic delete_entry(string when, int slice, int set, int way, output bit ok);
+    logic [31:0] status;
+    logic [31:0] rdata;
+    logic slverr;
+    longint start;
+    ok = 0;
+    u_apb.access(1'b1, REG_DEL_CTRL, {1'b1, 13'b0, 2'(slice), 12'(set), 4'(way)}, rdata, slverr);
+    if (slverr) begin
+      tb_fail("test", $sformatf("%s: DEL_CTRL START for slice %0d set %0d way %0d answered PSLVERR", when, slice, set, way));
+      return;
+    end
+    start = cycle;
+    do u_apb.read(BL2_REG_STATUS, status);
+    while ((status[STATUS_DEL_BUSY_BIT] || !status[STATUS_DEL_DONE_BIT]) && cycle - start < DELETE_LIMIT);
+    if (status[STATUS_DEL_BUSY_BIT] || !status[STATUS_DEL_DONE_BIT]) begin
+      tb_fail("test", $sformatf("%s: delete of slice %0d set %0d way %0d not done after %0d cycles (STATUS 0x%0h)",
+                                when, slice, set, way, DELETE_LIMIT, status));
+      return;
+    end
+    ok = 1;
+  endtask
+
+  // The way of a line cannot be seen at the ports, so the ways of its set are deleted one at
+  // a time until the line is seen to leave: its cast-out reaches memory, or a DMA read, which
+  // allocates nothing, reads memory. Returns the number of deletes made, or 0 when a delete
+  // failed. A read of a line still in the posted write buffer is served from the buffer, which
+  // is why a cast-out is looked for first.
+  task automatic delete_line(string when, line_t line, output int deletes);
+    int slice = int'(line[SLICE_W-1:0]);
+    int set = int'(line[SLICE_W +: SET_W]);
+    ldata_t value;
+    logic [1:0] resp;
+    bit ok;
+    int unsigned writes = u_mem.n_writes;
+    deletes = 0;
+    for (int way = 0; way < WAYS; way++) begin
+      int unsigned reads;
+      delete_entry(when, slice, set, way, ok);
+      if (!ok) begin
+        deletes = 0;
+        return;
+      end
+      deletes++;
+      wait_all_idle();
+      repeat (100) @(posedge clk);
+      if (u_mem.n_writes != writes) return;
+      reads = u_mem.n_reads;
+      dma_read(0, line, 8'd14, value, resp);
+      expect_equal({when, ": RRESP"}, resp, 0);
+      if (u_mem.n_reads != reads) return;
+    end
+    tb_fail("test", $sformatf("%s: %s still answered from the cache after all 16 ways of its set were deleted",
+                              when, bl2_ref_model::lname(line)));
+  endtask
+
+  task automatic test_line_delete();
+    line_t clean = make_line(0, 14, 1);
+    line_t changed = make_line(1, 14, 1);
+    line_t held = make_line(2, 14, 1);
+    int deletes;
+    int xi_before;
+    int unsigned writes;
+
+    // clean, no core copy: leaves silently
+    core_expect(0, CMD_FETCH_RO, clean, ST_GRANT_RO);
+    core_expect(0, CMD_UNTOUCH, clean, ST_DONE);
+    wait_all_idle();
+    writes = u_mem.n_writes;
+    delete_line("clean line", clean, deletes);
+    if (deletes == 0) return;
+    expect_equal("memory writes for a deleted clean line", u_mem.n_writes - writes, 0);
+    core_expect(1, CMD_FETCH_RO, clean, ST_GRANT_RO);
+
+    // changed, no core copy: cast out
+    core_expect(2, CMD_FETCH_EX, changed, ST_GRANT_EX);
+    core_expect(2, CMD_STORE, changed, ST_DONE, 1'b1, 32'h0f0f_ff00, {8{$urandom}});
+    core_expect(2, CMD_UNTOUCH, changed, ST_DONE);
+    wait_all_idle();
+    delete_line("changed line", changed, deletes);
+    if (deletes == 0) return;
+    if (u_mem.peek(changed) != bl2_ref_model::value_of(changed))
+      tb_fail("test", "memory does not hold the stored bytes of a deleted changed line");
+    core_expect(3, CMD_FETCH_RO, changed, ST_GRANT_RO);
+
+    // changed and held exclusive by a core: invalidated, then cast out
+    core_expect(4, CMD_FETCH_EX, held, ST_GRANT_EX);
+    core_expect(4, CMD_STORE, held, ST_DONE, 1'b0, 32'hffff_0000, {8{$urandom}});
+    wait_all_idle();
+    xi_before = core_xi_count(4, held);
+    delete_line("core-held line", held, deletes);
+    if (deletes == 0) return;
+    expect_equal("XIs to the owner of a deleted line", core_xi_count(4, held) - xi_before, 1);
+    expect_hold(4, held, HOLD_NONE);
+    if (u_mem.peek(held) != bl2_ref_model::value_of(held))
+      tb_fail("test", "memory does not hold the stored bytes of a deleted core-held line");
+    core_expect(5, CMD_FETCH_RO, held, ST_GRANT_RO);
+  endtask
+
+  // Every way of a fresh set is deleted while a miss into it waits 600 cycles for memory.
+  // The miss must complete with its data, and the line it installed must then be flushed
+  // from its core as well. Nothing else uses the set afterwards, since no way of it is left.
+  task automatic test_line_delete_miss();
+    line_t line = make_line(3, 15, 1);
+    int ticket;
+    int xi_before = core_xi_count(6, line);
+    core_op_t result;
+    bit ok;
+
+    u_mem.set_read_delay(line, 600);
+    ticket = core_post(6, CMD_FETCH_RO, line);
+    repeat (60) @(posedge clk);
+    for (int way = 0; way < WAYS; way++) begin
+      delete_entry("delete during a miss", 3, 15, way, ok);
+      if (!ok) break;
+    end
+    core_wait(6, ticket, result);
+    expect_equal("status of the miss met by deletes", result.status, ST_GRANT_RO);
+    if (!ok) return;
+    wait_all_idle();
+    expect_equal("XIs after the miss's line was deleted", core_xi_count(6, line) - xi_before, 1);
+    expect_hold(6, line, HOLD_NONE);
+  endtask
