@@ -418,10 +418,14 @@ AXI and registers
    * - ``mem_error``
      - ``SLVERR``, ``DECERR`` and ``RUSER`` on reads give ``POISON`` fills and a logged event
      - passes
-   * - ``mem_write_error``, ``mem_late_read``
-     - a cast-out write answered ``SLVERR`` once and every time, and read data arriving after the
-       first and after the second ``TO_MEM`` expiry
-     - fail, in the known-issues list
+   * - ``mem_write_error``
+     - a cast-out write answered ``SLVERR`` once and ``DECERR`` every time, the lost line then
+       read poisoned by a core and by DMA
+     - passes
+   * - ``mem_late_read``
+     - read data arriving after the first and after the second ``TO_MEM`` expiry, then reads that
+       reuse the timed-out ID
+     - fails, in the known-issues list
    * - ``test_pwb_read_hit``
      - a read of a line waiting in the posted write buffer; buffer full
      - not yet written

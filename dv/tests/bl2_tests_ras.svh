@@ -21,12 +21,13 @@
     expect_reg("RSV_WAYS", BL2_REG_RSV_WAYS, 32'(ways));
     u_apb.write(BL2_REG_CTRL, 32'h1 << BL2_CTRL_ENABLE_BIT);
 
-    // A design that walks the added ways reports the walk in STATUS bit 11, which reads 0
-    // where no walk is built, so the wait costs nothing there.
+    // The walk over added ways is reported in STATUS bit 11 (RSV_BUSY), which the register
+    // header does not name yet. It reads 0 where no walk is built.
     for (int n = 0; n < 20000; n++) begin
       u_apb.read(BL2_REG_STATUS, status);
       if (!status[11]) break;
     end
+    if (status[11]) tb_fail("test", "STATUS.RSV_BUSY still high 20000 reads after RSV_WAYS was written");
   endtask
 
   task automatic test_dma_window();
