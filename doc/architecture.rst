@@ -276,7 +276,8 @@ the XI they are waiting for.
 A miss chooses its victim in its first pass, skipping every way pinned by an active tracker (each
 tracker on a resident line exports its set and way). It protects the victim line from local
 requests until its fill. Snoops of the victim are answered from the directory until the miss has
-combined non-reject, and the fill chooses again if a snoop took the line. The fill pass reads the
+combined non-reject, and the fill chooses again if a snoop took the line. As built, a snoop of
+the victim is IM-rejected from the victim choice on, which is safe but slower. The fill pass reads the
 victim's two beats, writes the new line's two beats in the same bank, and hands a CH victim to a
 cast-out tracker reserved at P0. A miss therefore costs two passes.
 
@@ -310,7 +311,8 @@ per credit. A snoop makes one pipeline pass. If its answer needs no further acti
 final partial response. Otherwise it takes a snoop tracker, which sends XIs through the XI
 engine, sources data by a direct bank read after the acknowledgments, waits for the combined
 response and applies it in a second pass. Three of the 16 trackers are reserved, one per other
-die, for that die's FV request. Incoming cast-outs also take a snoop tracker at the home.
+die, for that die's FV request. Incoming cast-outs go to a separate intake at the home
+(``bl2_fsnp_co``) with four line buffers per slice.
 
 Every wait in the requester and snooper has a timer from the RAS registers. The timers are
 ordered so that a snooper gives up before the requester does.
@@ -325,19 +327,40 @@ As built, the two units carry the main path:
   tracker, which posts its XI job on the XI engine's I/O job port (job numbers 16 and up), reads
   the bank directly after the acknowledgments, sends the data tag and line, applies the combined
   response in a second pass and sends the final response.
-* Conflict rules 1 to 4 are applied in the snoop pass, rule 3 by die order only. A rejected
-  request releases its line while it waits, collects the finals of its attempt, backs off and
-  makes a fresh directory pass. Late fabric data is dropped by sequence number.
-
+* Conflict rules 1 to 5 are applied in the snoop pass, rule 3 by the FV flag of the local
+  request's open broadcast and then by die id. A rejected request releases its line while it
+  waits, collects the finals of its attempt, backs off and makes a fresh directory pass. Late
+  fabric data is dropped by sequence number.
+* The fairness interlock sits in ``bl2_freq_fv``. Rejected requests queue in reject order, and
+  only the oldest holds the slice's FV token and rebroadcasts with FV. The FV table keeps one
+  entry per link, set by a snooped FV broadcast and cleared by its non-reject combined response,
+  its NOTICE copy or ``TO_FV``. While an entry is valid or the token is held, the slice's LFC
+  takes no new fetch. With no live link every place in the reject order ends, because a retry
+  served from local memory never reports back to the requester.
+* Requester containment (``bl2_freq_to``, ``bl2_freq_tolog``): ``TO_PRESP`` combines the set as
+  ABORT and reissues with the next sequence number, inconsistent sets abort, a data time-out
+  reissues a memory source or poisons an IM fill, late and stray responses are discarded and
+  logged, and a downed die counts as missing. Each event kind waits in its own register for the
+  log.
+* Snooper containment (``bl2_fsnp_to``, ``bl2_fsnp_to_wb``): a tracker with no combined response
+  queries the requester each ``TO_CRESP`` up to ``LIMITS.QUERY``, then gives up, invalidates and,
+  when it had sent IM data of a line homed here, writes a poisoned CH copy to memory through the
+  home's I/O write port. Repeated and stray combined responses are dropped or answered again, and
+  a downed die's queued snoops are flushed.
 * A changed victim homed on another die leaves its cast-out tracker through the requester, as
   ``R1_CO`` to the home followed by a code-1 data tag and the line, and the tracker keeps
   rejecting snoops of the line until the home answers. One cast-out is on the wire at a time.
+  At the home, ``bl2_fsnp_co`` pairs the command with its data, holds the line (snoops of it are
+  MM-rejected) and makes a cast-out pass that installs the line in its own copy or an INV way, or
+  hands it to a home cast-out tracker for memory, or refuses it when a local tracker holds the
+  line. Every buffer taken also refuses.
 * A request that misses a final response after a non-reject combine resends the combined
   response twice, one ``TO_FRESP`` apart, and then completes and logs, leaving the credit owed.
 
-The home end of a remote cast-out, the fairness interlock (FV token, FV table, admission hold),
-the other fabric time-outs, the query, the NOTICE copies, the reserved FV snoop trackers and the
-DMA path over the fabric are not built yet. The known-issues list names each of them.
+The answer to ``R2_QUERY`` at the requester, the lost-credit check, the discard of the
+speculative home read on an intervening cast-out, a poisoned write to a remote home after a
+give-up, and the DMA path over the fabric are not built yet. The known-issues list names each of
+them.
 
 Cast-out path
 =============
