@@ -167,8 +167,8 @@
 /* HOME EVENT CODES */
 #define BL2_HOME_EVT_RD_RESP         1 /* SLVERR or DECERR on a memory read, fill poisoned */
 #define BL2_HOME_EVT_RD_TIMEOUT      2 /* memory read timed out, fill poisoned */
-#define BL2_HOME_EVT_RD_LOST         3 /* timed-out read still unanswered, its ID is freed */
-#define BL2_HOME_EVT_RD_STRAY        4 /* read data for an ID with no read outstanding */
+#define BL2_HOME_EVT_RD_LOST         3 /* timed-out read still unanswered, its ID stays blocked */
+#define BL2_HOME_EVT_RD_STRAY        4 /* read data for an ID with no read outstanding, or the late data of a lost read */
 #define BL2_HOME_EVT_WR_RESP         5 /* SLVERR or DECERR on a memory write */
 #define BL2_HOME_EVT_WR_STRAY        6 /* write response for no buffered write */
 #define BL2_HOME_EVT_CO_REMOTE       7 /* remote-homed cast-out in a build with no fabric, line dropped */
@@ -183,7 +183,7 @@
 #define BL2_IO_EVT_RD_SHAPE          1 /* DMA read burst that is not whole aligned lines */
 #define BL2_IO_EVT_WR_SHAPE          2 /* DMA write burst that is not whole aligned lines */
 #define BL2_IO_EVT_RANGE             4 /* DMA address outside the legal range and the window, DECERR */
-#define BL2_IO_EVT_LINE_FAIL         5 /* DMA line failed: reject limit, memory error or poison */
+#define BL2_IO_EVT_LINE_FAIL         5 /* burst with a failed line: reject limit, memory error, meeting limit or poison */
 
 /* I/O EVENT SYNDROME */
 #define BL2_IO_SYN_ID_LSB            0 /* 8 bits, AXI ID */

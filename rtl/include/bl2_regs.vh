@@ -166,8 +166,8 @@ localparam integer BL2_CIF_SYN_NO_RSP_BIT   = 15;  // no ERROR response was sent
 // HOME EVENT CODES
 localparam [7:0] BL2_HOME_EVT_RD_RESP       = 8'd1;  // SLVERR or DECERR on a memory read, fill poisoned
 localparam [7:0] BL2_HOME_EVT_RD_TIMEOUT    = 8'd2;  // memory read timed out, fill poisoned
-localparam [7:0] BL2_HOME_EVT_RD_LOST       = 8'd3;  // timed-out read still unanswered, its ID is freed
-localparam [7:0] BL2_HOME_EVT_RD_STRAY      = 8'd4;  // read data for an ID with no read outstanding
+localparam [7:0] BL2_HOME_EVT_RD_LOST       = 8'd3;  // timed-out read still unanswered, its ID stays blocked
+localparam [7:0] BL2_HOME_EVT_RD_STRAY      = 8'd4;  // read data for an ID with no read outstanding, or the late data of a lost read
 localparam [7:0] BL2_HOME_EVT_WR_RESP       = 8'd5;  // SLVERR or DECERR on a memory write
 localparam [7:0] BL2_HOME_EVT_WR_STRAY      = 8'd6;  // write response for no buffered write
 localparam [7:0] BL2_HOME_EVT_CO_REMOTE     = 8'd7;  // remote-homed cast-out in a build with no fabric, line dropped
@@ -182,7 +182,7 @@ localparam integer BL2_HOME_SYN_RESP_LSB    = 8;   // 2 bits, AXI response
 localparam [7:0] BL2_IO_EVT_RD_SHAPE        = 8'd1;  // DMA read burst that is not whole aligned lines
 localparam [7:0] BL2_IO_EVT_WR_SHAPE        = 8'd2;  // DMA write burst that is not whole aligned lines
 localparam [7:0] BL2_IO_EVT_RANGE           = 8'd4;  // DMA address outside the legal range and the window, DECERR
-localparam [7:0] BL2_IO_EVT_LINE_FAIL       = 8'd5;  // DMA line failed: reject limit, memory error or poison
+localparam [7:0] BL2_IO_EVT_LINE_FAIL       = 8'd5;  // burst with a failed line: reject limit, memory error, meeting limit or poison
 
 // I/O EVENT SYNDROME
 localparam integer BL2_IO_SYN_ID_LSB        = 0;   // 8 bits, AXI ID
