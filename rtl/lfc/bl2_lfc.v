@@ -270,6 +270,9 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] rep_poison;
   wire [LFC_TRK*BL2_STAT_W-1:0] rep_status;
   wire [LFC_TRK-1:0] rep_vic_rd;
+  wire [LFC_TRK-1:0] ready_now;
+  wire [LFC_TRK-1:0] ready_poison;
+  wire [LFC_TRK*BL2_STAT_W-1:0] ready_status;
   wire [LFC_TRK-1:0] want_xi;
   wire [LFC_TRK*CORES-1:0] xi_vec;
   wire [LFC_TRK-1:0] xi_kind;
@@ -393,6 +396,11 @@ module bl2_lfc #(
       ((pipe_res_trk >> TRK_W) == 0);
   wire [TRK_W-1:0] res_trk = pipe_res_trk[TRK_W-1:0];
   wire res_miss = res_mine && (pipe_res_code == RC_MISS);
+  wire go_mine = freq_go_valid && ((freq_go_trk >> TRK_W) == 0);
+  wire rdat_mine = home_rdat_valid && (home_rdat_class == PC_REPASS) &&
+      ((home_rdat_trk >> TRK_W) == 0);
+  wire [TRK_W-1:0] go_trk = freq_go_trk[TRK_W-1:0];
+  wire [TRK_W-1:0] rdat_trk = home_rdat_trk[TRK_W-1:0];
   reg [BL2_LINE_W-1:0] res_line;
   reg [CORE_W-1:0] res_core;
   reg [BL2_TAG_W-1:0] res_tag;
@@ -477,6 +485,21 @@ module bl2_lfc #(
     end
   end
 
+  // A re-pass that becomes ready on its last data beat or on its combined response goes
+  // straight to the re-pass port when no tracker waits there, which saves the port's pick cycle.
+  wire [TRK_W-1:0] ready_trk = rdat_mine ? rdat_trk : go_trk;
+  wire ready_alt = (rdat_mine || go_mine) && ready_now[ready_trk];
+  reg [REP_W-1:0] ready_fields;
+
+  always @(*) begin
+    ready_fields = {REP_W{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      if (ready_trk == scan[TRK_W-1:0]) ready_fields = rep_fields[scan*REP_W+:REP_W];
+    end
+    ready_fields[BL2_STAT_W+1] = ready_poison[ready_trk];
+    ready_fields[1+:BL2_STAT_W] = ready_status[ready_trk*BL2_STAT_W+:BL2_STAT_W];
+  end
+
   wire [NEW_W-1:0] new_out;
   wire [REP_W-1:0] rep_out;
   wire [XI_W-1:0] xi_out;
@@ -488,10 +511,10 @@ module bl2_lfc #(
   wire new_bypass;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The new-pass and memory read ports have a second source
-  wire rep_alt_pick;
+  // The new-pass, re-pass and memory read ports have a second source
   wire xi_alt_pick;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire rep_alt_pick;
   wire rd_alt_pick;
 
   bl2_lfc_pick #(
@@ -519,8 +542,8 @@ module bl2_lfc #(
       .rst_n(rst_n),
       .req(want_rep),
       .fields(rep_fields),
-      .alt_valid(1'b0),
-      .alt_fields({REP_W{1'b0}}),
+      .alt_valid(ready_alt),
+      .alt_fields(ready_fields),
       .ready(pipe_rep_ready),
       .out_valid(lfc_rep_valid),
       .out_fields(rep_out),
@@ -595,15 +618,12 @@ module bl2_lfc #(
   // RETURNS FOR THIS UNIT
   // Other classes share the return buses, and a tracker number above this unit's
   // range is never taken.
-  wire rdat_mine = home_rdat_valid && (home_rdat_class == PC_REPASS) &&
-      ((home_rdat_trk >> TRK_W) == 0);
   wire done_mine = xi_done_valid && (xi_done_class == PC_REPASS) && ((xi_done_trk >> TRK_W) == 0);
   wire early_mine = xi_early_valid && (xi_early_class == PC_REPASS) &&
       ((xi_early_trk >> TRK_W) == 0);
   wire tb_rd_mine = pipe_tb_rd_en &&
       ((pipe_tb_rd_class == PC_NEW) || (pipe_tb_rd_class == PC_REPASS)) &&
       ((pipe_tb_rd_trk >> TRK_W) == 0);
-  wire [TRK_W-1:0] rdat_trk = home_rdat_trk[TRK_W-1:0];
   wire [TRK_W-1:0] done_trk = xi_done_trk[TRK_W-1:0];
   wire [TRK_W-1:0] early_trk = xi_early_trk[TRK_W-1:0];
 
@@ -705,6 +725,7 @@ module bl2_lfc #(
           .promote(promote[gt]),
           .new_pick(new_pick[gt]),
           .rep_pick(rep_pick[gt]),
+          .ready_pick(rep_alt_pick && (ready_trk == TRK_ID)),
           .res_valid(res_mine && (res_trk == TRK_ID)),
           .res_code(pipe_res_code),
           .res_way(pipe_res_way),
@@ -749,6 +770,9 @@ module bl2_lfc #(
           .rep_poison(rep_poison[gt]),
           .rep_status(rep_status[gt*BL2_STAT_W+:BL2_STAT_W]),
           .rep_vic_rd(rep_vic_rd[gt]),
+          .ready_now(ready_now[gt]),
+          .ready_poison(ready_poison[gt]),
+          .ready_status(ready_status[gt*BL2_STAT_W+:BL2_STAT_W]),
           .want_xi(want_xi[gt]),
           .xi_vec(xi_vec[gt*CORES+:CORES]),
           .xi_kind(xi_kind[gt]),

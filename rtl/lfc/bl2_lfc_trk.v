@@ -16,6 +16,7 @@ module bl2_lfc_trk #(
     promote,
     new_pick,
     rep_pick,
+    ready_pick,
     res_valid,
     res_code,
     res_way,
@@ -60,6 +61,9 @@ module bl2_lfc_trk #(
     rep_poison,
     rep_status,
     rep_vic_rd,
+    ready_now,
+    ready_poison,
+    ready_status,
     want_xi,
     xi_vec,
     xi_kind,
@@ -113,6 +117,7 @@ module bl2_lfc_trk #(
   input wire promote;
   input wire new_pick;
   input wire rep_pick;
+  input wire ready_pick;  // the re-pass is taken by the port in the cycle it becomes ready
   input wire res_valid;
   input wire [3:0] res_code;
   input wire [WAY_W-1:0] res_way;
@@ -157,6 +162,9 @@ module bl2_lfc_trk #(
   output wire rep_poison;
   output wire [BL2_STAT_W-1:0] rep_status;
   output wire rep_vic_rd;
+  output wire ready_now;
+  output wire ready_poison;
+  output wire [BL2_STAT_W-1:0] ready_status;
   output wire want_xi;
   output wire [CORES-1:0] xi_vec;
   output wire xi_kind;
@@ -240,8 +248,11 @@ module bl2_lfc_trk #(
   wire mem_done = !rd_out_q || ((beats_q | beats_in) == 2'b11);
   wire data_done = src_fab_q ? (((fbeats_q | fbeats_in) == 2'b11) && mem_done) :
       ((beats_q | beats_in) == 2'b11);
+  // A combined response that names fabric data for a line already coming over the fabric
+  // releases the fill in its own cycle, which saves a cycle on the intervention path.
+  wire go_now = fab_go && fab_go_data && src_fab_q;
   wire fill_ready = data_done && !rd_need_q && !xi_need_q && !xi_wait_q &&
-      !fab_wait_q && !rej_q && !fab_rej;
+      (!fab_wait_q || go_now) && !rej_q && !fab_rej;
   // A rejected attempt waits for a memory read it already issued, so that no beat of it lands
   // in the buffer of the next attempt.
   wire rej_ready = rej_q && !rd_need_q && (!rd_out_q || ((beats_q | beats_in) == 2'b11)) &&
@@ -478,7 +489,7 @@ module bl2_lfc_trk #(
             // the first fabric beat replaces anything memory wrote
             poison_q <= (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
           end
-          if (fill_ready) state_q <= S_REP;
+          if (fill_ready) state_q <= ready_pick ? S_PASS : S_REP;
 
           // After a reject the tracker gives up its line and victim. A retry makes a fresh
           // lookup, and an attempt past the reject limit or a prefetch is answered at once.
@@ -534,6 +545,22 @@ module bl2_lfc_trk #(
   assign rep_poison = poison_q;
   assign rep_status = status_q;
   assign rep_vic_rd = vic_rd_q;
+
+  // PORT BYPASS
+  // The fields of a re-pass that becomes ready now, as the registers will hold them next cycle.
+  reg poison_next;
+
+  always @(*) begin
+    poison_next = poison_q;
+    if (rdat_valid && !rdat_fab && rdat_poison && !src_fab_q && (fbeats_q == 2'b00))
+      poison_next = 1'b1;
+    if (rdat_valid && rdat_fab && (type_q == PT_FILL))
+      poison_next = (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
+  end
+
+  assign ready_now = (state_q == S_MISS) && fill_ready;
+  assign ready_poison = poison_next;
+  assign ready_status = fab_go ? fab_go_fill : status_q;
 
   assign want_xi = ((state_q == S_XI) || (state_q == S_MISS)) && xi_need_q;
   assign xi_vec = xi_vec_q;
