@@ -75,21 +75,31 @@ Built and tested at the top level:
 - directory and data SECDED, poison from memory errors, memory writes refused twice kept on a
   poison list that reads compare against
 - DMA reads and writes through the AXI slave, partial writes merged under I/O lock, 4 KB and
-  WLAST checks, same-AWID write order across slices
-- the fabric requester and snooper on the main path: misses broadcast to every enabled die with
-  snoop credits and per-tracker sequence numbers, partial responses combined by rank with an
-  explicit data source, remote intervention with XIs at the snooper, exclusive upgrade, memory
-  data from a local or remote home, conflict rules 1 to 4 by die order, reject with backoff and
-  a fresh pass, the reject limit, the final-response time-out, and the sending end of a cast-out
-  to a remote home
+  WLAST checks (a burst is AWLEN+1 beats, held whole, and a wrong WLAST changes no line), range
+  checks answered DECERR, same-AWID write order across slices, a bound on a DMA line that meets a
+  core request
+- a memory read that times out twice keeps its AXI ID blocked until its late data has been dropped
+- the fabric requester and snooper: misses broadcast to every enabled die with snoop credits and
+  per-tracker sequence numbers, partial responses combined by rank with an explicit data source,
+  remote intervention with XIs at the snooper, exclusive upgrade, memory data from a local or
+  remote home, the five conflict rules with FV priority, reject with backoff and a fresh pass,
+  the fairness interlock (FV token, FV table with its time-out, admission and start holds, NOTICE
+  copies, reserved FV snoop trackers), the reject limit, and remote cast-outs at both ends
+- fabric error containment: partial-response and data time-outs with abort and reissue,
+  inconsistent sets, the final-response time-out, late, duplicate and stray responses, downed
+  dies, and at the snooper the query, the give-up with a poisoned write-back of sent IM data, and
+  the flush of a downed die's snoops
 - the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
   neighbour check at link init, and the fabric partition state in the register block
+- line delete from the registers, poison write-back of an uncorrectable read, the patrol scrub
+  interval, reserved ways skipped by victim choice and walked when the mask changes (tested in
+  the pipe and register benches)
 - APB register block with error log, counters and interrupts
 
-Not built yet, among others: the home end of a remote cast-out (so a changed line homed on
-another die is not written back yet), the fairness interlock, the fabric time-outs other than the
-final-response one, DMA over the fabric, reserved-way compartments, line delete and poison
-write-back. The known-issues list names each gap.
+Not built yet, among others: DMA over the fabric, DMA access to the buffer window (the slice side
+is built, the I/O trackers do not send window jobs), the requester's answer to a query, the
+lost-credit check, and POISON for fills from memory in the fabric partition state. The
+known-issues list names each gap.
 
 ## Measured results
 
@@ -104,9 +114,11 @@ the stream. The intervention figures use 24-cycle links.
 | streaming misses, one slice, changed victims | 70% of 32 B per cycle | 51%, missed | `make test`, test `stream` |
 | streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 59 cycles | `make test`, unit test `unit.link` |
-| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 89 cycles with remote-die BFMs, 98 between two real dies, missed | `make test`, tests `fab_intervention` and `sys_latency` |
-| remote intervention, first beat, remote core owns the line | within 80 cycles | 95 cycles with remote-die BFMs, 107 between two real dies, missed | `make test`, tests `fab_intervention` and `sys_latency` |
-| rejects per request, 64 requesters | at most 8 | not measured, the fairness interlock is not built | |
+| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 87 cycles with remote-die BFMs, 97 between two real dies, missed after two attempts | `make test`, tests `fab_intervention` and `sys_latency` |
+| remote intervention, first beat, remote core owns the line | within 80 cycles | 93 cycles with remote-die BFMs, 106 between two real dies, missed after two attempts | `make test`, tests `fab_intervention` and `sys_latency` |
+| link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies | within 64 cycles, every transaction completes | 57 cycles, all completed | `make test`, test `sys_random.rate61` |
+| rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
+| rejects per request, 64 requesters | at most 8 | not measured, no make target builds the harness with 16 cores per die | |
 | full-size synthesis at 2.78 ns | no negative slack | -174 ps worst setup slack, 1,256,134 cells, layout estimate met with 3 ps to spare, missed; measured before the fabric units landed, and a later run with them was stopped when the machine ran out of memory | `make synth` |
 
 `make pnr` has not been run on the shipped RTL. The mutant table (`dv/mutants`, run by
@@ -117,6 +129,6 @@ the stream. The intervention figures use 24-cycle links.
 The one known-issues list is `dv/known_issues.txt`. `make test` reads it, so a listed failing
 test is reported without failing the run. Missed targets, features not yet built and known
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
-run prints them. The largest gaps are in the fabric: random traffic over two and four real dies
-still finds stale data crossing the fabric, a lost snoop credit and requests that pass the reject
-limit, and the fairness interlock and most fabric time-outs are not built.
+run prints them. The largest gaps: stale data still crosses the fabric in one random two-die
+seed (`sys_random.s21`), the remote intervention misses its 80-cycle target, DMA over the fabric
+is not built, and a DMA read of a line that cores keep storing to fails at the meeting bound.
