@@ -25,8 +25,10 @@ Tests run under ``make test`` on fixed seeds and are listed in ``dv/tests/tests.
 written by the project are in ``dv/tests/cases/``. The status column names the landed test that
 covers a row. "Passes" means the test passed in its last run. "Fails, in the known-issues list"
 means it fails for the reason given in ``dv/known_issues.txt``, where it stays until it passes.
-"Not yet written" means that nothing exists for the row. The core-port, AXI, register, reset and
-random rows carry the names of the tests that landed for them.
+The containment tests marked "not rerun since the syndrome change" failed the last full run on
+syndrome bits that they no longer compare (they now check link and die in ``LOG_SYND`` [7:0]
+only) and have not been run since. "Not yet written" means that nothing exists for the row. The
+core-port, AXI, register, reset and random rows carry the names of the tests that landed for them.
 
 Directed tests
 ==============
@@ -48,13 +50,13 @@ One test per row of the Benson-L2 design review.
      - ``test_upgrade_changed_im_mc``
      - exclusive upgrade of an ``IM_MC_RO_CH`` line with ``MC_RO`` copies on two other dies; data
        is the requester's changed data
-     - ``fab_upgrade`` (two copies) passes. ``sys_upgrade`` fails, in the known-issues list.
-       ``unit.fabric`` upgrades with one copy on the home die and passes
+     - ``fab_upgrade`` (two copies) and ``sys_upgrade`` pass. ``unit.fabric`` upgrades with one
+       copy on the home die and passes
    * - DR-02
      - ``test_read_migration_race``
      - three dies, a read that moves the master overlapped by an exclusive request from a third die
      - ``sys_migrate`` runs the read and the exclusive fetch one after the other, not overlapped,
-       and fails, in the known-issues list. The overlapped race is not yet written
+       and passes. The overlapped race is not yet written
    * - DR-03
      - ``test_untouch_then_fetch``
      - ``UNTOUCH`` then ``FETCH_RO`` and ``DEMOTE`` then ``FETCH_EX`` back to back on one line, then
@@ -68,13 +70,16 @@ One test per row of the Benson-L2 design review.
      - ``test_skewed_link_exclusive_race``
      - two dies request one line exclusive with link delays skewed per pair
      - not yet written as a directed test. ``unit.fabric`` has both dies request one line in the
-       same cycle over equal wires and passes. The ``sys_random`` runs with skewed wires fail, in
-       the known-issues list
+       same cycle over equal wires and passes. Of the ``sys_random`` runs with skewed wires,
+       ``s22`` and ``s41`` pass and ``s21`` fails, in the known-issues list
    * - DR-06
      - ``test_lost_cresp_after_intervention``
      - the combined response after an intervention is dropped, and separately delayed past
        ``TO_SNP``; the snooper invalidates and writes a poisoned copy
-     - not yet written
+     - not yet written at top level, where ``fab_cresp_missing`` fails, in the known-issues list.
+       ``unit.fabric.csnp`` hides the combined response after IM data from the snooper (queries,
+       give-up, invalidation and poisoned write, on a line homed on the snooper's die) and
+       passes
    * - DR-07
      - ``test_late_fresp_tracker_reuse``
      - a final response delayed past its time-out while the tracker is reused on another line
@@ -95,17 +100,19 @@ One test per row of the Benson-L2 design review.
    * - DR-11
      - ``test_perf_stream_changed``
      - streaming measurement with changed, locally homed victims
-     - runs in ``stream``: 51% with changed victims, target missed, in the known-issues list
+     - 51% with changed victims (``make test``, ``stream``), target missed; fails, in the
+       known-issues list
    * - DR-12
      - ``test_perf_replay``
      - replay latency under full link load with the error injector
-     - runs in ``unit.link``: 59 cycles, passes
+     - 59 cycles (``make test``, ``unit.link``), passes
    * - DR-13
      - ``test_perf_intervention``
      - intervention latency for an IM line with no core owner and for a core-owned line, with
        ``FETCH_RO`` and ``FETCH_EX``
-     - ``fab_intervention`` measures 89 cycles (95 with a core owner) and fails, in the
-       known-issues list. ``sys_latency`` fails, in the known-issues list
+     - 87 cycles, 93 with a core owner (``make test``, ``fab_intervention``), and 97 and 106
+       between two real dies (``make test``, ``sys_latency``); both fail, in the known-issues
+       list
    * - DR-14
      - ``test_reissue_seq_wrap``
      - one request reissued more than eight times while late responses of old attempts arrive
@@ -130,13 +137,13 @@ One test per row of the Benson-L2 design review.
        its own broadcast out (``fab_model_castout_install``), and one with an uncombined snoop
        answer (``fab_castout_race``); the home holds it and MM-rejects. A home with no free snoop
        tracker (``FR_CO_REJECT`` and retry) is not yet written
-     - fail, in the known-issues list
+     - pass
    * - DR-19
      - ``fab_model_snoop_timeout``
      - the model's counterexample (case ``model_snoop_timeout``): a snooper that answered RO Hit,
        and one that answered RO Hit and XI Sent, to an exclusive request time out; their copies
        are invalid afterwards
-     - fails, in the known-issues list
+     - passes
    * - DR-20
      - ``fab_snoop_trackers``
      - every snoop tracker that a plain request may use held by one remote die's uncombined reads,
@@ -153,7 +160,7 @@ One test per row of the Benson-L2 design review.
      - ``fab_home_read``
      - a locally homed miss whose read starts before the earliest combined response, and one that
        meets a cast-out of the line; the meeting with a DMA write is not yet written
-     - fails, in the known-issues list (the cast-out half)
+     - passes
    * - DR-23
      - ``test_perf_intervention``, ``test_perf_stream_up``
      - the direct fill path, through the latency and streaming measurements
@@ -186,12 +193,14 @@ One test per row of the Benson-L2 design review.
    * - DR-29, DR-30
      - ``test_perf_stream_up``
      - the one-slice streaming figure; open until it reaches the target
-     - runs in ``stream``: 62% on one slice, target missed, in the known-issues list
+     - 64% on one slice (``make test``, ``stream``), target missed; fails, in the known-issues
+       list
    * - DR-31
      - ``test_perf_contention_64``
      - the reject bound with ``LIMITS.BACKOFF`` at 200, and a run at the reset value that records
        the worst count
-     - not yet written
+     - not yet written for 64 requesters. ``sys_contend`` runs 16 requesters with
+       ``LIMITS.BACKOFF`` at 200 and passes (see `Measurements`_); no run at the reset value
    * - DR-32
      - ``test_core_store_after_xi``
      - a core BFM that keeps storing after an accepted XI; the XI time-out fences it and the
@@ -221,14 +230,14 @@ Corner cases of the requirements
      - status
    * - ``fab_castout_race``
      - a cast-out racing a remote snoop of the same line, at the sender and at the home
-     - fails, in the known-issues list (the home half)
+     - passes
    * - ``fab_reject_after_xi``
      - a reject combined response after the requester's own cores were cross-interrogated
      - passes
    * - ``fab_castout_full_home``
      - a remote cast-out into a home set with no ``INV`` way here; ``FR_CO_MEMORY``
-     - fails, in the known-issues list. ``fab_castout`` (this die casting out to a BFM home with
-       a full set) and ``sys_castout`` are listed separately
+     - passes. ``fab_castout`` (this die casting out to a BFM home with a full set) passes, and
+       ``sys_castout`` fails, in the known-issues list
    * - ``dma_remote_partial``
      - a DMA partial write to a line held ``IM_EX_CH`` on another die, homed here and on a third
        die: the holder ends ``INV``, a local fetch then sends no snoop, and another die's read
@@ -240,18 +249,18 @@ Corner cases of the requirements
      - fail, in the known-issues list
    * - ``fab_two_masters_fresp``
      - two IM Hits in one partial set (``ABORT``, reissue), then a missing final response
-     - fails, in the known-issues list (syndrome layout)
+     - not rerun since the syndrome change
    * - ``test_line_delete_during_miss``
      - an uncorrectable tag deletes the victim way while a miss to the set is outstanding
      - not yet written (no port makes an uncorrectable tag)
    * - ``line_delete``
      - ``DEL_CTRL`` deletes of a clean line, a changed line and a line held exclusive by a core:
        silent, cast out, invalidated and cast out
-     - fails, in the known-issues list
+     - passes
    * - ``line_delete_miss``
      - every way of a set deleted from ``DEL_CTRL`` while a miss into it waits for memory; the
        miss completes with its data and its line is flushed after
-     - fails, in the known-issues list
+     - passes
 
 
 Core ports
@@ -322,38 +331,57 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - passes
    * - ``fab_miss``
      - each fetch command answered Miss by every remote die, homed here and on each remote die
-     - passed in the last run, though the known-issues list still names it
+     - passes
    * - ``fab_intervention``, ``fab_snooped``, ``sys_fetch``, ``sys_intervene``
      - interventions in both directions, with and without a core owner, and misses at a local and
        a remote home
-     - ``fab_snooped`` passes; the others fail, in the known-issues list
+     - ``fab_snooped``, ``sys_fetch`` and ``sys_intervene`` pass. ``fab_intervention`` fails on
+       its latency figure, in the known-issues list
    * - ``unit.fabric``, ``unit.fabric.rounds``
      - two dies on one link: every fetch command and both homes, interventions, upgrades, a
        same-cycle contention, random rounds on a small pool, and a miss homed on an unreachable
        die answered ``POISON``
      - passes
+   * - ``unit.fabric.creq``, ``unit.fabric.creq2``, ``unit.fabric.csnp``
+     - the requester's containment on two real dies (lost, late, duplicated and changed partial
+       responses, two master hits, lost final responses, lost memory and IM data) and the
+       snooper's (a hidden combined response after IM data, a late, stray and duplicate combined
+       response, a read-only copy left after an exclusive request)
+     - passes
+   * - ``unit.fabric.fair``
+     - every core of both dies contending for one line, a reject after local XIs, an FV entry
+       that clears only by ``TO_FV`` while it holds admission, and the reject limit at
+       ``LIMITS.REJECT`` 0
+     - passes
+   * - ``unit.fabric.castout``, ``unit.fabric.castout_race``, ``unit.fabric.sysdebug``
+     - remote cast-outs into an empty and a full home set, cast-outs meeting the home's read at
+       three offsets and poisoned cast-outs, and home data returned out of tag order
+     - passes
    * - ``test_cex_promotion``
      - ``FETCH_CEX`` of a line held ``IM_CX_LC`` on another die
-     - passes in ``unit.fabric``; ``fab_intervention`` and ``sys_intervene`` fail, in the
-       known-issues list
+     - passes in ``unit.fabric`` and ``sys_intervene``. ``fab_intervention`` fails on its
+       latency figure, in the known-issues list
    * - ``fab_presp_inconsistent``
      - each inconsistent set: two IM Hits, IM Hit and Local IM Hit, MM Reject from a non-home,
        two responses from one die, Local IM Hit from another die
-     - fails, in the known-issues list (syndrome layout)
+     - fails, in the known-issues list (which die an inconsistent set names). The last full run
+       failed it on the first set's syndrome, which the test no longer compares, and it has not
+       been rerun since the syndrome change
    * - ``fab_stray_responses``
      - a partial response after ``TO_PRESP``, duplicate partial, combined and final responses,
        and partial, combined and final responses for trackers or snoops that do not exist; wrong
        line bits of a live request are not yet written
-     - fails, in the known-issues list
+     - not rerun since the syndrome change
    * - ``fab_presp_missing``
      - a missing partial response; ``ABORT`` and reissue
-     - fails, in the known-issues list
+     - not rerun since the syndrome change
    * - ``fab_fresp_missing``
      - a missing final response; combined response resent twice, then completion and a log entry
-     - passes
+     - not rerun since the syndrome change (it failed the last full run on the syndrome and is
+       not in the known-issues list)
    * - ``fab_data_missing``
      - missing data from memory (reissue) and from an IM die (``POISON``)
-     - fails, in the known-issues list
+     - not rerun since the syndrome change
    * - ``fab_cresp_missing``
      - a combined response that never comes after IM data (query, then invalidate and a poisoned
        write to memory) and after a Miss at the home (release); a query answered by a resend and
@@ -370,10 +398,11 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``fab_model_fv_local_clear``
      - an FV request that completes on a local pass; every die's FV entry cleared (case
        ``model_fv_local_clear``)
-     - fails, in the known-issues list
+     - passes
    * - ``test_fv_table``
      - FV entry set, cleared by the combined response, and cleared by ``TO_FV``; admission held
-     - not yet written
+     - not yet written at top level. ``unit.fabric.fair`` clears an entry by ``TO_FV`` with
+       admission held and passes
    * - ``test_credit_leak``
      - a die that keeps back final responses until every credit is owed; link re-initialised
      - not yet written
@@ -425,7 +454,7 @@ AXI and registers
    * - ``mem_late_read``
      - read data arriving after the first and after the second ``TO_MEM`` expiry, then reads that
        reuse the timed-out ID
-     - fails, in the known-issues list
+     - passes
    * - ``test_pwb_read_hit``
      - a read of a line waiting in the posted write buffer; buffer full
      - not yet written
@@ -442,7 +471,7 @@ AXI and registers
      - passes
    * - ``dma_wlast``
      - early and missing WLAST refused and logged, the port working afterwards
-     - fails, in the known-issues list
+     - passes
    * - ``test_dma_illegal``
      - FIXED and WRAP bursts, narrow size, address not line-aligned, odd beat count
      - not yet written at top level
@@ -463,11 +492,12 @@ AXI and registers
    * - ``dma_hot_read``
      - sixteen DMA reads of a line that eight cores fetch and store; the specification gives no
        bound, so completion and data are checked
-     - passes
+     - fails, in the known-issues list (the meeting bound answers a read ``SLVERR`` with poison)
    * - ``regs_reset``, ``regs_map``, ``regs_offset``, ``unit.check_regs``
      - reset values, patterns through every register, byte strobes, read-only and locked
        registers, undefined and byte offsets, and the register header against the register tables
-     - passes
+     - ``regs_map`` fails, in the known-issues list (the test is behind the specification's
+       register map). The others pass
    * - ``counters``, ``ack_log``
      - first event kept, overflow, per-unit counters, saturation, interrupt enable and clear, and
        the acknowledgment event with no outstanding XI
@@ -511,7 +541,7 @@ Every reset is tested alone, in mid-traffic, and with an access in the first cyc
      - planned removal: every die clears its link to die 3 (which holds no line) while dies 0 to
        2 run random traffic; every request completes, no later broadcast goes toward die 3, and
        no die enters the partition state. The flush before the removal is not exercised
-     - fails, in the known-issues list
+     - passes
    * - ``sys_die_reset``, ``sys_die_reset.4``
      - one die reset alone with its links up and no line in flight
      - passes
@@ -545,24 +575,26 @@ the readies the testbench drives.
      - passes
    * - ``sys_random.s21``, ``sys_random.s22``, ``sys_random.s41``
      - two and four dies, every home, skewed wires, no errors
-     - fail, in the known-issues list
+     - ``s22`` and ``s41`` pass. ``s21`` fails, in the known-issues list
    * - ``sys_random.rate61``
      - four dies on 24-cycle wires with a flipped bit in one flit in 10,000 and one response in
        1,000 dropped and one duplicated, after a warm-up on clean wires; every transaction
        completes with data and states checked, every discarded or dropped message arrives good,
        and the longest replay is the error-rate figure
-     - fails, in the known-issues list
+     - passes
    * - ``sys_random.e62``, ``sys_random.le63`` (``make test-long``)
      - four dies from random flop values, warmed up on clean wires, then skewed wires with
        backpressure, flips and dropped and duplicated messages of both regions (responses only in
        ``le63``)
-     - ``e62`` fails, in the known-issues list; ``le63`` has not been run
+     - not in ``make test``. ``e62`` fails, in the known-issues list, and ``le63`` has not been
+       run
    * - ``sys_random.err23``, ``sys_random.lerr53`` (``make test-long``)
      - two and four dies with link faults from the first request
-     - ``err23`` fails, in the known-issues list
+     - ``err23`` passes. ``lerr53`` is not in ``make test`` and was not in the last run
    * - ``random.hot31``, ``random.hot32``, ``random.hot46``
      - a small pool of lines (``+tags=4``) shared by every core of one die
-     - passes
+     - ``hot32`` passes. ``hot46`` fails, in the known-issues list (the DMA meeting bound, as in
+       ``dma_hot_read``). ``hot31`` is in ``make test-long`` only and was not in the last run
    * - ``random.s13``, ``random.hot32``
      - illegal core commands and stray acknowledgments; random data, tag and memory errors are
        not yet in the mix
@@ -585,36 +617,42 @@ Each target is the requirement's figure and is measured by the test named here u
    * - local hit, first beat within 14 cycles
      - ``hit_latency``, ``hit_latency.full``
      - unloaded, from request valid to the first beat, on every slice
-     - 10 cycles, passes
+     - 10 cycles (``make test``, ``hit_latency`` and ``hit_latency.full``), passes
    * - streaming misses, at least 70% of a slice's data port
      - ``stream``
      - 120-cycle memory, locally homed lines, MP build with idle links; one slice, four slices,
        changed victims
-     - 62% one slice, 51% changed victims, 100% four slices; fails, in the known-issues list.
-       The MP case with remote dies answering is not yet written
+     - 64% one slice, 51% changed victims, 100% four slices (``make test``, ``stream``); fails,
+       in the known-issues list. The MP case with remote dies answering is not yet written
    * - remote intervention, first beat within 80 cycles
      - ``fab_intervention``, ``sys_latency``
      - 24-cycle links, line IM on another die, with and without a core owner
-     - 89 cycles, 95 with a core owner (``fab_intervention``); fails, in the known-issues list
+     - 87 cycles for ``FETCH_RO``, 93 with a core owner (``make test``, ``fab_intervention``). 97
+       cycles from the remote L2 and 106 from a remote core owner between two real dies
+       (``make test``, ``sys_latency``). Both fail, in the known-issues list. These were measured
+       after two cycles came off the fill start; the last full run, before that change, measured
+       89, 95, 98 and 107
    * - each replay within 64 cycles
      - ``unit.link``
      - full link load, from the nak of the missing message to delivery of the good copy
-     - 59 cycles, passes
+     - 59 cycles (``make test``, ``unit.link``, ``unit.link.idle_gap`` and
+       ``unit.link.init_id``), passes
    * - each replay within 64 cycles, under one flip in 10,000 flits with dropped and duplicated
        responses
      - ``sys_random.rate61``
      - four real dies, 24-cycle wires, from the arrival of a bad copy (or of the flit after a
        dropped message) to the arrival of the good copy, measured in the wire model
-     - 57 cycles, the longest of the 8 replays before the run stopped at its cycle bound with
-       requests unanswered; fails, in the known-issues list
+     - 57 cycles, the longest replay of the run (``make test``, ``sys_random.rate61``), passes
    * - no request rejected more than 8 times
      - ``sys_contend``
      - 16 requesters (four cores on each of four dies) taking one line exclusive and storing,
        ``LIMITS.BACKOFF`` at 200; a request's rejects are its die's broadcasts for it less one
-     - 15 rejects; fails, in the known-issues list. The 64-requester case needs sixteen cores per die in the harness
-       (``BL2_SYS_CORES16``), which needs a reference model sized for 64 cores and a build in the
-       test runner. It is not in ``make test``; one run on an uncommitted copy with those two
-       changes measured 18 rejects
+     - 3 rejects (``make test``, ``sys_contend``), passes. The fabric bench's contention case
+       measures 2 (``make test``, ``unit.fabric.fair``). The 64-requester case needs sixteen cores
+       per die in the harness (``BL2_SYS_CORES16``), which needs a reference model sized for 64
+       cores and a build in the test runner, so no make target runs it and the target stays
+       unmeasured for 64 requesters. One run on an uncommitted copy with those two changes,
+       before the fairness interlock landed, measured 18 rejects
 
 Protocol model and formal
 =========================
@@ -651,8 +689,10 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the
 test that the row names. The 30 rows are deliberate test bugs, drawn across the units with half
-in control logic. No complete run has been recorded yet, and mutant 4 (``bl2_home_pwb``, minus to
-plus) has survived ``unit.home_axi``.
+in control logic. Three rows survive their tests (19 in the link transmitter, 25 in the pipe
+arbiter's bank clash, 26 in the data array's poison of a beat), and two are waived by reasoning
+without a proof (15 and 30). ``make mutants`` is not in CI, because of the survivors and because
+the equivalence proof of row 4 takes several minutes.
 
 Cover points
 ============
