@@ -11,8 +11,8 @@ and a row without one stays open.
 * DR-01 to DR-16 come from the first review.
 * DR-17 to DR-22 come from a second pass over the fabric protocol. Their rules are in the
   interface specification and their cases in the test plan. The fabric now carries its main
-  path, but the rejects, fairness and containment that most of these rows need are only partly
-  built.
+  path, the requester's and the snooper's containment and the fairness interlock. The DMA path
+  over the fabric and the lost-credit check are not built yet.
 * DR-23 to DR-26 and DR-33 were found while the budgets were recomputed and the specification was
   written.
 * DR-27, DR-28, DR-31 and DR-32 come from the protocol models.
@@ -20,8 +20,9 @@ and a row without one stays open.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
-the protocol models, and a row names the model file where its run checks the case. Otherwise the
-column reads "not yet covered" until a test exists.
+the protocol models, and a row names the model file where its run checks the case. A figure
+names the make target and the test that measured it. Otherwise the column reads "not yet
+covered" until a test exists.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +42,7 @@ column reads "not yet covered" until a test exists.
      - The requester is the data source whenever its own entry is Local IM Hit, and keeps CH. The
        combined response names its source explicitly.
      - ``make model`` (``bl2_fabric.m``, one ``MC_RO`` copy); ``unit.fabric`` (one copy, passes);
-       ``fab_upgrade`` (two copies, passes); ``sys_upgrade`` fails, in the known-issues list
+       ``fab_upgrade`` (two copies, passes); ``sys_upgrade`` (passes)
    * - DR-02
      - high
      - Die B holds ``IM_RO_CH`` with a core copy. A reads the line, gets B's IM Hit, fills and
@@ -52,7 +53,7 @@ column reads "not yet covered" until a test exists.
        it has the final response of every die that must act, the old master included, and has
        written its directory (conflict rule 2).
      - ``make model`` (``bl2_fabric.m``, three dies); ``sys_migrate`` runs the two requests in
-       sequence and fails, in the known-issues list
+       sequence and passes; the overlapped race not yet covered
    * - DR-03
      - high
      - Core 2 sends ``UNTOUCH`` X and then ``FETCH_RO`` X. The fetch overtakes the untouch, is
@@ -79,8 +80,9 @@ column reads "not yet covered" until a test exists.
      - A requester holds the line from its broadcast. A pending requester rejects a lower-priority
        snoop or marks its own attempt lost (conflict rules 2 and 3). Priority is FV first, then the
        lower die id.
-     - ``make model`` (``bl2_fabric.m``, channels delivered in any order); ``sys_random`` with
-       skewed wires fails, in the known-issues list
+     - ``make model`` (``bl2_fabric.m``, channels delivered in any order); of the ``sys_random``
+       runs with skewed wires, ``s22`` and ``s41`` pass and ``s21`` fails, in the known-issues
+       list
    * - DR-06
      - high
      - B sources IM data to A and waits for the combined response, which is delayed by replays or
@@ -89,7 +91,9 @@ column reads "not yet covered" until a test exists.
      - A snooper that sent IM data never returns to its old state. It queries the requester, and
        past the limit or on link down it invalidates, writes a CH copy to memory marked poisoned,
        and logs.
-     - not yet covered
+     - ``unit.fabric.csnp`` (combined response hidden after IM data, on a line homed on the
+       snooper's die, passes); ``fab_cresp_missing`` fails, in the known-issues list; the link
+       loss not yet covered
    * - DR-07
      - high
      - A's final-response timer fires for tracker 5, which completes and is reused for ``FETCH_EX``
@@ -131,16 +135,17 @@ column reads "not yet covered" until a test exists.
        passes per cycle.
      - A 48-line posted write buffer in front of the AXI master, and the victim read in the fill
        pass, so a miss costs two passes.
-     - ``stream``, figure ``stream_changed_victims`` (51%, below the target); fails, in the
-       known-issues list
+     - ``make test``, ``stream``, figure ``stream_changed_victims`` (51%, below the target);
+       fails, in the known-issues list
    * - DR-12
      - high
      - Go-back-N resends every message after the bad one, so under load the last resent message
        lands up to 118 cycles after detection, and a lost nak falls back to the ack timer.
      - Selective repeat with a 64-entry receive window, the nak repeated in two later headers, and
        the bound measured from detection to the good copy.
-     - ``unit.link``, figure ``link_replay`` (59 cycles at full load with the error injector);
-       passes
+     - ``make test``, ``unit.link``, figure ``link_replay`` (59 cycles at full load with the
+       error injector); passes. ``make test``, ``sys_random.rate61`` (57 cycles between four real
+       dies with flips, drops and duplicates); passes
    * - DR-13
      - high
      - A remote line owned exclusive by a remote core needs an XI before the data: 82 cycles for
@@ -148,8 +153,9 @@ column reads "not yet covered" until a test exists.
      - An exclusive grant waits only for dies that answered RO Hit and XI Sent, because a rank-1
        die sends data only after its acknowledgments. The data read after the acknowledgments goes
        straight to the bank.
-     - ``fab_intervention`` (89 cycles, 95 with a core owner) and ``sys_latency``; both fail, in
-       the known-issues list
+     - ``make test``, ``fab_intervention`` (87 cycles for ``FETCH_RO``, 93 with a core owner)
+       and ``sys_latency`` (97 cycles, 106 with a core owner, between two real dies); both fail,
+       in the known-issues list
    * - DR-14
      - medium
      - A 3-bit attempt number wraps inside the reject limit of 64, so a response eight attempts old
@@ -189,7 +195,7 @@ column reads "not yet covered" until a test exists.
        line meanwhile. The sender keeps IM-rejecting until the home answers. ``FR_CO_REJECT`` is
        left for a home with no free snoop tracker.
      - ``make model`` (``bl2_fabric.m``); ``fab_model_castout_install`` and ``fab_castout_race``
-       fail, in the known-issues list
+       (pass); the refusal with no free snoop tracker not yet covered
    * - DR-19
      - high
      - Shown by the fabric model at two and three dies. A snooper answers RO Hit and XI Sent (or RO
@@ -197,8 +203,7 @@ column reads "not yet covered" until a test exists.
        ``MC_RO`` and its core copy while the requester grants exclusive.
      - On a time-out after either answer to an exclusive request, it collects its XI
        acknowledgments and invalidates its copy before it releases.
-     - ``make model`` (``bl2_fabric.m``); ``fab_model_snoop_timeout`` fails, in the known-issues
-       list
+     - ``make model`` (``bl2_fabric.m``); ``fab_model_snoop_timeout`` (passes)
    * - DR-20
      - high
      - Die A's snoop trackers are all held by snoops waiting for combined responses of die B's
@@ -224,8 +229,8 @@ column reads "not yet covered" until a test exists.
      - The read starts with the broadcast. Its data is held until the combined response names
        memory, and is discarded and read again if a cast-out or write to the line reaches the home
        meanwhile.
-     - ``fab_home_read`` (the early read and a cast-out, no DMA write) fails, in the known-issues
-       list
+     - ``fab_home_read`` (the early read and a cast-out, passes); the meeting with a DMA write
+       not yet covered
    * - DR-23
      - medium
      - Fill data sent to the core through the fill pass (P0 to P6 and egress) takes 6 cycles more
@@ -233,8 +238,8 @@ column reads "not yet covered" until a test exists.
        80, and a streaming tracker 139 cycles against 137.
      - Fill data goes from the tracker buffer to the egress once the combine allows it, in parallel
        with the fill pass. Not yet in the design, where the fill pass itself sends the data.
-     - not yet covered (``fab_intervention`` measures the intervention and fails, in the
-       known-issues list)
+     - not yet covered (``make test``, ``fab_intervention`` measures the intervention at 87
+       cycles and 93 with a core owner, and fails, in the known-issues list)
    * - DR-24
      - medium
      - With the same slice streaming on two dies, each slice makes 0.7 passes per cycle for its own
@@ -283,7 +288,7 @@ column reads "not yet covered" until a test exists.
        ``make test`` ran at 51%.
      - A fill books the victim read only when the victim is changed or owned by a core, and a fill
        that finds a changed victim without the read yields and passes again.
-     - ``stream``, figure ``stream_one_slice`` (62% in the last run, 51% before the change);
+     - ``make test``, ``stream``, figure ``stream_one_slice`` (64%, 51% before the change);
        fails, in the known-issues list
    * - DR-30
      - medium
@@ -293,14 +298,17 @@ column reads "not yet covered" until a test exists.
        DR-29 change.
      - None yet. Closing it needs the memory read issued from the pipeline at P3 or P4, or more
        trackers. Both change the architecture and need a review.
-     - ``stream`` (below the target); fails, in the known-issues list
+     - ``make test``, ``stream`` (64% on one slice, below the target); fails, in the
+       known-issues list
    * - DR-31
      - medium
      - Shown by the fabric model as an unfair schedule. A rejected request comes back before the
        winner has made its fill pass, is rejected again, and passes the bound of 8 rejects.
      - The bound is stated for a ``LIMITS.BACKOFF`` longer than the operation behind a reject,
        and the contention measurement sets it so.
-     - ``make model`` (``bl2_fabric.m``, reject bound)
+     - ``make model`` (``bl2_fabric.m``, reject bound); ``make test``, ``sys_contend`` (16
+       requesters with ``LIMITS.BACKOFF`` at 200, at most 3 rejects, passes); the 64-requester
+       case not yet covered
    * - DR-32
      - medium
      - A core keeps storing to a line after it has accepted an XI for it. The acknowledgment waits
