@@ -25,9 +25,8 @@ Tests run under ``make test`` on fixed seeds and are listed in ``dv/tests/tests.
 written by the project are in ``dv/tests/cases/``. The status column names the landed test that
 covers a row. "Passes" means the test passed in its last run. "Fails, in the known-issues list"
 means it fails for the reason given in ``dv/known_issues.txt``, where it stays until it passes.
-The containment tests marked "not rerun since the syndrome change" failed the last full run on
-syndrome bits that they no longer compare (they now check link and die in ``LOG_SYND`` [7:0]
-only) and have not been run since. "Not yet written" means that nothing exists for the row. The
+The containment tests now check link and die in ``LOG_SYND`` [7:0] only, and their rows give
+the run after that change. "Not yet written" means that nothing exists for the row. The
 core-port, AXI, register, reset and random rows carry the names of the tests that landed for them.
 
 Directed tests
@@ -249,7 +248,7 @@ Corner cases of the requirements
      - fail, in the known-issues list
    * - ``fab_two_masters_fresp``
      - two IM Hits in one partial set (``ABORT``, reissue), then a missing final response
-     - not rerun since the syndrome change
+     - passes
    * - ``test_line_delete_during_miss``
      - an uncorrectable tag deletes the victim way while a miss to the set is outstanding
      - not yet written (no port makes an uncorrectable tag)
@@ -371,17 +370,16 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - a partial response after ``TO_PRESP``, duplicate partial, combined and final responses,
        and partial, combined and final responses for trackers or snoops that do not exist; wrong
        line bits of a live request are not yet written
-     - not rerun since the syndrome change
+     - passes
    * - ``fab_presp_missing``
      - a missing partial response; ``ABORT`` and reissue
-     - not rerun since the syndrome change
+     - passes
    * - ``fab_fresp_missing``
      - a missing final response; combined response resent twice, then completion and a log entry
-     - not rerun since the syndrome change (it failed the last full run on the syndrome and is
-       not in the known-issues list)
+     - passes
    * - ``fab_data_missing``
      - missing data from memory (reissue) and from an IM die (``POISON``)
-     - not rerun since the syndrome change
+     - passes
    * - ``fab_cresp_missing``
      - a combined response that never comes after IM data (query, then invalidate and a poisoned
        write to memory) and after a Miss at the home (release); a query answered by a resend and
@@ -575,7 +573,8 @@ the readies the testbench drives.
      - passes
    * - ``sys_random.s21``, ``sys_random.s22``, ``sys_random.s41``
      - two and four dies, every home, skewed wires, no errors
-     - ``s22`` and ``s41`` pass. ``s21`` fails, in the known-issues list
+     - pass; ``s21`` showed stale data on the design before the last requester change and passes
+       after it, with the cause not traced (known-issues list, as a weakness)
    * - ``sys_random.rate61``
      - four dies on 24-cycle wires with a flipped bit in one flit in 10,000 and one response in
        1,000 dropped and one duplicated, after a warm-up on clean wires; every transaction
