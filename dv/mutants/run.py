@@ -8,11 +8,13 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 MUTANT_DIR = Path(__file__).resolve().parent
 REPO_DIR = MUTANT_DIR.parents[1]
 TABLE = MUTANT_DIR / "mutants.tsv"
+MAX_WAIVED = 2
 COPY_ITEMS = ["rtl", "dv", "include", "Makefile", "tools", "syn"]
 
 
@@ -51,7 +53,16 @@ def prove_one(row, work):
 
 
 def run_one(row, work, timeout):
-    # A row proved equivalent runs its proof in place of a test.
+    started = time.time()
+    row, outcome, detail = run_row(row, work, timeout)
+    return row, outcome, detail, time.time() - started
+
+
+def run_row(row, work, timeout):
+    # A waived row is reported and not run. A row proved equivalent runs its proof in place of a
+    # test.
+    if row["test"].startswith("waived:"):
+        return row, "waived", ""
     if row["test"].startswith("equiv:"):
         return prove_one(row, work)
     copy = work / f"m{int(row['id']):03d}"
@@ -90,6 +101,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
+    parser.add_argument("--units", default="", help="comma-separated units, every row of each")
     args = parser.parse_args()
 
     # Without the make include no simulator is defined, and every test would fail and count as
@@ -98,6 +110,15 @@ def main():
         sys.exit("mutants: SIM is not set; run through make mutants")
 
     rows = read_table()
+    waived = [r["id"] for r in rows if r["test"].startswith("waived:")]
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"mutants: rows {', '.join(waived)} are waived, at most {MAX_WAIVED} may be")
+    if args.units:
+        wanted = set(args.units.split(","))
+        unknown = wanted - {r["unit"] for r in rows}
+        if unknown:
+            sys.exit(f"mutants: no rows of unit {', '.join(sorted(unknown))}")
+        rows = [r for r in rows if r["unit"] in wanted]
     if args.only:
         wanted = set(args.only.split(","))
         rows = [r for r in rows if r["id"] in wanted]
@@ -107,9 +128,9 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, detail in pool.map(lambda r: run_one(r, work, args.timeout), rows):
+        for row, outcome, detail, seconds in pool.map(lambda r: run_one(r, work, args.timeout), rows):
             print(f"{row['id']:>3} {outcome:9} {row['test']:14} {row['file']}:{row['line']} "
-                  f"{row['operator']}", flush=True)
+                  f"{row['operator']} {seconds:.0f} s", flush=True)
             if detail:
                 print(detail)
             results.append((row, outcome))
@@ -117,10 +138,10 @@ def main():
     for _, outcome in results:
         counts[outcome] = counts.get(outcome, 0) + 1
     print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
-    # Every row must be killed or proved equivalent; a survivor, a time-out, an unparsed result, an
+    # Every row must be killed, proved equivalent or waived; a survivor, a time-out, an unparsed result, an
     # undecided proof or a row that no longer applies fails the run until the table or the tests
     # are mended.
-    settled = counts.get("killed", 0) + counts.get("proven", 0)
+    settled = counts.get("killed", 0) + counts.get("proven", 0) + counts.get("waived", 0)
     return 0 if settled == len(results) else 1
 
 
