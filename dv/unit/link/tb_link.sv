@@ -15,6 +15,7 @@ module tb_link #(
   localparam int DRAIN_LIMIT = 20000;
   localparam int UP_LIMIT = 3000;
   localparam int LONE_LIMIT = 2 * DELAY + REPLAY_TARGET + 16;  // lone message, taken to delivered
+  localparam int NAK_TRIP = 2 * DELAY + 10;  // wire back on at die 0 to the nak at its sender
 
   // RUN SETTINGS
   int cycles = 40000;
@@ -41,6 +42,7 @@ module tb_link #(
   int lone = 0;  // messages sent alone on a quiet link, each lost once on the wire
   int wrong_die = 0;  // die 1 starts with a die id that its neighbour does not expect
   int ack_loss = 1;  // one message whose acks are lost, so that it is resent on the ack timer
+  int nak_window = 0;  // trials that bring a nak close to the end of the sender's ignore window
   bit faults_on;
 
   logic clk = 1'b0;
@@ -550,6 +552,52 @@ module tb_link #(
   `TB_LINK_PROBE(2, g_die[0].u_link.u_rx_r1, g_die[1].u_link.u_tx_r1)
   `TB_LINK_PROBE(3, g_die[0].u_link.u_rx_r2, g_die[1].u_link.u_tx_r2)
 
+  // NAK WINDOW CHECK
+  // A nak for a message in the send window must be taken as a resend unless that message was
+  // resent less than TO_LINK cycles before. The cycles are counted at the sender, from the cycle
+  // a resend is taken to the cycle the nak is acted on.
+  longint resent_at[4][1<<LK_SLOT_W];
+  bit resent[4][1<<LK_SLOT_W];
+  int nak_boundary = 0;  // naks acted on exactly TO_LINK cycles after a resend
+
+  function automatic void nak_window_probe(int index, bit up, bit nak_valid, logic [7:0] nak_seq,
+                                           bit in_window, bit taken, logic [LK_SLOT_W-1:0] slot,
+                                           bit new_taken, logic [LK_SLOT_W-1:0] new_slot,
+                                           bit limit_hit, bit queue_full);
+    logic [LK_SLOT_W-1:0] nak_slot = nak_seq[LK_SLOT_W-1:0];
+    longint age;
+    if (!up) begin
+      for (int slot_index = 0; slot_index < (1 << LK_SLOT_W); slot_index++) resent[index][slot_index] = 1'b0;
+      return;
+    end
+    if (nak_valid && in_window) begin
+      age = resent[index][nak_slot] ? cycle - resent_at[index][nak_slot] : -1;
+      if (nak_window > 0 && age >= 0) $display("tb_link: nak for message %0d acted on %0d cycles after its resend", nak_seq, age);
+      if (age == to_link) nak_boundary++;
+      if ((age < 0 || age >= to_link) && !(taken && slot == nak_slot) && !limit_hit && !queue_full) begin
+        fail($sformatf("probe %0d: nak for message %0d ignored %0d cycles after its resend, TO_LINK %0d",
+                       index, nak_seq, age, to_link));
+      end
+    end
+    if (new_taken) resent[index][new_slot] = 1'b0;
+    if (taken) begin
+      resent[index][slot] = 1'b1;
+      resent_at[index][slot] = cycle;
+    end
+  endfunction
+
+`define TB_LINK_NAK_CHECK(INDEX, TX) \
+  always @(posedge clk) begin \
+    nak_window_probe(INDEX, TX.up, TX.peer_nak_valid, TX.peer_nak, TX.nak_in_window, TX.replay_taken, \
+                     TX.replay_slot, TX.issue_new, TX.seq_next_q[LK_SLOT_W-1:0], TX.replay_limit_hit, \
+                     TX.resend_full); \
+  end
+
+  `TB_LINK_NAK_CHECK(0, g_die[0].u_link.u_tx_r1)
+  `TB_LINK_NAK_CHECK(1, g_die[0].u_link.u_tx_r2)
+  `TB_LINK_NAK_CHECK(2, g_die[1].u_link.u_tx_r1)
+  `TB_LINK_NAK_CHECK(3, g_die[1].u_link.u_tx_r2)
+
   // EVENT COUNTS
   int events[2][8];
   int fatal_events = 0;
@@ -623,6 +671,7 @@ module tb_link #(
     void'($value$plusargs("lone=%d", lone));
     void'($value$plusargs("wrong_die=%d", wrong_die));
     void'($value$plusargs("ack_loss=%d", ack_loss));
+    void'($value$plusargs("nak_window=%d", nak_window));
     // The simulator's seed reaches the test through $urandom unless +seed is given.
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom() % 1000000);
     rng_state = 32'(seed) * 32'd2654435761 + 32'd7;
@@ -776,6 +825,39 @@ module tb_link #(
       last_progress = cycle;
     end
 
+    // A message and its time-out resend are lost while die 0's region 2 wire is dark, and the
+    // first idle flit after the wire comes back draws a nak. The wire comes back one cycle later
+    // on each trial, so that the naks reach die 0 on both sides of TO_LINK after the resend.
+    // Idle flits go out every other cycle, so TO_LINK alternates between odd and even to let a
+    // nak land on TO_LINK itself.
+    if (nak_window > 0) begin
+      int base_to_link = to_link;
+      for (int trial = 0; trial < nak_window; trial++) begin
+        int timeouts_before;
+        longint start;
+        repeat (4 * DELAY + 100) @(posedge clk);
+        to_link = base_to_link - trial % 2;
+        timeouts_before = timeouts;
+        g_die[0].u_wire_r2.blackout = 1'b1;
+        lone_r2[0][0] = 1'b1;
+        start = cycle;
+        while (timeouts == timeouts_before && cycle - start < 4 * to_link) @(posedge clk);
+        if (timeouts == timeouts_before) fail("no time-out resend while the wire was dark");
+        repeat (to_link - NAK_TRIP - nak_window / 2 + trial) @(posedge clk);
+        g_die[0].u_wire_r2.blackout = 1'b0;
+        start = cycle;
+        while (!queues_settled() || lone_r2[0][0] || r2_busy[0][0]) begin
+          @(posedge clk);
+          if (cycle - start > 4 * to_link + 1000) break;
+        end
+        if (!queues_settled()) fail($sformatf("message of nak window trial %0d not delivered", trial));
+      end
+      to_link = base_to_link;
+      $display("tb_link: nak window trials %0d, naks exactly TO_LINK after a resend %0d", nak_window, nak_boundary);
+      if (nak_boundary == 0) fail("no nak reached the sender at the end of its ignore window");
+      last_progress = cycle;
+    end
+
     traffic_on = 1'b1;
     last_progress = cycle;
 
@@ -875,7 +957,9 @@ module tb_link #(
     $display("replay max %0d cycles, target %0d", replay_max, REPLAY_TARGET);
     if (replays[0] + replays[1] + replays[2] + replays[3] > 0) begin
       $display("figure link_replay: measured %0d cycles, target %0d", replay_max, REPLAY_TARGET);
-    end else if (events[0][LK_EVT_GAP] + events[1][LK_EVT_GAP] > 0) begin
+    end else if (events[0][LK_EVT_GAP] + events[1][LK_EVT_GAP] > 0 && nak_window == 0) begin
+      // Every gap of the nak window trials follows a time-out resend, so it counts as an
+      // ack-timer recovery.
       fail("gaps were found but no nak replay was measured");
     end else begin
       $display("tb_link: no nak replay in this run, so no replay figure");
