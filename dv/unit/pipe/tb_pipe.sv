@@ -1790,6 +1790,8 @@ module tb_pipe;
     if (r.code !== code) fail($sformatf("line %h: code %0d, expected %0d", line, r.code, code));
   endtask
 
+`include "cases_mutants.svh"
+
   // MAIN
   initial begin
     line_t pool[$];
@@ -1807,6 +1809,9 @@ module tb_pipe;
     strict_victim = 1;
     directed();
     $display("tb_pipe: directed part done at cycle %0d, %0d checks", cycle, checks);
+    bank_slot_case();
+    poisoned_word_case(0, 2);
+    poisoned_word_case(1, 2);
 
     // sequential random traffic on three sets, enough lines to evict
     rst_n = 1'b0;
