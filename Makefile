@@ -41,7 +41,7 @@ SYNTH_TIE_HIGH    = $(ASAP7_TIE_HIGH)
 SYNTH_TIE_LOW     = $(ASAP7_TIE_LOW)
 SYNTH_PORT_BUFFER = $(ASAP7_PORT_BUFFER)
 
-.PHONY: all lint test test-long elab model mutants synth pnr clean
+.PHONY: all lint test test-long elab model mutants mutants-ci synth pnr clean
 
 all: lint test elab
 
@@ -74,6 +74,14 @@ test-long:
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the repository.
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
+
+# The rows of the units whose every row is killed, proved equivalent or waived, run in CI. The
+# units left out and their reasons are listed in dv/mutants/README.rst.
+MUTANT_CI_UNITS ?= cif,common,data,io,lfc,link,pipe,ras,xi
+MUTANT_CI_JOBS  ?= 4
+
+mutants-ci:
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_CI_UNITS) --jobs $(MUTANT_CI_JOBS) --work $(BUILD_DIR)/mutants-ci
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))
