@@ -6,8 +6,6 @@ module tb_fab_pair;
 `include "bl2_fabric.vh"
 
   localparam int DELAY = 24;
-  localparam int R1_FLIT_W = FH_W + BL2_BEAT_W + FB_R1_ECC_W;
-  localparam int R2_FLIT_W = FH_W + R2_PAY_W;
   localparam int FRQ = 0;
   localparam int SNP = 1;
   localparam int DRAIN_LIMIT = 20000;
@@ -32,17 +30,6 @@ module tb_fab_pair;
   logic link_en = 1'b0;
   logic init_done = 1'b0;
   wire lnk_up[2];
-  wire tx_r1_valid[2];
-  wire [FH_W-1:0] tx_r1_hdr[2];
-  wire [BL2_BEAT_W-1:0] tx_r1_data[2];
-  wire [FB_R1_ECC_W-1:0] tx_r1_ecc[2];
-  wire tx_r2_valid[2];
-  wire [FH_W-1:0] tx_r2_hdr[2];
-  wire [R2_PAY_W-1:0] tx_r2_data[2];
-  wire rx_r1_valid[2];
-  wire [R1_FLIT_W-1:0] rx_r1_flit[2];
-  wire rx_r2_valid[2];
-  wire [R2_FLIT_W-1:0] rx_r2_flit[2];
 
   // SLICE PORT SIGNALS
   wire fab_r1_valid[2];
@@ -82,71 +69,51 @@ module tb_fab_pair;
   wire unit_r2_dlv_valid[2][2];
   logic unit_r2_dlv_ready[2][2];
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] lnk_evt_valid[2];
-  wire [15:0] lnk_evt_unit[2];
-  wire [31:0] lnk_evt_code[2];
-  wire [4*BL2_PA_W-1:0] lnk_evt_addr[2];
-  wire [63:0] lnk_evt_syndrome[2];
-  wire [3:0] lnk_evt_fatal[2];
-  /* verilator lint_on UNUSEDSIGNAL */
+  // LINKS AND WIRES
+  tb_link_pair #(
+      .SLICES(1),
+      .DELAY(DELAY),
+      .R1_SEED(31),
+      .R2_SEED(41)
+  ) u_pair (
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_ids(4'b0100),
+      .init_done(init_done),
+      .link_en({2{link_en}}),
+      .link_rst(2'b00),
+      .to_link(16'd256),
+      .replay_limit(8'd16),
+      .lnk_up(lnk_up),
+      .fab_r1_valid(fab_r1_valid),
+      .fab_r1_type(fab_r1_type),
+      .fab_r1_data(fab_r1_data),
+      .lnk_r1_ready(lnk_r1_ready),
+      .fab_r2_valid(fab_r2_valid),
+      .fab_r2_type(fab_r2_type),
+      .fab_r2_data(fab_r2_data),
+      .lnk_r2_ready(lnk_r2_ready),
+      .lnk_r1_dlv_valid(lnk_r1_dlv_valid),
+      .lnk_r1_dlv_type(lnk_r1_dlv_type),
+      .lnk_r1_dlv_beat(lnk_r1_dlv_beat),
+      .lnk_r1_dlv_data(lnk_r1_dlv_data),
+      .fab_r1_dlv_ready(fab_r1_dlv_ready),
+      .lnk_r2_dlv_valid(lnk_r2_dlv_valid),
+      .lnk_r2_dlv_type(lnk_r2_dlv_type),
+      .lnk_r2_dlv_data(lnk_r2_dlv_data),
+      .fab_r2_dlv_ready(fab_r2_dlv_ready),
+      .lnk_evt_valid(),
+      .lnk_evt_unit(),
+      .lnk_evt_code(),
+      .lnk_evt_addr(),
+      .lnk_evt_syndrome(),
+      .lnk_evt_fatal()
+  );
 
-  // Die 0 uses its link 0 and die 1 its link 2, which face each other.
+  // MULTIPLEXERS
   genvar die;
   generate
     for (die = 0; die < 2; die = die + 1) begin : g_die
-      bl2_link #(
-          .SLICES(1),
-          .LINK_ID(die * 2)
-      ) u_link (
-          .clk(clk),
-          .rst_n(rst_n),
-          .die_id(2'(die)),
-          .init_done(init_done),
-          .ras_link_en(link_en),
-          .ras_link_rst(1'b0),
-          .ras_to_link(16'd256),
-          .ras_replay_limit(8'd16),
-          .lnk_up(lnk_up[die]),
-          .lnk_tx_r1_valid(tx_r1_valid[die]),
-          .lnk_tx_r1_hdr(tx_r1_hdr[die]),
-          .lnk_tx_r1_data(tx_r1_data[die]),
-          .lnk_tx_r1_ecc(tx_r1_ecc[die]),
-          .lnk_tx_r2_valid(tx_r2_valid[die]),
-          .lnk_tx_r2_hdr(tx_r2_hdr[die]),
-          .lnk_tx_r2_data(tx_r2_data[die]),
-          .lnk_rx_r1_valid(rx_r1_valid[die]),
-          .lnk_rx_r1_hdr(rx_r1_flit[die][FH_W-1:0]),
-          .lnk_rx_r1_data(rx_r1_flit[die][FH_W+:BL2_BEAT_W]),
-          .lnk_rx_r1_ecc(rx_r1_flit[die][FH_W+BL2_BEAT_W+:FB_R1_ECC_W]),
-          .lnk_rx_r2_valid(rx_r2_valid[die]),
-          .lnk_rx_r2_hdr(rx_r2_flit[die][FH_W-1:0]),
-          .lnk_rx_r2_data(rx_r2_flit[die][FH_W+:R2_PAY_W]),
-          .fab_r1_valid(fab_r1_valid[die]),
-          .fab_r1_type(fab_r1_type[die]),
-          .fab_r1_data(fab_r1_data[die]),
-          .lnk_r1_ready(lnk_r1_ready[die]),
-          .fab_r2_valid(fab_r2_valid[die]),
-          .fab_r2_type(fab_r2_type[die]),
-          .fab_r2_data(fab_r2_data[die]),
-          .lnk_r2_ready(lnk_r2_ready[die]),
-          .lnk_r1_dlv_valid(lnk_r1_dlv_valid[die]),
-          .lnk_r1_dlv_type(lnk_r1_dlv_type[die]),
-          .lnk_r1_dlv_beat(lnk_r1_dlv_beat[die]),
-          .lnk_r1_dlv_data(lnk_r1_dlv_data[die]),
-          .fab_r1_dlv_ready(fab_r1_dlv_ready[die]),
-          .lnk_r2_dlv_valid(lnk_r2_dlv_valid[die]),
-          .lnk_r2_dlv_type(lnk_r2_dlv_type[die]),
-          .lnk_r2_dlv_data(lnk_r2_dlv_data[die]),
-          .fab_r2_dlv_ready(fab_r2_dlv_ready[die]),
-          .lnk_evt_valid(lnk_evt_valid[die]),
-          .lnk_evt_unit(lnk_evt_unit[die]),
-          .lnk_evt_code(lnk_evt_code[die]),
-          .lnk_evt_addr(lnk_evt_addr[die]),
-          .lnk_evt_syndrome(lnk_evt_syndrome[die]),
-          .lnk_evt_fatal(lnk_evt_fatal[die])
-      );
-
       bl2_fab_mux u_mux (
           .clk(clk),
           .rst_n(rst_n),
@@ -197,36 +164,6 @@ module tb_fab_pair;
           .frq_r2_dlv_ready(unit_r2_dlv_ready[die][FRQ]),
           .mux_snp_r2_dlv_valid(unit_r2_dlv_valid[die][SNP]),
           .snp_r2_dlv_ready(unit_r2_dlv_ready[die][SNP])
-      );
-
-      tb_link_wire #(
-          .FLIT_W(R1_FLIT_W),
-          .DATA_LSB(FH_W),
-          .DATA_W(BL2_BEAT_W),
-          .LAST_BIT(FH_LAST),
-          .DELAY(DELAY),
-          .SEED(31 + die)
-      ) u_wire_r1 (
-          .clk(clk),
-          .in_valid(tx_r1_valid[die]),
-          .in_flit({tx_r1_ecc[die], tx_r1_data[die], tx_r1_hdr[die]}),
-          .out_valid(rx_r1_valid[1-die]),
-          .out_flit(rx_r1_flit[1-die])
-      );
-
-      tb_link_wire #(
-          .FLIT_W(R2_FLIT_W),
-          .DATA_LSB(FH_W),
-          .DATA_W(R2_PAY_W),
-          .LAST_BIT(FH_LAST),
-          .DELAY(DELAY),
-          .SEED(41 + die)
-      ) u_wire_r2 (
-          .clk(clk),
-          .in_valid(tx_r2_valid[die]),
-          .in_flit({tx_r2_data[die], tx_r2_hdr[die]}),
-          .out_valid(rx_r2_valid[1-die]),
-          .out_flit(rx_r2_flit[1-die])
       );
     end
   endgenerate
@@ -535,18 +472,18 @@ module tb_fab_pair;
       data_count[unit] = 0;
       tag_count[unit] = 0;
     end
-    g_die[0].u_wire_r1.flip_ppm = flip_ppm;
-    g_die[1].u_wire_r1.flip_ppm = flip_ppm;
-    g_die[0].u_wire_r2.flip_ppm = flip_ppm;
-    g_die[1].u_wire_r2.flip_ppm = flip_ppm;
-    g_die[0].u_wire_r1.drop_ppm = drop_ppm;
-    g_die[1].u_wire_r1.drop_ppm = drop_ppm;
-    g_die[0].u_wire_r2.drop_ppm = drop_ppm;
-    g_die[1].u_wire_r2.drop_ppm = drop_ppm;
-    g_die[0].u_wire_r1.dup_ppm = dup_ppm;
-    g_die[1].u_wire_r1.dup_ppm = dup_ppm;
-    g_die[0].u_wire_r2.dup_ppm = dup_ppm;
-    g_die[1].u_wire_r2.dup_ppm = dup_ppm;
+    u_pair.g_die[0].u_wire_r1.flip_ppm = flip_ppm;
+    u_pair.g_die[1].u_wire_r1.flip_ppm = flip_ppm;
+    u_pair.g_die[0].u_wire_r2.flip_ppm = flip_ppm;
+    u_pair.g_die[1].u_wire_r2.flip_ppm = flip_ppm;
+    u_pair.g_die[0].u_wire_r1.drop_ppm = drop_ppm;
+    u_pair.g_die[1].u_wire_r1.drop_ppm = drop_ppm;
+    u_pair.g_die[0].u_wire_r2.drop_ppm = drop_ppm;
+    u_pair.g_die[1].u_wire_r2.drop_ppm = drop_ppm;
+    u_pair.g_die[0].u_wire_r1.dup_ppm = dup_ppm;
+    u_pair.g_die[1].u_wire_r1.dup_ppm = dup_ppm;
+    u_pair.g_die[0].u_wire_r2.dup_ppm = dup_ppm;
+    u_pair.g_die[1].u_wire_r2.dup_ppm = dup_ppm;
     $display("tb_fab_pair: seed %0d, %0d cycles, flips %0d ppm, drops %0d ppm, dups %0d ppm, ready %0d%%",
              seed, cycles, flip_ppm, drop_ppm, dup_ppm, ready_pct);
 
@@ -574,16 +511,16 @@ module tb_fab_pair;
              tag_count[FRQ], data_count[FRQ], r1_count[SNP][R1_BCAST], r1_count[SNP][R1_CO],
              r2_count[SNP][R2_CRESP], tag_count[SNP], data_count[SNP]);
     $display("tb_fab_pair: wire faults r1 flips %0d/%0d drops %0d/%0d dups %0d/%0d, r2 flips %0d/%0d drops %0d/%0d dups %0d/%0d",
-             g_die[0].u_wire_r1.flips, g_die[1].u_wire_r1.flips, g_die[0].u_wire_r1.drops, g_die[1].u_wire_r1.drops,
-             g_die[0].u_wire_r1.dups, g_die[1].u_wire_r1.dups, g_die[0].u_wire_r2.flips, g_die[1].u_wire_r2.flips,
-             g_die[0].u_wire_r2.drops, g_die[1].u_wire_r2.drops, g_die[0].u_wire_r2.dups, g_die[1].u_wire_r2.dups);
+             u_pair.g_die[0].u_wire_r1.flips, u_pair.g_die[1].u_wire_r1.flips, u_pair.g_die[0].u_wire_r1.drops, u_pair.g_die[1].u_wire_r1.drops,
+             u_pair.g_die[0].u_wire_r1.dups, u_pair.g_die[1].u_wire_r1.dups, u_pair.g_die[0].u_wire_r2.flips, u_pair.g_die[1].u_wire_r2.flips,
+             u_pair.g_die[0].u_wire_r2.drops, u_pair.g_die[1].u_wire_r2.drops, u_pair.g_die[0].u_wire_r2.dups, u_pair.g_die[1].u_wire_r2.dups);
 
     if (data_count[FRQ] == 0 || data_count[SNP] == 0 || tag_count[FRQ] == 0 || tag_count[SNP] == 0) fail("data did not reach both units");
     if (r2_count[FRQ][R2_PRESP] == 0 || r2_count[FRQ][R2_FRESP] == 0 || r2_count[FRQ][R2_QUERY] == 0 ||
         r2_count[SNP][R2_CRESP] == 0 || r1_count[SNP][R1_BCAST] == 0 || r1_count[SNP][R1_CO] == 0) begin
       fail("a message type never reached its unit");
     end
-    if (g_die[0].u_wire_r1.flips + g_die[1].u_wire_r1.flips + g_die[0].u_wire_r2.drops + g_die[1].u_wire_r2.drops == 0 &&
+    if (u_pair.g_die[0].u_wire_r1.flips + u_pair.g_die[1].u_wire_r1.flips + u_pair.g_die[0].u_wire_r2.drops + u_pair.g_die[1].u_wire_r2.drops == 0 &&
         flip_ppm + drop_ppm > 0) begin
       fail("no wire fault was injected");
     end

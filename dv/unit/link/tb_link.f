@@ -4,4 +4,5 @@
 ../../../rtl/common/bl2_ram_1r1w_chk.sv
 ../../../rtl/link/bl2_link_chk.sv
 tb_link_wire.sv
+tb_link_pair.sv
 tb_link.sv

@@ -9,8 +9,6 @@ module tb_link #(
 `include "bl2_regs.vh"
 
   localparam int DELAY = 24;
-  localparam int R1_FLIT_W = FH_W + BL2_BEAT_W + FB_R1_ECC_W;
-  localparam int R2_FLIT_W = FH_W + R2_PAY_W;
   localparam int REPLAY_TARGET = 64;
   localparam int DRAIN_LIMIT = 20000;
   localparam int UP_LIMIT = 3000;
@@ -59,17 +57,6 @@ module tb_link #(
   logic [1:0] die_of[2];
   wire lnk_up[2];
 
-  wire tx_r1_valid[2];
-  wire [FH_W-1:0] tx_r1_hdr[2];
-  wire [BL2_BEAT_W-1:0] tx_r1_data[2];
-  wire [FB_R1_ECC_W-1:0] tx_r1_ecc[2];
-  wire tx_r2_valid[2];
-  wire [FH_W-1:0] tx_r2_hdr[2];
-  wire [R2_PAY_W-1:0] tx_r2_data[2];
-  wire rx_r1_valid[2];
-  wire [R1_FLIT_W-1:0] rx_r1_flit[2];
-  wire rx_r2_valid[2];
-  wire [R2_FLIT_W-1:0] rx_r2_flit[2];
 
   logic [SLICES-1:0] fab_r1_valid[2];
   logic [SLICES*3-1:0] fab_r1_type[2];
@@ -96,93 +83,43 @@ module tb_link #(
   wire [3:0] lnk_evt_fatal[2];
 
   // LINKS AND WIRES
-  // Die 0 uses its link 0 and die 1 its link 2, which face each other.
-  genvar die;
-  generate
-    for (die = 0; die < 2; die = die + 1) begin : g_die
-      bl2_link #(
-          .SLICES(SLICES),
-          .LINK_ID(die * 2)
-      ) u_link (
-          .clk(clk),
-          .rst_n(rst_n),
-          .die_id(die_of[die]),
-          .init_done(init_done),
-          .ras_link_en(link_en[die]),
-          .ras_link_rst(link_rst[die]),
-          .ras_to_link(16'(to_link)),
-          .ras_replay_limit(8'(replay_limit)),
-          .lnk_up(lnk_up[die]),
-          .lnk_tx_r1_valid(tx_r1_valid[die]),
-          .lnk_tx_r1_hdr(tx_r1_hdr[die]),
-          .lnk_tx_r1_data(tx_r1_data[die]),
-          .lnk_tx_r1_ecc(tx_r1_ecc[die]),
-          .lnk_tx_r2_valid(tx_r2_valid[die]),
-          .lnk_tx_r2_hdr(tx_r2_hdr[die]),
-          .lnk_tx_r2_data(tx_r2_data[die]),
-          .lnk_rx_r1_valid(rx_r1_valid[die]),
-          .lnk_rx_r1_hdr(rx_r1_flit[die][FH_W-1:0]),
-          .lnk_rx_r1_data(rx_r1_flit[die][FH_W+:BL2_BEAT_W]),
-          .lnk_rx_r1_ecc(rx_r1_flit[die][FH_W+BL2_BEAT_W+:FB_R1_ECC_W]),
-          .lnk_rx_r2_valid(rx_r2_valid[die]),
-          .lnk_rx_r2_hdr(rx_r2_flit[die][FH_W-1:0]),
-          .lnk_rx_r2_data(rx_r2_flit[die][FH_W+:R2_PAY_W]),
-          .fab_r1_valid(fab_r1_valid[die]),
-          .fab_r1_type(fab_r1_type[die]),
-          .fab_r1_data(fab_r1_data[die]),
-          .lnk_r1_ready(lnk_r1_ready[die]),
-          .fab_r2_valid(fab_r2_valid[die]),
-          .fab_r2_type(fab_r2_type[die]),
-          .fab_r2_data(fab_r2_data[die]),
-          .lnk_r2_ready(lnk_r2_ready[die]),
-          .lnk_r1_dlv_valid(lnk_r1_dlv_valid[die]),
-          .lnk_r1_dlv_type(lnk_r1_dlv_type[die]),
-          .lnk_r1_dlv_beat(lnk_r1_dlv_beat[die]),
-          .lnk_r1_dlv_data(lnk_r1_dlv_data[die]),
-          .fab_r1_dlv_ready(fab_r1_dlv_ready[die]),
-          .lnk_r2_dlv_valid(lnk_r2_dlv_valid[die]),
-          .lnk_r2_dlv_type(lnk_r2_dlv_type[die]),
-          .lnk_r2_dlv_data(lnk_r2_dlv_data[die]),
-          .fab_r2_dlv_ready(fab_r2_dlv_ready[die]),
-          .lnk_evt_valid(lnk_evt_valid[die]),
-          .lnk_evt_unit(lnk_evt_unit[die]),
-          .lnk_evt_code(lnk_evt_code[die]),
-          .lnk_evt_addr(lnk_evt_addr[die]),
-          .lnk_evt_syndrome(lnk_evt_syndrome[die]),
-          .lnk_evt_fatal(lnk_evt_fatal[die])
-      );
-
-      tb_link_wire #(
-          .FLIT_W(R1_FLIT_W),
-          .DATA_LSB(FH_W),
-          .DATA_W(BL2_BEAT_W),
-          .LAST_BIT(FH_LAST),
-          .DELAY(DELAY),
-          .SEED(11 + die)
-      ) u_wire_r1 (
-          .clk(clk),
-          .in_valid(tx_r1_valid[die]),
-          .in_flit({tx_r1_ecc[die], tx_r1_data[die], tx_r1_hdr[die]}),
-          .out_valid(rx_r1_valid[1-die]),
-          .out_flit(rx_r1_flit[1-die])
-      );
-
-      tb_link_wire #(
-          .FLIT_W(R2_FLIT_W),
-          .DATA_LSB(FH_W),
-          .DATA_W(R2_PAY_W),
-          .LAST_BIT(FH_LAST),
-          .DELAY(DELAY),
-          .SEED(21 + die)
-      ) u_wire_r2 (
-          .clk(clk),
-          .in_valid(tx_r2_valid[die]),
-          .in_flit({tx_r2_data[die], tx_r2_hdr[die]}),
-          .out_valid(rx_r2_valid[1-die]),
-          .out_flit(rx_r2_flit[1-die])
-      );
-    end
-  endgenerate
+  tb_link_pair #(
+      .SLICES(SLICES),
+      .DELAY(DELAY)
+  ) u_pair (
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_ids({die_of[1], die_of[0]}),
+      .init_done(init_done),
+      .link_en({link_en[1], link_en[0]}),
+      .link_rst({link_rst[1], link_rst[0]}),
+      .to_link(16'(to_link)),
+      .replay_limit(8'(replay_limit)),
+      .lnk_up(lnk_up),
+      .fab_r1_valid(fab_r1_valid),
+      .fab_r1_type(fab_r1_type),
+      .fab_r1_data(fab_r1_data),
+      .lnk_r1_ready(lnk_r1_ready),
+      .fab_r2_valid(fab_r2_valid),
+      .fab_r2_type(fab_r2_type),
+      .fab_r2_data(fab_r2_data),
+      .lnk_r2_ready(lnk_r2_ready),
+      .lnk_r1_dlv_valid(lnk_r1_dlv_valid),
+      .lnk_r1_dlv_type(lnk_r1_dlv_type),
+      .lnk_r1_dlv_beat(lnk_r1_dlv_beat),
+      .lnk_r1_dlv_data(lnk_r1_dlv_data),
+      .fab_r1_dlv_ready(fab_r1_dlv_ready),
+      .lnk_r2_dlv_valid(lnk_r2_dlv_valid),
+      .lnk_r2_dlv_type(lnk_r2_dlv_type),
+      .lnk_r2_dlv_data(lnk_r2_dlv_data),
+      .fab_r2_dlv_ready(fab_r2_dlv_ready),
+      .lnk_evt_valid(lnk_evt_valid),
+      .lnk_evt_unit(lnk_evt_unit),
+      .lnk_evt_code(lnk_evt_code),
+      .lnk_evt_addr(lnk_evt_addr),
+      .lnk_evt_syndrome(lnk_evt_syndrome),
+      .lnk_evt_fatal(lnk_evt_fatal)
+  );
 
   // RANDOM NUMBERS
   int unsigned rng_state;
@@ -387,7 +324,8 @@ module tb_link #(
         // new region 1 message, data ahead of commands when a tag has gone
         if (r1_second[side][slice]) begin
           fab_r1_data[side][slice*BL2_BEAT_W+:BL2_BEAT_W] <= r1_beat1[side][slice];
-        end else if (!r1_busy[side][slice] && (traffic_on || pending_data[side][slice].size() > 0)) begin
+        end else if (!r1_busy[side][slice] &&
+                     (traffic_on || lone_r1[side][slice] || pending_data[side][slice].size() > 0)) begin
           if (pending_data[side][slice].size() > 0 && chance_pct(70)) begin
             item = pending_data[side][slice].pop_front();
             r1_dst[side][slice] = item.slice;
@@ -547,10 +485,10 @@ module tb_link #(
                  TX.timeout_wants & TX.replay_taken, TX.seq_base_q, RX.m_accept, RX.m_seq_q); \
   end
 
-  `TB_LINK_PROBE(0, g_die[1].u_link.u_rx_r1, g_die[0].u_link.u_tx_r1)
-  `TB_LINK_PROBE(1, g_die[1].u_link.u_rx_r2, g_die[0].u_link.u_tx_r2)
-  `TB_LINK_PROBE(2, g_die[0].u_link.u_rx_r1, g_die[1].u_link.u_tx_r1)
-  `TB_LINK_PROBE(3, g_die[0].u_link.u_rx_r2, g_die[1].u_link.u_tx_r2)
+  `TB_LINK_PROBE(0, u_pair.g_die[1].u_link.u_rx_r1, u_pair.g_die[0].u_link.u_tx_r1)
+  `TB_LINK_PROBE(1, u_pair.g_die[1].u_link.u_rx_r2, u_pair.g_die[0].u_link.u_tx_r2)
+  `TB_LINK_PROBE(2, u_pair.g_die[0].u_link.u_rx_r1, u_pair.g_die[1].u_link.u_tx_r1)
+  `TB_LINK_PROBE(3, u_pair.g_die[0].u_link.u_rx_r2, u_pair.g_die[1].u_link.u_tx_r2)
 
   // NAK WINDOW CHECK
   // A nak for a message in the send window must be taken as a resend unless that message was
@@ -593,10 +531,10 @@ module tb_link #(
                      TX.resend_full); \
   end
 
-  `TB_LINK_NAK_CHECK(0, g_die[0].u_link.u_tx_r1)
-  `TB_LINK_NAK_CHECK(1, g_die[0].u_link.u_tx_r2)
-  `TB_LINK_NAK_CHECK(2, g_die[1].u_link.u_tx_r1)
-  `TB_LINK_NAK_CHECK(3, g_die[1].u_link.u_tx_r2)
+  `TB_LINK_NAK_CHECK(0, u_pair.g_die[0].u_link.u_tx_r1)
+  `TB_LINK_NAK_CHECK(1, u_pair.g_die[0].u_link.u_tx_r2)
+  `TB_LINK_NAK_CHECK(2, u_pair.g_die[1].u_link.u_tx_r1)
+  `TB_LINK_NAK_CHECK(3, u_pair.g_die[1].u_link.u_tx_r2)
 
   // EVENT COUNTS
   int events[2][8];
@@ -619,6 +557,38 @@ module tb_link #(
   end
 
   // SEQUENCE
+  // Every message must be delivered and slice 0 of the sending die idle within the bound.
+  task automatic wait_lone_done(int sender);
+    longint start = cycle;
+    while (!queues_settled() || lone_r1[sender][0] || lone_r2[sender][0] || r1_busy[sender][0] ||
+           r2_busy[sender][0]) begin
+      @(posedge clk);
+      if (cycle - start > 4 * to_link + 1000) break;
+    end
+  endtask
+
+  // Lone message i goes from die (i mod 4) / 2, in region 1 when i is even and region 2 when odd.
+  task automatic lone_wire(int index, output int drops, output int armed);
+    case (index % 4)
+      0: begin
+        drops = u_pair.g_die[0].u_wire_r1.drops;
+        armed = u_pair.g_die[0].u_wire_r1.drop_next;
+      end
+      1: begin
+        drops = u_pair.g_die[0].u_wire_r2.drops;
+        armed = u_pair.g_die[0].u_wire_r2.drop_next;
+      end
+      2: begin
+        drops = u_pair.g_die[1].u_wire_r1.drops;
+        armed = u_pair.g_die[1].u_wire_r1.drop_next;
+      end
+      default: begin
+        drops = u_pair.g_die[1].u_wire_r2.drops;
+        armed = u_pair.g_die[1].u_wire_r2.drop_next;
+      end
+    endcase
+  endtask
+
   function automatic bit queues_settled();
     for (int side = 0; side < 2; side++) begin
       for (int slice = 0; slice < SLICES; slice++) begin
@@ -710,24 +680,24 @@ module tb_link #(
     end
     for (int index = 0; index < 4; index++) replays[index] = 0;
 
-    g_die[0].u_wire_r1.flip_ppm = flip_ppm;
-    g_die[1].u_wire_r1.flip_ppm = flip_ppm;
-    g_die[0].u_wire_r2.flip_ppm = flip_ppm;
-    g_die[1].u_wire_r2.flip_ppm = flip_ppm;
-    g_die[0].u_wire_r1.double_ppm = double_ppm;
-    g_die[1].u_wire_r1.double_ppm = double_ppm;
-    g_die[0].u_wire_r1.drop_ppm = drop_ppm;
-    g_die[1].u_wire_r1.drop_ppm = drop_ppm;
-    g_die[0].u_wire_r2.drop_ppm = drop_ppm;
-    g_die[1].u_wire_r2.drop_ppm = drop_ppm;
-    g_die[0].u_wire_r1.dup_flit_ppm = dup_flit_ppm;
-    g_die[1].u_wire_r1.dup_flit_ppm = dup_flit_ppm;
-    g_die[0].u_wire_r2.dup_flit_ppm = dup_flit_ppm;
-    g_die[1].u_wire_r2.dup_flit_ppm = dup_flit_ppm;
-    g_die[0].u_wire_r1.dup_ppm = dup_ppm;
-    g_die[1].u_wire_r1.dup_ppm = dup_ppm;
-    g_die[0].u_wire_r2.dup_ppm = dup_ppm;
-    g_die[1].u_wire_r2.dup_ppm = dup_ppm;
+    u_pair.g_die[0].u_wire_r1.flip_ppm = flip_ppm;
+    u_pair.g_die[1].u_wire_r1.flip_ppm = flip_ppm;
+    u_pair.g_die[0].u_wire_r2.flip_ppm = flip_ppm;
+    u_pair.g_die[1].u_wire_r2.flip_ppm = flip_ppm;
+    u_pair.g_die[0].u_wire_r1.double_ppm = double_ppm;
+    u_pair.g_die[1].u_wire_r1.double_ppm = double_ppm;
+    u_pair.g_die[0].u_wire_r1.drop_ppm = drop_ppm;
+    u_pair.g_die[1].u_wire_r1.drop_ppm = drop_ppm;
+    u_pair.g_die[0].u_wire_r2.drop_ppm = drop_ppm;
+    u_pair.g_die[1].u_wire_r2.drop_ppm = drop_ppm;
+    u_pair.g_die[0].u_wire_r1.dup_flit_ppm = dup_flit_ppm;
+    u_pair.g_die[1].u_wire_r1.dup_flit_ppm = dup_flit_ppm;
+    u_pair.g_die[0].u_wire_r2.dup_flit_ppm = dup_flit_ppm;
+    u_pair.g_die[1].u_wire_r2.dup_flit_ppm = dup_flit_ppm;
+    u_pair.g_die[0].u_wire_r1.dup_ppm = dup_ppm;
+    u_pair.g_die[1].u_wire_r1.dup_ppm = dup_ppm;
+    u_pair.g_die[0].u_wire_r2.dup_ppm = dup_ppm;
+    u_pair.g_die[1].u_wire_r2.dup_ppm = dup_ppm;
 
     $display("tb_link: seed %0d, %0d cycles, load %0d%%, ready %0d%%, flips %0d ppm, double %0d ppm, drops %0d ppm, dups %0d ppm, flit dups %0d ppm, reset at %0d",
              seed, cycles, load, ready_pct, flip_ppm, double_ppm, drop_ppm, dup_ppm, dup_flit_ppm, reset_at);
@@ -770,26 +740,36 @@ module tb_link #(
     // loss can be seen from the idle flits alone.
     if (lone > 0) begin
       for (int index = 0; index < lone; index++) begin
-        longint start;
+        int sender;
+        int drops_before;
+        int gaps_before;
+        int replays_before;
+        int drops_after;
+        int armed;
+        sender = index % 4 / 2;
         repeat (4 * DELAY + 100) @(posedge clk);
+        lone_wire(index, drops_before, armed);
+        gaps_before = events[1-sender][LK_EVT_GAP];
+        replays_before = replays[index % 4];
         case (index % 4)
-          0: g_die[0].u_wire_r1.drop_next = 1;
-          1: g_die[0].u_wire_r2.drop_next = 1;
-          2: g_die[1].u_wire_r1.drop_next = 1;
-          default: g_die[1].u_wire_r2.drop_next = 1;
+          0: u_pair.g_die[0].u_wire_r1.drop_next = 1;
+          1: u_pair.g_die[0].u_wire_r2.drop_next = 1;
+          2: u_pair.g_die[1].u_wire_r1.drop_next = 1;
+          default: u_pair.g_die[1].u_wire_r2.drop_next = 1;
         endcase
-        if (index % 2 == 0) lone_r1[index % 4 / 2][0] = 1'b1;
-        else lone_r2[index % 4 / 2][0] = 1'b1;
+        if (index % 2 == 0) lone_r1[sender][0] = 1'b1;
+        else lone_r2[sender][0] = 1'b1;
         lone_sent++;
         delivered_worst = 0;
-        start = cycle;
-        while (!queues_settled() || lone_r1[index % 4 / 2][0] || lone_r2[index % 4 / 2][0] ||
-               r1_busy[index % 4 / 2][0] || r2_busy[index % 4 / 2][0]) begin
-          @(posedge clk);
-          if (cycle - start > 4 * to_link + 1000) break;
-        end
+        wait_lone_done(sender);
         if (!queues_settled()) fail($sformatf("lone message %0d not delivered", index));
         if (delivered_worst > lone_worst) lone_worst = delivered_worst;
+        lone_wire(index, drops_after, armed);
+        if (drops_after != drops_before + 1 || armed != 0) begin
+          fail($sformatf("lone message %0d was not the one flit lost on its wire", index));
+        end
+        if (events[1-sender][LK_EVT_GAP] == gaps_before) fail($sformatf("loss of lone message %0d logged no gap", index));
+        if (replays[index % 4] == replays_before) fail($sformatf("lone message %0d was not resent on a nak", index));
       end
       $display("tb_link: lone messages %0d, each lost once, worst taken to delivered %0d cycles, limit %0d",
                lone_sent, lone_worst, LONE_LIMIT);
@@ -801,21 +781,18 @@ module tb_link #(
     // lost and die 0 resends it on the ack timer. The resend counts toward the replay limit but
     // is far below it, so the link must stay up.
     if (ack_loss != 0) begin
-      int downs_before = downs;
-      int timeouts_before = timeouts;
-      longint start;
+      int downs_before;
+      int timeouts_before;
+      downs_before = downs;
+      timeouts_before = timeouts;
       repeat (4 * DELAY + 100) @(posedge clk);
-      g_die[1].u_wire_r1.blackout = 1'b1;
-      g_die[1].u_wire_r2.blackout = 1'b1;
+      u_pair.g_die[1].u_wire_r1.blackout = 1'b1;
+      u_pair.g_die[1].u_wire_r2.blackout = 1'b1;
       lone_r2[0][0] = 1'b1;
       repeat (to_link + to_link / 2 + 4 * DELAY) @(posedge clk);
-      g_die[1].u_wire_r1.blackout = 1'b0;
-      g_die[1].u_wire_r2.blackout = 1'b0;
-      start = cycle;
-      while (!queues_settled() || lone_r2[0][0] || r2_busy[0][0]) begin
-        @(posedge clk);
-        if (cycle - start > 4 * to_link + 1000) break;
-      end
+      u_pair.g_die[1].u_wire_r1.blackout = 1'b0;
+      u_pair.g_die[1].u_wire_r2.blackout = 1'b0;
+      wait_lone_done(0);
       repeat (4 * DELAY) @(posedge clk);
       if (!queues_settled()) fail("the message whose acks were lost was not delivered");
       if (timeouts == timeouts_before) fail("no time-out resend while the acks were lost");
@@ -831,25 +808,22 @@ module tb_link #(
     // Idle flits go out every other cycle, so TO_LINK alternates between odd and even to let a
     // nak land on TO_LINK itself.
     if (nak_window > 0) begin
-      int base_to_link = to_link;
+      int base_to_link;
+      base_to_link = to_link;
       for (int trial = 0; trial < nak_window; trial++) begin
         int timeouts_before;
         longint start;
         repeat (4 * DELAY + 100) @(posedge clk);
         to_link = base_to_link - trial % 2;
         timeouts_before = timeouts;
-        g_die[0].u_wire_r2.blackout = 1'b1;
+        u_pair.g_die[0].u_wire_r2.blackout = 1'b1;
         lone_r2[0][0] = 1'b1;
         start = cycle;
         while (timeouts == timeouts_before && cycle - start < 4 * to_link) @(posedge clk);
         if (timeouts == timeouts_before) fail("no time-out resend while the wire was dark");
         repeat (to_link - NAK_TRIP - nak_window / 2 + trial) @(posedge clk);
-        g_die[0].u_wire_r2.blackout = 1'b0;
-        start = cycle;
-        while (!queues_settled() || lone_r2[0][0] || r2_busy[0][0]) begin
-          @(posedge clk);
-          if (cycle - start > 4 * to_link + 1000) break;
-        end
+        u_pair.g_die[0].u_wire_r2.blackout = 1'b0;
+        wait_lone_done(0);
         if (!queues_settled()) fail($sformatf("message of nak window trial %0d not delivered", trial));
       end
       to_link = base_to_link;
@@ -869,9 +843,9 @@ module tb_link #(
           repeat (blackout_at) @(posedge clk);
           $display("tb_link: region 1 wire from die 0 dark at cycle %0d", cycle);
           downs_before_blackout = downs;
-          g_die[0].u_wire_r1.blackout = 1'b1;
+          u_pair.g_die[0].u_wire_r1.blackout = 1'b1;
           repeat (blackout_len) @(posedge clk);
-          g_die[0].u_wire_r1.blackout = 1'b0;
+          u_pair.g_die[0].u_wire_r1.blackout = 1'b0;
           wait_up("the dark wire");
           if (downs == downs_before_blackout) fail("the dark wire did not take the link down");
           reset_done_at = cycle;
@@ -940,12 +914,12 @@ module tb_link #(
     $display("tb_link: sent r1 %0d/%0d r2 %0d/%0d, delivered r1 %0d/%0d r2 %0d/%0d, lost at link down %0d, link downs %0d",
              sent_r1[0], sent_r1[1], sent_r2[0], sent_r2[1], got_r1[1], got_r1[0], got_r2[1], got_r2[0], lost, downs);
     $display("tb_link: wire faults r1 flips %0d/%0d doubles %0d/%0d drops %0d/%0d dups %0d/%0d flit dups %0d/%0d, r2 flips %0d/%0d drops %0d/%0d dups %0d/%0d flit dups %0d/%0d",
-             g_die[0].u_wire_r1.flips, g_die[1].u_wire_r1.flips, g_die[0].u_wire_r1.doubles,
-             g_die[1].u_wire_r1.doubles, g_die[0].u_wire_r1.drops, g_die[1].u_wire_r1.drops,
-             g_die[0].u_wire_r1.dups, g_die[1].u_wire_r1.dups, g_die[0].u_wire_r1.dup_flits,
-             g_die[1].u_wire_r1.dup_flits, g_die[0].u_wire_r2.flips, g_die[1].u_wire_r2.flips,
-             g_die[0].u_wire_r2.drops, g_die[1].u_wire_r2.drops, g_die[0].u_wire_r2.dups,
-             g_die[1].u_wire_r2.dups, g_die[0].u_wire_r2.dup_flits, g_die[1].u_wire_r2.dup_flits);
+             u_pair.g_die[0].u_wire_r1.flips, u_pair.g_die[1].u_wire_r1.flips, u_pair.g_die[0].u_wire_r1.doubles,
+             u_pair.g_die[1].u_wire_r1.doubles, u_pair.g_die[0].u_wire_r1.drops, u_pair.g_die[1].u_wire_r1.drops,
+             u_pair.g_die[0].u_wire_r1.dups, u_pair.g_die[1].u_wire_r1.dups, u_pair.g_die[0].u_wire_r1.dup_flits,
+             u_pair.g_die[1].u_wire_r1.dup_flits, u_pair.g_die[0].u_wire_r2.flips, u_pair.g_die[1].u_wire_r2.flips,
+             u_pair.g_die[0].u_wire_r2.drops, u_pair.g_die[1].u_wire_r2.drops, u_pair.g_die[0].u_wire_r2.dups,
+             u_pair.g_die[1].u_wire_r2.dups, u_pair.g_die[0].u_wire_r2.dup_flits, u_pair.g_die[1].u_wire_r2.dup_flits);
     $display("tb_link: events corrected %0d bad %0d gap %0d duplicate %0d time-out %0d down %0d (fatal %0d)",
              events[0][1] + events[1][1], events[0][2] + events[1][2], events[0][3] + events[1][3],
              events[0][4] + events[1][4], events[0][5] + events[1][5], events[0][6] + events[1][6],
