@@ -41,7 +41,7 @@ SYNTH_TIE_HIGH    = $(ASAP7_TIE_HIGH)
 SYNTH_TIE_LOW     = $(ASAP7_TIE_LOW)
 SYNTH_PORT_BUFFER = $(ASAP7_PORT_BUFFER)
 
-.PHONY: all lint test test-long elab model mutants mutants-ci synth pnr clean
+.PHONY: all lint test test-long elab model mutants mutants-ci coverage synth pnr clean
 
 all: lint test elab
 
@@ -82,6 +82,12 @@ MUTANT_CI_JOBS  ?= 4
 
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py --units $(MUTANT_CI_UNITS) --jobs $(MUTANT_CI_JOBS) --work $(BUILD_DIR)/mutants-ci
+
+# COVERAGE
+# Line and branch coverage in Verilator of the unit benches and the top-level smoke set, outside
+# CI. The summary per unit is written to $(BUILD_DIR)/coverage/summary.txt.
+coverage:
+	$(PYTHON) dv/coverage/run.py --work $(BUILD_DIR)/coverage $(COVERAGE_ARGS)
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))

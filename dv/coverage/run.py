@@ -1,0 +1,210 @@
+#!/usr/bin/env python3
+"""Build a chosen set of tests in Verilator with line coverage, run them, and sum line and branch
+coverage of the RTL per unit."""
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+from pathlib import Path
+
+COVERAGE_DIR = Path(__file__).resolve().parent
+DV_DIR = COVERAGE_DIR.parent
+REPO_DIR = DV_DIR.parent
+sys.path.insert(0, str(DV_DIR))
+import run_tests  # noqa: E402  (the test list reader and the top-level builds)
+
+# Every unit bench of the test list once, and the top-level smoke set
+RUNS = [
+    "unit.secded", "unit.fifo", "unit.ram", "unit.crc16", "unit.rr_arb", "unit.cif", "unit.ras",
+    "unit.lfc", "unit.lfc_pick", "unit.xi", "unit.home_axi", "unit.io_front", "unit.io_path",
+    "unit.link", "unit.fab_mux", "unit.fab_pair", "unit.pipe", "unit.fabric",
+    "smoke", "hit_latency", "miss_memory", "xi", "dma",
+]
+
+VERILATOR_OPTIONS = ["--binary", "--timing", "--coverage-line", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+
+# Branch points in the coverage data; the other kind, block, is a line.
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond"}
+
+
+def build_key(test):
+    kind = test["build"].split(":")
+    if kind[0] == "unit":
+        return f"{Path(kind[1]).stem}.{kind[2]}"
+    if kind[0] == "script" or test["build"] not in run_tests.BUILDS:
+        raise ValueError(f"{test['name']}: build {test['build']} has no Verilator view")
+    return test["build"]
+
+
+def build_argv(test, out_dir, jobs):
+    kind = test["build"].split(":")
+    argv = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "-Mdir", str(out_dir), "-o", "sim"]
+    if kind[0] == "unit":
+        return argv + ["--top-module", kind[2], "-F", str(REPO_DIR / kind[1])]
+    build = run_tests.BUILDS[test["build"]]
+    argv += ["--top-module", build["top"]] + [f"-D{name}" for name in build["defines"]]
+    for path in [REPO_DIR / build["rtl"], REPO_DIR / run_tests.CHECKERS, DV_DIR / "tb" / build.get("tb", "tb.f")]:
+        argv += ["-F", str(path)]
+    return argv
+
+
+def build(key, test, work, jobs):
+    out_dir = work / "build" / key
+    log = work / "build" / f"{key}.log"
+    out_dir.mkdir(parents=True, exist_ok=True)
+    with open(log, "w") as out:
+        done = subprocess.run(build_argv(test, out_dir, jobs), cwd=REPO_DIR, stdout=out, stderr=subprocess.STDOUT)
+    return key, done.returncode == 0 and (out_dir / "sim").exists()
+
+
+def passed(test, lines, exit_code):
+    kind = test["build"].split(":")
+    if kind[0] == "unit":
+        ok = any(l.strip().startswith(f"{kind[2]}: PASS") for l in lines)
+        bad = any("FAIL" in l or "ERROR" in l for l in lines)
+    else:
+        ok = any(l.strip() == "TEST PASSED" for l in lines)
+        bad = any(l.strip().startswith("TEST FAILED") for l in lines)
+    return exit_code == 0 and ok and not bad
+
+
+def run(test, work, timeout):
+    run_dir = work / "run" / test["name"]
+    run_dir.mkdir(parents=True, exist_ok=True)
+    data = run_dir / "coverage.dat"
+    if data.exists():
+        data.unlink()
+    sim = work / "build" / build_key(test) / "sim"
+    plusargs = [f"+seed={test['seed']}", f"+verilator+seed+{test['seed']}"] + test["plusargs"]
+    if test["build"] in run_tests.BUILDS and not any(p.startswith("+TEST=") for p in plusargs):
+        plusargs.insert(0, f"+TEST={test['name'].split('.')[0]}")
+    try:
+        done = subprocess.run([str(sim), f"+verilator+coverage+file+{data}"] + plusargs, cwd=run_dir,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                              timeout=timeout, text=True, errors="replace")
+    except subprocess.TimeoutExpired:
+        return test, "time-out"
+    (run_dir / "run.log").write_text(done.stdout)
+    if not data.exists():
+        return test, "no coverage data"
+    return test, "passed" if passed(test, done.stdout.splitlines(), done.returncode) else "failed"
+
+
+def unit_of(source):
+    """The RTL unit of a source file, or None for testbench files and bound checkers."""
+    path = Path(os.path.normpath(source))
+    if not path.is_absolute():
+        return None
+    try:
+        parts = path.relative_to(REPO_DIR).parts
+    except ValueError:
+        return None
+    if len(parts) < 3 or parts[0] != "rtl" or path.name.endswith("_chk.sv"):
+        return None
+    return parts[1]
+
+
+def summarize(info):
+    """Lines and branch points, found and hit, per unit from an lcov file."""
+    totals = {}
+    unit = None
+    for line in info.read_text().splitlines():
+        if line.startswith("SF:"):
+            source = line[3:]
+            if not os.path.isabs(source):
+                source = str(REPO_DIR / source)
+            unit = unit_of(source)
+        elif unit is None:
+            continue
+        elif line.startswith("DA:"):
+            count = int(line.split(",")[1])
+            counts = totals.setdefault(unit, [0, 0, 0, 0])
+            counts[0] += 1
+            counts[1] += count > 0
+        elif line.startswith("BRDA:"):
+            fields = line[5:].split(",")
+            if fields[2] in BRANCH_KINDS:
+                counts = totals.setdefault(unit, [0, 0, 0, 0])
+                counts[2] += 1
+                counts[3] += fields[3] not in ("-", "0")
+    return totals
+
+
+def percent(hit, found):
+    return f"{100.0 * hit / found:5.1f}%" if found else "   n/a"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", default=str(REPO_DIR / "build" / "coverage"))
+    parser.add_argument("--jobs", type=int, default=2, help="builds and runs at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--only", default="", help="comma-separated test names from the chosen set")
+    args = parser.parse_args()
+
+    listed = {t["name"]: t for t in run_tests.read_tests(DV_DIR / "tests" / "tests.txt")}
+    names = args.only.split(",") if args.only else RUNS
+    missing = [n for n in names if n not in listed]
+    if missing:
+        sys.exit(f"coverage: not in the test list: {', '.join(missing)}")
+    tests = [listed[n] for n in names]
+    work = Path(args.work).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+
+    # BUILDS
+    # The top-level build takes longest, so it starts first.
+    builds = {}
+    for test in sorted(tests, key=lambda t: t["build"].startswith("unit:")):
+        builds.setdefault(build_key(test), test)
+    status = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for key, ok in pool.map(lambda item: build(item[0], item[1], work, args.build_jobs), builds.items()):
+            print(f"coverage: build {key} {'done' if ok else 'FAILED'}", flush=True)
+            status[key] = ok
+
+    # RUNS
+    outcomes = {}
+    runnable = [t for t in tests if status[build_key(t)]]
+    for test in tests:
+        if not status[build_key(test)]:
+            outcomes[test["name"]] = "not built"
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, outcome in pool.map(lambda t: run(t, work, args.timeout), runnable):
+            print(f"coverage: run {test['name']} {outcome}", flush=True)
+            outcomes[test["name"]] = outcome
+
+    # MERGE AND SUMMARY
+    data = sorted(str(p) for p in (work / "run").glob("*/coverage.dat") if p.parent.name in outcomes)
+    info = work / "coverage.info"
+    if info.exists():
+        info.unlink()
+    merged = bool(data) and subprocess.run(["verilator_coverage", "--write-info", str(info)] + data,
+                                           cwd=REPO_DIR).returncode == 0 and info.exists()
+    totals = summarize(info) if merged else {}
+    units = sorted(p.name for p in (REPO_DIR / "rtl").iterdir() if p.is_dir() and p.name != "include")
+
+    out = ["Line and branch coverage of the RTL in Verilator (make coverage), per unit, over these runs:", ""]
+    for name in names:
+        out.append(f"  {name:16} {outcomes.get(name, 'not run')}")
+    out += ["", f"  {'unit':8} {'lines':>15} {'':>7} {'branches':>15} {'':>7}"]
+    for unit in units:
+        found, hit, branches, taken = totals.get(unit, [0, 0, 0, 0])
+        out.append(f"  {unit:8} {hit:7}/{found:<7} {percent(hit, found)} {taken:7}/{branches:<7} {percent(taken, branches)}")
+    if not merged:
+        out += ["", "No coverage data could be merged."]
+    (work / "summary.txt").write_text("\n".join(out) + "\n")
+    print("\n".join(out))
+
+    failed = [n for n in names if outcomes.get(n) != "passed"]
+    if failed or not merged:
+        print(f"coverage: {len(failed)} runs did not pass: {', '.join(failed)}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
