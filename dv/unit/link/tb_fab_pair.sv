@@ -76,38 +76,18 @@ module tb_fab_pair;
       .R1_SEED(31),
       .R2_SEED(41)
   ) u_pair (
-      .clk(clk),
-      .rst_n(rst_n),
       .die_ids(4'b0100),
-      .init_done(init_done),
       .link_en({2{link_en}}),
       .link_rst(2'b00),
       .to_link(16'd256),
       .replay_limit(8'd16),
-      .lnk_up(lnk_up),
-      .fab_r1_valid(fab_r1_valid),
-      .fab_r1_type(fab_r1_type),
-      .fab_r1_data(fab_r1_data),
-      .lnk_r1_ready(lnk_r1_ready),
-      .fab_r2_valid(fab_r2_valid),
-      .fab_r2_type(fab_r2_type),
-      .fab_r2_data(fab_r2_data),
-      .lnk_r2_ready(lnk_r2_ready),
-      .lnk_r1_dlv_valid(lnk_r1_dlv_valid),
-      .lnk_r1_dlv_type(lnk_r1_dlv_type),
-      .lnk_r1_dlv_beat(lnk_r1_dlv_beat),
-      .lnk_r1_dlv_data(lnk_r1_dlv_data),
-      .fab_r1_dlv_ready(fab_r1_dlv_ready),
-      .lnk_r2_dlv_valid(lnk_r2_dlv_valid),
-      .lnk_r2_dlv_type(lnk_r2_dlv_type),
-      .lnk_r2_dlv_data(lnk_r2_dlv_data),
-      .fab_r2_dlv_ready(fab_r2_dlv_ready),
       .lnk_evt_valid(),
       .lnk_evt_unit(),
       .lnk_evt_code(),
       .lnk_evt_addr(),
       .lnk_evt_syndrome(),
-      .lnk_evt_fatal()
+      .lnk_evt_fatal(),
+      .*
   );
 
   // MULTIPLEXERS

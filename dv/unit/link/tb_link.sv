@@ -87,38 +87,12 @@ module tb_link #(
       .SLICES(SLICES),
       .DELAY(DELAY)
   ) u_pair (
-      .clk(clk),
-      .rst_n(rst_n),
       .die_ids({die_of[1], die_of[0]}),
-      .init_done(init_done),
       .link_en({link_en[1], link_en[0]}),
       .link_rst({link_rst[1], link_rst[0]}),
       .to_link(16'(to_link)),
       .replay_limit(8'(replay_limit)),
-      .lnk_up(lnk_up),
-      .fab_r1_valid(fab_r1_valid),
-      .fab_r1_type(fab_r1_type),
-      .fab_r1_data(fab_r1_data),
-      .lnk_r1_ready(lnk_r1_ready),
-      .fab_r2_valid(fab_r2_valid),
-      .fab_r2_type(fab_r2_type),
-      .fab_r2_data(fab_r2_data),
-      .lnk_r2_ready(lnk_r2_ready),
-      .lnk_r1_dlv_valid(lnk_r1_dlv_valid),
-      .lnk_r1_dlv_type(lnk_r1_dlv_type),
-      .lnk_r1_dlv_beat(lnk_r1_dlv_beat),
-      .lnk_r1_dlv_data(lnk_r1_dlv_data),
-      .fab_r1_dlv_ready(fab_r1_dlv_ready),
-      .lnk_r2_dlv_valid(lnk_r2_dlv_valid),
-      .lnk_r2_dlv_type(lnk_r2_dlv_type),
-      .lnk_r2_dlv_data(lnk_r2_dlv_data),
-      .fab_r2_dlv_ready(fab_r2_dlv_ready),
-      .lnk_evt_valid(lnk_evt_valid),
-      .lnk_evt_unit(lnk_evt_unit),
-      .lnk_evt_code(lnk_evt_code),
-      .lnk_evt_addr(lnk_evt_addr),
-      .lnk_evt_syndrome(lnk_evt_syndrome),
-      .lnk_evt_fatal(lnk_evt_fatal)
+      .*
   );
 
   // RANDOM NUMBERS
@@ -953,8 +927,12 @@ module tb_link #(
   assign faults_on = (flip_ppm | double_ppm | drop_ppm | dup_ppm | dup_flit_ppm | reset_at | blackout_at |
                       wrong_die | lone) != 0;
 
+  // $fell is taken of whole signals, because Verilator refuses it on an unpacked array element.
+  wire die0_up = lnk_up[0];
+  wire die1_up = lnk_up[1];
+
   a_no_down_from_backpressure :
-  assert property (@(posedge clk) disable iff (!rst_n || faults_on) !($fell(lnk_up[0]) || $fell(lnk_up[1])))
+  assert property (@(posedge clk) disable iff (!rst_n || faults_on) !($fell(die0_up) || $fell(die1_up)))
   else fail("a link went down with no wire fault and no reset");
 
   // WATCHDOG
