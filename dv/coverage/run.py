@@ -43,7 +43,9 @@ def build_argv(test, out_dir, jobs):
     kind = test["build"].split(":")
     argv = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "-Mdir", str(out_dir), "-o", "sim"]
     if kind[0] == "unit":
-        return argv + ["--top-module", kind[2], "-F", str(REPO_DIR / kind[1])]
+        # Verilator looks for a bench's included cases in the bench's own folder only when told.
+        unit_list = REPO_DIR / kind[1]
+        return argv + ["--top-module", kind[2], f"-I{unit_list.parent}", "-F", str(unit_list)]
     build = run_tests.BUILDS[test["build"]]
     argv += ["--top-module", build["top"]] + [f"-D{name}" for name in build["defines"]]
     for path in [REPO_DIR / build["rtl"], REPO_DIR / run_tests.CHECKERS, DV_DIR / "tb" / build.get("tb", "tb.f")]:
