@@ -60,7 +60,7 @@ cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pn
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
 | `make pnr` | the reduced build through synthesis, place and route |
 
-`.ci/run` installs what it needs and runs `make lint`, `make test` and `make elab`.
+`.ci/run` installs what it needs and runs `make lint`, `make test`, `make mutants-ci` and `make elab`.
 
 ## Features
 
@@ -121,8 +121,10 @@ the stream. The intervention figures use 24-cycle links.
 | rejects per request, 64 requesters | at most 8 | not measured, no make target builds the harness with 16 cores per die | |
 | full-size synthesis at 2.78 ns | no negative slack | -174 ps worst setup slack, 1,256,134 cells, layout estimate met with 3 ps to spare, missed; measured before the fabric units landed, and a later run with them was stopped when the machine ran out of memory | `make synth` |
 
-`make pnr` has not been run on the shipped RTL. The mutant table (`dv/mutants`, run by
-`make mutants` outside CI) and its outcome are described in `dv/mutants/README.rst`.
+`make pnr` has not been run on the shipped RTL. The mutant table of deliberate test bugs
+(`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`; CI runs the rows of the
+units whose share is settled (`make mutants-ci`), and `make mutants` runs them all. `make coverage`
+reports line and branch coverage per unit for the unit benches that build in Verilator.
 
 ## Known issues
 
