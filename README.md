@@ -54,6 +54,8 @@ cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pn
 | `make test` | unit and top-level simulation tests, with measured figures; the test command |
 | `make test-long` | the longer random seeds of `dv/tests/tests_long.txt` (outside CI) |
 | `make mutants` | the mutant table of deliberate test bugs, each run on a copy (outside CI) |
+| `make mutants-ci` | the mutant rows of the units whose share is settled (in CI) |
+| `make coverage` | line and branch coverage per unit in Verilator (outside CI) |
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
