@@ -935,7 +935,10 @@ module bl2_freq #(
     go_any = 1'b0;
     rej_any = 1'b0;
     for (t = NTRK - 1; t >= 0; t = t - 1) begin
-      want_go[t] = (state_q[t] == Q_OWNED) && go_wait_q[t] &&
+      // An upgrade is told go only once the data of its combine is in or has timed out. An IM
+      // die's data shows that its XIs are done, and memory data must leave the home before a
+      // core here can store to the line.
+      want_go[t] = (state_q[t] == Q_OWNED) && go_wait_q[t] && !(upgrade_q[t] && data_wait_q[t]) &&
           (!is_exclusive(cmd_q[t]) || ((fr_wait_q[t] & ro_xi_q[t]) == {LW{1'b0}}));
       want_rej[t] = ((state_q[t] == Q_BACKOFF) && (backoff_q[t] == {LIM_W{1'b0}}) && fv_may_send[t]) ||
           ((state_q[t] == Q_REJECT) && (rej_kind_q[t] != FJ_RETRY) && go_wait_q[t]);
