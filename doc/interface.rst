@@ -948,7 +948,9 @@ tag with poison set makes the fill poisoned, and the core is answered ``POISON``
 The requester sends data to its core only after it has issued a non-reject combined response.
 An exclusive grant also waits for the final response of every die that answered RO Hit and XI
 Sent. A die that answered IM Hit and XI Sent sends its data only after its acknowledgments, so
-the data shows that its XIs are done.
+the data shows that its XIs are done. An exclusive upgrade that keeps its own copy is granted
+only once the data its combined response names has arrived, or that data's wait has timed out,
+because a store of the new owner must never be overtaken by older data still on its way.
 
 Fabric commands
 ---------------
