@@ -77,7 +77,7 @@ mutants:
 
 # The rows of the units whose every row is killed, proved equivalent or waived, run in CI. The
 # units left out and their reasons are listed in dv/mutants/README.rst.
-MUTANT_CI_UNITS ?= cif,common,data,io,lfc,link,pipe,ras,xi
+MUTANT_CI_UNITS ?= cif,common,data,fsnp,io,lfc,link,pipe,ras,xi
 MUTANT_CI_JOBS  ?= 4
 
 mutants-ci:

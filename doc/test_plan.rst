@@ -688,16 +688,18 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the
 test that the row names. The 30 rows are deliberate test bugs, drawn across the units with half
-in control logic. Three rows survive their tests (19 in the link transmitter, 25 in the pipe
-arbiter's bank clash, 26 in the data array's poison of a beat), and two are waived by reasoning
-without a proof (15 and 30). ``make mutants`` is not in CI, because of the survivors and because
-the equivalence proof of row 4 takes several minutes.
+in control logic. In the last run of each row, every row was killed, proved equivalent (4
+and 20) or waived by reasoning without a proof (15 and 30); rows 19, 25 and 26 are killed by
+cases added for them. ``make mutants-ci`` runs the rows of every unit but home in CI, because
+the proof of row 4 and the top-level run of row 5 take too long; ``dv/mutants/README.rst`` has
+the detail.
 
 Cover points
 ============
 
-Coverage is to count each of these at least once over ``make test``. Line and branch coverage is
-not scripted yet, so no point below has been counted.
+Coverage is to count each of these at least once over ``make test``. ``make coverage`` gives
+line and branch figures for the unit benches that build in Verilator, but no point below has been
+counted.
 
 .. list-table::
    :header-rows: 1
