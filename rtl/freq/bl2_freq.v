@@ -284,6 +284,7 @@ module bl2_freq #(
   reg data_wait_q[0:NTRK-1];  // fabric data not yet in the LFC buffer
   reg fill_wait_q[0:NTRK-1];  // directory not yet written by the fill
   reg [1:0] rej_kind_q[0:NTRK-1];
+  reg [1:0] rej_link_q[0:NTRK-1];  // link a reject-limit event names, 3 for this die
   reg [LIM_W-1:0] rej_count_q[0:NTRK-1];
   reg [LIM_W-1:0] backoff_q[0:NTRK-1];
   reg [2:0] fill_q[0:NTRK-1];  // fill kind after a non-reject combine
@@ -901,16 +902,13 @@ module bl2_freq #(
 
   // Lowest link that answered a reject, named by the reject limit event
   reg [1:0] cb_rej_link;
-  reg cb_rej_seen;
 
   always @* begin
     cb_rej_link = 2'd3;
-    cb_rej_seen = 1'b0;
     for (l = LW - 1; l >= 0; l = l - 1) begin
       if (target_q[cb][l] && pr_valid_q[cb][l] &&
           ((pr_code_q[cb][l*3+:3] == PR_IM_REJ) || (pr_code_q[cb][l*3+:3] == PR_MM_REJ))) begin
         cb_rej_link = l[1:0];
-        cb_rej_seen = 1'b1;
       end
     end
   end
@@ -1171,6 +1169,7 @@ module bl2_freq #(
         poison_fill_q[t] <= 1'b0;
         upgrade_q[t] <= 1'b0;
         rej_kind_q[t] <= FJ_RETRY;
+        rej_link_q[t] <= 2'd3;
         rej_count_q[t] <= {LIM_W{1'b0}};
         backoff_q[t] <= {LIM_W{1'b0}};
         fv_q[t] <= 1'b0;
@@ -1258,6 +1257,7 @@ module bl2_freq #(
         if (cb_reject) begin
           state_q[cb] <= Q_REJECT;
           rej_count_q[cb] <= rej_count_q[cb] + 1'b1;
+          rej_link_q[cb] <= cb_rej_link;
           if (cmd_q[cb] == FC_PREFETCH) rej_kind_q[cb] <= FJ_DROP;
           else if (rej_count_q[cb] >= ras_reject_limit) rej_kind_q[cb] <= FJ_ERROR;
           else rej_kind_q[cb] <= FJ_RETRY;
@@ -1290,6 +1290,7 @@ module bl2_freq #(
           fill_wait_q[data_pick] <= 1'b0;
           go_wait_q[data_pick] <= 1'b1;
           rej_count_q[data_pick] <= rej_count_q[data_pick] + 1'b1;
+          rej_link_q[data_pick] <= 2'd3;
           if (cmd_q[data_pick] == FC_PREFETCH) rej_kind_q[data_pick] <= FJ_DROP;
           else if (rej_count_q[data_pick] >= ras_reject_limit) rej_kind_q[data_pick] <= FJ_ERROR;
           else rej_kind_q[data_pick] <= FJ_RETRY;
@@ -1521,14 +1522,13 @@ module bl2_freq #(
       ev_seq[l] = {FB_SEQ_W{1'b0}};
     end
 
-    // The reject limit names the lowest link that rejected, or link 3 and this die for an
-    // attempt lost at this die.
-    ev_set[EV_LIMIT] = cb_fire && cb_reject && (cmd_q[cb] != FC_PREFETCH) &&
-        (rej_count_q[cb] >= ras_reject_limit);
+    // The reject limit is logged where its ERROR is sent, whichever path reached it. It names
+    // the lowest link that rejected, or link 3, and so this die, for any other reject.
+    ev_set[EV_LIMIT] = rej_any && (rej_kind_q[rej_pick] == FJ_ERROR);
     ev_code[EV_LIMIT*8+:8] = FQ_EVT_REJECT_LIMIT;
-    ev_addr[EV_LIMIT*BL2_PA_W+:BL2_PA_W] = {line_q[cb], {BL2_LINE_OFF_W{1'b0}}};
-    ev_link[EV_LIMIT] = cb_rej_link;
-    ev_seq[EV_LIMIT] = seq_q[cb];
+    ev_addr[EV_LIMIT*BL2_PA_W+:BL2_PA_W] = {line_q[rej_pick], {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_LIMIT] = rej_link_q[rej_pick];
+    ev_seq[EV_LIMIT] = seq_q[rej_pick];
 
     ev_set[EV_FV] = fv_exp_valid;
     ev_code[EV_FV*8+:8] = FQ_EVT_FV_TIMEOUT;
@@ -1577,7 +1577,6 @@ module bl2_freq #(
     for (l = 0; l < KINDS; l = l + 1) begin
       ev_syndrome[l*16+:16] = {ev_seq[l], 4'd0, die_of_link(ev_link[l], die_id), ev_link[l]};
     end
-    if (!cb_rej_seen) ev_syndrome[EV_LIMIT*16+:16] = {ev_seq[EV_LIMIT], 4'd0, die_id, 2'd3};
   end
 
   bl2_freq_tolog #(
