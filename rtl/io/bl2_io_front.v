@@ -192,23 +192,30 @@ module bl2_io_front #(
   function [1:0] burst_place;  // {window, decode error}
     input [LINE_W-1:0] first;
     input [5:0] span;  // lines after the first
+    input [LINE_W-1:0] addr_lo;
+    input [LINE_W:0] addr_hi;
+    input window_on;
+    input [LINE_W-1:0] window_base;
+    input [LINE_W:0] window_end;
     reg [LINE_W-1:0] last;
     reg in_range;
     reg win_all;
     reg win_any;
     begin
       last = {first[LINE_W-1:6], first[5:0] + span};
-      in_range = (first >= ras_addr_lo) && ({1'b0, last} < ras_addr_hi);
-      win_all = win_on_q && (first >= ras_rsv_base) && ({1'b0, last} < win_end_q);
-      win_any = win_on_q && ({1'b0, first} < win_end_q) && (last >= ras_rsv_base);
+      in_range = (first >= addr_lo) && ({1'b0, last} < addr_hi);
+      win_all = window_on && (first >= window_base) && ({1'b0, last} < window_end);
+      win_any = window_on && ({1'b0, first} < window_end) && (last >= window_base);
       burst_place = {win_all, !win_all && (win_any || !in_range)};
     end
   endfunction
 
   wire [LINE_W-1:0] ar_first = s_axi_araddr[BL2_PA_W-1:BL2_LINE_OFF_W];
   wire [LINE_W-1:0] aw_first = s_axi_awaddr[BL2_PA_W-1:BL2_LINE_OFF_W];
-  wire [1:0] ar_place = burst_place(ar_first, s_axi_arlen[6:1]);
-  wire [1:0] aw_place = burst_place(aw_first, s_axi_awlen[6:1]);
+  wire [1:0] ar_place = burst_place(ar_first, s_axi_arlen[6:1], ras_addr_lo, ras_addr_hi, win_on_q,
+                                     ras_rsv_base, win_end_q);
+  wire [1:0] aw_place = burst_place(aw_first, s_axi_awlen[6:1], ras_addr_lo, ras_addr_hi, win_on_q,
+                                     ras_rsv_base, win_end_q);
   wire ar_win = ar_shape_ok && ar_place[1];
   wire aw_win = aw_shape_ok && aw_place[1];
   wire ar_decerr = ar_shape_ok && ar_place[0];
