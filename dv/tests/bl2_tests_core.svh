@@ -35,7 +35,7 @@
     add_reg("RSV_BASE_H", 12'h028, 32'h0, 32'h0000_03FF, 1);
     add_reg("RSV_SIZE_L", 12'h02C, 32'h0, 32'hFFFF_FFFF, 1);
     add_reg("RSV_SIZE_H", 12'h030, 32'h0, 32'h0000_07FF, 1);
-    add_reg("RSV_WAYS", 12'h034, 32'h0, 32'h0000_FFFF, 1);
+    add_reg("RSV_WAYS", 12'h034, 32'h0, 32'h0000_FFFF);
     add_reg("TO_XI", 12'h040, 32'd512, 32'h0000_FFFF);
     add_reg("TO_MEM", 12'h044, 32'd2048, 32'h0000_FFFF);
     add_reg("TO_PRESP", 12'h048, 32'd512, 32'h0000_FFFF);
@@ -50,6 +50,8 @@
     add_reg("PF_THRESH", 12'h06C, 32'd8, 32'h0000_003F);
     add_reg("LINK_CTRL", 12'h070, 32'h0, 32'h0000_0707);
     add_reg("FENCE", 12'h074, 32'h0, 32'h0000_FFFF);
+    add_reg("SCRUB", 12'h078, 32'd4096, 32'h0000_FFFF);
+    add_reg("DEL_CTRL", 12'h07C, 32'h0, 32'h0003_FFFF);
     add_reg("LOG_STATUS", 12'h080, 32'h0, 32'h0);
     add_reg("LOG_ADDR_L", 12'h084, 32'h0, 32'h0);
     add_reg("LOG_ADDR_H", 12'h088, 32'h0, 32'h0);
@@ -58,25 +60,78 @@
     add_reg("INT_ENABLE", 12'h094, 32'h0, 32'h0000_0003);
     add_reg("ERR_CNT", 12'h0A0, 32'h0, 32'hFFFF_FFFF);
     add_reg("FATAL_CNT", 12'h0A4, 32'h0, 32'hFFFF_FFFF);
+    add_reg("LOG_OVF_CNT", 12'h0A8, 32'h0, 32'hFFFF_FFFF);
+    add_reg("CE_CNT", 12'h0AC, 32'h0, 32'hFFFF_FFFF);
     for (int u = 0; u < 16; u++)
       add_reg($sformatf("UNIT_CNT[%0d]", u), 12'h100 + 12'(4 * u), 32'h0, 32'hFFFF_FFFF);
   endfunction
 
   // SNP_CRD takes 1 to 24 and LINK_CTRL must not let a link start its init, so their
-  // patterns are chosen per register: every enabled link is held in its reset.
+  // patterns are chosen per register: every enabled link is held in its reset. DEL_CTRL
+  // patterns leave START clear, so that no delete is started.
   function automatic logic [31:0] reg_pattern(reg_desc_t desc, int index);
     logic [31:0] patterns[5] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_A5A5, 32'h5A5A_5A5A, 32'h0};
     logic [31:0] crd[5] = '{32'd24, 32'd1, 32'd21, 32'd10, 32'd17};
     logic [31:0] link[5] = '{32'h707, 32'h700, 32'h302, 32'h000, 32'h0};
+    logic [31:0] value;
     if (desc.name == "SNP_CRD") return crd[index];
     if (desc.name == "LINK_CTRL") return link[index];
-    if (index == 4) return 32'h9E37_79B9 * (32'(desc.addr) + 1);
-    return patterns[index];
+    value = index == 4 ? 32'h9E37_79B9 * (32'(desc.addr) + 1) : patterns[index];
+    if (desc.name == "DEL_CTRL") value[BL2_DEL_START_BIT] = 1'b0;
+    return value;
   endfunction
 
   function automatic logic [31:0] reg_expected(reg_desc_t desc, logic [31:0] written);
     return (written & desc.fields) | (desc.reset & ~desc.fields);
   endfunction
+
+  // Bits that the register table says read 0 whatever was written
+  function automatic logic [31:0] reg_reads_zero(reg_desc_t desc);
+    if (desc.name == "DEL_CTRL") return 32'h1 << BL2_DEL_START_BIT;
+    return 32'h0;
+  endfunction
+
+  // RESERVED-WAY WALK
+  // A write that changes RSV_WAYS starts a walk over every set of every slice. The bound
+  // allows twice the idle figure of the specification (about 5 x SETS cycles per changed
+  // way) and a margin for flushes.
+  function automatic int rsv_walk_bound(logic [15:0] changed);
+    return 10 * SETS * $countones(changed) + 2000;
+  endfunction
+
+  // Writes RSV_WAYS and waits for STATUS.RSV_BUSY to fall. A second write while the walk
+  // runs must be refused and leave the mask as the first write set it.
+  task automatic rsv_ways_write(string when, logic [15:0] ways, bit try_refused = 1'b0);
+    logic [31:0] previous;
+    logic [31:0] status;
+    logic [31:0] rdata;
+    logic slverr;
+    longint start;
+    int bound;
+    u_apb.read(BL2_REG_RSV_WAYS, previous);
+    bound = rsv_walk_bound(previous[15:0] ^ ways);
+    u_apb.access(1'b1, BL2_REG_RSV_WAYS, 32'(ways), rdata, slverr);
+    start = cycle;
+    if (slverr) begin
+      tb_fail("test", $sformatf("%s: RSV_WAYS write of 0x%04h answered PSLVERR", when, ways));
+      return;
+    end
+    if (try_refused && previous[15:0] != ways) begin
+      u_apb.read(BL2_REG_STATUS, status);
+      if (!status[BL2_STATUS_RSV_BUSY_BIT])
+        tb_fail("test", $sformatf("%s: STATUS.RSV_BUSY low right after RSV_WAYS changed from 0x%04h to 0x%04h",
+                                  when, previous[15:0], ways));
+      else begin
+        expect_access($sformatf("%s: RSV_WAYS write during the walk", when), 1'b1, BL2_REG_RSV_WAYS, 32'(~ways), 1'b1);
+        expect_reg($sformatf("%s: RSV_WAYS after the refused write", when), BL2_REG_RSV_WAYS, 32'(ways));
+      end
+    end
+    do u_apb.read(BL2_REG_STATUS, status);
+    while (status[BL2_STATUS_RSV_BUSY_BIT] && cycle - start < bound);
+    if (status[BL2_STATUS_RSV_BUSY_BIT])
+      tb_fail("test", $sformatf("%s: STATUS.RSV_BUSY still high %0d cycles after RSV_WAYS changed from 0x%04h to 0x%04h",
+                                when, bound, previous[15:0], ways));
+  endtask
 
   task automatic expect_reg(string what, logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = '1);
     logic [31:0] value;
@@ -152,10 +207,12 @@
   // REGISTER MAP
   // The block is reset again without configuration, so that every register starts from
   // its reset value. Patterns are written to all registers first and read back after, so
-  // that a decode fault that aliases two offsets is seen.
+  // that a decode fault that aliases two offsets is seen. The specification gives no value
+  // for the bits a register table does not list, so after a write only the listed fields
+  // (and the bits said to read 0) are compared, while reset values are compared whole.
   task automatic test_regs_map();
-    logic [11:0] undefined[$] = '{12'h038, 12'h03C, 12'h078, 12'h07C, 12'h09C, 12'h0A8, 12'h0FC,
-                                  12'h140, 12'h144, 12'h200, 12'h800, 12'hFFC};
+    logic [11:0] undefined[$] = '{12'h038, 12'h03C, 12'h09C, 12'h0B0, 12'h0FC, 12'h140, 12'h144,
+                                  12'h200, 12'h800, 12'hFFC};
     logic [31:0] status_reset;
     logic [31:0] value;
     reset_block(1'b0);
@@ -170,18 +227,39 @@
 
     // patterns through every register, block disabled
     for (int p = 0; p < 5; p++) begin
-      foreach (reg_table[i]) u_apb.write(reg_table[i].addr, reg_pattern(reg_table[i], p));
+      foreach (reg_table[i])
+        if (reg_table[i].name == "RSV_WAYS")
+          rsv_ways_write($sformatf("pattern %0d", p), reg_pattern(reg_table[i], p), p == 0);
+        else
+          u_apb.write(reg_table[i].addr, reg_pattern(reg_table[i], p));
       foreach (reg_table[i]) begin
         logic [31:0] expected = reg_table[i].fields == 0 ? reg_table[i].reset
                                                          : reg_expected(reg_table[i], reg_pattern(reg_table[i], p));
-        logic [31:0] mask = reg_table[i].fields == 0 ? 32'hFFFF_FFFF : reg_table[i].fields;
+        logic [31:0] mask = reg_table[i].fields == 0 ? 32'hFFFF_FFFF : reg_table[i].fields | reg_reads_zero(reg_table[i]);
         expect_reg($sformatf("%s after pattern %0d", reg_table[i].name, p), reg_table[i].addr, expected, mask);
       end
       expect_reg($sformatf("STATUS after pattern %0d", p), BL2_REG_STATUS, status_reset);
       expect_irq($sformatf("after pattern %0d with nothing logged", p), 1'b0, 1'b0);
     end
     foreach (reg_table[i])
-      if (reg_table[i].fields != 0) u_apb.write(reg_table[i].addr, reg_table[i].reset);
+      if (reg_table[i].name == "RSV_WAYS") rsv_ways_write("back to reset", reg_table[i].reset[15:0]);
+      else if (reg_table[i].fields != 0) u_apb.write(reg_table[i].addr, reg_table[i].reset);
+
+    // A write that changes no bit of RSV_WAYS ends its walk at once. The specification gives
+    // no cycle for this, so RSV_BUSY must fall well before a walk of a single way could end
+    // (5 x SETS cycles), and a write after that must be taken.
+    begin
+      longint start;
+      u_apb.write(BL2_REG_RSV_WAYS, 32'h0);
+      start = cycle;
+      do u_apb.read(BL2_REG_STATUS, value);
+      while (value[BL2_STATUS_RSV_BUSY_BIT] && cycle - start < 5 * SETS);
+      if (value[BL2_STATUS_RSV_BUSY_BIT] || cycle - start > 5 * SETS / 4)
+        tb_fail("test", $sformatf("STATUS.RSV_BUSY high for %0d cycles after an RSV_WAYS write that changed nothing",
+                                  cycle - start));
+      expect_reg("STATUS after an RSV_WAYS write that changes nothing", BL2_REG_STATUS, status_reset);
+      expect_access("second RSV_WAYS write that changes nothing", 1'b1, BL2_REG_RSV_WAYS, 32'h0, 1'b0);
+    end
 
     // byte strobes
     u_apb.write(BL2_REG_TO_XI, 32'h0000_1234);
@@ -234,10 +312,21 @@
         expect_access($sformatf("write to %s while enabled", reg_table[i].name), 1'b1, reg_table[i].addr,
                       ~previous & reg_table[i].fields, 1'b1);
         expect_reg($sformatf("%s after a refused write", reg_table[i].name), reg_table[i].addr, previous);
-      end else if (reg_table[i].name == "TO_XI" || reg_table[i].name == "CORE_CAP" || reg_table[i].name == "ERR_CNT") begin
+      end else if (reg_table[i].name == "TO_XI" || reg_table[i].name == "CORE_CAP" || reg_table[i].name == "ERR_CNT" ||
+                   reg_table[i].name == "SCRUB" || reg_table[i].name == "LOG_OVF_CNT" || reg_table[i].name == "CE_CNT") begin
         expect_access($sformatf("write to %s while enabled", reg_table[i].name), 1'b1, reg_table[i].addr,
                       reg_table[i].reset, 1'b0);
       end
+
+    // RSV_WAYS and DEL_CTRL without START are written while enabled
+    rsv_ways_write("block enabled", 16'h0003, 1'b1);
+    expect_reg("RSV_WAYS written while enabled", BL2_REG_RSV_WAYS, 32'h0003);
+    rsv_ways_write("block enabled, back to 0", 16'h0000);
+    expect_access("DEL_CTRL without START while enabled", 1'b1, BL2_REG_DEL_CTRL, 32'h0002_0A5C, 1'b0);
+    expect_reg("DEL_CTRL after a write without START", BL2_REG_DEL_CTRL, 32'h0002_0A5C, 32'h8003_FFFF);
+    expect_reg("STATUS after a DEL_CTRL write without START", BL2_REG_STATUS,
+               status_reset | (32'h1 << BL2_STATUS_ENABLE_BIT));
+    u_apb.write(BL2_REG_DEL_CTRL, 32'h0);
 
     // disabled again, HOME takes a write
     u_apb.write(BL2_REG_CTRL, 32'h0);
