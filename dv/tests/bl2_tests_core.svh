@@ -164,6 +164,8 @@
     u_apb.write(BL2_REG_INT_CLEAR, 32'h3);
     u_apb.write(BL2_REG_ERR_CNT, 32'h0);
     u_apb.write(BL2_REG_FATAL_CNT, 32'h0);
+    u_apb.write(BL2_REG_LOG_OVF_CNT, 32'h0);
+    u_apb.write(BL2_REG_CE_CNT, 32'h0);
     for (int u = 0; u < 16; u++) u_apb.write(unit_cnt_addr(u), 32'h0);
   endtask
 
@@ -365,6 +367,7 @@
     expect_reg("INT_STATUS after an error event", BL2_REG_INT_STATUS, 32'h1 << BL2_INT_ERROR_BIT);
     expect_reg("ERR_CNT after one event", BL2_REG_ERR_CNT, 32'd1);
     expect_reg("FATAL_CNT after one error event", BL2_REG_FATAL_CNT, 32'd0);
+    expect_reg("LOG_OVF_CNT after the first event", BL2_REG_LOG_OVF_CNT, 32'd0);
     expect_unit_counts("after one event", counts);
     expect_irq("with the error interrupt disabled", 1'b0, 1'b0);
 
@@ -383,6 +386,7 @@
     expect_log("after a second event", BL2_UNIT_CIF, 1, 1'b1);
     expect_log_addr("after a second event", result.addr);
     expect_cif_synd("after a second event", 4'd11, result.tag, 2, 1'b0);
+    expect_reg("LOG_OVF_CNT after a second event", BL2_REG_LOG_OVF_CNT, 32'd1);
 
     // a store from a core that is not the owner, counted by the pipe
     core_expect(5, CMD_FETCH_EX, owned, ST_GRANT_EX);
@@ -393,6 +397,7 @@
     core_expect(5, CMD_STORE, owned, ST_ERROR, 1'b0, 32'h0, '1, ILL_MASK);
     counts[BL2_UNIT_CIF]++;
     expect_reg("ERR_CNT after four events", BL2_REG_ERR_CNT, 32'd4);
+    expect_reg("LOG_OVF_CNT after four events", BL2_REG_LOG_OVF_CNT, 32'd3);
     expect_unit_counts("after four events", counts);
 
     // INT_CLEAR and the write-1-to-clear of the log
@@ -407,12 +412,14 @@
     // the next event is logged afresh, by the pipe, with the store's address
     begin
       core_op_t store;
-      core_wait(6, core_post(6, CMD_STORE, owned, 1'b0, 32'h0000_ff00, '1), store);
+      core_wait(6, core_post(6, CMD_STORE, owned, 1'b1, 32'h0000_ff00, '1), store);
       expect_equal("second non-owner store status", store.status, ST_ERROR);
       counts[BL2_UNIT_PIPE]++;
       expect_log("after a non-owner store", BL2_UNIT_PIPE, 8'h12, 1'b0);
-      expect_log_addr("after a non-owner store", store.addr);
+      expect_log_addr("after a non-owner store", {store.line, 6'b0});
+      expect_reg("LOG_SYND after a non-owner store", BL2_REG_LOG_SYND, 32'h0);
     end
+    expect_reg("LOG_OVF_CNT after an event into a cleared log", BL2_REG_LOG_OVF_CNT, 32'd3);
     expect_reg("INT_STATUS after a new event", BL2_REG_INT_STATUS, 32'h1 << BL2_INT_ERROR_BIT);
     expect_irq("after a new event", 1'b1, 1'b0);
 
@@ -422,13 +429,22 @@
     // counters saturate and take written values
     u_apb.write(BL2_REG_ERR_CNT, 32'hFFFF_FFFF);
     u_apb.write(unit_cnt_addr(BL2_UNIT_CIF), 32'hFFFF_FFFF);
+    u_apb.write(BL2_REG_LOG_OVF_CNT, 32'hFFFF_FFFF);
+    u_apb.write(BL2_REG_CE_CNT, 32'h0000_0123);
     core_expect(2, 4'd13, line, ST_ERROR, 1'b0, '0, '0, ILL_CMD);
     expect_reg("ERR_CNT saturated", BL2_REG_ERR_CNT, 32'hFFFF_FFFF);
     expect_reg("UNIT_CNT[0] saturated", unit_cnt_addr(BL2_UNIT_CIF), 32'hFFFF_FFFF);
+    expect_reg("LOG_OVF_CNT saturated", BL2_REG_LOG_OVF_CNT, 32'hFFFF_FFFF);
     u_apb.write(BL2_REG_ERR_CNT, 32'd5);
+    u_apb.write(BL2_REG_LOG_OVF_CNT, 32'd7);
     expect_reg("ERR_CNT written", BL2_REG_ERR_CNT, 32'd5);
+    expect_reg("LOG_OVF_CNT written", BL2_REG_LOG_OVF_CNT, 32'd7);
     core_expect(2, 4'd14, line, ST_ERROR, 1'b0, '0, '0, ILL_CMD);
     expect_reg("ERR_CNT counting on from a written value", BL2_REG_ERR_CNT, 32'd6);
+    expect_reg("LOG_OVF_CNT counting on from a written value", BL2_REG_LOG_OVF_CNT, 32'd8);
+
+    // none of these events is a corrected one
+    expect_reg("CE_CNT after uncorrected events only", BL2_REG_CE_CNT, 32'h0000_0123);
 
     // no fatal event was caused, so the fatal side stays quiet
     u_apb.read(BL2_REG_INT_STATUS, value);
@@ -526,6 +542,17 @@
   // silent cores must be fenced, each with its own event, and the rest keep working.
   localparam int BLAME_TO_XI = 400;
 
+  // The id of the last XI each core accepted, with its line, for the XI event syndrome
+  logic [BL2_XI_ID_W-1:0] xi_taken_id[CORES];
+  line_t                  xi_taken_line[CORES];
+
+  always @(posedge clk)
+    for (int c = 0; c < CORES; c++)
+      if (core_xi_valid[c] && core_xi_ready[c]) begin
+        xi_taken_id[c] <= core_xi_id[c*BL2_XI_ID_W +: BL2_XI_ID_W];
+        xi_taken_line[c] <= core_xi_line[c*BL2_LINE_W +: BL2_LINE_W];
+      end
+
   task automatic xi_blame_round(int round, line_t line, logic [15:0] silent, int slow_core, int slow_delay);
     int xi_before[CORES];
     int ticket;
@@ -565,6 +592,20 @@
 
     counts[BL2_UNIT_XI] = fenced_count;
     expect_log($sformatf("round %0d after the time-out", round), BL2_UNIT_XI, 1, fenced_count > 1);
+    expect_log_addr($sformatf("round %0d after the time-out", round), {line, 6'b0});
+    expect_reg($sformatf("round %0d LOG_OVF_CNT after the time-out", round), BL2_REG_LOG_OVF_CNT, 32'(fenced_count - 1));
+
+    // Cores are reported one per cycle in an order the specification leaves open, so the
+    // syndrome is compared where a single core was fenced.
+    if (fenced_count == 1) begin
+      int fenced_core = 0;
+      for (int c = 0; c < 6; c++) if (silent[c]) fenced_core = c;
+      if (xi_taken_line[fenced_core] != line)
+        tb_fail("test", $sformatf("round %0d: the last XI core %0d took was for %s, not the line", round, fenced_core,
+                                  bl2_ref_model::lname(xi_taken_line[fenced_core])));
+      expect_reg($sformatf("round %0d LOG_SYND after the time-out", round), BL2_REG_LOG_SYND,
+                 {16'h0, 4'(fenced_core), 8'h0, xi_taken_id[fenced_core][3:0]});
+    end
     expect_reg($sformatf("round %0d ERR_CNT", round), BL2_REG_ERR_CNT, 32'(fenced_count));
     expect_unit_counts($sformatf("round %0d after the time-out", round), counts);
 
