@@ -129,3 +129,4 @@
     end
     wait (test_done);
   endtask
+`include "bl2_tests_regs.svh"
