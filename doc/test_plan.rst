@@ -493,12 +493,47 @@ AXI and registers
      - fails, in the known-issues list (the meeting bound answers a read ``SLVERR`` with poison)
    * - ``regs_reset``, ``regs_map``, ``regs_offset``, ``unit.check_regs``
      - reset values, patterns through every register, byte strobes, read-only and locked
-       registers, undefined and byte offsets, and the register header against the register tables
-     - ``regs_map`` fails, in the known-issues list (the test is behind the specification's
-       register map). The others pass
+       registers, undefined and byte offsets, and the register header against the register tables;
+       ``RSV_WAYS`` written while enabled, its walk refusing a second write until ``RSV_BUSY``
+       falls, and ``DEL_CTRL`` START reading 0. Bits that a register table does not list are
+       compared at reset only, because the specification gives no value for them after a write
+     - passes
    * - ``counters``, ``ack_log``
-     - first event kept, overflow, per-unit counters, saturation, interrupt enable and clear, and
-       the acknowledgment event with no outstanding XI
+     - first event kept, overflow and ``LOG_OVF_CNT``, per-unit counters, saturation, interrupt
+       enable and clear, ``CE_CNT`` left alone by uncorrected events, the pipe event's address and
+       syndrome, and the acknowledgment event with no outstanding XI
+     - passes
+   * - ``xi_blame``, ``log_syndromes``, ``log_syndromes.up``
+     - syndrome and address of the XI time-out (slot of the silent core's XI and the core) and of
+       the pipe event; in the UP build a HOME map naming another die changes nothing. Local fetch
+       codes 1 and 2 and XI code 2 have no port stimulus
+     - passes
+   * - ``ce_link``
+     - single-bit flips in link data beats corrected and counted in ``CE_CNT``, which counts on
+       from a written value and saturates; a region 2 flip is not a corrected event
+     - passes
+   * - ``fatal_link_down``
+     - an unplanned link loss logs the fatal link-down event, sets ``FATAL_CNT``,
+       ``INT_STATUS.FATAL`` and ``irq_fatal`` under each ``INT_ENABLE`` value, and a planned removal
+       logs the same code as an error
+     - fails, in the known-issues list (``ERR_CNT`` leaves the fatal event out)
+   * - ``poison_list_fatal``, ``poison_list_fatal.up``
+     - nine cast-outs refused twice overflow the poison list of eight: home codes 5, 8 and the
+       fatal 9, counters, log overflow and both interrupts under their enables and clears
+     - fail, in the known-issues list (``ERR_CNT`` leaves the fatal event out)
+   * - ``scrub``
+     - traffic with ``SCRUB`` at 1 and at 0, data checked and nothing logged; no port can make a bad
+       beat, so what a scrub pass corrects is not observable
+     - passes
+   * - ``rsv_walk``
+     - fifteen ways reserved and released under traffic: the held lines of a set flushed with
+       their data in memory, one usable way left, and two lines resident again after the release
+     - passes
+   * - ``delete_ctrl``, ``delete_poison``
+     - a delete waiting for an XI acknowledgment holds ``DEL_BUSY`` and refuses a second START,
+       ``DEL_DONE`` holds until the next START, a deleted entry ends at once, set bits above the
+       set count are ignored, deletes log nothing; a poisoned changed line deleted is written to
+       memory with ``WUSER`` and its merged bytes
      - passes
 
 Reset tests
