@@ -227,8 +227,11 @@
   task automatic test_log_syndromes();
     line_t owned = make_line(1, 52, 1);
     line_t shared = make_line(2, 52, 2);
+    line_t others[3] = '{make_line(2, 52, 3), make_line(2, 52, 4), make_line(2, 52, 5)};
     core_op_t result;
     longint start;
+    int tickets[3];
+    int miss_ticket;
 
     // pipe 0x12: address of the line, syndrome 0
     clear_events();
@@ -239,15 +242,42 @@
     expect_log_addr("after a store from a core that is not the owner", {owned, 6'b0});
     expect_reg("LOG_SYND after a store from a core that is not the owner", BL2_REG_LOG_SYND, 32'h0);
 
-    // xi 1: the slot of the silent core's XI and the core, the line address
+    // xi 1: the slot of the silent core's XI and the core, the line address. XI jobs of two
+    // other lines of the slice are kept open by slow acknowledgments first, so that the
+    // silent core's XI is not given the only free slot.
     clear_events();
     u_apb.write(BL2_REG_TO_XI, 32'(SYND_TO_XI));
     for (int c = 10; c < 13; c++) core_expect(c, CMD_FETCH_RO, shared, ST_GRANT_RO);
+    for (int k = 0; k < 3; k++) core_expect(7 + k, CMD_FETCH_RO, others[k], ST_GRANT_RO);
     wait_all_idle();
+    for (int k = 0; k < 3; k++) begin
+      core_knobs(7 + k, 100, 100, 150);
+      tickets[k] = core_post(14 + k % 2, CMD_FETCH_EX, others[k]);
+    end
+    start = cycle;
+    while ((xi_taken_line[7] != others[0] || xi_taken_line[8] != others[1] || xi_taken_line[9] != others[2]) &&
+           cycle - start < 100)
+      @(posedge clk);
+    if (xi_taken_line[7] != others[0] || xi_taken_line[8] != others[1] || xi_taken_line[9] != others[2])
+      tb_fail("test", "cores 7 to 9 took no XI for the lines that cores 14 and 15 fetched exclusive");
     core_holds(11, 1'b0, 1'b0, 1'b1);
+    u_mem.set_read_delay(make_line(2, 52, 9), 500);
+    miss_ticket = core_post(6, CMD_FETCH_RO, make_line(2, 52, 9));
+    repeat (20) @(posedge clk);
     start = cycle;
     core_wait(13, core_post(13, CMD_FETCH_EX, shared), result);
     expect_equal("exclusive fetch past a silent core", result.status, ST_GRANT_EX);
+    for (int a = 7; a < 12; a++)
+      for (int b = a + 1; b < 12; b++)
+        if (a != 10 && b != 10 && xi_taken_id[a] == xi_taken_id[b])
+          tb_fail("test", $sformatf("open XI jobs of slice 2 at cores %0d and %0d share XI id 0x%02h", a, b, xi_taken_id[a]));
+    for (int k = 0; k < 3; k++) begin
+      core_wait(14 + k % 2, tickets[k], result);
+      expect_equal("exclusive fetch behind a slow acknowledgment", result.status, ST_GRANT_EX);
+      core_knobs(7 + k, 100, 100, 1);
+    end
+    core_wait(6, miss_ticket, result);
+    expect_equal("slow miss beside the XI jobs", result.status, ST_GRANT_RO);
 
     // read-only copies let the grant go before the acknowledgments, so the time-out comes later
     while (cycle - start < SYND_TO_XI + 100) @(posedge clk);
@@ -255,6 +285,8 @@
     expect_log_addr("after an XI time-out", {shared, 6'b0});
     if (xi_taken_line[11] != shared)
       tb_fail("test", $sformatf("the last XI core 11 took was for %s", bl2_ref_model::lname(xi_taken_line[11])));
+    $display("tb: XI time-out of core 11 on XI id 0x%02h, the slow jobs on 0x%02h, 0x%02h and 0x%02h", xi_taken_id[11],
+             xi_taken_id[7], xi_taken_id[8], xi_taken_id[9]);
     expect_reg("LOG_SYND after an XI time-out", BL2_REG_LOG_SYND, {16'h0, 4'd11, 8'h0, xi_taken_id[11][3:0]});
     expect_reg("FENCE after an XI time-out", BL2_REG_FENCE, 32'h1 << 11);
     core_holds(11, 1'b0, 1'b0, 1'b0);
