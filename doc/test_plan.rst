@@ -529,11 +529,12 @@ AXI and registers
      - fifteen ways reserved and released under traffic: the held lines of a set flushed with
        their data in memory, one usable way left, and two lines resident again after the release
      - passes
-   * - ``delete_ctrl``, ``delete_poison``
+   * - ``delete_ctrl``, ``delete_poison``, ``delete_victim``
      - a delete waiting for an XI acknowledgment holds ``DEL_BUSY`` and refuses a second START,
        ``DEL_DONE`` holds until the next START, a deleted entry ends at once, set bits above the
        set count are ignored, deletes log nothing; a poisoned changed line deleted is written to
-       memory with ``WUSER`` and its merged bytes
+       memory with ``WUSER`` and its merged bytes; the delete of the way a waiting miss chose as
+       its victim ends only after the miss has answered its core, and flushes the line it installed
      - passes
 
 Reset tests

@@ -586,6 +586,59 @@
       tb_fail("test", "the cast-out of a deleted poisoned line lost the bytes of the partial DMA write");
   endtask
 
+  // DELETE OF A MISS'S VICTIM
+  // A miss into a fresh set waits 800 cycles for memory while the ways of the set are
+  // deleted in turn. Every INV way ends at once, except the way the miss chose as its
+  // victim: that delete waits until the miss has filled it and answered its core, and then
+  // flushes the installed line from the core.
+  task automatic test_delete_victim();
+    line_t line = make_line(1, 27, 1);
+    int victim = -1;
+    int taken;
+    int ticket;
+    int xi_before = core_xi_count(3, line);
+    int unsigned reads = u_mem.n_reads;
+    logic [31:0] status;
+    longint start;
+    longint done_cycle;
+    core_op_t result;
+
+    clear_events();
+    u_mem.set_read_delay(line, 800);
+    ticket = core_post(3, CMD_FETCH_RO, line);
+    repeat (60) @(posedge clk);
+    // from way 15 down, so that the INV ways come before the victim of a fresh set
+    for (int way = WAYS - 1; way >= 0 && victim < 0; way--) begin
+      delete_poll($sformatf("way %0d of a set with a miss outstanding", way), del_word(1, 27, way, 1'b1), DELETE_QUICK,
+                  taken);
+      if (taken < 0) victim = way;
+    end
+    if (victim < 0) begin
+      tb_fail("test", "every way of the set was deleted at once while a miss into it waited for memory");
+      core_wait(3, ticket, result);
+      return;
+    end
+
+    start = cycle;
+    do u_apb.read(BL2_REG_STATUS, status);
+    while (!status[BL2_STATUS_DEL_DONE_BIT] && cycle - start < 3000);
+    done_cycle = cycle;
+    core_wait(3, ticket, result);
+    expect_equal("status of the miss whose victim way was deleted", result.status, ST_GRANT_RO);
+    if (!status[BL2_STATUS_DEL_DONE_BIT]) tb_fail("test", $sformatf("the delete of victim way %0d never ended", victim));
+    else if (done_cycle < result.t_done)
+      tb_fail("test", $sformatf("the delete of victim way %0d ended at cycle %0d, before the miss answered its core at %0d",
+                                victim, done_cycle, result.t_done));
+    wait_all_idle();
+    expect_equal("XIs for the line installed in the deleted way", core_xi_count(3, line) - xi_before, 1);
+    expect_hold(3, line, HOLD_NONE);
+    expect_equal("memory reads of the miss", u_mem.n_reads - reads, 1);
+    expect_counters("after the delete of a miss's victim", 0, 0, 0, 0);
+    $display("tb: the miss chose way %0d, whose delete ended %0d cycles after the miss answered", victim,
+             done_cycle - result.t_done);
+  endtask
+
+  `BL2_TEST("delete_victim", test_delete_victim())
   `BL2_TEST("poison_list_fatal", test_poison_list_fatal())
   `BL2_TEST("log_syndromes", test_log_syndromes())
   `BL2_TEST("scrub", test_scrub())
