@@ -1909,7 +1909,7 @@ syndrome. The log keeps the first event after it was last cleared, and counts al
      - ``ERR_CNT``
      - RW
      - 0
-     - events logged, saturating; a write sets the value, as for every counter below
+     - events logged, fatal ones included, saturating; a write sets the value, as for every counter below
    * - 0x0A4
      - ``FATAL_CNT``
      - RW

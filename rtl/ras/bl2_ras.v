@@ -730,7 +730,7 @@ module bl2_ras #(
   bl2_ras_count #(
       .N(EVT_PORTS)
   ) u_count_err (
-      .bits (cnt_valid_q & ~cnt_fatal_q),
+      .bits (cnt_valid_q),
       .count(err_n)
   );
 

@@ -486,11 +486,11 @@ module tb_ras;
             (evt_unit[p*4+:4] == BL2_UNIT_DATA && evt_code[p*8+:8] == BL2_DATA_EVT_CE) ||
             (evt_unit[p*4+:4] == BL2_UNIT_LINK && evt_code[p*8+:8] == BL2_LINK_EVT_CORRECTED))
           ce_count++;
+        err_count++;
         if (evt_fatal[p]) begin
           fatal_count++;
           int_fatal = 1;
         end else begin
-          err_count++;
           int_err = 1;
         end
         if (!log_valid) begin
