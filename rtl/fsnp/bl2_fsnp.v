@@ -604,15 +604,16 @@ module bl2_fsnp #(
         need_trk = 1'b1;
         role = ROLE_RO;
         xi_vec = pipe_res_vec;
-      end else if (res_im && (res_cmd != FC_IO_READ)) begin
+      end else if (res_im) begin
         need_trk = 1'b1;
         role = ROLE_IM;
         // An owner may store until it acknowledges the XI, so an IM_CX answer carries CH.
         answer_flags[RF_CH] = res_ch || res_cx;
         if (res_excl && res_any_vec) begin
           xi_vec = pipe_res_vec;
-        end else if (res_cx) begin
-          // A CEX on an LC owner takes the line away, any other read demotes the owner.
+        end else if (res_cx && (res_cmd != FC_IO_READ)) begin
+          // A CEX on an LC owner takes the line away, any other core read demotes the owner.
+          // A DMA read allocates nothing, so it leaves the owner alone.
           xi_vec = pipe_res_vec;
           if ((res_cmd == FC_READ_CEX) && (pipe_res_state == DS_IM_CX_LC)) begin
             answer_flags[RF_LC] = 1'b1;
@@ -622,7 +623,7 @@ module bl2_fsnp #(
         end
         answer = (xi_vec != {CORES{1'b0}}) ? PR_IM_HIT_XI : PR_IM_HIT;
       end else begin
-        // DMA reads of a remote master and I/O locks are not served by this build.
+        // an I/O lock
         answer = PR_IM_REJ;
       end
       if (need_trk && ((t_free & t_allowed) == {SNP_TRK{1'b0}})) begin
@@ -753,7 +754,8 @@ module bl2_fsnp #(
   always @* begin
     cr_apply = AK_KEEP;
     if (!cr_reject) begin
-      if (t_role_q[cr_idx] == ROLE_RO) cr_apply = AK_INV;
+      if (t_cmd_q[cr_idx] == FC_IO_READ) cr_apply = AK_KEEP;
+      else if (t_role_q[cr_idx] == ROLE_RO) cr_apply = AK_INV;
       else if ((t_cmd_q[cr_idx] == FC_READ_EX) || (t_cmd_q[cr_idx] == FC_IO_WRITE) || t_lc_q[cr_idx])
         cr_apply = AK_INV;
       else cr_apply = AK_SHARE;
