@@ -90,7 +90,23 @@ module bl2_freq #(
     freq_evt_valid,
     freq_evt_code,
     freq_evt_addr,
-    freq_evt_syndrome
+    freq_evt_syndrome,
+    io_fab_valid,
+    io_fab_trk,
+    io_fab_cmd,
+    io_fab_line,
+    io_fab_first,
+    io_fab_done,
+    freq_io_busy,
+    freq_io_released,
+    freq_io_go_valid,
+    freq_io_go_trk,
+    freq_io_go_data,
+    freq_io_rej_valid,
+    freq_io_rej_trk,
+    freq_io_rej_kind,
+    freq_io_dat_valid,
+    freq_io_dat_trk
 );
 
   `include "bl2_defs.vh"
@@ -109,6 +125,7 @@ module bl2_freq #(
   localparam integer DQ_DEPTH = 16;
   localparam [1:0] SLICE_NUM = SLICE_ID[1:0];
   localparam integer CO_W = $clog2(CO_TRK);
+  localparam integer IO_W = $clog2(IO_TRK);
 
   // TRACKER STATES
   localparam [2:0] Q_IDLE = 3'd0;
@@ -207,6 +224,22 @@ module bl2_freq #(
   output wire [7:0] freq_evt_code;
   output wire [BL2_PA_W-1:0] freq_evt_addr;
   output wire [15:0] freq_evt_syndrome;
+  input wire io_fab_valid;
+  input wire [IO_W-1:0] io_fab_trk;
+  input wire [2:0] io_fab_cmd;
+  input wire [BL2_LINE_W-1:0] io_fab_line;
+  input wire io_fab_first;
+  input wire [IO_TRK-1:0] io_fab_done;  // line operation ended, its place in the reject order too
+  output wire [IO_TRK-1:0] freq_io_busy;
+  output wire [IO_TRK-1:0] freq_io_released;
+  output reg freq_io_go_valid;
+  output reg [IO_W-1:0] freq_io_go_trk;
+  output reg freq_io_go_data;
+  output reg freq_io_rej_valid;
+  output reg [IO_W-1:0] freq_io_rej_trk;
+  output reg [1:0] freq_io_rej_kind;
+  output wire freq_io_dat_valid;
+  output wire [IO_W-1:0] freq_io_dat_trk;
 
   integer t;
   integer l;
@@ -342,6 +375,19 @@ module bl2_freq #(
   wire [TRK_W-1:0] fv_rej_trk;
   reg [NTRK-1:0] fv_end;
   reg [NTRK-1:0] fv_may_send;
+  reg [NTRK-1:0] io_end;
+
+  // I/O TRACKER REQUESTS
+  // I/O tracker i is requester entry LFC_TRK + i. Its place in the reject order ends when its
+  // line operation ends or starts a new request.
+  wire [TRK_W-1:0] io_index = LFC_TRK[TRK_W-1:0] + {{(TRK_W - IO_W) {1'b0}}, io_fab_trk};
+
+  always @* begin
+    io_end = {NTRK{1'b0}};
+    for (t = 0; t < IO_TRK; t = t + 1) begin
+      io_end[LFC_TRK+t] = io_fab_done[t] || (io_fab_valid && io_fab_first && (io_fab_trk == t[IO_W-1:0]));
+    end
+  end
 
   bl2_freq_fv #(
       .LINKS(LINKS),
@@ -381,7 +427,7 @@ module bl2_freq #(
       // With no live link a retry is served from local memory and never reports back here, so
       // every place in the reject order ends.
       fv_end[t] = !freq_fab_on || (lfc_fab_done_valid && (lfc_fab_done_trk == t[TRK_W-1:0])) ||
-          (lfc_fab_valid && lfc_fab_first && (lfc_fab_trk == t[TRK_W-1:0]));
+          (lfc_fab_valid && lfc_fab_first && (lfc_fab_trk == t[TRK_W-1:0])) || io_end[t];
     end
   end
 
@@ -776,7 +822,10 @@ module bl2_freq #(
     end
   end
 
-  assign freq_dat_valid = dat_busy || pz_fire;
+  wire dat_io = (dat_trk >= LFC_TRK[TRK_W-1:0]);
+  assign freq_dat_valid = (dat_busy || pz_fire) && !dat_io;
+  assign freq_io_dat_valid = (dat_busy || pz_fire) && dat_io;
+  assign freq_io_dat_trk = dat_trk[IO_W-1:0] - LFC_TRK[IO_W-1:0];
   assign freq_dat_trk = tag_of_index(dat_trk);
   assign freq_dat_beat = dat_beat;
   assign freq_dat_data = dat_data;
@@ -926,6 +975,8 @@ module bl2_freq #(
   reg [TRK_W-1:0] rej_pick;
   reg go_any;
   reg rej_any;
+  wire go_io = (go_pick >= LFC_TRK[TRK_W-1:0]);
+  wire rej_io = (rej_pick >= LFC_TRK[TRK_W-1:0]);
 
   always @* begin
     go_pick = {TRK_W{1'b0}};
@@ -961,13 +1012,33 @@ module bl2_freq #(
       freq_rej_trk <= {TRK_W{1'b0}};
       freq_rej_kind <= FJ_RETRY;
     end else begin
-      freq_go_valid <= go_any;
+      freq_go_valid <= go_any && !go_io;
       freq_go_trk <= go_pick;
       freq_go_fill <= fill_q[go_pick];
       freq_go_data <= fab_data_q[go_pick];
-      freq_rej_valid <= rej_any;
+      freq_rej_valid <= rej_any && !rej_io;
       freq_rej_trk <= rej_pick;
       freq_rej_kind <= rej_kind_q[rej_pick];
+    end
+  end
+
+  // Go and reject of an I/O tracker take the same one-per-cycle slot, so the reject limit is
+  // still logged once where its answer is sent.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_io_go_valid <= 1'b0;
+      freq_io_go_trk <= {IO_W{1'b0}};
+      freq_io_go_data <= 1'b0;
+      freq_io_rej_valid <= 1'b0;
+      freq_io_rej_trk <= {IO_W{1'b0}};
+      freq_io_rej_kind <= FJ_RETRY;
+    end else begin
+      freq_io_go_valid <= go_any && go_io;
+      freq_io_go_trk <= go_pick[IO_W-1:0] - LFC_TRK[IO_W-1:0];
+      freq_io_go_data <= fab_data_q[go_pick];
+      freq_io_rej_valid <= rej_any && rej_io;
+      freq_io_rej_trk <= rej_pick[IO_W-1:0] - LFC_TRK[IO_W-1:0];
+      freq_io_rej_kind <= rej_kind_q[rej_pick];
     end
   end
 
@@ -1185,6 +1256,14 @@ module bl2_freq #(
         upgrade_q[lfc_fab_trk] <= lfc_fab_upgrade;
         if (lfc_fab_first) rej_count_q[lfc_fab_trk] <= {LIM_W{1'b0}};
       end
+      if (io_fab_valid) begin
+        state_q[io_index] <= Q_BCAST;
+        cmd_q[io_index] <= io_fab_cmd;
+        line_q[io_index] <= io_fab_line;
+        local_im_q[io_index] <= 1'b0;
+        upgrade_q[io_index] <= 1'b0;
+        if (io_fab_first) rej_count_q[io_index] <= {LIM_W{1'b0}};
+      end
 
       // broadcast
       if (bc_fire) begin
@@ -1313,6 +1392,9 @@ module bl2_freq #(
 
       // fill written
       if (lfc_fab_done_valid) fill_wait_q[lfc_fab_done_trk] <= 1'b0;
+      for (t = 0; t < IO_TRK; t = t + 1) begin
+        if (io_fab_done[t]) fill_wait_q[LFC_TRK+t] <= 1'b0;
+      end
 
       // completion, backoff and retry
       for (t = 0; t < NTRK; t = t + 1) begin
@@ -1479,6 +1561,9 @@ module bl2_freq #(
       if (gt < LFC_TRK) begin : g_busy
         assign freq_busy[gt] = (state_q[gt] != Q_IDLE);
         assign freq_released[gt] = (state_q[gt] == Q_REJECT) || (state_q[gt] == Q_BACKOFF);
+      end else begin : g_io_busy
+        assign freq_io_busy[gt-LFC_TRK] = (state_q[gt] != Q_IDLE);
+        assign freq_io_released[gt-LFC_TRK] = (state_q[gt] == Q_REJECT) || (state_q[gt] == Q_BACKOFF);
       end
     end
   endgenerate

@@ -85,7 +85,22 @@ module bl2_io_trk #(
     io_vic_valid,
     io_vic_line,
     io_pin_valid,
-    io_pin_way
+    io_pin_way,
+    freq_fab_on,
+    freq_io_busy,
+    freq_io_released,
+    io_fab_valid,
+    io_fab_trk,
+    io_fab_cmd,
+    io_fab_line,
+    io_fab_first,
+    io_fab_done,
+    freq_io_go_valid,
+    freq_io_go_trk,
+    freq_io_go_data,
+    freq_io_rej_valid,
+    freq_io_rej_trk,
+    freq_io_rej_kind
 );
 
 `include "bl2_defs.vh"
@@ -180,6 +195,21 @@ module bl2_io_trk #(
   output wire [IO_TRK*LINE_W-1:0] io_vic_line;
   output wire [IO_TRK-1:0] io_pin_valid;
   output wire [IO_TRK*4-1:0] io_pin_way;
+  input wire freq_fab_on;
+  input wire [IO_TRK-1:0] freq_io_busy;
+  input wire [IO_TRK-1:0] freq_io_released;
+  output wire io_fab_valid;
+  output wire [TRK_W-1:0] io_fab_trk;
+  output wire [2:0] io_fab_cmd;
+  output wire [LINE_W-1:0] io_fab_line;
+  output wire io_fab_first;
+  output wire [IO_TRK-1:0] io_fab_done;
+  input wire freq_io_go_valid;
+  input wire [TRK_W-1:0] freq_io_go_trk;
+  input wire freq_io_go_data;
+  input wire freq_io_rej_valid;
+  input wire [TRK_W-1:0] freq_io_rej_trk;
+  input wire [1:0] freq_io_rej_kind;
 
   integer i;
   genvar gi;
@@ -208,6 +238,10 @@ module bl2_io_trk #(
   wire [IO_TRK*4-1:0] trk_way;
   wire [IO_TRK-1:0] trk_vic_xi;
   wire [IO_TRK*LINE_W-1:0] trk_vic_line;
+  wire [IO_TRK-1:0] trk_want_fab;
+  wire [IO_TRK*3-1:0] trk_fab_cmd;
+  wire [IO_TRK-1:0] trk_fab_first;
+  wire [IO_TRK-1:0] trk_pass_merge;
 
   // ALLOCATION
   // A full-line write lands in the tracker buffer when it is accepted, so it waits for a cycle
@@ -270,8 +304,13 @@ module bl2_io_trk #(
   assign iot_req_ready = port_grant & {AXIS_PORTS{alloc_fire}};
 
   // BUFFERS
+  // Fabric data for the I/O trackers arrives on the memory return bus. A whole-line write
+  // keeps none of its bytes, and its poison is dropped as well, because writing all 64 bytes
+  // clears the poison of a line.
   wire dat_io = pipe_dat_valid && (pipe_dat_class == PC_IO) && ((pipe_dat_trk >> TRK_W) == 0);
   wire rdat_io = home_rdat_valid && (home_rdat_class == PC_IO) && ((home_rdat_trk >> TRK_W) == 0);
+  wire [TRK_W-1:0] rdat_trk = home_rdat_trk[TRK_W-1:0];
+  wire rdat_full = trk_write[rdat_trk] && !trk_merge[rdat_trk];
   wire tb_pipe_rd = pipe_tb_rd_en && (pipe_tb_rd_class == PC_IO) && ((pipe_tb_rd_trk >> TRK_W) == 0);
   wire hq_pop;
   wire [TRK_W-1:0] hq_trk;
@@ -300,10 +339,10 @@ module bl2_io_trk #(
       .pipe_dat_data(pipe_dat_data),
       .pipe_dat_poison(pipe_dat_poison),
       .rdat_io(rdat_io),
-      .home_rdat_trk(home_rdat_trk[TRK_W-1:0]),
+      .home_rdat_trk(rdat_trk),
       .home_rdat_beat(home_rdat_beat),
       .home_rdat_data(home_rdat_data),
-      .home_rdat_poison(home_rdat_poison),
+      .home_rdat_poison(home_rdat_poison && !rdat_full),
       .hq_pop(hq_pop),
       .hq_trk(hq_trk),
       .hq_beat(hq_beat),
@@ -321,6 +360,16 @@ module bl2_io_trk #(
 
   assign io_tb_rd_data = buf_rdata[BEAT_W-1:0];
   assign io_tb_rd_poison = buf_rdata[BEAT_W];
+
+  // A read that failed without data (meeting or reject limit) returns zero beats marked poisoned,
+  // because its buffer may never have been written.
+  reg drain_fail_q;
+  wire [BEAT_W:0] drain_rdata = drain_fail_q ? {1'b1, {BEAT_W{1'b0}}} : buf_rdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_fail_q <= 1'b0;
+    else drain_fail_q <= drain_rd && trk_err[drain_trk_q] && !trk_write[drain_trk_q];
+  end
 
   // PASS REQUESTS
   wire [IO_TRK-1:0] pass_grant;
@@ -350,7 +399,34 @@ module bl2_io_trk #(
   assign io_pass_line = trk_line[pass_idx*LINE_W+:LINE_W];
   assign io_pass_xi_vec = trk_xi_vec[pass_idx*CORES+:CORES];
   assign io_pass_way = trk_way[pass_idx*4+:4];
-  assign io_pass_merge = trk_merge[pass_idx];
+  assign io_pass_merge = trk_pass_merge[pass_idx];
+
+  // FABRIC REQUESTS
+  wire [IO_TRK-1:0] fab_grant;
+  reg [TRK_W-1:0] fab_idx;
+
+  always @* begin
+    fab_idx = {TRK_W{1'b0}};
+    for (i = 0; i < IO_TRK; i = i + 1) begin
+      if (fab_grant[i]) fab_idx = i[TRK_W-1:0];
+    end
+  end
+
+  bl2_rr_arb #(
+      .N(IO_TRK)
+  ) u_fab_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(trk_want_fab),
+      .adv(io_fab_valid),
+      .grant(fab_grant)
+  );
+
+  assign io_fab_valid = (trk_want_fab != {IO_TRK{1'b0}});
+  assign io_fab_trk = fab_idx;
+  assign io_fab_cmd = trk_fab_cmd[fab_idx*3+:3];
+  assign io_fab_line = trk_line[fab_idx*LINE_W+:LINE_W];
+  assign io_fab_first = trk_fab_first[fab_idx];
 
   // MEMORY READS
   wire [IO_TRK-1:0] mrd_grant;
@@ -429,7 +505,7 @@ module bl2_io_trk #(
       .trk_tag(trk_tag),
       .trk_line(trk_line),
       .tb_pipe_rd(tb_pipe_rd),
-      .buf_rdata(buf_rdata),
+      .buf_rdata(drain_rdata),
       .drain_rd(drain_rd),
       .drain_trk_q(drain_trk_q),
       .drain_beat_q(drain_beat_q),
@@ -523,7 +599,20 @@ module bl2_io_trk #(
           .vic_line(trk_vic_line[gi*LINE_W+:LINE_W]),
           .act(io_act_valid[gi]),
           .vic(io_vic_valid[gi]),
-          .pin(io_pin_valid[gi])
+          .pin(io_pin_valid[gi]),
+          .fab_on(freq_fab_on),
+          .fab_busy(freq_io_busy[gi]),
+          .fab_released(freq_io_released[gi]),
+          .fab_me(io_fab_valid && (fab_idx == gi)),
+          .go_me(freq_io_go_valid && (freq_io_go_trk == gi)),
+          .go_data(freq_io_go_data),
+          .rej_me(freq_io_rej_valid && (freq_io_rej_trk == gi)),
+          .rej_kind(freq_io_rej_kind),
+          .want_fab(trk_want_fab[gi]),
+          .fab_cmd(trk_fab_cmd[gi*3+:3]),
+          .fab_first(trk_fab_first[gi]),
+          .fab_done(io_fab_done[gi]),
+          .pass_merge(trk_pass_merge[gi])
       );
 
       assign io_act_line[gi*LINE_W+:LINE_W] = trk_line[gi*LINE_W+:LINE_W];

@@ -60,12 +60,26 @@ module bl2_io_trk_entry #(
     vic_line,
     act,
     vic,
-    pin
+    pin,
+    fab_on,
+    fab_busy,
+    fab_released,
+    fab_me,
+    go_me,
+    go_data,
+    rej_me,
+    rej_kind,
+    want_fab,
+    fab_cmd,
+    fab_first,
+    fab_done,
+    pass_merge
 );
 
 `include "bl2_defs.vh"
 `include "bl2_pass.vh"
 `include "bl2_cmd.vh"
+`include "bl2_fabric.vh"
 
   localparam integer LINE_W = BL2_LINE_W;
 
@@ -83,6 +97,7 @@ module bl2_io_trk_entry #(
   localparam [3:0] T_WRWAIT = 4'd10;
   localparam [3:0] T_RET = 4'd11;  // read data or write done to return to the front
   localparam [3:0] T_WAIT = 4'd12;  // backoff after meeting another tracker's line
+  localparam [3:0] T_FAB = 4'd13;  // fabric request, steps in fab_q
 
   // Bound on a lookup that meets another tracker, as the specification gives it
   localparam [4:0] MEET_BACKOFF = 5'd16;
@@ -143,6 +158,19 @@ module bl2_io_trk_entry #(
   output wire act;
   output wire vic;
   output wire pin;
+  input wire fab_on;  // a live link: a miss is broadcast
+  input wire fab_busy;  // requester entry not yet idle from the last request
+  input wire fab_released;  // attempt combined as a reject, the line is not held
+  input wire fab_me;
+  input wire go_me;
+  input wire go_data;  // the combined response names data that comes over the fabric
+  input wire rej_me;
+  input wire [1:0] rej_kind;
+  output wire want_fab;
+  output wire [2:0] fab_cmd;
+  output wire fab_first;
+  output wire fab_done;
+  output wire pass_merge;  // books the read slots, so that a miss chooses a victim
 
   reg [3:0] state_q;
   reg write_q;
@@ -171,6 +199,90 @@ module bl2_io_trk_entry #(
   wire vic_has_copies = res_vic_valid && (res_vic_vec != {CORES{1'b0}});
   wire lookup = (ptype_q == PT_IO_READ) || (ptype_q == PT_IO_WRITE);
   wire poison_in = (dat_me && dat_poison) || (hq_me && hq_poison);
+
+  // FABRIC REQUEST
+  // A miss with a live link broadcasts, FC_IO_READ or FC_IO_WRITE. A read answers from the
+  // fabric data, or from local memory when the combine names this die's memory. A write that
+  // owns the line after its combine looks the line up again as a miss that chooses a victim,
+  // and installs it by a fill pass with the data already in its buffer. Until its fill the
+  // tracker keeps the line and never fails on a meeting, because the other dies have given
+  // their copies up.
+  localparam [1:0] F_IDLE = 2'd0;
+  localparam [1:0] F_REQ = 2'd1;  // waiting for the requester entry
+  localparam [1:0] F_WAIT = 2'd2;  // broadcast, combine outstanding
+  localparam [1:0] F_DATA = 2'd3;  // go received, fabric data outstanding
+
+  reg [1:0] fab_q;
+  reg [1:0] fab_beats_q;
+  reg tried_q;  // a request of this line operation went to the fabric
+  reg owned_q;  // a write whose combine gave it the line
+  reg have_data_q;  // buffer holds the line, no memory read before the fill
+
+  wire hq_fab = hq_me && (fab_q != F_IDLE);
+  wire [1:0] fab_beats_next = fab_beats_q | {hq_fab && hq_beat, hq_fab && !hq_beat};
+  wire fab_start = (state_q == T_RESULT) && res_me && (res_code == RC_MISS) && fab_on && !owned_q;
+  wire go_local = go_me && !go_data;
+  wire data_in = (fab_q == F_DATA) && (fab_beats_next == 2'b11);
+  reg fab_exit;
+  reg fab_fail;
+  reg [3:0] fab_next;
+  reg owned_next;
+
+  always @* begin
+    fab_exit = 1'b0;
+    fab_fail = 1'b0;
+    fab_next = T_PASS;
+    owned_next = 1'b0;
+    if (state_q == T_FAB) begin
+      if ((fab_q == F_REQ) && !fab_on) begin
+        fab_exit = 1'b1;
+      end else if (((fab_q == F_WAIT) || (fab_q == F_DATA)) && rej_me) begin
+        // a data time-out at the requester reissues even after go
+        fab_exit = 1'b1;
+        if (rej_kind != FJ_RETRY) begin
+          fab_fail = 1'b1;
+          fab_next = T_RET;
+        end
+      end else if (((fab_q == F_WAIT) && go_local) || data_in) begin
+        fab_exit = 1'b1;
+        owned_next = write_q;
+        if (!write_q) fab_next = go_local ? T_MEMRD : T_RET;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fab_q <= F_IDLE;
+      fab_beats_q <= 2'b00;
+      tried_q <= 1'b0;
+      owned_q <= 1'b0;
+      have_data_q <= 1'b0;
+    end else begin
+      if (alloc_me) begin
+        tried_q <= 1'b0;
+        owned_q <= 1'b0;
+        have_data_q <= 1'b0;
+      end
+      if (fab_me) begin
+        fab_beats_q <= 2'b00;
+        tried_q <= 1'b1;
+      end else begin
+        fab_beats_q <= fab_beats_next;
+      end
+
+      if (fab_start) fab_q <= F_REQ;
+      else if (fab_exit) fab_q <= F_IDLE;
+      else if (fab_me) fab_q <= F_WAIT;
+      else if ((fab_q == F_WAIT) && go_me) fab_q <= F_DATA;
+
+      // A merge whose combine names this die's memory still reads it before the fill.
+      if (fab_exit && owned_next) begin
+        owned_q <= 1'b1;
+        have_data_q <= data_in || !merge_q;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,7 +345,7 @@ module bl2_io_trk_entry #(
             // A lookup that met another tracker holds nothing and claims nothing, so that
             // a tracker of another class that holds the line is not refused in turn. The
             // set hold at P0 makes a claim taken at the result visible to every later pass.
-            act_q <= !((res_code == RC_CONFLICT) && lookup);
+            act_q <= owned_q || !((res_code == RC_CONFLICT) && lookup);
             case (res_code)
               RC_DONE, RC_GRANT, RC_POISON: begin
                 // a merge reports the poison of both array beats on the data port
@@ -243,9 +355,11 @@ module bl2_io_trk_entry #(
                 state_q <= T_RET;
               end
               RC_MISS: begin
-                if (!write_q) begin
+                if (fab_on && !owned_q) begin
+                  state_q <= T_FAB;
+                end else if (!write_q) begin
                   state_q <= T_MEMRD;
-                end else if (!merge_q) begin
+                end else if (!merge_q && !owned_q) begin
                   state_q <= T_MEMWR;
                 end else begin
                   // allocate as a fetch miss does, with the victim protected until the fill
@@ -257,16 +371,15 @@ module bl2_io_trk_entry #(
                   xi_vec_q <= res_vic_vec;
                   xi_kind_q <= XI_INV;
                   vic_xi_q <= vic_has_copies;
-                  state_q <= vic_has_copies ? T_XI : T_MEMRD;
+                  state_q <= vic_has_copies ? T_XI : (have_data_q ? T_PASS : T_MEMRD);
                 end
               end
               RC_FABRIC: begin
-                // No fabric requester is built, so a partial write to a line that other
-                // dies may hold is refused rather than written over.
+                // A write of a line kept here as a multicopy is refused, because the pipeline
+                // gives an I/O write no way to take such a copy over after the broadcast, and
+                // a write to memory would leave the copies here and on other dies stale.
                 if (!write_q) begin
                   state_q <= T_MEMRD;
-                end else if (!merge_q) begin
-                  state_q <= T_MEMWR;
                 end else begin
                   err_q <= 1'b1;
                   state_q <= T_RET;
@@ -283,7 +396,10 @@ module bl2_io_trk_entry #(
               RC_CONFLICT: begin
                 // A lookup that meets another tracker backs off instead of passing again at
                 // once, and fails its line once the limit is reached.
-                if (lookup && (meet_q == MEET_LIMIT - 7'd1)) begin
+                if (owned_q) begin
+                  wait_q <= MEET_BACKOFF - 5'd1;
+                  state_q <= T_WAIT;
+                end else if (lookup && (meet_q == MEET_LIMIT - 7'd1)) begin
                   err_q <= 1'b1;
                   state_q <= T_RET;
                 end else if (lookup) begin
@@ -309,6 +425,13 @@ module bl2_io_trk_entry #(
             endcase
           end
         end
+        T_FAB: begin
+          if (fab_exit) begin
+            state_q <= fab_next;
+            if (fab_next == T_PASS) act_q <= owned_next;
+            if (fab_fail) err_q <= 1'b1;
+          end
+        end
         T_WAIT: begin
           if (wait_q == 5'd0) state_q <= T_PASS;
           else wait_q <= wait_q - 5'd1;
@@ -320,7 +443,7 @@ module bl2_io_trk_entry #(
           if (xi_done_me) begin
             if (vic_xi_q) begin
               vic_xi_q <= 1'b0;
-              state_q  <= T_MEMRD;
+              state_q  <= have_data_q ? T_PASS : T_MEMRD;
             end else begin
               if (write_q) ptype_q <= PT_FINISH;
               state_q <= T_PASS;
@@ -360,6 +483,12 @@ module bl2_io_trk_entry #(
     end
   end
 
+  assign want_fab = (state_q == T_FAB) && (fab_q == F_REQ) && fab_on && !fab_busy;
+  assign fab_cmd = write_q ? FC_IO_WRITE : FC_IO_READ;
+  assign fab_first = !tried_q;
+  assign fab_done = tried_q && (state_q == T_DRAIN) && ret_last_me;
+  assign pass_merge = merge_q || owned_q;
+
   assign state = state_q;
   assign want_pass = (state_q == T_PASS);
   assign want_mem_read = (state_q == T_MEMRD);
@@ -380,7 +509,8 @@ module bl2_io_trk_entry #(
   assign way = way_q;
   assign vic_xi = vic_xi_q;
   assign vic_line = vic_line_q;
-  assign act = act_q;
+  // A rejected attempt protects nothing while it waits, as a core request does.
+  assign act = act_q && !((state_q == T_FAB) && fab_released);
   assign vic = vic_q;
   assign pin = pin_q;
 

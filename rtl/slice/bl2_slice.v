@@ -510,6 +510,32 @@ module bl2_slice #(
   wire [7:0] fsnp_evt_code;
   wire [BL2_PA_W-1:0] fsnp_evt_addr;
   wire [15:0] fsnp_evt_syndrome;
+
+  // DMA OVER THE FABRIC
+  wire [IO_TRK-1:0] freq_io_busy;
+  wire [IO_TRK-1:0] freq_io_released;
+  wire io_fab_valid;
+  wire [IO_W-1:0] io_fab_trk;
+  wire [2:0] io_fab_cmd;
+  wire [BL2_LINE_W-1:0] io_fab_line;
+  wire io_fab_first;
+  wire [IO_TRK-1:0] io_fab_done;
+  wire freq_io_go_valid;
+  wire [IO_W-1:0] freq_io_go_trk;
+  wire freq_io_go_data;
+  wire freq_io_rej_valid;
+  wire [IO_W-1:0] freq_io_rej_trk;
+  wire [1:0] freq_io_rej_kind;
+  wire freq_io_dat_valid;
+  wire [IO_W-1:0] freq_io_dat_trk;
+  // Fabric data for an I/O tracker shares the memory return bus, and memory returns go first.
+  wire io_rdat_valid = home_rdat_valid || freq_io_dat_valid;
+  wire [2:0] io_rdat_class = home_rdat_valid ? home_rdat_class : PC_IO;
+  wire [BL2_TRK_ID_W-1:0] io_rdat_trk = home_rdat_valid ? home_rdat_trk :
+      {{(BL2_TRK_ID_W - IO_W) {1'b0}}, freq_io_dat_trk};
+  wire io_rdat_beat = home_rdat_valid ? home_rdat_beat : freq_dat_beat;
+  wire [BL2_BEAT_W-1:0] io_rdat_data = home_rdat_valid ? home_rdat_data : freq_dat_data;
+  wire io_rdat_poison = home_rdat_valid ? home_rdat_poison : freq_dat_poison;
   wire pipe_snp_ready;
   wire pipe_res_home_local;
 
@@ -1131,12 +1157,12 @@ module bl2_slice #(
       .home_io_rd_ready(home_io_rd_ready),
       .io_rd_trk(io_rd_trk),
       .io_rd_line(io_rd_line),
-      .home_rdat_valid(home_rdat_valid),
-      .home_rdat_class(home_rdat_class),
-      .home_rdat_trk(home_rdat_trk),
-      .home_rdat_beat(home_rdat_beat),
-      .home_rdat_data(home_rdat_data),
-      .home_rdat_poison(home_rdat_poison),
+      .home_rdat_valid(io_rdat_valid),
+      .home_rdat_class(io_rdat_class),
+      .home_rdat_trk(io_rdat_trk),
+      .home_rdat_beat(io_rdat_beat),
+      .home_rdat_data(io_rdat_data),
+      .home_rdat_poison(io_rdat_poison),
       .home_wr_valid(io_wr_valid),
       .home_wr_ready(io_wr_ready),
       .home_wr_trk(io_wr_trk),
@@ -1160,7 +1186,22 @@ module bl2_slice #(
       .io_vic_valid(io_vic_valid),
       .io_vic_line(io_vic_line),
       .io_pin_valid(io_pin_valid),
-      .io_pin_way(io_pin_way)
+      .io_pin_way(io_pin_way),
+      .freq_fab_on(freq_fab_on),
+      .freq_io_busy(freq_io_busy),
+      .freq_io_released(freq_io_released),
+      .io_fab_valid(io_fab_valid),
+      .io_fab_trk(io_fab_trk),
+      .io_fab_cmd(io_fab_cmd),
+      .io_fab_line(io_fab_line),
+      .io_fab_first(io_fab_first),
+      .io_fab_done(io_fab_done),
+      .freq_io_go_valid(freq_io_go_valid),
+      .freq_io_go_trk(freq_io_go_trk),
+      .freq_io_go_data(freq_io_go_data),
+      .freq_io_rej_valid(freq_io_rej_valid),
+      .freq_io_rej_trk(freq_io_rej_trk),
+      .freq_io_rej_kind(freq_io_rej_kind)
   );
 
   // TRACKER BUFFER READ DATA
@@ -1321,7 +1362,23 @@ module bl2_slice #(
           .freq_evt_valid(freq_evt_valid),
           .freq_evt_code(freq_evt_code),
           .freq_evt_addr(freq_evt_addr),
-          .freq_evt_syndrome(freq_evt_syndrome)
+          .freq_evt_syndrome(freq_evt_syndrome),
+          .io_fab_valid(io_fab_valid),
+          .io_fab_trk(io_fab_trk),
+          .io_fab_cmd(io_fab_cmd),
+          .io_fab_line(io_fab_line),
+          .io_fab_first(io_fab_first),
+          .io_fab_done(io_fab_done),
+          .freq_io_busy(freq_io_busy),
+          .freq_io_released(freq_io_released),
+          .freq_io_go_valid(freq_io_go_valid),
+          .freq_io_go_trk(freq_io_go_trk),
+          .freq_io_go_data(freq_io_go_data),
+          .freq_io_rej_valid(freq_io_rej_valid),
+          .freq_io_rej_trk(freq_io_rej_trk),
+          .freq_io_rej_kind(freq_io_rej_kind),
+          .freq_io_dat_valid(freq_io_dat_valid),
+          .freq_io_dat_trk(freq_io_dat_trk)
       );
 
       bl2_fsnp #(
@@ -1525,7 +1582,13 @@ module bl2_slice #(
         lnk_r2_dlv_data,
         lnk_up,
         fsnp_wb_ready,
-        home_cow_ready
+        home_cow_ready,
+        io_fab_valid,
+        io_fab_trk,
+        io_fab_cmd,
+        io_fab_line,
+        io_fab_first,
+        io_fab_done
       };
       /* verilator lint_on UNUSEDSIGNAL */
       assign freq_fab_on = 1'b0;
@@ -1549,6 +1612,16 @@ module bl2_slice #(
       assign freq_dat_beat = 1'b0;
       assign freq_dat_data = {BL2_BEAT_W{1'b0}};
       assign freq_dat_poison = 1'b0;
+      assign freq_io_busy = {IO_TRK{1'b0}};
+      assign freq_io_released = {IO_TRK{1'b0}};
+      assign freq_io_go_valid = 1'b0;
+      assign freq_io_go_trk = {IO_W{1'b0}};
+      assign freq_io_go_data = 1'b0;
+      assign freq_io_rej_valid = 1'b0;
+      assign freq_io_rej_trk = {IO_W{1'b0}};
+      assign freq_io_rej_kind = FJ_RETRY;
+      assign freq_io_dat_valid = 1'b0;
+      assign freq_io_dat_trk = {IO_W{1'b0}};
       assign fsnp_pass_valid = 1'b0;
       assign fsnp_pass_trk = {BL2_TRK_ID_W{1'b0}};
       assign fsnp_pass_type = PT_SNOOP;
