@@ -356,11 +356,24 @@ As built, the two units carry the main path:
   line. Every buffer taken also refuses.
 * A request that misses a final response after a non-reject combine resends the combined
   response twice, one ``TO_FRESP`` apart, and then completes and logs, leaving the credit owed.
+* DMA over the fabric. I/O tracker ``i`` is requester entry ``LFC_TRK + i`` and tag ``48 + i``.
+  An I/O lookup that misses while a link is live asks the requester for ``FC_IO_READ`` or
+  ``FC_IO_WRITE`` on a port of its own, and the requester answers go and reject on the same
+  one-per-cycle slot as for the LFC, so the reject limit is logged once either way. Fabric data
+  for an I/O tracker comes on the memory return bus into the tracker's memory data queue, where
+  a partial write keeps its strobed bytes. A read returns the fabric data, or reads this die's
+  memory when the combine names it. A write that owns the line after its combine makes a fresh
+  lookup that chooses a victim, then a fill pass installs the merged line ``IM_EX_CH`` and casts
+  a changed victim out as a core miss does. From its combine until that fill the tracker keeps
+  the line and does not count meetings. A rejected attempt releases its line while it waits,
+  and its next attempt starts with a fresh lookup. The tracker tells the requester when it
+  frees, which ends its fill wait and its place in the reject order.
 
 The answer to ``R2_QUERY`` at the requester, the lost-credit check, the discard of the
 speculative home read on an intervening cast-out, a poisoned write to a remote home after a
-give-up, and the DMA path over the fabric are not built yet. The known-issues list names each of
-them.
+give-up, and a DMA write of a line held here as a multicopy (``MC_RO``, ``IM_MC_RO*``) are not
+built yet. The pipeline answers such a write ``RC_FABRIC`` on every pass, so the tracker fails
+the line. The known-issues list names each of them.
 
 Cast-out path
 =============

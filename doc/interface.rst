@@ -1190,11 +1190,12 @@ Home memory
 
 When the combined response names memory, the home die reads the line and sends it with a data
 tag. The home reads memory for another die's request once it receives the combined response.
-When the requester is itself the home, it starts the memory read with its broadcast. It holds
-the data until the combined response names memory, and discards it when the result is a reject
-or names another source. It also discards it and reads again when a cast-out or a write to the
-line reaches the home meanwhile. When the home is not reachable (link down) the fill is answered
-``POISON`` and logged.
+When a core request's requester is itself the home, it starts the memory read with its
+broadcast. It holds the data until the combined response names memory, and discards it when the
+result is a reject or names another source. It also discards it and reads again when a cast-out
+or a write to the line reaches the home meanwhile. A DMA request whose requester is the home
+reads memory only after its combined response names memory. When the home is not reachable (link
+down) the fill is answered ``POISON`` and logged.
 
 Conflict rules
 --------------
@@ -1536,10 +1537,11 @@ them.
   version.
 * A DMA write takes the line exclusive, holds it ``IOLOCK`` while it merges the bytes whose
   ``WSTRB`` bit is set, and leaves it ``IM_EX_CH``. Local cores holding the line are invalidated
-  first. A write of all 64 bytes of a line that misses may instead be written to memory without
-  allocating, when the line is homed locally and no other die holds it. The data seen afterwards
-  is the same. A line operation with no strobe set is skipped. A write that sets all 64 bytes of a
-  poisoned line clears the poison. A partial write into a poisoned line is merged, the line stays
+  first. While no link is live, a write of all 64 bytes of a line that misses is written to
+  memory without allocating. With a live link every write that misses broadcasts
+  ``FC_IO_WRITE``, takes the line with the data its combined response names, merges, and
+  allocates the line, whatever its home. A line operation with no strobe set is skipped. A write
+  that sets all 64 bytes of a poisoned line clears the poison. A partial write into a poisoned line is merged, the line stays
   poisoned and the burst is answered ``SLVERR``.
 * R data of one ARID returns in acceptance order. Bursts of different ARIDs may complete in any
   order, and their beats are not interleaved.
@@ -1553,7 +1555,11 @@ them.
 * A line operation whose pass finds the line held by another tracker (a core request, a snoop or
   a cast-out) waits 16 cycles and passes again. At its 64th such meeting the line fails, as in
   the error table below, with no change to the line. The wait of one line operation is therefore
-  bounded by 64 meetings, each followed by 16 cycles and one pass.
+  bounded by 64 meetings, each followed by 16 cycles and one pass. A write that has taken the
+  line over the fabric is not failed by meetings, because the other dies have already given up
+  their copies. It passes again every 16 cycles until it has installed the line.
+* A line operation that needs the fabric is rejected and retried as a core request is, and at
+  the reject limit its line fails as in the error table below.
 
 Every burst is checked against the legal range and the DMA buffer window when it is accepted.
 A burst whose lines all lie in the window is a window burst. A burst whose lines all lie in
@@ -1580,8 +1586,10 @@ below) as an I/O job with ``io_job_win`` set and ``n`` in its line field.
      - ``DECERR`` on each beat (read) or on B (write), no access, logged as I/O code 4
    * - poisoned line read
      - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats, logged as I/O code 5
-   * - line failed by its meeting limit, a memory error, or a partial write into a poisoned line
-     - ``SLVERR`` on its beats with ``RUSER`` = 1 (read) or on B (write), logged as I/O code 5
+   * - line failed by its meeting limit, the reject limit, a memory error, or a partial write into
+       a poisoned line
+     - ``SLVERR`` on its beats with ``RUSER`` = 1 (read) or on B (write), logged as I/O code 5;
+       the reject limit is logged first by the requester (code 6)
 
 ``AWLEN`` bounds a write burst, as AXI4 allows the slave to assume. The burst is ``AWLEN`` + 1
 beats, whatever ``WLAST`` says, and a ``WLAST`` on any other beat, or none on beat ``AWLEN``,
