@@ -17,6 +17,7 @@ home/bl2_home_pwb_chk.sv
 home/bl2_home_slice_chk.sv
 io/bl2_io_front_chk.sv
 io/bl2_io_trk_chk.sv
+io/bl2_io_fab_chk.sv
 freq/bl2_freq_chk.sv
 fsnp/bl2_fsnp_chk.sv
 fsnp/bl2_fsnp_co_chk.sv

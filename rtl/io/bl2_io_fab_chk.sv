@@ -1,0 +1,74 @@
+// Assertions on the fabric requests of the I/O trackers, bound to every bl2_io_trk
+module bl2_io_fab_chk #(
+    parameter integer IO_TRK = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [IO_TRK*4-1:0] trk_state,
+    input wire [IO_TRK-1:0] freq_io_busy,
+    input wire io_fab_valid,
+    input wire [$clog2(IO_TRK)-1:0] io_fab_trk,
+    input wire freq_io_go_valid,
+    input wire [$clog2(IO_TRK)-1:0] freq_io_go_trk,
+    input wire freq_io_rej_valid,
+    input wire [$clog2(IO_TRK)-1:0] freq_io_rej_trk,
+    input wire [IO_TRK-1:0] io_fab_done
+);
+
+  localparam [3:0] T_FREE = 4'd0;
+  localparam [3:0] T_FAB = 4'd13;
+
+  // REQUESTS
+  // A requester entry takes a new request only once it is idle, and only a tracker in its
+  // fabric step asks.
+  a_entry_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) io_fab_valid |-> !freq_io_busy[io_fab_trk])
+  else $error("bl2_io_trk: tracker %0d asks the requester while its entry is busy", io_fab_trk);
+
+  a_request_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      io_fab_valid |-> trk_state[io_fab_trk*4+:4] == T_FAB)
+  else $error("bl2_io_trk: tracker %0d asks the requester outside its fabric step", io_fab_trk);
+
+  // ANSWERS
+  a_go_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      freq_io_go_valid |-> trk_state[freq_io_go_trk*4+:4] == T_FAB)
+  else $error("bl2_io_trk: go for tracker %0d that waits for no combine", freq_io_go_trk);
+
+  a_reject_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      freq_io_rej_valid |-> trk_state[freq_io_rej_trk*4+:4] == T_FAB)
+  else $error("bl2_io_trk: reject for tracker %0d that waits for no combine", freq_io_rej_trk);
+
+  a_not_both :
+  assert property (@(posedge clk) disable iff (!rst_n) !(freq_io_go_valid && freq_io_rej_valid))
+  else $error("bl2_io_trk: go and reject in one cycle");
+
+  // The end of a line operation is reported as its tracker frees.
+  genvar gi;
+  generate
+    for (gi = 0; gi < IO_TRK; gi = gi + 1) begin : g_done
+      a_done_frees :
+      assert property (@(posedge clk) disable iff (!rst_n) io_fab_done[gi] |=> trk_state[gi*4+:4] == T_FREE)
+      else $error("bl2_io_trk: tracker %0d reported its end and stays busy", gi);
+    end
+  endgenerate
+
+endmodule
+
+bind bl2_io_trk bl2_io_fab_chk #(
+    .IO_TRK(IO_TRK)
+) u_bl2_io_fab_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .trk_state(trk_state),
+    .freq_io_busy(freq_io_busy),
+    .io_fab_valid(io_fab_valid),
+    .io_fab_trk(io_fab_trk),
+    .freq_io_go_valid(freq_io_go_valid),
+    .freq_io_go_trk(freq_io_go_trk),
+    .freq_io_rej_valid(freq_io_rej_valid),
+    .freq_io_rej_trk(freq_io_rej_trk),
+    .io_fab_done(io_fab_done)
+);
