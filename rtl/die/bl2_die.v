@@ -458,10 +458,7 @@ module bl2_die #(
   wire [AXIS_PORTS-1:0]                     iof_req_write;
   wire [AXIS_PORTS*IO_TAG_W-1:0]            iof_req_tag;
   wire [AXIS_PORTS*BL2_LINE_W-1:0]          iof_req_line;
-  // The slices take no window jobs yet, and the front ends are built to send none.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [AXIS_PORTS-1:0]                     iof_req_win;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [AXIS_PORTS*2*BL2_BEAT_W-1:0]        iof_req_data;
   wire [AXIS_PORTS*2*BL2_AXI_STRB_W-1:0]    iof_req_strb;
   wire [AXIS_PORTS*SLICES-1:0]              iof_ret_ready;
@@ -770,7 +767,8 @@ module bl2_die #(
           .slice_evt_code(evt_code[(EVT_SLICE_BASE+s*SLICE_EVTS)*8+:SLICE_EVTS*8]),
           .slice_evt_addr(evt_addr[(EVT_SLICE_BASE+s*SLICE_EVTS)*BL2_PA_W+:SLICE_EVTS*BL2_PA_W]),
           .slice_evt_syndrome(evt_syndrome[(EVT_SLICE_BASE+s*SLICE_EVTS)*16+:SLICE_EVTS*16]),
-          .slice_evt_fatal(evt_fatal[(EVT_SLICE_BASE+s*SLICE_EVTS)+:SLICE_EVTS])
+          .slice_evt_fatal(evt_fatal[(EVT_SLICE_BASE+s*SLICE_EVTS)+:SLICE_EVTS]),
+          .iof_req_win(iof_req_win)
       );
     end
   endgenerate

@@ -3,7 +3,7 @@ module bl2_io_front #(
     parameter integer SLICES = 4,
     parameter integer ROB_LINES = 32,
     parameter integer WBUF_LINES = 64,
-    parameter integer WINDOW_JOBS = 0
+    parameter integer WINDOW_JOBS = 1
 ) (
     clk,
     rst_n,

@@ -85,7 +85,10 @@ module bl2_io_trk #(
     io_vic_valid,
     io_vic_line,
     io_pin_valid,
-    io_pin_way
+    io_pin_way,
+    iof_req_win,
+    io_pass_win,
+    io_claim_valid
 );
 
 `include "bl2_defs.vh"
@@ -180,6 +183,9 @@ module bl2_io_trk #(
   output wire [IO_TRK*LINE_W-1:0] io_vic_line;
   output wire [IO_TRK-1:0] io_pin_valid;
   output wire [IO_TRK*4-1:0] io_pin_way;
+  input wire [AXIS_PORTS-1:0] iof_req_win;
+  output wire io_pass_win;
+  output wire [IO_TRK-1:0] io_claim_valid;
 
   integer i;
   genvar gi;
@@ -208,6 +214,7 @@ module bl2_io_trk #(
   wire [IO_TRK*4-1:0] trk_way;
   wire [IO_TRK-1:0] trk_vic_xi;
   wire [IO_TRK*LINE_W-1:0] trk_vic_line;
+  wire [IO_TRK-1:0] trk_win;
 
   // ALLOCATION
   // A full-line write lands in the tracker buffer when it is accepted, so it waits for a cycle
@@ -224,6 +231,7 @@ module bl2_io_trk #(
   reg [2*BEAT_W-1:0] alloc_data;
   reg [STRB_W-1:0] alloc_strb;
   reg [IO_TRK-1:0] alloc_dep;
+  reg alloc_win;
 
   always @* begin
     free_any = 1'b0;
@@ -251,7 +259,16 @@ module bl2_io_trk #(
       end
     end
     for (i = 0; i < IO_TRK; i = i + 1) begin
-      alloc_dep[i] = trk_busy[i] && (trk_line[i*LINE_W+:LINE_W] == alloc_line);
+      alloc_dep[i] = trk_busy[i] && (trk_line[i*LINE_W+:LINE_W] == alloc_line) &&
+          (trk_win[i] == alloc_win);
+    end
+  end
+
+  // WINDOW JOBS
+  always @* begin
+    alloc_win = iof_req_win[0];
+    for (i = 0; i < AXIS_PORTS; i = i + 1) begin
+      if (port_grant[i]) alloc_win = iof_req_win[i];
     end
   end
 
@@ -351,6 +368,7 @@ module bl2_io_trk #(
   assign io_pass_xi_vec = trk_xi_vec[pass_idx*CORES+:CORES];
   assign io_pass_way = trk_way[pass_idx*4+:4];
   assign io_pass_merge = trk_merge[pass_idx];
+  assign io_pass_win = trk_win[pass_idx];
 
   // MEMORY READS
   wire [IO_TRK-1:0] mrd_grant;
@@ -523,7 +541,10 @@ module bl2_io_trk #(
           .vic_line(trk_vic_line[gi*LINE_W+:LINE_W]),
           .act(io_act_valid[gi]),
           .vic(io_vic_valid[gi]),
-          .pin(io_pin_valid[gi])
+          .pin(io_pin_valid[gi]),
+          .alloc_win(alloc_win),
+          .claim(io_claim_valid[gi]),
+          .win(trk_win[gi])
       );
 
       assign io_act_line[gi*LINE_W+:LINE_W] = trk_line[gi*LINE_W+:LINE_W];

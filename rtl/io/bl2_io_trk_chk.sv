@@ -19,7 +19,10 @@ module bl2_io_trk_chk #(
     input wire home_wr_valid,
     input wire home_wr_ready,
     input wire home_wr_beat,
-    input wire [$clog2(IO_TRK)-1:0] home_wr_trk
+    input wire [$clog2(IO_TRK)-1:0] home_wr_trk,
+    input wire [IO_TRK-1:0] io_claim_valid,
+    input wire [IO_TRK-1:0] trk_win,
+    input wire [IO_TRK-1:0] trk_busy
 );
 
   localparam [3:0] T_RESULT = 4'd3;
@@ -37,6 +40,10 @@ module bl2_io_trk_chk #(
             !(io_act_valid[gi] && io_act_valid[gj] && io_act_line[gi*42+:42] == io_act_line[gj*42+:42]))
         else $error("bl2_io_trk: trackers %0d and %0d active on one line", gi, gj);
       end
+
+      a_claim_coherent :
+      assert property (@(posedge clk) disable iff (!rst_n) io_claim_valid[gi] |-> trk_busy[gi] && !trk_win[gi])
+      else $error("bl2_io_trk: tracker %0d claims a line while free or on a window job", gi);
 
       a_pin_active :
       assert property (@(posedge clk) disable iff (!rst_n) io_pin_valid[gi] |-> io_act_valid[gi])
@@ -92,5 +99,8 @@ bind bl2_io_trk bl2_io_trk_chk #(
     .home_wr_valid(home_wr_valid),
     .home_wr_ready(home_wr_ready),
     .home_wr_beat(home_wr_beat),
-    .home_wr_trk(home_wr_trk)
+    .home_wr_trk(home_wr_trk),
+    .io_claim_valid(io_claim_valid),
+    .trk_win(trk_win),
+    .trk_busy(trk_busy)
 );

@@ -60,7 +60,10 @@ module bl2_io_trk_entry #(
     vic_line,
     act,
     vic,
-    pin
+    pin,
+    alloc_win,
+    claim,
+    win
 );
 
 `include "bl2_defs.vh"
@@ -84,9 +87,8 @@ module bl2_io_trk_entry #(
   localparam [3:0] T_RET = 4'd11;  // read data or write done to return to the front
   localparam [3:0] T_WAIT = 4'd12;  // backoff after meeting another tracker's line
 
-  // Bound on a lookup that meets another tracker, as the specification gives it
+  // Wait between passes of a lookup that meets another tracker
   localparam [4:0] MEET_BACKOFF = 5'd16;
-  localparam [6:0] MEET_LIMIT = 7'd64;
 
   input wire clk;
   input wire rst_n;
@@ -143,6 +145,9 @@ module bl2_io_trk_entry #(
   output wire act;
   output wire vic;
   output wire pin;
+  input wire alloc_win;
+  output wire claim;  // holds the start of its line for the lookup that met a holder
+  output wire win;  // window job, the line field holds the window line index
 
   reg [3:0] state_q;
   reg write_q;
@@ -164,7 +169,6 @@ module bl2_io_trk_entry #(
   reg pin_q;
   reg [3:0] way_q;
   reg [4:0] wait_q;
-  reg [6:0] meet_q;  // lookups that met another tracker
 
   wire [1:0] beats_next = beats_q | ({1'b0, dat_me && !dat_beat} | {dat_me && dat_beat, 1'b0}) |
       ({1'b0, hq_me && !hq_beat} | {hq_me && hq_beat, 1'b0});
@@ -194,7 +198,6 @@ module bl2_io_trk_entry #(
       pin_q <= 1'b0;
       way_q <= 4'd0;
       wait_q <= 5'd0;
-      meet_q <= 7'd0;
     end else begin
       dep_q <= dep_q & trk_busy;
       beats_q <= beats_next;
@@ -219,7 +222,6 @@ module bl2_io_trk_entry #(
             tag_q <= alloc_tag;
             act_q <= 1'b0;
             pin_q <= 1'b0;
-            meet_q <= 7'd0;
           end
         end
         T_ORDER: begin
@@ -230,9 +232,9 @@ module bl2_io_trk_entry #(
         end
         T_RESULT: begin
           if (res_me) begin
-            // A lookup that met another tracker holds nothing and claims nothing, so that
-            // a tracker of another class that holds the line is not refused in turn. The
-            // set hold at P0 makes a claim taken at the result visible to every later pass.
+            // A lookup that met another tracker is not active on the line, so that a tracker
+            // of another class that holds the line is not refused in turn. The set hold at P0
+            // makes the activity or start hold taken at the result visible to every later pass.
             act_q <= !((res_code == RC_CONFLICT) && lookup);
             case (res_code)
               RC_DONE, RC_GRANT, RC_POISON: begin
@@ -282,17 +284,18 @@ module bl2_io_trk_entry #(
               end
               RC_CONFLICT: begin
                 // A lookup that meets another tracker backs off instead of passing again at
-                // once, and fails its line once the limit is reached.
-                if (lookup && (meet_q == MEET_LIMIT - 7'd1)) begin
-                  err_q <= 1'b1;
-                  state_q <= T_RET;
-                end else if (lookup) begin
-                  meet_q <= meet_q + 7'd1;
+                // once. Its claim from then on keeps new holders off the line.
+                if (lookup) begin
                   wait_q <= MEET_BACKOFF - 5'd1;
                   state_q <= T_WAIT;
                 end else begin
                   state_q <= T_PASS;
                 end
+              end
+              RC_ILLEGAL: begin
+                // a window entry that is not RSV
+                err_q <= 1'b1;
+                state_q <= T_RET;
               end
               RC_NO_WAY, RC_TAG_ERROR: begin
                 // a victim way lost before the fill is given up, and the lookup is redone
@@ -360,6 +363,26 @@ module bl2_io_trk_entry #(
     end
   end
 
+  // START HOLD AND WINDOW
+  // The claim lasts until the tracker frees, so that only the holders present at the first
+  // meeting stand before the line operation.
+  reg claim_q;
+  reg win_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_q <= 1'b0;
+      win_q <= 1'b0;
+    end else if ((state_q == T_FREE) && alloc_me) begin
+      claim_q <= 1'b0;
+      win_q <= alloc_win;
+    end else if ((state_q == T_RESULT) && res_me && (res_code == RC_CONFLICT) && lookup && !win_q) begin
+      claim_q <= 1'b1;
+    end else if ((state_q == T_DRAIN) && ret_last_me) begin
+      claim_q <= 1'b0;
+    end
+  end
+
   assign state = state_q;
   assign want_pass = (state_q == T_PASS);
   assign want_mem_read = (state_q == T_MEMRD);
@@ -380,8 +403,10 @@ module bl2_io_trk_entry #(
   assign way = way_q;
   assign vic_xi = vic_xi_q;
   assign vic_line = vic_line_q;
-  assign act = act_q;
+  assign act = act_q && !win_q;
   assign vic = vic_q;
   assign pin = pin_q;
+  assign claim = claim_q;
+  assign win = win_q;
 
 endmodule

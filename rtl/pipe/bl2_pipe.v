@@ -156,7 +156,8 @@ module bl2_pipe #(
     pipe_evt_valid,
     pipe_evt_code,
     pipe_evt_addr,
-    pipe_evt_syndrome
+    pipe_evt_syndrome,
+    io_claim_valid
 );
 
   `include "bl2_defs.vh"
@@ -309,6 +310,7 @@ module bl2_pipe #(
   input wire [IO_TRK*42-1:0] io_vic_line;
   input wire [IO_TRK-1:0] io_pin_valid;
   input wire [IO_TRK*4-1:0] io_pin_way;
+  input wire [IO_TRK-1:0] io_claim_valid;  // line start held by a waiting DMA line operation
   input wire [CO_TRK-1:0] home_co_act_valid;
   input wire [CO_TRK*42-1:0] home_co_act_line;
   input wire [CO_TRK-1:0] home_co_pin_valid;
@@ -575,7 +577,10 @@ module bl2_pipe #(
       .mnt_pin_line(mnt_pin_line),
       .mnt_pin_way(mnt_pin_way),
       .cmp_conflict_p2(cmp_conflict_p2),
-      .cmp_pinned_p2(cmp_pinned_p2)
+      .cmp_pinned_p2(cmp_pinned_p2),
+      .cmp_type_p1(pass_p1[PF_TYPE+:4]),
+      .cmp_status_p1(pass_p1[PF_STATUS+:3]),
+      .io_claim_valid(io_claim_valid)
   );
 
   // P2 TO P4 DIRECTORY STAGES

@@ -40,7 +40,10 @@ module bl2_pipe_cmp #(
     mnt_pin_line,
     mnt_pin_way,
     cmp_conflict_p2,
-    cmp_pinned_p2
+    cmp_pinned_p2,
+    cmp_type_p1,
+    cmp_status_p1,
+    io_claim_valid
 );
 
   `include "bl2_defs.vh"
@@ -85,6 +88,9 @@ module bl2_pipe_cmp #(
   input wire [3:0] mnt_pin_way;
   output wire cmp_conflict_p2;
   output reg [WAYS-1:0] cmp_pinned_p2;
+  input wire [3:0] cmp_type_p1;
+  input wire [2:0] cmp_status_p1;
+  input wire [IO_TRK-1:0] io_claim_valid;
 
   // The helper takes whole lines and keeps only their set bits.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -160,11 +166,29 @@ module bl2_pipe_cmp #(
     end
   endgenerate
 
+  // DMA START HOLD
+  // A DMA line operation that met a holder keeps new holders off its line. Only the passes
+  // that would take the line afresh meet the claim: a core lookup and a new snoop. A lookup
+  // after a non-reject combine carries its fill kind in the status field and is not held,
+  // because its request already holds the line on the fabric.
+  wire start_pass = (cmp_class_p1 == PC_NEW) ||
+      ((cmp_class_p1 == PC_REPASS) && (cmp_type_p1 == PT_FETCH) && (cmp_status_p1 == FK_ALONE)) ||
+      ((cmp_class_p1 == PC_SNOOP) && (cmp_type_p1 == PT_SNOOP));
+  wire [IO_TRK-1:0] claim_match;
+
+  generate
+    for (trk = 0; trk < IO_TRK; trk = trk + 1) begin : g_claim
+      assign claim_match[trk] = start_pass && io_claim_valid[trk] &&
+          (io_act_line[trk*42+:42] == cmp_line_p1);
+    end
+  endgenerate
+
   // P2 REDUCE
   reg [LFC_TRK-1:0] lfc_match_p2;
   reg [IO_TRK-1:0] io_match_p2;
   reg [CO_TRK-1:0] co_match_p2;
   reg [SNP_TRK-1:0] snp_match_p2;
+  reg claim_match_p2;
   reg [PINS-1:0] pin_match_p2;
   reg [PINS*4-1:0] pin_way_p2;
 
@@ -174,6 +198,7 @@ module bl2_pipe_cmp #(
       io_match_p2  <= {IO_TRK{1'b0}};
       co_match_p2  <= {CO_TRK{1'b0}};
       snp_match_p2 <= {SNP_TRK{1'b0}};
+      claim_match_p2 <= 1'b0;
       pin_match_p2 <= {PINS{1'b0}};
       pin_way_p2   <= {(PINS * 4) {1'b0}};
     end else if (cmp_valid_p1) begin
@@ -181,13 +206,14 @@ module bl2_pipe_cmp #(
       io_match_p2  <= io_match;
       co_match_p2  <= co_match;
       snp_match_p2 <= snp_match;
+      claim_match_p2 <= |claim_match;
       pin_match_p2 <= pin_match;
       pin_way_p2   <= pin_way;
     end
   end
 
   assign cmp_conflict_p2 = (|lfc_match_p2) || (|io_match_p2) || (|co_match_p2) || (|snp_match_p2) ||
-                           mnt_match_p2;
+                           mnt_match_p2 || claim_match_p2;
 
   integer pin;
   integer way;

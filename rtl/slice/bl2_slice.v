@@ -135,7 +135,8 @@ module bl2_slice #(
     slice_evt_code,
     slice_evt_addr,
     slice_evt_syndrome,
-    slice_evt_fatal
+    slice_evt_fatal,
+    iof_req_win
 );
 
   `include "bl2_defs.vh"
@@ -281,6 +282,7 @@ module bl2_slice #(
   output wire [EVT_PORTS*BL2_PA_W-1:0] slice_evt_addr;
   output wire [EVT_PORTS*16-1:0] slice_evt_syndrome;
   output wire [EVT_PORTS-1:0] slice_evt_fatal;
+  input wire [AXIS_PORTS-1:0] iof_req_win;
 
   // PASS REQUESTS
   wire lfc_new_valid;
@@ -312,6 +314,10 @@ module bl2_slice #(
   wire [WAY_W-1:0] io_pass_way;
   wire io_pass_merge;
   wire pipe_io_ready;
+
+  // DMA WINDOW JOBS AND START HOLD
+  wire io_pass_win;
+  wire [IO_TRK-1:0] io_claim_valid;
 
   // PASS RESULTS AND DATA
   wire pipe_res_valid;
@@ -676,7 +682,7 @@ module bl2_slice #(
       .io_pass_xi_vec(io_pass_xi_vec),
       .io_pass_way(io_pass_way),
       .io_pass_merge(io_pass_merge),
-      .io_pass_win(1'b0),
+      .io_pass_win(io_pass_win),
       .pipe_io_ready(pipe_io_ready),
       .fsnp_pass_valid(fsnp_pass_valid),
       .fsnp_pass_trk(fsnp_pass_trk),
@@ -777,7 +783,8 @@ module bl2_slice #(
       .pipe_evt_valid(pipe_evt_valid),
       .pipe_evt_code(pipe_evt_code),
       .pipe_evt_addr(pipe_evt_addr),
-      .pipe_evt_syndrome(pipe_evt_syndrome)
+      .pipe_evt_syndrome(pipe_evt_syndrome),
+      .io_claim_valid(io_claim_valid)
   );
 
   // LFC RETURN BUS
@@ -1160,7 +1167,10 @@ module bl2_slice #(
       .io_vic_valid(io_vic_valid),
       .io_vic_line(io_vic_line),
       .io_pin_valid(io_pin_valid),
-      .io_pin_way(io_pin_way)
+      .io_pin_way(io_pin_way),
+      .iof_req_win(iof_req_win),
+      .io_pass_win(io_pass_win),
+      .io_claim_valid(io_claim_valid)
   );
 
   // TRACKER BUFFER READ DATA

@@ -11,7 +11,6 @@ module tb_io_path;
   localparam int IDS = 4;
   localparam int WATCHDOG = 400000;
   localparam int MEET_BACKOFF = 16;  // cycles a lookup waits after meeting another tracker
-  localparam int MEET_LIMIT = 64;  // meetings after which the line fails
 
 `include "bl2_pass.vh"
 `include "bl2_regs.vh"
@@ -107,6 +106,8 @@ module tb_io_path;
   wire [SLICES*8*LINE_W-1:0] io_vic_line;
   wire [SLICES*8-1:0] io_pin_valid;
   wire [SLICES*8*4-1:0] io_pin_way;
+  wire [SLICES*8-1:0] io_claim_valid;
+  wire iof_req_win;
   wire [SLICES-1:0] home_co_free;
   reg [SLICES-1:0] pipe_co_alloc;
   reg [SLICES-1:0] pipe_co_release;
@@ -169,8 +170,11 @@ module tb_io_path;
   wire [47:0] io_evt_addr;
   wire [15:0] io_evt_syndrome;
 
+  // The scripted pipe serves no window passes, so the front is built without window jobs and
+  // the bench checks that window bursts are refused.
   bl2_io_front #(
-      .SLICES(SLICES)
+      .SLICES(SLICES),
+      .WINDOW_JOBS(0)
   ) u_front (
       .clk(clk),
       .rst_n(rst_n),
@@ -214,7 +218,7 @@ module tb_io_path;
       .iof_req_write(iof_req_write),
       .iof_req_tag(iof_req_tag),
       .iof_req_line(iof_req_line),
-      .iof_req_win(),
+      .iof_req_win(iof_req_win),
       .iof_req_data(iof_req_data),
       .iof_req_strb(iof_req_strb),
       .iot_ret_valid(iot_ret_valid),
@@ -339,7 +343,10 @@ module tb_io_path;
           .io_vic_valid(io_vic_valid[gs*8+:8]),
           .io_vic_line(io_vic_line[gs*8*LINE_W+:8*LINE_W]),
           .io_pin_valid(io_pin_valid[gs*8+:8]),
-          .io_pin_way(io_pin_way[gs*8*4+:8*4])
+          .io_pin_way(io_pin_way[gs*8*4+:8*4]),
+          .iof_req_win(iof_req_win),
+          .io_pass_win(),
+          .io_claim_valid(io_claim_valid[gs*8+:8])
       );
 
       bl2_home_slice #(
@@ -719,6 +726,13 @@ module tb_io_path;
     return 0;
   endfunction
 
+  function automatic bit line_claimed(int s, bit [41:0] line);
+    for (int t = 0; t < 8; t++) begin
+      if (io_claim_valid[s*8+t] && io_act_line[(s*8+t)*LINE_W+:LINE_W] == line) return 1;
+    end
+    return 0;
+  endfunction
+
   // A tracker claims its line from its pass result on, and the set hold of the slice keeps other
   // passes off the line while the pass is in flight.
   function automatic bit line_io_active(int s, bit [41:0] line);
@@ -839,7 +853,8 @@ module tb_io_path;
         end
         meet_last[p.line] = p.due - 3;
         meet_count[p.line] = meet_count.exists(p.line) ? meet_count[p.line] + 1 : 1;
-        if (meet_count[p.line] > MEET_LIMIT) fail($sformatf("line %0h met a core request %0d times", p.line, meet_count[p.line]));
+        if (meet_count[p.line] > 1 && !line_claimed(s, p.line))
+          fail($sformatf("line %0h met a core request again without holding its start", p.line));
       end else if (line_protected(s, p.line) || ($urandom_range(99) < 4)) begin
         code = RC_HOLD;
       end else if (p.kind == PT_IO_READ) begin
@@ -1375,8 +1390,8 @@ module tb_io_path;
     mode_traffic = 0;
     while (rd_open.size() > 0 || wr_open.size() > 0) @(posedge clk);
 
-    // DMA lines that meet a core request: one wait that ends inside the bound, and a read and a
-    // write that reach it
+    // DMA lines that meet a core request wait behind it, holding the line's start from the first
+    // meeting, and are served once it ends, however long it stays
     begin
       int ev_start;
       bit [41:0] line;
@@ -1388,20 +1403,24 @@ module tb_io_path;
       expect_meets("read behind a short core request", line, 2, 300 / MEET_BACKOFF + 1);
       repeat (20) @(posedge clk);
       if (ev_fail != ev_start) fail("a read that waited out a core request logged a failed line");
+      if (line_claimed(int'(line[1:0]), line)) fail("a read that waited out a core request still holds its line");
 
       line = pool_line(9);
-      core_hold[line] = cycle + 1000000;
+      core_hold[line] = cycle + 4000;
       ev_start = ev_fail;
-      post_read(line, 8'd2, 1);
-      expect_meets("read behind a core request that stays", line, MEET_LIMIT, MEET_LIMIT);
-      expect_fail_event("read behind a core request that stays", ev_start, line, 8'd2);
+      post_read(line, 8'd2, 0);
+      expect_meets("read behind a long core request", line, 4000 / (MEET_BACKOFF + 16), 4000 / MEET_BACKOFF + 1);
+      repeat (20) @(posedge clk);
+      if (ev_fail != ev_start) fail("a read behind a long core request logged a failed line");
 
       line = pool_line(13);
-      core_hold[line] = cycle + 1000000;
+      core_hold[line] = cycle + 4000;
       ev_start = ev_fail;
-      post_write(line, 8'd3, 1);
-      expect_meets("write behind a core request that stays", line, MEET_LIMIT, MEET_LIMIT);
-      expect_fail_event("write behind a core request that stays", ev_start, line, 8'd3);
+      post_write(line, 8'd3, 0);
+      expect_meets("write behind a long core request", line, 4000 / (MEET_BACKOFF + 16), 4000 / MEET_BACKOFF + 1);
+      repeat (20) @(posedge clk);
+      if (ev_fail != ev_start) fail("a write behind a long core request logged a failed line");
+      if (line_claimed(int'(line[1:0]), line)) fail("a write that waited out a core request still holds its line");
       core_hold.delete();
       $display("tb_io_path: DMA lines met core requests %0d times, passes at least %0d cycles apart",
                meet_count.sum(), n_meet_gap_min);

@@ -187,6 +187,7 @@ module tb_pipe;
   logic [IO_TRK*42-1:0] io_vic_line = '0;
   logic [IO_TRK-1:0] io_pin_valid = '0;
   logic [IO_TRK*4-1:0] io_pin_way = '0;
+  logic [IO_TRK-1:0] io_claim_valid = '0;
   logic [CO_TRK-1:0] home_co_act_valid = '0;
   logic [CO_TRK*42-1:0] home_co_act_line = '0;
   logic [CO_TRK-1:0] home_co_pin_valid = '0;
@@ -2280,6 +2281,7 @@ module tb_pipe;
   endtask
 
 `include "cases_mutants.svh"
+`include "cases_claim.svh"
 
   // MAIN
   initial begin
@@ -2301,6 +2303,7 @@ module tb_pipe;
     bank_slot_case();
     poisoned_word_case(0, 2);
     poisoned_word_case(1, 2);
+    claim_case();
 
     // line delete, poison write-back, scrub rate and reserved ways
     rst_n = 1'b0;
