@@ -246,9 +246,9 @@ a DMA write does. An entry that is not ``RSV``, or a rank past the reserved ways
 ``RC_ILLEGAL``, which the tracker answers ``SLVERR``. An I/O tracker that serves a window job must
 not export it as an active line, because the index is not an address.
 
-The pipeline side is built and tested in the pipe bench. The ``io_job_win`` port and the I/O
-trackers' window jobs are not built, so the slice ties ``io_pass_win`` low and no window access
-reaches the array yet.
+The I/O tracker keeps ``io_job_win`` for the life of the job and drives ``io_pass_win`` with
+its passes. It never exports a window job as active, victim or claimed, and a window job orders
+only behind older window jobs of the same index.
 
 Trackers and linked lists
 =========================
@@ -272,6 +272,17 @@ its ingress queue, which keeps one core's stores in order and keeps stores from 
 fetches that wait for an XI. A store from the exclusive owner is performed even while other
 requesters wait on the line, because the owner must drain its stores before it can acknowledge
 the XI they are waiting for.
+
+A DMA line operation whose lookup meets an active tracker waits 16 cycles and passes again. From
+that first meeting its I/O tracker exports a claim on the line (``io_claim_valid``) until it
+frees. The P1 compare matches a claim only against passes that would start a new holder: a core
+lookup (``PT_FETCH`` from a first pass or a re-pass whose status field is ``FK_ALONE``) and a
+snoop queue lookup (``PT_SNOOP``). Such a pass gets ``RC_CONFLICT``, so the LFC head backs off and
+gives up its activity, and the snooper answers IM Reject. Finish, fill, respond, apply and direct
+read passes, the lookup after a combine (status ``FK_UPGRADE`` or ``FK_UPGRADE_CH``), stores,
+cast-out installs and maintenance passes do not see the claim, because they belong to trackers
+that already hold the line and would otherwise deadlock against the DMA operation that waits for
+them.
 
 A miss chooses its victim in its first pass, skipping every way pinned by an active tracker (each
 tracker on a resident line exports its set and way). It protects the victim line from local

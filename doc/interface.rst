@@ -1550,10 +1550,17 @@ them.
 * The write data of a burst is held in the port until its last beat has arrived, and only then
   are its lines sent to the slices, in burst order. The port holds 64 lines of write data, which
   is the largest legal burst.
-* A line operation whose pass finds the line held by another tracker (a core request, a snoop or
-  a cast-out) waits 16 cycles and passes again. At its 64th such meeting the line fails, as in
-  the error table below, with no change to the line. The wait of one line operation is therefore
-  bounded by 64 meetings, each followed by 16 cycles and one pass.
+* A line operation whose pass finds the line held by another tracker (a core request, a snoop, a
+  cast-out, a miss that chose the line as its victim, or a line delete) waits 16 cycles and passes
+  again, until it finds the line free. From that first meeting on, the operation holds the start
+  of the line. A core request's lookup of the line waits, and a new snoop of the line is answered
+  IM Reject, as for a line under ``IOLOCK``. Stores of the line's exclusive owner are still
+  performed, and trackers that already act on the line carry on to their end (a core request
+  that has sent XIs, missed or combined on the fabric, a snoop tracker, a cast-out). The
+  operation therefore waits only for those trackers, each within its own bounds (a core request
+  within its reject limit and time-outs), and never fails for waiting. A miss in the same set may
+  still choose the line as its victim meanwhile, and the operation then also waits for that fill
+  and the cast-out. The line has then left the cache, so this happens at most once.
 
 Every burst is checked against the legal range and the DMA buffer window when it is accepted.
 A burst whose lines all lie in the window is a window burst. A burst whose lines all lie in
@@ -1580,7 +1587,8 @@ below) as an I/O job with ``io_job_win`` set and ``n`` in its line field.
      - ``DECERR`` on each beat (read) or on B (write), no access, logged as I/O code 4
    * - poisoned line read
      - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats, logged as I/O code 5
-   * - line failed by its meeting limit, a memory error, or a partial write into a poisoned line
+   * - line failed by a memory error, a partial write into a poisoned line, or a window entry
+       that is not ``RSV``
      - ``SLVERR`` on its beats with ``RUSER`` = 1 (read) or on B (write), logged as I/O code 5
 
 ``AWLEN`` bounds a write burst, as AXI4 allows the slave to assume. The burst is ``AWLEN`` + 1
@@ -1597,14 +1605,16 @@ burst's data in the same way.
 
 I/O events carry the start address of the burst and, in the syndrome, its ``AxID`` and
 ``AxLEN``. Codes 1, 2 and 4 are logged when the burst is accepted (code 2 for a wrong ``WLAST``
-when the beat is taken). Code 5 is logged once per burst with at least one failed line, when its
-last R beat leaves the reorder buffer or its B is taken. A burst that fails more than one way logs the first.
+when the beat is taken). Code 5 is logged once per burst with at least one failed or poisoned
+line, when its last R beat leaves the reorder buffer or its B is taken. A burst that fails more
+than one way logs the first.
 
 The DMA buffer window is a non-coherent buffer in the ways named by ``RSV_WAYS``, reached only by
 DMA. It covers ``RSV_SIZE`` lines from line ``RSV_BASE``, and the size must not exceed the
 reserved ways (``SLICES`` x ``SETS`` lines per way). Window line ``n``, counted from the base, is
 held in slice ``n[1:0]``, set ``n[13:2]`` (at full size) and the ``n[17:14]``-th reserved way,
-counted from way 0. Window accesses take no part in coherence. A line of the window that has not
+counted from way 0. Window accesses take no part in coherence. They are served from the array
+alone, never reach memory and never meet another tracker. A line of the window that has not
 been written since reset reads as undefined data and may be answered ``SLVERR``. ``RSV_BASE``
 and ``RSV_SIZE`` may change only while the block is disabled. ``RSV_WAYS`` may change under
 traffic, and the slices then flush the ways it adds (see `Reserved ways`_). A window access whose
@@ -2089,7 +2099,7 @@ headers in the same form when those units land. The RAS unit (11) logs no events
      - DMA burst outside the legal range and the window, or across a window edge
    * - io
      - 5
-     - DMA burst with a failed line (meeting limit, memory error or poison)
+     - DMA burst with a failed line (memory error, poison or a window entry that is not ``RSV``)
    * - link (10)
      - 1
      - corrected beat
@@ -2249,9 +2259,12 @@ Where requests meet
      - free order; the read returns the line before or after each store
    * - DMA write and a snoop of the same line
      - IM Reject while the line is ``IOLOCK``
-   * - DMA line operation and a core request, snoop or cast-out holding the line
-     - the DMA operation waits as given in `AXI slave`_ (16 cycles between passes, at most 64
-       meetings), then fails its line
+   * - DMA line operation and a core request, snoop, cast-out or victim holding the line
+     - the DMA operation passes every 16 cycles until the trackers that held the line at its first
+       meeting have finished, then it is served, as given in `AXI slave`_
+   * - DMA line operation waiting for a line, and a new core request or snoop of that line
+     - the core request's lookup waits until the DMA operation ends, and the snoop is answered
+       IM Reject
    * - DMA reads and writes of one line with different IDs
      - free order; each line operation is atomic
    * - DMA writes with the same AWID
