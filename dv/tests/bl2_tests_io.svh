@@ -437,7 +437,7 @@
     range_access("read below ADDR_LO", low - 1, 0, 8'd21, 2'b11);
     expect_log("after a read below ADDR_LO", BL2_UNIT_IO, BL2_IO_EVT_RANGE, 1'b0);
     expect_log_addr("after a read below ADDR_LO", {low - 1, 6'b0});
-    expect_reg("LOG_SYND after a read below ADDR_LO", BL2_REG_LOG_SYND, 32'd21);
+    expect_reg("LOG_SYND after a read below ADDR_LO", BL2_REG_LOG_SYND, {16'h0, 8'd1, 8'd21});  // AxLEN, AxID
 
     range_access("write at ADDR_HI", high, 1, 8'd22, 2'b11);
     range_access("read above ADDR_HI", high + 5, 0, 8'd23, 2'b11);

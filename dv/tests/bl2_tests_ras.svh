@@ -144,7 +144,7 @@
     clear_events();
     poison_read("DMA read of a poisoned line", line, 8'd5);
     expect_log("after a DMA read of a poisoned line", BL2_UNIT_IO, BL2_IO_EVT_LINE_FAIL, 1'b0);
-    expect_reg("LOG_SYND after a DMA read of a poisoned line", BL2_REG_LOG_SYND, 32'h5);
+    expect_reg("LOG_SYND after a DMA read of a poisoned line", BL2_REG_LOG_SYND, {16'h0, 8'd1, 8'd5});  // AxLEN, AxID
     expect_only_unit("after a DMA read of a poisoned line", BL2_UNIT_IO, 1);
 
     // partial write: merged, still poisoned, SLVERR

@@ -100,7 +100,10 @@ module bl2_io_trk #(
     freq_io_go_data,
     freq_io_rej_valid,
     freq_io_rej_trk,
-    freq_io_rej_kind
+    freq_io_rej_kind,
+    iof_req_win,
+    io_pass_win,
+    io_claim_valid
 );
 
 `include "bl2_defs.vh"
@@ -210,6 +213,9 @@ module bl2_io_trk #(
   input wire freq_io_rej_valid;
   input wire [TRK_W-1:0] freq_io_rej_trk;
   input wire [1:0] freq_io_rej_kind;
+  input wire [AXIS_PORTS-1:0] iof_req_win;
+  output wire io_pass_win;
+  output wire [IO_TRK-1:0] io_claim_valid;
 
   integer i;
   genvar gi;
@@ -242,6 +248,7 @@ module bl2_io_trk #(
   wire [IO_TRK*3-1:0] trk_fab_cmd;
   wire [IO_TRK-1:0] trk_fab_first;
   wire [IO_TRK-1:0] trk_pass_merge;
+  wire [IO_TRK-1:0] trk_win;
 
   // ALLOCATION
   // A full-line write lands in the tracker buffer when it is accepted, so it waits for a cycle
@@ -258,6 +265,7 @@ module bl2_io_trk #(
   reg [2*BEAT_W-1:0] alloc_data;
   reg [STRB_W-1:0] alloc_strb;
   reg [IO_TRK-1:0] alloc_dep;
+  reg alloc_win;
 
   always @* begin
     free_any = 1'b0;
@@ -285,7 +293,16 @@ module bl2_io_trk #(
       end
     end
     for (i = 0; i < IO_TRK; i = i + 1) begin
-      alloc_dep[i] = trk_busy[i] && (trk_line[i*LINE_W+:LINE_W] == alloc_line);
+      alloc_dep[i] = trk_busy[i] && (trk_line[i*LINE_W+:LINE_W] == alloc_line) &&
+          (trk_win[i] == alloc_win);
+    end
+  end
+
+  // WINDOW JOBS
+  always @* begin
+    alloc_win = iof_req_win[0];
+    for (i = 0; i < AXIS_PORTS; i = i + 1) begin
+      if (port_grant[i]) alloc_win = iof_req_win[i];
     end
   end
 
@@ -400,6 +417,7 @@ module bl2_io_trk #(
   assign io_pass_xi_vec = trk_xi_vec[pass_idx*CORES+:CORES];
   assign io_pass_way = trk_way[pass_idx*4+:4];
   assign io_pass_merge = trk_pass_merge[pass_idx];
+  assign io_pass_win = trk_win[pass_idx];
 
   // FABRIC REQUESTS
   wire [IO_TRK-1:0] fab_grant;
@@ -612,7 +630,10 @@ module bl2_io_trk #(
           .fab_cmd(trk_fab_cmd[gi*3+:3]),
           .fab_first(trk_fab_first[gi]),
           .fab_done(io_fab_done[gi]),
-          .pass_merge(trk_pass_merge[gi])
+          .pass_merge(trk_pass_merge[gi]),
+          .alloc_win(alloc_win),
+          .claim(io_claim_valid[gi]),
+          .win(trk_win[gi])
       );
 
       assign io_act_line[gi*LINE_W+:LINE_W] = trk_line[gi*LINE_W+:LINE_W];
