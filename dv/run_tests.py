@@ -20,6 +20,8 @@ BUILDS = {
     "selftest": {"top": "tb_bfm_selftest", "dut": None, "rtl": None, "defines": []},
     "sys2": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": [], "tb": "sys.f"},
     "sys4": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_SYS4"], "tb": "sys.f"},
+    "sys4c16": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_SYS4", "BL2_SYS_CORES16"],
+                "tb": "sys.f"},
 }
 
 # Concurrent assertions of the units, bound into the design for every top-level run. The file

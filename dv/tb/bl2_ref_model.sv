@@ -2,7 +2,7 @@ package bl2_ref_model;
 
   import bl2_tb_pkg::*;
 
-  localparam int CORES     = 16;
+  localparam int CORES     = 64;      // every core of a four-die system harness
   localparam int HIST_KEEP = 64;
   localparam int DIES      = 4;
 

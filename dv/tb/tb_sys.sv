@@ -6,8 +6,7 @@ module tb_sys;
 
   // SYSTEM SIZE
   // Each die has four cores, or sixteen with BL2_SYS_CORES16, and the core BFMs of every die
-  // share the one reference model of line values and private copies. Sixteen cores per die
-  // need a reference model sized for 64 cores.
+  // share the one reference model of line values and private copies, which holds 64 cores.
 `ifdef BL2_SYS4
   localparam int DIES = 4;
 `else

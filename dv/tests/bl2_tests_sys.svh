@@ -410,12 +410,23 @@
   // that the requesters of all dies meet on the fabric. LIMITS.BACKOFF is 200, as for the
   // specification's contention bound. The rejects of each request are the attempts its die
   // broadcast for it less one (system model). Plusarg rounds sets the fetches per core.
-  task automatic contend_core(int g, line_t line, int rounds);
+  int unsigned contend_answers;
+  int unsigned contend_refused;
+
+  task automatic contend_core(int g, line_t line, int rounds, int read_pct = 0);
     core_op_t result;
     for (int i = 0; i < rounds; i++) begin
       beat_t data;
       repeat ($urandom_range(8)) @(posedge clk);
+      if ($urandom_range(99) < read_pct) begin
+        core_wait(core_post(g, CMD_FETCH_RO, line), result);
+        contend_answers++;
+        if (result.status != ST_GRANT_RO) contend_refused++;
+        continue;
+      end
       core_wait(core_post(g, CMD_FETCH_EX, line), result);
+      contend_answers++;
+      if (result.status != ST_GRANT_EX) contend_refused++;
       if (result.status != ST_GRANT_EX || core_hold(g, line) != HOLD_EX) continue;
       for (int w = 0; w < 8; w++) data[w*32 +: 32] = $urandom;
       core_wait(core_post(g, CMD_STORE, line, 1'(i % 2), 32'hffff_ffff, data), result);
@@ -446,6 +457,50 @@
     $display("tb: %0d requesters, %0d exclusive fetches each, on %s", SYS_CORES, rounds, bl2_ref_model::lname(line));
     if (bl2_sys_model::n_fabric_fetches == 0) tb_fail("test", "no fetch went to the fabric, so no reject count was taken");
     $display("figure reject_bound_%0d: measured %0d rejects, target 8", SYS_CORES, bl2_sys_model::reject_worst);
+    if (bl2_sys_model::reject_worst > 8)
+      tb_fail("test", $sformatf("a request was rejected %0d times on a line contended by %0d requesters, target at most 8 (%s)",
+                                bl2_sys_model::reject_worst, SYS_CORES, bl2_sys_model::reject_worst_of));
+  endtask
+
+  // CONTENTION OF 64 REQUESTERS
+  // The requirements' bound: all sixteen cores of each of the four dies on one line homed on
+  // die 1, with LIMITS.BACKOFF at 200 as for the specification's bound. A third of the rounds
+  // are reads, the rest an exclusive fetch and a store. Every fetch must be granted, and no
+  // request may be rejected more than 8 times (counted by the system model from the broadcasts).
+  task automatic test_sys_contend64();
+    int rounds = 4;
+    int max_cycles = 600000;
+    line_t line = sys_line(1, 2, 33, 60);
+    logic [31:0] limits = BL2_LIMITS_RESET;
+    if (SYS_CORES != 64) begin
+      tb_fail("test", $sformatf("sys_contend64 needs 64 cores, this harness has %0d", SYS_CORES));
+      return;
+    end
+    void'($value$plusargs("rounds=%d", rounds));
+    sys_start();
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    u_watchdog.set_limits(20000, max_cycles);
+    limits[BL2_LIMITS_BACKOFF_LSB +: BL2_LIMITS_FIELD_W] = 8'd200;
+    for (int d = 0; d < DIES; d++) apb_write(d, BL2_REG_LIMITS, limits);
+    all_knobs(100, 100, 1, 4);
+    contend_answers = 0;
+    contend_refused = 0;
+
+    for (int g = 0; g < SYS_CORES; g++)
+      fork
+        automatic int core = g;
+        contend_core(core, line, rounds, 33);
+      join_none
+    wait fork;
+    wait_all_idle();
+
+    $display("tb: %0d requesters, %0d rounds each, %0d fetches answered, %0d of them went to the fabric, on %s",
+             SYS_CORES, rounds, contend_answers, bl2_sys_model::n_fabric_fetches, bl2_ref_model::lname(line));
+    expect_equal("fetches answered", contend_answers, SYS_CORES * rounds);
+    if (contend_refused != 0)
+      tb_fail("test", $sformatf("%0d contending fetches were not granted", contend_refused));
+    if (bl2_sys_model::n_fabric_fetches == 0) tb_fail("test", "no fetch went to the fabric, so no reject count was taken");
+    $display("figure reject-bound: measured %0d rejects, target 8", bl2_sys_model::reject_worst);
     if (bl2_sys_model::reject_worst > 8)
       tb_fail("test", $sformatf("a request was rejected %0d times on a line contended by %0d requesters, target at most 8 (%s)",
                                 bl2_sys_model::reject_worst, SYS_CORES, bl2_sys_model::reject_worst_of));
@@ -750,6 +805,7 @@
   `BL2_SYS_TEST("sys_random", test_sys_random())
   `BL2_SYS_TEST("sys_die_reset", test_sys_die_reset())
   `BL2_SYS_TEST("sys_contend", test_sys_contend())
+  `BL2_SYS_TEST("sys_contend64", test_sys_contend64())
   `BL2_SYS_TEST("sys_link_reset", test_sys_link_reset())
   `BL2_SYS_TEST("sys_link_off", test_sys_link_off())
   `BL2_SYS_TEST("sys_die_reset_busy", test_sys_die_reset_busy())
