@@ -285,6 +285,7 @@ module bl2_sys_checker #(
   bit        request_credited[int];
   bit        castout_sent[int];
   bit        castout_credited[int];
+  int        castout_answer[line_t];     // home's last answer to a cast-out of the line
   int        owed[DIES][4][SLICES];     // credits in use, requester die by target die and slice
   int unsigned n_messages;
   int unsigned n_data_checked;
@@ -365,6 +366,7 @@ module bl2_sys_checker #(
                                          bl2_ref_model::lname(line), bl2_sys_model::who(d * CORES + c),
                                          bl2_sys_model::hold_of(d * CORES + c, line)));
         castout_line[int'(key)] = line;
+        castout_answer.delete(line);
         castout_sent[keyed(key, e)] = 1;
         castout_credited.delete(keyed(key, e));
         take_credit(d, e, slice, "cast-out");
@@ -446,6 +448,7 @@ module bl2_sys_checker #(
           else if (!castout_credited.exists(keyed(key, d))) begin
             castout_credited[keyed(key, d)] = 1;
             return_credit(e, d, slice);
+            if (castout_line.exists(int'(key))) castout_answer[castout_line[int'(key)]] = int'(code);
           end
         end else if (!request_sent.exists(keyed(key, d))) begin
           tb_fail("sys_chk", $sformatf("die %0d sends a final response (tag %h) to die %0d for no broadcast it received", d, key, e));

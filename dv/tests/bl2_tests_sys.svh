@@ -156,6 +156,37 @@
       tb_fail("test", $sformatf("die %0d sent no cast-out within %0d cycles", d, limit));
   endtask
 
+  // The home answers a cast-out with a final response once it has installed the line, or once
+  // its cast-out path holds it for memory. The answer, not the sending of the cast-out, ends it.
+  localparam int FR_CO_INSTALL = 1;
+  localparam int FR_CO_MEMORY  = 2;
+  localparam int FR_CO_REJECT  = 3;
+
+  task automatic wait_castout_answer(line_t line, int expected, int limit = 4000);
+    longint start = cycle;
+    while (cycle - start < limit &&
+           !(u_sys_checker.castout_answer.exists(line) && u_sys_checker.castout_answer[line] != FR_CO_REJECT))
+      @(posedge clk);
+    if (!u_sys_checker.castout_answer.exists(line))
+      tb_fail("test", $sformatf("the home did not answer the cast-out of %s within %0d cycles",
+                                bl2_ref_model::lname(line), limit));
+    else if (u_sys_checker.castout_answer[line] != expected)
+      tb_fail("test", $sformatf("the home answered the cast-out of %s with code %0d, expected %0d",
+                                bl2_ref_model::lname(line), u_sys_checker.castout_answer[line], expected));
+    else
+      $display("tb: home answered the cast-out of %s with code %0d at cycle %0d", bl2_ref_model::lname(line),
+               expected, cycle);
+  endtask
+
+  // A line handed to the home's cast-out path is written like a local victim, which the
+  // specification does not bound in time, so the wait is long.
+  task automatic wait_memory_write(int d, line_t line, int expected, int limit = 4000);
+    longint start = cycle;
+    while (bl2_sys_model::mem_writes_of(line, d) < expected && cycle - start < limit) @(posedge clk);
+    expect_equal($sformatf("memory writes of %s at die %0d", bl2_ref_model::lname(line), d),
+                 bl2_sys_model::mem_writes_of(line, d), expected);
+  endtask
+
   task automatic test_sys_castout();
     line_t installed = sys_line(1, 1, 9, 0);
     line_t written = sys_line(1, 2, 11, 0);
@@ -168,6 +199,7 @@
     sent_earlier = u_sys_checker.castouts_from(0);
     evict_from_die(0, core_of(0, 0), installed, 1, 9, 1);
     wait_castout(0, sent_earlier);
+    wait_castout_answer(installed, FR_CO_INSTALL);
     wait_all_idle();
     wait_memory_idle();
     expect_equal($sformatf("memory writes of %s at its home", bl2_ref_model::lname(installed)),
@@ -182,10 +214,10 @@
     sent_earlier = u_sys_checker.castouts_from(0);
     evict_from_die(0, core_of(0, 0), written, 2, 11, 1);
     wait_castout(0, sent_earlier);
+    wait_castout_answer(written, FR_CO_MEMORY);
+    wait_memory_write(1, written, 1);
     wait_all_idle();
     wait_memory_idle();
-    expect_equal($sformatf("memory writes of %s at its home", bl2_ref_model::lname(written)),
-                 bl2_sys_model::mem_writes_of(written, 1), 1);
     if (memory_peek(1, written) != bl2_ref_model::get(written).value)
       tb_fail("test", $sformatf("home memory of %s does not hold the stored value\n  memory   %h\n  expected %h",
                                 bl2_ref_model::lname(written), memory_peek(1, written),
