@@ -704,7 +704,7 @@ module bl2_rdie_bfm #(
                    (code == R_RO_HIT && !home && !is_exclusive_cmd(b.cmd));
     if (code == R_IM_HIT || code == R_IM_HIT_XI || code == R_RO_HIT_XI) xi = cores_held != cores_after_xi ||
                                                                           after_xi != st;
-    if (st_ch(st)) flags |= FL_CH;
+    if (answer_ch(st)) flags |= FL_CH;
     if (st == S_IM_CX_LC) flags |= FL_LC;
     if (final_answer) flags |= FL_FINAL;
 
@@ -1098,7 +1098,7 @@ module bl2_rdie_bfm #(
           bit xi_cores;
           a.die = d;
           a.code = answer_from_state(cmd, st, dies[d].get_cores(line));
-          a.flags = (st_ch(st) ? FL_CH : 0) | (st == S_IM_CX_LC ? FL_LC : 0);
+          a.flags = (answer_ch(st) ? FL_CH : 0) | (st == S_IM_CX_LC ? FL_LC : 0);
           if (dies[d].castout_busy.exists(line)) begin
             a.code = R_IM_REJECT;
             a.flags = 0;

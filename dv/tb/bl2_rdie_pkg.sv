@@ -85,6 +85,12 @@ package bl2_rdie_pkg;
     return st == S_IM_RO_CH || st == S_IM_MC_CH || st == S_IM_EX_CH || st == S_IM_CX_CH || st == S_IM_CX_LC;
   endfunction
 
+  // CH of a snoop answer. IM_CX answers with CH too, because its owning core may still store
+  // until it acknowledges the XI.
+  function automatic bit answer_ch(int st);
+    return st_ch(st) || st == S_IM_CX;
+  endfunction
+
   // die-level hold for the ownership check: exclusive when no other die may hold a copy
   function automatic int st_hold(int st);
     if (!st_valid(st)) return HOLD_NONE;

@@ -251,7 +251,7 @@
   // CAST-OUT TO A REMOTE HOME
   // A changed line homed on die 1 is pushed out of its set by misses to local lines. Die 1
   // installs it, then, with its set full, takes the next one into memory. Both are read
-  // back and checked.
+  // back and checked. A third line is changed only by the CH of an IM_CX answer.
   task automatic test_fab_castout();
     fabric_start(3'b111);
     for (int round = 0; round < 2; round++) begin
@@ -275,6 +275,29 @@
       expect_equal($sformatf("cast-outs received by die 1 in round %0d", round),
                    g_die[0].u_bfm.n_castouts_in - castouts, 1);
       expect_die_state(1, line, round == 0 ? bl2_rdie_pkg::S_IM_MC_CH : bl2_rdie_pkg::S_INV);
+      core_expect(12, CMD_FETCH_RO, line, ST_GRANT_RO);
+    end
+
+    // A line that die 2 holds IM_CX is read here. Its answer carries CH, because the owning
+    // core may store until it acknowledges the XI, so the copy here is changed and must go
+    // to its home, die 1, when it is evicted.
+    begin
+      line_t line = fab_line(2, 36, 0, 1);
+      int unsigned castouts = g_die[0].u_bfm.n_castouts_in;
+      int ids[32];
+      bl2_rdie_pkg::dies[1].set_full = 0;
+      `BL2_DIE(2, preload(line, bl2_rdie_pkg::S_IM_CX, 1'b1))
+      core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+      expect_die_state_soon(2, line, bl2_rdie_pkg::S_MC_RO);
+      for (int i = 0; i < 2 * WAYS; i++) ids[i] = core_post(1 + i % 8, CMD_FETCH_RO, fab_line(2, 36, 1 + i, 0));
+      for (int i = 0; i < 2 * WAYS; i++) begin
+        core_op_t result;
+        core_wait(1 + i % 8, ids[i], result);
+      end
+      wait_all_idle();
+      repeat (400) @(posedge clk);
+      expect_equal("cast-outs received by die 1 of a line read from IM_CX", g_die[0].u_bfm.n_castouts_in - castouts, 1);
+      expect_die_state(1, line, bl2_rdie_pkg::S_IM_MC_CH);
       core_expect(12, CMD_FETCH_RO, line, ST_GRANT_RO);
     end
     fabric_report();
