@@ -62,6 +62,7 @@ module bl2_fab_wire #(
   int          next_flip[2][2][$];          // bit index, or -1 for a random one
   int          next_flip_type[2][2][$];
   int          next_double_type[2][2][$];
+  int          double_mseq[2][2] = '{'{-1, -1}, '{-1, -1}};  // message number of the last double flip
   int          next_drop_type[2][2][$];
   int          next_dup_type[2][2][$];
 
@@ -348,6 +349,7 @@ module bl2_fab_wire #(
     if (take_match(next_double_type[d][r], flit_type) >= 0) begin
       flit = flip_double(flit, r + 1);
       n_doubles[d][r]++;
+      double_mseq[d][r] = mseq;
     end
 
     // drop or duplicate decided on the first flit of a message

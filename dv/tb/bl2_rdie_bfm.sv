@@ -102,6 +102,7 @@ module bl2_rdie_bfm #(
   hdr_t        second_hdr;
   logic [255:0] second_data;
   bit          second_bad;
+  int          bad_beat_mseq = -1;     // message number of the last data message sent with a bad beat
   logic [255:0] part_tx_beat0;
 
   int          rx_expected[2];
@@ -291,6 +292,7 @@ module bl2_rdie_bfm #(
       second_hdr = header(T1_DATA, number, 1'b1);
       second_data = msg.beat1;
       second_bad = msg.bad_ecc && !resend;
+      if (second_bad) bad_beat_mseq = number;
       return out;
     end
     out.hdr = add_acks(r, header(msg.kind, number, 1'b1));
@@ -490,6 +492,7 @@ module bl2_rdie_bfm #(
   } timed_t;
 
   timed_t later[$];
+  int     sent_r2_seq[8];     // sequence number of the last region-2 message of each type queued
 
   function automatic void send(int r, msg_t msg, int delay = 0);
     timed_t entry;
@@ -501,6 +504,7 @@ module bl2_rdie_bfm #(
 
   function automatic void send_r2(r2_t m, int delay = 0);
     msg_t msg = '{default: '0};
+    sent_r2_seq[m.kind] = m.seq;
     msg.kind = m.kind;
     msg.beat0 = 256'(pack_r2(m));
     send(1, msg, delay);
@@ -617,6 +621,7 @@ module bl2_rdie_bfm #(
 
   snoop_t snoops[longint];
   bit     answered[longint];
+  int     snoop_seqs[line_t][$];    // sequence number of every broadcast of a line, in arrival order
   bit     muted[longint];
   bit     im_pending[line_t];
 
@@ -687,6 +692,7 @@ module bl2_rdie_bfm #(
     bit xi = 0;
 
     n_snoops++;
+    snoop_seqs[line].push_back(b.seq);
     if ((b.flags & FL_FV) != 0) n_fv_snoops++;
     if (forced_code.exists(line) && how.code < 0) how.code = forced_code[line];
 
@@ -1341,6 +1347,20 @@ module bl2_rdie_bfm #(
   function automatic void send_stray(logic [2:0] kind, line_t line);
     r2_t m = reply(kind, (PEER << 8) | 10'h3f, int'(xorshift(rng) & 255), line, R_MISS, FL_FINAL);
     send_r2(m);
+  endfunction
+
+  // SEQUENCE NUMBERS SEEN
+  // The index-th broadcast of a line received here, counted from 0, or from the newest with a
+  // negative index. -1 when there is no such broadcast.
+  function automatic int snoop_seq(line_t line, int index);
+    if (!snoop_seqs.exists(line)) return -1;
+    if (index < 0) index += snoop_seqs[line].size();
+    if (index < 0 || index >= snoop_seqs[line].size()) return -1;
+    return snoop_seqs[line][index];
+  endfunction
+
+  function automatic int snoop_count(line_t line);
+    return snoop_seqs.exists(line) ? snoop_seqs[line].size() : 0;
   endfunction
 
   function automatic void report();

@@ -27,8 +27,25 @@
 
   // CONTAINMENT HELPERS
   // Requester and snooper events carry the link in syndrome [1:0] and the remote die in [3:2].
-  function automatic logic [31:0] fab_synd(int d);
-    return 32'((d << 2) | (d - 1));
+  // Requester events carry a sequence number in [15:8]. Snooper events list no more bits, so
+  // they carry 0 there.
+  function automatic logic [31:0] fab_synd(int d, int seq = 0);
+    return 32'((seq & 255) << 8 | (d << 2) | (d - 1));
+  endfunction
+
+  // Sequence numbers of the broadcasts of a line as a remote die received them, counted from 0
+  // in arrival order, or from the newest with a negative index.
+  function automatic int die_seq(int d, line_t line, int index);
+    int value = -1;
+    `BL2_DIE_GET(d, snoop_seq(line, index), value)
+    if (value < 0) tb_fail("test", $sformatf("die %0d received no broadcast %0d of %s", d, index, bl2_ref_model::lname(line)));
+    return value;
+  endfunction
+
+  function automatic int die_seq_count(int d, line_t line);
+    int value = 0;
+    `BL2_DIE_GET(d, snoop_count(line), value)
+    return value;
   endfunction
 
   task automatic fab_clean_start();
@@ -43,24 +60,23 @@
     u_apb.write(BL2_REG_TO_FRESP, 32'(TO_FRESP_TEST));
   endtask
 
-  // The first logged event: unit and code, the line, and the die named in the syndrome. A die
-  // of 0 leaves the syndrome unchecked, and no_addr the address, for a response whose line
-  // the design cannot know.
-  task automatic expect_fab_event(string when, int unit, int code, int d, line_t line, bit overflow = 0,
+  // The first logged event: unit and code, the line, and the die and sequence number named in
+  // the syndrome. A die of 0 leaves the syndrome to the caller, and no_addr the address, for a
+  // response whose line the design cannot know.
+  task automatic expect_fab_event(string when, int unit, int code, int d, line_t line, int seq, bit overflow = 0,
                                   bit no_addr = 0);
     expect_log(when, unit, code, overflow);
     if (!no_addr) expect_log_addr(when, {line, 6'b0});
-    // The sequence number in [15:8] is not checked, because the BFM does not report it.
-    if (d > 0) expect_reg($sformatf("LOG_SYND %s", when), BL2_REG_LOG_SYND, fab_synd(d), 32'h0000_00ff);
+    if (d > 0) expect_reg($sformatf("LOG_SYND %s", when), BL2_REG_LOG_SYND, fab_synd(d, seq), 32'h0000_ffff);
   endtask
 
   // The syndrome names one of two dies, when the design may blame either.
-  task automatic expect_synd_either(string when, int first, int second);
+  task automatic expect_synd_either(string when, int first, int second, int seq);
     logic [31:0] value;
     u_apb.read(BL2_REG_LOG_SYND, value);
-    if (value[7:0] != fab_synd(first) && value[7:0] != fab_synd(second))
-      tb_fail("test", $sformatf("LOG_SYND %s is 0x%0h, expected 0x%0h or 0x%0h", when, value, fab_synd(first),
-                                fab_synd(second)));
+    if (value[15:0] != fab_synd(first, seq) && value[15:0] != fab_synd(second, seq))
+      tb_fail("test", $sformatf("LOG_SYND %s is 0x%0h, expected 0x%0h or 0x%0h", when, value, fab_synd(first, seq),
+                                fab_synd(second, seq)));
   endtask
 
   task automatic expect_unit_count(string when, int unit, int count);
@@ -117,13 +133,16 @@
   task automatic test_fab_presp_missing();
     line_t line = fab_line(0, 50, 0, 0);
     int unsigned counts[4];
+    int first;
     fab_clean_start();
     die_misbehave(1, answer_with(bl2_rdie_pkg::R_NONE));
     save_snoops(counts);
+    first = die_seq_count(2, line);
     core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
     expect_equal("snoops at die 1, first attempt and reissue", die_snoops(1) - counts[1], 2);
     expect_equal("snoops at die 2, first attempt and reissue", die_snoops(2) - counts[2], 2);
-    expect_fab_event("after a missing partial response", BL2_UNIT_FREQ, FREQ_PRESP_TIMEOUT, 1, line);
+    expect_fab_event("after a missing partial response", BL2_UNIT_FREQ, FREQ_PRESP_TIMEOUT, 1, line,
+                     die_seq(2, line, first));
     expect_unit_count("after a missing partial response", BL2_UNIT_FREQ, 1);
     fabric_report();
   endtask
@@ -133,11 +152,14 @@
   task automatic inconsistent_round(string what, int c, logic [3:0] cmd, line_t line, logic [2:0] expected,
                                     int blamed, int other_blamed = 0);
     int unsigned counts[4];
+    int first = die_seq_count(1, line);
+    int seq;
     save_snoops(counts);
     core_expect(c, cmd, line, expected);
     expect_equal($sformatf("%s: snoops at die 1", what), die_snoops(1) - counts[1], 2);
-    expect_fab_event(what, BL2_UNIT_FREQ, FREQ_INCONSISTENT, other_blamed == 0 ? blamed : 0, line);
-    if (other_blamed != 0) expect_synd_either(what, blamed, other_blamed);
+    seq = die_seq(1, line, first);
+    expect_fab_event(what, BL2_UNIT_FREQ, FREQ_INCONSISTENT, other_blamed == 0 ? blamed : 0, line, seq);
+    if (other_blamed != 0) expect_synd_either(what, blamed, other_blamed, seq);
     expect_unit_count(what, BL2_UNIT_FREQ, 1);
   endtask
 
@@ -207,7 +229,7 @@
     core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
     wait_unit_count(BL2_UNIT_FREQ, 1, 4 * TO_FRESP_TEST + 1000);
     repeat (CRESP_FLIGHT) @(posedge clk);
-    expect_fab_event("after a missing final response", BL2_UNIT_FREQ, FREQ_FRESP_TIMEOUT, 1, line);
+    expect_fab_event("after a missing final response", BL2_UNIT_FREQ, FREQ_FRESP_TIMEOUT, 1, line, die_seq(1, line, -1));
     expect_unit_count("after a missing final response", BL2_UNIT_FREQ, 1);
     `BL2_DIE_GET(1, n_muted_cresps, muted_after)
     expect_equal("combined responses resent to die 1", muted_after - muted_before, 2);
@@ -232,7 +254,7 @@
     bl2_ref_model::mark_poison(line);
     core_expect(2, CMD_FETCH_RO, line, ST_POISON);
     expect_hold(2, line, HOLD_NONE);
-    expect_fab_event("after missing IM data", BL2_UNIT_FREQ, FREQ_DATA_TIMEOUT, 1, line);
+    expect_fab_event("after missing IM data", BL2_UNIT_FREQ, FREQ_DATA_TIMEOUT, 1, line, die_seq(1, line, -1));
     expect_unit_count("after missing IM data", BL2_UNIT_FREQ, 1);
 
     line = fab_line(1, 53, 0, 1);
@@ -241,7 +263,7 @@
     save_snoops(counts);
     core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
     expect_equal("snoops at the home, first attempt and reissue", die_snoops(1) - counts[1], 2);
-    expect_fab_event("after missing memory data", BL2_UNIT_FREQ, FREQ_DATA_TIMEOUT, 1, line);
+    expect_fab_event("after missing memory data", BL2_UNIT_FREQ, FREQ_DATA_TIMEOUT, 1, line, die_seq(1, line, -2));
     expect_unit_count("after missing memory data", BL2_UNIT_FREQ, 1);
     fabric_report();
   endtask
@@ -265,7 +287,8 @@
     die_misbehave(1, how);
     core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
     repeat (1000) @(posedge clk);
-    expect_fab_event("after a late partial response", BL2_UNIT_FREQ, FREQ_PRESP_TIMEOUT, 1, line, 1'b1);
+    expect_fab_event("after a late partial response", BL2_UNIT_FREQ, FREQ_PRESP_TIMEOUT, 1, line, die_seq(1, line, 0),
+                     1'b1);
     expect_unit_count("after a late partial response", BL2_UNIT_FREQ, 2);
 
     // partial response repeated after the request completed
@@ -277,7 +300,8 @@
     die_misbehave(1, how);
     core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
     repeat (600) @(posedge clk);
-    expect_fab_event("after a duplicate partial response", BL2_UNIT_FREQ, FREQ_STRAY, 1, line, 1'b0, 1'b1);
+    expect_fab_event("after a duplicate partial response", BL2_UNIT_FREQ, FREQ_STRAY, 1, line, die_seq(1, line, -1),
+                     1'b0, 1'b1);
     expect_unit_count("after a duplicate partial response", BL2_UNIT_FREQ, 1);
 
     // partial response for a tracker that does not exist (tracker 60)
@@ -285,7 +309,7 @@
     clear_events();
     `BL2_DIE(1, send_raw(bl2_rdie_pkg::T2_PRESP, 60, 7, line, bl2_rdie_pkg::R_MISS, bl2_rdie_pkg::FL_FINAL))
     repeat (200) @(posedge clk);
-    expect_fab_event("after a stray partial response", BL2_UNIT_FREQ, FREQ_STRAY, 1, line, 1'b0, 1'b1);
+    expect_fab_event("after a stray partial response", BL2_UNIT_FREQ, FREQ_STRAY, 1, line, 7, 1'b0, 1'b1);
     expect_unit_count("after a stray partial response", BL2_UNIT_FREQ, 1);
 
     // combined response for a snoop this die never saw: final response again
@@ -295,7 +319,7 @@
     repeat (200) @(posedge clk);
     `BL2_DIE_GET(1, n_late_finals, finals_after)
     expect_equal("final responses to a stray combined response", finals_after - finals_before, 1);
-    expect_fab_event("after a stray combined response", BL2_UNIT_FSNP, FSNP_UNTRACKED, 1, line, 1'b0, 1'b1);
+    expect_fab_event("after a stray combined response", BL2_UNIT_FSNP, FSNP_UNTRACKED, 1, line, 0, 1'b0, 1'b1);
     expect_unit_count("after a stray combined response", BL2_UNIT_FSNP, 1);
 
     // combined response sent twice by die 1
@@ -309,7 +333,7 @@
     repeat (500) @(posedge clk);
     `BL2_DIE_GET(1, n_late_finals, finals_after)
     expect_equal("final responses to the second copy", finals_after - finals_before, 1);
-    expect_fab_event("after a duplicate combined response", BL2_UNIT_FSNP, FSNP_UNTRACKED, 1, line, 1'b0, 1'b1);
+    expect_fab_event("after a duplicate combined response", BL2_UNIT_FSNP, FSNP_UNTRACKED, 1, line, 0, 1'b0, 1'b1);
     expect_unit_count("after a duplicate combined response", BL2_UNIT_FSNP, 1);
 
     // final response sent twice, the copy after the request completed
@@ -321,14 +345,15 @@
     die_misbehave(1, how);
     core_expect(4, CMD_FETCH_RO, line, ST_GRANT_RO);
     repeat (500) @(posedge clk);
-    expect_fab_event("after a duplicate final response", BL2_UNIT_FREQ, FREQ_STRAY, 1, line, 1'b0, 1'b1);
+    expect_fab_event("after a duplicate final response", BL2_UNIT_FREQ, FREQ_STRAY, 1, line, die_seq(1, line, -1),
+                     1'b0, 1'b1);
     expect_unit_count("after a duplicate final response", BL2_UNIT_FREQ, 1);
 
     // final response for a tracker that does not exist (tracker 61)
     clear_events();
     `BL2_DIE(2, send_raw(bl2_rdie_pkg::T2_FRESP, 61, 3, line, bl2_rdie_pkg::FR_DONE))
     repeat (200) @(posedge clk);
-    expect_fab_event("after a stray final response", BL2_UNIT_FREQ, FREQ_STRAY, 2, line, 1'b0, 1'b1);
+    expect_fab_event("after a stray final response", BL2_UNIT_FREQ, FREQ_STRAY, 2, line, 3, 1'b0, 1'b1);
     expect_unit_count("after a stray final response", BL2_UNIT_FREQ, 1);
     fabric_report();
   endtask
@@ -358,7 +383,7 @@
     `BL2_DIE_GET(1, n_queries, queries_after)
     if (queries_after - queries_before < 1 || queries_after - queries_before > QUERY_RESET)
       tb_fail("test", $sformatf("die 1 got %0d queries, expected 1 to %0d", queries_after - queries_before, QUERY_RESET));
-    expect_fab_event("after a missing combined response and IM data", BL2_UNIT_FSNP, FSNP_POISONED, 1, line);
+    expect_fab_event("after a missing combined response and IM data", BL2_UNIT_FSNP, FSNP_POISONED, 1, line, 0);
     expect_unit_count("after a missing combined response and IM data", BL2_UNIT_FSNP, 1);
     started = cycle;
     while (!(u_mem.poisoned.exists(line) && u_mem.poisoned[line]) && cycle - started < 2000) @(posedge clk);
@@ -374,7 +399,7 @@
     `BL2_DIE(1, cresp_hold = 0)
     expect_equal("partial response of the home for an untouched line", result, bl2_rdie_pkg::R_MISS);
     wait_unit_count(BL2_UNIT_FSNP, 1, 2 * TO_SNP_RESET + 1000);
-    expect_fab_event("after a missing combined response and a Miss", BL2_UNIT_FSNP, FSNP_RELEASED, 1, line);
+    expect_fab_event("after a missing combined response and a Miss", BL2_UNIT_FSNP, FSNP_RELEASED, 1, line, 0);
     expect_unit_count("after a missing combined response and a Miss", BL2_UNIT_FSNP, 1);
     core_expect(6, CMD_FETCH_RO, line, ST_GRANT_RO);
     fabric_report();
@@ -387,6 +412,7 @@
     logic [31:0] value;
     int unsigned resends_before;
     int unsigned resends_after;
+    int mseq = -1;
     bl2_rdie_pkg::misbehave_t how = bl2_rdie_pkg::misbehave_none();
     die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
     clear_events();
@@ -404,7 +430,11 @@
     if (!value[BL2_LOG_VALID_BIT] || value[BL2_LOG_UNIT_LSB +: 4] != BL2_UNIT_LINK ||
         value[BL2_LOG_CODE_LSB +: 8] != 8'(LINK_BAD_MESSAGE))
       tb_fail("test", $sformatf("%s: LOG_STATUS 0x%08h, expected the link's bad-message event first", what, value));
-    expect_reg($sformatf("LOG_SYND %s", what), BL2_REG_LOG_SYND, 32'h04, 32'h1f);
+    // The link names the discarded message's number in [15:8].
+    if (by_wire) mseq = g_die[0].u_wire.double_mseq[1][0];
+    else `BL2_DIE_GET(1, bad_beat_mseq, mseq)
+    if (mseq < 0) tb_fail("test", $sformatf("%s: no message was sent with a bad beat", what));
+    expect_reg($sformatf("LOG_SYND %s", what), BL2_REG_LOG_SYND, 32'(mseq & 255) << 8 | 32'h04, 32'hff1f);
     u_apb.read(unit_cnt_addr(BL2_UNIT_LINK), value);
     // The discarded message can also be logged as a gap when the next one arrives.
     if (value < 1 || value > 2) tb_fail("test", $sformatf("%s: UNIT_CNT[link] is %0d, expected 1 or 2", what, value));
@@ -438,7 +468,7 @@
     expect_equal($sformatf("%s: attempts seen by die %0d", what, d), die_snoops(d) - counts[d], REJECT_LIMIT_TEST + 1);
     expect_log(what, BL2_UNIT_FREQ, FREQ_REJECT_LIMIT, 1'b0);
     expect_log_addr(what, {line, 6'b0});
-    expect_reg($sformatf("LOG_SYND %s", what), BL2_REG_LOG_SYND, fab_synd(d));
+    expect_reg($sformatf("LOG_SYND %s", what), BL2_REG_LOG_SYND, fab_synd(d, die_seq(d, line, -1)), 32'h0000_ffff);
     expect_reg($sformatf("UNIT_CNT[freq] %s", what), unit_cnt_addr(BL2_UNIT_FREQ), 1);
   endtask
 
@@ -567,10 +597,12 @@
     bl2_rdie_pkg::misbehave_t how = bl2_rdie_pkg::misbehave_none();
     int unsigned muted_before;
     int unsigned muted_after;
+    int first;
     fabric_start(3'b111);
     fab_short_fresp();
     die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
     clear_events();
+    first = die_seq_count(1, line);
     die_misbehave(1, how);
     how.mute = 1;
     die_misbehave(1, how);
@@ -579,8 +611,9 @@
     core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
     wait_unit_count(BL2_UNIT_FREQ, 2, 4 * TO_FRESP_TEST + 1000);
     repeat (CRESP_FLIGHT) @(posedge clk);
-    expect_fab_event("after two IM Hits and a missing final response", BL2_UNIT_FREQ, FREQ_INCONSISTENT, 0, line, 1'b1);
-    expect_synd_either("after two IM Hits and a missing final response", 1, 2);
+    expect_fab_event("after two IM Hits and a missing final response", BL2_UNIT_FREQ, FREQ_INCONSISTENT, 0, line, 0,
+                     1'b1);
+    expect_synd_either("after two IM Hits and a missing final response", 1, 2, die_seq(1, line, first));
     expect_reg("UNIT_CNT[freq] after two IM Hits and a missing final response", unit_cnt_addr(BL2_UNIT_FREQ), 2);
     `BL2_DIE_GET(1, n_muted_cresps, muted_after)
     expect_equal("combined responses resent to die 1", muted_after - muted_before, 2);
@@ -663,7 +696,7 @@
                  core_copy ? bl2_rdie_pkg::R_RO_HIT_XI : bl2_rdie_pkg::R_RO_HIT);
     expect_hold(0, line, HOLD_NONE);
     wait_unit_count(BL2_UNIT_FSNP, 2, 1000);
-    expect_fab_event(what, BL2_UNIT_FSNP, FSNP_RELEASED, 1, line, 1'b1);
+    expect_fab_event(what, BL2_UNIT_FSNP, FSNP_RELEASED, 1, line, 0, 1'b1);
     expect_reg($sformatf("UNIT_CNT[fsnp] %s", what), unit_cnt_addr(BL2_UNIT_FSNP), 2);
     `BL2_DIE(1, store(line, 64'hff00, random_line_data()))
     save_snoops(counts);
