@@ -492,7 +492,6 @@ module bl2_rdie_bfm #(
   } timed_t;
 
   timed_t later[$];
-  int     sent_r2_seq[8];     // sequence number of the last region-2 message of each type queued
 
   function automatic void send(int r, msg_t msg, int delay = 0);
     timed_t entry;
@@ -504,7 +503,6 @@ module bl2_rdie_bfm #(
 
   function automatic void send_r2(r2_t m, int delay = 0);
     msg_t msg = '{default: '0};
-    sent_r2_seq[m.kind] = m.seq;
     msg.kind = m.kind;
     msg.beat0 = 256'(pack_r2(m));
     send(1, msg, delay);
