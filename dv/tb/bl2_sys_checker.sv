@@ -286,6 +286,7 @@ module bl2_sys_checker #(
   bit        castout_sent[int];
   bit        castout_credited[int];
   int        castout_answer[line_t];     // home's last answer to a cast-out of the line
+  logic [7:0] last_presp[line_t][DIES];  // code and flags of each die's last partial response
   int        owed[DIES][4][SLICES];     // credits in use, requester die by target die and slice
   int unsigned n_messages;
   int unsigned n_data_checked;
@@ -430,6 +431,7 @@ module bl2_sys_checker #(
         if (request_answered.exists(keyed(key, d)))
           tb_fail("sys_chk", $sformatf("die %0d answers broadcast %h of die %0d twice", d, key, e));
         request_answered[keyed(key, d)] = 1;
+        last_presp[request_line[int'(key)]][d] = {code, flags};
         if (flags[3] && !request_credited.exists(keyed(key, d))) begin
           request_credited[keyed(key, d)] = 1;
           return_credit(e, d, slice);

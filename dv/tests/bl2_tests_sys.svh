@@ -251,10 +251,21 @@
     end
   endtask
 
+  // The last partial response of die d for a line, code and flags (bit 0 LC, bit 1 CH).
+  task automatic expect_presp(int d, line_t line, int code, logic [3:0] flags);
+    logic [7:0] seen = 8'hff;
+    if (u_sys_checker.last_presp.exists(line)) seen = u_sys_checker.last_presp[line][d];
+    if (seen[7:4] != 4'(code) || seen[1:0] != flags[1:0])
+      tb_fail("test", $sformatf("die %0d answered %s with code %0d and flags %b, expected code %0d with LC and CH %b",
+                                d, bl2_ref_model::lname(line), seen[7:4], seen[3:0], code, flags[1:0]));
+  endtask
+
   // REMOTE INTERVENTION LATENCY
   // First beat at the requesting core after request valid, with 24-cycle wires and an
   // unloaded system: once with the line IM in the remote L2 and no core copy, once with a
-  // remote core owning it. The target is the requirements' 80 cycles for both.
+  // remote core owning it. The target is the requirements' 80 cycles for both. The first
+  // line is IM_EX_CH on die 1 and is answered IM Hit with CH, the second IM_CX_LC and is
+  // answered IM Hit and XI Sent with CH and LC.
   task automatic test_sys_latency();
     line_t plain = sys_line(1, 0, 15, 40);
     line_t owned = sys_line(1, 1, 15, 41);
@@ -278,6 +289,7 @@
       $display("tb: remote intervention %s, first beat %0d cycles after request valid",
                i == 0 ? "from the remote L2" : "from a remote core owner", latency[i]);
       expect_reads(line, 1);
+      expect_presp(1, line, i == 0 ? 1 : 0, i == 0 ? 4'b0010 : 4'b0011);
     end
     $display("figure remote_intervention: measured %0d cycles, target 80", latency[0]);
     $display("figure remote_intervention_owner: measured %0d cycles, target 80", latency[1]);
