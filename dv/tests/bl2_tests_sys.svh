@@ -41,7 +41,7 @@
   // MISSES AT A LOCAL AND A REMOTE HOME
   // Die 0 misses with each fetch command on lines homed on die 0 and on die 1. The home
   // alone reads its memory. Die 1 then reads each line from die 0, the master, with no
-  // further memory read.
+  // further memory read, and die 0's answer must match the state its fetch left.
   task automatic test_sys_fetch();
     logic [3:0] cmds[3] = '{CMD_FETCH_RO, CMD_FETCH_EX, CMD_FETCH_CEX};
     sys_start();
@@ -62,6 +62,9 @@
       core_expect(core_of(1, k % CORES), CMD_FETCH_RO, line, ST_GRANT_RO);
       expect_reads(line, 1);
       expect_copy(core_of(0, k % CORES), line, HOLD_RO);
+      // An exclusive grant leaves die 0 IM_CX, whose answer demotes the owner and carries CH.
+      if (expected == ST_GRANT_EX) expect_presp(0, line, 0, 4'b0010);
+      else expect_presp(0, line, 1, 4'b0000);
     end
   endtask
 
