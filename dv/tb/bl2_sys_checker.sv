@@ -285,6 +285,8 @@ module bl2_sys_checker #(
   bit        request_credited[int];
   bit        castout_sent[int];
   bit        castout_credited[int];
+  int        castout_answer[line_t];     // home's last answer to a cast-out of the line
+  logic [7:0] last_presp[line_t][DIES];  // code and flags of each die's last partial response
   int        owed[DIES][4][SLICES];     // credits in use, requester die by target die and slice
   int unsigned n_messages;
   int unsigned n_data_checked;
@@ -365,6 +367,7 @@ module bl2_sys_checker #(
                                          bl2_ref_model::lname(line), bl2_sys_model::who(d * CORES + c),
                                          bl2_sys_model::hold_of(d * CORES + c, line)));
         castout_line[int'(key)] = line;
+        castout_answer.delete(line);
         castout_sent[keyed(key, e)] = 1;
         castout_credited.delete(keyed(key, e));
         take_credit(d, e, slice, "cast-out");
@@ -428,6 +431,7 @@ module bl2_sys_checker #(
         if (request_answered.exists(keyed(key, d)))
           tb_fail("sys_chk", $sformatf("die %0d answers broadcast %h of die %0d twice", d, key, e));
         request_answered[keyed(key, d)] = 1;
+        last_presp[request_line[int'(key)]][d] = {code, flags};
         if (flags[3] && !request_credited.exists(keyed(key, d))) begin
           request_credited[keyed(key, d)] = 1;
           return_credit(e, d, slice);
@@ -446,6 +450,7 @@ module bl2_sys_checker #(
           else if (!castout_credited.exists(keyed(key, d))) begin
             castout_credited[keyed(key, d)] = 1;
             return_credit(e, d, slice);
+            if (castout_line.exists(int'(key))) castout_answer[castout_line[int'(key)]] = int'(code);
           end
         end else if (!request_sent.exists(keyed(key, d))) begin
           tb_fail("sys_chk", $sformatf("die %0d sends a final response (tag %h) to die %0d for no broadcast it received", d, key, e));

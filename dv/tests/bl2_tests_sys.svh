@@ -41,7 +41,7 @@
   // MISSES AT A LOCAL AND A REMOTE HOME
   // Die 0 misses with each fetch command on lines homed on die 0 and on die 1. The home
   // alone reads its memory. Die 1 then reads each line from die 0, the master, with no
-  // further memory read.
+  // further memory read, and die 0's answer must match the state its fetch left.
   task automatic test_sys_fetch();
     logic [3:0] cmds[3] = '{CMD_FETCH_RO, CMD_FETCH_EX, CMD_FETCH_CEX};
     sys_start();
@@ -62,6 +62,9 @@
       core_expect(core_of(1, k % CORES), CMD_FETCH_RO, line, ST_GRANT_RO);
       expect_reads(line, 1);
       expect_copy(core_of(0, k % CORES), line, HOLD_RO);
+      // An exclusive grant leaves die 0 IM_CX, whose answer demotes the owner and carries CH.
+      if (expected == ST_GRANT_EX) expect_presp(0, line, 0, 4'b0010);
+      else expect_presp(0, line, 1, 4'b0000);
     end
   endtask
 
@@ -156,6 +159,37 @@
       tb_fail("test", $sformatf("die %0d sent no cast-out within %0d cycles", d, limit));
   endtask
 
+  // The home answers a cast-out with a final response once it has installed the line, or once
+  // its cast-out path holds it for memory. The answer, not the sending of the cast-out, ends it.
+  localparam int FR_CO_INSTALL = 1;
+  localparam int FR_CO_MEMORY  = 2;
+  localparam int FR_CO_REJECT  = 3;
+
+  task automatic wait_castout_answer(line_t line, int expected, int limit = 4000);
+    longint start = cycle;
+    while (cycle - start < limit &&
+           !(u_sys_checker.castout_answer.exists(line) && u_sys_checker.castout_answer[line] != FR_CO_REJECT))
+      @(posedge clk);
+    if (!u_sys_checker.castout_answer.exists(line))
+      tb_fail("test", $sformatf("the home did not answer the cast-out of %s within %0d cycles",
+                                bl2_ref_model::lname(line), limit));
+    else if (u_sys_checker.castout_answer[line] != expected)
+      tb_fail("test", $sformatf("the home answered the cast-out of %s with code %0d, expected %0d",
+                                bl2_ref_model::lname(line), u_sys_checker.castout_answer[line], expected));
+    else
+      $display("tb: home answered the cast-out of %s with code %0d at cycle %0d", bl2_ref_model::lname(line),
+               expected, cycle);
+  endtask
+
+  // A line handed to the home's cast-out path is written like a local victim, which the
+  // specification does not bound in time, so the wait is long.
+  task automatic wait_memory_write(int d, line_t line, int expected, int limit = 4000);
+    longint start = cycle;
+    while (bl2_sys_model::mem_writes_of(line, d) < expected && cycle - start < limit) @(posedge clk);
+    expect_equal($sformatf("memory writes of %s at die %0d", bl2_ref_model::lname(line), d),
+                 bl2_sys_model::mem_writes_of(line, d), expected);
+  endtask
+
   task automatic test_sys_castout();
     line_t installed = sys_line(1, 1, 9, 0);
     line_t written = sys_line(1, 2, 11, 0);
@@ -168,6 +202,7 @@
     sent_earlier = u_sys_checker.castouts_from(0);
     evict_from_die(0, core_of(0, 0), installed, 1, 9, 1);
     wait_castout(0, sent_earlier);
+    wait_castout_answer(installed, FR_CO_INSTALL);
     wait_all_idle();
     wait_memory_idle();
     expect_equal($sformatf("memory writes of %s at its home", bl2_ref_model::lname(installed)),
@@ -182,10 +217,10 @@
     sent_earlier = u_sys_checker.castouts_from(0);
     evict_from_die(0, core_of(0, 0), written, 2, 11, 1);
     wait_castout(0, sent_earlier);
+    wait_castout_answer(written, FR_CO_MEMORY);
+    wait_memory_write(1, written, 1);
     wait_all_idle();
     wait_memory_idle();
-    expect_equal($sformatf("memory writes of %s at its home", bl2_ref_model::lname(written)),
-                 bl2_sys_model::mem_writes_of(written, 1), 1);
     if (memory_peek(1, written) != bl2_ref_model::get(written).value)
       tb_fail("test", $sformatf("home memory of %s does not hold the stored value\n  memory   %h\n  expected %h",
                                 bl2_ref_model::lname(written), memory_peek(1, written),
@@ -219,10 +254,21 @@
     end
   endtask
 
+  // The last partial response of die d for a line, code and flags (bit 0 LC, bit 1 CH).
+  task automatic expect_presp(int d, line_t line, int code, logic [3:0] flags);
+    logic [7:0] seen = 8'hff;
+    if (u_sys_checker.last_presp.exists(line)) seen = u_sys_checker.last_presp[line][d];
+    if (seen[7:4] != 4'(code) || seen[1:0] != flags[1:0])
+      tb_fail("test", $sformatf("die %0d answered %s with code %0d and flags %b, expected code %0d with LC and CH %b",
+                                d, bl2_ref_model::lname(line), seen[7:4], seen[3:0], code, flags[1:0]));
+  endtask
+
   // REMOTE INTERVENTION LATENCY
   // First beat at the requesting core after request valid, with 24-cycle wires and an
   // unloaded system: once with the line IM in the remote L2 and no core copy, once with a
-  // remote core owning it. The target is the requirements' 80 cycles for both.
+  // remote core owning it. The target is the requirements' 80 cycles for both. The first
+  // line is IM_EX_CH on die 1 and is answered IM Hit with CH, the second IM_CX_LC and is
+  // answered IM Hit and XI Sent with CH and LC.
   task automatic test_sys_latency();
     line_t plain = sys_line(1, 0, 15, 40);
     line_t owned = sys_line(1, 1, 15, 41);
@@ -246,6 +292,7 @@
       $display("tb: remote intervention %s, first beat %0d cycles after request valid",
                i == 0 ? "from the remote L2" : "from a remote core owner", latency[i]);
       expect_reads(line, 1);
+      expect_presp(1, line, i == 0 ? 1 : 0, i == 0 ? 4'b0010 : 4'b0011);
     end
     $display("figure remote_intervention: measured %0d cycles, target 80", latency[0]);
     $display("figure remote_intervention_owner: measured %0d cycles, target 80", latency[1]);
@@ -410,12 +457,23 @@
   // that the requesters of all dies meet on the fabric. LIMITS.BACKOFF is 200, as for the
   // specification's contention bound. The rejects of each request are the attempts its die
   // broadcast for it less one (system model). Plusarg rounds sets the fetches per core.
-  task automatic contend_core(int g, line_t line, int rounds);
+  int unsigned contend_answers;
+  int unsigned contend_refused;
+
+  task automatic contend_core(int g, line_t line, int rounds, int read_pct = 0);
     core_op_t result;
     for (int i = 0; i < rounds; i++) begin
       beat_t data;
       repeat ($urandom_range(8)) @(posedge clk);
+      if ($urandom_range(99) < read_pct) begin
+        core_wait(core_post(g, CMD_FETCH_RO, line), result);
+        contend_answers++;
+        if (result.status != ST_GRANT_RO) contend_refused++;
+        continue;
+      end
       core_wait(core_post(g, CMD_FETCH_EX, line), result);
+      contend_answers++;
+      if (result.status != ST_GRANT_EX) contend_refused++;
       if (result.status != ST_GRANT_EX || core_hold(g, line) != HOLD_EX) continue;
       for (int w = 0; w < 8; w++) data[w*32 +: 32] = $urandom;
       core_wait(core_post(g, CMD_STORE, line, 1'(i % 2), 32'hffff_ffff, data), result);
@@ -446,6 +504,50 @@
     $display("tb: %0d requesters, %0d exclusive fetches each, on %s", SYS_CORES, rounds, bl2_ref_model::lname(line));
     if (bl2_sys_model::n_fabric_fetches == 0) tb_fail("test", "no fetch went to the fabric, so no reject count was taken");
     $display("figure reject_bound_%0d: measured %0d rejects, target 8", SYS_CORES, bl2_sys_model::reject_worst);
+    if (bl2_sys_model::reject_worst > 8)
+      tb_fail("test", $sformatf("a request was rejected %0d times on a line contended by %0d requesters, target at most 8 (%s)",
+                                bl2_sys_model::reject_worst, SYS_CORES, bl2_sys_model::reject_worst_of));
+  endtask
+
+  // CONTENTION OF 64 REQUESTERS
+  // The requirements' bound: all sixteen cores of each of the four dies on one line homed on
+  // die 1, with LIMITS.BACKOFF at 200 as for the specification's bound. A third of the rounds
+  // are reads, the rest an exclusive fetch and a store. Every fetch must be granted, and no
+  // request may be rejected more than 8 times (counted by the system model from the broadcasts).
+  task automatic test_sys_contend64();
+    int rounds = 4;
+    int max_cycles = 600000;
+    line_t line = sys_line(1, 2, 33, 60);
+    logic [31:0] limits = BL2_LIMITS_RESET;
+    if (SYS_CORES != 64) begin
+      tb_fail("test", $sformatf("sys_contend64 needs 64 cores, this harness has %0d", SYS_CORES));
+      return;
+    end
+    void'($value$plusargs("rounds=%d", rounds));
+    sys_start();
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    u_watchdog.set_limits(20000, max_cycles);
+    limits[BL2_LIMITS_BACKOFF_LSB +: BL2_LIMITS_FIELD_W] = 8'd200;
+    for (int d = 0; d < DIES; d++) apb_write(d, BL2_REG_LIMITS, limits);
+    all_knobs(100, 100, 1, 4);
+    contend_answers = 0;
+    contend_refused = 0;
+
+    for (int g = 0; g < SYS_CORES; g++)
+      fork
+        automatic int core = g;
+        contend_core(core, line, rounds, 33);
+      join_none
+    wait fork;
+    wait_all_idle();
+
+    $display("tb: %0d requesters, %0d rounds each, %0d fetches answered, %0d of them went to the fabric, on %s",
+             SYS_CORES, rounds, contend_answers, bl2_sys_model::n_fabric_fetches, bl2_ref_model::lname(line));
+    expect_equal("fetches answered", contend_answers, SYS_CORES * rounds);
+    if (contend_refused != 0)
+      tb_fail("test", $sformatf("%0d contending fetches were not granted", contend_refused));
+    if (bl2_sys_model::n_fabric_fetches == 0) tb_fail("test", "no fetch went to the fabric, so no reject count was taken");
+    $display("figure reject-bound: measured %0d rejects, target 8", bl2_sys_model::reject_worst);
     if (bl2_sys_model::reject_worst > 8)
       tb_fail("test", $sformatf("a request was rejected %0d times on a line contended by %0d requesters, target at most 8 (%s)",
                                 bl2_sys_model::reject_worst, SYS_CORES, bl2_sys_model::reject_worst_of));
@@ -750,6 +852,7 @@
   `BL2_SYS_TEST("sys_random", test_sys_random())
   `BL2_SYS_TEST("sys_die_reset", test_sys_die_reset())
   `BL2_SYS_TEST("sys_contend", test_sys_contend())
+  `BL2_SYS_TEST("sys_contend64", test_sys_contend64())
   `BL2_SYS_TEST("sys_link_reset", test_sys_link_reset())
   `BL2_SYS_TEST("sys_link_off", test_sys_link_off())
   `BL2_SYS_TEST("sys_die_reset_busy", test_sys_die_reset_busy())
