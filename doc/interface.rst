@@ -1050,7 +1050,8 @@ cannot wait on each other.
      - no valid copy
 
 The code field carries rank minus one. Flags carry CH when the answering state has CH or LC,
-and LC when it is ``IM_CX_LC``. An answer from ``IM_CX`` carries CH as well, because its owner
+and LC when it is ``IM_CX_LC`` and the request is ``FC_READ_CEX``, the one command whose result
+LC changes. An answer from ``IM_CX`` carries CH as well, because its owner
 may still store until it acknowledges the XI, and the line is read for the requester only after
 that acknowledgment. The store would otherwise reach the requester in a line marked clean, and be
 lost when that copy leaves silently. A snooper with no conflict answers from its state:

@@ -268,7 +268,7 @@
   // unloaded system: once with the line IM in the remote L2 and no core copy, once with a
   // remote core owning it. The target is the requirements' 80 cycles for both. The first
   // line is IM_EX_CH on die 1 and is answered IM Hit with CH, the second IM_CX_LC and is
-  // answered IM Hit and XI Sent with CH and LC.
+  // answered IM Hit and XI Sent with CH (LC goes with a CEX request only).
   task automatic test_sys_latency();
     line_t plain = sys_line(1, 0, 15, 40);
     line_t owned = sys_line(1, 1, 15, 41);
@@ -292,7 +292,7 @@
       $display("tb: remote intervention %s, first beat %0d cycles after request valid",
                i == 0 ? "from the remote L2" : "from a remote core owner", latency[i]);
       expect_reads(line, 1);
-      expect_presp(1, line, i == 0 ? 1 : 0, i == 0 ? 4'b0010 : 4'b0011);
+      expect_presp(1, line, i == 0 ? 1 : 0, 4'b0010);
     end
     $display("figure remote_intervention: measured %0d cycles, target 80", latency[0]);
     $display("figure remote_intervention_owner: measured %0d cycles, target 80", latency[1]);
