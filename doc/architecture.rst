@@ -356,6 +356,9 @@ As built, the two units carry the main path:
   line. Every buffer taken also refuses.
 * A request that misses a final response after a non-reject combine resends the combined
   response twice, one ``TO_FRESP`` apart, and then completes and logs, leaving the credit owed.
+* In the fabric partition state the home agent poisons the memory returns of its LFC trackers,
+  and the requester poisons memory data that arrives over the fabric for a combine that named
+  memory. Returns for snoop trackers and I/O trackers are not changed.
 
 The answer to ``R2_QUERY`` at the requester, the lost-credit check, the discard of the
 speculative home read on an intervening cast-out, a poisoned write to a remote home after a

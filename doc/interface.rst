@@ -919,6 +919,14 @@ with the enable bit still set counts as unplanned. ``STATUS.PARTITION`` reads 1 
 after the loss until the clear. A link that comes back up does not leave the state, and a loss
 in the same cycle as the clear keeps it. A block reset clears it.
 
+The rule covers every fill of this die's own core requests with memory as the data source,
+whether the home is this die or another die, and also a local fill made with no link up. Such a fill is answered ``POISON`` and the line is
+installed poisoned, so it stays poisoned after the clear until it is written whole. The poison is
+applied to memory data that arrives while the state is set. These fills are not logged one by
+one, because the fatal event stands for them. Memory data that this die sends as the home of
+another die's request leaves unchanged, since the requesting die's own state decides. A fill
+sourced by an IM die, or kept by the requester (Local IM Hit), is not affected.
+
 Fabric protocol
 ===============
 

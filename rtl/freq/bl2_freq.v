@@ -90,7 +90,8 @@ module bl2_freq #(
     freq_evt_valid,
     freq_evt_code,
     freq_evt_addr,
-    freq_evt_syndrome
+    freq_evt_syndrome,
+    ras_partition
 );
 
   `include "bl2_defs.vh"
@@ -207,6 +208,7 @@ module bl2_freq #(
   output wire [7:0] freq_evt_code;
   output wire [BL2_PA_W-1:0] freq_evt_addr;
   output wire [15:0] freq_evt_syndrome;
+  input wire ras_partition;
 
   integer t;
   integer l;
@@ -780,7 +782,12 @@ module bl2_freq #(
   assign freq_dat_trk = tag_of_index(dat_trk);
   assign freq_dat_beat = dat_beat;
   assign freq_dat_data = dat_data;
-  assign freq_dat_poison = dat_poison;
+  // Memory data that arrives while the die is partitioned is poisoned and not logged, because
+  // the fatal link-down event already stands for it.
+  wire part_poison = ras_partition && dat_busy && (state_q[dat_trk] == Q_OWNED) &&
+      (cr_dsrc_q[dat_trk] == DSRC_MEMORY);
+
+  assign freq_dat_poison = dat_poison || part_poison;
 
   // COMBINE
   // A tracker whose every target has answered, whose missing target has gone down, or whose

@@ -84,7 +84,8 @@ module bl2_home_slice #(
     home_evt_valid,
     home_evt_code,
     home_evt_addr,
-    home_evt_syndrome
+    home_evt_syndrome,
+    ras_partition
 );
 
 `include "bl2_defs.vh"
@@ -199,6 +200,7 @@ module bl2_home_slice #(
   output reg [7:0] home_evt_code;
   output reg [BL2_PA_W-1:0] home_evt_addr;
   output reg [15:0] home_evt_syndrome;
+  input wire ras_partition;
 
   integer i;
   genvar gi;
@@ -260,7 +262,9 @@ module bl2_home_slice #(
         home_rdat_trk <= ret_is_snp ? (home_mret_id - SNP_ID_BASE) :
             (ret_is_io ? (home_mret_id - IO_ID_BASE) : home_mret_id);
         home_rdat_beat <= home_mret_beat;
-        home_rdat_poison <= home_mret_poison;
+        // Fills from memory in the fabric partition state are poisoned, because a lost die may
+        // have held the line changed.
+        home_rdat_poison <= home_mret_poison || (ras_partition && !ret_is_snp && !ret_is_io);
       end
     end
   end

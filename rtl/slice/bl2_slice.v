@@ -165,7 +165,7 @@ module bl2_slice #(
   input wire [CORES-1:0] ras_core_fence;
   input wire [BL2_TO_W-1:0] ras_to_xi;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The fabric time-outs, the query limit and the partition state have no logic yet.
+  // The fabric time-outs and the query limit have no logic yet.
   input wire ras_enable;
   input wire [BL2_TO_W-1:0] ras_to_presp;
   input wire [BL2_TO_W-1:0] ras_to_cresp;
@@ -1041,7 +1041,8 @@ module bl2_slice #(
       .home_evt_valid(home_evt_valid),
       .home_evt_code(home_evt_code),
       .home_evt_addr(home_evt_addr),
-      .home_evt_syndrome(home_evt_syndrome)
+      .home_evt_syndrome(home_evt_syndrome),
+      .ras_partition(ras_partition)
   );
 
   // SNOOPER WRITE-BACK ON THE I/O WRITE PORT
@@ -1321,7 +1322,8 @@ module bl2_slice #(
           .freq_evt_valid(freq_evt_valid),
           .freq_evt_code(freq_evt_code),
           .freq_evt_addr(freq_evt_addr),
-          .freq_evt_syndrome(freq_evt_syndrome)
+          .freq_evt_syndrome(freq_evt_syndrome),
+          .ras_partition(ras_partition)
       );
 
       bl2_fsnp #(
