@@ -356,11 +356,15 @@ As built, the two units carry the main path:
   line. Every buffer taken also refuses.
 * A request that misses a final response after a non-reject combine resends the combined
   response twice, one ``TO_FRESP`` apart, and then completes and logs, leaving the credit owed.
+* The requester answers a query (``bl2_freq_query``) by setting the combined response to send
+  again on that link, while the set has combined and that die's final response is outstanding. A
+  query it cannot place is held in one register and logged through the snooper's log port as
+  snooper code 4, after the snooper's own combined-response events of the cycle.
 * In the fabric partition state the home agent poisons the memory returns of its LFC trackers,
   and the requester poisons memory data that arrives over the fabric for a combine that named
   memory. Returns for snoop trackers and I/O trackers are not changed.
 
-The answer to ``R2_QUERY`` at the requester, the lost-credit check, the discard of the
+The lost-credit check, the discard of the
 speculative home read on an intervening cast-out, a poisoned write to a remote home after a
 give-up, and the DMA path over the fabric are not built yet. The known-issues list names each of
 them.

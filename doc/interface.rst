@@ -1410,13 +1410,20 @@ logged once, when the timer expires, with the line address (offset 0). A discard
 combined response is logged with address 0.
 
 A query carries the region-2 fields of the snoop it asks about (rtag, seq, adr, src) with code 0.
+The requester answers it by sending the combined response to that die again, when the broadcast
+it names has combined and still waits for that die's final response. The resend starts the
+``TO_FRESP`` wait of the request again and is not one of its two resends. A query for a broadcast
+that has not combined yet is dropped without a log, since its combined response is still to come.
 
 A snooper that gets a combined response for a snoop it no longer tracks answers with a final
 response again, without changing state. A combined response that repeats one a snoop tracker
 already holds, or whose tag and sequence number match a snoop tracker but whose line bits do
 not, is discarded without an answer, because that tracker sends its own final response. Each of
-these is logged. A query for a request that the requester no longer tracks is discarded and
-logged.
+these is logged. Any other query (its tracker has moved on, its sequence number or line bits do not
+match, or its die owes no final response) is a query for a request that the requester no longer
+tracks. It is discarded and logged as snooper code 4 with address 0. When a resent combined
+response crosses a slow first copy, the snooper treats the second as a repeat under the rules
+above.
 
 When a link goes down, the snooper drops that die's queued snoops and the region-2 messages
 still queued for it. Snoop trackers of that die send nothing more on the link, even after it
@@ -2172,7 +2179,7 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
        die as given under "Fairness"
    * - fsnp
      - all
-     - [1:0] link, [3:2] remote die
+     - [1:0] link, [3:2] remote die; for code 4 also [15:8] the query's sequence number
    * - link
      - 1 to 6
      - [1:0] link, [3:2] remote die, [4] region (1 for region 2), [15:8] the message number, or

@@ -91,7 +91,10 @@ module bl2_freq #(
     freq_evt_code,
     freq_evt_addr,
     freq_evt_syndrome,
-    ras_partition
+    ras_partition,
+    freq_qry_evt_valid,
+    freq_qry_evt_syndrome,
+    fsnp_qry_evt_take
 );
 
   `include "bl2_defs.vh"
@@ -209,6 +212,9 @@ module bl2_freq #(
   output wire [BL2_PA_W-1:0] freq_evt_addr;
   output wire [15:0] freq_evt_syndrome;
   input wire ras_partition;
+  output wire freq_qry_evt_valid;  // query for a request not tracked, logged by the snooper
+  output wire [15:0] freq_qry_evt_syndrome;
+  input wire fsnp_qry_evt_take;
 
   integer t;
   integer l;
@@ -634,6 +640,43 @@ module bl2_freq #(
   end
 
   assign frq_r2_dlv_ready = {LW{1'b1}};
+
+  // QUERIES
+  // A snooper that lost its combined response asks again. The response is resent while the set
+  // has combined and still waits for that die's final response.
+  reg [LW-1:0] qry_valid;
+  reg [LW-1:0] qry_owed;
+  reg [LW-1:0] qry_open;
+  reg [LW*FB_SEQ_W-1:0] qry_seq;
+  wire [LW-1:0] qry_answer;
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      qry_valid[l] = mux_frq_r2_dlv_valid[l] && (mux_r2_dlv_type[l*3+:3] == R2_QUERY);
+      qry_owed[l] = ((state_q[rx_trk[l]] == Q_OWNED) || (state_q[rx_trk[l]] == Q_REJECT)) &&
+          fr_wait_q[rx_trk[l]][l];
+      qry_open[l] = (state_q[rx_trk[l]] == Q_PRESP);
+      qry_seq[l*FB_SEQ_W+:FB_SEQ_W] = rx_seq_of[l];
+    end
+  end
+
+  bl2_freq_query #(
+      .LINKS(LINKS),
+      .SEQ_W(FB_SEQ_W)
+  ) u_query (
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_id(die_id),
+      .qry_valid(qry_valid),
+      .qry_match(rx_match),
+      .qry_owed(qry_owed),
+      .qry_open(qry_open),
+      .qry_seq(qry_seq),
+      .qry_answer(qry_answer),
+      .evt_valid(freq_qry_evt_valid),
+      .evt_syndrome(freq_qry_evt_syndrome),
+      .evt_take(fsnp_qry_evt_take)
+  );
 
   // DATA TAGS AND DATA
   // Every code-0 data tag delivered on a link is queued, matched or not, so that the k-th data
@@ -1243,6 +1286,7 @@ module bl2_freq #(
           cr_send_q[cr_pick[l]][l] <= 1'b0;
           notice_q[cr_pick[l]][l] <= 1'b0;
         end
+        if (qry_answer[l]) cr_send_q[rx_trk[l]][l] <= 1'b1;
       end
 
       // combine

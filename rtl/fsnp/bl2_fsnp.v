@@ -113,7 +113,10 @@ module bl2_fsnp #(
     fsnp_cow_line,
     fsnp_cow_data,
     fsnp_cow_poison,
-    home_cow_ready
+    home_cow_ready,
+    freq_qry_evt_valid,
+    freq_qry_evt_syndrome,
+    fsnp_qry_evt_take
 );
 
   `include "bl2_defs.vh"
@@ -274,6 +277,9 @@ module bl2_fsnp #(
   output wire [BL2_BEAT_W-1:0] fsnp_cow_data;
   output wire fsnp_cow_poison;
   input wire home_cow_ready;
+  input wire freq_qry_evt_valid;  // the requester's stray query, logged here as code 4
+  input wire [15:0] freq_qry_evt_syndrome;
+  output wire fsnp_qry_evt_take;
 
   integer i;
   integer l;
@@ -1067,7 +1073,7 @@ module bl2_fsnp #(
       .trk_start(trk_start),
       .trk_waiting(trk_waiting),
       .query_sent(query_sent),
-      .expire_hold(evt_other),
+      .expire_hold(evt_other || freq_qry_evt_valid),
       .query_want(query_want),
       .expire_valid(to_expire),
       .expire_idx(to_idx)
@@ -1292,6 +1298,10 @@ module bl2_fsnp #(
   );
 
   // EVENTS
+  // A stray query from the requester goes after the combined-response events of the cycle and
+  // ahead of the time-outs.
+  assign fsnp_qry_evt_take = freq_qry_evt_valid && !evt_other;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsnp_evt_valid <= 1'b0;
@@ -1299,11 +1309,15 @@ module bl2_fsnp #(
       fsnp_evt_addr <= {BL2_PA_W{1'b0}};
       fsnp_evt_syndrome <= 16'd0;
     end else begin
-      fsnp_evt_valid <= evt_other || to_expire;
+      fsnp_evt_valid <= evt_other || fsnp_qry_evt_take || to_expire;
       if (evt_other) begin
         fsnp_evt_code <= FS_EVT_CRESP_STRAY;
         fsnp_evt_addr <= {BL2_PA_W{1'b0}};
         fsnp_evt_syndrome <= {12'd0, cr_msg[B2_SRC_LSB+:2], cr_link};
+      end else if (fsnp_qry_evt_take) begin
+        fsnp_evt_code <= FS_EVT_QUERY_STRAY;
+        fsnp_evt_addr <= {BL2_PA_W{1'b0}};
+        fsnp_evt_syndrome <= freq_qry_evt_syndrome;
       end else if (to_expire) begin
         if ((tst_q[to_idx] == T_XI) || (tst_q[to_idx] == T_XI_WAIT) || (tst_q[to_idx] == T_DIRECT) ||
             (tst_q[to_idx] == T_MEM))

@@ -1231,6 +1231,11 @@ module bl2_slice #(
       wire [LINKS-1:0] mux_snp_r2_dlv_valid;
       wire [LINKS-1:0] snp_r2_dlv_ready;
 
+      // STRAY QUERY EVENT
+      wire freq_qry_evt_valid;
+      wire [15:0] freq_qry_evt_syndrome;
+      wire fsnp_qry_evt_take;
+
       bl2_freq #(
           .LINKS(LINKS),
           .LFC_TRK(LFC_TRK),
@@ -1323,7 +1328,10 @@ module bl2_slice #(
           .freq_evt_code(freq_evt_code),
           .freq_evt_addr(freq_evt_addr),
           .freq_evt_syndrome(freq_evt_syndrome),
-          .ras_partition(ras_partition)
+          .ras_partition(ras_partition),
+          .freq_qry_evt_valid(freq_qry_evt_valid),
+          .freq_qry_evt_syndrome(freq_qry_evt_syndrome),
+          .fsnp_qry_evt_take(fsnp_qry_evt_take)
       );
 
       bl2_fsnp #(
@@ -1438,7 +1446,10 @@ module bl2_slice #(
           .fsnp_cow_line(fsnp_cow_line),
           .fsnp_cow_data(fsnp_cow_data),
           .fsnp_cow_poison(fsnp_cow_poison),
-          .home_cow_ready(home_cow_ready)
+          .home_cow_ready(home_cow_ready),
+          .freq_qry_evt_valid(freq_qry_evt_valid),
+          .freq_qry_evt_syndrome(freq_qry_evt_syndrome),
+          .fsnp_qry_evt_take(fsnp_qry_evt_take)
       );
 
       genvar l;

@@ -657,6 +657,7 @@ module tb_fabric;
 `include "cases_csnp.svh"
 `include "cases_fair.svh"
 `include "cases_sysdebug.svh"
+`include "cases_linkrec.svh"
 
     if (castout_only) begin
       for (int sender = 0; sender < DIES; sender++) begin
