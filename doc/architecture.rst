@@ -360,14 +360,17 @@ As built, the two units carry the main path:
   again on that link, while the set has combined and that die's final response is outstanding. A
   query it cannot place is held in one register and logged through the snooper's log port as
   snooper code 4, after the snooper's own combined-response events of the cycle.
+* The lost-credit check (``bl2_freq_credit``) watches each link for a credit count of zero with
+  no open request or waiting cast-out owing one. It logs code 9 through its own event register and
+  pulses the link's re-init input, which restarts link init as a peer's ``INIT`` does. A second
+  pulse is held off until the link has gone down.
 * In the fabric partition state the home agent poisons the memory returns of its LFC trackers,
   and the requester poisons memory data that arrives over the fabric for a combine that named
   memory. Returns for snoop trackers and I/O trackers are not changed.
 
-The lost-credit check, the discard of the
-speculative home read on an intervening cast-out, a poisoned write to a remote home after a
-give-up, and the DMA path over the fabric are not built yet. The known-issues list names each of
-them.
+The discard of the speculative home read on an intervening cast-out, a poisoned write to a
+remote home after a give-up, and the DMA path over the fabric are not built yet. The known-issues
+list names each of them.
 
 Cast-out path
 =============

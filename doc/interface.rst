@@ -1012,6 +1012,15 @@ completed without that die's final response stays owed. When a die owes all of a
 credits and all of them are owed by completed requests, the event is logged and the link
 to that die is taken through link init, which restores the credits.
 
+Each requester slice makes this check per link. The credits toward a die are lost when the
+slice holds none of them and neither an open request (broadcast and not complete) nor a cast-out
+waiting for the home's answer still owes one. The slice then logs requester code 9 once, with
+address 0, and restarts link init on that link as an ``INIT`` with bit 2 clear does. The re-init
+drops whatever is in flight on the link, as any loss does, and requests broadcast while the link
+is down cannot snoop that die. It therefore counts as an unplanned loss at both ends. This die
+logs the fatal link-down event with cause 4, the other die logs it with cause 2, and both enter
+the fabric partition state.
+
 Snoopers and partial responses
 ------------------------------
 
@@ -2183,7 +2192,8 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
    * - link
      - 1 to 6
      - [1:0] link, [3:2] remote die, [4] region (1 for region 2), [15:8] the message number, or
-       for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or disable)
+       for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or disable, 4 snoop
+       credits lost)
    * - link
      - 7
      - [1:0] link, [3:2] configured neighbour, [9:8] die id carried by the ``INIT`` flit
@@ -2193,8 +2203,8 @@ goes first, then a store from a core that is not the owner, then a corrected ent
 directory event names the lowest failing way. The pipe, directory, local fetch (code 1) and XI
 (code 1) events carry the line address with offset 0. Data events carry the line address with
 ``PA[5]`` set for beat 1. Local fetch code 2, XI code 2 and link events carry address 0.
-Requester events carry the line address with offset 0, except strays (code 5), which carry
-address 0.
+Requester events carry the line address with offset 0, except strays (code 5) and lost
+credits (code 9), which carry address 0.
 
 Reset and init
 ==============

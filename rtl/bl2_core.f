@@ -52,6 +52,7 @@ freq/bl2_freq_to.v
 freq/bl2_freq_tolog.v
 freq/bl2_freq_fv.v
 freq/bl2_freq_query.v
+freq/bl2_freq_credit.v
 fsnp/bl2_fsnp.v
 fsnp/bl2_fsnp_to.v
 fsnp/bl2_fsnp_to_wb.v

@@ -307,6 +307,17 @@ module bl2_die #(
 
   wire [LINK_PORTS-1:0] lnk_up;
 
+  // LOST CREDIT RE-INIT
+  wire [SLICES*LINK_PORTS-1:0] slice_reinit;  // [slice*LINK_PORTS + link]
+  reg [LINK_PORTS-1:0] lnk_reinit;
+  integer reinit_slice;
+
+  always @* begin
+    lnk_reinit = {LINK_PORTS{1'b0}};
+    for (reinit_slice = 0; reinit_slice < SLICES; reinit_slice = reinit_slice + 1)
+      lnk_reinit = lnk_reinit | slice_reinit[reinit_slice*LINK_PORTS+:LINK_PORTS];
+  end
+
   // SLICE PORTS OF THE LINKS
   // Slice side fields are indexed [slice*LINK_PORTS + link], link side fields
   // [link*SLICES + slice]. Delivered type, beat and data are shared by the slices of a link.
@@ -770,7 +781,8 @@ module bl2_die #(
           .slice_evt_code(evt_code[(EVT_SLICE_BASE+s*SLICE_EVTS)*8+:SLICE_EVTS*8]),
           .slice_evt_addr(evt_addr[(EVT_SLICE_BASE+s*SLICE_EVTS)*BL2_PA_W+:SLICE_EVTS*BL2_PA_W]),
           .slice_evt_syndrome(evt_syndrome[(EVT_SLICE_BASE+s*SLICE_EVTS)*16+:SLICE_EVTS*16]),
-          .slice_evt_fatal(evt_fatal[(EVT_SLICE_BASE+s*SLICE_EVTS)+:SLICE_EVTS])
+          .slice_evt_fatal(evt_fatal[(EVT_SLICE_BASE+s*SLICE_EVTS)+:SLICE_EVTS]),
+          .freq_reinit(slice_reinit[s*LINK_PORTS+:LINK_PORTS])
       );
     end
   endgenerate
@@ -969,13 +981,14 @@ module bl2_die #(
             .lnk_evt_code(evt_code[(EVT_LINK_BASE+l*LINK_EVTS)*8+:LINK_EVTS*8]),
             .lnk_evt_addr(evt_addr[(EVT_LINK_BASE+l*LINK_EVTS)*BL2_PA_W+:LINK_EVTS*BL2_PA_W]),
             .lnk_evt_syndrome(evt_syndrome[(EVT_LINK_BASE+l*LINK_EVTS)*16+:LINK_EVTS*16]),
-            .lnk_evt_fatal(evt_fatal[(EVT_LINK_BASE+l*LINK_EVTS)+:LINK_EVTS])
+            .lnk_evt_fatal(evt_fatal[(EVT_LINK_BASE+l*LINK_EVTS)+:LINK_EVTS]),
+            .fab_reinit(lnk_reinit[l])
         );
       end
     end else begin : g_no_fabric
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_link_side = ^{lk_r1_valid, lk_r1_type, lk_r1_data, lk_r2_valid, lk_r2_type, lk_r2_data,
-                               lk_r1_dlv_ready, lk_r2_dlv_ready};
+                               lk_r1_dlv_ready, lk_r2_dlv_ready, lnk_reinit};
       /* verilator lint_on UNUSEDSIGNAL */
       assign lnk_up = 1'b0;
       assign lk_r1_ready = {SLICES{1'b0}};

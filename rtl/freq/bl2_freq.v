@@ -94,7 +94,8 @@ module bl2_freq #(
     ras_partition,
     freq_qry_evt_valid,
     freq_qry_evt_syndrome,
-    fsnp_qry_evt_take
+    fsnp_qry_evt_take,
+    freq_reinit
 );
 
   `include "bl2_defs.vh"
@@ -215,6 +216,7 @@ module bl2_freq #(
   output wire freq_qry_evt_valid;  // query for a request not tracked, logged by the snooper
   output wire [15:0] freq_qry_evt_syndrome;
   input wire fsnp_qry_evt_take;
+  output wire [LW-1:0] freq_reinit;  // snoop credits lost, take the link through init
 
   integer t;
   integer l;
@@ -259,7 +261,10 @@ module bl2_freq #(
           up_q[gl] <= 1'b0;
         end else begin
           up_q[gl] <= lnk_up[gl];
+          // Credits are dropped while the link is down, so that a lower SNP_CRD written then
+          // holds from link init.
           if (lnk_up[gl] && !up_q[gl]) credit_q[gl] <= ras_snp_credits;
+          else if (!lnk_up[gl]) credit_q[gl] <= {CRD_W{1'b0}};
           else credit_q[gl] <= credit_q[gl] - {{(CRD_W - 1) {1'b0}}, credit_take[gl]} +
               {{(CRD_W - 1) {1'b0}}, credit_give[gl]};
         end
@@ -839,7 +844,7 @@ module bl2_freq #(
   wire [NTRK-1:0] combine_grant;
   reg [TRK_W-1:0] cb;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
+  wire [8:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
   /* verilator lint_on UNUSEDSIGNAL */
   wire cb_fire = (want_combine != {NTRK{1'b0}}) && !log_held[2];
 
@@ -1534,10 +1539,49 @@ module bl2_freq #(
     end
   endgenerate
 
+  // LOST CREDITS
+  // Credits still owed by a request that completed never come back. When every credit toward a
+  // die is owed and no open request or cast-out on the link can return one, the link is taken
+  // through init, which reloads them. The check waits for the cycle after link init, when the
+  // credits have been loaded.
+  reg [LW-1:0] crd_empty;
+  reg [LW-1:0] crd_busy;
+  wire crd_evt_valid;
+  wire [1:0] crd_evt_link;
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      crd_empty[l] = (credit_q[l] == {CRD_W{1'b0}}) && (ras_snp_credits != {CRD_W{1'b0}});
+      crd_busy[l] = credit_give[l];
+      for (t = 0; t < NTRK; t = t + 1) begin
+        if (((state_q[t] == Q_PRESP) || (state_q[t] == Q_OWNED) || (state_q[t] == Q_REJECT)) && owed_q[t][l])
+          crd_busy[l] = 1'b1;
+      end
+      for (t = 0; t < CO_TRK; t = t + 1) begin
+        if ((co_st_q[t] == C_WAIT) && (co_link_q[t] == l[1:0])) crd_busy[l] = 1'b1;
+      end
+    end
+  end
+
+  bl2_freq_credit #(
+      .LINKS(LINKS)
+  ) u_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lnk_up(lnk_up),
+      .live(live & up_q),
+      .credit_empty(crd_empty),
+      .credit_busy(crd_busy),
+      .evt_free(!log_held[8]),
+      .reinit(freq_reinit),
+      .evt_valid(crd_evt_valid),
+      .evt_link(crd_evt_link)
+  );
+
   // EVENTS
   // Each kind of event waits in its own register until the log takes it, lowest kind first.
   // Syndrome: [1:0] link, [3:2] remote die, [15:8] sequence number.
-  localparam integer KINDS = 8;
+  localparam integer KINDS = 9;
   localparam integer EV_LIMIT = 0;
   localparam integer EV_POISON = 1;
   localparam integer EV_COMBINE = 2;  // inconsistent set, or a target gone down
@@ -1546,6 +1590,7 @@ module bl2_freq #(
   localparam integer EV_PRESP = 5;
   localparam integer EV_DATA = 6;
   localparam integer EV_FV = 7;
+  localparam integer EV_CREDIT = 8;
 
   reg [LW-1:0] stray_seen;
   reg [1:0] stray_link;
@@ -1618,6 +1663,10 @@ module bl2_freq #(
     ev_addr[EV_PRESP*BL2_PA_W+:BL2_PA_W] = {line_q[presp_pick], {BL2_LINE_OFF_W{1'b0}}};
     ev_link[EV_PRESP] = presp_link;
     ev_seq[EV_PRESP] = seq_q[presp_pick];
+
+    ev_set[EV_CREDIT] = crd_evt_valid;
+    ev_code[EV_CREDIT*8+:8] = FQ_EVT_CREDITS_LOST;
+    ev_link[EV_CREDIT] = crd_evt_link;
 
     ev_set[EV_DATA] = data_take;
     ev_code[EV_DATA*8+:8] = FQ_EVT_DATA_TIMEOUT;

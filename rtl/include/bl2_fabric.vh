@@ -159,3 +159,6 @@ localparam [7:0]   LK_EVT_INIT_ID  = 8'd7;           // INIT from a die other th
 
 // SNOOPER CONTAINMENT
 localparam [7:0] FS_EVT_OWN_TIMEOUT   = 8'd5;        // TO_SNP while the tracker's XIs or bank read were outstanding
+
+// LOST CREDIT RE-INIT
+localparam [7:0]   LK_DOWN_CREDIT   = 8'd4;          // a requester's snoop credits toward the die lost

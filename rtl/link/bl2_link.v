@@ -48,7 +48,8 @@ module bl2_link #(
     lnk_evt_code,
     lnk_evt_addr,
     lnk_evt_syndrome,
-    lnk_evt_fatal
+    lnk_evt_fatal,
+    fab_reinit
 );
 
 `include "bl2_defs.vh"
@@ -111,6 +112,7 @@ module bl2_link #(
   output wire [EVT_PORTS*BL2_PA_W-1:0] lnk_evt_addr;
   output wire [EVT_PORTS*16-1:0] lnk_evt_syndrome;
   output wire [EVT_PORTS-1:0] lnk_evt_fatal;
+  input wire fab_reinit;  // a requester lost its snoop credits toward this die
 
   // LINK STATE
   wire go = ras_link_en & init_done & ~ras_link_rst;
@@ -165,7 +167,7 @@ module bl2_link #(
   wire link_up = r1_up & r2_up;
   wire peer_restart = (r1_init_ok & ~r1_init_ack_in & r1_up) | (r2_init_ok & ~r2_init_ack_in & r2_up);
   wire replay_over = r1_replay_over | r2_replay_over;
-  wire restart = replay_over | peer_restart;
+  wire restart = replay_over | peer_restart | (fab_reinit & link_up);
 
   assign lnk_up = link_up;
 
@@ -631,7 +633,8 @@ module bl2_link #(
       wrong_die_q <= 2'd0;
     end else begin
       down_q <= link_up & (~go | restart);
-      down_cause_q <= ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY : LK_DOWN_INIT;
+      down_cause_q <= ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY : peer_restart ? LK_DOWN_INIT :
+                      LK_DOWN_CREDIT;
       down_fatal_q <= ras_link_en;
       time_q <= r1_timeout | r2_timeout;
       time_region_q <= ~r1_timeout;

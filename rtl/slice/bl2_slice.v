@@ -135,7 +135,8 @@ module bl2_slice #(
     slice_evt_code,
     slice_evt_addr,
     slice_evt_syndrome,
-    slice_evt_fatal
+    slice_evt_fatal,
+    freq_reinit
 );
 
   `include "bl2_defs.vh"
@@ -281,6 +282,7 @@ module bl2_slice #(
   output wire [EVT_PORTS*BL2_PA_W-1:0] slice_evt_addr;
   output wire [EVT_PORTS*16-1:0] slice_evt_syndrome;
   output wire [EVT_PORTS-1:0] slice_evt_fatal;
+  output wire [LINKS_W-1:0] freq_reinit;  // snoop credits toward the die lost
 
   // PASS REQUESTS
   wire lfc_new_valid;
@@ -1331,7 +1333,8 @@ module bl2_slice #(
           .ras_partition(ras_partition),
           .freq_qry_evt_valid(freq_qry_evt_valid),
           .freq_qry_evt_syndrome(freq_qry_evt_syndrome),
-          .fsnp_qry_evt_take(fsnp_qry_evt_take)
+          .fsnp_qry_evt_take(fsnp_qry_evt_take),
+          .freq_reinit(freq_reinit)
       );
 
       bl2_fsnp #(
@@ -1542,6 +1545,7 @@ module bl2_slice #(
       };
       /* verilator lint_on UNUSEDSIGNAL */
       assign freq_fab_on = 1'b0;
+      assign freq_reinit = {LINKS_W{1'b0}};
       assign freq_busy = {LFC_TRK{1'b0}};
       assign freq_released = {LFC_TRK{1'b0}};
       assign freq_admit_hold = 1'b0;

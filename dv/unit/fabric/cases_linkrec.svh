@@ -1,7 +1,9 @@
 // LINK RECOVERY AND REQUESTER QUERY CASES
 // Run with +linkrec in place of the plain sequence, +linkrec_part=1 for the requester's answer to
-// queries. Expected values come from the bench's own reading of the protocol: one hidden combined
-// response costs the snooper exactly one query, and the requester's resend completes the snoop.
+// queries and +linkrec_part=2 for the lost-credit check. Expected values come from the bench's
+// own reading of the protocol: one hidden combined response costs the snooper exactly one query,
+// the requester's resend completes the snoop, and a credit is lost exactly when a request gives
+// up on a final response.
 if ($test$plusargs("linkrec")) begin : linkrec
   localparam logic [2:0] R2_CRESP = 3'd2;
   localparam logic [2:0] R2_FRESP = 3'd3;
@@ -185,6 +187,149 @@ if ($test$plusargs("linkrec")) begin : linkrec
     if (count_after != count_before + 1) begin
       failures++;
       $display("FAIL die 0 counted %0d snooper events for one stray query, expected 1", count_after - count_before);
+    end
+  end
+
+  if (part == 2) begin : lost_credits
+    // LOST SNOOP CREDITS
+    // Die 0 is given two snoop credits per slice toward die 1 through a planned removal and
+    // re-enable of the link on both dies. Two reads of lines homed on die 1 then each lose die 1's
+    // final response and both resends, so each completes after TO_FRESP with its credit owed.
+    // After the first, one credit is left and nothing is re-initialised. After the second, the
+    // requester logs code 9 once and takes the link through init, which is an unplanned loss at
+    // both ends. Both credits are back after init, and once software leaves the partition state
+    // a read across the link is served again.
+    localparam int CREDITS = 2;
+    localparam int TO_FRESP = 600;
+    int unsigned lost_events;
+    int unsigned downs;
+    logic [15:0] lost_syndrome;
+    logic up_before;
+    int waited;
+
+    lost_events = 0;
+    downs = 0;
+    lost_syndrome = '0;
+    up_before = 1'b1;
+    fork
+      forever begin
+        @(posedge clk);
+        if (`LREC_FREQ0.freq_evt_valid && (`LREC_FREQ0.freq_evt_code == 8'd9)) begin
+          lost_events++;
+          lost_syndrome = `LREC_FREQ0.freq_evt_syndrome;
+        end
+        if (up_before && !g_die[0].u_dut.u_die.lnk_up[0]) downs++;
+        up_before = g_die[0].u_dut.u_die.lnk_up[0];
+      end
+    join_none
+
+    // planned removal on both dies, then two credits at die 0
+    apb_write(0, BL2_REG_LINK_CTRL, 32'h0);
+    apb_write(1, BL2_REG_LINK_CTRL, 32'h0);
+    repeat (100) @(posedge clk);
+    apb_write(0, BL2_REG_SNP_CRD, CREDITS);
+    apb_write(0, BL2_REG_TO_FRESP, TO_FRESP);
+    apb_write(0, BL2_REG_LINK_CTRL, 32'h1 << 0);
+    apb_write(1, BL2_REG_LINK_CTRL, 32'h1 << 2);
+    waited = 0;
+    do begin
+      repeat (20) @(posedge clk);
+      waited += 20;
+      apb_read(0, BL2_REG_STATUS, word);
+    end while (!word[BL2_STATUS_LINK_UP_LSB] && waited < 20000);
+    repeat (100) @(posedge clk);
+    downs = 0;
+    for (int d = 0; d < DIES; d++) apb_write(d, BL2_REG_LOG_STATUS, 32'h1 << BL2_LOG_VALID_BIT);
+    apb_read(0, BL2_REG_FATAL_CNT, word);
+    count_before = word;
+    checks++;
+    if (`LREC_FREQ0.credit_q[0] != CREDITS) begin
+      failures++;
+      $display("FAIL die 0 slice 0 holds %0d credits toward die 1 after link init, expected %0d",
+               `LREC_FREQ0.credit_q[0], CREDITS);
+    end
+
+    for (int loss = 1; loss <= CREDITS; loss++) begin
+      line = line_at(1, 0, 140 + loss);
+      mem_poke(line);
+      drop_fresp = 3;
+      fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+      wait (drop_fresp == 0);
+      // the give-up follows the last resend by one TO_FRESP at most
+      repeat (TO_FRESP + 300) @(posedge clk);
+      dropped_fresp = 0;
+      checks++;
+      if (loss < CREDITS) begin
+        if (lost_events != 0 || downs != 0) begin
+          failures++;
+          $display("FAIL after %0d lost credit of %0d: %0d code-9 events and %0d link downs, expected none",
+                   loss, CREDITS, lost_events, downs);
+        end
+        checks++;
+        if (`LREC_FREQ0.credit_q[0] != CREDITS - loss) begin
+          failures++;
+          $display("FAIL die 0 slice 0 holds %0d credits after %0d lost, expected %0d", `LREC_FREQ0.credit_q[0],
+                   loss, CREDITS - loss);
+        end
+      end
+    end
+
+    // every credit lost: one event, one re-init, and the credits reloaded
+    waited = 0;
+    do begin
+      repeat (20) @(posedge clk);
+      waited += 20;
+      apb_read(0, BL2_REG_STATUS, word);
+    end while (!word[BL2_STATUS_LINK_UP_LSB] && waited < 20000);
+    repeat (100) @(posedge clk);
+    checks++;
+    if (lost_events != 1 || lost_syndrome[3:0] != {2'd1, 2'(LINK_OF[0])}) begin
+      failures++;
+      $display("FAIL die 0 logged %0d code-9 events (syndrome %h) after losing all %0d credits, expected 1 naming link 0 and die 1",
+               lost_events, lost_syndrome, CREDITS);
+    end
+    checks++;
+    if (downs != 1 || !word[BL2_STATUS_LINK_UP_LSB]) begin
+      failures++;
+      $display("FAIL link 0 of die 0 went down %0d times and is %s, expected one re-init and up", downs,
+               word[BL2_STATUS_LINK_UP_LSB] ? "up" : "down");
+    end
+    checks++;
+    if (`LREC_FREQ0.credit_q[0] != CREDITS) begin
+      failures++;
+      $display("FAIL die 0 slice 0 holds %0d credits after the re-init, expected %0d", `LREC_FREQ0.credit_q[0],
+               CREDITS);
+    end
+
+    // The re-init is an unplanned loss on both dies: partition state and one fatal event at die 0.
+    for (int d = 0; d < DIES; d++) begin
+      apb_read(d, BL2_REG_STATUS, word);
+      checks++;
+      if (!word[BL2_STATUS_PARTITION_BIT]) begin
+        failures++;
+        $display("FAIL die %0d not in the partition state after the re-init", d);
+      end
+    end
+    apb_read(0, BL2_REG_FATAL_CNT, word);
+    count_after = word;
+    checks++;
+    if (count_after != count_before + 1) begin
+      failures++;
+      $display("FAIL die 0 counted %0d fatal events for the re-init, expected 1", count_after - count_before);
+    end
+
+    // leave the partition state, and a read across the link takes a credit again
+    for (int d = 0; d < DIES; d++)
+      apb_write(d, BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
+    line = line_at(1, 0, 150);
+    mem_poke(line);
+    fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    repeat (200) @(posedge clk);
+    checks++;
+    if (`LREC_FREQ0.credit_q[0] != CREDITS) begin
+      failures++;
+      $display("FAIL die 0 slice 0 holds %0d credits after a read that completed, expected %0d",
+               `LREC_FREQ0.credit_q[0], CREDITS);
     end
   end
 

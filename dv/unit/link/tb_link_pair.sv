@@ -146,7 +146,8 @@ module tb_link_pair #(
           .lnk_evt_code(lnk_evt_code[die]),
           .lnk_evt_addr(lnk_evt_addr[die]),
           .lnk_evt_syndrome(lnk_evt_syndrome[die]),
-          .lnk_evt_fatal(lnk_evt_fatal[die])
+          .lnk_evt_fatal(lnk_evt_fatal[die]),
+          .fab_reinit(1'b0)
       );
 
       tb_link_wire #(
