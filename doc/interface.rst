@@ -2185,7 +2185,7 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
      - all
      - [1:0] link, [3:2] remote die, [15:8] sequence number of the broadcast, or of the stray
        message (0 for a data message); for the reject limit, [3:0] names the rejecting link and
-       die as given under "Fairness"
+       die as given under "Fairness"; for an inconsistent set, [3:0] names the die given below
    * - fsnp
      - all
      - [1:0] link, [3:2] remote die; for code 4 also [15:8] the query's sequence number
@@ -2197,6 +2197,17 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
    * - link
      - 7
      - [1:0] link, [3:2] configured neighbour, [9:8] die id carried by the ``INIT`` flit
+
+An inconsistent set (requester code 2) names the die whose answer made it inconsistent, by the
+first rule that applies:
+
+1. A die that answered twice. When two dies did, the one whose repeat came first, and of two
+   repeats in one cycle the higher link.
+2. A die that answered Local IM Hit, the lowest link when there are several.
+3. A die that is not the home and answered MM Reject, the lowest link when there are several.
+4. Of two IM Hits, the one that arrived later. Two that arrive in the same cycle name the higher
+   link.
+5. An IM Hit beside the requester's own Local IM Hit names the die that answered IM Hit.
 
 A pipeline pass logs at most one event of the pipe and directory units. An uncorrectable entry
 goes first, then a store from a core that is not the owner, then a corrected entry, and a

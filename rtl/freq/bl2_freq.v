@@ -280,6 +280,8 @@ module bl2_freq #(
   reg local_im_q[0:NTRK-1];
   reg lost_q[0:NTRK-1];
   reg abort_q[0:NTRK-1];  // duplicate partial response seen
+  reg [1:0] dup_link_q[0:NTRK-1];  // link that answered twice
+  reg [1:0] im_link_q[0:NTRK-1];  // link of the latest IM Hit
   reg [LW-1:0] target_q[0:NTRK-1];
   reg [LW-1:0] pr_valid_q[0:NTRK-1];
   reg [LW-1:0] pr_final_q[0:NTRK-1];
@@ -884,6 +886,12 @@ module bl2_freq #(
   reg [2:0] pr;
   reg [1:0] cb_home;
   reg [1:0] cb_link;  // first missing target, or else the first that answered
+  reg [1:0] cb_bad_link;  // the die an inconsistent set names
+  reg cb_bad_local;  // Local IM Hit from another die
+  reg cb_bad_mm;  // MM Reject from a die that is not the home
+  reg [1:0] cb_local_link;
+  reg [1:0] cb_mm_link;
+  reg [1:0] cb_im_link;
 
   always @* begin
     cb_home = home_of(line_q[cb], ras_home_shift, ras_home_map);
@@ -903,6 +911,25 @@ module bl2_freq #(
     end
     cb_ddie = cb_home;
     cb_flags = {RF_W{1'b0}};
+    cb_bad_local = 1'b0;
+    cb_bad_mm = 1'b0;
+    cb_local_link = 2'd0;
+    cb_mm_link = 2'd0;
+    cb_im_link = 2'd0;
+    for (l = LW - 1; l >= 0; l = l - 1) begin
+      pr = pr_code_q[cb][l*3+:3];
+      if (target_q[cb][l] && pr_valid_q[cb][l]) begin
+        if (pr == PR_LOCAL_IM) begin
+          cb_bad_local = 1'b1;
+          cb_local_link = l[1:0];
+        end
+        if ((pr == PR_MM_REJ) && (die_of_link(l[1:0], die_id) != cb_home)) begin
+          cb_bad_mm = 1'b1;
+          cb_mm_link = l[1:0];
+        end
+        if ((pr == PR_IM_HIT_XI) || (pr == PR_IM_HIT)) cb_im_link = l[1:0];
+      end
+    end
     for (l = 0; l < LW; l = l + 1) begin
       pr = pr_code_q[cb][l*3+:3];
       if (target_q[cb][l] && !pr_valid_q[cb][l]) cb_gone = 1'b1;
@@ -924,6 +951,13 @@ module bl2_freq #(
     end
     if (cb_im_count > 2'd1) cb_bad = 1'b1;
     if ((cb_im_count != 2'd0) && local_im_q[cb]) cb_bad = 1'b1;
+
+    // The die whose answer made the set inconsistent, in the specification's order
+    if (abort_q[cb]) cb_bad_link = dup_link_q[cb];
+    else if (cb_bad_local) cb_bad_link = cb_local_link;
+    else if (cb_bad_mm) cb_bad_link = cb_mm_link;
+    else if (cb_im_count > 2'd1) cb_bad_link = im_link_q[cb];
+    else cb_bad_link = cb_im_link;
 
     cb_flags[RF_FV] = fv_q[cb];
     if (cb_bad || cb_gone || presp_out_q[cb]) cb_code = CR_ABORT;
@@ -1199,6 +1233,8 @@ module bl2_freq #(
         local_im_q[t] <= 1'b0;
         lost_q[t] <= 1'b0;
         abort_q[t] <= 1'b0;
+        dup_link_q[t] <= 2'd0;
+        im_link_q[t] <= 2'd0;
         target_q[t] <= {LW{1'b0}};
         pr_valid_q[t] <= {LW{1'b0}};
         pr_final_q[t] <= {LW{1'b0}};
@@ -1279,6 +1315,9 @@ module bl2_freq #(
       // partial and final responses
       for (l = 0; l < LW; l = l + 1) begin
         if (rx_pr[l]) begin
+          // The first repeat names its link, and the latest IM Hit wins, the higher link in a tie.
+          if (pr_valid_q[rx_trk[l]][l] && !abort_q[rx_trk[l]]) dup_link_q[rx_trk[l]] <= l[1:0];
+          if ((rx_code[l][2:0] == PR_IM_HIT_XI) || (rx_code[l][2:0] == PR_IM_HIT)) im_link_q[rx_trk[l]] <= l[1:0];
           if (pr_valid_q[rx_trk[l]][l]) abort_q[rx_trk[l]] <= 1'b1;
           pr_valid_q[rx_trk[l]][l] <= 1'b1;
           pr_final_q[rx_trk[l]][l] <= rx_flags[l][3];
@@ -1644,7 +1683,7 @@ module bl2_freq #(
     ev_set[EV_COMBINE] = cb_fire && (cb_bad || (cb_gone && !presp_out_q[cb]));
     ev_code[EV_COMBINE*8+:8] = cb_bad ? FQ_EVT_INCONSISTENT : FQ_EVT_PRESP_TIMEOUT;
     ev_addr[EV_COMBINE*BL2_PA_W+:BL2_PA_W] = {line_q[cb], {BL2_LINE_OFF_W{1'b0}}};
-    ev_link[EV_COMBINE] = cb_link;
+    ev_link[EV_COMBINE] = cb_bad ? cb_bad_link : cb_link;
     ev_seq[EV_COMBINE] = seq_q[cb];
 
     ev_set[EV_STRAY] = (stray_seen != {LW{1'b0}});
