@@ -904,7 +904,10 @@ is up takes the link down and starts link init again. One with bit 2 set is the 
 end's handshake and is ignored.
 
 A link goes down on a replay overflow, an ``INIT`` with bit 2 clear while up, a per-link reset,
-or a cleared enable bit. While down, its die is not snooped, broadcasts that still wait for its
+a cleared enable bit, or a requester's lost snoop credits (see `Identity and snoop credits`_).
+Every unit drops what it owes on a link that goes down. A data message whose data tag was sent
+before the loss is not sent afterwards, and data tags received before the loss are discarded, so
+after link init the first data tag on the link pairs with the first data message. While down, its die is not snooped, broadcasts that still wait for its
 partial response combine as ``ABORT`` at once and are reissued to the remaining dies, and its
 snoop trackers time out under the rules of `Time-outs`_.
 

@@ -1,9 +1,10 @@
 // LINK RECOVERY AND REQUESTER QUERY CASES
 // Run with +linkrec in place of the plain sequence, +linkrec_part=1 for the requester's answer to
-// queries and +linkrec_part=2 for the lost-credit check. Expected values come from the bench's
-// own reading of the protocol: one hidden combined response costs the snooper exactly one query,
-// the requester's resend completes the snoop, and a credit is lost exactly when a request gives
-// up on a final response.
+// queries, +linkrec_part=2 for the lost-credit check and +linkrec_part=3 for a link lost with
+// data owed. Expected values come from the bench's own reading of the protocol: one hidden
+// combined response costs the snooper exactly one query, the requester's resend completes the
+// snoop, a credit is lost exactly when a request gives up on a final response, and a fill whose
+// source or home is cut off, or that is made in the partition state, is answered POISON.
 if ($test$plusargs("linkrec")) begin : linkrec
   localparam logic [2:0] R2_CRESP = 3'd2;
   localparam logic [2:0] R2_FRESP = 3'd3;
@@ -331,6 +332,97 @@ if ($test$plusargs("linkrec")) begin : linkrec
       $display("FAIL die 0 slice 0 holds %0d credits after a read that completed, expected %0d",
                `LREC_FREQ0.credit_q[0], CREDITS);
     end
+  end
+
+  if (part == 3) begin : owed_data
+    // LINK DOWN WITH DATA OWED
+    // Die 1 reads a changed line that a core of die 0 owns. Die 0's snoop tracker sends its data
+    // tag, and the bench holds back its data message at the link multiplexer until the link has
+    // been reset with its enable set. The tracker must skip the owed data, the multiplexer and
+    // the requester of die 1 must hold no tag left over from before the loss, and after the clear
+    // of the partition state reads in both directions take the right data.
+    line_t other;
+    int waited;
+    bit read_done;
+
+    line = line_at(0, 0, 160);
+    mem_poke(line);
+    fetch(0, 0, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+    store(0, 0, line, 1'b1, 32'h00F0_0F00, {8{32'h0E11_0003}});
+    force `LREC_SLICE0(0).g_fabric.g_mux[0].u_mux.snp_r1_valid = 1'b0;
+    read_done = 0;
+    fork
+      begin
+        fetch(1, 0, CMD_FETCH_RO, line, ST_POISON, 1'b0);
+        read_done = 1;
+      end
+    join_none
+    waited = 0;
+    while (!`LREC_SLICE0(0).g_fabric.u_fsnp.tx_busy_q[0] && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    checks++;
+    if (!`LREC_SLICE0(0).g_fabric.u_fsnp.tx_busy_q[0]) begin
+      failures++;
+      $display("FAIL die 0 never offered the data message of line 0x%0h", line);
+    end
+    waited = 0;
+    while (`LREC_SLICE0(1).g_fabric.u_freq.dq_empty[LINK_OF[1]] && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    checks++;
+    if (`LREC_SLICE0(1).g_fabric.u_freq.dq_empty[LINK_OF[1]]) begin
+      failures++;
+      $display("FAIL the data tag of line 0x%0h never reached die 1's requester", line);
+    end
+
+    // unplanned loss while the data message is owed
+    apb_write(0, BL2_REG_LINK_CTRL, 32'h101);
+    repeat (100) @(posedge clk);
+    release `LREC_SLICE0(0).g_fabric.g_mux[0].u_mux.snp_r1_valid;
+    apb_write(0, BL2_REG_LINK_CTRL, 32'h1);
+    waited = 0;
+    do begin
+      repeat (20) @(posedge clk);
+      waited += 20;
+      apb_read(0, BL2_REG_STATUS, word);
+    end while (!word[BL2_STATUS_LINK_UP_LSB] && waited < 20000);
+    checks++;
+    if (!word[BL2_STATUS_LINK_UP_LSB]) begin
+      failures++;
+      $display("FAIL link 0 of die 0 not up again after its reset");
+    end
+    wait (read_done);
+    repeat (TO_SNP + 200) @(posedge clk);
+
+    checks++;
+    if (`LREC_SLICE0(0).g_fabric.g_mux[0].u_mux.order_empty !== 1'b1 ||
+        `LREC_SLICE0(0).g_fabric.g_mux[0].u_mux.lock_q !== 1'b0 ||
+        `LREC_SLICE0(0).g_fabric.u_fsnp.tx_busy_q[0] !== 1'b0) begin
+      failures++;
+      $display("FAIL die 0 slice 0 still owes data on link 0 after link init (tag order empty %b, lock %b, sending %b)",
+               `LREC_SLICE0(0).g_fabric.g_mux[0].u_mux.order_empty, `LREC_SLICE0(0).g_fabric.g_mux[0].u_mux.lock_q,
+               `LREC_SLICE0(0).g_fabric.u_fsnp.tx_busy_q[0]);
+    end
+    checks++;
+    if (`LREC_SLICE0(1).g_fabric.u_freq.dq_empty[LINK_OF[1]] !== 1'b1) begin
+      failures++;
+      $display("FAIL die 1 slice 0 requester still holds a data tag from before the loss");
+    end
+
+    // leave the partition state on both dies, then read across the link both ways
+    for (int d = 0; d < DIES; d++)
+      apb_write(d, BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
+    other = line_at(0, 0, 161);
+    mem_poke(other);
+    fetch(0, 1, CMD_FETCH_EX, other, ST_GRANT_EX, 1'b1);
+    fetch(1, 1, CMD_FETCH_RO, other, ST_GRANT_RO, 1'b1);
+    other = line_at(1, 0, 162);
+    mem_poke(other);
+    fetch(1, 0, CMD_FETCH_EX, other, ST_GRANT_EX, 1'b1);
+    fetch(0, 0, CMD_FETCH_RO, other, ST_GRANT_RO, 1'b1);
   end
 
 `undef LREC_SLICE0
