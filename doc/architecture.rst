@@ -364,6 +364,9 @@ As built, the two units carry the main path:
   no open request or waiting cast-out owing one. It logs code 9 through its own event register and
   pulses the link's re-init input, which restarts link init as a peer's ``INIT`` does. A second
   pulse is held off until the link has gone down.
+* A remote cast-out that waits for its home's answer counts quarters of ``TO_FRESP``
+  (``bl2_freq_co_to``). On expiry the entry goes back to the send state, so the engine sends it
+  again with the next sequence number, and the expiry is logged as code 10.
 * In the fabric partition state the home agent poisons the memory returns of its LFC trackers,
   and the requester poisons memory data that arrives over the fabric for a combine that named
   memory. Returns for snoop trackers and I/O trackers are not changed.

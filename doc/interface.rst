@@ -1290,6 +1290,13 @@ command takes one snoop credit at the home, and the home's answer returns it. Th
 the line protected (rule 1) until the home answers with a final response, and keeps rejecting
 snoops of the line until it gets an install or memory answer.
 
+A cast-out with no answer from the home within ``TO_FRESP`` of its send is sent again with the
+next sequence number, as command, data tag and line, and takes a new credit. The expiry is logged
+as requester code 10 with the line address, and the line stays protected. An answer to the
+earlier send is then a stray, and its credit stays owed until the lost-credit check or link init
+restores it. The home may already hold the line from the earlier send, and takes the second copy
+like the first, since it carries the same bytes.
+
 The home takes the command into one of four cast-out buffers of the line's slice. The data tag
 may arrive before the command, since the regions are not ordered, but the data message always
 follows the command on region 1. It is taken into the buffer of the command with the same link,
@@ -1368,6 +1375,9 @@ slow but legal core or memory is still producing:
      - all final responses
      - combined response resent, at most twice, then complete and log; the credit waits for the
        final response or link init
+   * - ``TO_FRESP``
+     - the home's answer to a cast-out, from its send
+     - cast-out sent again with the next sequence number, and logged
    * - ``TO_CRESP``
      - the combined response, at a snooper, from its partial response or its last query
      - ``R2_QUERY`` sent, at most ``LIMITS.QUERY`` times; one more expiry after the last query
@@ -2063,6 +2073,9 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - freq
      - 9
      - snoop credits of a die lost, link re-initialised
+   * - freq
+     - 10
+     - no answer from the home to a cast-out, sent again
    * - fsnp (7)
      - 1
      - combined response time-out, released

@@ -53,6 +53,7 @@ freq/bl2_freq_tolog.v
 freq/bl2_freq_fv.v
 freq/bl2_freq_query.v
 freq/bl2_freq_credit.v
+freq/bl2_freq_co_to.v
 fsnp/bl2_fsnp.v
 fsnp/bl2_fsnp_to.v
 fsnp/bl2_fsnp_to_wb.v

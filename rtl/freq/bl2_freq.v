@@ -846,7 +846,7 @@ module bl2_freq #(
   wire [NTRK-1:0] combine_grant;
   reg [TRK_W-1:0] cb;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [8:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
+  wire [9:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
   /* verilator lint_on UNUSEDSIGNAL */
   wire cb_fire = (want_combine != {NTRK{1'b0}}) && !log_held[2];
 
@@ -1444,6 +1444,39 @@ module bl2_freq #(
     end
   end
 
+  // CAST-OUT ANSWER TIME-OUT
+  // A cast-out whose answer has not come within TO_FRESP of its send is sent again with the next
+  // sequence number. The line stays protected meanwhile, and an answer to the earlier send is a
+  // stray.
+  reg [CO_TRK-1:0] co_waiting;
+  reg [CO_TRK-1:0] co_answered;
+  wire co_to_due;
+  wire [CO_W-1:0] co_to_pick;
+
+  always @* begin
+    co_answered = {CO_TRK{1'b0}};
+    for (l = 0; l < LW; l = l + 1) begin
+      if (rx_co[l]) co_answered[rx_co_trk[l]] = 1'b1;
+    end
+    for (t = 0; t < CO_TRK; t = t + 1)
+      co_waiting[t] = (co_st_q[t] == C_WAIT) && !((eng_q != E_IDLE) && (eng_trk_q == t[CO_W-1:0]));
+  end
+
+  wire co_to_take = co_to_due && !log_held[9] && !co_answered[co_to_pick];
+
+  bl2_freq_co_to #(
+      .CO_TRK(CO_TRK),
+      .CO_W  (CO_W)
+  ) u_co_to (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ras_to_fresp(ras_to_fresp),
+      .co_wait(co_waiting),
+      .take(co_to_take),
+      .due(co_to_due),
+      .pick(co_to_pick)
+  );
+
   // CAST-OUT ENTRIES AND ENGINE
   // A send cut short by its link going down, or an answer lost with it, is sent again after
   // link init, which also restores the credit.
@@ -1502,6 +1535,8 @@ module bl2_freq #(
             co_st_q[t] <= C_SEND;
         end
       end
+
+      if (co_to_take) co_st_q[co_to_pick] <= C_SEND;
 
       // answers from the home
       for (l = 0; l < LW; l = l + 1) begin
@@ -1620,7 +1655,7 @@ module bl2_freq #(
   // EVENTS
   // Each kind of event waits in its own register until the log takes it, lowest kind first.
   // Syndrome: [1:0] link, [3:2] remote die, [15:8] sequence number.
-  localparam integer KINDS = 9;
+  localparam integer KINDS = 10;
   localparam integer EV_LIMIT = 0;
   localparam integer EV_POISON = 1;
   localparam integer EV_COMBINE = 2;  // inconsistent set, or a target gone down
@@ -1630,6 +1665,7 @@ module bl2_freq #(
   localparam integer EV_DATA = 6;
   localparam integer EV_FV = 7;
   localparam integer EV_CREDIT = 8;
+  localparam integer EV_CO = 9;  // cast-out answer time-out
 
   reg [LW-1:0] stray_seen;
   reg [1:0] stray_link;
@@ -1706,6 +1742,12 @@ module bl2_freq #(
     ev_set[EV_CREDIT] = crd_evt_valid;
     ev_code[EV_CREDIT*8+:8] = FQ_EVT_CREDITS_LOST;
     ev_link[EV_CREDIT] = crd_evt_link;
+
+    ev_set[EV_CO] = co_to_take;
+    ev_code[EV_CO*8+:8] = FQ_EVT_CO_TIMEOUT;
+    ev_addr[EV_CO*BL2_PA_W+:BL2_PA_W] = {co_line_q[co_to_pick], {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_CO] = co_link_q[co_to_pick];
+    ev_seq[EV_CO] = co_seq_q[co_to_pick];
 
     ev_set[EV_DATA] = data_take;
     ev_code[EV_DATA*8+:8] = FQ_EVT_DATA_TIMEOUT;

@@ -1,10 +1,11 @@
 // LINK RECOVERY AND REQUESTER QUERY CASES
 // Run with +linkrec in place of the plain sequence, +linkrec_part=1 for the requester's answer to
-// queries, +linkrec_part=2 for the lost-credit check and +linkrec_part=3 for a link lost with
-// data owed. Expected values come from the bench's own reading of the protocol: one hidden
-// combined response costs the snooper exactly one query, the requester's resend completes the
-// snoop, a credit is lost exactly when a request gives up on a final response, and a fill whose
-// source or home is cut off, or that is made in the partition state, is answered POISON.
+// queries, +linkrec_part=2 for the lost-credit check, +linkrec_part=3 for a link lost with data
+// owed and +linkrec_part=4 for a lost answer to a cast-out. Expected values come from the bench's
+// own reading of the protocol: one hidden combined response costs the snooper exactly one query,
+// the requester's resend completes the snoop, a credit is lost exactly when a request gives up on
+// a final response, a fill whose source or home is cut off, or that is made in the partition
+// state, is answered POISON, and one lost cast-out answer costs exactly one more send.
 if ($test$plusargs("linkrec")) begin : linkrec
   localparam logic [2:0] R2_CRESP = 3'd2;
   localparam logic [2:0] R2_FRESP = 3'd3;
@@ -423,6 +424,92 @@ if ($test$plusargs("linkrec")) begin : linkrec
     mem_poke(other);
     fetch(1, 0, CMD_FETCH_EX, other, ST_GRANT_EX, 1'b1);
     fetch(0, 0, CMD_FETCH_RO, other, ST_GRANT_RO, 1'b1);
+  end
+
+  if (part == 4) begin : castout_timeout
+    // CAST-OUT ANSWER LOST
+    // Die 0 changes a line homed on die 1 and pushes it out of its set with local misses, which
+    // die 1 answers Miss with FINAL, so the first final response that reaches die 0's slice 0
+    // requester is the home's answer to the cast-out. The bench hides it. With TO_FRESP at 600,
+    // the requester sends the cast-out again, logs code 10 once, and the home's second answer
+    // ends it. Die 1 then reads the line with no broadcast, and both dies read the stored bytes.
+    localparam int TO_FRESP = 600;
+    int unsigned co_sent;
+    int unsigned co_mark;
+    int waited;
+    bit count_co;
+
+    co_sent = 0;
+    count_co = 1'b1;
+    fork
+      forever begin
+        @(posedge clk);
+        if (count_co && tx_r1_valid[0][LINK_OF[0]] && (tx_r1_hdr[0][LINK_OF[0]*FH+:3] == 3'd2)) co_sent++;
+      end
+    join_none
+
+    line = line_in_set(1, 0, 12, 300);
+    mem_poke(line);
+    fetch(0, 0, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+    store(0, 0, line, 1'b0, 32'hF00F_0FF0, {8{32'h0E11_0004}});
+    apb_write(0, BL2_REG_TO_FRESP, TO_FRESP);
+    apb_write(0, BL2_REG_LOG_STATUS, 32'h1 << BL2_LOG_VALID_BIT);
+    co_mark = co_sent;
+    drop_fresp = 1;
+    for (int i = 0; i < WAYS + 4; i++) begin
+      line_t other;
+      other = line_in_set(0, 0, 12, 400 + i);
+      mem_poke(other);
+      fetch(0, 1, CMD_FETCH_RO, other, ST_GRANT_RO, 1'b1);
+    end
+    waited = 0;
+    while (drop_fresp != 0 && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (TO_FRESP + 600) @(posedge clk);
+    count_co = 1'b0;
+
+    checks++;
+    if (dropped_fresp != 1) begin
+      failures++;
+      $display("FAIL %0d answers to the cast-out of line 0x%0h hidden, expected 1", dropped_fresp, line);
+    end
+    dropped_fresp = 0;
+    checks++;
+    if (co_sent - co_mark != 2) begin
+      failures++;
+      $display("FAIL die 0 sent the cast-out of line 0x%0h %0d times, expected 2", line, co_sent - co_mark);
+    end
+    apb_read(0, BL2_REG_LOG_STATUS, word);
+    checks++;
+    if (!word[BL2_LOG_VALID_BIT] || word[BL2_LOG_UNIT_LSB+:4] != BL2_UNIT_FREQ || word[BL2_LOG_CODE_LSB+:8] != 8'd10) begin
+      failures++;
+      $display("FAIL die 0 log valid %0b unit %0d code %0d after a lost cast-out answer, expected unit 6 code 10",
+               word[BL2_LOG_VALID_BIT], word[BL2_LOG_UNIT_LSB+:4], word[BL2_LOG_CODE_LSB+:8]);
+    end
+    apb_read(0, BL2_REG_LOG_ADDR_L, word);
+    checks++;
+    if (word != 32'({line, 6'd0})) begin
+      failures++;
+      $display("FAIL die 0 logged address %h for the cast-out time-out, expected %h", word, 32'({line, 6'd0}));
+    end
+    apb_read(0, BL2_REG_LOG_SYND, word);
+    checks++;
+    if (word[3:0] != {2'd1, 2'(LINK_OF[0])}) begin
+      failures++;
+      $display("FAIL die 0 logged syndrome %h for the cast-out time-out, expected link 0 and die 1", word[15:0]);
+    end
+    apb_write(0, BL2_REG_TO_FRESP, BL2_TO_FRESP_RESET);
+
+    bcast_before = n_bcast[1];
+    fetch(1, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    checks++;
+    if (n_bcast[1] != bcast_before) begin
+      failures++;
+      $display("FAIL die 1 broadcast to read line 0x%0h, which the cast-out should have installed", line);
+    end
+    fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
   end
 
 `undef LREC_SLICE0
