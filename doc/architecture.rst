@@ -380,11 +380,26 @@ As built, the two units carry the main path:
   and its next attempt starts with a fresh lookup. The tracker tells the requester when it
   frees, which ends its fill wait and its place in the reject order.
 
-The answer to ``R2_QUERY`` at the requester, the lost-credit check, the discard of the
-speculative home read on an intervening cast-out, a poisoned write to a remote home after a
-give-up, and a DMA write of a line held here as a multicopy (``MC_RO``, ``IM_MC_RO*``) are not
-built yet. The pipeline answers such a write ``RC_FABRIC`` on every pass, so the tracker fails
-the line. The known-issues list names each of them.
+* The requester answers a query (``bl2_freq_query``) by setting the combined response to send
+  again on that link, while the set has combined and that die's final response is outstanding. A
+  query it cannot place is held in one register and logged through the snooper's log port as
+  snooper code 4, after the snooper's own combined-response events of the cycle.
+* The lost-credit check (``bl2_freq_credit``) watches each link for a credit count of zero with
+  no open request or waiting cast-out owing one. It logs code 9 through its own event register and
+  pulses the link's re-init input, which restarts link init as a peer's ``INIT`` does. A second
+  pulse is held off until the link has gone down.
+* A remote cast-out that waits for its home's answer counts quarters of ``TO_FRESP``
+  (``bl2_freq_co_to``). On expiry the entry goes back to the send state, so the engine sends it
+  again with the next sequence number, and the expiry is logged as code 10.
+* In the fabric partition state the home agent poisons the memory returns of its LFC trackers,
+  and the requester poisons memory data that arrives over the fabric for a combine that named
+  memory. Returns for snoop trackers and I/O trackers are not changed.
+
+
+The discard of the speculative home read on an intervening cast-out, a poisoned write to a
+remote home after a give-up, and a DMA write of a line held here as a multicopy (``MC_RO``,
+``IM_MC_RO*``) are not built yet. The pipeline answers such a write ``RC_FABRIC`` on every pass,
+so the tracker fails the line. The known-issues list names each of them.
 
 Cast-out path
 =============

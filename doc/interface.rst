@@ -904,7 +904,10 @@ is up takes the link down and starts link init again. One with bit 2 set is the 
 end's handshake and is ignored.
 
 A link goes down on a replay overflow, an ``INIT`` with bit 2 clear while up, a per-link reset,
-or a cleared enable bit. While down, its die is not snooped, broadcasts that still wait for its
+a cleared enable bit, or a requester's lost snoop credits (see `Identity and snoop credits`_).
+Every unit drops what it owes on a link that goes down. A data message whose data tag was sent
+before the loss is not sent afterwards, and data tags received before the loss are discarded, so
+after link init the first data tag on the link pairs with the first data message. While down, its die is not snooped, broadcasts that still wait for its
 partial response combine as ``ABORT`` at once and are reissued to the remaining dies, and its
 snoop trackers time out under the rules of `Time-outs`_.
 
@@ -918,6 +921,14 @@ The fatal event is the link's own down event (link code 6, marked fatal). A per-
 with the enable bit still set counts as unplanned. ``STATUS.PARTITION`` reads 1 from the cycle
 after the loss until the clear. A link that comes back up does not leave the state, and a loss
 in the same cycle as the clear keeps it. A block reset clears it.
+
+The rule covers every fill of this die's own core requests with memory as the data source,
+whether the home is this die or another die, and also a local fill made with no link up. Such a fill is answered ``POISON`` and the line is
+installed poisoned, so it stays poisoned after the clear until it is written whole. The poison is
+applied to memory data that arrives while the state is set. These fills are not logged one by
+one, because the fatal event stands for them. Memory data that this die sends as the home of
+another die's request leaves unchanged, since the requesting die's own state decides. A fill
+sourced by an IM die, or kept by the requester (Local IM Hit), is not affected.
 
 Fabric protocol
 ===============
@@ -1003,6 +1014,15 @@ return nothing. Credits are never returned by a time-out. A credit owed by a req
 completed without that die's final response stays owed. When a die owes all of a slice's
 credits and all of them are owed by completed requests, the event is logged and the link
 to that die is taken through link init, which restores the credits.
+
+Each requester slice makes this check per link. The credits toward a die are lost when the
+slice holds none of them and neither an open request (broadcast and not complete) nor a cast-out
+waiting for the home's answer still owes one. The slice then logs requester code 9 once, with
+address 0, and restarts link init on that link as an ``INIT`` with bit 2 clear does. The re-init
+drops whatever is in flight on the link, as any loss does, and requests broadcast while the link
+is down cannot snoop that die. It therefore counts as an unplanned loss at both ends. This die
+logs the fatal link-down event with cause 4, the other die logs it with cause 2, and both enter
+the fabric partition state.
 
 Snoopers and partial responses
 ------------------------------
@@ -1272,6 +1292,13 @@ command takes one snoop credit at the home, and the home's answer returns it. Th
 the line protected (rule 1) until the home answers with a final response, and keeps rejecting
 snoops of the line until it gets an install or memory answer.
 
+A cast-out with no answer from the home within ``TO_FRESP`` of its send is sent again with the
+next sequence number, as command, data tag and line, and takes a new credit. The expiry is logged
+as requester code 10 with the line address, and the line stays protected. An answer to the
+earlier send is then a stray, and its credit stays owed until the lost-credit check or link init
+restores it. The home may already hold the line from the earlier send, and takes the second copy
+like the first, since it carries the same bytes.
+
 The home takes the command into one of four cast-out buffers of the line's slice. The data tag
 may arrive before the command, since the regions are not ordered, but the data message always
 follows the command on region 1. It is taken into the buffer of the command with the same link,
@@ -1350,6 +1377,9 @@ slow but legal core or memory is still producing:
      - all final responses
      - combined response resent, at most twice, then complete and log; the credit waits for the
        final response or link init
+   * - ``TO_FRESP``
+     - the home's answer to a cast-out, from its send
+     - cast-out sent again with the next sequence number, and logged
    * - ``TO_CRESP``
      - the combined response, at a snooper, from its partial response or its last query
      - ``R2_QUERY`` sent, at most ``LIMITS.QUERY`` times; one more expiry after the last query
@@ -1404,13 +1434,20 @@ logged once, when the timer expires, with the line address (offset 0). A discard
 combined response is logged with address 0.
 
 A query carries the region-2 fields of the snoop it asks about (rtag, seq, adr, src) with code 0.
+The requester answers it by sending the combined response to that die again, when the broadcast
+it names has combined and still waits for that die's final response. The resend starts the
+``TO_FRESP`` wait of the request again and is not one of its two resends. A query for a broadcast
+that has not combined yet is dropped without a log, since its combined response is still to come.
 
 A snooper that gets a combined response for a snoop it no longer tracks answers with a final
 response again, without changing state. A combined response that repeats one a snoop tracker
 already holds, or whose tag and sequence number match a snoop tracker but whose line bits do
 not, is discarded without an answer, because that tracker sends its own final response. Each of
-these is logged. A query for a request that the requester no longer tracks is discarded and
-logged.
+these is logged. Any other query (its tracker has moved on, its sequence number or line bits do not
+match, or its die owes no final response) is a query for a request that the requester no longer
+tracks. It is discarded and logged as snooper code 4 with address 0. When a resent combined
+response crosses a slow first copy, the snooper treats the second as a repeat under the rules
+above.
 
 When a link goes down, the snooper drops that die's queued snoops and the region-2 messages
 still queued for it. Snoop trackers of that die send nothing more on the link, even after it
@@ -2055,6 +2092,9 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - freq
      - 9
      - snoop credits of a die lost, link re-initialised
+   * - freq
+     - 10
+     - no answer from the home to a cast-out, sent again
    * - fsnp (7)
      - 1
      - combined response time-out, released
@@ -2180,25 +2220,37 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
      - all
      - [1:0] link, [3:2] remote die, [15:8] sequence number of the broadcast, or of the stray
        message (0 for a data message); for the reject limit, [3:0] names the rejecting link and
-       die as given under "Fairness"
+       die as given under "Fairness"; for an inconsistent set, [3:0] names the die given below
    * - fsnp
      - all
-     - [1:0] link, [3:2] remote die
+     - [1:0] link, [3:2] remote die; for code 4 also [15:8] the query's sequence number
    * - link
      - 1 to 6
      - [1:0] link, [3:2] remote die, [4] region (1 for region 2), [15:8] the message number, or
-       for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or disable)
+       for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or disable, 4 snoop
+       credits lost)
    * - link
      - 7
      - [1:0] link, [3:2] configured neighbour, [9:8] die id carried by the ``INIT`` flit
+
+An inconsistent set (requester code 2) names the die whose answer made it inconsistent, by the
+first rule that applies:
+
+1. A die that answered twice. When two dies did, the one whose repeat came first, and of two
+   repeats in one cycle the higher link.
+2. A die that answered Local IM Hit, the lowest link when there are several.
+3. A die that is not the home and answered MM Reject, the lowest link when there are several.
+4. Of two IM Hits, the one that arrived later. Two that arrive in the same cycle name the higher
+   link.
+5. An IM Hit beside the requester's own Local IM Hit names the die that answered IM Hit.
 
 A pipeline pass logs at most one event of the pipe and directory units. An uncorrectable entry
 goes first, then a store from a core that is not the owner, then a corrected entry, and a
 directory event names the lowest failing way. The pipe, directory, local fetch (code 1) and XI
 (code 1) events carry the line address with offset 0. Data events carry the line address with
 ``PA[5]`` set for beat 1. Local fetch code 2, XI code 2 and link events carry address 0.
-Requester events carry the line address with offset 0, except strays (code 5), which carry
-address 0.
+Requester events carry the line address with offset 0, except strays (code 5) and lost
+credits (code 9), which carry address 0.
 
 Reset and init
 ==============

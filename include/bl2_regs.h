@@ -237,6 +237,7 @@
 #define BL2_FREQ_EVT_FV_TIMEOUT      7 /* FV entry time-out */
 #define BL2_FREQ_EVT_POISON_FILL     8 /* poisoned fill from the fabric */
 #define BL2_FREQ_EVT_CREDITS_LOST    9 /* snoop credits of a die lost, link re-initialised */
+#define BL2_FREQ_EVT_CO_TIMEOUT     10 /* remote cast-out unanswered, sent again */
 
 /* FABRIC SNOOPER EVENT CODES */
 #define BL2_FSNP_EVT_CRESP_TIMEOUT   1 /* combined response time-out, released */
@@ -265,5 +266,6 @@
 #define BL2_LINK_DOWN_REPLAY         1 /* down cause: replay limit */
 #define BL2_LINK_DOWN_INIT           2 /* down cause: INIT with bit 2 clear while up */
 #define BL2_LINK_DOWN_CTRL           3 /* down cause: per-link reset or cleared enable */
+#define BL2_LINK_DOWN_CREDIT         4 /* down cause: snoop credits lost, re-initialised */
 
 #endif

@@ -106,7 +106,12 @@ module bl2_freq #(
     freq_io_rej_trk,
     freq_io_rej_kind,
     freq_io_dat_valid,
-    freq_io_dat_trk
+    freq_io_dat_trk,
+    ras_partition,
+    freq_qry_evt_valid,
+    freq_qry_evt_syndrome,
+    fsnp_qry_evt_take,
+    freq_reinit
 );
 
   `include "bl2_defs.vh"
@@ -240,6 +245,11 @@ module bl2_freq #(
   output reg [1:0] freq_io_rej_kind;
   output wire freq_io_dat_valid;
   output wire [IO_W-1:0] freq_io_dat_trk;
+  input wire ras_partition;
+  output wire freq_qry_evt_valid;  // query for a request not tracked, logged by the snooper
+  output wire [15:0] freq_qry_evt_syndrome;
+  input wire fsnp_qry_evt_take;
+  output wire [LW-1:0] freq_reinit;  // snoop credits lost, take the link through init
 
   integer t;
   integer l;
@@ -284,7 +294,10 @@ module bl2_freq #(
           up_q[gl] <= 1'b0;
         end else begin
           up_q[gl] <= lnk_up[gl];
+          // Credits are dropped while the link is down, so that a lower SNP_CRD written then
+          // holds from link init.
           if (lnk_up[gl] && !up_q[gl]) credit_q[gl] <= ras_snp_credits;
+          else if (!lnk_up[gl]) credit_q[gl] <= {CRD_W{1'b0}};
           else credit_q[gl] <= credit_q[gl] - {{(CRD_W - 1) {1'b0}}, credit_take[gl]} +
               {{(CRD_W - 1) {1'b0}}, credit_give[gl]};
         end
@@ -300,6 +313,8 @@ module bl2_freq #(
   reg local_im_q[0:NTRK-1];
   reg lost_q[0:NTRK-1];
   reg abort_q[0:NTRK-1];  // duplicate partial response seen
+  reg [1:0] dup_link_q[0:NTRK-1];  // link that answered twice
+  reg [1:0] im_link_q[0:NTRK-1];  // link of the latest IM Hit
   reg [LW-1:0] target_q[0:NTRK-1];
   reg [LW-1:0] pr_valid_q[0:NTRK-1];
   reg [LW-1:0] pr_final_q[0:NTRK-1];
@@ -679,6 +694,43 @@ module bl2_freq #(
 
   assign frq_r2_dlv_ready = {LW{1'b1}};
 
+  // QUERIES
+  // A snooper that lost its combined response asks again. The response is resent while the set
+  // has combined and still waits for that die's final response.
+  reg [LW-1:0] qry_valid;
+  reg [LW-1:0] qry_owed;
+  reg [LW-1:0] qry_open;
+  reg [LW*FB_SEQ_W-1:0] qry_seq;
+  wire [LW-1:0] qry_answer;
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      qry_valid[l] = mux_frq_r2_dlv_valid[l] && (mux_r2_dlv_type[l*3+:3] == R2_QUERY);
+      qry_owed[l] = ((state_q[rx_trk[l]] == Q_OWNED) || (state_q[rx_trk[l]] == Q_REJECT)) &&
+          fr_wait_q[rx_trk[l]][l];
+      qry_open[l] = (state_q[rx_trk[l]] == Q_PRESP);
+      qry_seq[l*FB_SEQ_W+:FB_SEQ_W] = rx_seq_of[l];
+    end
+  end
+
+  bl2_freq_query #(
+      .LINKS(LINKS),
+      .SEQ_W(FB_SEQ_W)
+  ) u_query (
+      .clk(clk),
+      .rst_n(rst_n),
+      .die_id(die_id),
+      .qry_valid(qry_valid),
+      .qry_match(rx_match),
+      .qry_owed(qry_owed),
+      .qry_open(qry_open),
+      .qry_seq(qry_seq),
+      .qry_answer(qry_answer),
+      .evt_valid(freq_qry_evt_valid),
+      .evt_syndrome(freq_qry_evt_syndrome),
+      .evt_take(fsnp_qry_evt_take)
+  );
+
   // DATA TAGS AND DATA
   // Every code-0 data tag delivered on a link is queued, matched or not, so that the k-th data
   // message still pairs with the k-th tag. A data tag that matches is taken by its tracker only
@@ -829,7 +881,12 @@ module bl2_freq #(
   assign freq_dat_trk = tag_of_index(dat_trk);
   assign freq_dat_beat = dat_beat;
   assign freq_dat_data = dat_data;
-  assign freq_dat_poison = dat_poison;
+  // Memory data that arrives while the die is partitioned is poisoned and not logged, because
+  // the fatal link-down event already stands for it.
+  wire part_poison = ras_partition && dat_busy && (state_q[dat_trk] == Q_OWNED) &&
+      (cr_dsrc_q[dat_trk] == DSRC_MEMORY);
+
+  assign freq_dat_poison = dat_poison || part_poison;
 
   // COMBINE
   // A tracker whose every target has answered, whose missing target has gone down, or whose
@@ -838,7 +895,7 @@ module bl2_freq #(
   wire [NTRK-1:0] combine_grant;
   reg [TRK_W-1:0] cb;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
+  wire [9:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
   /* verilator lint_on UNUSEDSIGNAL */
   wire cb_fire = (want_combine != {NTRK{1'b0}}) && !log_held[2];
 
@@ -878,6 +935,12 @@ module bl2_freq #(
   reg [2:0] pr;
   reg [1:0] cb_home;
   reg [1:0] cb_link;  // first missing target, or else the first that answered
+  reg [1:0] cb_bad_link;  // the die an inconsistent set names
+  reg cb_bad_local;  // Local IM Hit from another die
+  reg cb_bad_mm;  // MM Reject from a die that is not the home
+  reg [1:0] cb_local_link;
+  reg [1:0] cb_mm_link;
+  reg [1:0] cb_im_link;
 
   always @* begin
     cb_home = home_of(line_q[cb], ras_home_shift, ras_home_map);
@@ -897,6 +960,25 @@ module bl2_freq #(
     end
     cb_ddie = cb_home;
     cb_flags = {RF_W{1'b0}};
+    cb_bad_local = 1'b0;
+    cb_bad_mm = 1'b0;
+    cb_local_link = 2'd0;
+    cb_mm_link = 2'd0;
+    cb_im_link = 2'd0;
+    for (l = LW - 1; l >= 0; l = l - 1) begin
+      pr = pr_code_q[cb][l*3+:3];
+      if (target_q[cb][l] && pr_valid_q[cb][l]) begin
+        if (pr == PR_LOCAL_IM) begin
+          cb_bad_local = 1'b1;
+          cb_local_link = l[1:0];
+        end
+        if ((pr == PR_MM_REJ) && (die_of_link(l[1:0], die_id) != cb_home)) begin
+          cb_bad_mm = 1'b1;
+          cb_mm_link = l[1:0];
+        end
+        if ((pr == PR_IM_HIT_XI) || (pr == PR_IM_HIT)) cb_im_link = l[1:0];
+      end
+    end
     for (l = 0; l < LW; l = l + 1) begin
       pr = pr_code_q[cb][l*3+:3];
       if (target_q[cb][l] && !pr_valid_q[cb][l]) cb_gone = 1'b1;
@@ -918,6 +1000,13 @@ module bl2_freq #(
     end
     if (cb_im_count > 2'd1) cb_bad = 1'b1;
     if ((cb_im_count != 2'd0) && local_im_q[cb]) cb_bad = 1'b1;
+
+    // The die whose answer made the set inconsistent, in the specification's order
+    if (abort_q[cb]) cb_bad_link = dup_link_q[cb];
+    else if (cb_bad_local) cb_bad_link = cb_local_link;
+    else if (cb_bad_mm) cb_bad_link = cb_mm_link;
+    else if (cb_im_count > 2'd1) cb_bad_link = im_link_q[cb];
+    else cb_bad_link = cb_im_link;
 
     cb_flags[RF_FV] = fv_q[cb];
     if (cb_bad || cb_gone || presp_out_q[cb]) cb_code = CR_ABORT;
@@ -1215,6 +1304,8 @@ module bl2_freq #(
         local_im_q[t] <= 1'b0;
         lost_q[t] <= 1'b0;
         abort_q[t] <= 1'b0;
+        dup_link_q[t] <= 2'd0;
+        im_link_q[t] <= 2'd0;
         target_q[t] <= {LW{1'b0}};
         pr_valid_q[t] <= {LW{1'b0}};
         pr_final_q[t] <= {LW{1'b0}};
@@ -1303,6 +1394,9 @@ module bl2_freq #(
       // partial and final responses
       for (l = 0; l < LW; l = l + 1) begin
         if (rx_pr[l]) begin
+          // The first repeat names its link, and the latest IM Hit wins, the higher link in a tie.
+          if (pr_valid_q[rx_trk[l]][l] && !abort_q[rx_trk[l]]) dup_link_q[rx_trk[l]] <= l[1:0];
+          if ((rx_code[l][2:0] == PR_IM_HIT_XI) || (rx_code[l][2:0] == PR_IM_HIT)) im_link_q[rx_trk[l]] <= l[1:0];
           if (pr_valid_q[rx_trk[l]][l]) abort_q[rx_trk[l]] <= 1'b1;
           pr_valid_q[rx_trk[l]][l] <= 1'b1;
           pr_final_q[rx_trk[l]][l] <= rx_flags[l][3];
@@ -1315,6 +1409,7 @@ module bl2_freq #(
           cr_send_q[cr_pick[l]][l] <= 1'b0;
           notice_q[cr_pick[l]][l] <= 1'b0;
         end
+        if (qry_answer[l]) cr_send_q[rx_trk[l]][l] <= 1'b1;
       end
 
       // combine
@@ -1431,6 +1526,39 @@ module bl2_freq #(
     end
   end
 
+  // CAST-OUT ANSWER TIME-OUT
+  // A cast-out whose answer has not come within TO_FRESP of its send is sent again with the next
+  // sequence number. The line stays protected meanwhile, and an answer to the earlier send is a
+  // stray.
+  reg [CO_TRK-1:0] co_waiting;
+  reg [CO_TRK-1:0] co_answered;
+  wire co_to_due;
+  wire [CO_W-1:0] co_to_pick;
+
+  always @* begin
+    co_answered = {CO_TRK{1'b0}};
+    for (l = 0; l < LW; l = l + 1) begin
+      if (rx_co[l]) co_answered[rx_co_trk[l]] = 1'b1;
+    end
+    for (t = 0; t < CO_TRK; t = t + 1)
+      co_waiting[t] = (co_st_q[t] == C_WAIT) && !((eng_q != E_IDLE) && (eng_trk_q == t[CO_W-1:0]));
+  end
+
+  wire co_to_take = co_to_due && !log_held[9] && !co_answered[co_to_pick];
+
+  bl2_freq_co_to #(
+      .CO_TRK(CO_TRK),
+      .CO_W  (CO_W)
+  ) u_co_to (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ras_to_fresp(ras_to_fresp),
+      .co_wait(co_waiting),
+      .take(co_to_take),
+      .due(co_to_due),
+      .pick(co_to_pick)
+  );
+
   // CAST-OUT ENTRIES AND ENGINE
   // A send cut short by its link going down, or an answer lost with it, is sent again after
   // link init, which also restores the credit.
@@ -1489,6 +1617,8 @@ module bl2_freq #(
             co_st_q[t] <= C_SEND;
         end
       end
+
+      if (co_to_take) co_st_q[co_to_pick] <= C_SEND;
 
       // answers from the home
       for (l = 0; l < LW; l = l + 1) begin
@@ -1568,10 +1698,49 @@ module bl2_freq #(
     end
   endgenerate
 
+  // LOST CREDITS
+  // Credits still owed by a request that completed never come back. When every credit toward a
+  // die is owed and no open request or cast-out on the link can return one, the link is taken
+  // through init, which reloads them. The check waits for the cycle after link init, when the
+  // credits have been loaded.
+  reg [LW-1:0] crd_empty;
+  reg [LW-1:0] crd_busy;
+  wire crd_evt_valid;
+  wire [1:0] crd_evt_link;
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      crd_empty[l] = (credit_q[l] == {CRD_W{1'b0}}) && (ras_snp_credits != {CRD_W{1'b0}});
+      crd_busy[l] = credit_give[l];
+      for (t = 0; t < NTRK; t = t + 1) begin
+        if (((state_q[t] == Q_PRESP) || (state_q[t] == Q_OWNED) || (state_q[t] == Q_REJECT)) && owed_q[t][l])
+          crd_busy[l] = 1'b1;
+      end
+      for (t = 0; t < CO_TRK; t = t + 1) begin
+        if ((co_st_q[t] == C_WAIT) && (co_link_q[t] == l[1:0])) crd_busy[l] = 1'b1;
+      end
+    end
+  end
+
+  bl2_freq_credit #(
+      .LINKS(LINKS)
+  ) u_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lnk_up(lnk_up),
+      .live(live & up_q),
+      .credit_empty(crd_empty),
+      .credit_busy(crd_busy),
+      .evt_free(!log_held[8]),
+      .reinit(freq_reinit),
+      .evt_valid(crd_evt_valid),
+      .evt_link(crd_evt_link)
+  );
+
   // EVENTS
   // Each kind of event waits in its own register until the log takes it, lowest kind first.
   // Syndrome: [1:0] link, [3:2] remote die, [15:8] sequence number.
-  localparam integer KINDS = 8;
+  localparam integer KINDS = 10;
   localparam integer EV_LIMIT = 0;
   localparam integer EV_POISON = 1;
   localparam integer EV_COMBINE = 2;  // inconsistent set, or a target gone down
@@ -1580,6 +1749,8 @@ module bl2_freq #(
   localparam integer EV_PRESP = 5;
   localparam integer EV_DATA = 6;
   localparam integer EV_FV = 7;
+  localparam integer EV_CREDIT = 8;
+  localparam integer EV_CO = 9;  // cast-out answer time-out
 
   reg [LW-1:0] stray_seen;
   reg [1:0] stray_link;
@@ -1633,7 +1804,7 @@ module bl2_freq #(
     ev_set[EV_COMBINE] = cb_fire && (cb_bad || (cb_gone && !presp_out_q[cb]));
     ev_code[EV_COMBINE*8+:8] = cb_bad ? FQ_EVT_INCONSISTENT : FQ_EVT_PRESP_TIMEOUT;
     ev_addr[EV_COMBINE*BL2_PA_W+:BL2_PA_W] = {line_q[cb], {BL2_LINE_OFF_W{1'b0}}};
-    ev_link[EV_COMBINE] = cb_link;
+    ev_link[EV_COMBINE] = cb_bad ? cb_bad_link : cb_link;
     ev_seq[EV_COMBINE] = seq_q[cb];
 
     ev_set[EV_STRAY] = (stray_seen != {LW{1'b0}});
@@ -1652,6 +1823,16 @@ module bl2_freq #(
     ev_addr[EV_PRESP*BL2_PA_W+:BL2_PA_W] = {line_q[presp_pick], {BL2_LINE_OFF_W{1'b0}}};
     ev_link[EV_PRESP] = presp_link;
     ev_seq[EV_PRESP] = seq_q[presp_pick];
+
+    ev_set[EV_CREDIT] = crd_evt_valid;
+    ev_code[EV_CREDIT*8+:8] = FQ_EVT_CREDITS_LOST;
+    ev_link[EV_CREDIT] = crd_evt_link;
+
+    ev_set[EV_CO] = co_to_take;
+    ev_code[EV_CO*8+:8] = FQ_EVT_CO_TIMEOUT;
+    ev_addr[EV_CO*BL2_PA_W+:BL2_PA_W] = {co_line_q[co_to_pick], {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_CO] = co_link_q[co_to_pick];
+    ev_seq[EV_CO] = co_seq_q[co_to_pick];
 
     ev_set[EV_DATA] = data_take;
     ev_code[EV_DATA*8+:8] = FQ_EVT_DATA_TIMEOUT;

@@ -236,6 +236,7 @@ localparam [7:0] BL2_FREQ_EVT_REJECT_LIMIT  = 8'd6;  // reject limit
 localparam [7:0] BL2_FREQ_EVT_FV_TIMEOUT    = 8'd7;  // FV entry time-out
 localparam [7:0] BL2_FREQ_EVT_POISON_FILL   = 8'd8;  // poisoned fill from the fabric
 localparam [7:0] BL2_FREQ_EVT_CREDITS_LOST  = 8'd9;  // snoop credits of a die lost, link re-initialised
+localparam [7:0] BL2_FREQ_EVT_CO_TIMEOUT    = 8'd10;  // remote cast-out unanswered, sent again
 
 // FABRIC SNOOPER EVENT CODES
 localparam [7:0] BL2_FSNP_EVT_CRESP_TIMEOUT = 8'd1;  // combined response time-out, released
@@ -264,3 +265,4 @@ localparam integer BL2_LINK_SYN_INFO_LSB    = 8;   // 8 bits, message number, do
 localparam [7:0] BL2_LINK_DOWN_REPLAY       = 8'd1;  // down cause: replay limit
 localparam [7:0] BL2_LINK_DOWN_INIT         = 8'd2;  // down cause: INIT with bit 2 clear while up
 localparam [7:0] BL2_LINK_DOWN_CTRL         = 8'd3;  // down cause: per-link reset or cleared enable
+localparam [7:0] BL2_LINK_DOWN_CREDIT       = 8'd4;  // down cause: snoop credits lost, re-initialised

@@ -136,7 +136,8 @@ module bl2_slice #(
     slice_evt_addr,
     slice_evt_syndrome,
     slice_evt_fatal,
-    iof_req_win
+    iof_req_win,
+    freq_reinit
 );
 
   `include "bl2_defs.vh"
@@ -166,7 +167,7 @@ module bl2_slice #(
   input wire [CORES-1:0] ras_core_fence;
   input wire [BL2_TO_W-1:0] ras_to_xi;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The fabric time-outs, the query limit and the partition state have no logic yet.
+  // The fabric time-outs and the query limit have no logic yet.
   input wire ras_enable;
   input wire [BL2_TO_W-1:0] ras_to_presp;
   input wire [BL2_TO_W-1:0] ras_to_cresp;
@@ -283,6 +284,7 @@ module bl2_slice #(
   output wire [EVT_PORTS*16-1:0] slice_evt_syndrome;
   output wire [EVT_PORTS-1:0] slice_evt_fatal;
   input wire [AXIS_PORTS-1:0] iof_req_win;
+  output wire [LINKS_W-1:0] freq_reinit;  // snoop credits toward the die lost
 
   // PASS REQUESTS
   wire lfc_new_valid;
@@ -1074,7 +1076,8 @@ module bl2_slice #(
       .home_evt_valid(home_evt_valid),
       .home_evt_code(home_evt_code),
       .home_evt_addr(home_evt_addr),
-      .home_evt_syndrome(home_evt_syndrome)
+      .home_evt_syndrome(home_evt_syndrome),
+      .ras_partition(ras_partition)
   );
 
   // SNOOPER WRITE-BACK ON THE I/O WRITE PORT
@@ -1281,6 +1284,11 @@ module bl2_slice #(
       wire [LINKS-1:0] mux_snp_r2_dlv_valid;
       wire [LINKS-1:0] snp_r2_dlv_ready;
 
+      // STRAY QUERY EVENT
+      wire freq_qry_evt_valid;
+      wire [15:0] freq_qry_evt_syndrome;
+      wire fsnp_qry_evt_take;
+
       bl2_freq #(
           .LINKS(LINKS),
           .LFC_TRK(LFC_TRK),
@@ -1388,7 +1396,12 @@ module bl2_slice #(
           .freq_io_rej_trk(freq_io_rej_trk),
           .freq_io_rej_kind(freq_io_rej_kind),
           .freq_io_dat_valid(freq_io_dat_valid),
-          .freq_io_dat_trk(freq_io_dat_trk)
+          .freq_io_dat_trk(freq_io_dat_trk),
+          .ras_partition(ras_partition),
+          .freq_qry_evt_valid(freq_qry_evt_valid),
+          .freq_qry_evt_syndrome(freq_qry_evt_syndrome),
+          .fsnp_qry_evt_take(fsnp_qry_evt_take),
+          .freq_reinit(freq_reinit)
       );
 
       bl2_fsnp #(
@@ -1503,7 +1516,10 @@ module bl2_slice #(
           .fsnp_cow_line(fsnp_cow_line),
           .fsnp_cow_data(fsnp_cow_data),
           .fsnp_cow_poison(fsnp_cow_poison),
-          .home_cow_ready(home_cow_ready)
+          .home_cow_ready(home_cow_ready),
+          .freq_qry_evt_valid(freq_qry_evt_valid),
+          .freq_qry_evt_syndrome(freq_qry_evt_syndrome),
+          .fsnp_qry_evt_take(fsnp_qry_evt_take)
       );
 
       genvar l;
@@ -1602,6 +1618,7 @@ module bl2_slice #(
       };
       /* verilator lint_on UNUSEDSIGNAL */
       assign freq_fab_on = 1'b0;
+      assign freq_reinit = {LINKS_W{1'b0}};
       assign freq_busy = {LFC_TRK{1'b0}};
       assign freq_released = {LFC_TRK{1'b0}};
       assign freq_admit_hold = 1'b0;

@@ -322,9 +322,11 @@ if ($test$plusargs("csnp")) begin : csnp
       mem_poke(lines[c]);
     end
     force g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.all_room = 1'b0;
+    // The reset with the enable still set is an unplanned loss at both dies, so the two
+    // fills from die 1's memory that complete after it are answered POISON.
     fork
-      fetch(1, 0, CMD_FETCH_RO, lines[0], ST_GRANT_RO, 1'b1);
-      fetch(1, 1, CMD_FETCH_RO, lines[1], ST_GRANT_RO, 1'b1);
+      fetch(1, 0, CMD_FETCH_RO, lines[0], ST_POISON, 1'b0);
+      fetch(1, 1, CMD_FETCH_RO, lines[1], ST_POISON, 1'b0);
       begin
         waited = 0;
         while (g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_queue.count < 2 && waited < 2000) begin
@@ -377,7 +379,9 @@ if ($test$plusargs("csnp")) begin : csnp
                g_die[1].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_freq.credit_q[LINK_OF[1]], SNP_CREDITS);
     end
 
-    // the fabric serves a read across the link again
+    // the fabric serves a read across the link again once software leaves the partition state
+    for (int d = 0; d < 2; d++)
+      apb_write(d, BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
     line = line_at(1, slice, 122);
     mem_poke(line);
     fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
