@@ -7,7 +7,12 @@ SIM_LIST_OPT   ?= -F
 SIM_DEFINE_OPT ?= +define+
 # Random start state of the design under test; the runner fills in {seed} and {dut}.
 SIM_RANDINIT   ?= --two-state=random:{seed} --two-state-module {dut}
-export SIM SIM_TOP_OPT SIM_SEED_OPT SIM_LIST_OPT SIM_DEFINE_OPT SIM_RANDINIT
+# Compiled designs are kept in the folder that follows this option and reused by every run with
+# the same sources and options. The simulator checks the sources' contents, not their times, and
+# replaces an entry by renaming, so parallel runs may share the folder. A random start state
+# is compiled afresh each run.
+SIM_CACHE_OPT  ?= --cache
+export SIM SIM_TOP_OPT SIM_SEED_OPT SIM_LIST_OPT SIM_DEFINE_OPT SIM_RANDINIT SIM_CACHE_OPT
 
 # ELABORATION CHECK
 # Refuses latches, combinational loops, undriven and multiply driven nets. The macro port
