@@ -88,6 +88,21 @@ def read_known(path):
     return known, open_items
 
 
+def read_order(path, listed):
+    """Names of the tests that start first, longest first. Every name must be in some test list."""
+    if not path.exists():
+        return []
+    order = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        name = raw.split("#", 1)[0].strip()
+        if not name:
+            continue
+        if name not in listed:
+            sys.exit(f"{path}:{number}: '{name}' is in no test list")
+        order.append(name)
+    return order
+
+
 def sim_words(name):
     value = os.environ.get(name, "").strip()
     if not value:
@@ -95,7 +110,13 @@ def sim_words(name):
     return value
 
 
-def command(test):
+def cache_words(work_dir):
+    """The option that keeps compiled builds for reuse, or nothing where the simulator has none."""
+    option = os.environ.get("SIM_CACHE_OPT", "").strip()
+    return shlex.split(option) + [str(work_dir / "cache")] if option else []
+
+
+def command(test, work_dir):
     """Build the simulator command from the words that the make include exports."""
     kind = test["build"].split(":")
     if kind[0] == "script":
@@ -109,12 +130,13 @@ def command(test):
             raise FileNotFoundError(f"file list {kind[1]} is missing")
         return (shlex.split(sim_words("SIM")) +
                 [sim_words("SIM_LIST_OPT"), str(unit_list), sim_words("SIM_TOP_OPT"), kind[2],
-                 sim_words("SIM_SEED_OPT"), str(test["seed"])] + test["plusargs"])
+                 sim_words("SIM_SEED_OPT"), str(test["seed"])] + cache_words(work_dir) + test["plusargs"])
     build = BUILDS[test["build"]]
     argv = shlex.split(sim_words("SIM"))
     argv += [sim_words("SIM_TOP_OPT"), build["top"], sim_words("SIM_SEED_OPT"), str(test["seed"])]
     define = sim_words("SIM_DEFINE_OPT")
     argv += [define + name for name in build["defines"]]
+    argv += cache_words(work_dir)
     lists = []
     if build["rtl"]:
         lists += [REPO_DIR / build["rtl"], REPO_DIR / CHECKERS, DV_DIR / "tb" / build.get("tb", "tb.f")]
@@ -138,7 +160,7 @@ def run_one(test, work_dir, timeout):
     result = {"test": test, "status": "FAIL", "reason": "", "figures": [], "seconds": 0.0}
     log = work_dir / f"{test['name']}.log"
     try:
-        argv = command(test)
+        argv = command(test, work_dir)
     except (RuntimeError, FileNotFoundError, KeyError, IndexError) as error:
         result["reason"] = str(error)
         return result
@@ -201,19 +223,33 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("DV_TIMEOUT", "900")))
     parser.add_argument("--only", default="", help="comma-separated test names")
+    parser.add_argument("--order", default=str(DV_DIR / "tests" / "order.txt"),
+                        help="tests that start first, longest first")
     args = parser.parse_args()
 
     tests = read_tests(Path(args.tests))
     known, open_items = read_known(Path(args.known))
+    listed = {t["name"] for t in tests}
+    for other in sorted((DV_DIR / "tests").glob("tests*.txt")):
+        listed |= {t["name"] for t in read_tests(other)}
     if args.only:
         wanted = set(args.only.split(","))
         missing = wanted - {t["name"] for t in tests}
         if missing:
             sys.exit(f"no such tests: {sorted(missing)}")
         tests = [t for t in tests if t["name"] in wanted]
-    work_dir = Path(args.work)
+    work_dir = Path(args.work).resolve()
     work_dir.mkdir(parents=True, exist_ok=True)
 
+    # START ORDER
+    # The slowest tests start first so that they do not finish alone at the end of the run. The
+    # rest keep the order of the list.
+    order = read_order(Path(args.order), listed)
+    rank = {name: index for index, name in enumerate(order)}
+    tests.sort(key=lambda t: rank.get(t["name"], len(order)))
+
+    started = time.time()
+    cpu_before = os.times()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, work_dir, args.timeout) for t in tests]
@@ -229,6 +265,10 @@ def main():
                   f"{result['seconds']:.1f} s{detail}", flush=True)
             results.append(result)
 
+    cpu_after = os.times()
+    wall = time.time() - started
+    cpu = (cpu_after.children_user - cpu_before.children_user) + (cpu_after.children_system - cpu_before.children_system)
+
     figures = [(r["test"]["name"], f) for r in results for f in r["figures"]]
     if figures:
         print("\nmeasured figures")
@@ -236,9 +276,6 @@ def main():
             print(f"  {figure:22} measured {measured:>6} {unit:7} target {target:>4}  ({name})")
 
     # A known issue must name a test of some list; one of this list must have run.
-    listed = {t["name"] for t in read_tests(Path(args.tests))}
-    for other in sorted((DV_DIR / "tests").glob("tests*.txt")):
-        listed |= {t["name"] for t in read_tests(other)}
     this_list = {t["name"] for t in read_tests(Path(args.tests))}
     ran = {r["test"]["name"] for r in results}
     not_run = sorted(n for n in known if n in this_list and n not in ran and not args.only)
@@ -259,6 +296,7 @@ def main():
         print(f"\nopen items: {len(open_items)}")
         for name, reason in open_items.items():
             print(f"  {name}: {reason}")
+    print(f"{len(results)} tests in {wall:.0f} s of wall time and {cpu:.0f} s of CPU time, {args.jobs} at a time")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed or not_run or not results else 0)
 
