@@ -72,6 +72,9 @@ test-long:
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy of the repository.
+# Every copy compiles once, so the simulator keeps no build for reuse.
+mutants mutants-ci: export SIM_CACHE_OPT =
+
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
 
