@@ -429,7 +429,7 @@ module tb_fabric;
       failures++;
       $display("FAIL die %0d core %0d cmd %0d line 0x%0h: data from the wrong source at cycle %0d (got %h, expected %h, memory image %h, stored %0d)",
                d, c, cmd, line, cycle, got[63:0], image(line)[63:0],
-               (background(line) ^ {{8{32'hD1E0_0000 | 32'(home_of(line))}}, {8{32'h0}}}) [63:0], stored.exists(line));
+               64'(background(line) ^ {{8{32'hD1E0_0000 | 32'(home_of(line))}}, {8{32'h0}}}), stored.exists(line));
     end else begin
       $display("tb_fabric: die %0d core %0d cmd %0d line 0x%0h home %0d status %0d after %0d cycles",
                d, c, cmd, line, home_of(line), status, latency);
