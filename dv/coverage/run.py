@@ -24,7 +24,23 @@ RUNS = [
     "smoke", "hit_latency", "miss_memory", "xi", "dma",
 ]
 
-VERILATOR_OPTIONS = ["--binary", "--timing", "--coverage-line", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+VERILATOR_OPTIONS = ["--binary", "--timing", "--coverage-line", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                     str(COVERAGE_DIR / "coverage.vlt")]
+
+# A top-level testbench becomes several hundred megabytes of C++, so it is compiled without
+# optimization to shorten its build. The few top-level runs can afford the slower simulation.
+TOP_LEVEL_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+
+# Run-time options of single runs
+# Verilator checks a disable iff condition only at the clock edge, where the standard cancels
+# an attempt whenever the condition becomes true before the attempt ends. The bench's own reset
+# pulse between two edges then fails a_loaded of bl2_lfc_pick_chk (see
+# dv/tests/cases/disable_iff_pulse.sv), so this run has Verilator's assertions off. The bench's
+# own model still checks every cycle, and the assertions run in make test.
+RUN_OPTIONS = {"unit.lfc_pick": ["+verilator+noassert"]}
+
+# The requirements' figure for lines and for branches, in percent
+TARGET = 90.0
 
 # Branch points in the coverage data; the other kind, block, is a line.
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond"}
@@ -47,7 +63,7 @@ def build_argv(test, out_dir, jobs):
         unit_list = REPO_DIR / kind[1]
         return argv + ["--top-module", kind[2], f"-I{unit_list.parent}", "-F", str(unit_list)]
     build = run_tests.BUILDS[test["build"]]
-    argv += ["--top-module", build["top"]] + [f"-D{name}" for name in build["defines"]]
+    argv += TOP_LEVEL_OPTIONS + ["--top-module", build["top"]] + [f"-D{name}" for name in build["defines"]]
     for path in [REPO_DIR / build["rtl"], REPO_DIR / run_tests.CHECKERS, DV_DIR / "tb" / build.get("tb", "tb.f")]:
         argv += ["-F", str(path)]
     return argv
@@ -80,7 +96,8 @@ def run(test, work, timeout):
     if data.exists():
         data.unlink()
     sim = work / "build" / build_key(test) / "sim"
-    plusargs = [f"+seed={test['seed']}", f"+verilator+seed+{test['seed']}"] + test["plusargs"]
+    plusargs = [f"+seed={test['seed']}", f"+verilator+seed+{test['seed']}"] + RUN_OPTIONS.get(test["name"], [])
+    plusargs += test["plusargs"]
     if test["build"] in run_tests.BUILDS and not any(p.startswith("+TEST=") for p in plusargs):
         plusargs.insert(0, f"+TEST={test['name'].split('.')[0]}")
     try:
@@ -139,6 +156,30 @@ def percent(hit, found):
     return f"{100.0 * hit / found:5.1f}%" if found else "   n/a"
 
 
+def merge(data, info):
+    """Merge coverage data files into one lcov file; False when nothing could be merged."""
+    if info.exists():
+        info.unlink()
+    return bool(data) and subprocess.run(["verilator_coverage", "--write-info", str(info)] + data,
+                                         cwd=REPO_DIR).returncode == 0 and info.exists()
+
+
+def table(title, totals, units):
+    """Per-unit lines and branches, then the totals; returns the lines and the two total shares."""
+    out = ["", title, "", f"  {'unit':8} {'lines':>15} {'':>7} {'branches':>15} {'':>7}"]
+    sums = [0, 0, 0, 0]
+    for unit in units:
+        counts = totals.get(unit, [0, 0, 0, 0])
+        sums = [a + b for a, b in zip(sums, counts)]
+        found, hit, branches, taken = counts
+        out.append(f"  {unit:8} {hit:7}/{found:<7} {percent(hit, found)} {taken:7}/{branches:<7} {percent(taken, branches)}")
+    found, hit, branches, taken = sums
+    out.append(f"  {'total':8} {hit:7}/{found:<7} {percent(hit, found)} {taken:7}/{branches:<7} {percent(taken, branches)}")
+    line_share = 100.0 * hit / found if found else 0.0
+    branch_share = 100.0 * taken / branches if branches else 0.0
+    return out, line_share, branch_share
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", default=str(REPO_DIR / "build" / "coverage"))
@@ -146,9 +187,10 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", default="", help="comma-separated test names from the chosen set")
+    parser.add_argument("--tests", default=str(DV_DIR / "tests" / "tests.txt"), help="test list to take the runs from")
     args = parser.parse_args()
 
-    listed = {t["name"]: t for t in run_tests.read_tests(DV_DIR / "tests" / "tests.txt")}
+    listed = {t["name"]: t for t in run_tests.read_tests(Path(args.tests))}
     names = args.only.split(",") if args.only else RUNS
     missing = [n for n in names if n not in listed]
     if missing:
@@ -180,32 +222,41 @@ def main():
             outcomes[test["name"]] = outcome
 
     # MERGE AND SUMMARY
+    # Every run together, and the top-level runs alone, which exercise the design through its
+    # ports only.
     data = sorted(str(p) for p in (work / "run").glob("*/coverage.dat") if p.parent.name in outcomes)
-    info = work / "coverage.info"
-    if info.exists():
-        info.unlink()
-    merged = bool(data) and subprocess.run(["verilator_coverage", "--write-info", str(info)] + data,
-                                           cwd=REPO_DIR).returncode == 0 and info.exists()
-    totals = summarize(info) if merged else {}
+    top_level = {t["name"] for t in tests if t["build"] in run_tests.BUILDS}
+    top_data = [d for d in data if Path(d).parent.name in top_level]
+    merged = merge(data, work / "coverage.info")
+    top_merged = merge(top_data, work / "top_level.info")
     units = sorted(p.name for p in (REPO_DIR / "rtl").iterdir() if p.is_dir() and p.name != "include")
 
-    out = ["Line and branch coverage of the RTL in Verilator (make coverage), per unit, over these runs:", ""]
+    out = ["Line and branch coverage of the RTL in Verilator (make coverage), over these runs:", ""]
     for name in names:
         out.append(f"  {name:16} {outcomes.get(name, 'not run')}")
-    out += ["", f"  {'unit':8} {'lines':>15} {'':>7} {'branches':>15} {'':>7}"]
-    for unit in units:
-        found, hit, branches, taken = totals.get(unit, [0, 0, 0, 0])
-        out.append(f"  {unit:8} {hit:7}/{found:<7} {percent(hit, found)} {taken:7}/{branches:<7} {percent(taken, branches)}")
-    if not merged:
+    shares = []
+    if merged:
+        lines, line_share, branch_share = table("Every run", summarize(work / "coverage.info"), units)
+        out += lines
+        shares += [line_share, branch_share]
+    else:
         out += ["", "No coverage data could be merged."]
+    if top_merged:
+        lines, _, _ = table("Top-level runs alone", summarize(work / "top_level.info"), units)
+        out += lines
+    elif top_level:
+        out += ["", "The top-level runs left no coverage data that could be merged."]
+    out += ["", f"Target: {TARGET:.0f}% of lines and of branches over every run."]
     (work / "summary.txt").write_text("\n".join(out) + "\n")
     print("\n".join(out))
 
     failed = [n for n in names if outcomes.get(n) != "passed"]
-    if failed or not merged:
+    short = merged and min(shares) < TARGET
+    if failed:
         print(f"coverage: {len(failed)} runs did not pass: {', '.join(failed)}")
-        return 1
-    return 0
+    if short:
+        print(f"coverage: below the target of {TARGET:.0f}%")
+    return 1 if failed or not merged or short or (top_level and not top_merged) else 0
 
 
 if __name__ == "__main__":
