@@ -24,12 +24,14 @@ RUNS = [
     "smoke", "hit_latency", "miss_memory", "xi", "dma",
 ]
 
-VERILATOR_OPTIONS = ["--binary", "--timing", "--coverage-line", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                     str(COVERAGE_DIR / "coverage.vlt")]
+VERILATOR_OPTIONS = ["--binary", "--timing", "--coverage-line", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
-# A top-level testbench becomes several hundred megabytes of C++, so it is compiled without
-# optimization to shorten its build. The few top-level runs can afford the slower simulation.
-TOP_LEVEL_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+# A top-level testbench becomes several hundred megabytes of C++, so its own code carries no
+# coverage points and it is compiled without optimization to shorten its build. The few
+# top-level runs can afford the slower simulation. A unit bench reaches the RTL through paths
+# under dv/, because its file list is read relative to itself, so the testbench pattern of
+# coverage.vlt would switch its RTL off as well, and unit benches do without it.
+TOP_LEVEL_OPTIONS = [str(COVERAGE_DIR / "coverage.vlt"), "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 # Run-time options of single runs
 # Verilator checks a disable iff condition only at the clock edge, where the standard cancels
