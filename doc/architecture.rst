@@ -345,8 +345,10 @@ As built, the two units carry the main path:
 * Snooper containment (``bl2_fsnp_to``, ``bl2_fsnp_to_wb``): a tracker with no combined response
   queries the requester each ``TO_CRESP`` up to ``LIMITS.QUERY``, then gives up, invalidates and,
   when it had sent IM data of a line homed here, writes a poisoned CH copy to memory through the
-  home's I/O write port. Repeated and stray combined responses are dropped or answered again, and
-  a downed die's queued snoops are flushed.
+  home's I/O write port. Before the invalidating pass it posts one more XI job for the cores of
+  the vector that its snoop pass read and its own XIs did not invalidate. Repeated and stray
+  combined responses are dropped or answered again, and a downed die's queued snoops are
+  flushed.
 * A changed victim homed on another die leaves its cast-out tracker through the requester, as
   ``R1_CO`` to the home followed by a code-1 data tag and the line, and the tracker keeps
   rejecting snoops of the line until the home answers. One cast-out is on the wire at a time.

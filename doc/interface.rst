@@ -1389,7 +1389,10 @@ The requester handles its own waits as follows:
 A snooper that gives up does so in a state that is safe whatever the requester decided:
 
 * If it sent IM data, it invalidates its copy, writes a CH copy to memory marked poisoned, and
-  logs. It never returns to its old state.
+  logs. It never returns to its old state. Cores of its die that still hold the line (a read
+  request left them their copies, or the owner was only demoted) are sent an invalidating XI
+  first, and the copy is invalidated once they have acknowledged, because an invalid line must
+  not stay in a core.
 * If it answered RO Hit, or RO Hit and XI Sent, to an exclusive request, it collects its XI
   acknowledgments and invalidates its copy before it releases. The requester does not wait for
   a plain RO Hit die before an exclusive grant, so this case needs the same care.

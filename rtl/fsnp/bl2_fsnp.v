@@ -463,6 +463,8 @@ module bl2_fsnp #(
   reg [RS_W-1:0] t_slot_q[0:SNP_TRK-1];
   reg [SNP_TRK-1:0] t_gu_q;  // gave up waiting for the combined response
   reg [SNP_TRK-1:0] t_dead_q;  // its link went down, so it sends nothing more
+  reg [CORES-1:0] t_vec_q[0:SNP_TRK-1];  // core vector seen by the snoop pass
+  reg [SNP_TRK-1:0] t_flush_q;  // give-up XIs posted
   reg [SNP_TRK-1:0] dead_now;
 
   always @* begin
@@ -1073,6 +1075,16 @@ module bl2_fsnp #(
       .expire_idx(to_idx)
   );
 
+  // GIVE-UP FLUSH
+  // Cores left holding the line once the tracker's own XIs are done.
+  reg [SNP_TRK*CORES-1:0] flush_vec;
+
+  always @* begin
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      flush_vec[i*CORES+:CORES] = (t_xi_kind_q[i] == XI_INV) ? (t_vec_q[i] & ~t_xi_vec_q[i]) : t_vec_q[i];
+    end
+  end
+
   // TRACKER UPDATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1092,6 +1104,7 @@ module bl2_fsnp #(
         t_lc_q[i] <= 1'b0;
         t_cr_q[i] <= 1'b0;
         t_apply_q[i] <= AK_KEEP;
+        t_vec_q[i] <= {CORES{1'b0}};
       end
       for (i = 0; i < READS; i = i + 1) begin
         slot_trk_q[i] <= {ST_W{1'b0}};
@@ -1104,6 +1117,7 @@ module bl2_fsnp #(
       stray_q_payload <= {R2_PAY_W{1'b0}};
       t_gu_q <= {SNP_TRK{1'b0}};
       t_dead_q <= {SNP_TRK{1'b0}};
+      t_flush_q <= {SNP_TRK{1'b0}};
     end else begin
       if (take_trk) begin
         if (xi_vec != {CORES{1'b0}}) tst_q[free_idx] <= T_XI;
@@ -1122,6 +1136,7 @@ module bl2_fsnp #(
         t_lc_q[free_idx] <= answer_flags[RF_LC];
         t_cr_q[free_idx] <= 1'b0;
         t_apply_q[free_idx] <= AK_KEEP;
+        t_vec_q[free_idx] <= pipe_res_vec;
       end
 
       // A combined response may come while the tracker still sends XIs or data. It is kept and
@@ -1138,7 +1153,8 @@ module bl2_fsnp #(
 
       if (xi_fire) tst_q[xi_pick] <= T_XI_WAIT;
       if (xi_done_mine && (tst_q[xi_done_idx] == T_XI_WAIT)) begin
-        if (t_role_q[xi_done_idx] == ROLE_IM) tst_q[xi_done_idx] <= T_DIRECT;
+        if (t_flush_q[xi_done_idx]) tst_q[xi_done_idx] <= T_APPLY;
+        else if (t_role_q[xi_done_idx] == ROLE_IM) tst_q[xi_done_idx] <= T_DIRECT;
         else tst_q[xi_done_idx] <= t_cr_q[xi_done_idx] ? T_APPLY : T_WAIT;
       end
 
@@ -1202,7 +1218,9 @@ module bl2_fsnp #(
       // CONTAINMENT
       // A tracker whose link is down skips its data send. One that gave up releases from the
       // wait: an IM or read-only copy is invalidated by an apply pass first, after the XIs the
-      // tracker already started, and no final response is sent.
+      // tracker already started, and no final response is sent. Cores that still hold the line
+      // after those XIs (a read left them a copy, or the owner was only demoted) are
+      // invalidated by one more XI job before the apply pass, to keep inclusion.
       for (i = 0; i < SNP_TRK; i = i + 1) begin
         if ((tst_q[i] != T_FREE) && dead_now[i]) t_dead_q[i] <= 1'b1;
         if ((tst_q[i] == T_DATA) && dead_now[i] && !tx_owns[i]) begin
@@ -1214,6 +1232,12 @@ module bl2_fsnp #(
         if ((tst_q[i] == T_WAIT) && t_gu_q[i]) begin
           if (t_role_q[i] == ROLE_HOME) begin
             tst_q[i] <= T_FREE;
+          end else if (flush_vec[i*CORES+:CORES] != {CORES{1'b0}}) begin
+            tst_q[i] <= T_XI;
+            t_xi_vec_q[i] <= flush_vec[i*CORES+:CORES];
+            t_xi_kind_q[i] <= XI_INV;
+            t_flush_q[i] <= 1'b1;
+            t_apply_q[i] <= AK_INV;
           end else begin
             tst_q[i] <= T_APPLY;
             t_apply_q[i] <= AK_INV;
@@ -1224,6 +1248,7 @@ module bl2_fsnp #(
       if (take_trk) begin
         t_gu_q[free_idx] <= 1'b0;
         t_dead_q[free_idx] <= 1'b0;
+        t_flush_q[free_idx] <= 1'b0;
       end
     end
   end
