@@ -328,7 +328,9 @@ As built, the two units carry the main path:
   the bank directly after the acknowledgments, sends the data tag and line, applies the combined
   response in a second pass and sends the final response.
 * Conflict rules 1 to 5 are applied in the snoop pass, rule 3 by the FV flag of the local
-  request's open broadcast and then by die id. A rejected request releases its line while it
+  request's open broadcast and then by die id. The snooper's lost mark is registered, so the
+  requester stops showing a request as open from the cycle it may combine, and a combine also
+  takes a lost mark that arrives in its own cycle. A rejected request releases its line while it
   waits, collects the finals of its attempt, backs off and makes a fresh directory pass. Late
   fabric data is dropped by sequence number.
 * The fairness interlock sits in ``bl2_freq_fv``. Rejected requests queue in reject order, and

@@ -1213,7 +1213,10 @@ A snooper answers a snoop of line X from request R by the first rule that applie
 5. Otherwise it answers from the directory state.
 
 Priority is the FV flag first, then the lower die id. Under rule 3 the local requester ranks by
-the FV flag of its open broadcast. A requester holds X from its broadcast.
+the FV flag of its open broadcast. A requester holds X from its broadcast. A requester that has
+every partial response it waits for (or whose ``TO_PRESP`` has expired) is about to combine, and
+a snooper answers IM Reject for it, as under rule 2. The lost mark of rule 3 is therefore only
+made while the combine still waits for an answer, and it always reaches that combine.
 After a non-reject combined response it keeps rejecting until it has the final response of every
 die that must act, the old master included, and has written its directory. A snooper that sourced
 IM data keeps rejecting (rule 1) until it applies the combined response.

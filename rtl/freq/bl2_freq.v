@@ -814,6 +814,14 @@ module bl2_freq #(
       .grant(combine_grant)
   );
 
+  // A lost mark from the snooper's pass of the cycle before takes effect in a combine of this
+  // cycle, because lost_q is written only at its end.
+  reg [NTRK-1:0] lost_now;
+
+  always @* begin
+    for (t = 0; t < NTRK; t = t + 1) lost_now[t] = fsnp_lost_valid && (fsnp_lost_trk == t[TRK_W-1:0]);
+  end
+
   reg [3:0] cb_code;
   reg [1:0] cb_dsrc;
   reg [1:0] cb_ddie;
@@ -872,7 +880,7 @@ module bl2_freq #(
 
     cb_flags[RF_FV] = fv_q[cb];
     if (cb_bad || cb_gone || presp_out_q[cb]) cb_code = CR_ABORT;
-    else if (cb_im_rej || lost_q[cb]) cb_code = CR_IM_REJ;
+    else if (cb_im_rej || lost_q[cb] || lost_now[cb]) cb_code = CR_IM_REJ;
     else if (cb_mm_rej) cb_code = CR_MM_REJ;
     else cb_code = {1'b0, cb_best};
     cb_reject = (cb_code == CR_ABORT) || (cb_code == CR_IM_REJ) || (cb_code == CR_MM_REJ);
@@ -1473,7 +1481,9 @@ module bl2_freq #(
   generate
     for (gt = 0; gt < NTRK; gt = gt + 1) begin : g_hold
       assign freq_hold_valid[gt] = (state_q[gt] == Q_PRESP) || (state_q[gt] == Q_OWNED);
-      assign freq_hold_open[gt] = (state_q[gt] == Q_PRESP);
+      // A request that may combine in this cycle is no longer open to conflict rule 3, since a
+      // lost mark made now would reach it too late. The snooper takes it as combined (rule 2).
+      assign freq_hold_open[gt] = (state_q[gt] == Q_PRESP) && !want_combine[gt];
       assign freq_hold_fv[gt] = fv_q[gt];
       assign freq_hold_line[gt*BL2_LINE_W+:BL2_LINE_W] = line_q[gt];
       if (gt < LFC_TRK) begin : g_busy
