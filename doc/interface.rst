@@ -1235,7 +1235,10 @@ A snooper answers a snoop of line X from request R by the first rule that applie
 5. Otherwise it answers from the directory state.
 
 Priority is the FV flag first, then the lower die id. Under rule 3 the local requester ranks by
-the FV flag of its open broadcast. A requester holds X from its broadcast.
+the FV flag of its open broadcast. A requester holds X from its broadcast. A requester that has
+every partial response it waits for (or whose ``TO_PRESP`` has expired) is about to combine, and
+a snooper answers IM Reject for it, as under rule 2. The lost mark of rule 3 is therefore only
+made while the combine still waits for an answer, and it always reaches that combine.
 After a non-reject combined response it keeps rejecting until it has the final response of every
 die that must act, the old master included, and has written its directory. A snooper that sourced
 IM data keeps rejecting (rule 1) until it applies the combined response.
@@ -1421,7 +1424,10 @@ The requester handles its own waits as follows:
 A snooper that gives up does so in a state that is safe whatever the requester decided:
 
 * If it sent IM data, it invalidates its copy, writes a CH copy to memory marked poisoned, and
-  logs. It never returns to its old state.
+  logs. It never returns to its old state. Cores of its die that still hold the line (a read
+  request left them their copies, or the owner was only demoted) are sent an invalidating XI
+  first, and the copy is invalidated once they have acknowledged, because an invalid line must
+  not stay in a core.
 * If it answered RO Hit, or RO Hit and XI Sent, to an exclusive request, it collects its XI
   acknowledgments and invalidates its copy before it releases. The requester does not wait for
   a plain RO Hit die before an exclusive grant, so this case needs the same care.
