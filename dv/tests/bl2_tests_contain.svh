@@ -450,26 +450,45 @@
 
   // REJECT LIMIT
   // A DMA read rejected on every attempt, by an IM Reject and by the home's MM Reject, ends
-  // with SLVERR once LIMITS.REJECT is passed, and is logged. The core path needs the reference
-  // model to allow ERROR for a legal fetch, which it does not, so only DMA is run.
+  // with SLVERR and RUSER once LIMITS.REJECT is passed. The requester logs the line first
+  // (code 6), and the burst logs it again as I/O code 5, so the log keeps the requester's
+  // event with OVERFLOW set and the burst's event is only counted. The core path needs the
+  // reference model to allow ERROR for a legal fetch, which it does not, so only DMA is run.
   localparam int REJECT_LIMIT_TEST = 4;
+  localparam logic [7:0] REJECT_LIMIT_ID = 8'd5;
 
   task automatic reject_limit_round(string what, line_t line, int d, int code);
-    ldata_t data;
+    ldata_t data[8];
     logic [1:0] resp;
-    int unsigned counts[4];
+    logic user;
+    bit done = 0;
+    int op;
+    int unsigned snoops[4];
+    int counts[16];
     clear_events();
     die_force(d, line, code);
-    save_snoops(counts);
+    save_snoops(snoops);
     g_dma[0].u_bfm.expect_error[line] = 1'b1;
-    dma_read(0, line, 8'd5, data, resp);
+    op = g_dma[0].u_bfm.post_read(line, REJECT_LIMIT_ID);
+    while (!done) begin
+      @(posedge clk);
+      g_dma[0].u_bfm.take_result(op, done, resp, user, data);
+    end
     die_force(d, line, -1);
+    g_dma[0].u_bfm.expect_error.delete(line);
     expect_equal($sformatf("%s: DMA read response", what), resp, 2'b10);
-    expect_equal($sformatf("%s: attempts seen by die %0d", what, d), die_snoops(d) - counts[d], REJECT_LIMIT_TEST + 1);
-    expect_log(what, BL2_UNIT_FREQ, FREQ_REJECT_LIMIT, 1'b0);
-    expect_log_addr(what, {line, 6'b0});
-    expect_reg($sformatf("LOG_SYND %s", what), BL2_REG_LOG_SYND, fab_synd(d, die_seq(d, line, -1)), 32'h0000_ffff);
-    expect_reg($sformatf("UNIT_CNT[freq] %s", what), unit_cnt_addr(BL2_UNIT_FREQ), 1);
+    expect_equal($sformatf("%s: DMA read RUSER", what), user, 1);
+    expect_equal($sformatf("%s: attempts seen by die %0d", what, d), die_snoops(d) - snoops[d], REJECT_LIMIT_TEST + 1);
+
+    // requester event kept, burst event counted
+    expect_fab_event(what, BL2_UNIT_FREQ, FREQ_REJECT_LIMIT, d, line, die_seq(d, line, -1), 1'b1);
+    foreach (counts[u]) counts[u] = 0;
+    counts[BL2_UNIT_FREQ] = 1;
+    counts[BL2_UNIT_IO] = 1;
+    expect_unit_counts(what, counts);
+    expect_reg($sformatf("ERR_CNT %s", what), BL2_REG_ERR_CNT, 2);
+    expect_reg($sformatf("LOG_OVF_CNT %s", what), BL2_REG_LOG_OVF_CNT, 1);
+    expect_reg($sformatf("FATAL_CNT %s", what), BL2_REG_FATAL_CNT, 0);
   endtask
 
   task automatic test_fab_reject_limit();
