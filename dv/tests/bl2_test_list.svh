@@ -130,3 +130,4 @@
     wait (test_done);
   endtask
 `include "bl2_tests_regs.svh"
+`include "bl2_tests_dmafab.svh"
