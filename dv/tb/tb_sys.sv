@@ -1,3 +1,6 @@
+// The system file list does not name the DMA master, so it is read here.
+`include "bl2_dma_bfm.sv"
+
 module tb_sys;
 
   import bl2_tb_pkg::*;
@@ -108,6 +111,7 @@ module tb_sys;
   wire [DIES*LINKS*R2_W-1:0] lnk_rx_r2_data;
 
   logic [DIES-1:0] apb_progress;
+  logic [DIES-1:0] dma_progress;
 
   function automatic int peer_die(int d, int l);
     return (d + l + 1) % 4;
@@ -131,6 +135,24 @@ module tb_sys;
     logic [AXIS_PORTS*2-1:0] s_axi_rresp;
     logic [AXIS_PORTS-1:0] s_axi_rlast;
     logic [AXIS_PORTS*BL2_AXI_USER_W-1:0] s_axi_ruser;
+    logic [AXIS_PORTS-1:0] s_axi_awvalid;
+    logic [AXIS_PORTS*ID_W-1:0] s_axi_awid;
+    logic [AXIS_PORTS*BL2_AXI_ADDR_W-1:0] s_axi_awaddr;
+    logic [AXIS_PORTS*8-1:0] s_axi_awlen;
+    logic [AXIS_PORTS*3-1:0] s_axi_awsize;
+    logic [AXIS_PORTS*2-1:0] s_axi_awburst;
+    logic [AXIS_PORTS-1:0] s_axi_wvalid;
+    logic [AXIS_PORTS*BL2_AXI_DATA_W-1:0] s_axi_wdata;
+    logic [AXIS_PORTS*BL2_AXI_STRB_W-1:0] s_axi_wstrb;
+    logic [AXIS_PORTS-1:0] s_axi_wlast;
+    logic [AXIS_PORTS-1:0] s_axi_bready;
+    logic [AXIS_PORTS-1:0] s_axi_arvalid;
+    logic [AXIS_PORTS*ID_W-1:0] s_axi_arid;
+    logic [AXIS_PORTS*BL2_AXI_ADDR_W-1:0] s_axi_araddr;
+    logic [AXIS_PORTS*8-1:0] s_axi_arlen;
+    logic [AXIS_PORTS*3-1:0] s_axi_arsize;
+    logic [AXIS_PORTS*2-1:0] s_axi_arburst;
+    logic [AXIS_PORTS-1:0] s_axi_rready;
 
     logic [BL2_AXIM_ID_W-1:0] m_axi_awid;
     logic [7:0] m_axi_awlen;
@@ -166,7 +188,6 @@ module tb_sys;
     logic irq_error;
     logic irq_fatal;
 
-    // The DMA slave port is idle in the system harness.
     bl2_mp_top #(
         .CORES(CORES),
         .SLICES(SLICES),
@@ -246,31 +267,31 @@ module tb_sys;
         .m_axi_rresp(m_axi_rresp),
         .m_axi_rlast(m_axi_rlast),
         .m_axi_ruser(m_axi_ruser),
-        .s_axi_awvalid('0),
+        .s_axi_awvalid(s_axi_awvalid),
         .s_axi_awready(s_axi_awready),
-        .s_axi_awid('0),
-        .s_axi_awaddr('0),
-        .s_axi_awlen('0),
-        .s_axi_awsize('0),
-        .s_axi_awburst('0),
-        .s_axi_wvalid('0),
+        .s_axi_awid(s_axi_awid),
+        .s_axi_awaddr(s_axi_awaddr),
+        .s_axi_awlen(s_axi_awlen),
+        .s_axi_awsize(s_axi_awsize),
+        .s_axi_awburst(s_axi_awburst),
+        .s_axi_wvalid(s_axi_wvalid),
         .s_axi_wready(s_axi_wready),
-        .s_axi_wdata('0),
-        .s_axi_wstrb('0),
-        .s_axi_wlast('0),
+        .s_axi_wdata(s_axi_wdata),
+        .s_axi_wstrb(s_axi_wstrb),
+        .s_axi_wlast(s_axi_wlast),
         .s_axi_bvalid(s_axi_bvalid),
-        .s_axi_bready('1),
+        .s_axi_bready(s_axi_bready),
         .s_axi_bid(s_axi_bid),
         .s_axi_bresp(s_axi_bresp),
-        .s_axi_arvalid('0),
+        .s_axi_arvalid(s_axi_arvalid),
         .s_axi_arready(s_axi_arready),
-        .s_axi_arid('0),
-        .s_axi_araddr('0),
-        .s_axi_arlen('0),
-        .s_axi_arsize('0),
-        .s_axi_arburst('0),
+        .s_axi_arid(s_axi_arid),
+        .s_axi_araddr(s_axi_araddr),
+        .s_axi_arlen(s_axi_arlen),
+        .s_axi_arsize(s_axi_arsize),
+        .s_axi_arburst(s_axi_arburst),
         .s_axi_rvalid(s_axi_rvalid),
-        .s_axi_rready('1),
+        .s_axi_rready(s_axi_rready),
         .s_axi_rid(s_axi_rid),
         .s_axi_rdata(s_axi_rdata),
         .s_axi_rresp(s_axi_rresp),
@@ -386,6 +407,70 @@ module tb_sys;
     );
 
     assign apb_progress[d] = apb_psel && apb_penable && apb_pready;
+
+    // DMA master on die 0, the other dies' slave ports idle
+    if (d == 0) begin : g_dma
+      bl2_dma_bfm #(
+          .PORT(0),
+          .ID_W(ID_W),
+          .MAX_READS(BL2_AXIS_RD_OUT),
+          .MAX_WRITES(BL2_AXIS_WR_OUT)
+      ) u_bfm (
+          .clk(clk),
+          .rst_n(rst_n[d]),
+          .awvalid(s_axi_awvalid[0]),
+          .awready(s_axi_awready[0]),
+          .awid(s_axi_awid),
+          .awaddr(s_axi_awaddr),
+          .awlen(s_axi_awlen),
+          .awsize(s_axi_awsize),
+          .awburst(s_axi_awburst),
+          .wvalid(s_axi_wvalid[0]),
+          .wready(s_axi_wready[0]),
+          .wdata(s_axi_wdata),
+          .wstrb(s_axi_wstrb),
+          .wlast(s_axi_wlast[0]),
+          .bvalid(s_axi_bvalid[0]),
+          .bready(s_axi_bready[0]),
+          .bid(s_axi_bid),
+          .bresp(s_axi_bresp),
+          .arvalid(s_axi_arvalid[0]),
+          .arready(s_axi_arready[0]),
+          .arid(s_axi_arid),
+          .araddr(s_axi_araddr),
+          .arlen(s_axi_arlen),
+          .arsize(s_axi_arsize),
+          .arburst(s_axi_arburst),
+          .rvalid(s_axi_rvalid[0]),
+          .rready(s_axi_rready[0]),
+          .rid(s_axi_rid),
+          .rdata(s_axi_rdata),
+          .rresp(s_axi_rresp),
+          .rlast(s_axi_rlast[0]),
+          .ruser(s_axi_ruser[0:0]),
+          .progress(dma_progress[d])
+      );
+    end else begin : g_no_dma
+      assign s_axi_awvalid = '0;
+      assign s_axi_awid = '0;
+      assign s_axi_awaddr = '0;
+      assign s_axi_awlen = '0;
+      assign s_axi_awsize = '0;
+      assign s_axi_awburst = '0;
+      assign s_axi_wvalid = '0;
+      assign s_axi_wdata = '0;
+      assign s_axi_wstrb = '0;
+      assign s_axi_wlast = '0;
+      assign s_axi_bready = '1;
+      assign s_axi_arvalid = '0;
+      assign s_axi_arid = '0;
+      assign s_axi_araddr = '0;
+      assign s_axi_arlen = '0;
+      assign s_axi_arsize = '0;
+      assign s_axi_arburst = '0;
+      assign s_axi_rready = '1;
+      assign dma_progress[d] = 1'b0;
+    end
   end
 
   // WIRES BETWEEN DIES
@@ -563,7 +648,7 @@ module tb_sys;
   // One for the system: a die with nothing to do must not trip it while the others work.
   logic any_progress;
 
-  assign any_progress = |core_progress || |mem_progress || |apb_progress;
+  assign any_progress = |core_progress || |mem_progress || |apb_progress || |dma_progress;
 
   bl2_watchdog u_watchdog (
       .clk(clk),

@@ -827,6 +827,79 @@
     wait_all_idle();
   endtask
 
+  // DMA ON DIE 0 AGAINST A LINE OWNED ON DIE 1
+  // A core of die 1 takes the line exclusive and stores. Die 0's DMA read gets die 1's bytes
+  // and leaves die 1's owner in place (FC_IO_READ on IM_CX needs no XI). Die 0's partial write
+  // then strobes the low 16 bytes of each half while the cores of die 1 take the line back and
+  // store to the high 16 bytes, so the reference model checks every grant, the write and the
+  // final reads against one serial order. Die 1 reads the line back at the end.
+  localparam int DMA_RACE_ROUNDS = 6;
+  localparam lmask_t DMA_RACE_STROBES = 64'h0000_ffff_0000_ffff;
+  localparam bmask_t CORE_RACE_MASK = 32'hffff_0000;
+
+  int unsigned dma_race_stores;
+
+  task automatic dma_race_core(int g, line_t line, int rounds);
+    core_op_t result;
+    for (int i = 0; i < rounds; i++) begin
+      beat_t data;
+      repeat ($urandom_range(8)) @(posedge clk);
+      core_wait(core_post(g, CMD_FETCH_EX, line), result);
+      if (result.status != ST_GRANT_EX || core_hold(g, line) != HOLD_EX) continue;
+      for (int w = 0; w < 8; w++) data[w*32 +: 32] = $urandom;
+      core_wait(core_post(g, CMD_STORE, line, 1'(i % 2), CORE_RACE_MASK, data), result);
+      if (result.status == ST_DONE) dma_race_stores++;
+    end
+  endtask
+
+  task automatic test_sys_dma();
+    ldata_t value;
+    ldata_t written;
+    logic [1:0] resp;
+    int stores_before;
+    int stores_during;
+    line_t line = sys_line(0, 1, 9, 30);
+    sys_start();
+
+    core_expect(core_of(1, 0), CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_store(core_of(1, 0), line);
+    core_store(core_of(1, 0), line, 1'b1);
+    expect_equal("memory reads before the DMA read", bl2_sys_model::mem_reads_total(line), 1);
+
+    // read: die 1's bytes, die 1's owner kept
+    g_die[0].g_dma.u_bfm.read(line, 8'd1, value, resp);
+    expect_equal("RRESP of the DMA read", resp, 0);
+    expect_equal("DMA read equals die 1's stored line", value == bl2_ref_model::value_of(line), 1);
+    expect_copy(core_of(1, 0), line, HOLD_EX);
+    expect_equal("memory reads after the DMA read", bl2_sys_model::mem_reads_total(line), 1);
+
+    // partial write racing die 1's stores
+    dma_race_stores = 0;
+    for (int c = 0; c < CORES; c++)
+      fork
+        automatic int core = core_of(1, c);
+        dma_race_core(core, line, DMA_RACE_ROUNDS);
+      join_none
+    while (dma_race_stores == 0) @(posedge clk);
+    stores_before = dma_race_stores;
+    for (int w = 0; w < 16; w++) written[w*32 +: 32] = $urandom;
+    g_die[0].g_dma.u_bfm.write(line, written, DMA_RACE_STROBES, 8'd2, resp);
+    stores_during = dma_race_stores - stores_before;
+    expect_equal("BRESP of the racing partial write", resp, 0);
+    wait fork;
+    wait_all_idle();
+    $display("tb: %0d stores on die 1, %0d of them answered while the DMA write was out", dma_race_stores,
+             stores_during);
+    if (dma_race_stores == stores_before)
+      tb_fail("test", "no store of die 1 followed the DMA write, so the two did not race");
+
+    // read back on die 1 and by DMA
+    core_expect(core_of(1, 3), CMD_FETCH_RO, line, ST_GRANT_RO);
+    g_die[0].g_dma.u_bfm.read(line, 8'd3, value, resp);
+    expect_equal("RRESP of the last DMA read", resp, 0);
+    expect_equal("last DMA read equals the newest value", value == bl2_ref_model::value_of(line), 1);
+  endtask
+
   // TEST SELECTION
   bit test_started;
   bit test_found;
@@ -856,6 +929,7 @@
   `BL2_SYS_TEST("sys_link_reset", test_sys_link_reset())
   `BL2_SYS_TEST("sys_link_off", test_sys_link_off())
   `BL2_SYS_TEST("sys_die_reset_busy", test_sys_die_reset_busy())
+  `BL2_SYS_TEST("sys_dma", test_sys_dma())
 
   task automatic run_sys_test();
     test_started = 1;
