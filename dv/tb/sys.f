@@ -6,6 +6,7 @@ bl2_ref_model.sv
 bl2_sys_model.sv
 bl2_core_bfm.sv
 bl2_axi_mem.sv
+bl2_dma_bfm.sv
 bl2_apb_bfm.sv
 bl2_watchdog.sv
 bl2_fab_wire.sv

@@ -1,6 +1,3 @@
-// The system file list does not name the DMA master, so it is read here.
-`include "bl2_dma_bfm.sv"
-
 module tb_sys;
 
   import bl2_tb_pkg::*;

@@ -877,7 +877,9 @@
     int unsigned done_count;
     fabric_start(3'b111);
     clear_events();
-    g_die[0].u_bfm.cresp_hold = 800;
+    // The hold stays under three quarters of TO_SNP at reset (768 cycles) less the round trip,
+    // so that no tracker may give up while the reads wait.
+    g_die[0].u_bfm.cresp_hold = 500;
     done_count = 0;
     for (int i = 0; i < SNOOP_TRACKERS_FREE; i++)
       fork

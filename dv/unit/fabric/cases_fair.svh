@@ -119,10 +119,15 @@
         automatic int c = w % CORES;
         automatic int unsigned local_rng = 32'hFA17_0000 ^ seed ^ (w * 32'h9E37_79B9);
         fork
-          for (int op = 0; op < FAIR_ITER; op++) begin
-            if (xorshift(local_rng) % 4 == 0) fetch(d, c, CMD_FETCH_RO, watch_line, ST_GRANT_RO, 1'b1);
-            else fetch(d, c, CMD_FETCH_EX, watch_line, ST_GRANT_EX, 1'b1);
-            if (op == FAIR_ITER - 1) workers_done++;
+          begin
+            // each worker steps its own copy, since a forked process may not take a variable of
+            // the loop by reference
+            automatic int unsigned worker_rng = local_rng;
+            for (int op = 0; op < FAIR_ITER; op++) begin
+              if (xorshift(worker_rng) % 4 == 0) fetch(d, c, CMD_FETCH_RO, watch_line, ST_GRANT_RO, 1'b1);
+              else fetch(d, c, CMD_FETCH_EX, watch_line, ST_GRANT_EX, 1'b1);
+              if (op == FAIR_ITER - 1) workers_done++;
+            end
           end
         join_none
       end
