@@ -78,8 +78,13 @@ Built and tested at the top level:
   poison list that reads compare against
 - DMA reads and writes through the AXI slave, partial writes merged under I/O lock, 4 KB and
   WLAST checks (a burst is AWLEN+1 beats, held whole, and a wrong WLAST changes no line), range
-  checks answered DECERR, same-AWID write order across slices, a bound on a DMA line that meets a
-  core request
+  checks answered DECERR, same-AWID write order across slices, and the start hold: a DMA line
+  operation that meets another tracker holds the line's start and waits only for the trackers
+  that held the line at the meeting
+- the DMA buffer window in reserved ways, served by the I/O trackers with no memory access
+- DMA line operations over the fabric (FC_IO_READ and FC_IO_WRITE): a read answered from IM data
+  or from memory, a write that takes the line over and installs the merged line IM_EX_CH here,
+  retry after a reject and SLVERR at the reject limit
 - a memory read that times out twice keeps its AXI ID blocked until its late data has been dropped
 - the fabric requester and snooper: misses broadcast to every enabled die with snoop credits and
   per-tracker sequence numbers, partial responses combined by rank with an explicit data source,
@@ -88,20 +93,31 @@ Built and tested at the top level:
   the fairness interlock (FV token, FV table with its time-out, admission and start holds, NOTICE
   copies, reserved FV snoop trackers), the reject limit, and remote cast-outs at both ends
 - fabric error containment: partial-response and data time-outs with abort and reissue,
-  inconsistent sets, the final-response time-out, late, duplicate and stray responses, downed
-  dies, and at the snooper the query, the give-up with a poisoned write-back of sent IM data, and
-  the flush of a downed die's snoops
+  inconsistent sets with the die that made them named, the final-response time-out, late,
+  duplicate and stray responses, downed dies, the requester's answer to a query, the lost-credit
+  check that takes the link through init, a cast-out sent again when its home does not answer
+  within TO_FRESP, and at the snooper the query, the give-up (which invalidates the cores still
+  holding the line and writes a poisoned copy of sent IM data) and the flush of a downed die's
+  snoops
 - the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
-  neighbour check at link init, and the fabric partition state in the register block
-- line delete from the registers, poison write-back of an uncorrectable read, the patrol scrub
-  interval, reserved ways skipped by victim choice and walked when the mask changes (tested in
-  the pipe and register benches)
-- APB register block with error log, counters and interrupts
+  neighbour check at link init, and the fabric partition state, in which fills from memory are
+  answered POISON until software clears it
+- line delete from the registers, poison write-back of an uncorrectable read, the patrol scrub,
+  and reserved ways skipped by victim choice and walked when the mask changes
+- APB register block with error log, counters (fatal events counted in ERR_CNT) and interrupts
 
-Not built yet, among others: DMA over the fabric, DMA access to the buffer window (the slice side
-is built, the I/O trackers do not send window jobs), the requester's answer to a query, the
-lost-credit check, and POISON for fills from memory in the fabric partition state. The
-known-issues list names each gap.
+Not built yet, among others:
+
+- a DMA write of a line held here as a multicopy (MC_RO, IM_MC_RO or IM_MC_RO_CH) fails its line
+  with SLVERR instead of taking the line over after its FC_IO_WRITE
+- the snooper does not discard its speculative home read when a cast-out of the line reaches the
+  home in the meantime
+- broadcasts are not held while a link goes through the lost-credit re-init, so the re-init
+  enters the fabric partition state
+- a DMA read served from this die's memory in the partition state is not poisoned
+- the formal build has no proofs, and `make coverage` does not yet give figures for every unit
+
+The known-issues list names each gap.
 
 ## Measured results
 
@@ -120,19 +136,23 @@ the stream. The intervention figures use 24-cycle links.
 | remote intervention, first beat, remote core owns the line | within 80 cycles | 93 cycles with remote-die BFMs, 106 between two real dies, missed after two attempts | `make test`, tests `fab_intervention` and `sys_latency` |
 | link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies | within 64 cycles, every transaction completes | 57 cycles, all completed | `make test`, test `sys_random.rate61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
-| rejects per request, 64 requesters | at most 8 | not measured, no make target builds the harness with 16 cores per die | |
+| rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
+| line and branch coverage of the RTL | 90% each | 88.4% of lines and 85.1% of branches of the units that sixteen unit benches reach, missed; no figures for the top-level tests, `unit.pipe` or `unit.fabric` | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | -174 ps worst setup slack, 1,256,134 cells, layout estimate met with 3 ps to spare, missed; measured before the fabric units landed, and a later run with them was stopped when the machine ran out of memory | `make synth` |
 
 `make pnr` has not been run on the shipped RTL. The mutant table of deliberate test bugs
-(`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`; CI runs the rows of the
-units whose share is settled (`make mutants-ci`), and `make mutants` runs them all. `make coverage`
-reports line and branch coverage per unit for the unit benches that build in Verilator.
+(`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`. CI runs the rows of the
+units whose share is settled (`make mutants-ci`), and `make mutants` runs them all. The coverage
+runs and why the figures stop short are described in `dv/README.rst`.
 
 ## Known issues
 
 The one known-issues list is `dv/known_issues.txt`. `make test` reads it, so a listed failing
 test is reported without failing the run. Missed targets, features not yet built and known
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
-run prints them. The largest gaps: stale data still crosses the fabric in one random two-die
-seed (`sys_random.s21`), the remote intervention misses its 80-cycle target, DMA over the fabric
-is not built, and a DMA read of a line that cores keep storing to fails at the meeting bound.
+run prints them. The largest gaps:
+the remote intervention misses its 80-cycle target, one slice streams at 64% against 70%, the
+design as shipped has not been through full-size synthesis or layout, a DMA write of a line held
+here as a multicopy fails its line, and two long random seeds (`sys_random.l31` and
+`sys_random.l51`, under `make test-long`) answer requests ERROR at the reject limit, which has
+not been traced.
