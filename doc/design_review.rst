@@ -11,8 +11,8 @@ and a row without one stays open.
 * DR-01 to DR-16 come from the first review.
 * DR-17 to DR-22 come from a second pass over the fabric protocol. Their rules are in the
   interface specification and their cases in the test plan. The fabric now carries its main
-  path, the requester's and the snooper's containment and the fairness interlock. The DMA path
-  over the fabric and the lost-credit check are not built yet.
+  path, the requester's and the snooper's containment, the fairness interlock, DMA line
+  operations and the lost-credit check.
 * DR-23 to DR-26 and DR-33 were found while the budgets were recomputed and the specification was
   written.
 * DR-27, DR-28, DR-31 and DR-32 come from the protocol models.
@@ -80,9 +80,8 @@ covered" until a test exists.
      - A requester holds the line from its broadcast. A pending requester rejects a lower-priority
        snoop or marks its own attempt lost (conflict rules 2 and 3). Priority is FV first, then the
        lower die id.
-     - ``make model`` (``bl2_fabric.m``, channels delivered in any order); of the ``sys_random``
-       runs with skewed wires, ``s22`` and ``s41`` pass and ``s21`` fails, in the known-issues
-       list
+     - ``make model`` (``bl2_fabric.m``, channels delivered in any order); the ``sys_random``
+       runs with skewed wires, ``s21``, ``s22`` and ``s41``, pass
    * - DR-06
      - high
      - B sources IM data to A and waits for the combined response, which is delayed by replays or
@@ -92,8 +91,8 @@ covered" until a test exists.
        past the limit or on link down it invalidates, writes a CH copy to memory marked poisoned,
        and logs.
      - ``unit.fabric.csnp`` (combined response hidden after IM data, on a line homed on the
-       snooper's die, passes); ``fab_cresp_missing`` fails, in the known-issues list; the link
-       loss not yet covered
+       snooper's die, passes); ``fab_cresp_missing`` (combined response dropped after IM data,
+       passes); the delay by replays and the link loss not yet covered
    * - DR-07
      - high
      - A's final-response timer fires for tracker 5, which completes and is reused for ``FETCH_EX``
@@ -120,7 +119,10 @@ covered" until a test exists.
      - A planned removal needs a software flush of the die first. An unplanned link loss enters the
        fabric partition state, in which fills from memory are poisoned until software clears it,
        with a fatal interrupt.
-     - not yet covered
+     - ``fab_link_reset`` (fills from memory answered ``POISON`` in the partition state until
+       ``CTRL.PART_CLR``, passes); ``sys_link_off`` (planned removal of the links to a die that
+       holds no line, passes); a die lost with changed lines not yet covered, and a DMA read from
+       memory in the partition state is not poisoned (known-issues list)
    * - DR-10
      - high
      - Every miss needs a snoop credit at every die and the credit loop is about 62 cycles. Five
@@ -212,7 +214,7 @@ covered" until a test exists.
        toward A.
      - A snoop that needs a tracker when none is free is answered IM Reject, and one tracker per
        other die is reserved for that die's FV request.
-     - ``fab_snoop_trackers`` (this die's trackers only) fails, in the known-issues list
+     - ``fab_snoop_trackers`` (this die's trackers only, passes)
    * - DR-21
      - high
      - Die A's miss on X picked victim V, and die B's miss on V picked victim X. Each protects its
@@ -306,9 +308,10 @@ covered" until a test exists.
        winner has made its fill pass, is rejected again, and passes the bound of 8 rejects.
      - The bound is stated for a ``LIMITS.BACKOFF`` longer than the operation behind a reject,
        and the contention measurement sets it so.
-     - ``make model`` (``bl2_fabric.m``, reject bound); ``make test``, ``sys_contend`` (16
-       requesters with ``LIMITS.BACKOFF`` at 200, at most 3 rejects, passes); the 64-requester
-       case not yet covered
+     - ``make model`` (``bl2_fabric.m``, reject bound); ``make test-long``, ``sys_contend64``
+       (64 requesters with ``LIMITS.BACKOFF`` at 200, at most 5 rejects on one seed in which
+       18 of 256 fetches reached the fabric, passes);
+       ``make test``, ``sys_contend`` (16 requesters, at most 3 rejects, passes)
    * - DR-32
      - medium
      - A core keeps storing to a line after it has accepted an XI for it. The acknowledgment waits

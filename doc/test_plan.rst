@@ -25,8 +25,8 @@ Tests run under ``make test`` on fixed seeds and are listed in ``dv/tests/tests.
 written by the project are in ``dv/tests/cases/``. The status column names the landed test that
 covers a row. "Passes" means the test passed in its last run. "Fails, in the known-issues list"
 means it fails for the reason given in ``dv/known_issues.txt``, where it stays until it passes.
-The containment tests now check link and die in ``LOG_SYND`` [7:0] only, and their rows give
-the run after that change. "Not yet written" means that nothing exists for the row. The
+The containment tests compare ``LOG_SYND`` [15:0], the sequence numbers included. "Not yet
+written" means that nothing exists for the row. The
 core-port, AXI, register, reset and random rows carry the names of the tests that landed for them.
 
 Directed tests
@@ -69,16 +69,16 @@ One test per row of the Benson-L2 design review.
      - ``test_skewed_link_exclusive_race``
      - two dies request one line exclusive with link delays skewed per pair
      - not yet written as a directed test. ``unit.fabric`` has both dies request one line in the
-       same cycle over equal wires and passes. Of the ``sys_random`` runs with skewed wires,
-       ``s22`` and ``s41`` pass and ``s21`` fails, in the known-issues list
+       same cycle over equal wires and passes. The ``sys_random`` runs with skewed wires, ``s21``,
+       ``s22`` and ``s41``, pass
    * - DR-06
      - ``test_lost_cresp_after_intervention``
      - the combined response after an intervention is dropped, and separately delayed past
        ``TO_SNP``; the snooper invalidates and writes a poisoned copy
-     - not yet written at top level, where ``fab_cresp_missing`` fails, in the known-issues list.
-       ``unit.fabric.csnp`` hides the combined response after IM data from the snooper (queries,
-       give-up, invalidation and poisoned write, on a line homed on the snooper's die) and
-       passes
+     - ``fab_cresp_missing`` drops the combined response after IM data (query, give-up that
+       invalidates the cores still holding the line, poisoned write) and passes.
+       ``unit.fabric.csnp`` hides it on a line homed on the snooper's die and passes. The delay
+       past ``TO_SNP`` by replays and the loss to a link reset are not yet written
    * - DR-07
      - ``test_late_fresp_tracker_reuse``
      - a final response delayed past its time-out while the tracker is reused on another line
@@ -91,7 +91,9 @@ One test per row of the Benson-L2 design review.
      - ``test_link_down_changed_lines``
      - a link taken down under traffic with changed lines on that die; no stale data is delivered
        unpoisoned
-     - not yet written
+     - not yet written with changed lines on the lost die. ``fab_link_reset``, ``sys_link_reset``
+       and ``sys_die_reset_busy`` take a link or a die down under traffic and pass, and fills
+       from memory in the partition state are answered ``POISON`` (``fab_link_reset``)
    * - DR-10
      - ``test_perf_stream_mp``
      - streaming measurement in the MP build (see `Measurements`_)
@@ -148,7 +150,7 @@ One test per row of the Benson-L2 design review.
      - every snoop tracker that a plain request may use held by one remote die's uncombined reads,
        a further read IM-rejected and an FV read given a reserved tracker; trackers busy on two
        dies at once are not run, because the BFM has no tracker limit
-     - fails, in the known-issues list
+     - passes
    * - DR-21
      - ``fab_model_victim_swap``
      - a miss here that a remote die keeps rejecting, while that die reads every line of the full
@@ -198,8 +200,9 @@ One test per row of the Benson-L2 design review.
      - ``test_perf_contention_64``
      - the reject bound with ``LIMITS.BACKOFF`` at 200, and a run at the reset value that records
        the worst count
-     - not yet written for 64 requesters. ``sys_contend`` runs 16 requesters with
-       ``LIMITS.BACKOFF`` at 200 and passes (see `Measurements`_); no run at the reset value
+     - ``sys_contend64`` (``make test-long``) runs 64 requesters with ``LIMITS.BACKOFF`` at 200
+       and passes, and ``sys_contend`` (``make test``) runs 16 and passes (see `Measurements`_).
+       The run at the reset value is not yet written
    * - DR-32
      - ``test_core_store_after_xi``
      - a core BFM that keeps storing after an accepted XI; the XI time-out fences it and the
@@ -235,17 +238,41 @@ Corner cases of the requirements
      - passes
    * - ``fab_castout_full_home``
      - a remote cast-out into a home set with no ``INV`` way here; ``FR_CO_MEMORY``
-     - passes. ``fab_castout`` (this die casting out to a BFM home with a full set) passes, and
-       ``sys_castout`` fails, in the known-issues list
+     - passes. ``fab_castout`` (this die casting out to a BFM home with a full set) and
+       ``sys_castout`` (between two real dies) pass
    * - ``dma_remote_partial``
      - a DMA partial write to a line held ``IM_EX_CH`` on another die, homed here and on a third
        die: the holder ends ``INV``, a local fetch then sends no snoop, and another die's read
-       combines as IM Hit with the merged line. The ``IM_CX_LC`` holder is not yet written
-     - fails, in the known-issues list
+       combines as IM Hit with the merged line. The ``IM_CX_LC`` holder is
+       ``dma_fab_partial_owned``
+     - passes
    * - ``dma_remote_home``, ``dma_remote_held``
      - DMA reads and whole-line writes of lines homed on each remote die, and of lines held
        ``IM_EX_CH`` or ``IM_CX_LC`` on another die, with the snoops and local memory use checked
-     - fail, in the known-issues list
+     - pass
+   * - ``dma_fab_read_home``, ``dma_fab_partial_read``
+     - a DMA read homed here that no die holds (every die answers Miss, one memory read after the
+       combine, nothing allocated), and a partial write homed on die 1 that no die holds, then
+       read by die 2 from this die
+     - pass
+   * - ``dma_fab_partial_mc``, ``dma_fab_whole_held``, ``dma_fab_partial_owned``
+     - DMA writes of a line held ``IM_MC_RO_CH`` on die 1 and ``MC_RO`` on die 3, of a line held
+       ``IM_EX_CH`` on die 2, and of a line held ``IM_CX_LC`` on die 1 with its core owner
+       cross-interrogated; the line ends ``IM_EX_CH`` here with the merged bytes
+     - pass
+   * - ``dma_fab_read_race``
+     - a DMA read of a line held ``IM_CX_LC`` on die 1 while its core stores; one version of the
+       store order, the owner left in place
+     - passes
+   * - ``dma_remote_multicopy``
+     - a DMA partial write of a line held ``MC_RO`` here with a core copy while die 1 holds it
+       ``IM_MC_RO``; ``FC_IO_WRITE``, other copies ``INV``, the line ``IM_EX_CH`` here
+     - fails, in the known-issues list
+   * - ``sys_dma``
+     - a DMA master on die 0 of the system harness reads a line owned changed by a core of die 1,
+       then writes part of it while the cores of die 1 take it back and store to the other bytes
+     - passes. DMA bursts, whole-line writes, DMA on two dies and DMA against a remote home are
+       not yet written for real dies
    * - ``fab_two_masters_fresp``
      - two IM Hits in one partial set (``ABORT``, reissue), then a missing final response
      - passes
@@ -363,9 +390,7 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``fab_presp_inconsistent``
      - each inconsistent set: two IM Hits, IM Hit and Local IM Hit, MM Reject from a non-home,
        two responses from one die, Local IM Hit from another die
-     - fails, in the known-issues list (which die an inconsistent set names). The last full run
-       failed it on the first set's syndrome, which the test no longer compares, and it has not
-       been rerun since the syndrome change
+     - passes, with the die that made each set inconsistent named in the syndrome
    * - ``fab_stray_responses``
      - a partial response after ``TO_PRESP``, duplicate partial, combined and final responses,
        and partial, combined and final responses for trackers or snoops that do not exist; wrong
@@ -383,16 +408,18 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``fab_cresp_missing``
      - a combined response that never comes after IM data (query, then invalidate and a poisoned
        write to memory) and after a Miss at the home (release); a query answered by a resend and
-       a query for an untracked request are not yet written
-     - fails, in the known-issues list
+       a query for an untracked request are not yet written at top level
+     - passes
    * - ``fab_bad_beat``
      - a data message with an uncorrectable beat, from the BFM and from the wire's injector; nak,
        resend and the link's event
      - passes
    * - ``fab_reject_limit``
      - a DMA read rejected on every attempt, by IM Reject and by the home's MM Reject; ``SLVERR``
-       and the reject-limit event. The core round needs the reference model to allow ``ERROR``
-     - fails, in the known-issues list
+       with ``RUSER``, the requester's event kept and the burst's I/O event counted, every unit
+       counter compared. The I/O event's syndrome cannot be read, and the core round needs the
+       reference model to allow ``ERROR``
+     - passes
    * - ``fab_model_fv_local_clear``
      - an FV request that completes on a local pass; every die's FV entry cleared (case
        ``model_fv_local_clear``)
@@ -401,12 +428,26 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - FV entry set, cleared by the combined response, and cleared by ``TO_FV``; admission held
      - not yet written at top level. ``unit.fabric.fair`` clears an entry by ``TO_FV`` with
        admission held and passes
+   * - ``unit.fabric.query``
+     - the requester's answer to ``R2_QUERY``: the combined response sent again, and a query for a
+       request no longer tracked logged with its sequence number
+     - passes
    * - ``test_credit_leak``
      - a die that keeps back final responses until every credit is owed; link re-initialised
-     - not yet written
+     - not yet written at top level. ``unit.fabric.credits`` loses two credits and sees one event,
+       one re-init and the credits back, and passes
+   * - ``unit.fabric.owed_data``
+     - a link lost while a snoop tracker owes a data message; the data dropped, no tag left from
+       before the loss, reads both ways after the partition clear
+     - passes
+   * - ``unit.fabric.castout_timeout``
+     - the home's first answer to a cast-out lost; the cast-out sent again after ``TO_FRESP``, one
+       event, the line installed at the home
+     - passes
    * - ``test_partition_state``
      - unplanned link down; memory fills poisoned until ``CTRL.PART_CLR``
-     - not yet written
+     - ``fab_link_reset`` (see `Reset tests`_) and the downed-die case of ``unit.fabric.csnp``
+       pass. A DMA read from memory in the partition state is not poisoned (known-issues list)
    * - ``unit.link``, ``unit.link.idle_gap``
      - random single-bit flips on both regions with nak and selective resend, and lone messages
        lost before idle flits; double-bit beats, duplicates and undefined types are in the bench
@@ -476,21 +517,22 @@ AXI and registers
    * - ``dma_range``
      - ``DECERR`` just outside ``[ADDR_LO, ADDR_HI)`` and the window, with no memory access and
        I/O code 4 logged, and ``OKAY`` just inside each bound
-     - fails, in the known-issues list
+     - passes
    * - ``dma_window``, ``dma_window.up``
      - the buffer window in two reserved ways: whole and partial writes, reads, a four-line
        burst, no memory access, core fetches refused with cif code 3, and a set of sixteen core
-       lines that cannot all stay resident beside the reserved ways
-     - fail, in the known-issues list
+       lines that cannot all stay resident beside the reserved ways; a window access meeting an
+       entry that is not ``RSV`` is not yet written
+     - pass
    * - ``dma_poison``
      - DMA read of a line poisoned by ``RUSER`` (``SLVERR``, ``RUSER``, I/O code 5), a partial
        write merged into it, its cast-out with ``WUSER``, and a whole-line write that clears it.
        Poison write-back after an uncorrectable data beat is not tested, because no port makes one
-     - fails, in the known-issues list
+     - passes
    * - ``dma_hot_read``
      - sixteen DMA reads of a line that eight cores fetch and store; the specification gives no
        bound, so completion and data are checked
-     - fails, in the known-issues list (the meeting bound answers a read ``SLVERR`` with poison)
+     - passes, with the DMA start hold in place of the meeting bound
    * - ``regs_reset``, ``regs_map``, ``regs_offset``, ``unit.check_regs``
      - reset values, patterns through every register, byte strobes, read-only and locked
        registers, undefined and byte offsets, and the register header against the register tables;
@@ -516,11 +558,11 @@ AXI and registers
      - an unplanned link loss logs the fatal link-down event, sets ``FATAL_CNT``,
        ``INT_STATUS.FATAL`` and ``irq_fatal`` under each ``INT_ENABLE`` value, and a planned removal
        logs the same code as an error
-     - fails, in the known-issues list (``ERR_CNT`` leaves the fatal event out)
+     - passes
    * - ``poison_list_fatal``, ``poison_list_fatal.up``
      - nine cast-outs refused twice overflow the poison list of eight: home codes 5, 8 and the
        fatal 9, counters, log overflow and both interrupts under their enables and clears
-     - fail, in the known-issues list (``ERR_CNT`` leaves the fatal event out)
+     - pass
    * - ``scrub``
      - traffic with ``SCRUB`` at 1 and at 0, data checked and nothing logged; no port can make a bad
        beat, so what a scrub pass corrects is not observable
@@ -564,7 +606,7 @@ Every reset is tested alone, in mid-traffic, and with an access in the first cyc
    * - ``fab_link_reset``
      - link 0 reset with its enable set under misses: partition state, fatal event, ``POISON``
        fills, ``CTRL.PART_CLR``, and a request as soon as ``STATUS`` shows the link up again
-     - fails, in the known-issues list
+     - passes
    * - ``sys_link_reset``
      - four dies: dies 0 and 1 run random traffic, which snoops dies 2 and 3, while die 2 holds
        the reset of its link to die 3; both ends must enter the partition state, which the test
@@ -609,8 +651,9 @@ the readies the testbench drives.
      - passes
    * - ``sys_random.s21``, ``sys_random.s22``, ``sys_random.s41``
      - two and four dies, every home, skewed wires, no errors
-     - pass; ``s21`` showed stale data on the design before the last requester change and passes
-       after it, with the cause not traced (known-issues list, as a weakness)
+     - pass. ``s21`` found an exclusive upgrade granted before the memory data it named had
+       arrived, since fixed, but the seed no longer reaches that schedule, so no test makes the
+       early grant (known-issues list, as a weakness)
    * - ``sys_random.rate61``
      - four dies on 24-cycle wires with a flipped bit in one flit in 10,000 and one response in
        1,000 dropped and one duplicated, after a warm-up on clean wires; every transaction
@@ -621,15 +664,19 @@ the readies the testbench drives.
      - four dies from random flop values, warmed up on clean wires, then skewed wires with
        backpressure, flips and dropped and duplicated messages of both regions (responses only in
        ``le63``)
-     - not in ``make test``. ``e62`` fails, in the known-issues list, and ``le63`` has not been
-       run
+     - not in ``make test``. ``e62`` passes after the fix of the lost mark of conflict rule 3,
+       and ``le63`` has not been run
+   * - ``sys_random.l31``, ``l32``, ``l51``, ``l52`` (``make test-long``)
+     - longer runs of two and four dies, every home, skewed wires, no errors
+     - ``l31`` and ``l51`` fail, in the known-issues list (requests answered ``ERROR`` at the
+       reject limit, not traced one by one). No result of ``l32`` or ``l52`` is recorded
    * - ``sys_random.err23``, ``sys_random.lerr53`` (``make test-long``)
      - two and four dies with link faults from the first request
      - ``err23`` passes. ``lerr53`` is not in ``make test`` and was not in the last run
    * - ``random.hot31``, ``random.hot32``, ``random.hot46``
      - a small pool of lines (``+tags=4``) shared by every core of one die
-     - ``hot32`` passes. ``hot46`` fails, in the known-issues list (the DMA meeting bound, as in
-       ``dma_hot_read``). ``hot31`` is in ``make test-long`` only and was not in the last run
+     - ``hot32`` and ``hot46`` pass. ``hot31`` is in ``make test-long`` only and was not in the
+       last run
    * - ``random.s13``, ``random.hot32``
      - illegal core commands and stray acknowledgments; random data, tag and memory errors are
        not yet in the mix
@@ -639,7 +686,7 @@ Measurements
 ============
 
 Each target is the requirement's figure and is measured by the test named here under
-``make test``. Results go into the README with the target that measured them.
+``make test``, or under ``make test-long`` where the row says so. Results go into the README with the target that measured them.
 
 .. list-table::
    :header-rows: 1
@@ -679,15 +726,15 @@ Each target is the requirement's figure and is measured by the test named here u
        dropped message) to the arrival of the good copy, measured in the wire model
      - 57 cycles, the longest replay of the run (``make test``, ``sys_random.rate61``), passes
    * - no request rejected more than 8 times
-     - ``sys_contend``
-     - 16 requesters (four cores on each of four dies) taking one line exclusive and storing,
+     - ``sys_contend64``, ``sys_contend``
+     - 64 requesters (sixteen cores on each of four dies, build ``sys4c16``) on one line, a third
+       of the rounds reads and the rest an exclusive fetch and a store, and 16 requesters (four
+       cores on each of four dies) taking the line exclusive and storing, both with
        ``LIMITS.BACKOFF`` at 200; a request's rejects are its die's broadcasts for it less one
-     - 3 rejects (``make test``, ``sys_contend``), passes. The fabric bench's contention case
-       measures 2 (``make test``, ``unit.fabric.fair``). The 64-requester case needs sixteen cores
-       per die in the harness (``BL2_SYS_CORES16``), which needs a reference model sized for 64
-       cores and a build in the test runner, so no make target runs it and the target stays
-       unmeasured for 64 requesters. One run on an uncommitted copy with those two changes,
-       before the fairness interlock landed, measured 18 rejects
+     - 5 rejects with 64 requesters (``make test-long``, ``sys_contend64``, one seed at four
+       rounds per core, 18 of 256 fetches on the fabric), passes. 3 rejects with 16 requesters
+       (``make test``, ``sys_contend``), passes. The fabric bench's contention case measures 2
+       (``make test``, ``unit.fabric.fair``)
 
 Protocol model and formal
 =========================
