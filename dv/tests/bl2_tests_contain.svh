@@ -1,6 +1,6 @@
   // REQUESTER AND SNOOPER EVENT CODES
-  // The register headers do not list these units' codes yet, so they are taken here from the
-  // error code table of the interface specification.
+  // Taken from the error code table of the interface specification rather than from the
+  // register headers, so that a slip in the headers does not pass unseen.
   localparam int FREQ_PRESP_TIMEOUT = 1;
   localparam int FREQ_INCONSISTENT  = 2;
   localparam int FREQ_FRESP_TIMEOUT = 3;

@@ -191,8 +191,8 @@
   endtask
 
   // LINE DELETE
-  // The register header does not hold DEL_CTRL or the delete bits of STATUS yet, so they
-  // are named here from the register table of the Line delete section.
+  // Named here from the register table of the Line delete section rather than from the
+  // register header, so that a slip in the header does not pass unseen.
   localparam logic [11:0] REG_DEL_CTRL = 12'h07C;
   localparam int STATUS_DEL_BUSY_BIT = 3;
   localparam int STATUS_DEL_DONE_BIT = 10;
