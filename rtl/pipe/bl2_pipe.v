@@ -56,6 +56,7 @@ module bl2_pipe #(
     io_pass_way,
     io_pass_merge,
     io_pass_win,
+    io_pass_owned,
     pipe_io_ready,
     fsnp_pass_valid,
     fsnp_pass_trk,
@@ -221,6 +222,7 @@ module bl2_pipe #(
   input wire [3:0] io_pass_way;  // fill victim way
   input wire io_pass_merge;  // write with strobe holes
   input wire io_pass_win;  // DMA buffer window access
+  input wire io_pass_owned;  // write that owns the line after its combine
   output wire pipe_io_ready;
   input wire fsnp_pass_valid;
   input wire [5:0] fsnp_pass_trk;
@@ -396,6 +398,7 @@ module bl2_pipe #(
       .io_pass_way(io_pass_way),
       .io_pass_merge(io_pass_merge),
       .io_pass_win(io_pass_win),
+      .io_pass_owned(io_pass_owned),
       .ras_rsv_ways(ras_rsv_ways),
       .pipe_io_ready(pipe_io_ready),
       .fsnp_pass_valid(fsnp_pass_valid),

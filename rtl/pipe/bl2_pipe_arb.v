@@ -45,6 +45,7 @@ module bl2_pipe_arb #(
     io_pass_way,
     io_pass_merge,
     io_pass_win,
+    io_pass_owned,
     ras_rsv_ways,
     pipe_io_ready,
     fsnp_pass_valid,
@@ -139,6 +140,7 @@ module bl2_pipe_arb #(
   input wire [3:0] io_pass_way;
   input wire io_pass_merge;
   input wire io_pass_win;  // window access, the line field holds the window line index
+  input wire io_pass_owned;  // write whose FC_IO_WRITE combine gave it the line
   input wire [15:0] ras_rsv_ways;
   output wire pipe_io_ready;
   input wire fsnp_pass_valid;
@@ -343,6 +345,7 @@ module bl2_pipe_arb #(
     cand[PC_IO][PF_WAY+:4] = io_pass_win ? win_way : io_pass_way;
     cand[PC_IO][PF_STATUS] = io_pass_win;
     cand[PC_IO][PF_STATUS+1] = io_pass_win && !win_found;
+    cand[PC_IO][PF_STATUS+2] = io_pass_owned;
     case (io_pass_type)
       PT_IO_READ: begin
         cand[PC_IO][PF_BANK_MASK+:4] = 4'b0011;

@@ -170,6 +170,7 @@ module bl2_pipe_decide #(
   wire fetch_class = (pass_class == PC_NEW) || (pass_class == PC_REPASS);
   wire window = (pass_class == PC_IO) && pass_status[0];
   wire io_write = (pass_class == PC_IO) && ((pass_type == PT_IO_WRITE) || finish);
+  wire io_owned = (pass_class == PC_IO) && pass_status[2];  // FC_IO_WRITE combined, other dies gave up
   wire lock_owner = (hit_state == DS_IOLOCK) && ((hit_vec & me) != {CORES{1'b0}});
   wire port_check = (pass_class == PC_NEW) ||
                     ((pass_class == PC_REPASS) && ((pass_type == PT_FETCH) || finish));
@@ -293,7 +294,9 @@ module bl2_pipe_decide #(
           dec_way = vic_way;
           dec_vic_valid = vic_found;
         end
-      end else if ((FABRIC != 0) && is_mc(hit_state)) begin
+      end else if ((FABRIC != 0) && is_mc(hit_state) && !io_owned) begin
+        // After the combine the multicopy here is current in every such state, so the write
+        // goes on to the XI, lock and merge steps below.
         dec_code = RC_FABRIC;
       end else if (eff_vec != {CORES{1'b0}}) begin
         dec_code = RC_XI;
