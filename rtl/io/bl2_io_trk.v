@@ -103,6 +103,7 @@ module bl2_io_trk #(
     freq_io_rej_kind,
     iof_req_win,
     io_pass_win,
+    io_pass_owned,
     io_claim_valid
 );
 
@@ -215,6 +216,7 @@ module bl2_io_trk #(
   input wire [1:0] freq_io_rej_kind;
   input wire [AXIS_PORTS-1:0] iof_req_win;
   output wire io_pass_win;
+  output wire io_pass_owned;
   output wire [IO_TRK-1:0] io_claim_valid;
 
   integer i;
@@ -249,6 +251,7 @@ module bl2_io_trk #(
   wire [IO_TRK-1:0] trk_fab_first;
   wire [IO_TRK-1:0] trk_pass_merge;
   wire [IO_TRK-1:0] trk_win;
+  wire [IO_TRK-1:0] trk_owned;
 
   // ALLOCATION
   // A full-line write lands in the tracker buffer when it is accepted, so it waits for a cycle
@@ -418,6 +421,7 @@ module bl2_io_trk #(
   assign io_pass_way = trk_way[pass_idx*4+:4];
   assign io_pass_merge = trk_pass_merge[pass_idx];
   assign io_pass_win = trk_win[pass_idx];
+  assign io_pass_owned = trk_owned[pass_idx];
 
   // FABRIC REQUESTS
   wire [IO_TRK-1:0] fab_grant;
@@ -633,7 +637,8 @@ module bl2_io_trk #(
           .pass_merge(trk_pass_merge[gi]),
           .alloc_win(alloc_win),
           .claim(io_claim_valid[gi]),
-          .win(trk_win[gi])
+          .win(trk_win[gi]),
+          .owned(trk_owned[gi])
       );
 
       assign io_act_line[gi*LINE_W+:LINE_W] = trk_line[gi*LINE_W+:LINE_W];

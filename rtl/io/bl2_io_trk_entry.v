@@ -76,7 +76,8 @@ module bl2_io_trk_entry #(
     pass_merge,
     alloc_win,
     claim,
-    win
+    win,
+    owned
 );
 
 `include "bl2_defs.vh"
@@ -176,6 +177,7 @@ module bl2_io_trk_entry #(
   input wire alloc_win;
   output wire claim;  // holds the start of its line for the lookup that met a holder
   output wire win;  // window job, the line field holds the window line index
+  output wire owned;  // write whose combine gave it the line
 
   reg [3:0] state_q;
   reg write_q;
@@ -202,7 +204,7 @@ module bl2_io_trk_entry #(
       ({1'b0, hq_me && !hq_beat} | {hq_me && hq_beat, 1'b0});
   wire vic_has_copies = res_vic_valid && (res_vic_vec != {CORES{1'b0}});
   wire lookup = (ptype_q == PT_IO_READ) || (ptype_q == PT_IO_WRITE);
-  wire poison_in = (dat_me && dat_poison) || (hq_me && hq_poison);
+  wire poison_in;
 
   // FABRIC REQUEST
   // A miss with a live link broadcasts, FC_IO_READ or FC_IO_WRITE. A read answers from the
@@ -221,11 +223,16 @@ module bl2_io_trk_entry #(
   reg tried_q;  // a request of this line operation went to the fabric
   reg owned_q;  // a write whose combine gave it the line
   reg have_data_q;  // buffer holds the line, no memory read before the fill
+  reg copy_q;  // write that broadcast from a multicopy hit, the local data is current
 
   wire hq_fab = hq_me && (fab_q != F_IDLE);
   wire [1:0] fab_beats_next = fab_beats_q | {hq_fab && hq_beat, hq_fab && !hq_beat};
-  wire fab_start = (state_q == T_RESULT) && res_me && (res_code == RC_MISS) && fab_on && !owned_q;
+  wire fab_start = (state_q == T_RESULT) && res_me && fab_on && !owned_q &&
+      ((res_code == RC_MISS) || ((res_code == RC_FABRIC) && write_q));
   wire go_local = go_me && !go_data;
+
+  // The fabric data of a write that keeps its multicopy is not used, so its poison fails nothing.
+  assign poison_in = (dat_me && dat_poison) || (hq_me && hq_poison && !copy_q);
   wire data_in = (fab_q == F_DATA) && (fab_beats_next == 2'b11);
   reg fab_exit;
   reg fab_fail;
@@ -262,12 +269,16 @@ module bl2_io_trk_entry #(
       tried_q <= 1'b0;
       owned_q <= 1'b0;
       have_data_q <= 1'b0;
+      copy_q <= 1'b0;
     end else begin
       if (alloc_me) begin
         tried_q <= 1'b0;
         owned_q <= 1'b0;
         have_data_q <= 1'b0;
+        copy_q <= 1'b0;
       end
+      if (fab_start) copy_q <= (res_code == RC_FABRIC);
+      else if ((state_q == T_RESULT) && res_me && (res_code == RC_MISS) && owned_q) copy_q <= 1'b0;
       if (fab_me) begin
         fab_beats_q <= 2'b00;
         tried_q <= 1'b1;
@@ -351,7 +362,7 @@ module bl2_io_trk_entry #(
             case (res_code)
               RC_DONE, RC_GRANT, RC_POISON: begin
                 // a merge reports the poison of both array beats on the data port
-                state_q <= (!write_q || merge_q) ? T_DATA : T_RET;
+                state_q <= (!write_q || pass_merge) ? T_DATA : T_RET;
               end
               RC_FILLED: begin
                 state_q <= T_RET;
@@ -359,6 +370,10 @@ module bl2_io_trk_entry #(
               RC_MISS: begin
                 if (fab_on && !owned_q) begin
                   state_q <= T_FAB;
+                end else if (owned_q && copy_q) begin
+                  // The copy left before the owned pass, which booked no read slots and so
+                  // chose no victim. The next pass allocates as a write that missed.
+                  state_q <= T_PASS;
                 end else if (!write_q) begin
                   state_q <= T_MEMRD;
                 end else if (!merge_q && !owned_q) begin
@@ -377,11 +392,13 @@ module bl2_io_trk_entry #(
                 end
               end
               RC_FABRIC: begin
-                // A write of a line kept here as a multicopy is refused, because the pipeline
-                // gives an I/O write no way to take such a copy over after the broadcast, and
-                // a write to memory would leave the copies here and on other dies stale.
+                // A write of a line kept here as a multicopy broadcasts FC_IO_WRITE and then
+                // passes again as the owner. With no live link it is refused, because a write
+                // to memory would leave the copies here stale.
                 if (!write_q) begin
                   state_q <= T_MEMRD;
+                end else if (fab_on && !owned_q) begin
+                  state_q <= T_FAB;
                 end else begin
                   err_q <= 1'b1;
                   state_q <= T_RET;
@@ -490,7 +507,7 @@ module bl2_io_trk_entry #(
   assign fab_cmd = write_q ? FC_IO_WRITE : FC_IO_READ;
   assign fab_first = !tried_q;
   assign fab_done = tried_q && (state_q == T_DRAIN) && ret_last_me;
-  assign pass_merge = merge_q || owned_q;
+  assign pass_merge = merge_q || (owned_q && !copy_q);
 
   // START HOLD AND WINDOW
   // The claim lasts until the tracker frees, so that only the holders present at the first
@@ -538,5 +555,6 @@ module bl2_io_trk_entry #(
   assign pin = pin_q;
   assign claim = claim_q;
   assign win = win_q;
+  assign owned = owned_q;
 
 endmodule

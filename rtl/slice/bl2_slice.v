@@ -317,6 +317,7 @@ module bl2_slice #(
 
   // DMA WINDOW JOBS AND START HOLD
   wire io_pass_win;
+  wire io_pass_owned;
   wire [IO_TRK-1:0] io_claim_valid;
 
   // PASS RESULTS AND DATA
@@ -709,6 +710,7 @@ module bl2_slice #(
       .io_pass_way(io_pass_way),
       .io_pass_merge(io_pass_merge),
       .io_pass_win(io_pass_win),
+      .io_pass_owned(io_pass_owned),
       .pipe_io_ready(pipe_io_ready),
       .fsnp_pass_valid(fsnp_pass_valid),
       .fsnp_pass_trk(fsnp_pass_trk),
@@ -1211,6 +1213,7 @@ module bl2_slice #(
       .freq_io_rej_kind(freq_io_rej_kind),
       .iof_req_win(iof_req_win),
       .io_pass_win(io_pass_win),
+      .io_pass_owned(io_pass_owned),
       .io_claim_valid(io_claim_valid)
   );
 
