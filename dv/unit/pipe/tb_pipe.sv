@@ -72,6 +72,7 @@ module tb_pipe;
   logic [3:0] io_pass_way = '0;
   logic io_pass_merge = 1'b0;
   logic io_pass_win = 1'b0;
+  logic io_pass_owned = 1'b0;
   wire pipe_io_ready;
   logic fsnp_pass_valid = 1'b0;
   logic [5:0] fsnp_pass_trk = '0;
@@ -2282,6 +2283,7 @@ module tb_pipe;
 
 `include "cases_mutants.svh"
 `include "cases_claim.svh"
+`include "cases_dmamc.svh"
 
   // MAIN
   initial begin
@@ -2304,6 +2306,7 @@ module tb_pipe;
     poisoned_word_case(0, 2);
     poisoned_word_case(1, 2);
     claim_case();
+    multicopy_write_case();
 
     // line delete, poison write-back, scrub rate and reserved ways
     rst_n = 1'b0;
