@@ -18,4 +18,5 @@
 ../../../rtl/io/bl2_io_trk_drain.v
 ../../../rtl/io/bl2_io_trk_entry.v
 ../../../rtl/io/bl2_io_trk_chk.sv
+../../../rtl/io/bl2_io_fab_chk.sv
 tb_io_path.sv

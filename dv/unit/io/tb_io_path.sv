@@ -346,7 +346,23 @@ module tb_io_path;
           .io_pin_way(io_pin_way[gs*8*4+:8*4]),
           .iof_req_win(iof_req_win),
           .io_pass_win(),
-          .io_claim_valid(io_claim_valid[gs*8+:8])
+          .io_pass_owned(),
+          .io_claim_valid(io_claim_valid[gs*8+:8]),
+          .freq_fab_on(1'b0),
+          .freq_io_busy(8'h00),
+          .freq_io_released(8'h00),
+          .io_fab_valid(),
+          .io_fab_trk(),
+          .io_fab_cmd(),
+          .io_fab_line(),
+          .io_fab_first(),
+          .io_fab_done(),
+          .freq_io_go_valid(1'b0),
+          .freq_io_go_trk(3'd0),
+          .freq_io_go_data(1'b0),
+          .freq_io_rej_valid(1'b0),
+          .freq_io_rej_trk(3'd0),
+          .freq_io_rej_kind(2'd0)
       );
 
       bl2_home_slice #(
