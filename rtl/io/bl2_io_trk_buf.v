@@ -120,6 +120,7 @@ module bl2_io_trk_buf #(
   reg [TRK_W-1:0] buf_waddr1;
   reg [BEAT_W:0] buf_wdata0;
   reg [BEAT_W:0] buf_wdata1;
+  reg [1:0] poison_we;
 
   always @* begin
     buf_we = 2'b00;
@@ -154,6 +155,10 @@ module bl2_io_trk_buf #(
         buf_lanes0 = {LANES{1'b1}};
       end
     end
+
+    // A write beat whose strobes are all set keeps none of the memory data, nor its poison.
+    poison_we = buf_we;
+    if (hq_pop && hq_write && (hq_keep == {LANES{1'b1}})) poison_we[hq_beat] = 1'b0;
   end
 
   // BUFFER READS
@@ -206,7 +211,7 @@ module bl2_io_trk_buf #(
       .re(buf_re0),
       .raddr(buf_raddr),
       .rdata(buf_rdata0[BEAT_W]),
-      .we(buf_we[0]),
+      .we(poison_we[0]),
       .waddr(buf_waddr0),
       .wdata(buf_wdata0[BEAT_W])
   );
@@ -219,7 +224,7 @@ module bl2_io_trk_buf #(
       .re(buf_re1),
       .raddr(buf_raddr),
       .rdata(buf_rdata1[BEAT_W]),
-      .we(buf_we[1]),
+      .we(poison_we[1]),
       .waddr(buf_waddr1),
       .wdata(buf_wdata1[BEAT_W])
   );

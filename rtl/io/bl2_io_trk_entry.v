@@ -231,8 +231,9 @@ module bl2_io_trk_entry #(
       ((res_code == RC_MISS) || ((res_code == RC_FABRIC) && write_q));
   wire go_local = go_me && !go_data;
 
-  // The fabric data of a write that keeps its multicopy is not used, so its poison fails nothing.
-  assign poison_in = (dat_me && dat_poison) || (hq_me && hq_poison && !copy_q);
+  // Fabric data poisons a write only where it fills strobe holes, and never a write that keeps
+  // its multicopy, whose fabric data is not used.
+  assign poison_in = (dat_me && dat_poison) || (hq_me && hq_poison && merge_q && !copy_q);
   wire data_in = (fab_q == F_DATA) && (fab_beats_next == 2'b11);
   reg fab_exit;
   reg fab_fail;
