@@ -376,15 +376,21 @@ As built, the two units carry the main path:
   memory when the combine names it. A write that owns the line after its combine makes a fresh
   lookup that chooses a victim, then a fill pass installs the merged line ``IM_EX_CH`` and casts
   a changed victim out as a core miss does. From its combine until that fill the tracker keeps
-  the line and does not count meetings. A rejected attempt releases its line while it waits,
+  the line and does not count meetings. A write whose lookup hits a multicopy (``MC_RO``,
+  ``IM_MC_RO*``) is answered ``RC_FABRIC`` and broadcasts in the same way. After its combine it
+  passes again with the owned flag (bit 2 of the pass status), which skips the ``RC_FABRIC``
+  answer, so the hit goes through the XI, ``IOLOCK`` and merge steps of a local write. Such a
+  write books the read slots only when it has strobe holes. If the copy was chosen as a victim
+  during the broadcast, the owned pass misses and the tracker passes again to allocate as a
+  write that missed. A rejected attempt releases its line while it waits,
   and its next attempt starts with a fresh lookup. The tracker tells the requester when it
   frees, which ends its fill wait and its place in the reject order.
 
 The answer to ``R2_QUERY`` at the requester, the lost-credit check, the discard of the
 speculative home read on an intervening cast-out, a poisoned write to a remote home after a
-give-up, and a DMA write of a line held here as a multicopy (``MC_RO``, ``IM_MC_RO*``) are not
-built yet. The pipeline answers such a write ``RC_FABRIC`` on every pass, so the tracker fails
-the line. The known-issues list names each of them.
+give-up, and the Local IM Hit entry of a DMA write to an ``IM_MC_RO*`` line are not built yet.
+Such a write enters its broadcast as Miss, so the combine names memory and the home sends a
+line that the merge then ignores. The known-issues list names each of them.
 
 Cast-out path
 =============

@@ -1541,8 +1541,13 @@ them.
   first. While no link is live, a write of all 64 bytes of a line that misses is written to
   memory without allocating. With a live link every write that misses broadcasts
   ``FC_IO_WRITE``, takes the line with the data its combined response names, merges, and
-  allocates the line, whatever its home. A line operation with no strobe set is skipped. A write
-  that sets all 64 bytes of a poisoned line clears the poison. A partial write into a poisoned line is merged, the line stays
+  allocates the line, whatever its home. A write of a line held here as ``MC_RO``,
+  ``IM_MC_RO`` or ``IM_MC_RO_CH`` also broadcasts ``FC_IO_WRITE``. After a non-reject combine
+  the other dies have invalidated their copies, and the write then takes the local copy as it
+  takes an exclusive one (local cores invalidated under ``IOLOCK``, merge, ``IM_EX_CH``), because
+  the local data is current in each of these states. In ``IM_MC_RO*`` the requester's own entry
+  is Local IM Hit. While no link is live such a write fails its line. A line operation with no
+  strobe set is skipped. A write that sets all 64 bytes of a poisoned line clears the poison. A partial write into a poisoned line is merged, the line stays
   poisoned and the burst is answered ``SLVERR``.
 * R data of one ARID returns in acceptance order. Bursts of different ARIDs may complete in any
   order, and their beats are not interleaved.
@@ -1595,8 +1600,8 @@ below) as an I/O job with ``io_job_win`` set and ``n`` in its line field.
      - ``DECERR`` on each beat (read) or on B (write), no access, logged as I/O code 4
    * - poisoned line read
      - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats, logged as I/O code 5
-   * - line failed by the reject limit, a memory error, a partial write into a poisoned line, or a
-       window entry that is not ``RSV``
+   * - line failed by the reject limit, a memory error, a partial write into a poisoned line, a
+       window entry that is not ``RSV``, or a write of a multicopy line while no link is live
      - ``SLVERR`` on its beats with ``RUSER`` = 1 (read) or on B (write), logged as I/O code 5;
        the reject limit is logged first by the requester (code 6)
 
