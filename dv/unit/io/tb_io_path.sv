@@ -14,6 +14,7 @@ module tb_io_path;
 
 `include "bl2_pass.vh"
 `include "bl2_regs.vh"
+`include "bl2_fabric.vh"
 
   reg clk = 1'b0;
   reg rst_n;
@@ -74,6 +75,13 @@ module tb_io_path;
   wire [SLICES*CORES-1:0] io_pass_xi_vec;
   wire [SLICES*4-1:0] io_pass_way;
   wire [SLICES-1:0] io_pass_merge;
+  wire [SLICES-1:0] io_pass_owned;
+  reg [SLICES-1:0] fab_on = '0;
+  wire [SLICES-1:0] io_fab_valid;
+  wire [SLICES*3-1:0] io_fab_trk;
+  wire [SLICES*3-1:0] io_fab_cmd;
+  reg [SLICES-1:0] fab_go_valid = '0;
+  reg [SLICES*3-1:0] fab_go_trk = '0;
   reg [SLICES-1:0] pipe_res_valid;
   reg [SLICES*6-1:0] pipe_res_trk;
   reg [SLICES*4-1:0] pipe_res_code;
@@ -346,19 +354,19 @@ module tb_io_path;
           .io_pin_way(io_pin_way[gs*8*4+:8*4]),
           .iof_req_win(iof_req_win),
           .io_pass_win(),
-          .io_pass_owned(),
+          .io_pass_owned(io_pass_owned[gs]),
           .io_claim_valid(io_claim_valid[gs*8+:8]),
-          .freq_fab_on(1'b0),
+          .freq_fab_on(fab_on[gs]),
           .freq_io_busy(8'h00),
           .freq_io_released(8'h00),
-          .io_fab_valid(),
-          .io_fab_trk(),
-          .io_fab_cmd(),
+          .io_fab_valid(io_fab_valid[gs]),
+          .io_fab_trk(io_fab_trk[gs*3+:3]),
+          .io_fab_cmd(io_fab_cmd[gs*3+:3]),
           .io_fab_line(),
           .io_fab_first(),
           .io_fab_done(),
-          .freq_io_go_valid(1'b0),
-          .freq_io_go_trk(3'd0),
+          .freq_io_go_valid(fab_go_valid[gs]),
+          .freq_io_go_trk(fab_go_trk[gs*3+:3]),
           .freq_io_go_data(1'b0),
           .freq_io_rej_valid(1'b0),
           .freq_io_rej_trk(3'd0),
@@ -686,10 +694,18 @@ module tb_io_path;
   bit cache_p[SLICES][bit [41:0]];
   longint protect_until[SLICES][bit [41:0]];
   bit [41:0] vic_of[SLICES][int];  // victim chosen for an I/O tracker's fill
+  bit multicopy[SLICES][bit [41:0]];  // held as a multicopy, a write first needs the fabric
+  bit [41:0] fabric_line[SLICES][int];  // line of a tracker answered RC_FABRIC
+  longint fabric_go_at[SLICES][int];
+  int n_fabric = 0;
+  int n_fabric_go = 0;
+  int n_owned = 0;
+  bit multicopy_holes[bit [41:0]];
   typedef struct {
     int trk;
     int kind;
     bit merge;
+    bit owned;
     bit [3:0] way;
     bit [CORES-1:0] xi_vec;
     bit [41:0] line;
@@ -815,6 +831,7 @@ module tb_io_path;
       p.trk = io_pass_trk[s*3+:3];
       p.kind = io_pass_type[s*4+:4];
       p.merge = io_pass_merge[s];
+      p.owned = io_pass_owned[s];
       p.way = io_pass_way[s*4+:4];
       p.xi_vec = io_pass_xi_vec[s*CORES+:CORES];
       p.line = io_pass_line[s*LINE_W+:LINE_W];
@@ -899,7 +916,12 @@ module tb_io_path;
       end else begin
         if (hit && p.kind == PT_FINISH && (cache_vec[s][p.line] & ~p.xi_vec) != 0)
           fail($sformatf("line %0h finished with cores still holding it", p.line));
-        if (hit && p.kind == PT_IO_WRITE && cache_vec[s][p.line] != 0) begin
+        if (p.owned) owned_pass(s, p.trk, p.line, hit, p.merge);
+        if (hit && p.kind == PT_IO_WRITE && multicopy[s].exists(p.line) && !p.owned) begin
+          code = RC_FABRIC;
+          fabric_line[s][p.trk] = p.line;
+          n_fabric = n_fabric + 1;
+        end else if (hit && p.kind == PT_IO_WRITE && cache_vec[s][p.line] != 0) begin
           code = RC_XI;
           n_xi = n_xi + 1;
           pipe_res_xi_vec[s*CORES+:CORES] <= cache_vec[s][p.line];
@@ -1302,6 +1324,8 @@ module tb_io_path;
       fail($sformatf("%s: failed-line event at %0h with syndrome %0h", what, ev_fail_addr, ev_fail_syn));
   endtask
 
+`include "cases_dmamc.svh"
+
   // ONE CYCLE
   always @(posedge clk) begin
     cycle = cycle + 1;
@@ -1321,9 +1345,11 @@ module tb_io_path;
       xi_done_valid <= '0;
       pipe_io_ready <= '0;
       xi_job_ready_io <= '0;
+      fab_go_valid <= '0;
     end else begin
       step_memory();
       for (int s = 0; s < SLICES; s++) step_pipe(s);
+      for (int s = 0; s < SLICES; s++) step_fabric(s);
       step_dma();
       if (io_evt_valid && io_evt_code == BL2_IO_EVT_LINE_FAIL) begin
         ev_fail = ev_fail + 1;
@@ -1454,6 +1480,8 @@ module tb_io_path;
       expect_fail_event("write in the window", ev_start, line, 8'd2);
       rsv_size = 43'd0;
     end
+
+    multicopy_case();
 
     // flush every cached line out to memory
     mode_flush = 1;
