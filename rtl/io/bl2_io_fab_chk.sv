@@ -12,11 +12,18 @@ module bl2_io_fab_chk #(
     input wire [$clog2(IO_TRK)-1:0] freq_io_go_trk,
     input wire freq_io_rej_valid,
     input wire [$clog2(IO_TRK)-1:0] freq_io_rej_trk,
-    input wire [IO_TRK-1:0] io_fab_done
+    input wire [IO_TRK-1:0] io_fab_done,
+    input wire io_pass_valid,
+    input wire io_pass_owned,
+    input wire [$clog2(IO_TRK)-1:0] io_pass_trk,
+    input wire [3:0] io_pass_type,
+    input wire [IO_TRK-1:0] trk_write,
+    input wire [IO_TRK-1:0] io_act_valid
 );
 
   localparam [3:0] T_FREE = 4'd0;
   localparam [3:0] T_FAB = 4'd13;
+  localparam [3:0] PT_IO_READ = 4'd8;
 
   // REQUESTS
   // A requester entry takes a new request only once it is idle, and only a tracker in its
@@ -45,6 +52,14 @@ module bl2_io_fab_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(freq_io_go_valid && freq_io_rej_valid))
   else $error("bl2_io_trk: go and reject in one cycle");
 
+  // OWNED PASSES
+  // Only a write that took its line over the fabric, and still protects it, passes as the owner.
+  a_owned_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (io_pass_valid && io_pass_owned) |->
+      (trk_write[io_pass_trk] && io_act_valid[io_pass_trk] && (io_pass_type != PT_IO_READ)))
+  else $error("bl2_io_trk: owned pass of tracker %0d that is not a write holding its line", io_pass_trk);
+
   // The end of a line operation is reported as its tracker frees.
   genvar gi;
   generate
@@ -70,5 +85,11 @@ bind bl2_io_trk bl2_io_fab_chk #(
     .freq_io_go_trk(freq_io_go_trk),
     .freq_io_rej_valid(freq_io_rej_valid),
     .freq_io_rej_trk(freq_io_rej_trk),
-    .io_fab_done(io_fab_done)
+    .io_fab_done(io_fab_done),
+    .io_pass_valid(io_pass_valid),
+    .io_pass_owned(io_pass_owned),
+    .io_pass_trk(io_pass_trk),
+    .io_pass_type(io_pass_type),
+    .trk_write(trk_write),
+    .io_act_valid(io_act_valid)
 );
