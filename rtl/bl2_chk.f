@@ -23,3 +23,6 @@ fsnp/bl2_fsnp_co_chk.sv
 link/bl2_link_chk.sv
 link/bl2_fab_mux_chk.sv
 ras/bl2_ras_chk.sv
+../dv/formal/bl2_coh_chk.sv
+../dv/formal/bl2_coh_mon.sv
+../dv/formal/bl2_rsp_chk.sv

@@ -1,0 +1,90 @@
+// Every core request is answered within a bound, counted per core and tag
+module bl2_rsp_chk #(
+    parameter integer CORES = 16,
+    parameter integer BOUND = 256  // cycles from the transfer to the last response beat
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [CORES-1:0] core_req_valid,
+    input wire [CORES-1:0] core_req_ready,
+    input wire [CORES*6-1:0] core_req_tag,
+    input wire [CORES-1:0] core_rsp_valid,
+    input wire [CORES-1:0] core_rsp_ready,
+    input wire [CORES*6-1:0] core_rsp_tag,
+    input wire [CORES*3-1:0] core_rsp_status,
+    input wire [CORES-1:0] core_rsp_beat,
+    input wire pause  // cycles in which no request ages
+);
+
+  `include "bl2_cmd.vh"
+
+  localparam integer AGE_W = $clog2(BOUND + 1);
+  localparam [AGE_W-1:0] LIMIT = BOUND[AGE_W-1:0];
+
+  wire [CORES-1:0] late;
+
+  genvar c;
+  genvar t;
+  generate
+    for (c = 0; c < CORES; c = c + 1) begin : g_core
+      wire [5:0] tag = core_req_tag[c*6+:6];
+      wire [5:0] rsp_tag = core_rsp_tag[c*6+:6];
+      wire [2:0] status = core_rsp_status[c*3+:3];
+      wire two_beat = (status == ST_GRANT_RO) || (status == ST_GRANT_EX) || (status == ST_POISON);
+      wire rsp_last = core_rsp_valid[c] && core_rsp_ready[c] && (two_beat == core_rsp_beat[c]);
+      wire [63:0] over;
+
+      for (t = 0; t < 64; t = t + 1) begin : g_tag
+        reg out_q;
+        reg [AGE_W-1:0] age_q;
+
+        // A request with the tag of an outstanding one is answered ERROR and does not restart
+        // the count of the outstanding request.
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            out_q <= 1'b0;
+            age_q <= {AGE_W{1'b0}};
+          end else if (rsp_last && (rsp_tag == t)) begin
+            out_q <= 1'b0;
+          end else if (core_req_valid[c] && core_req_ready[c] && (tag == t) && !out_q) begin
+            out_q <= 1'b1;
+            age_q <= {AGE_W{1'b0}};
+          end else if (out_q && !pause && (age_q != LIMIT)) begin
+            age_q <= age_q + 1'b1;
+          end
+        end
+
+        assign over[t] = out_q && (age_q == LIMIT);
+      end
+
+      assign late[c] = (over != 64'd0);
+    end
+  endgenerate
+
+  a_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) late == {CORES{1'b0}})
+  else $error("bl2_rsp: request outstanding for %0d cycles", BOUND);
+
+endmodule
+
+// Simulation counts only enabled cycles, because requests wait in the ingress while the block is
+// disabled, and checks for starvation rather than latency: every wait of a legal request ends by
+// a time-out or the reject limit long before the bound.
+`ifndef FORMAL
+bind bl2_die bl2_rsp_chk #(
+    .CORES(CORES),
+    .BOUND(65536)
+) u_bl2_rsp_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .core_req_valid(core_req_valid),
+    .core_req_ready(core_req_ready),
+    .core_req_tag(core_req_tag),
+    .core_rsp_valid(core_rsp_valid),
+    .core_rsp_ready(core_rsp_ready),
+    .core_rsp_tag(core_rsp_tag),
+    .core_rsp_status(core_rsp_status),
+    .core_rsp_beat(core_rsp_beat),
+    .pause(!ras_enable)
+);
+`endif
