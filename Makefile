@@ -41,7 +41,7 @@ SYNTH_TIE_HIGH    = $(ASAP7_TIE_HIGH)
 SYNTH_TIE_LOW     = $(ASAP7_TIE_LOW)
 SYNTH_PORT_BUFFER = $(ASAP7_PORT_BUFFER)
 
-.PHONY: all lint test test-long elab model mutants mutants-ci coverage synth pnr clean
+.PHONY: all lint test test-long elab model mutants mutants-ci coverage formal synth pnr clean
 
 all: lint test elab
 
@@ -88,6 +88,18 @@ mutants-ci:
 # CI. The summary per unit is written to $(BUILD_DIR)/coverage/summary.txt.
 coverage:
 	$(PYTHON) dv/coverage/run.py --work $(BUILD_DIR)/coverage $(COVERAGE_ARGS)
+
+# FORMAL
+# The proof harness in dv/formal has the parameters of PARAMS_formal as its defaults. Each task
+# has its own depth and time limit in bl2_formal.sby, and a task that fails, times out or is
+# undecided fails the target.
+FORMAL_TASKS ?= reach safety progress
+
+formal:
+	mkdir -p $(BUILD_DIR)/formal
+	status=0; for task in $(FORMAL_TASKS); do \
+		(cd dv/formal && sby -f -d $(abspath $(BUILD_DIR))/formal/$$task bl2_formal.sby $$task) || status=1; \
+	done; exit $$status
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))
