@@ -100,6 +100,8 @@ module bl2_coh_mon #(
   // that cores fetch after reset, each from its first request.
   reg [WATCHES-1:0] watch_valid;
   reg [WATCHES*42-1:0] watch_line;
+  reg [WATCHES-1:0] check_valid;  // with the line picked this cycle, so that its request counts
+  reg [WATCHES*42-1:0] check_line;
 
 `ifdef FORMAL
   // The proof harness uses line addresses 1 to WATCHES.
@@ -108,6 +110,8 @@ module bl2_coh_mon #(
   always @* begin
     watch_valid = {WATCHES{1'b1}};
     for (watch = 0; watch < WATCHES; watch = watch + 1) watch_line[watch*42+:42] = watch + 1;
+    check_valid = watch_valid;
+    check_line = watch_line;
   end
 `else
   reg picked;
@@ -130,6 +134,12 @@ module bl2_coh_mon #(
       if (watch_valid[watch] && (watch_line[watch*42+:42] == pick_line)) picked = 1'b0;
       if (!watch_valid[watch]) free = watch;
     end
+    check_valid = watch_valid;
+    check_line = watch_line;
+    if (picked && (free < WATCHES)) begin
+      check_valid[free] = 1'b1;
+      check_line[free*42+:42] = pick_line;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -150,7 +160,7 @@ module bl2_coh_mon #(
   genvar way;
   generate
     for (w = 0; w < WATCHES; w = w + 1) begin : g_watch
-      wire [41:0] line = watch_line[w*42+:42];
+      wire [41:0] line = check_line[w*42+:42];
       wire [SET_W-1:0] set_index = (SETS > 1) ? line[SLICE_BITS+:SET_W] : {SET_W{1'b0}};
       wire [TAG_W-1:0] tag = line[41-:TAG_W];
       wire [SLICE_W-1:0] slice_index = (SLICES > 1) ? line[SLICE_W-1:0] : {SLICE_W{1'b0}};
@@ -179,7 +189,7 @@ module bl2_coh_mon #(
       ) u_chk (
           .clk(clk),
           .rst_n(rst_n),
-          .watch_valid(watch_valid[w]),
+          .watch_valid(check_valid[w]),
           .watch_line(line),
           .core_req_valid(core_req_valid),
           .core_req_ready(core_req_ready),
