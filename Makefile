@@ -93,7 +93,7 @@ coverage:
 # The proof harness in dv/formal has the parameters of PARAMS_formal as its defaults. Each task
 # has its own depth and time limit in bl2_formal.sby, and a task that fails, times out or is
 # undecided fails the target.
-FORMAL_TASKS ?= reach safety progress
+FORMAL_TASKS ?= reach safety progress opening
 
 formal:
 	mkdir -p $(BUILD_DIR)/formal

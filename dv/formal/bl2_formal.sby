@@ -2,6 +2,7 @@
 reach
 safety
 progress
+opening
 
 [options]
 reach: mode cover
@@ -10,6 +11,8 @@ safety: mode bmc
 safety: depth 50
 progress: mode bmc
 progress: depth 270
+opening: mode bmc
+opening: depth 20
 timeout 900
 multiclock off
 
@@ -17,10 +20,13 @@ multiclock off
 smtbmc yices
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top
+~opening: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top
+opening: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=40
 prep -top bl2_formal_top
-safety: chformal -remove c:*.a_answer_bound
+safety opening: chformal -remove c:*.a_answer_bound
 progress: chformal -remove c:*.u_chk.a_*
+opening: chformal -lower
+opening: sim -clock clk -n 40 -w
 
 [files]
 rtl ../../rtl
