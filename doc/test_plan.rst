@@ -659,9 +659,10 @@ Protocol model and formal
 ``make model`` runs the Murphi models of the fabric protocol (two dies without a request limit,
 three dies with a limit) and of the slice pipeline, and checks that each rule put back as first
 written is caught. Each counterexample they found is a directed test above, named after its case
-file in ``dv/tests/cases/`` (``test_model_*``). The formal properties (one intervention master,
-inclusion, bounded retry on a one-set, two-way, two-core build) are also to be run in simulation
-as concurrent assertions.
+file in ``dv/tests/cases/`` (``test_model_*``). ``make formal`` runs the proofs on the formal
+build (one set of two ways, two cores, the links idle), and the same assertions are bound into
+every top-level simulation (``dv/formal/bl2_coh_mon.sv`` and ``dv/formal/bl2_rsp_chk.sv``). The
+testbench notes describe the harness, what it leaves out and the depth of each task.
 
 .. list-table::
    :header-rows: 1
@@ -672,16 +673,20 @@ as concurrent assertions.
      - status
    * - single master
      - formal build and every simulation
-     - no proof yet. In simulation the reference model checks exclusive grants across cores, and
-       the system checker across dies
+     - assertions ``a_single_master``, ``a_owner_in_dir``, ``a_dir_one_owner`` and ``a_dir_one_way``
+       bound into every top-level simulation, passing in the tests run; no proof from reset (the
+       ``safety`` task times out), and a bounded search from one state (``opening`` task, every
+       assertion holding for 16 cycles from cycle 40 of a directed run, run by hand)
    * - inclusion
      - formal build and every simulation
-     - no proof yet. In the system harness the checker fails a cast-out sent while a core of the
-       sending die still holds the line; a locally homed line goes through the posted write
-       buffer, whose hand-off is not visible at the ports, so it is not checked there
+     - assertion ``a_inclusion`` bound into every top-level simulation, passing in the tests
+       run, and caught a planted fault that dropped the requester's bit on a read-only grant; no
+       proof from reset, a bounded search from one state as above
    * - bounded retry
      - formal build, with its depth stated
-     - not yet written
+     - assertion ``a_answer_bound``, 256 cycles in the harness and a 65,536-cycle starvation
+       bound in simulation, passing in the tests run; the ``progress`` task (depth 270) times
+       out at step 10, so nothing is proved
 
 Mutants
 =======
