@@ -1,4 +1,4 @@
-// Proof harness: the formal build with cores that keep the core contract and a simple memory
+// Proof harness for the formal build, with cores that keep the core contract and a simple memory
 module bl2_formal_top #(
     parameter integer CORES     = 2,
     parameter integer SLICES    = 1,
@@ -8,7 +8,7 @@ module bl2_formal_top #(
     parameter integer LFC_TRK   = 4,
     parameter integer LINES     = 3,   // lines the cores use, one more than the ways
     parameter integer STALL     = 2,   // cycles a core may hold its response or XI ready low
-    parameter integer ACK_WAIT  = 4,   // cycles a core may wait to acknowledge an XI it can
+    parameter integer ACK_WAIT  = 4,   // cycles an acknowledgment that is due may wait
     parameter integer MEM_WAIT  = 4,   // cycles the memory may wait before its read data
     parameter integer RSP_BOUND = 256,  // cycles from a request to its last response beat
     parameter integer OPENING   = 0     // cycles of the fixed opening below, 0 for none
