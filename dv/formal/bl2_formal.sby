@@ -23,7 +23,8 @@ smtbmc yices
 ~opening: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top
 opening: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=40
 prep -top bl2_formal_top
-safety opening: chformal -remove c:*.a_answer_bound
+safety: chformal -remove c:*.a_answer_bound
+opening: chformal -remove c:*.a_answer_bound
 progress: chformal -remove c:*.u_chk.a_*
 opening: chformal -lower
 opening: sim -clock clk -n 40 -w
