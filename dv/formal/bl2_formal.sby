@@ -26,6 +26,7 @@ prep -top bl2_formal_top
 safety: chformal -remove c:*.a_answer_bound
 opening: chformal -remove c:*.a_answer_bound
 progress: chformal -remove c:*.u_chk.a_*
+opening: async2sync
 opening: chformal -lower
 opening: sim -clock clk -n 40 -w
 
