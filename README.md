@@ -59,6 +59,7 @@ cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pn
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
+| `make formal` | bounded proofs of single master, inclusion and answer bound on the small formal build (outside CI; fails today) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
 | `make pnr` | the reduced build through synthesis, place and route |
 
@@ -108,14 +109,17 @@ Built and tested at the top level:
 
 Not built yet, among others:
 
-- a DMA write of a line held here as a multicopy (MC_RO, IM_MC_RO or IM_MC_RO_CH) fails its line
-  with SLVERR instead of taking the line over after its FC_IO_WRITE
+- a DMA write of a line held here as IM_MC_RO or IM_MC_RO_CH takes the line over after its
+  FC_IO_WRITE, but its own entry enters the combine as Miss rather than Local IM Hit, so the home
+  reads and sends a line that the merge does not use
 - the snooper does not discard its speculative home read when a cast-out of the line reaches the
   home in the meantime
 - broadcasts are not held while a link goes through the lost-credit re-init, so the re-init
   enters the fabric partition state
 - a DMA read served from this die's memory in the partition state is not poisoned
-- the formal build has no proofs, and `make coverage` does not yet give figures for every unit
+- no formal property is proved: `make formal` fails, because its tasks from reset time out in the
+  solver; the same coherence assertions run bound into every top-level simulation, and
+  `make coverage` does not yet give figures for every unit
 
 The known-issues list names each gap.
 
