@@ -148,8 +148,14 @@ module bl2_coh_chk #(
   end
 
   wire cx_state = (dir_state == DS_IM_CX) || (dir_state == DS_IM_CX_CH) || (dir_state == DS_IM_CX_LC);
-  wire ex_state = (dir_state == DS_IM_EX) || (dir_state == DS_IM_EX_CH) || (dir_state == DS_IOLOCK);
+  wire ex_state = (dir_state == DS_IM_EX) || (dir_state == DS_IM_EX_CH);
   wire one_hot = (dir_vec != {CORES{1'b0}}) && ((dir_vec & (dir_vec - 1'b1)) == {CORES{1'b0}});
+
+  // A DMA write locks the line before its invalidates reach the cores. The lock keeps the bit
+  // of an exclusive owner only, whose stores still merge, and read-only copies wait for their
+  // invalidate outside the vector.
+  wire lock_state = (dir_state == DS_IOLOCK);
+  wire lock_ok = (dir_vec == {CORES{1'b0}}) || one_hot;
 
   a_single_master :
   assert property (@(posedge clk) disable iff (!rst_n) beside == {CORES{1'b0}})
@@ -157,12 +163,12 @@ module bl2_coh_chk #(
 
   a_owner_in_dir :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dir_lost || (hold_ex == {CORES{1'b0}}) || (dir_hit && cx_state && (dir_vec == hold_ex)))
+      dir_lost || (hold_ex == {CORES{1'b0}}) || (dir_hit && (cx_state || lock_state) && (dir_vec == hold_ex)))
   else $error("bl2_coh: exclusive copy of line %h not owned in the directory", watch_line);
 
   a_dir_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !dir_hit || (!cx_state || one_hot) && (!ex_state || (dir_vec == {CORES{1'b0}})))
+      !dir_hit || (!cx_state || one_hot) && (!ex_state || (dir_vec == {CORES{1'b0}})) && (!lock_state || lock_ok))
   else $error("bl2_coh: line %h exclusive in the directory with a wrong vector", watch_line);
 
   a_dir_one_way :
@@ -170,7 +176,8 @@ module bl2_coh_chk #(
   else $error("bl2_coh: line %h valid in two ways", watch_line);
 
   // INCLUSION
-  wire [CORES-1:0] not_included = hold_any & ~core_fence & ~(dir_hit ? dir_vec : {CORES{1'b0}});
+  wire [CORES-1:0] waiting_xi = (dir_hit && lock_state) ? hold_ro : {CORES{1'b0}};
+  wire [CORES-1:0] not_included = hold_any & ~core_fence & ~waiting_xi & ~(dir_hit ? dir_vec : {CORES{1'b0}});
 
   a_inclusion :
   assert property (@(posedge clk) disable iff (!rst_n) dir_lost || (not_included == {CORES{1'b0}}))
