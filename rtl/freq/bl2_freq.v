@@ -111,7 +111,8 @@ module bl2_freq #(
     freq_qry_evt_valid,
     freq_qry_evt_syndrome,
     fsnp_qry_evt_take,
-    freq_reinit
+    freq_reinit,
+    io_fab_local_im
 );
 
   `include "bl2_defs.vh"
@@ -250,6 +251,7 @@ module bl2_freq #(
   output wire [15:0] freq_qry_evt_syndrome;
   input wire fsnp_qry_evt_take;
   output wire [LW-1:0] freq_reinit;  // snoop credits lost, take the link through init
+  input wire io_fab_local_im;  // the I/O write holds its line IM_MC_RO*, taken with io_fab_valid
 
   integer t;
   integer l;
@@ -1359,7 +1361,7 @@ module bl2_freq #(
         state_q[io_index] <= Q_BCAST;
         cmd_q[io_index] <= io_fab_cmd;
         line_q[io_index] <= io_fab_line;
-        local_im_q[io_index] <= 1'b0;
+        local_im_q[io_index] <= io_fab_local_im;
         upgrade_q[io_index] <= 1'b0;
         if (io_fab_first) rej_count_q[io_index] <= {LIM_W{1'b0}};
       end

@@ -104,12 +104,15 @@ module bl2_io_trk #(
     iof_req_win,
     io_pass_win,
     io_pass_owned,
-    io_claim_valid
+    io_claim_valid,
+    pipe_res_state,
+    io_fab_local_im
 );
 
 `include "bl2_defs.vh"
 `include "bl2_pass.vh"
 `include "bl2_cmd.vh"
+`include "bl2_dir_state.vh"
 
   localparam integer LINE_W = BL2_LINE_W;
   localparam integer BEAT_W = BL2_BEAT_W;
@@ -218,6 +221,8 @@ module bl2_io_trk #(
   output wire io_pass_win;
   output wire io_pass_owned;
   output wire [IO_TRK-1:0] io_claim_valid;
+  input wire [BL2_STATE_W-1:0] pipe_res_state;
+  output wire io_fab_local_im;  // the line is held here IM_MC_RO or IM_MC_RO_CH
 
   integer i;
   genvar gi;
@@ -425,6 +430,7 @@ module bl2_io_trk #(
 
   // FABRIC REQUESTS
   wire [IO_TRK-1:0] fab_grant;
+  reg [IO_TRK-1:0] fab_local_im_q;  // last result was RC_FABRIC on IM_MC_RO*
   reg [TRK_W-1:0] fab_idx;
 
   always @* begin
@@ -449,6 +455,7 @@ module bl2_io_trk #(
   assign io_fab_cmd = trk_fab_cmd[fab_idx*3+:3];
   assign io_fab_line = trk_line[fab_idx*LINE_W+:LINE_W];
   assign io_fab_first = trk_fab_first[fab_idx];
+  assign io_fab_local_im = fab_local_im_q[fab_idx];
 
   // MEMORY READS
   wire [IO_TRK-1:0] mrd_grant;
@@ -556,6 +563,20 @@ module bl2_io_trk #(
   // PASS RESULTS
   wire res_io = pipe_res_valid && (pipe_res_class == PC_IO) && ((pipe_res_trk >> TRK_W) == 0);
   wire xi_done_io = xi_done_valid && (xi_done_class == PC_IO) && ((xi_done_trk >> TRK_W) == 0);
+
+  // LOCAL IM HIT
+  // Every result of a tracker rewrites its flag, so that a broadcast after a miss, or after a
+  // retry whose new lookup found the copy gone, enters as Miss.
+  wire res_im_mc = (pipe_res_code == RC_FABRIC) &&
+      ((pipe_res_state == DS_IM_MC_RO) || (pipe_res_state == DS_IM_MC_RO_CH));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fab_local_im_q <= {IO_TRK{1'b0}};
+    end else if (res_io) begin
+      fab_local_im_q[pipe_res_trk[TRK_W-1:0]] <= res_im_mc;
+    end
+  end
 
   // TRACKERS
   generate

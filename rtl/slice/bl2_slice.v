@@ -529,6 +529,7 @@ module bl2_slice #(
   wire [BL2_LINE_W-1:0] io_fab_line;
   wire io_fab_first;
   wire [IO_TRK-1:0] io_fab_done;
+  wire io_fab_local_im;
   wire freq_io_go_valid;
   wire [IO_W-1:0] freq_io_go_trk;
   wire freq_io_go_data;
@@ -1217,7 +1218,9 @@ module bl2_slice #(
       .iof_req_win(iof_req_win),
       .io_pass_win(io_pass_win),
       .io_pass_owned(io_pass_owned),
-      .io_claim_valid(io_claim_valid)
+      .io_claim_valid(io_claim_valid),
+      .pipe_res_state(pipe_res_state),
+      .io_fab_local_im(io_fab_local_im)
   );
 
   // TRACKER BUFFER READ DATA
@@ -1404,7 +1407,8 @@ module bl2_slice #(
           .freq_qry_evt_valid(freq_qry_evt_valid),
           .freq_qry_evt_syndrome(freq_qry_evt_syndrome),
           .fsnp_qry_evt_take(fsnp_qry_evt_take),
-          .freq_reinit(freq_reinit)
+          .freq_reinit(freq_reinit),
+          .io_fab_local_im(io_fab_local_im)
       );
 
       bl2_fsnp #(
@@ -1617,7 +1621,8 @@ module bl2_slice #(
         io_fab_cmd,
         io_fab_line,
         io_fab_first,
-        io_fab_done
+        io_fab_done,
+        io_fab_local_im
       };
       /* verilator lint_on UNUSEDSIGNAL */
       assign freq_fab_on = 1'b0;
