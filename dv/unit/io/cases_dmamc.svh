@@ -12,6 +12,7 @@
                      multicopy_holes[line]));
     if (multicopy[s].exists(line)) begin
       multicopy[s].delete(line);
+      multicopy_kind[s].delete(line);
       n_owned = n_owned + 1;
     end
   endtask
@@ -25,6 +26,7 @@
         fail($sformatf("fabric command %0d from tracker %0d, expected FC_IO_WRITE", io_fab_cmd[s*3+:3], trk));
       if (!fabric_line[s].exists(trk))
         fail($sformatf("fabric request from tracker %0d, which was not answered RC_FABRIC", trk));
+      check_local_im(s, trk);
       fabric_go_at[s][trk] = cycle + 12 + $urandom_range(20);
     end
     foreach (fabric_go_at[s][t]) begin
@@ -130,6 +132,7 @@
     expect_fail_event("write of a multicopy with no live link", ev_start, line, 8'd3);
     if (cache[int'(line[1:0])][line] !== ref_line(line)) fail("failed multicopy write changed the line");
     multicopy[int'(line[1:0])].delete(line);
+    multicopy_kind[int'(line[1:0])].delete(line);
     cache_vec[int'(line[1:0])][line] = '0;
     $display("tb_io_path: %0d multicopy writes answered RC_FABRIC, %0d go, %0d owned passes", n_fabric, n_fabric_go, n_owned);
   endtask

@@ -15,6 +15,7 @@ module tb_io_path;
 `include "bl2_pass.vh"
 `include "bl2_regs.vh"
 `include "bl2_fabric.vh"
+`include "bl2_dir_state.vh"
 
   reg clk = 1'b0;
   reg rst_n;
@@ -80,11 +81,13 @@ module tb_io_path;
   wire [SLICES-1:0] io_fab_valid;
   wire [SLICES*3-1:0] io_fab_trk;
   wire [SLICES*3-1:0] io_fab_cmd;
+  wire [SLICES-1:0] io_fab_local_im;
   reg [SLICES-1:0] fab_go_valid = '0;
   reg [SLICES*3-1:0] fab_go_trk = '0;
   reg [SLICES-1:0] pipe_res_valid;
   reg [SLICES*6-1:0] pipe_res_trk;
   reg [SLICES*4-1:0] pipe_res_code;
+  reg [SLICES*4-1:0] pipe_res_state;
   reg [SLICES*4-1:0] pipe_res_way;
   reg [SLICES*CORES-1:0] pipe_res_xi_vec;
   reg [SLICES-1:0] pipe_res_vic_valid;
@@ -299,6 +302,7 @@ module tb_io_path;
           .pipe_res_class(PC_IO),
           .pipe_res_trk(pipe_res_trk[gs*6+:6]),
           .pipe_res_code(pipe_res_code[gs*4+:4]),
+          .pipe_res_state(pipe_res_state[gs*4+:4]),
           .pipe_res_way(pipe_res_way[gs*4+:4]),
           .pipe_res_xi_vec(pipe_res_xi_vec[gs*CORES+:CORES]),
           .pipe_res_xi_kind(1'b0),
@@ -365,6 +369,7 @@ module tb_io_path;
           .io_fab_line(),
           .io_fab_first(),
           .io_fab_done(),
+          .io_fab_local_im(io_fab_local_im[gs]),
           .freq_io_go_valid(fab_go_valid[gs]),
           .freq_io_go_trk(fab_go_trk[gs*3+:3]),
           .freq_io_go_data(1'b0),
@@ -695,7 +700,9 @@ module tb_io_path;
   longint protect_until[SLICES][bit [41:0]];
   bit [41:0] vic_of[SLICES][int];  // victim chosen for an I/O tracker's fill
   bit multicopy[SLICES][bit [41:0]];  // held as a multicopy, a write first needs the fabric
+  bit [3:0] multicopy_kind[SLICES][bit [41:0]];  // directory state of a multicopy, MC_RO if absent
   bit [41:0] fabric_line[SLICES][int];  // line of a tracker answered RC_FABRIC
+  bit fabric_local_im[SLICES][int];  // its broadcast must enter with Local IM Hit
   longint fabric_go_at[SLICES][int];
   int n_fabric = 0;
   int n_fabric_go = 0;
@@ -920,6 +927,7 @@ module tb_io_path;
         if (hit && p.kind == PT_IO_WRITE && multicopy[s].exists(p.line) && !p.owned) begin
           code = RC_FABRIC;
           fabric_line[s][p.trk] = p.line;
+          fabric_local_im[s][p.trk] = is_im_mc(multicopy_state(s, p.line));
           n_fabric = n_fabric + 1;
         end else if (hit && p.kind == PT_IO_WRITE && cache_vec[s][p.line] != 0) begin
           code = RC_XI;
@@ -978,6 +986,7 @@ module tb_io_path;
       pipe_res_valid[s] <= 1'b1;
       pipe_res_trk[s*6+:6] <= p.trk;
       pipe_res_code[s*4+:4] <= code;
+      pipe_res_state[s*4+:4] <= !hit ? DS_INV : multicopy[s].exists(p.line) ? multicopy_state(s, p.line) : DS_IM_EX_CH;
     end
 
     // scheduled data, buffer reads and cast-out beats
@@ -1324,6 +1333,7 @@ module tb_io_path;
       fail($sformatf("%s: failed-line event at %0h with syndrome %0h", what, ev_fail_addr, ev_fail_syn));
   endtask
 
+`include "cases_dmalim.svh"
 `include "cases_dmamc.svh"
 
   // ONE CYCLE
@@ -1387,6 +1397,7 @@ module tb_io_path;
     pipe_res_valid = '0;
     pipe_res_trk = '0;
     pipe_res_code = '0;
+    pipe_res_state = '0;
     pipe_res_xi_vec = '0;
     pipe_res_way = '0;
     pipe_res_vic_valid = '0;
@@ -1482,6 +1493,7 @@ module tb_io_path;
     end
 
     multicopy_case();
+    local_im_case();
 
     // flush every cached line out to memory
     mode_flush = 1;
