@@ -18,7 +18,8 @@ module bl2_io_fab_chk #(
     input wire [$clog2(IO_TRK)-1:0] io_pass_trk,
     input wire [3:0] io_pass_type,
     input wire [IO_TRK-1:0] trk_write,
-    input wire [IO_TRK-1:0] io_act_valid
+    input wire [IO_TRK-1:0] io_act_valid,
+    input wire io_fab_local_im
 );
 
   localparam [3:0] T_FREE = 4'd0;
@@ -36,6 +37,12 @@ module bl2_io_fab_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       io_fab_valid |-> trk_state[io_fab_trk*4+:4] == T_FAB)
   else $error("bl2_io_trk: tracker %0d asks the requester outside its fabric step", io_fab_trk);
+
+  // Only a write kept here as IM_MC_RO* offers Local IM Hit.
+  a_local_im_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (io_fab_valid && io_fab_local_im) |-> trk_write[io_fab_trk])
+  else $error("bl2_io_trk: tracker %0d offers Local IM Hit with a read", io_fab_trk);
 
   // ANSWERS
   a_go_expected :
@@ -91,5 +98,6 @@ bind bl2_io_trk bl2_io_fab_chk #(
     .io_pass_trk(io_pass_trk),
     .io_pass_type(io_pass_type),
     .trk_write(trk_write),
-    .io_act_valid(io_act_valid)
+    .io_act_valid(io_act_valid),
+    .io_fab_local_im(io_fab_local_im)
 );
