@@ -370,6 +370,7 @@ module bl2_io_trk_entry #(
               end
               RC_MISS: begin
                 if (fab_on && !owned_q) begin
+                  pin_q <= 1'b0;
                   state_q <= T_FAB;
                 end else if (owned_q && copy_q) begin
                   // The copy left before the owned pass, which booked no read slots and so
@@ -399,6 +400,10 @@ module bl2_io_trk_entry #(
                 if (!write_q) begin
                   state_q <= T_MEMRD;
                 end else if (fab_on && !owned_q) begin
+                  // Pin the copy until the owned pass, because after a Local IM Hit combine
+                  // no other data for the line comes back.
+                  pin_q <= 1'b1;
+                  way_q <= res_way;
                   state_q <= T_FAB;
                 end else begin
                   err_q <= 1'b1;
@@ -553,7 +558,7 @@ module bl2_io_trk_entry #(
   // A rejected attempt protects nothing while it waits, as a core request does.
   assign act = act_q && !win_q && !((state_q == T_FAB) && fab_released);
   assign vic = vic_q;
-  assign pin = pin_q;
+  assign pin = pin_q && !((state_q == T_FAB) && fab_released);
   assign claim = claim_q;
   assign win = win_q;
   assign owned = owned_q;
