@@ -1,7 +1,8 @@
   // LOCAL IM HIT FOR A DMA WRITE
   // The scripted pipe reports the directory state with every result. A write answered
   // RC_FABRIC on an IM_MC_RO or IM_MC_RO_CH line must offer its FC_IO_WRITE with Local IM Hit,
-  // and one on an MC_RO line without it.
+  // and one on an MC_RO line without it. Either keeps the way of its copy pinned, so that no
+  // miss takes it as a victim before the owned pass.
   int n_local_im = 0;
   int n_entry_miss = 0;
 
@@ -18,6 +19,9 @@
     if (io_fab_local_im[s] !== expected)
       fail($sformatf("FC_IO_WRITE of tracker %0d offered with Local IM Hit %b, expected %b", trk, io_fab_local_im[s],
                      expected));
+    if (!io_pin_valid[s*8+trk] || io_pin_way[(s*8+trk)*4+:4] != fabric_way[s][trk])
+      fail($sformatf("FC_IO_WRITE of tracker %0d offered with pin %b on way %0d, the copy is in way %0d", trk,
+                     io_pin_valid[s*8+trk], io_pin_way[(s*8+trk)*4+:4], fabric_way[s][trk]));
     if (expected) n_local_im = n_local_im + 1;
     else n_entry_miss = n_entry_miss + 1;
   endtask

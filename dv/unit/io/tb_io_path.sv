@@ -703,6 +703,7 @@ module tb_io_path;
   bit [3:0] multicopy_kind[SLICES][bit [41:0]];  // directory state of a multicopy, MC_RO if absent
   bit [41:0] fabric_line[SLICES][int];  // line of a tracker answered RC_FABRIC
   bit fabric_local_im[SLICES][int];  // its broadcast must enter with Local IM Hit
+  bit [3:0] fabric_way[SLICES][int];  // way of the copy, pinned through the broadcast
   longint fabric_go_at[SLICES][int];
   int n_fabric = 0;
   int n_fabric_go = 0;
@@ -928,6 +929,8 @@ module tb_io_path;
           code = RC_FABRIC;
           fabric_line[s][p.trk] = p.line;
           fabric_local_im[s][p.trk] = is_im_mc(multicopy_state(s, p.line));
+          fabric_way[s][p.trk] = 4'($urandom_range(15));
+          pipe_res_way[s*4+:4] <= fabric_way[s][p.trk];
           n_fabric = n_fabric + 1;
         end else if (hit && p.kind == PT_IO_WRITE && cache_vec[s][p.line] != 0) begin
           code = RC_XI;
