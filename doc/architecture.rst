@@ -388,9 +388,11 @@ As built, the two units carry the main path:
   attempt whose fresh lookup misses enters as Miss. After its combine it
   passes again with the owned flag (bit 2 of the pass status), which skips the ``RC_FABRIC``
   answer, so the hit goes through the XI, ``IOLOCK`` and merge steps of a local write. Such a
-  write books the read slots only when it has strobe holes. If the copy was chosen as a victim
-  during the broadcast, the owned pass misses and the tracker passes again to allocate as a
-  write that missed. A rejected attempt releases its line while it waits,
+  write books the read slots only when it has strobe holes. The tracker pins the way of the
+  copy from its ``RC_FABRIC`` result to its end, so that no miss chooses it as a victim and no
+  line delete takes it, because after a Local IM Hit combine no other data for the line comes
+  back. If the owned pass still misses, the tracker passes again to allocate as a write that
+  missed. A rejected attempt releases its line and its pin while it waits,
   and its next attempt starts with a fresh lookup. The tracker tells the requester when it
   frees, which ends its fill wait and its place in the reject order.
 
