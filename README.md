@@ -109,9 +109,6 @@ Built and tested at the top level:
 
 Not built yet, among others:
 
-- a DMA write of a line held here as IM_MC_RO or IM_MC_RO_CH takes the line over after its
-  FC_IO_WRITE, but its own entry enters the combine as Miss rather than Local IM Hit, so the home
-  reads and sends a line that the merge does not use
 - the snooper does not discard its speculative home read when a cast-out of the line reaches the
   home in the meantime
 - broadcasts are not held while a link goes through the lost-credit re-init, so the re-init
@@ -156,7 +153,6 @@ test is reported without failing the run. Missed targets, features not yet built
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
 run prints them. The largest gaps:
 the remote intervention misses its 80-cycle target, one slice streams at 64% against 70%, the
-design as shipped has not been through full-size synthesis or layout, a DMA write of a line held
-here as a multicopy fails its line, and two long random seeds (`sys_random.l31` and
-`sys_random.l51`, under `make test-long`) answer requests ERROR at the reject limit, which has
-not been traced.
+design as shipped has not been through full-size synthesis or layout, no formal property is
+proved, coverage is below 90% with no top-level figures, and a snoop of a line that a local miss
+chose as its victim is rejected where the specification answers it from the directory.
