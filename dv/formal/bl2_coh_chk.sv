@@ -42,6 +42,9 @@ module bl2_coh_chk #(
   // exclusive copy ends at the acknowledgment of an invalidate or demote, because the owner's
   // stores drain until then. Only XIs accepted after the grant count: older ones belong to an
   // earlier copy, which the core gives up before it applies the grant.
+  // An owner that sends DEMOTE, or FETCH_RO of the line it owns, counts as read-only from the
+  // request on, because its pass writes IM_RO before the answer reaches the core. An invalidate
+  // accepted before that request still ends the copy at its acknowledgment.
   wire [CORES-1:0] hold_ex;
   wire [CORES-1:0] hold_ro;
 
@@ -75,7 +78,8 @@ module bl2_coh_chk #(
           (core_xi_line[c*42+:42] == watch_line);
       wire ack = core_xia_valid[c] && xi_q[ack_id];
       wire give_up = req_fire && req_watch && (cmd == CMD_UNTOUCH);
-      wire demote = req_fire && req_watch && (cmd == CMD_DEMOTE);
+      wire demote = req_fire && req_watch && ((cmd == CMD_DEMOTE) || (cmd == CMD_FETCH_RO));
+      wire ack_inv = ack && !demote_q[ack_id];
 
       assign hold_ex[c] = ex_q;
       assign hold_ro[c] = ro_q;
@@ -116,6 +120,8 @@ module bl2_coh_chk #(
               if (ex_q) begin
                 ex_q <= 1'b0;
                 ro_q <= demote_q[ack_id];
+              end else if (ack_inv) begin
+                ro_q <= 1'b0;
               end
             end
             if (xi_take) begin
@@ -128,7 +134,7 @@ module bl2_coh_chk #(
               ro_q <= 1'b0;
             end else if (demote && ex_q) begin
               ex_q <= 1'b0;
-              ro_q <= 1'b1;
+              ro_q <= !ack_inv;
             end
           end
         end
