@@ -139,7 +139,7 @@ the stream. The intervention figures use 24-cycle links.
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | 88.4% of lines and 85.1% of branches of the units that sixteen unit benches reach, missed; no figures for the top-level tests, `unit.pipe` or `unit.fabric` | `make coverage` |
-| full-size synthesis at 2.78 ns | no negative slack | -174 ps worst setup slack, 1,256,134 cells, layout estimate met with 3 ps to spare, missed; measured before the fabric units landed, and a later run with them was stopped when the machine ran out of memory | `make synth` |
+| full-size synthesis at 2.78 ns | no negative slack | -505 ps worst setup slack, 2,126,288 cells, missed; the worst paths run from the pipeline into the snoop trackers and from the link receive queues into the snooper, which have had no timing work (-174 ps before the fabric units landed) | `make synth` |
 
 `make pnr` has not been run on the shipped RTL. The mutant table of deliberate test bugs
 (`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`. CI runs the rows of the
@@ -153,6 +153,6 @@ test is reported without failing the run. Missed targets, features not yet built
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
 run prints them. The largest gaps:
 the remote intervention misses its 80-cycle target, one slice streams at 64% against 70%, the
-design as shipped has not been through full-size synthesis or layout, no formal property is
+design as shipped misses the clock by 505 ps in synthesis and has not been through layout, no formal property is
 proved, coverage is below 90% with no top-level figures, and a snoop of a line that a local miss
 chose as its victim is rejected where the specification answers it from the directory.
