@@ -924,7 +924,10 @@ in the same cycle as the clear keeps it. A block reset clears it.
 
 The rule covers every fill of this die's own core requests with memory as the data source,
 whether the home is this die or another die, and also a local fill made with no link up. Such a fill is answered ``POISON`` and the line is
-installed poisoned, so it stays poisoned after the clear until it is written whole. The poison is
+installed poisoned, so it stays poisoned after the clear until it is written whole. Memory data
+read for a DMA line operation is poisoned in the same way, whether it comes from this die's
+memory or another home, so a DMA read is answered as a read of a poisoned line and a partial
+write merged into it leaves the line poisoned. The poison is
 applied to memory data that arrives while the state is set. These fills are not logged one by
 one, because the fatal event stands for them. Memory data that this die sends as the home of
 another die's request leaves unchanged, since the requesting die's own state decides. A fill
@@ -1299,8 +1302,20 @@ A cast-out with no answer from the home within ``TO_FRESP`` of its send is sent 
 next sequence number, as command, data tag and line, and takes a new credit. The expiry is logged
 as requester code 10 with the line address, and the line stays protected. An answer to the
 earlier send is then a stray, and its credit stays owed until the lost-credit check or link init
-restores it. The home may already hold the line from the earlier send, and takes the second copy
-like the first, since it carries the same bytes.
+restores it.
+
+The home may already have installed the line from an earlier send, after a resend on
+``TO_FRESP`` or after link init, and may have changed it since. A cast-out whose install pass
+finds the home's own copy in an IM state is therefore such a copy. The home answers
+``FR_CO_INSTALL`` and drops it without writing the line. Any other second copy is taken like
+the first.
+
+Every send after the first, whether after ``TO_FRESP``, after ``FR_CO_REJECT`` or after link
+init, counts toward ``LIMITS.REJECT``. A cast-out that would be sent once more past the limit is
+given up instead: the sender logs requester code 11 with the line address, drops the line and
+takes the link through init as for lost snoop credits. The loss is unplanned at both ends, so
+both dies enter the fabric partition state, and a fill of the line from the home's memory is
+answered ``POISON`` until software clears the state.
 
 The home takes the command into one of four cast-out buffers of the line's slice. The data tag
 may arrive before the command, since the regions are not ordered, but the data message always
@@ -1343,6 +1358,11 @@ The four buffers hold lines, and a command that finds every buffer taken is refu
 Its answer waits in a queue with room for 48 refusals. Each other die can have at most 16
 cast-outs outstanding toward one home slice, one per cast-out tracker of that slice, so every
 cast-out command is taken when it arrives and region 1 never waits for the home.
+
+When a link goes down, the home frees every buffer of that link whose install pass has not been
+issued and discards the data tags and refusals queued for that link. A buffer whose install pass
+or memory hand-off has started finishes it and sends no answer. The sender keeps the line
+protected and sends it again after link init.
 
 Time-outs
 ---------
@@ -1888,12 +1908,14 @@ The slice makes delete passes on the entry until it is deleted:
   out to its home, with its poison if it has any, and a clean line leaves silently. The entry is
   written ``DEL`` in the same pass.
 
-From its first pass the delete holds the way, so a miss in that set chooses another victim. From
-the pass that sends its XIs it also holds the line as an active tracker does (see
+From its first pass the delete holds the way, so a miss in that set chooses another victim. A
+pass that finds the way's line used by a tracker takes the start hold of a DMA line operation on
+that line (see `AXI slave`_): a core lookup of the line waits, a new snoop of it is answered IM
+Reject, and the trackers already on it carry on to their end, so the delete waits only for them.
+From the pass that sends its XIs the delete also holds the line as an active tracker does (see
 `Conflict rules`_). Local requests to the line then wait and miss once it is deleted, the owner's
-stores still merge, and snoops are answered as for an active tracker. Before that pass a new
-request to the line is served as usual, and the delete waits for it, so a line in constant use
-can hold a delete back without a bound. A deleted entry is never filled again.
+stores still merge, and snoops are answered as for an active tracker. Both holds end with the
+delete. A deleted entry is never filled again.
 The DMA buffer window does not use a deleted entry (see `AXI slave`_). Only ``rst_n`` returns an
 entry from ``DEL`` to ``INV``. A delete logs no event.
 
@@ -2106,6 +2128,9 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - freq
      - 10
      - no answer from the home to a cast-out, sent again
+   * - freq
+     - 11
+     - cast-out given up past ``LIMITS.REJECT`` sends, line dropped, link re-initialised
    * - fsnp (7)
      - 1
      - combined response time-out, released
