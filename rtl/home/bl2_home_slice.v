@@ -262,9 +262,9 @@ module bl2_home_slice #(
         home_rdat_trk <= ret_is_snp ? (home_mret_id - SNP_ID_BASE) :
             (ret_is_io ? (home_mret_id - IO_ID_BASE) : home_mret_id);
         home_rdat_beat <= home_mret_beat;
-        // Fills from memory in the fabric partition state are poisoned, because a lost die may
-        // have held the line changed.
-        home_rdat_poison <= home_mret_poison || (ras_partition && !ret_is_snp && !ret_is_io);
+        // Fills and DMA reads from memory in the fabric partition state are poisoned, because a
+        // lost die may have held the line changed.
+        home_rdat_poison <= home_mret_poison || (ras_partition && !ret_is_snp);
       end
     end
   end
