@@ -71,6 +71,7 @@ module bl2_core_bfm #(
   int          store_credit[SLICES];
   int          hold[line_t];
   ldata_t      copy[line_t];
+  ldata_t      sent_copy[line_t];       // copy with only the stores already sent
   int          stores_open[line_t];     // stores performed and not yet answered
   int          fetch_open[line_t];      // fetch-class requests queued or outstanding
   int          illegal_open[line_t];    // illegal stores queued or outstanding
@@ -167,6 +168,7 @@ module bl2_core_bfm #(
       bl2_ref_model::untouch_sent(CORE_ID, line);
       hold.delete(line);
       copy.delete(line);
+      sent_copy.delete(line);
     end
     if (ill == ILL_NONE && cmd == CMD_DEMOTE) begin
       bl2_ref_model::demote_sent(CORE_ID, line);
@@ -424,6 +426,33 @@ module bl2_core_bfm #(
     return value;
   endfunction
 
+  // STORES HELD AT AN XI
+  // A core sends no new store to a line once it has accepted an invalidate or demote for it.
+  // Legal stores to the line still queued are withdrawn and returned as aborted, and the copy
+  // goes back to the stores already sent. A store already presented on the port stays, because
+  // a request cannot be withdrawn once valid.
+  function automatic void drop_stores(line_t line);
+    bit dropped = 0;
+    for (int i = sendq.size() - 1; i >= 0; i--) begin
+      core_op_t op = sendq[i];
+      if (op.cmd == CMD_STORE && op.ill == ILL_NONE && op.legal && op.line == line) begin
+        sendq.delete(i);
+        stores_open[line]--;
+        op.aborted = 1;
+        done_ops[op.id] = op;
+        dropped = 1;
+        if (verbose)
+          $display("%0d: core %0d withdraws a queued store to %s at an XI", cycle, CORE_ID,
+                   bl2_ref_model::lname(line));
+      end
+    end
+    if (dropped && sent_copy.exists(line)) begin
+      copy[line] = sent_copy[line];
+      if (cur_valid && cur.cmd == CMD_STORE && cur.ill == ILL_NONE && cur.legal && cur.line == line)
+        copy[line] = merge_half(copy[line], cur.half, cur.mask, cur.data);
+    end
+  endfunction
+
   // CHOICE OF THE NEXT REQUEST
   // Requests leave oldest first. A younger request may pass an older one that waits for
   // a credit of another slice or class, but never one to the same line.
@@ -480,6 +509,7 @@ module bl2_core_bfm #(
       bl2_ref_model::grant_installed(CORE_ID, op.line, op.status == ST_GRANT_EX);
       hold[op.line] = op.status == ST_GRANT_EX ? HOLD_EX : HOLD_RO;
       copy[op.line] = op.rdata;
+      sent_copy[op.line] = op.rdata;
     end
 
     if (op.cmd == CMD_STORE && op.ill == ILL_NONE && op.legal) begin
@@ -520,6 +550,7 @@ module bl2_core_bfm #(
     foreach (xi_busy[i]) xi_busy[i] = 0;
     hold.delete();
     copy.delete();
+    sent_copy.delete();
     stores_open.delete();
     fetch_open.delete();
     illegal_open.delete();
@@ -559,8 +590,11 @@ module bl2_core_bfm #(
         moved = 1;
         cur.t_sent = cycle;
         n_sent++;
-        if (cur.cmd == CMD_STORE && cur.ill == ILL_NONE && cur.legal)
+        if (cur.cmd == CMD_STORE && cur.ill == ILL_NONE && cur.legal) begin
           bl2_ref_model::store_sent(CORE_ID, cur.tag, cur.line, cur.half, cur.mask, cur.data);
+          if (sent_copy.exists(cur.line))
+            sent_copy[cur.line] = merge_half(sent_copy[cur.line], cur.half, cur.mask, cur.data);
+        end
         if (cur.ill == ILL_TAG) begin
           reuse_op = cur;
           reuse_busy = 1;
@@ -631,6 +665,7 @@ module bl2_core_bfm #(
         if (xi_busy[xi_id])
           tb_fail(who(), $sformatf("XI id %0d reused before its acknowledgment", xi_id));
         xi_busy[xi_id] = 1;
+        drop_stores(xi_line);
         rec.id = xi_id;
         rec.line = xi_line;
         rec.kind = xi_kind;
@@ -653,6 +688,7 @@ module bl2_core_bfm #(
         if (xi_kind == XI_INV) begin
           hold.delete(xi_line);
           copy.delete(xi_line);
+          sent_copy.delete(xi_line);
         end else if (hold.exists(xi_line) && hold[xi_line] == HOLD_EX) begin
           hold[xi_line] = HOLD_RO;
         end
@@ -707,6 +743,7 @@ module bl2_core_bfm #(
           cur_valid = 1;
         end
       end
+      bl2_tb_pkg::core_req_on_purpose[CORE_ID] <= cur_valid && (cur.ill != ILL_NONE || !cur.legal);
       req_valid <= cur_valid;
       req_cmd <= cur.cmd;
       req_tag <= 6'(cur.tag);

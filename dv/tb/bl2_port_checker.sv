@@ -102,6 +102,37 @@ module bl2_port_checker #(
     a_reset_quiet: assert property (@(posedge clk)
         !rst_n && in_reset |-> !core_req_ready[c] && !core_rsp_valid[c] && !core_xi_valid[c])
     else tb_fail("sva", $sformatf("core %0d port active during reset", c));
+
+    // STORE AFTER AN ACCEPTED XI
+    // Once a core has accepted an invalidate or demote for a line it sends no new store to it
+    // until it is granted the line exclusive again. A store presented before the XI was taken
+    // is already sent. A store that the BFM sends as an illegal command on purpose is allowed.
+    longint now;
+    longint barred_at[line_t];
+    line_t tag_line[64];
+    longint presented_at;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        now = 0;
+        barred_at.delete();
+        presented_at = 0;
+      end else begin
+        automatic line_t req_line = core_req_addr[c*48+6 +: 42];
+        now++;
+        if (core_req_valid[c] && core_req_ready[c]) begin
+          if (core_req_cmd[c*4 +: 4] == CMD_STORE && barred_at.exists(req_line) &&
+              barred_at[req_line] < presented_at && !bl2_tb_pkg::core_req_on_purpose[c])
+            tb_fail("sva", $sformatf("core %0d sent a store to line 0x%0h after accepting an XI for it at cycle %0d",
+                                     c, req_line, barred_at[req_line]));
+          tag_line[core_req_tag[c*6 +: 6]] = req_line;
+        end
+        if (!core_req_valid[c] || core_req_ready[c]) presented_at = now + 1;
+        if (core_rsp_valid[c] && core_rsp_ready[c] && !core_rsp_beat[c] && status == ST_GRANT_EX)
+          barred_at.delete(tag_line[core_rsp_tag[c*6 +: 6]]);
+        if (core_xi_valid[c] && core_xi_ready[c]) barred_at[core_xi_line[c*42 +: 42]] = now;
+      end
+    end
   end
 
   // AXI MASTER

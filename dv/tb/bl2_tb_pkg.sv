@@ -84,6 +84,10 @@ package bl2_tb_pkg;
   endfunction
 
   // TESTBENCH-WIDE COUNTERS
+  // Set by a core BFM while the request it presents is illegal on purpose, read by the port
+  // checker.
+  bit core_req_on_purpose[64];
+
   int unsigned tb_errors;
   int unsigned tb_warnings;
 
@@ -111,7 +115,7 @@ package bl2_tb_pkg;
     longint      t_done;         // last response beat accepted
     logic [2:0]  status;
     ldata_t      rdata;
-    bit          aborted;        // dropped by a block reset
+    bit          aborted;        // dropped by a block reset, or a store withdrawn at an XI
   } core_op_t;
 
   // Small xorshift generator, one per model instance, so that a run repeats
