@@ -57,5 +57,57 @@
     fabric_report();
   endtask
 
+  // LINE DELETE OF A LINE IN CONSTANT USE
+  // Six cores take one line exclusive and store to it in turn, each sending its next request as
+  // soon as the last is answered, and each acknowledging an XI only 400 cycles after taking it.
+  // So a request that holds the line is always in flight, and the line is free only for the few
+  // cycles of each hand-over. Meanwhile the first three ways of its set are deleted one after
+  // another, so that most deletes find the line in their way, either its first copy or the one
+  // refilled after the delete before. Each delete must end within the bound of the line-delete
+  // tests, and the traffic is checked by the reference model as usual.
+  localparam int HOT_CORES = 6;
+  localparam int HOT_ROUNDS = 10;
+
+  task automatic test_delete_hot();
+    line_t line = make_line(2, 17, 1);
+    bit ok;
+    int running = HOT_CORES;
+    int answered = 0;
+    core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+    for (int c = 1; c <= HOT_CORES; c++) core_knobs(c, 100, 100, 400);
+    for (int c = 1; c <= HOT_CORES; c++) begin
+      automatic int core = c;
+      fork
+        begin
+          core_op_t result;
+          for (int round = 0; round < HOT_ROUNDS; round++) begin
+            core_wait(core, core_post(core, CMD_FETCH_EX, line), result);
+            answered++;
+            if (core_hold_state(core, line) == HOLD_EX) begin
+              core_wait(core, core_post(core, CMD_STORE, line, 1'(round), 32'hff << (round % 25),
+                                        {8{32'(core << 16) | 32'(round)}}), result);
+              answered++;
+            end
+          end
+          running--;
+        end
+      join_none
+    end
+    repeat (1000) @(posedge clk);
+    for (int way = 0; way < 3; way++) begin
+      longint start = cycle;
+      int answered_at_start = answered;
+      delete_entry("delete of a line in constant use", 2, 17, way, ok);
+      $display("tb: delete of way %0d took %0d cycles, %0d requests answered meanwhile", way, cycle - start,
+               answered - answered_at_start);
+      if (!ok) break;
+    end
+    wait (running == 0);
+    for (int c = 1; c <= HOT_CORES; c++) core_knobs(c, 100, 100, 1);
+    wait_all_idle();
+    core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+  endtask
+
   `BL2_TEST("dma_partition", test_dma_partition())
+  `BL2_TEST("delete_hot", test_delete_hot())
 `endif

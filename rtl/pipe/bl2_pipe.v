@@ -82,6 +82,8 @@ module bl2_pipe #(
     ras_rsv_ways,
     mnt_act_valid,
     mnt_act_line,
+    mnt_claim_valid,
+    mnt_claim_line,
     mnt_pin_valid,
     mnt_pin_line,
     mnt_pin_way,
@@ -248,6 +250,8 @@ module bl2_pipe #(
   input wire [15:0] ras_rsv_ways;
   input wire mnt_act_valid;  // line held by a delete or reserved-way walk
   input wire [41:0] mnt_act_line;
+  input wire mnt_claim_valid;  // line start held by a waiting delete
+  input wire [41:0] mnt_claim_line;
   input wire mnt_pin_valid;  // entry the delete or walk works on
   input wire [41:0] mnt_pin_line;
   input wire [3:0] mnt_pin_way;
@@ -576,6 +580,8 @@ module bl2_pipe #(
       .fsnp_pin_way(fsnp_pin_way),
       .mnt_act_valid(mnt_act_valid),
       .mnt_act_line(mnt_act_line),
+      .mnt_claim_valid(mnt_claim_valid),
+      .mnt_claim_line(mnt_claim_line),
       .mnt_pin_valid(mnt_pin_valid),
       .mnt_pin_line(mnt_pin_line),
       .mnt_pin_way(mnt_pin_way),

@@ -36,6 +36,8 @@ module bl2_pipe_cmp #(
     fsnp_pin_way,
     mnt_act_valid,
     mnt_act_line,
+    mnt_claim_valid,
+    mnt_claim_line,
     mnt_pin_valid,
     mnt_pin_line,
     mnt_pin_way,
@@ -83,6 +85,8 @@ module bl2_pipe_cmp #(
   input wire [SNP_TRK*4-1:0] fsnp_pin_way;
   input wire mnt_act_valid;
   input wire [41:0] mnt_act_line;
+  input wire mnt_claim_valid;
+  input wire [41:0] mnt_claim_line;
   input wire mnt_pin_valid;
   input wire [41:0] mnt_pin_line;
   input wire [3:0] mnt_pin_way;
@@ -167,7 +171,7 @@ module bl2_pipe_cmp #(
   endgenerate
 
   // DMA START HOLD
-  // A DMA line operation that met a holder keeps new holders off its line. Only the passes
+  // A DMA line operation or a line delete that met a holder keeps new holders off its line. Only the passes
   // that would take the line afresh meet the claim: a core lookup and a new snoop. A lookup
   // after a non-reject combine carries its fill kind in the status field and is not held,
   // because its request already holds the line on the fabric.
@@ -206,7 +210,8 @@ module bl2_pipe_cmp #(
       io_match_p2  <= io_match;
       co_match_p2  <= co_match;
       snp_match_p2 <= snp_match;
-      claim_match_p2 <= |claim_match;
+      claim_match_p2 <= (|claim_match) ||
+          (start_pass && mnt_claim_valid && (mnt_claim_line == cmp_line_p1));
       pin_match_p2 <= pin_match;
       pin_way_p2   <= pin_way;
     end

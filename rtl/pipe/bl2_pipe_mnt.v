@@ -34,6 +34,8 @@ module bl2_pipe_mnt #(
     mnt_quiet,
     mnt_act_valid,
     mnt_act_line,
+    mnt_claim_valid,
+    mnt_claim_line,
     mnt_pin_valid,
     mnt_pin_line,
     mnt_pin_way,
@@ -99,6 +101,8 @@ module bl2_pipe_mnt #(
   output wire mnt_quiet;
   output wire mnt_act_valid;
   output wire [41:0] mnt_act_line;
+  output wire mnt_claim_valid;  // line start held by a waiting delete
+  output wire [41:0] mnt_claim_line;
   output wire mnt_pin_valid;
   output wire [41:0] mnt_pin_line;
   output wire [3:0] mnt_pin_way;
@@ -148,6 +152,8 @@ module bl2_pipe_mnt #(
   reg [CORES-1:0] xi_vec_q;
   reg act_q;
   reg [41:0] act_line_q;
+  reg claim_q;
+  reg [41:0] claim_line_q;
   reg [BACK_W-1:0] back_q;
 
   wire [15:0] way_bits = ras_rsv_old ^ ras_rsv_ways;
@@ -202,6 +208,8 @@ module bl2_pipe_mnt #(
       xi_vec_q <= {CORES{1'b0}};
       act_q <= 1'b0;
       act_line_q <= 42'd0;
+      claim_q <= 1'b0;
+      claim_line_q <= 42'd0;
       back_q <= {BACK_W{1'b0}};
       mnt_del_done <= 1'b0;
       mnt_rsv_done <= 1'b0;
@@ -256,13 +264,20 @@ module bl2_pipe_mnt #(
                 xi_vec_q <= pipe_res_xi_vec;
                 state_q <= E_XI;
               end
+              // A delete that meets a tracker on the line takes the DMA start hold on it, so
+              // that only the trackers already there hold it back.
               RC_CONFLICT: begin
                 back_q <= BACK_LOAD;
                 state_q <= E_BACK;
+                if (!walking_q) begin
+                  claim_q <= 1'b1;
+                  claim_line_q <= pipe_res_vic_line;
+                end
               end
               default: begin
                 // entry finished
                 act_q <= 1'b0;
+                claim_q <= 1'b0;
                 xi_vec_q <= {CORES{1'b0}};
                 if (!walking_q) begin
                   mnt_del_done <= 1'b1;
@@ -350,6 +365,8 @@ module bl2_pipe_mnt #(
   // HOLDS AND XI JOB
   assign mnt_act_valid = act_q;
   assign mnt_act_line = act_line_q;
+  assign mnt_claim_valid = claim_q;
+  assign mnt_claim_line = claim_line_q;
   assign mnt_pin_valid = (state_q != E_IDLE);
   assign mnt_pin_line = line_of_set(set_q);
   assign mnt_pin_way = way_q;

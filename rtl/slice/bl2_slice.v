@@ -573,6 +573,8 @@ module bl2_slice #(
   wire ras_mnt_quiet;
   wire mnt_act_valid;
   wire [BL2_LINE_W-1:0] mnt_act_line;
+  wire mnt_claim_valid;
+  wire [BL2_LINE_W-1:0] mnt_claim_line;
   wire mnt_pin_valid;
   wire [BL2_LINE_W-1:0] mnt_pin_line;
   wire [WAY_W-1:0] mnt_pin_way;
@@ -642,6 +644,8 @@ module bl2_slice #(
       .mnt_quiet(ras_mnt_quiet),
       .mnt_act_valid(mnt_act_valid),
       .mnt_act_line(mnt_act_line),
+      .mnt_claim_valid(mnt_claim_valid),
+      .mnt_claim_line(mnt_claim_line),
       .mnt_pin_valid(mnt_pin_valid),
       .mnt_pin_line(mnt_pin_line),
       .mnt_pin_way(mnt_pin_way),
@@ -739,6 +743,8 @@ module bl2_slice #(
       .ras_rsv_ways(ras_rsv_ways),
       .mnt_act_valid(mnt_act_valid),
       .mnt_act_line(mnt_act_line),
+      .mnt_claim_valid(mnt_claim_valid),
+      .mnt_claim_line(mnt_claim_line),
       .mnt_pin_valid(mnt_pin_valid),
       .mnt_pin_line(mnt_pin_line),
       .mnt_pin_way(mnt_pin_way),

@@ -110,6 +110,8 @@ module tb_pipe;
   logic [15:0] ras_rsv_ways = '0;
   wire mnt_act_valid;
   wire [41:0] mnt_act_line;
+  wire mnt_claim_valid;
+  wire [41:0] mnt_claim_line;
   wire mnt_pin_valid;
   wire [41:0] mnt_pin_line;
   wire [3:0] mnt_pin_way;
@@ -251,6 +253,8 @@ module tb_pipe;
       .mnt_quiet(seq_mnt_quiet),
       .mnt_act_valid(mnt_act_valid),
       .mnt_act_line(mnt_act_line),
+      .mnt_claim_valid(mnt_claim_valid),
+      .mnt_claim_line(mnt_claim_line),
       .mnt_pin_valid(mnt_pin_valid),
       .mnt_pin_line(mnt_pin_line),
       .mnt_pin_way(mnt_pin_way),
