@@ -463,7 +463,8 @@ module tb_io_path;
           .home_evt_valid(),
           .home_evt_code(),
           .home_evt_addr(),
-          .home_evt_syndrome()
+          .home_evt_syndrome(),
+          .ras_partition(1'b0)
       );
     end
   endgenerate
