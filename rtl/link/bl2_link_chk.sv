@@ -29,6 +29,7 @@ module bl2_link_chk #(
     input wire r1_rx_accept,
     input wire [7:0] r1_rx_accept_seq,
     input wire r1_rx_release,
+    input wire r1_rx_pass,
     input wire [7:0] r1_rx_expect,
     input wire [7:0] r1_rx_newest,
     input wire r1_timeout_held,
@@ -42,6 +43,7 @@ module bl2_link_chk #(
     input wire r2_rx_accept,
     input wire [7:0] r2_rx_accept_seq,
     input wire r2_rx_release,
+    input wire r2_rx_pass,
     input wire [7:0] r2_rx_expect,
     input wire [7:0] r2_rx_newest,
     input wire r2_timeout_held,
@@ -53,7 +55,8 @@ module bl2_link_chk #(
 
   // RECEIVE MODEL
   // Each region's accepted numbers are tracked apart from the design, so that a number is taken
-  // at most once and released only after it was taken, one after another.
+  // at most once and released only after it was taken, one after another. A message passed
+  // straight to the slices is taken and released in one cycle.
   logic [255:0] r1_taken_q;
   logic [255:0] r2_taken_q;
 
@@ -93,20 +96,30 @@ module bl2_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) r2_rx_release |-> r2_taken_q[r2_rx_expect])
   else $error("bl2_link: region 2 message %0d delivered without being taken", r2_rx_expect);
 
+  a_r1_pass_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_rx_pass |-> !r1_taken_q[r1_rx_expect] && !r1_rx_release)
+  else $error("bl2_link: region 1 message %0d passed while it is also held", r1_rx_expect);
+
   a_r1_release_order :
-  assert property (@(posedge clk) disable iff (!rst_n) r1_up && r1_rx_release |=> !r1_up || (r1_rx_expect == $past(r1_rx_expect) + 8'd1))
+  assert property (@(posedge clk) disable iff (!rst_n) r1_up && (r1_rx_release || r1_rx_pass) |=> !r1_up || (r1_rx_expect == $past(r1_rx_expect) + 8'd1))
   else $error("bl2_link: region 1 delivery out of order");
 
+  a_r2_pass_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_rx_pass |-> !r2_taken_q[r2_rx_expect] && !r2_rx_release)
+  else $error("bl2_link: region 2 message %0d passed while it is also held", r2_rx_expect);
+
   a_r2_release_order :
-  assert property (@(posedge clk) disable iff (!rst_n) r2_up && r2_rx_release |=> !r2_up || (r2_rx_expect == $past(r2_rx_expect) + 8'd1))
+  assert property (@(posedge clk) disable iff (!rst_n) r2_up && (r2_rx_release || r2_rx_pass) |=> !r2_up || (r2_rx_expect == $past(r2_rx_expect) + 8'd1))
   else $error("bl2_link: region 2 delivery out of order");
 
   a_r1_expect_still :
-  assert property (@(posedge clk) disable iff (!rst_n) r1_up && !r1_rx_release |=> !r1_up || $stable(r1_rx_expect))
+  assert property (@(posedge clk) disable iff (!rst_n) r1_up && !r1_rx_release && !r1_rx_pass |=>
+                   !r1_up || $stable(r1_rx_expect))
   else $error("bl2_link: region 1 delivery pointer moved without a release");
 
   a_r2_expect_still :
-  assert property (@(posedge clk) disable iff (!rst_n) r2_up && !r2_rx_release |=> !r2_up || $stable(r2_rx_expect))
+  assert property (@(posedge clk) disable iff (!rst_n) r2_up && !r2_rx_release && !r2_rx_pass |=>
+                   !r2_up || $stable(r2_rx_expect))
   else $error("bl2_link: region 2 delivery pointer moved without a release");
 
   // WINDOWS
@@ -246,6 +259,7 @@ bind bl2_link bl2_link_chk #(
     .r1_rx_accept(u_rx_r1.m_accept),
     .r1_rx_accept_seq(u_rx_r1.m_seq_q),
     .r1_rx_release(u_rx_r1.release_slot),
+    .r1_rx_pass(u_rx_r1.pass_now),
     .r1_rx_expect(u_rx_r1.expect_q),
     .r1_rx_newest(u_rx_r1.newest_q),
     .r1_timeout_held(u_tx_r1.timeout_held),
@@ -258,6 +272,7 @@ bind bl2_link bl2_link_chk #(
     .r2_rx_accept(u_rx_r2.m_accept),
     .r2_rx_accept_seq(u_rx_r2.m_seq_q),
     .r2_rx_release(u_rx_r2.release_slot),
+    .r2_rx_pass(u_rx_r2.pass_now),
     .r2_rx_expect(u_rx_r2.expect_q),
     .r2_rx_newest(u_rx_r2.newest_q),
     .r2_timeout_held(u_tx_r2.timeout_held),

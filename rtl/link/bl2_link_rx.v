@@ -193,6 +193,7 @@ module bl2_link_rx #(
   wire good_second = second_flit & ~msg_bad_q & ~flit_dbe & crc_match & flit_last &
                      (flit_type == msg_type_q) & (flit_seq == msg_seq_q);
   wire good_now = good_single | good_second;
+  wire pass_now;
 
   // A flit may be written to its slot before its message has checked. The slot is free, so a
   // bad flit only leaves data that the good copy overwrites.
@@ -226,6 +227,7 @@ module bl2_link_rx #(
   reg m_init_ack_q;
   reg [1:0] m_init_die_q;
   reg m_sbe_q;
+  reg m_pass_q;
   reg w_valid_q;
   reg [FB_MSEQ_W-1:0] w_seq_q;
   reg [PAY_W-1:0] w_data_q;
@@ -240,6 +242,7 @@ module bl2_link_rx #(
       m_init_ack_q <= 1'b0;
       m_init_die_q <= 2'd0;
       m_sbe_q <= 1'b0;
+      m_pass_q <= 1'b0;
       w_valid_q <= 1'b0;
       w_beat_q <= 1'b0;
       w_seq_q <= {FB_MSEQ_W{1'b0}};
@@ -252,6 +255,7 @@ module bl2_link_rx #(
       m_init_ack_q <= fixed_data[LK_INIT_ACK];
       m_init_die_q <= fixed_data[LK_INIT_DIE_LSB+:2];
       m_sbe_q <= flit_sbe;
+      m_pass_q <= pass_now;
       w_valid_q <= in_valid_q & flit_numbered & (flit_beat | ~flit_last | ~flit_multi);
       w_beat_q <= flit_beat;
       w_seq_q <= in_msg_q ? msg_seq_q : flit_seq;
@@ -274,10 +278,11 @@ module bl2_link_rx #(
   wire [LK_SLOT_W-1:0] m_slot = m_seq_q[LK_SLOT_W-1:0];
   wire [FB_MSEQ_W-1:0] m_offset = m_seq_q - expect_q;
   wire m_in_window = (m_offset < SLOTS[FB_MSEQ_W-1:0]);
-  wire m_accept = m_take & m_in_window & ~held_q[m_slot];
-  wire m_dup = m_take & ~m_accept;
+  wire m_accept = m_take & ~m_pass_q & m_in_window & ~held_q[m_slot];
+  wire m_arrived = m_accept | (m_take & m_pass_q);  // held, or already passed to the slices
+  wire m_dup = m_take & ~m_arrived;
   wire [FB_MSEQ_W-1:0] m_ahead = m_seq_q - newest_q;
-  wire m_new = m_accept & (m_ahead < SLOTS[FB_MSEQ_W-1:0]);
+  wire m_new = m_arrived & (m_ahead < SLOTS[FB_MSEQ_W-1:0]);
   wire m_gap = m_new & (m_ahead != {FB_MSEQ_W{1'b0}});
 
   // An idle flit names the sender's next new number. Every number from the newest taken up to
@@ -360,10 +365,70 @@ module bl2_link_rx #(
     end
   end
 
+  // PASS STAGE
+  // The next expected message skips the window and goes to the slices from one of two pass slots,
+  // in the cycle after its CRC has checked, when nothing older is still on its way out. A free
+  // slot loads the payload in every cycle, so the CRC result drives only the valid bits and the
+  // window pointer. Two slots let a message pass while the one before it is still being taken.
+  reg [1:0] pass0_q;  // beat 0, or the only flit, waits in the slot
+  reg [1:0] pass1_q;  // beat 1 waits in the slot
+  reg [2:0] pass_type_q[0:1];
+  reg [PAY_W-1:0] pass0_data_q[0:1];
+  reg [PAY_W-1:0] pass1_data_q[0:1];
+  reg pass_wr_q;
+  reg pass_rd_q;
+
+  wire [1:0] pass_free = ~(pass0_q | pass1_q);
+  wire pass_busy = ~pass_free[pass_rd_q];
+  wire pass_in_order = (flit_seq == expect_q) & ~held_q[expect_slot] & ~(m_accept & (m_seq_q == expect_q));
+  assign pass_now = up & dlv_en & good_now & flit_numbered & pass_in_order & out_empty & ~rd_pending_q &
+                    pass_free[pass_wr_q];
+  wire pass_take = dlv_valid & dlv_ready & pass_busy;
+  wire pass_head0 = pass0_q[pass_rd_q];
+  wire pass_head1 = pass1_q[pass_rd_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass0_q <= 2'b00;
+      pass1_q <= 2'b00;
+      pass_wr_q <= 1'b0;
+      pass_rd_q <= 1'b0;
+    end else if (!up) begin
+      pass0_q <= 2'b00;
+      pass1_q <= 2'b00;
+      pass_wr_q <= 1'b0;
+      pass_rd_q <= 1'b0;
+    end else begin
+      if (pass_now) begin
+        pass0_q[pass_wr_q] <= 1'b1;
+        pass1_q[pass_wr_q] <= in_msg_q;
+        pass_wr_q <= ~pass_wr_q;
+      end
+      if (pass_take) begin
+        if (pass_head0) pass0_q[pass_rd_q] <= 1'b0;
+        else pass1_q[pass_rd_q] <= 1'b0;
+        if (~(pass_head0 & pass_head1)) pass_rd_q <= ~pass_rd_q;
+      end
+    end
+  end
+
+  genvar pass_slot;
+  generate
+    for (pass_slot = 0; pass_slot < 2; pass_slot = pass_slot + 1) begin : g_pass_slot
+      always @(posedge clk) begin
+        if (pass_free[pass_slot]) begin
+          pass_type_q[pass_slot] <= flit_type;
+          pass0_data_q[pass_slot] <= in_msg_q ? w_data_q : fixed_data;
+          pass1_data_q[pass_slot] <= fixed_data;
+        end
+      end
+    end
+  endgenerate
+
   // OUTPUT QUEUE
   // The queue is emptied while the region is down, and the region does not come up before it is.
   wire [OUT_W-1:0] out_head;
-  wire out_pop = (dlv_valid & dlv_ready) | (~up & ~out_empty);
+  wire out_pop = (dlv_valid & dlv_ready & ~pass_busy) | (~up & ~out_empty);
 
   bl2_fifo #(
       .DEPTH(OUT_DEPTH),
@@ -380,11 +445,12 @@ module bl2_link_rx #(
       .count(out_count)
   );
 
-  assign dlv_valid = ~out_empty & up & dlv_en;
-  assign dlv_type = out_head[OUT_W-1-:3];
-  assign dlv_beat = out_head[PAY_W+1];
-  assign dlv_last = out_head[PAY_W];
-  assign dlv_data = out_head[PAY_W-1:0];
+  assign dlv_valid = (pass_busy | ~out_empty) & up & dlv_en;
+  assign dlv_type = pass_busy ? pass_type_q[pass_rd_q] : out_head[OUT_W-1-:3];
+  assign dlv_beat = pass_busy ? ~pass_head0 : out_head[PAY_W+1];
+  assign dlv_last = pass_busy ? ~(pass_head0 & pass_head1) : out_head[PAY_W];
+  assign dlv_data = ~pass_busy ? out_head[PAY_W-1:0] :
+                    pass_head0 ? pass0_data_q[pass_rd_q] : pass1_data_q[pass_rd_q];
 
   assign ack_value = expect_q - 1'b1;
   assign ack_held = up & held_q[expect_slot];
@@ -464,7 +530,7 @@ module bl2_link_rx #(
   assign fresh_push = up & (gap_fast | (walk_push & ~fresh_full));
   assign fresh_push_seq = gap_fast ? newest_q : walk_q;
 
-  assign clear_done = fresh_empty & repeat_empty & out_empty;
+  assign clear_done = fresh_empty & repeat_empty & out_empty & (pass_free == 2'b11);
 
   // WINDOW REGISTERS
   always @(posedge clk or negedge rst_n) begin
@@ -481,9 +547,10 @@ module bl2_link_rx #(
       held_q <= {SLOTS{1'b0}};
       ack_req <= 1'b0;
     end else begin
-      if (release_slot) expect_q <= expect_q + 1'b1;
+      if (release_slot | pass_now) expect_q <= expect_q + 1'b1;
       if (m_new) newest_q <= m_seq_q + 1'b1;
       else if (m_idle_gap) newest_q <= m_seq_q;
+      else if (pass_now & (expect_q == newest_q)) newest_q <= expect_q + 1'b1;
       if (gap_fast) walk_q <= newest_q + 1'b1;
       else if (walk_step) walk_q <= walk_q + 1'b1;
       if (m_accept) held_q[m_slot] <= 1'b1;

@@ -14,6 +14,7 @@ module tb_link #(
   localparam int UP_LIMIT = 3000;
   localparam int LONE_LIMIT = 2 * DELAY + REPLAY_TARGET + 16;  // lone message, taken to delivered
   localparam int NAK_TRIP = 2 * DELAY + 10;  // wire back on at die 0 to the nak at its sender
+  localparam int CROSSING_TARGET = 29;  // send to use of a data message's first beat, from the budget
 
   // RUN SETTINGS
   int cycles = 40000;
@@ -41,6 +42,7 @@ module tb_link #(
   int wrong_die = 0;  // die 1 starts with a die id that its neighbour does not expect
   int ack_loss = 1;  // one message whose acks are lost, so that it is resent on the ack timer
   int nak_window = 0;  // trials that bring a nak close to the end of the sender's ignore window
+  int crossing = 0;  // trials that time each kind of message across a quiet link
   bit faults_on;
 
   logic clk = 1'b0;
@@ -157,6 +159,11 @@ module tb_link #(
   int lone_sent = 0;
   int lone_worst = 0;
   int delivered_worst = 0;
+  bit cross_tag[2][SLICES];
+  bit measuring = 1'b0;
+  int cross_data = 0;
+  int cross_r1 = 0;
+  int cross_r2 = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -270,7 +277,8 @@ module tb_link #(
         end
 
         // new region 2 message
-        if (!r2_busy[side][slice] && ((traffic_on && chance_pct(load)) || lone_r2[side][slice])) begin
+        if (!r2_busy[side][slice] && ((traffic_on && chance_pct(load)) || lone_r2[side][slice] ||
+                                      cross_tag[side][slice])) begin
           dst = (next_random() % 4 == 0) ? (next_random() % SLICES) : slice;
           r2_dst[side][slice] = dst;
           r2_busy[side][slice] = 1'b1;
@@ -282,7 +290,9 @@ module tb_link #(
             default: kind = R2_DTAG;
           endcase
           if (lone_r2[side][slice]) kind = R2_PRESP;
+          if (cross_tag[side][slice]) kind = R2_DTAG;
           lone_r2[side][slice] = 1'b0;
+          cross_tag[side][slice] = 1'b0;
           if (kind == R2_DTAG) begin
             if (pending_data[side][slice].size() >= 6) kind = R2_FRESP;
             item.beat0 = random_beat();
@@ -318,8 +328,8 @@ module tb_link #(
         end
         fab_r1_valid[side][slice] <= r1_busy[side][slice];
 
-        fab_r1_dlv_ready[side][slice] <= chance_pct(ready_pct) && !(side == 1 && stalled);
-        fab_r2_dlv_ready[side][slice] <= chance_pct(ready_pct) && !(side == 1 && stalled);
+        fab_r1_dlv_ready[side][slice] <= (measuring || chance_pct(ready_pct)) && !(side == 1 && stalled);
+        fab_r2_dlv_ready[side][slice] <= (measuring || chance_pct(ready_pct)) && !(side == 1 && stalled);
       end
       gen_up_q[side] = lnk_up[side];
     end
@@ -364,6 +374,7 @@ module tb_link #(
           end else begin
             entry = exp_r2[source][slice].pop_front();
             if (cycle - entry.taken > delivered_worst) delivered_worst = int'(cycle - entry.taken);
+            if (measuring && cycle - entry.taken > cross_r2) cross_r2 = int'(cycle - entry.taken);
           end
         end
 
@@ -389,9 +400,12 @@ module tb_link #(
                              side, slice, lnk_r1_dlv_type[side], exp_r1[source][slice].size()));
             end else if (lnk_r1_dlv_type[side] == R1_DATA) begin
               mid_data[side][slice] = 1'b1;
+              entry = exp_r1[source][slice][0];
+              if (measuring && cycle - entry.taken > cross_data) cross_data = int'(cycle - entry.taken);
             end else begin
               entry = exp_r1[source][slice].pop_front();
               if (cycle - entry.taken > delivered_worst) delivered_worst = int'(cycle - entry.taken);
+              if (measuring && cycle - entry.taken > cross_r1) cross_r1 = int'(cycle - entry.taken);
               got_r1[side]++;
             end
           end
@@ -456,7 +470,7 @@ module tb_link #(
 `define TB_LINK_PROBE(INDEX, RX, TX) \
   always @(posedge clk) begin \
     replay_probe(INDEX, RX.up, RX.fresh_push, RX.fresh_push_seq, \
-                 TX.timeout_wants & TX.replay_taken, TX.seq_base_q, RX.m_accept, RX.m_seq_q); \
+                 TX.timeout_wants & TX.replay_taken, TX.seq_base_q, RX.m_arrived, RX.m_seq_q); \
   end
 
   `TB_LINK_PROBE(0, u_pair.g_die[1].u_link.u_rx_r1, u_pair.g_die[0].u_link.u_tx_r1)
@@ -616,6 +630,7 @@ module tb_link #(
     void'($value$plusargs("wrong_die=%d", wrong_die));
     void'($value$plusargs("ack_loss=%d", ack_loss));
     void'($value$plusargs("nak_window=%d", nak_window));
+    void'($value$plusargs("crossing=%d", crossing));
     // The simulator's seed reaches the test through $urandom unless +seed is given.
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom() % 1000000);
     rng_state = 32'(seed) * 32'd2654435761 + 32'd7;
@@ -803,6 +818,34 @@ module tb_link #(
       to_link = base_to_link;
       $display("tb_link: nak window trials %0d, naks exactly TO_LINK after a resend %0d", nak_window, nak_boundary);
       if (nak_boundary == 0) fail("no nak reached the sender at the end of its ignore window");
+      last_progress = cycle;
+    end
+
+    // CROSSING TIME
+    // One command, one data tag and its data message go across the quiet link in turn, each from
+    // the cycle the sending link takes it to the cycle the far slice takes it, with every slice
+    // ready.
+    if (crossing > 0) begin
+      measuring = 1'b1;
+      for (int trial = 0; trial < crossing; trial++) begin
+        int sender;
+        sender = trial % 2;
+        repeat (4 * DELAY + 100) @(posedge clk);
+        lone_r1[sender][0] = 1'b1;
+        wait_lone_done(sender);
+        repeat (4 * DELAY + 100) @(posedge clk);
+        cross_tag[sender][0] = 1'b1;
+        @(posedge clk);
+        wait_lone_done(sender);
+        while (pending_data[sender][0].size() != 0 || r1_busy[sender][0]) @(posedge clk);
+        wait_lone_done(sender);
+        if (!queues_settled()) fail($sformatf("crossing trial %0d not delivered", trial));
+      end
+      measuring = 1'b0;
+      $display("tb_link: crossing on a quiet link, command %0d cycles, region 2 message %0d cycles, data beat 0 %0d cycles",
+               cross_r1, cross_r2, cross_data);
+      $display("figure link_crossing: measured %0d cycles, target %0d", cross_data, CROSSING_TARGET);
+      if (cross_data > CROSSING_TARGET) fail("a data message took longer than the budget to cross the quiet link");
       last_progress = cycle;
     end
 

@@ -58,9 +58,11 @@ module tb_link_wire #(
     return (next_random() % 1000000) < ppm;
   endfunction
 
+  // The output register is the last cycle of the delay, so a flit sent in cycle t is valid at
+  // the far end in cycle t + DELAY.
   function automatic void enqueue(logic [FLIT_W-1:0] flit);
     wire_slot_t slot;
-    longint due = now + DELAY;
+    longint due = now + DELAY - 1;
     if (due <= last_due) due = last_due + 1;
     last_due = due;
     slot.flit = flit;
