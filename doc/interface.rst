@@ -876,8 +876,17 @@ receiver discards the copy and logs a duplicate.
 
 A link that resends one message more than ``LIMITS.REPLAY`` times is declared down. Naked resends
 count, and so do time-out resends of a message not reported held. Slices that are slow to take
-deliveries therefore never bring a link down. Their stall is bounded in any case, because the
-units sink every response and snoops are held by snoop-queue credits.
+deliveries therefore never bring a link down through the replay limit. Their stall is bounded in
+any case, because the units sink every response and snoops are held by snoop-queue credits.
+
+A slice that stops taking deliveries for good is caught by the stall limit ``TO_LINK.STALL``.
+When a delivery of either region has been offered to the slices and left untaken for that many
+cycles in a row, the link goes down with cause 5 (delivery stall). This is an unplanned loss (see
+below), so it logs the fatal down event and puts the die in the fabric partition state. The
+other end sees an ``INIT`` with bit 2 clear and goes down with cause 2. The end that stalled
+then sends ``INIT`` flits with bit 2 clear but does not complete link init until software clears
+its enable bit or sets its per-link reset bit, so a slice that stays stuck is logged once. A
+``TO_LINK.STALL`` of 0 turns the check off.
 
 Link init and link down
 -----------------------
@@ -904,7 +913,8 @@ is up takes the link down and starts link init again. One with bit 2 set is the 
 end's handshake and is ignored.
 
 A link goes down on a replay overflow, an ``INIT`` with bit 2 clear while up, a per-link reset,
-a cleared enable bit, or a requester's lost snoop credits (see `Identity and snoop credits`_).
+a cleared enable bit, a requester's lost snoop credits (see `Identity and snoop credits`_), or a
+delivery stall.
 Every unit drops what it owes on a link that goes down. A data message whose data tag was sent
 before the loss is not sent afterwards, and data tags received before the loss are discarded, so
 after link init the first data tag on the link pairs with the first data message. While down, its die is not snooped, broadcasts that still wait for its
@@ -1400,6 +1410,9 @@ slow but legal core or memory is still producing:
    * - ``TO_LINK``
      - a link ack
      - oldest unacknowledged message resent
+   * - ``TO_LINK.STALL``
+     - a slice taking a link delivery, from the cycle it is offered
+     - link down with cause 5, fatal event, held down until software restarts the link
 
 The requester handles its own waits as follows:
 
@@ -1800,8 +1813,9 @@ Addresses in ``ADDR_*`` and ``RSV_*`` are line addresses (``PA[47:6]``), with bi
    * - 0x058
      - ``TO_LINK``
      - RW
-     - 256
-     - [15:0] link ack time-out, cycles
+     - 0x40000100
+     - [15:0] link ack time-out, cycles (256); [31:16] STALL, delivery stall limit, cycles
+       (16384)
    * - 0x05C
      - ``TO_FV``
      - RW
@@ -2239,7 +2253,7 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
      - 1 to 6
      - [1:0] link, [3:2] remote die, [4] region (1 for region 2), [15:8] the message number, or
        for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or disable, 4 snoop
-       credits lost)
+       credits lost, 5 delivery stall)
    * - link
      - 7
      - [1:0] link, [3:2] configured neighbour, [9:8] die id carried by the ``INIT`` flit
