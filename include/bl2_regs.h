@@ -77,6 +77,7 @@
 
 /* TIMEOUT AND LIMIT FIELDS */
 #define BL2_TO_W                     16
+#define BL2_TO_LINK_STALL_LSB        16 /* TO_LINK[31:16], delivery stall limit */
 #define BL2_LIMITS_REJECT_LSB        0
 #define BL2_LIMITS_BACKOFF_LSB       8
 #define BL2_LIMITS_REPLAY_LSB        16
@@ -119,7 +120,7 @@
 #define BL2_TO_CRESP_RESET           0x00000100u /* 256, snooper query interval */
 #define BL2_TO_FRESP_RESET           0x00001000u /* 4096 */
 #define BL2_TO_SNP_RESET             0x00000400u /* 1024, below TO_FRESP so the snooper gives up first */
-#define BL2_TO_LINK_RESET            0x00000100u /* 256 */
+#define BL2_TO_LINK_RESET            0x40000100u /* ack time-out 256, stall limit 16384 */
 #define BL2_TO_FV_RESET              0x00001000u /* 4096 */
 #define BL2_LIMITS_RESET             0x04101040u /* query 4, replay 16, backoff 16, reject 64 */
 #define BL2_SNP_CRD_RESET            0x00000018u /* 24 */
@@ -267,5 +268,6 @@
 #define BL2_LINK_DOWN_INIT           2 /* down cause: INIT with bit 2 clear while up */
 #define BL2_LINK_DOWN_CTRL           3 /* down cause: per-link reset or cleared enable */
 #define BL2_LINK_DOWN_CREDIT         4 /* down cause: snoop credits lost, re-initialised */
+#define BL2_LINK_DOWN_STALL          5 /* down cause: delivery left untaken past TO_LINK.STALL */
 
 #endif

@@ -449,7 +449,7 @@
     u_apb.expect_value(BL2_REG_TO_CRESP, 32'd256);
     u_apb.expect_value(BL2_REG_TO_FRESP, 32'd4096);
     u_apb.expect_value(BL2_REG_TO_SNP, 32'd1024);
-    u_apb.expect_value(BL2_REG_TO_LINK, 32'd256);
+    u_apb.expect_value(BL2_REG_TO_LINK, 32'h4000_0100);
     u_apb.expect_value(BL2_REG_TO_FV, 32'd4096);
     u_apb.expect_value(BL2_REG_LIMITS, 32'h0410_1040);
     u_apb.expect_value(BL2_REG_SNP_CRD, 32'd24);

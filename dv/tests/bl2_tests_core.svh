@@ -42,7 +42,7 @@
     add_reg("TO_CRESP", 12'h04C, 32'd256, 32'h0000_FFFF);
     add_reg("TO_FRESP", 12'h050, 32'd4096, 32'h0000_FFFF);
     add_reg("TO_SNP", 12'h054, 32'd1024, 32'h0000_FFFF);
-    add_reg("TO_LINK", 12'h058, 32'd256, 32'h0000_FFFF);
+    add_reg("TO_LINK", 12'h058, 32'h4000_0100, 32'hFFFF_FFFF);
     add_reg("TO_FV", 12'h05C, 32'd4096, 32'h0000_FFFF);
     add_reg("LIMITS", 12'h060, 32'h0410_1040, 32'hFFFF_FFFF);
     add_reg("SNP_CRD", 12'h064, 32'd24, 32'h0000_003F);

@@ -282,6 +282,7 @@ module bl2_die #(
   wire [BL2_TO_W-1:0]           ras_to_fresp;
   wire [BL2_TO_W-1:0]           ras_to_snp;
   wire [BL2_TO_W-1:0]           ras_to_link;
+  wire [BL2_TO_W-1:0]           ras_link_stall;
   wire [BL2_TO_W-1:0]           ras_to_fv;
   wire [BL2_LIMITS_FIELD_W-1:0] ras_reject_limit;
   wire [BL2_LIMITS_FIELD_W-1:0] ras_backoff;
@@ -529,6 +530,7 @@ module bl2_die #(
       .ras_to_fresp(ras_to_fresp),
       .ras_to_snp(ras_to_snp),
       .ras_to_link(ras_to_link),
+      .ras_link_stall(ras_link_stall),
       .ras_to_fv(ras_to_fv),
       .ras_reject_limit(ras_reject_limit),
       .ras_backoff(ras_backoff),
@@ -942,6 +944,7 @@ module bl2_die #(
             .ras_link_rst(ras_link_rst[l]),
             .ras_to_link(ras_to_link),
             .ras_replay_limit(ras_replay_limit),
+            .ras_stall_limit(ras_link_stall),
             .lnk_up(lnk_up[l]),
             .lnk_tx_r1_valid(lnk_tx_r1_valid[l]),
             .lnk_tx_r1_hdr(lnk_tx_r1_hdr[l*FH_W+:FH_W]),

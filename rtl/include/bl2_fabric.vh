@@ -162,6 +162,7 @@ localparam [7:0] FS_EVT_OWN_TIMEOUT   = 8'd5;        // TO_SNP while the tracker
 
 // LOST CREDIT RE-INIT
 localparam [7:0]   LK_DOWN_CREDIT   = 8'd4;          // a requester's snoop credits toward the die lost
+localparam [7:0]   LK_DOWN_STALL    = 8'd5;          // a delivery left untaken for TO_LINK.STALL cycles
 
 // CAST-OUT ANSWER TIME-OUT
 localparam [7:0] FQ_EVT_CO_TIMEOUT    = 8'd10;       // no answer from the home to a cast-out, sent again

@@ -76,6 +76,7 @@ localparam integer BL2_LIMIT_H_W            = 11; // exclusive limits and sizes 
 
 // TIMEOUT AND LIMIT FIELDS
 localparam integer BL2_TO_W                 = 16;
+localparam integer BL2_TO_LINK_STALL_LSB    = 16; // TO_LINK[31:16], delivery stall limit
 localparam integer BL2_LIMITS_REJECT_LSB    = 0;
 localparam integer BL2_LIMITS_BACKOFF_LSB   = 8;
 localparam integer BL2_LIMITS_REPLAY_LSB    = 16;
@@ -118,7 +119,7 @@ localparam [31:0] BL2_TO_PRESP_RESET        = 32'h00000200; // 512
 localparam [31:0] BL2_TO_CRESP_RESET        = 32'h00000100; // 256, snooper query interval
 localparam [31:0] BL2_TO_FRESP_RESET        = 32'h00001000; // 4096
 localparam [31:0] BL2_TO_SNP_RESET          = 32'h00000400; // 1024, below TO_FRESP so the snooper gives up first
-localparam [31:0] BL2_TO_LINK_RESET         = 32'h00000100; // 256
+localparam [31:0] BL2_TO_LINK_RESET         = 32'h40000100; // ack time-out 256, stall limit 16384
 localparam [31:0] BL2_TO_FV_RESET           = 32'h00001000; // 4096
 localparam [31:0] BL2_LIMITS_RESET          = 32'h04101040; // query 4, replay 16, backoff 16, reject 64
 localparam [31:0] BL2_SNP_CRD_RESET         = 32'h00000018; // 24
@@ -266,3 +267,4 @@ localparam [7:0] BL2_LINK_DOWN_REPLAY       = 8'd1;  // down cause: replay limit
 localparam [7:0] BL2_LINK_DOWN_INIT         = 8'd2;  // down cause: INIT with bit 2 clear while up
 localparam [7:0] BL2_LINK_DOWN_CTRL         = 8'd3;  // down cause: per-link reset or cleared enable
 localparam [7:0] BL2_LINK_DOWN_CREDIT       = 8'd4;  // down cause: snoop credits lost, re-initialised
+localparam [7:0] BL2_LINK_DOWN_STALL        = 8'd5;  // down cause: delivery left untaken past TO_LINK.STALL

@@ -11,6 +11,7 @@ module bl2_link #(
     ras_link_rst,
     ras_to_link,
     ras_replay_limit,
+    ras_stall_limit,
     lnk_up,
     lnk_tx_r1_valid,
     lnk_tx_r1_hdr,
@@ -70,6 +71,7 @@ module bl2_link #(
   input wire ras_link_rst;
   input wire [15:0] ras_to_link;
   input wire [7:0] ras_replay_limit;
+  input wire [15:0] ras_stall_limit;
   output wire lnk_up;
 
   output wire lnk_tx_r1_valid;
@@ -120,14 +122,17 @@ module bl2_link #(
   // The limits are quasi-static, so a register copy takes them off the timer compare paths.
   reg [15:0] to_link_q;
   reg [7:0] replay_limit_q;
+  reg [15:0] stall_limit_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       to_link_q <= 16'd0;
       replay_limit_q <= 8'd0;
+      stall_limit_q <= 16'd0;
     end else begin
       to_link_q <= ras_to_link;
       replay_limit_q <= ras_replay_limit;
+      stall_limit_q <= ras_stall_limit;
     end
   end
 
@@ -167,7 +172,18 @@ module bl2_link #(
   wire link_up = r1_up & r2_up;
   wire peer_restart = (r1_init_ok & ~r1_init_ack_in & r1_up) | (r2_init_ok & ~r2_init_ack_in & r2_up);
   wire replay_over = r1_replay_over | r2_replay_over;
-  wire restart = replay_over | peer_restart | (fab_reinit & link_up);
+  wire stall_over;
+  wire restart = replay_over | peer_restart | (fab_reinit & link_up) | stall_over;
+
+  // After a delivery stall this end keeps sending INIT with bit 2 clear and ignores the peer's
+  // INIT flits until software restarts the link, so that a slice that stays stuck is logged once.
+  reg stall_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stall_hold_q <= 1'b0;
+    else if (!go) stall_hold_q <= 1'b0;
+    else if (stall_over) stall_hold_q <= 1'b1;
+  end
 
   assign lnk_up = link_up;
 
@@ -177,7 +193,7 @@ module bl2_link #(
       .go(go),
       .restart(restart),
       .clear_done(r1_tx_clear & r1_rx_clear),
-      .init_seen(r1_init_ok),
+      .init_seen(r1_init_ok & ~stall_hold_q),
       .init_ack_in(r1_init_ack_in),
       .init1_sent(r1_init1_sent),
       .up(r1_up),
@@ -191,7 +207,7 @@ module bl2_link #(
       .go(go),
       .restart(restart),
       .clear_done(r2_tx_clear & r2_rx_clear),
-      .init_seen(r2_init_ok),
+      .init_seen(r2_init_ok & ~stall_hold_q),
       .init_ack_in(r2_init_ack_in),
       .init1_sent(r2_init1_sent),
       .up(r2_up),
@@ -606,6 +622,27 @@ module bl2_link #(
   assign dtag_push = r2_dlv_ready & r2_is_tag;
   assign dtag_pop = (r1_dlv_ready & r1_is_data & r1_dlv_last) | (~link_up & ~dtag_empty);
 
+  // DELIVERY STALL
+  // Each region counts the cycles in a row in which its delivery waits untaken, including a data
+  // message that waits for its tag.
+  reg [15:0] r1_stall_q;
+  reg [15:0] r2_stall_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_stall_q <= 16'd0;
+      r2_stall_q <= 16'd0;
+    end else begin
+      if (!link_up || !r1_dlv_valid || r1_dlv_ready) r1_stall_q <= 16'd0;
+      else if (r1_stall_q != 16'hFFFF) r1_stall_q <= r1_stall_q + 16'd1;
+      if (!link_up || !r2_dlv_valid || r2_dlv_ready) r2_stall_q <= 16'd0;
+      else if (r2_stall_q != 16'hFFFF) r2_stall_q <= r2_stall_q + 16'd1;
+    end
+  end
+
+  assign stall_over = link_up & (stall_limit_q != 16'd0) &
+                      ((r1_stall_q >= stall_limit_q) | (r2_stall_q >= stall_limit_q));
+
   // EVENTS
   // Region 1 and region 2 message events and corrected region-1 beats each have a port of their
   // own. Link down, an INIT from the wrong die and the time-out resends of both regions share the
@@ -634,7 +671,7 @@ module bl2_link #(
     end else begin
       down_q <= link_up & (~go | restart);
       down_cause_q <= ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY : peer_restart ? LK_DOWN_INIT :
-                      LK_DOWN_CREDIT;
+                      stall_over ? LK_DOWN_STALL : LK_DOWN_CREDIT;
       down_fatal_q <= ras_link_en;
       time_q <= r1_timeout | r2_timeout;
       time_region_q <= ~r1_timeout;

@@ -47,6 +47,7 @@ module bl2_ras #(
     ras_to_fresp,
     ras_to_snp,
     ras_to_link,
+    ras_link_stall,
     ras_to_fv,
     ras_reject_limit,
     ras_backoff,
@@ -132,6 +133,7 @@ module bl2_ras #(
   output wire [BL2_TO_W-1:0] ras_to_fresp;
   output wire [BL2_TO_W-1:0] ras_to_snp;
   output wire [BL2_TO_W-1:0] ras_to_link;
+  output wire [BL2_TO_W-1:0] ras_link_stall;
   output wire [BL2_TO_W-1:0] ras_to_fv;
   output wire [BL2_LIMITS_FIELD_W-1:0] ras_reject_limit;
   output wire [BL2_LIMITS_FIELD_W-1:0] ras_backoff;
@@ -163,6 +165,7 @@ module bl2_ras #(
   localparam [31:0] M_LIMIT_H = 32'h000007FF;
   localparam [31:0] M_WAYS = 32'h0000FFFF;
   localparam [31:0] M_TO = 32'h0000FFFF;
+  localparam [31:0] M_TO_LINK = 32'hFFFFFFFF;  // ack time-out and stall limit
   localparam [31:0] M_LIMITS = 32'hFFFFFFFF;
   localparam [31:0] M_SIX = 32'h0000003F;
   localparam [31:0] LINK_BITS = (32'h1 << LINKS) - 32'h1;
@@ -506,7 +509,7 @@ module bl2_ras #(
       if (wr_to_cresp) r_to_cresp <= merge(r_to_cresp, wd, byte_mask_q & M_TO);
       if (wr_to_fresp) r_to_fresp <= merge(r_to_fresp, wd, byte_mask_q & M_TO);
       if (wr_to_snp) r_to_snp <= merge(r_to_snp, wd, byte_mask_q & M_TO);
-      if (wr_to_link) r_to_link <= merge(r_to_link, wd, byte_mask_q & M_TO);
+      if (wr_to_link) r_to_link <= merge(r_to_link, wd, byte_mask_q & M_TO_LINK);
       if (wr_to_fv) r_to_fv <= merge(r_to_fv, wd, byte_mask_q & M_TO);
       if (wr_limits) r_limits <= merge(r_limits, wd, byte_mask_q & M_LIMITS);
       if (wr_snp_crd) r_snp_crd <= merge(r_snp_crd, wd, byte_mask_q & M_SIX);
@@ -901,6 +904,7 @@ module bl2_ras #(
   assign ras_to_fresp = r_to_fresp[BL2_TO_W-1:0];
   assign ras_to_snp = r_to_snp[BL2_TO_W-1:0];
   assign ras_to_link = r_to_link[BL2_TO_W-1:0];
+  assign ras_link_stall = r_to_link[BL2_TO_LINK_STALL_LSB+:BL2_TO_W];
   assign ras_to_fv = r_to_fv[BL2_TO_W-1:0];
   assign ras_reject_limit = r_limits[BL2_LIMITS_REJECT_LSB+:BL2_LIMITS_FIELD_W];
   assign ras_backoff = r_limits[BL2_LIMITS_BACKOFF_LSB+:BL2_LIMITS_FIELD_W];

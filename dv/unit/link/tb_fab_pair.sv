@@ -81,6 +81,7 @@ module tb_fab_pair;
       .link_rst(2'b00),
       .to_link(16'd256),
       .replay_limit(8'd16),
+      .stall_limit(16'h4000),
       .lnk_evt_valid(),
       .lnk_evt_unit(),
       .lnk_evt_code(),

@@ -33,6 +33,7 @@ module tb_link #(
   int blackout_len = 0;
   int stall_at = 0;
   int stall_len = 0;
+  int stall_limit = 16384;  // TO_LINK.STALL at its reset value
   int to_link = 256;
   int replay_limit = 16;
   int watchdog = 400000;
@@ -44,6 +45,7 @@ module tb_link #(
   int nak_window = 0;  // trials that bring a nak close to the end of the sender's ignore window
   int crossing = 0;  // trials that time each kind of message across a quiet link
   bit faults_on;
+  bit stall_trip;  // the stall outlasts TO_LINK.STALL
 
   logic clk = 1'b0;
   logic rst_n;
@@ -94,6 +96,7 @@ module tb_link #(
       .link_rst({link_rst[1], link_rst[0]}),
       .to_link(16'(to_link)),
       .replay_limit(8'(replay_limit)),
+      .stall_limit(16'(stall_limit)),
       .*
   );
 
@@ -526,6 +529,7 @@ module tb_link #(
 
   // EVENT COUNTS
   int events[2][8];
+  int down_causes[2][8];
   int fatal_events = 0;
   int init_id_die[2];
 
@@ -535,6 +539,10 @@ module tb_link #(
         if (lnk_evt_valid[side][port]) begin
           if (lnk_evt_unit[side][port*4+:4] != 4'd10) fail("event with a unit other than the link");
           if (lnk_evt_code[side][port*8+:8] < 8) events[side][lnk_evt_code[side][port*8+:8]]++;
+          if (lnk_evt_code[side][port*8+:8] == BL2_LINK_EVT_DOWN &&
+              lnk_evt_syndrome[side][port*16+BL2_LINK_SYN_INFO_LSB+:8] < 8) begin
+            down_causes[side][lnk_evt_syndrome[side][port*16+BL2_LINK_SYN_INFO_LSB+:8]]++;
+          end
           if (lnk_evt_code[side][port*8+:8] == BL2_LINK_EVT_INIT_ID) begin
             init_id_die[side] = int'(lnk_evt_syndrome[side][port*16+BL2_LINK_SYN_INFO_LSB+:8]);
           end
@@ -622,6 +630,7 @@ module tb_link #(
     void'($value$plusargs("blackout_len=%d", blackout_len));
     void'($value$plusargs("stall_at=%d", stall_at));
     void'($value$plusargs("stall_len=%d", stall_len));
+    void'($value$plusargs("stall_limit=%d", stall_limit));
     void'($value$plusargs("to_link=%d", to_link));
     void'($value$plusargs("replay_limit=%d", replay_limit));
     void'($value$plusargs("watchdog=%d", watchdog));
@@ -664,7 +673,10 @@ module tb_link #(
         lone_r1[side][slice] = 1'b0;
         lone_r2[side][slice] = 1'b0;
       end
-      for (int code = 0; code < 8; code++) events[side][code] = 0;
+      for (int code = 0; code < 8; code++) begin
+        events[side][code] = 0;
+        down_causes[side][code] = 0;
+      end
       init_id_die[side] = -1;
     end
     for (int index = 0; index < 4; index++) replays[index] = 0;
@@ -877,6 +889,30 @@ module tb_link #(
           stalled = 1'b1;
           repeat (stall_len) @(posedge clk);
           stalled = 1'b0;
+
+          // A stall past TO_LINK.STALL takes the link down once, with a fatal event at die 1
+          // and an INIT event at die 0, and the link stays down until die 1's enable is
+          // cleared and set again.
+          if (stall_trip) begin
+            if (lnk_up[0] || lnk_up[1]) fail("link up at the end of a stall past the limit");
+            if (events[1][BL2_LINK_EVT_DOWN] != 1 || down_causes[1][BL2_LINK_DOWN_STALL] != 1) begin
+              fail($sformatf("die 1 logged %0d down events, %0d of them a delivery stall, expected 1 and 1",
+                             events[1][BL2_LINK_EVT_DOWN], down_causes[1][BL2_LINK_DOWN_STALL]));
+            end
+            if (events[0][BL2_LINK_EVT_DOWN] != 1 || down_causes[0][BL2_LINK_DOWN_INIT] != 1) begin
+              fail($sformatf("die 0 logged %0d down events, %0d of them an INIT while up, expected 1 and 1",
+                             events[0][BL2_LINK_EVT_DOWN], down_causes[0][BL2_LINK_DOWN_INIT]));
+            end
+            if (fatal_events != 2) fail($sformatf("%0d fatal events after a stall past the limit, expected 2", fatal_events));
+            $display("tb_link: stall past the limit, down events %0d/%0d, stall causes %0d, fatal %0d",
+                     events[0][BL2_LINK_EVT_DOWN], events[1][BL2_LINK_EVT_DOWN],
+                     down_causes[1][BL2_LINK_DOWN_STALL], fatal_events);
+            link_en[1] = 1'b0;
+            repeat (10) @(posedge clk);
+            link_en[1] = 1'b1;
+            wait_up("the restart after a stall");
+            reset_done_at = cycle;
+          end
         end
       join_none
     end
@@ -922,7 +958,7 @@ module tb_link #(
       end
     end
 
-    if ((reset_at > 0 || blackout_at > 0) && got_after_reset == 0) fail("no traffic after the link came back");
+    if ((reset_at > 0 || blackout_at > 0 || stall_trip) && got_after_reset == 0) fail("no traffic after the link came back");
     if (reset_at > 0 && load == 100 && first_cycle_takes == 0) fail("nothing taken in the first cycle after link init");
     if (got_r1[0] + got_r1[1] + got_r2[0] + got_r2[1] == 0) fail("nothing delivered");
     if (stall_at > 0 && !faults_on && downs != 0) fail("delivery backpressure alone took the link down");
@@ -967,8 +1003,9 @@ module tb_link #(
 
   // BACKPRESSURE
   // With a clean wire and no reset the links must stay up, however long the slices stall.
+  assign stall_trip = stall_at > 0 && stall_limit > 0 && stall_len > stall_limit;
   assign faults_on = (flip_ppm | double_ppm | drop_ppm | dup_ppm | dup_flit_ppm | reset_at | blackout_at |
-                      wrong_die | lone) != 0;
+                      wrong_die | lone) != 0 || stall_trip;
 
   // $fell is taken of whole signals, because Verilator refuses it on an unpacked array element.
   wire die0_up = lnk_up[0];

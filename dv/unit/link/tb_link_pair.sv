@@ -14,6 +14,7 @@ module tb_link_pair #(
     link_rst,
     to_link,
     replay_limit,
+    stall_limit,
     lnk_up,
     fab_r1_valid,
     fab_r1_type,
@@ -55,6 +56,7 @@ module tb_link_pair #(
   input logic [1:0] link_rst;
   input logic [15:0] to_link;
   input logic [7:0] replay_limit;
+  input logic [15:0] stall_limit;
   output wire lnk_up[2];
   input logic [SLICES-1:0] fab_r1_valid[2];
   input logic [SLICES*3-1:0] fab_r1_type[2];
@@ -109,6 +111,7 @@ module tb_link_pair #(
           .ras_link_rst(link_rst[die]),
           .ras_to_link(to_link),
           .ras_replay_limit(replay_limit),
+          .ras_stall_limit(stall_limit),
           .lnk_up(lnk_up[die]),
           .lnk_tx_r1_valid(tx_r1_valid[die]),
           .lnk_tx_r1_hdr(tx_r1_hdr[die]),

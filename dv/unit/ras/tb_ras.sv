@@ -67,6 +67,7 @@ module tb_ras;
   wire [7:0] ras_reject_limit;
   wire [7:0] ras_backoff;
   wire [7:0] ras_replay_limit;
+  wire [15:0] ras_link_stall;
   wire [7:0] ras_query_limit;
   wire [5:0] ras_snp_credits;
   wire [5:0] ras_core_cap;
@@ -136,6 +137,7 @@ module tb_ras;
       .ras_to_fresp(ras_to_fresp),
       .ras_to_snp(ras_to_snp),
       .ras_to_link(ras_to_link),
+      .ras_link_stall(ras_link_stall),
       .ras_to_fv(ras_to_fv),
       .ras_reject_limit(ras_reject_limit),
       .ras_backoff(ras_backoff),
@@ -226,7 +228,7 @@ module tb_ras;
     add_plain(BL2_REG_TO_CRESP, 32'h0000FFFF, 32'd256, 0);
     add_plain(BL2_REG_TO_FRESP, 32'h0000FFFF, 32'd4096, 0);
     add_plain(BL2_REG_TO_SNP, 32'h0000FFFF, 32'd1024, 0);
-    add_plain(BL2_REG_TO_LINK, 32'h0000FFFF, 32'd256, 0);
+    add_plain(BL2_REG_TO_LINK, 32'hFFFFFFFF, 32'h40000100, 0);
     add_plain(BL2_REG_TO_FV, 32'h0000FFFF, 32'd4096, 0);
     add_plain(BL2_REG_LIMITS, 32'hFFFFFFFF, {8'd4, 8'd16, 8'd16, 8'd64}, 0);
     add_plain(BL2_REG_SNP_CRD, 32'h3F, 32'd24, 0);
@@ -395,7 +397,8 @@ module tb_ras;
       if (ras_to_xi !== value[BL2_REG_TO_XI][15:0] || ras_to_mem !== value[BL2_REG_TO_MEM][15:0] ||
         ras_to_presp !== value[BL2_REG_TO_PRESP][15:0] || ras_to_cresp !== value[BL2_REG_TO_CRESP][15:0] ||
         ras_to_fresp !== value[BL2_REG_TO_FRESP][15:0] || ras_to_snp !== value[BL2_REG_TO_SNP][15:0] ||
-        ras_to_link !== value[BL2_REG_TO_LINK][15:0] || ras_to_fv !== value[BL2_REG_TO_FV][15:0])
+        ras_to_link !== value[BL2_REG_TO_LINK][15:0] || ras_link_stall !== value[BL2_REG_TO_LINK][31:16] ||
+        ras_to_fv !== value[BL2_REG_TO_FV][15:0])
         fail("timeout outputs");
       if ({ras_query_limit, ras_replay_limit, ras_backoff, ras_reject_limit} !== value[BL2_REG_LIMITS])
         fail("limit outputs");
