@@ -65,6 +65,8 @@ module bl2_fab_wire #(
   int          double_mseq[2][2] = '{'{-1, -1}, '{-1, -1}};  // message number of the last double flip
   int          next_drop_type[2][2][$];
   int          next_dup_type[2][2][$];
+  int          next_beat_drop[2][$];        // beat (0 or 1) of the next region 1 data message to lose
+  int          beat_drop_mseq[2] = '{-1, -1};  // message number of the last data message cut short
 
   // COUNTERS
   int unsigned n_flits[2][2];
@@ -73,6 +75,8 @@ module bl2_fab_wire #(
   int unsigned n_doubles[2][2];
   int unsigned n_drops[2][2];
   int unsigned n_dups[2][2];
+  int unsigned n_beat_drops[2];
+  bit          beat1_alone[2];              // beat 0 of the message on the wire was lost
 
   longint      cycle;
   int unsigned rng = 1;
@@ -169,6 +173,11 @@ module bl2_fab_wire #(
     next_dup_type[dir_ba][region-1].push_back(flit_type);
   endfunction
 
+  // Exactly one beat of the next region 1 data message is lost, and its other beat passes.
+  function automatic void inject_beat_drop(bit dir_ba, int beat);
+    next_beat_drop[dir_ba].push_back(beat);
+  endfunction
+
   function automatic int unsigned injected(bit dir_ba, int region);
     return n_flips[dir_ba][region-1] + n_doubles[dir_ba][region-1] + n_drops[dir_ba][region-1] +
            n_dups[dir_ba][region-1];
@@ -178,7 +187,8 @@ module bl2_fab_wire #(
     for (int d = 0; d < 2; d++)
       for (int r = 0; r < 2; r++)
         if (next_flip[d][r].size() != 0 || next_double_type[d][r].size() != 0 ||
-            next_drop_type[d][r].size() != 0 || next_dup_type[d][r].size() != 0)
+            next_drop_type[d][r].size() != 0 || next_dup_type[d][r].size() != 0 ||
+            next_beat_drop[d].size() != 0)
           return 1;
     return 0;
   endfunction
@@ -190,6 +200,9 @@ module bl2_fab_wire #(
           $display("wire %0d %s r%0d: %0d flits, %0d messages, %0d flips, %0d double flips, %0d drops, %0d duplicates",
                    SALT, d != 0 ? "B to A" : "A to B", r + 1, n_flits[d][r], n_messages[d][r], n_flips[d][r],
                    n_doubles[d][r], n_drops[d][r], n_dups[d][r]);
+    for (int d = 0; d < 2; d++)
+      if (n_beat_drops[d] != 0)
+        $display("wire %0d %s r1: %0d single data beats lost", SALT, d != 0 ? "B to A" : "A to B", n_beat_drops[d]);
   endfunction
 
   function automatic int open_replays();
@@ -327,6 +340,7 @@ module bl2_fab_wire #(
     bit message = last && flit_type != 3'd0 && flit_type != 3'd7;
     flit_t sent = flit;
     bit bad;
+    bit lose_beat;
 
     track_send(d, r, flit_type, last, mseq);
 
@@ -365,16 +379,28 @@ module bl2_fab_wire #(
       end
     end
 
+    // One beat of a data message lost. Without beat 1 the message never ends, as if dropped, and
+    // a beat 1 alone is discarded by the receiver when it arrives.
+    lose_beat = r == 0 && flit_type == 3'd3 && !dropping[d][r] && !copying[d][r] &&
+                next_beat_drop[d].size() != 0 && next_beat_drop[d][0] == int'(last);
+    if (lose_beat) begin
+      void'(next_beat_drop[d].pop_front());
+      n_beat_drops[d]++;
+      beat_drop_mseq[d] = mseq;
+    end
+
     // a two-flit message is bad when either flit is
     if (first_flit) msg_bad[d][r] = 0;
     msg_bad[d][r] |= spoils(r + 1, sent, flit);
     bad = msg_bad[d][r];
+    if (r == 0 && flit_type == 3'd3 && last && beat1_alone[d]) bad = 1;
+    if (r == 0 && flit_type == 3'd3) beat1_alone[d] = lose_beat && !last;
 
-    if (dropping[d][r] && message) begin
+    if ((dropping[d][r] || lose_beat) && message) begin
       drop_due[d][r].push_back(cycle + longint'(delay[d]) - 1);
       drop_mseq[d][r].push_back(mseq);
     end
-    if (!dropping[d][r]) enqueue(d, r, flit, bad, message, mseq);
+    if (!dropping[d][r] && !lose_beat) enqueue(d, r, flit, bad, message, mseq);
     if (copying[d][r]) copy_flits[d][r].push_back(flit);
     if (last) begin
       dropping[d][r] = 0;

@@ -81,6 +81,7 @@
   `BL2_TEST("fab_stray_responses", test_fab_stray_responses())
   `BL2_TEST("fab_cresp_missing", test_fab_cresp_missing())
   `BL2_TEST("fab_bad_beat", test_fab_bad_beat())
+  `BL2_TEST("fab_drop_beat", test_fab_drop_beat())
   `BL2_TEST("fab_reject_limit", test_fab_reject_limit())
   `BL2_TEST("fab_castout_race", test_fab_castout_race())
   `BL2_TEST("fab_reject_after_xi", test_fab_reject_after_xi())

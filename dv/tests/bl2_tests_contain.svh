@@ -11,6 +11,7 @@
   localparam int FSNP_POISONED      = 2;
   localparam int FSNP_UNTRACKED     = 3;
   localparam int LINK_BAD_MESSAGE   = 2;
+  localparam int LINK_GAP           = 3;
 
   localparam int TO_FRESP_RESET = 4096;
   localparam int TO_FRESP_TEST  = 1536;
@@ -445,6 +446,55 @@
     fabric_start(3'b111);
     bad_beat_round("bad beat from the BFM", fab_line(2, 56, 0, 2), 1'b0);
     bad_beat_round("bad beat from the wire", fab_line(3, 56, 0, 2), 1'b1);
+    fabric_report();
+  endtask
+
+  // LOST DATA BEAT
+  // Exactly one beat of a data message from die 1 is lost on the wire, beat 1 in the first round
+  // and beat 0 in the second, while the data message of a second fetch follows on the same link.
+  // The link must discard what arrived and have the message resent whole, so that each data
+  // message pairs with its own data tag and each core gets its own line.
+  task automatic drop_beat_round(string what, int beat, line_t first, line_t second);
+    logic [31:0] value;
+    int unsigned resends_before;
+    int unsigned resends_after;
+    int unsigned lost_before;
+    logic [2:0] status[2];
+    ldata_t data[2];
+    line_t lines[2];
+    lines[0] = first;
+    lines[1] = second;
+    die_owns(1, first, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    die_owns(1, second, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    clear_events();
+    `BL2_DIE_GET(1, n_resends, resends_before)
+    lost_before = g_die[0].u_wire.n_beat_drops[1];
+    g_die[0].u_wire.inject_beat_drop(1'b1, beat);
+    fork
+      core_op(4, CMD_FETCH_RO, first, status[0], data[0]);
+      core_op(5, CMD_FETCH_RO, second, status[1], data[1]);
+    join
+    repeat (100) @(posedge clk);
+
+    for (int i = 0; i < 2; i++) begin
+      expect_equal($sformatf("%s: status of fetch %0d", what, i), status[i], ST_GRANT_RO);
+      if (data[i] !== bl2_ref_model::value_of(lines[i]))
+        tb_fail("test", $sformatf("%s: fetch %0d of %s returned other data than the line's", what, i,
+                                  bl2_ref_model::lname(lines[i])));
+    end
+    expect_equal($sformatf("%s: data beats lost on the wire", what), g_die[0].u_wire.n_beat_drops[1] - lost_before, 1);
+    `BL2_DIE_GET(1, n_resends, resends_after)
+    if (resends_after == resends_before) tb_fail("test", $sformatf("%s: die 1 resent nothing", what));
+    u_apb.read(BL2_REG_LOG_STATUS, value);
+    if (!value[BL2_LOG_VALID_BIT] || value[BL2_LOG_UNIT_LSB +: 4] != BL2_UNIT_LINK ||
+        (value[BL2_LOG_CODE_LSB +: 8] != 8'(LINK_BAD_MESSAGE) && value[BL2_LOG_CODE_LSB +: 8] != 8'(LINK_GAP)))
+      tb_fail("test", $sformatf("%s: LOG_STATUS 0x%08h, expected a bad message or a gap from the link first", what, value));
+  endtask
+
+  task automatic test_fab_drop_beat();
+    fabric_start(3'b111);
+    drop_beat_round("beat 1 lost", 1, fab_line(2, 58, 0, 2), fab_line(3, 58, 0, 2));
+    drop_beat_round("beat 0 lost", 0, fab_line(2, 59, 0, 2), fab_line(3, 59, 0, 2));
     fabric_report();
   endtask
 

@@ -208,6 +208,38 @@ module bl2_link_chk #(
                    !lnk_up || ((lnk_r2_dlv_valid == $past(lnk_r2_dlv_valid)) && $stable(lnk_r2_dlv_data)))
   else $error("bl2_link: a region 2 delivery changed before it was taken");
 
+  // WHOLE DATA MESSAGES
+  // While the link stays up, a slice that takes beat 0 of a data message takes beat 1 of it as the
+  // link's next region 1 delivery, and a beat 1 is never delivered alone. Tags and data messages
+  // are paired by count, so a partial message would pair every later one with the wrong tag.
+  wire [SLICES-1:0] r1_dlv_taken = lnk_r1_dlv_valid & fab_r1_dlv_ready;
+  wire r1_taken_any = r1_dlv_taken != '0;
+  wire r1_taken_data = r1_taken_any && (lnk_r1_dlv_type == TYPE_DATA);
+  logic r1_beat1_due_q;
+  logic [SLICES-1:0] r1_beat1_slice_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_beat1_due_q <= 1'b0;
+      r1_beat1_slice_q <= '0;
+    end else if (!lnk_up) begin
+      r1_beat1_due_q <= 1'b0;
+    end else if (r1_taken_any) begin
+      r1_beat1_due_q <= r1_taken_data && !lnk_r1_dlv_beat;
+      r1_beat1_slice_q <= r1_dlv_taken;
+    end
+  end
+
+  a_data_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_taken_any && r1_beat1_due_q |->
+                   r1_taken_data && lnk_r1_dlv_beat && (r1_dlv_taken == r1_beat1_slice_q))
+  else $error("bl2_link: a data message delivered without its beat 1");
+
+  a_data_beat1_paired :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_taken_any && lnk_r1_dlv_beat |->
+                   r1_beat1_due_q && r1_taken_data)
+  else $error("bl2_link: a data beat 1 delivered without its beat 0");
+
   // DATA BEATS FROM THE SLICES
   genvar slice;
   generate
