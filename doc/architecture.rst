@@ -441,6 +441,16 @@ one, so only that message is resent. Data is forwarded to a slice only after its
 The sender keeps each message until it is acknowledged. The link multiplexes the four slices
 round-robin on transmit and routes by slice on receive.
 
+The message the receiver expects next does not wait in the window. When nothing older is still
+on its way out, it goes to the slices from one of two pass slots in the cycle after its CRC has
+checked, so the first beat of a data message reaches the far slice 29 cycles after the sending
+link takes it (transmit 2, wire 24, receive and CRC 3), as measured by ``unit.link.crossing``.
+Messages that arrive out of order, or behind others, take the window and its output queue.
+
+A slice that stops taking deliveries would otherwise hold the link up and stalled. Each region
+counts the cycles its delivery waits, and at ``TO_LINK.STALL`` the link goes down as an unplanned
+loss. That end then waits for software to restart it, so the fault is logged once.
+
 RAS
 ===
 

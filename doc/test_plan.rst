@@ -106,12 +106,12 @@ One test per row of the Benson-L2 design review.
    * - DR-12
      - ``test_perf_replay``
      - replay latency under full link load with the error injector
-     - 59 cycles (``make test``, ``unit.link``), passes
+     - 57 cycles (``make test``, ``unit.link``), passes
    * - DR-13
      - ``test_perf_intervention``
      - intervention latency for an IM line with no core owner and for a core-owned line, with
        ``FETCH_RO`` and ``FETCH_EX``
-     - 87 cycles, 93 with a core owner (``make test``, ``fab_intervention``), and 97 and 106
+     - 84 cycles, 90 with a core owner (``make test``, ``fab_intervention``), and 91 and 100
        between two real dies (``make test``, ``sys_latency``); both fail, in the known-issues
        list
    * - DR-14
@@ -414,6 +414,12 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - a data message with an uncorrectable beat, from the BFM and from the wire's injector; nak,
        resend and the link's event
      - passes
+   * - ``fab_drop_beat``
+     - exactly one beat of a data message lost on the wire's injector, beat 1 and then beat 0,
+       with a second data message following on the link; both lines reach their cores with the
+       reference model's data, one resend, the link's event. The link's checker asserts that
+       every data message is delivered with both beats
+     - passes
    * - ``fab_reject_limit``
      - a DMA read rejected on every attempt, by IM Reject and by the home's MM Reject; ``SLVERR``
        with ``RUSER``, the requester's event kept and the burst's I/O event counted, every unit
@@ -454,9 +460,19 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        but in no line of the test list
      - passes
    * - ``unit.link.stall``
-     - deliveries stalled past ``TO_LINK``, so the sender resends on its ack time-out; a nak lost
-       in every copy is not yet written
+     - deliveries stalled past ``TO_LINK`` but below ``TO_LINK.STALL``, so the sender resends on
+       its ack time-out and the link stays up; a nak lost in every copy is not yet written
      - passes
+   * - ``unit.link.stall_limit``
+     - deliveries stalled past ``TO_LINK.STALL``; one fatal down event with the stall cause at
+       the stalled end and one ``INIT`` down event at the other, the link held down until its
+       enable is cleared and set, traffic after that
+     - passes
+   * - ``unit.link.crossing``
+     - a command, a region 2 message and a data message each sent alone across a quiet link,
+       from the sending link's take to the far slice's take
+     - 29 cycles for the first beat of a data message, 28 for a one-flit message (``make test``,
+       figure ``link_crossing``, budget 29), passes
    * - ``test_link_replay_limit``
      - one message failing more than ``LIMITS.REPLAY`` times; link down
      - not yet written (``unit.link`` has it behind ``+blackout_at``, which no test line sets)
@@ -709,15 +725,15 @@ Each target is the requirement's figure and is measured by the test named here u
    * - remote intervention, first beat within 80 cycles
      - ``fab_intervention``, ``sys_latency``
      - 24-cycle links, line IM on another die, with and without a core owner
-     - 87 cycles for ``FETCH_RO``, 93 with a core owner (``make test``, ``fab_intervention``). 97
-       cycles from the remote L2 and 106 from a remote core owner between two real dies
+     - 84 cycles for ``FETCH_RO``, 90 with a core owner (``make test``, ``fab_intervention``). 91
+       cycles from the remote L2 and 100 from a remote core owner between two real dies
        (``make test``, ``sys_latency``). Both fail, in the known-issues list. These were measured
-       after two cycles came off the fill start; the last full run, before that change, measured
-       89, 95, 98 and 107
+       after each link crossing came down to the 29 cycles of the budget; before that change they
+       were 87, 93, 97 and 106
    * - each replay within 64 cycles
      - ``unit.link``
      - full link load, from the nak of the missing message to delivery of the good copy
-     - 59 cycles (``make test``, ``unit.link``, ``unit.link.idle_gap`` and
+     - 57 cycles (``make test``, ``unit.link``, ``unit.link.idle_gap`` and
        ``unit.link.init_id``), passes
    * - each replay within 64 cycles, under one flip in 10,000 flits with dropped and duplicated
        responses
