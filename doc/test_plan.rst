@@ -468,6 +468,12 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        the stalled end and one ``INIT`` down event at the other, the link held down until its
        enable is cleared and set, traffic after that
      - passes
+   * - ``fab_link_stall``
+     - one slice's requester held from taking region 2 deliveries of link 0 with ``TO_LINK.STALL``
+       at 200; the fatal link-down event with cause 5 first in the log and the link's only event,
+       the partition state, the waiting miss answered ``POISON``, the link still down 1000 cycles
+       later with its enable set, and back up after the enable is cleared and set
+     - passes
    * - ``unit.link.crossing``
      - a command, a region 2 message and a data message each sent alone across a quiet link,
        from the sending link's take to the far slice's take

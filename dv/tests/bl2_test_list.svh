@@ -74,6 +74,7 @@
   `BL2_TEST("fab_castout", test_fab_castout())
   `BL2_TEST("fab_snooped", test_fab_snooped())
   `BL2_TEST("fab_link_reset", test_fab_link_reset())
+  `BL2_TEST("fab_link_stall", test_fab_link_stall())
   `BL2_TEST("fab_presp_missing", test_fab_presp_missing())
   `BL2_TEST("fab_presp_inconsistent", test_fab_presp_inconsistent())
   `BL2_TEST("fab_fresp_missing", test_fab_fresp_missing())

@@ -408,6 +408,64 @@
     fabric_report();
   endtask
 
+  // SLICE THAT STOPS TAKING DELIVERIES
+  // Slice 1's requester stops taking region 2 deliveries from link 0 while its miss waits for die
+  // 1's partial response. The test holds the requester's valid and ready low, which no design
+  // state does on its own. With TO_LINK.STALL at 200 cycles, below TO_PRESP and TO_LINK, the link
+  // goes down once with cause 5: the fatal link-down event is the log's first and the link's only
+  // event, the die enters the partition state, and the miss, sourced from memory, is answered
+  // POISON. The link stays down with its enable set until software clears and sets the enable.
+  localparam int STALL_TEST = 200;
+
+  task automatic test_fab_link_stall();
+    core_op_t result;
+    longint taken;
+    logic [31:0] status;
+    line_t line;
+    int id;
+    fabric_start(3'b111);
+    clear_events();
+    u_apb.write(BL2_REG_TO_LINK, {16'(STALL_TEST), 16'd256});
+    line = fab_line(1, 47, 0, 2);
+    bl2_ref_model::mark_poison(line);
+    force tb_top.u_dut.u_die.g_slice[1].u_slice.g_fabric.mux_frq_r2_dlv_valid[0] = 1'b0;
+    force tb_top.u_dut.u_die.g_slice[1].u_slice.g_fabric.frq_r2_dlv_ready[0] = 1'b0;
+    id = core_post(2, CMD_FETCH_RO, line);
+    taken = cycle;
+    status = 32'h1 << BL2_STATUS_LINK_UP_LSB;
+    while (status[BL2_STATUS_LINK_UP_LSB] && cycle - taken < 2000) u_apb.read(BL2_REG_STATUS, status);
+    @(negedge clk);
+    release tb_top.u_dut.u_die.g_slice[1].u_slice.g_fabric.mux_frq_r2_dlv_valid[0];
+    release tb_top.u_dut.u_die.g_slice[1].u_slice.g_fabric.frq_r2_dlv_ready[0];
+    if (status[BL2_STATUS_LINK_UP_LSB]) tb_fail("test", "link 0 still up 2000 cycles after its slice stopped taking deliveries");
+    u_apb.read(BL2_REG_STATUS, status);
+    expect_equal("STATUS.PARTITION after the delivery stall", status[BL2_STATUS_PARTITION_BIT], 1);
+    core_wait(2, id, result);
+    expect_equal("status of the miss that met the stall", result.status, ST_POISON);
+
+    // held down with the enable set, and logged once
+    repeat (1000) @(posedge clk);
+    u_apb.read(BL2_REG_STATUS, status);
+    expect_equal("STATUS link 0 up after a delivery stall with its enable set", status[BL2_STATUS_LINK_UP_LSB], 0);
+    u_apb.read(BL2_REG_LOG_STATUS, status);
+    if (!status[BL2_LOG_VALID_BIT] || !status[BL2_LOG_FATAL_BIT] || status[BL2_LOG_UNIT_LSB +: 4] != BL2_UNIT_LINK ||
+        status[BL2_LOG_CODE_LSB +: 8] != 8'd6)
+      tb_fail("test", $sformatf("LOG_STATUS after the delivery stall is 0x%08h, expected the fatal link-down event", status));
+    expect_reg("LOG_SYND after the delivery stall", BL2_REG_LOG_SYND, 32'h0504, 32'hff0f);
+    expect_reg("FATAL_CNT after the delivery stall", BL2_REG_FATAL_CNT, 1);
+    expect_reg("UNIT_CNT[link] after the delivery stall", unit_cnt_addr(BL2_UNIT_LINK), 1);
+
+    // software restarts the link and clears the partition state
+    u_apb.write(BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
+    u_apb.write(BL2_REG_LINK_CTRL, 32'h6);
+    repeat (10) @(posedge clk);
+    u_apb.write(BL2_REG_LINK_CTRL, 32'h7);
+    wait_links_up(3'b111, taken);
+    core_expect(2, CMD_FETCH_RO, fab_line(1, 47, 1, 1), ST_GRANT_RO);
+    expect_reg("FATAL_CNT at the end", BL2_REG_FATAL_CNT, 1);
+    fabric_report();
+  endtask
+
 `include "bl2_tests_contain.svh"
 
 `undef BL2_DIE
