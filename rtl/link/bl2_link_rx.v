@@ -412,18 +412,17 @@ module bl2_link_rx #(
     end
   end
 
-  genvar pass_slot;
-  generate
-    for (pass_slot = 0; pass_slot < 2; pass_slot = pass_slot + 1) begin : g_pass_slot
-      always @(posedge clk) begin
-        if (pass_free[pass_slot]) begin
-          pass_type_q[pass_slot] <= flit_type;
-          pass0_data_q[pass_slot] <= in_msg_q ? w_data_q : fixed_data;
-          pass1_data_q[pass_slot] <= fixed_data;
-        end
+  integer pass_slot;
+
+  always @(posedge clk) begin
+    for (pass_slot = 0; pass_slot < 2; pass_slot = pass_slot + 1) begin
+      if (pass_free[pass_slot]) begin
+        pass_type_q[pass_slot] <= flit_type;
+        pass0_data_q[pass_slot] <= in_msg_q ? w_data_q : fixed_data;
+        pass1_data_q[pass_slot] <= fixed_data;
       end
     end
-  endgenerate
+  end
 
   // OUTPUT QUEUE
   // The queue is emptied while the region is down, and the region does not come up before it is.
