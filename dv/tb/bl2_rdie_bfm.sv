@@ -45,6 +45,9 @@ module bl2_rdie_bfm #(
   int          cresp_hold = 0;         // cycles a combined response is held back, -1 for never
   int          cresp_copy_delay = 0;   // cycles to a second copy of the combined response, 0 for none
   int          co_answer_delay = 2;    // home: data in to cast-out answer
+  int          co_resend = 0;          // sender: sends again after to_fresp with no answer, at most this often
+  int          co_first_delay = 0;     // sender: cycles the first copy of the next cast-out is held back
+  int          co_data_hold = 0;       // sender: cycles the first data message trails its command and tag
 
   // COUNTERS
   int unsigned n_sent[2];
@@ -66,6 +69,8 @@ module bl2_rdie_bfm #(
   int unsigned n_credit_returns;
   int unsigned n_late_finals;
   int unsigned n_peer_codes[16];       // partial responses of the far end to this die's requests
+  int unsigned n_co_sends;
+  int unsigned n_co_late_answers;     // answers to an earlier send of a cast-out
   longint      up_cycle = -1;
 
   longint      cycle;
@@ -1277,6 +1282,7 @@ module bl2_rdie_bfm #(
   task automatic castout(line_t line, output int answer);
     int t;
     int tries = 0;
+    int sends = 0;
     int st = me.get_state(line);
     answer = -1;
     if (!st_ch(st) || home_of(line) != PEER) begin
@@ -1293,6 +1299,8 @@ module bl2_rdie_bfm #(
       r2_t m;
       bit found;
       int rtag = (DIE << 8) | (int'(line[1:0]) << 6) | t;
+      int hold = sends == 0 ? co_first_delay : 0;
+      int data_hold = sends == 0 ? co_data_hold : 0;
       tries++;
       co_seq[t] = (co_seq[t] + 1) & 255;
       b.rtag = rtag;
@@ -1302,10 +1310,29 @@ module bl2_rdie_bfm #(
       b.line = line;
       msg.kind = T1_CO;
       msg.beat0 = pack_bcast(b);
+
+      // a resend waits for the link, as after a loss nothing can reach the home
+      if (sends > 0) while (!link_up()) @(posedge clk);
       take_credit(int'(line[1:0]), snoop_key(rtag, b.seq));
-      send(0, msg);
-      send_data(rtag, b.seq, line, 1, me.data[line]);
+      send(0, msg, hold);
+      if (data_hold == 0) send_data(rtag, b.seq, line, 1, me.data[line], hold);
+      else begin
+        // the data tag goes with the command and the data message trails it
+        msg_t data_msg = '{default: '0};
+        send_r2(reply(T2_DTAG, rtag, b.seq, line, 1), hold);
+        data_msg.kind = T1_DATA;
+        data_msg.beat0 = me.data[line][255:0];
+        data_msg.beat1 = me.data[line][511:256];
+        send(0, data_msg, hold + data_hold);
+      end
+      sends++;
+      n_co_sends++;
       wait_inbox(T2_FRESP, rtag, b.seq, to_fresp, found, m);
+      if (!found && sends <= co_resend) begin
+        if (verbose) $display("%s: cycle %0d no answer to the cast-out of %s, sent again", who(), cycle,
+                              bl2_ref_model::lname(line));
+        continue;
+      end
       if (!found) begin
         tb_fail(who(), $sformatf("no answer to the cast-out of %s", bl2_ref_model::lname(line)));
         break;
@@ -1323,7 +1350,25 @@ module bl2_rdie_bfm #(
     end
     co_busy.delete(line);
     me.castout_busy.delete(line);
+    co_first_delay = 0;
+    co_data_hold = 0;
   endtask
+
+  // Answers that reached this die for earlier sends of a cast-out, which the sender treats as
+  // strays. Each is taken from the inbox when counted.
+  function automatic int unsigned count_late_answers(line_t line);
+    int unsigned found = 0;
+    int t = int'(line[5:2]);
+    int rtag = (DIE << 8) | (int'(line[1:0]) << 6) | t;
+    for (int i = 0; i < req_inbox.size(); i++)
+      if (req_inbox[i].kind == T2_FRESP && req_inbox[i].rtag == rtag && req_inbox[i].adr == int'(line[7:0])) begin
+        found++;
+        req_inbox.delete(i);
+        i--;
+      end
+    n_co_late_answers += found;
+    return found;
+  endfunction
 
   // MISBEHAVIOUR
   function automatic void misbehave_next(misbehave_t how);
