@@ -58,6 +58,7 @@
   // response that reaches the same requester slice in the same cycle.
   task automatic test_log_same_cycle();
     int tickets[2];
+    longint sent[2];
     longint arrivals[3];
     core_op_t result;
     fabric_start(3'b111);
@@ -66,7 +67,12 @@
     tickets[0] = core_post(4, 4'd9, fab_line(0, 52, 0, 0), 1'b0, '0, '0, ILL_CMD);
     tickets[1] = core_post(5, 4'd9, fab_line(0, 52, 1, 0), 1'b0, '0, '0, ILL_CMD);
     core_wait(4, tickets[0], result);
+    sent[0] = result.t_sent;
     core_wait(5, tickets[1], result);
+    sent[1] = result.t_sent;
+    if (sent[0] != sent[1])
+      tb_fail("test", $sformatf("the undefined commands crossed their ports in cycles %0d and %0d, not in one cycle",
+                                sent[0], sent[1]));
     repeat (20) @(posedge clk);
     expect_log("after two undefined commands in one cycle", BL2_UNIT_CIF, 1, 1'b1);
     expect_reg("ERR_CNT after two undefined commands in one cycle", BL2_REG_ERR_CNT, 32'd2);
@@ -523,16 +529,28 @@
     for (int round = 0; round < 4; round++) begin
       line_t line = fab_line(round, 62, round, 0);
       int ids[8];
+      int reads;
       core_op_t op;
       die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
       u_mem.set_read_delay(line, 300 + 100 * round);
       wait_all_idle();
+      reads = 0;
+      fork
+        begin
+          longint started = cycle;
+          while (cycle - started < 300) begin
+            @(posedge clk);
+            if (m_axi_arvalid && m_axi_arready && m_axi_araddr[47:6] == line) reads++;
+          end
+        end
+      join_none
       core_wait(0, core_post(0, CMD_FETCH_RO, line), op);
       expect_equal($sformatf("round %0d: status of the intervention", round), op.status, ST_GRANT_RO);
       for (int i = 0; i < 8; i++) ids[i] = core_post(1 + i, CMD_FETCH_RO, fab_line(round, 63 - i % 2, 10 + 8 * round + i, 0));
       for (int i = 0; i < 8; i++) core_wait(1 + i, ids[i], op);
       wait_all_idle();
       repeat (500) @(posedge clk);
+      expect_equal($sformatf("round %0d: memory reads of the intervention line started with its broadcast", round), reads, 1);
       for (int i = 0; i < 8; i++) begin
         core_expect(12, CMD_FETCH_RO, fab_line(round, 63 - i % 2, 10 + 8 * round + i, 0), ST_GRANT_RO);
         core_expect(12, CMD_UNTOUCH, fab_line(round, 63 - i % 2, 10 + 8 * round + i, 0), ST_DONE);
@@ -562,9 +580,13 @@
       if (run == 0) begin
         line_t line = fab_line(0, 50, 9, 2);
         bl2_rdie_pkg::misbehave_t how = bl2_rdie_pkg::misbehave_none();
+        int unsigned faults = g_die[0].u_wire.injected(1'b0, 2);
+        int unsigned repeats = g_die[0].u_bfm.n_cresp_after_final;
         die_owns(1, line, bl2_rdie_pkg::S_IM_CX_LC, 1'b1);
         g_die[0].u_wire.inject_drop(1'b0, 2, int'(bl2_rdie_pkg::T2_CRESP));
         core_expect(3, CMD_FETCH_EX, line, ST_GRANT_EX);
+        wait_all_idle();
+        expect_equal("combined responses to die 1 dropped by the wire", g_die[0].u_wire.injected(1'b0, 2) - faults, 1);
         line = fab_line(0, 51, 9, 2);
         die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
         how.no_fresp = 1;
@@ -572,6 +594,8 @@
         core_expect(4, CMD_FETCH_RO, line, ST_GRANT_RO);
         wait_all_idle();
         repeat (2 * TO_FRESP_RESET) @(posedge clk);
+        if (g_die[0].u_bfm.n_cresp_after_final == repeats)
+          tb_fail("test", "no combined response was sent again to die 1 after its final response was withheld");
       end
     end
     for (int i = 0; i < 40; i++) core_expect(15, CMD_FETCH_RO, fab_line(0, i, 2, 2), ST_GRANT_RO);
