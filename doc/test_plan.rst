@@ -219,6 +219,33 @@ One test per row of the Benson-L2 design review.
      - both ends starting apart and one end coming up while the other still sends ``INIT``
      - ``unit.link`` starts the two ends apart, so one end is up while the other still sends
        ``INIT``, and passes
+   * - DR-35
+     - ``fill_victim_stores``
+     - every way of a set changed and owned by cores that acknowledge XIs slowly; misses into the
+       set while each owner sends more stores to its lines, every line read back
+     - passes
+   * - DR-36
+     - ``fill_owner_store``
+     - a new owner stores as soon as its exclusive grant arrives, while the changed victim's
+       acknowledgment is held for 100 to 280 cycles; the new line, the victims and memory read back
+     - passes
+   * - DR-37
+     - ``fill_home_reuse``
+     - an intervention of a line homed here whose own memory read is held back 300 to 600 cycles,
+       followed at once by eight local misses of the same slice; which tracker they take is not
+       visible at the ports
+     - passes
+   * - DR-38
+     - ``fill_interventions``
+     - forty interventions toward die 1 back to back on one slice, twice, more than its 24 credits;
+       between the runs a combined response to die 1 dropped by the wire (the link resends it) and
+       a final response of die 1 withheld, so the requester resends its combined response
+     - passes
+   * - DR-40
+     - ``fill_scrub_stream``
+     - ``SCRUB`` at 1 while every core stores to lines and then streams misses that push them out;
+       nothing logged, every line read back
+     - passes
 
 Corner cases of the requirements
 --------------------------------
@@ -447,7 +474,34 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``test_partition_state``
      - unplanned link down; memory fills poisoned until ``CTRL.PART_CLR``
      - ``fab_link_reset`` (see `Reset tests`_) and the downed-die case of ``unit.fabric.csnp``
-       pass. A DMA read from memory in the partition state is not poisoned (known-issues list)
+       pass. ``partition_dma`` reads a line by DMA from this die's memory in the state and fails,
+       in the known-issues list
+   * - ``castout_resend_store``
+     - die 1's cast-out of a line homed here sent again after die 1's ``TO_FRESP`` while its
+       first copy is held back; a core here stores to the line before the first copy arrives, and
+       the final value is read by a core, by DMA and from memory
+     - fails, in the known-issues list
+   * - ``castout_link_down``
+     - link 0 down in the middle of a cast-out: at the home after the command and data tag, and
+       after an install whose answer was lost; at the sender after the data reached the home, and
+       with the data lost in the wire. Data is checked after each, and a data message from die 1
+       follows the first case
+     - fails, in the known-issues list (the first case)
+   * - ``snoop_link_down``
+     - link 0 down while a snoop tracker waits for its combined response after IM data, while it
+       is querying, and after a Miss as home; a poisoned write-back and one snooper event after IM
+       data, the line readable after the Miss
+     - passes
+   * - ``home_read_castout``
+     - a cast-out of a line homed here reaching this die between the home's memory read and the
+       combine, six offsets with a core here reading and six with die 2 reading; the cast-out's
+       sender answers the read Miss, and the reader must get its data
+     - fails, in the known-issues list
+   * - ``log_same_cycle``
+     - two undefined commands crossing two core ports in one cycle, and three stray partial
+       responses reaching one requester slice over three links in one cycle; ``ERR_CNT``,
+       ``LOG_OVF_CNT`` and the unit counter count every event
+     - fails, in the known-issues list (the strays)
    * - ``unit.link``, ``unit.link.idle_gap``
      - random single-bit flips on both regions with nak and selective resend, and lone messages
        lost before idle flits; double-bit beats, duplicates and undefined types are in the bench
