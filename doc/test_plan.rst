@@ -486,7 +486,9 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        after an install whose answer was lost; at the sender after the data reached the home, and
        with the data lost in the wire. Data is checked after each, and a data message from die 1
        follows the first case
-     - fails, in the known-issues list (the first case)
+     - fails, in the known-issues list (the first case). ``sys_castout_link_down`` resets the
+       link between two real dies as soon as the cast-out command leaves, from the sender's end and
+       from the home's, and passes
    * - ``snoop_link_down``
      - link 0 down while a snoop tracker waits for its combined response after IM data, while it
        is querying, and after a Miss as home; a poisoned write-back and one snooper event after IM

@@ -930,6 +930,7 @@
   `BL2_SYS_TEST("sys_link_off", test_sys_link_off())
   `BL2_SYS_TEST("sys_die_reset_busy", test_sys_die_reset_busy())
   `BL2_SYS_TEST("sys_dma", test_sys_dma())
+`include "bl2_tests_sys_verify.svh"
 
   task automatic run_sys_test();
     test_started = 1;
