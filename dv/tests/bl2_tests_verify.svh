@@ -29,7 +29,7 @@
     return answer == bl2_rdie_pkg::FR_CO_INSTALL || answer == bl2_rdie_pkg::FR_CO_MEMORY;
   endfunction
 
-  // Cores 8 to 15 fill the set of line with clean lines homed here, so that a changed line of
+  // Cores 8 to 15 fill the set of a line with clean lines homed here, so that a changed line of
   // that set is pushed out.
   task automatic push_out_of_set(int slice, int set, int first_number);
     int ids[32];
@@ -215,6 +215,7 @@
     int unsigned sends;
     longint started;
     fab_clean_start();
+    fab_short_fresp();
     g_die[0].u_bfm.to_fresp = 800;
     g_die[0].u_bfm.co_resend = 3;
 
@@ -287,7 +288,7 @@
       expect_equal("status of the miss that pushed the line out", op.status, ST_GRANT_RO);
       link0_bounce(40);
       g_die[0].u_bfm.co_answer_delay = 2;
-      repeat (2 * TO_FRESP_RESET) @(posedge clk);
+      repeat (2 * TO_FRESP_TEST) @(posedge clk);
       expect_equal("cast-outs of the line that reached die 1, before the loss and sent again",
                    g_die[0].u_bfm.n_castouts_in - castouts, 2);
       core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
@@ -308,7 +309,7 @@
       expect_equal("status of the second miss that pushed a line out", op.status, ST_GRANT_RO);
       link0_bounce(0);
       started = cycle;
-      while (g_die[0].u_bfm.n_castouts_in == castouts && cycle - started < 3 * TO_FRESP_RESET) @(posedge clk);
+      while (g_die[0].u_bfm.n_castouts_in == castouts && cycle - started < 3 * TO_FRESP_TEST) @(posedge clk);
       expect_equal("cast-outs of the line that reached die 1 after the loss", g_die[0].u_bfm.n_castouts_in - castouts, 1);
       core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
     end
