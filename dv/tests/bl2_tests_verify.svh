@@ -139,7 +139,9 @@
   // Die 1 casts out a line homed here. Its first copy is held back past die 1's own TO_FRESP,
   // so die 1 sends it again, and the second copy is installed and answered. A core here then
   // takes the line exclusive and stores to it before the first copy arrives. The older copy
-  // must never overwrite the store.
+  // must never overwrite the store. In a last round the first copy arrives at once but the home
+  // holds it behind its own read of the line, whose broadcast die 2 answers late, until die 1
+  // has sent it again.
   localparam int CO_TO_FRESP = 400;
   localparam int CO_FIRST_LATE = 900;
 
@@ -147,6 +149,7 @@
     line_t line;
     int answer;
     bit done;
+    int unsigned sends;
     longint started;
     fab_clean_start();
     for (int round = 0; round < 2; round++) begin
@@ -157,6 +160,7 @@
       g_die[0].u_bfm.co_first_delay = CO_FIRST_LATE;
       done = 0;
       answer = -1;
+      sends = g_die[0].u_bfm.n_co_sends;
       started = cycle;
       fork
         begin
@@ -165,7 +169,7 @@
         end
       join_none
       wait_flag(done, 3 * CO_TO_FRESP, "die 1's cast-out");
-      expect_equal("die 1 sends of the cast-out", g_die[0].u_bfm.n_co_sends >= 2, 1);
+      expect_equal("die 1 sends of the cast-out", g_die[0].u_bfm.n_co_sends - sends, 2);
       if (!castout_answered(answer)) tb_fail("test", $sformatf("cast-out answered %0d", answer));
       expect_die_state(1, line, bl2_rdie_pkg::S_INV);
 
@@ -193,6 +197,45 @@
       core_expect(6, CMD_FETCH_RO, line, ST_GRANT_RO);
       $display("tb: round %0d, %0d answers to earlier sends reached die 1", round,
                g_die[0].u_bfm.count_late_answers(line));
+    end
+
+    // the first copy held at the home
+    begin
+      bl2_rdie_pkg::misbehave_t how = bl2_rdie_pkg::misbehave_none();
+      int ticket;
+      core_op_t op;
+      line = fab_line(2, 54, 2, 0);
+      die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+      wait_all_idle();
+      g_die[0].u_bfm.to_fresp = 150;
+      g_die[0].u_bfm.co_resend = 4;
+      how.delay = 250;
+      die_misbehave(2, how);
+      sends = g_die[0].u_bfm.n_co_sends;
+      done = 0;
+      answer = -1;
+      ticket = core_post(3, CMD_FETCH_RO, line);
+      repeat (10) @(posedge clk);
+      fork
+        begin
+          die_castout(1, line, answer);
+          done = 1;
+        end
+      join_none
+      core_wait(3, ticket, op);
+      expect_equal("status of the read that held the cast-out", op.status, ST_GRANT_RO);
+      wait_flag(done, 3000, "die 1's cast-out held at the home");
+      if (g_die[0].u_bfm.n_co_sends - sends < 2) tb_fail("test", "die 1 did not send the held cast-out again");
+      if (!castout_answered(answer)) tb_fail("test", $sformatf("held cast-out answered %0d", answer));
+      core_expect(3, CMD_UNTOUCH, line, ST_DONE);
+      core_expect(2, CMD_FETCH_EX, line, ST_GRANT_EX);
+      core_expect(2, CMD_STORE, line, ST_DONE, 1'b1, 32'h0000_ff0f, {8{$urandom}});
+      core_expect(2, CMD_UNTOUCH, line, ST_DONE);
+      repeat (500) @(posedge clk);
+      core_expect(5, CMD_FETCH_RO, line, ST_GRANT_RO);
+      core_expect(5, CMD_UNTOUCH, line, ST_DONE);
+      push_out_of_set(2, 54, 100);
+      core_expect(6, CMD_FETCH_RO, line, ST_GRANT_RO);
     end
     g_die[0].u_bfm.to_fresp = 4096;
     g_die[0].u_bfm.co_resend = 0;
