@@ -479,8 +479,10 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``castout_resend_store``
      - die 1's cast-out of a line homed here sent again after die 1's ``TO_FRESP`` while its
        first copy is held back; a core here stores to the line before the first copy arrives, and
-       the final value is read by a core, by DMA and from memory
-     - fails, in the known-issues list
+       the final value is read by a core, by DMA and from memory. A last round has the home hold
+       the first copy behind its own read of the line until die 1 sends it again
+     - fails, in the known-issues list (the held-back rounds; the last round passes). The limit
+       on resends is not yet written, because the specification does not give it yet
    * - ``castout_link_down``
      - link 0 down in the middle of a cast-out: at the home after the command and data tag, and
        after an install whose answer was lost; at the sender after the data reached the home, and
