@@ -1,4 +1,12 @@
 `ifndef BL2_TB_UP
+`define BL2_DIE(D, CALL) \
+  case (D) \
+    1: g_die[0].u_bfm.CALL; \
+    2: g_die[1].u_bfm.CALL; \
+    3: g_die[2].u_bfm.CALL; \
+    default: tb_fail("tb", $sformatf("no remote die %0d", D)); \
+  endcase
+
   // DMA OVER THE FABRIC
   // Remote dies are BFMs. Read data and every remote fill are checked by the reference model
   // against the line's serial store order, and a DMA write commits its strobed bytes there
@@ -241,4 +249,6 @@
   `BL2_TEST("dma_fab_partial_owned", test_dma_fab_partial_owned())
   `BL2_TEST("dma_remote_multicopy", test_dma_remote_multicopy())
   `BL2_TEST("dma_fab_read_race", test_dma_fab_read_race())
+
+`undef BL2_DIE
 `endif
