@@ -19,11 +19,13 @@
     u_apb.write(BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
   endtask
 
-  task automatic wait_flag(ref bit flag, input int limit, input string what);
-    longint started = cycle;
-    while (!flag && cycle - started < limit) @(posedge clk);
-    if (!flag) tb_fail("test", $sformatf("%s not done after %0d cycles", what, limit));
-  endtask
+  // A macro rather than a task with a ref argument, which Verilator cannot build.
+`define BL2_WAIT_FLAG(FLAG, LIMIT, WHAT) \
+  begin \
+    longint flag_started = cycle; \
+    while (!(FLAG) && cycle - flag_started < (LIMIT)) @(posedge clk); \
+    if (!(FLAG)) tb_fail("test", $sformatf("%s not done after %0d cycles", WHAT, LIMIT)); \
+  end
 
   function automatic bit castout_answered(int answer);
     return answer == bl2_rdie_pkg::FR_CO_INSTALL || answer == bl2_rdie_pkg::FR_CO_MEMORY;
@@ -168,7 +170,7 @@
           done = 1;
         end
       join_none
-      wait_flag(done, 3 * CO_TO_FRESP, "die 1's cast-out");
+      `BL2_WAIT_FLAG(done, 3 * CO_TO_FRESP, "die 1's cast-out")
       expect_equal("die 1 sends of the cast-out", g_die[0].u_bfm.n_co_sends - sends, 2);
       if (!castout_answered(answer)) tb_fail("test", $sformatf("cast-out answered %0d", answer));
       expect_die_state(1, line, bl2_rdie_pkg::S_INV);
@@ -224,7 +226,7 @@
       join_none
       core_wait(3, ticket, op);
       expect_equal("status of the read that held the cast-out", op.status, ST_GRANT_RO);
-      wait_flag(done, 3000, "die 1's cast-out held at the home");
+      `BL2_WAIT_FLAG(done, 3000, "die 1's cast-out held at the home")
       if (g_die[0].u_bfm.n_co_sends - sends < 2) tb_fail("test", "die 1 did not send the held cast-out again");
       if (!castout_answered(answer)) tb_fail("test", $sformatf("held cast-out answered %0d", answer));
       core_expect(3, CMD_UNTOUCH, line, ST_DONE);
@@ -277,7 +279,7 @@
     join_none
     repeat (80) @(posedge clk);
     link0_bounce(40);
-    wait_flag(done, 4000, "die 1's cast-out sent before the loss");
+    `BL2_WAIT_FLAG(done, 4000, "die 1's cast-out sent before the loss")
     expect_equal("die 1 sends of the cast-out that lost its data", g_die[0].u_bfm.n_co_sends - sends, 2);
     if (!castout_answered(answer)) tb_fail("test", $sformatf("cast-out after the loss answered %0d", answer));
     other = fab_line(1, 55, 0, 2);
@@ -305,7 +307,7 @@
     g_die[0].u_wire.set_cut(1'b0, 1'b0);
     repeat (40) @(posedge clk);
     link0_bounce(0);
-    wait_flag(done, 4000, "die 1's cast-out whose answer was lost");
+    `BL2_WAIT_FLAG(done, 4000, "die 1's cast-out whose answer was lost")
     expect_equal("die 1 sends of the cast-out whose answer was lost", g_die[0].u_bfm.n_co_sends - sends, 2);
     if (!castout_answered(answer)) tb_fail("test", $sformatf("cast-out resent after an install answered %0d", answer));
     core_expect(5, CMD_FETCH_EX, line, ST_GRANT_EX);
@@ -474,7 +476,7 @@
         expect_equal($sformatf("round %0d: status of the read", round), op.status, ST_GRANT_RO);
         window_close = op.t_first;
       end
-      wait_flag(done, 3 * TO_FRESP_RESET, $sformatf("round %0d: die 1's cast-out", round));
+      `BL2_WAIT_FLAG(done, 3 * TO_FRESP_RESET, $sformatf("round %0d: die 1's cast-out", round))
       $display("tb: round %0d, %s read: window from cycle %0d to %0d, cast-out command in cycle %0d", round,
                remote ? "die 2's" : "a core's", window_open, window_close, arrived);
       if (window_open < 0 || window_close < 0 || arrived <= window_open || arrived >= window_close)
@@ -714,4 +716,5 @@
   `BL2_TEST("fill_scrub_stream", test_fill_scrub_stream())
 
 `undef BL2_VDIE
+`undef BL2_WAIT_FLAG
 `endif
