@@ -239,7 +239,9 @@ One test per row of the Benson-L2 design review.
      - ``fill_interventions``
      - forty interventions toward die 1 back to back on one slice, twice, more than its 24 credits;
        between the runs a combined response to die 1 dropped by the wire (the link resends it) and
-       a final response of die 1 withheld, so the requester resends its combined response
+       a final response of die 1 withheld, so the requester resends its combined response.
+       ``sys_interventions`` fetches forty changed lines at once from one real die to another,
+       half of them owned by a core there, in both directions
      - passes
    * - DR-40
      - ``fill_scrub_stream``

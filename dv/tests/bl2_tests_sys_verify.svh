@@ -66,3 +66,45 @@
   endtask
 
   `BL2_SYS_TEST("sys_castout_link_down", test_sys_castout_link_down())
+
+  // MANY INTERVENTIONS TOWARD ONE DIE
+  // The cores of die 1 take forty lines of one slice exclusive and store to them, and keep half
+  // of them, so that those interventions cross-interrogate first. The cores of die 0 then fetch
+  // all forty at once, more than the 24 snoop credits toward die 1, and die 1 takes them back
+  // the same way. Every grant is checked by the reference model, and the checker's credit count
+  // must be back at the end.
+  task automatic test_sys_interventions();
+    int tickets[40];
+    core_op_t result;
+    sys_start();
+    for (int round = 0; round < 2; round++) begin
+      int owner = round == 0 ? 1 : 0;
+      int reader = 1 - owner;
+      for (int i = 0; i < 40; i++)
+        tickets[i] = core_post(core_of(owner, i % CORES), CMD_FETCH_EX, sys_line(i % 2, 0, i % 32, 60 + 2 * round + i / 32));
+      for (int i = 0; i < 40; i++) begin
+        core_wait(tickets[i], result);
+        if (result.status != ST_GRANT_EX)
+          tb_fail("test", $sformatf("round %0d: owner's fetch %0d answered %s", round, i, status_name(result.status)));
+      end
+      for (int i = 0; i < 40; i++) begin
+        line_t line = sys_line(i % 2, 0, i % 32, 60 + 2 * round + i / 32);
+        beat_t data;
+        for (int k = 0; k < 8; k++) data[k*32 +: 32] = $urandom;
+        void'(core_post(core_of(owner, i % CORES), CMD_STORE, line, 1'(i % 2), 32'hffff_ffff, data));
+        if (i % 2 == 0) void'(core_post(core_of(owner, i % CORES), CMD_UNTOUCH, line));
+      end
+      wait_all_idle();
+      for (int i = 0; i < 40; i++)
+        tickets[i] = core_post(core_of(reader, i % CORES), i % 3 == 0 ? CMD_FETCH_EX : CMD_FETCH_RO,
+                               sys_line(i % 2, 0, i % 32, 60 + 2 * round + i / 32));
+      for (int i = 0; i < 40; i++) begin
+        core_wait(tickets[i], result);
+        if (result.status != (i % 3 == 0 ? ST_GRANT_EX : ST_GRANT_RO))
+          tb_fail("test", $sformatf("round %0d: intervention %0d answered %s", round, i, status_name(result.status)));
+      end
+      wait_all_idle();
+    end
+  endtask
+
+  `BL2_SYS_TEST("sys_interventions", test_sys_interventions())
