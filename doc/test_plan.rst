@@ -483,7 +483,7 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        first copy is held back; a core here stores to the line before the first copy arrives, and
        the final value is read by a core, by DMA and from memory. A last round has the home hold
        the first copy behind its own read of the line until die 1 sends it again
-     - fails, in the known-issues list (the held-back rounds; the last round passes). The limit
+     - fails, in the known-issues list. The limit
        on resends is not yet written, because the specification does not give it yet
    * - ``castout_link_down``
      - link 0 down in the middle of a cast-out: at the home after the command and data tag, and

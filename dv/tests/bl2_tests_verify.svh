@@ -145,7 +145,7 @@
   // holds it behind its own read of the line, whose broadcast die 2 answers late, until die 1
   // has sent it again.
   localparam int CO_TO_FRESP = 400;
-  localparam int CO_FIRST_LATE = 900;
+  localparam int CO_FIRST_LATE = 1500;
 
   task automatic test_castout_resend_store();
     line_t line;
@@ -224,6 +224,12 @@
           done = 1;
         end
       join_none
+
+      // Die 1 uses the line no more once its cast-out is sent, and the home may serve the read
+      // from the first copy before die 1 has the answer to its second, so die 1's hold ends at
+      // the send for the ownership checks.
+      repeat (2) @(posedge clk);
+      bl2_ref_model::remote_hold(1, line, HOLD_NONE);
       core_wait(3, ticket, op);
       expect_equal("status of the read that held the cast-out", op.status, ST_GRANT_RO);
       `BL2_WAIT_FLAG(done, 3000, "die 1's cast-out held at the home")
