@@ -134,3 +134,4 @@
 `include "bl2_tests_regs.svh"
 `include "bl2_tests_dmafab.svh"
 `include "bl2_tests_edge_rules.svh"
+`include "bl2_tests_verify.svh"
