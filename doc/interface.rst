@@ -1318,8 +1318,10 @@ restores it.
 The home may already have installed the line from an earlier send, after a resend on
 ``TO_FRESP`` or after link init, and may have changed it since. A cast-out whose install pass
 finds the home's own copy in an IM state is therefore such a copy. The home answers
-``FR_CO_INSTALL`` and drops it without writing the line. Any other second copy is taken like
-the first.
+``FR_CO_INSTALL`` and drops it without writing the line. A command from the same sender
+tracker for a line whose earlier copy the home still holds in a buffer is a later send of that
+cast-out. The home drops the earlier copy without an answer, since the sender would discard that
+answer as a stray, and takes the new one. Any other second copy is taken like the first.
 
 Every send after the first, whether after ``TO_FRESP``, after ``FR_CO_REJECT`` or after link
 init, counts toward ``LIMITS.REJECT``. A cast-out that would be sent once more past the limit is
