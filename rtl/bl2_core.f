@@ -48,6 +48,12 @@ io/bl2_io_trk_entry.v
 
 // FABRIC REQUESTER AND SNOOPER
 freq/bl2_freq.v
+freq/bl2_freq_trk.v
+freq/bl2_freq_send.v
+freq/bl2_freq_rx.v
+freq/bl2_freq_combine.v
+freq/bl2_freq_co.v
+freq/bl2_freq_evt.v
 freq/bl2_freq_to.v
 freq/bl2_freq_tolog.v
 freq/bl2_freq_fv.v

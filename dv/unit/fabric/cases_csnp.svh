@@ -373,10 +373,10 @@ if ($test$plusargs("csnp")) begin : csnp
       $display("FAIL die 0 sent %0d partial responses for snoops queued before its link went down", presp_seen);
     end
     checks++;
-    if (g_die[1].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_freq.credit_q[LINK_OF[1]] != SNP_CREDITS) begin
+    if (g_die[1].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_freq.u_trk.credit_q[LINK_OF[1]] != SNP_CREDITS) begin
       failures++;
       $display("FAIL die 1 holds %0d snoop credits toward die 0 after link init, expected %0d",
-               g_die[1].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_freq.credit_q[LINK_OF[1]], SNP_CREDITS);
+               g_die[1].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_freq.u_trk.credit_q[LINK_OF[1]], SNP_CREDITS);
     end
 
     // the fabric serves a read across the link again once software leaves the partition state

@@ -183,8 +183,8 @@
               @(negedge clk);
               waited++;
               for (int t = 0; t < 48; t++) begin
-                if (!injected && (g_die[1].u_dut.u_die.g_slice[2].u_slice.g_fabric.u_freq.state_q[t] == 3'd2) &&
-                    (g_die[1].u_dut.u_die.g_slice[2].u_slice.g_fabric.u_freq.line_q[t] == line)) begin
+                if (!injected && (g_die[1].u_dut.u_die.g_slice[2].u_slice.g_fabric.u_freq.u_trk.state_q[t] == 3'd2) &&
+                    (g_die[1].u_dut.u_die.g_slice[2].u_slice.g_fabric.u_freq.u_trk.line_q[t] == line)) begin
                   lost_trk = 6'(t);
                   force g_die[1].u_dut.u_die.g_slice[2].u_slice.g_fabric.u_freq.fsnp_lost_trk = lost_trk;
                   force g_die[1].u_dut.u_die.g_slice[2].u_slice.g_fabric.u_freq.fsnp_lost_valid = 1'b1;

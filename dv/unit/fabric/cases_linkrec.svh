@@ -245,10 +245,10 @@ if ($test$plusargs("linkrec")) begin : linkrec
     apb_read(0, BL2_REG_FATAL_CNT, word);
     count_before = word;
     checks++;
-    if (`LREC_FREQ0.credit_q[0] != CREDITS) begin
+    if (`LREC_FREQ0.u_trk.credit_q[0] != CREDITS) begin
       failures++;
       $display("FAIL die 0 slice 0 holds %0d credits toward die 1 after link init, expected %0d",
-               `LREC_FREQ0.credit_q[0], CREDITS);
+               `LREC_FREQ0.u_trk.credit_q[0], CREDITS);
     end
 
     for (int loss = 1; loss <= CREDITS; loss++) begin
@@ -268,9 +268,9 @@ if ($test$plusargs("linkrec")) begin : linkrec
                    loss, CREDITS, lost_events, downs);
         end
         checks++;
-        if (`LREC_FREQ0.credit_q[0] != CREDITS - loss) begin
+        if (`LREC_FREQ0.u_trk.credit_q[0] != CREDITS - loss) begin
           failures++;
-          $display("FAIL die 0 slice 0 holds %0d credits after %0d lost, expected %0d", `LREC_FREQ0.credit_q[0],
+          $display("FAIL die 0 slice 0 holds %0d credits after %0d lost, expected %0d", `LREC_FREQ0.u_trk.credit_q[0],
                    loss, CREDITS - loss);
         end
       end
@@ -297,9 +297,9 @@ if ($test$plusargs("linkrec")) begin : linkrec
                word[BL2_STATUS_LINK_UP_LSB] ? "up" : "down");
     end
     checks++;
-    if (`LREC_FREQ0.credit_q[0] != CREDITS) begin
+    if (`LREC_FREQ0.u_trk.credit_q[0] != CREDITS) begin
       failures++;
-      $display("FAIL die 0 slice 0 holds %0d credits after the re-init, expected %0d", `LREC_FREQ0.credit_q[0],
+      $display("FAIL die 0 slice 0 holds %0d credits after the re-init, expected %0d", `LREC_FREQ0.u_trk.credit_q[0],
                CREDITS);
     end
 
@@ -328,10 +328,10 @@ if ($test$plusargs("linkrec")) begin : linkrec
     fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
     repeat (200) @(posedge clk);
     checks++;
-    if (`LREC_FREQ0.credit_q[0] != CREDITS) begin
+    if (`LREC_FREQ0.u_trk.credit_q[0] != CREDITS) begin
       failures++;
       $display("FAIL die 0 slice 0 holds %0d credits after a read that completed, expected %0d",
-               `LREC_FREQ0.credit_q[0], CREDITS);
+               `LREC_FREQ0.u_trk.credit_q[0], CREDITS);
     end
   end
 
@@ -369,12 +369,12 @@ if ($test$plusargs("linkrec")) begin : linkrec
       $display("FAIL die 0 never offered the data message of line 0x%0h", line);
     end
     waited = 0;
-    while (`LREC_SLICE0(1).g_fabric.u_freq.dq_empty[LINK_OF[1]] && waited < 200) begin
+    while (`LREC_SLICE0(1).g_fabric.u_freq.u_rx.dq_empty[LINK_OF[1]] && waited < 200) begin
       @(posedge clk);
       waited++;
     end
     checks++;
-    if (`LREC_SLICE0(1).g_fabric.u_freq.dq_empty[LINK_OF[1]]) begin
+    if (`LREC_SLICE0(1).g_fabric.u_freq.u_rx.dq_empty[LINK_OF[1]]) begin
       failures++;
       $display("FAIL the data tag of line 0x%0h never reached die 1's requester", line);
     end
@@ -408,7 +408,7 @@ if ($test$plusargs("linkrec")) begin : linkrec
                `LREC_SLICE0(0).g_fabric.u_fsnp.tx_busy_q[0]);
     end
     checks++;
-    if (`LREC_SLICE0(1).g_fabric.u_freq.dq_empty[LINK_OF[1]] !== 1'b1) begin
+    if (`LREC_SLICE0(1).g_fabric.u_freq.u_rx.dq_empty[LINK_OF[1]] !== 1'b1) begin
       failures++;
       $display("FAIL die 1 slice 0 requester still holds a data tag from before the loss");
     end
