@@ -61,6 +61,10 @@ freq/bl2_freq_query.v
 freq/bl2_freq_credit.v
 freq/bl2_freq_co_to.v
 fsnp/bl2_fsnp.v
+fsnp/bl2_fsnp_intake.v
+fsnp/bl2_fsnp_pass.v
+fsnp/bl2_fsnp_trk.v
+fsnp/bl2_fsnp_send.v
 fsnp/bl2_fsnp_to.v
 fsnp/bl2_fsnp_to_wb.v
 fsnp/bl2_fsnp_co.v

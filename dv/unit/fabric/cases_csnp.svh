@@ -321,7 +321,7 @@ if ($test$plusargs("csnp")) begin : csnp
       lines[c] = line_at(1, slice, 120 + c);
       mem_poke(lines[c]);
     end
-    force g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.all_room = 1'b0;
+    force g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_pass.all_room = 1'b0;
     // The reset with the enable still set is an unplanned loss at both dies, so the two
     // fills from die 1's memory that complete after it are answered POISON.
     fork
@@ -329,7 +329,7 @@ if ($test$plusargs("csnp")) begin : csnp
       fetch(1, 1, CMD_FETCH_RO, lines[1], ST_POISON, 1'b0);
       begin
         waited = 0;
-        while (g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_queue.count < 2 && waited < 2000) begin
+        while (g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_queue.count < 2 && waited < 2000) begin
           @(posedge clk);
           waited++;
         end
@@ -337,19 +337,19 @@ if ($test$plusargs("csnp")) begin : csnp
         if (waited >= 2000) begin
           failures++;
           $display("FAIL die 0 queued %0d snoops of die 1, expected 2",
-                   g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_queue.count);
+                   g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_queue.count);
         end
         watch_all = 1'b1;
         presp_seen = 0;
         apb_write(0, BL2_REG_LINK_CTRL, (32'h1 << 0) | (32'h1 << 8));
         repeat (20) @(posedge clk);
         checks++;
-        if (g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_queue.count != 0) begin
+        if (g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_queue.count != 0) begin
           failures++;
           $display("FAIL die 0 still holds %0d snoops of its downed neighbour",
-                   g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_queue.count);
+                   g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_queue.count);
         end
-        release g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.all_room;
+        release g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_pass.all_room;
         apb_write(0, BL2_REG_LINK_CTRL, 32'h1 << 0);
       end
     join

@@ -101,8 +101,8 @@ if ($test$plusargs("fsnpco")) begin : fsnpco_cases
 
     open_co = $countones(g_die[0].u_dut.u_die.g_slice[2].u_slice.u_home.home_co_act_valid) +
               $countones(g_die[1].u_dut.u_die.g_slice[2].u_slice.u_home.home_co_act_valid) +
-              $countones(g_die[0].u_dut.u_die.g_slice[2].u_slice.g_fabric.u_fsnp.u_co.co_hold_valid) +
-              $countones(g_die[1].u_dut.u_die.g_slice[2].u_slice.g_fabric.u_fsnp.u_co.co_hold_valid);
+              $countones(g_die[0].u_dut.u_die.g_slice[2].u_slice.g_fabric.u_fsnp.u_trk.u_co.co_hold_valid) +
+              $countones(g_die[1].u_dut.u_die.g_slice[2].u_slice.g_fabric.u_fsnp.u_trk.u_co.co_hold_valid);
     checks++;
     if (open_co != 0) begin
       failures++;

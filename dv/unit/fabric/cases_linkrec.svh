@@ -359,12 +359,12 @@ if ($test$plusargs("linkrec")) begin : linkrec
       end
     join_none
     waited = 0;
-    while (!`LREC_SLICE0(0).g_fabric.u_fsnp.tx_busy_q[0] && waited < 5000) begin
+    while (!`LREC_SLICE0(0).g_fabric.u_fsnp.u_send.tx_busy_q[0] && waited < 5000) begin
       @(posedge clk);
       waited++;
     end
     checks++;
-    if (!`LREC_SLICE0(0).g_fabric.u_fsnp.tx_busy_q[0]) begin
+    if (!`LREC_SLICE0(0).g_fabric.u_fsnp.u_send.tx_busy_q[0]) begin
       failures++;
       $display("FAIL die 0 never offered the data message of line 0x%0h", line);
     end
@@ -401,11 +401,11 @@ if ($test$plusargs("linkrec")) begin : linkrec
     checks++;
     if (`LREC_SLICE0(0).g_fabric.g_mux[0].u_mux.order_empty !== 1'b1 ||
         `LREC_SLICE0(0).g_fabric.g_mux[0].u_mux.lock_q !== 1'b0 ||
-        `LREC_SLICE0(0).g_fabric.u_fsnp.tx_busy_q[0] !== 1'b0) begin
+        `LREC_SLICE0(0).g_fabric.u_fsnp.u_send.tx_busy_q[0] !== 1'b0) begin
       failures++;
       $display("FAIL die 0 slice 0 still owes data on link 0 after link init (tag order empty %b, lock %b, sending %b)",
                `LREC_SLICE0(0).g_fabric.g_mux[0].u_mux.order_empty, `LREC_SLICE0(0).g_fabric.g_mux[0].u_mux.lock_q,
-               `LREC_SLICE0(0).g_fabric.u_fsnp.tx_busy_q[0]);
+               `LREC_SLICE0(0).g_fabric.u_fsnp.u_send.tx_busy_q[0]);
     end
     checks++;
     if (`LREC_SLICE0(1).g_fabric.u_freq.u_rx.dq_empty[LINK_OF[1]] !== 1'b1) begin

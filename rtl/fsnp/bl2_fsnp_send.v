@@ -1,0 +1,298 @@
+// Snooper sends: tracker messages and data
+module bl2_fsnp_send #(
+    parameter integer CORES = 16,
+    parameter integer LINKS = 3,
+    parameter integer LFC_TRK = 48,
+    parameter integer IO_TRK = 8,
+    parameter integer SNP_TRK = 16,
+    parameter integer SNPQ_DEPTH = 24
+) (
+    clk,
+    rst_n,
+    die_id,
+    pipe_dat_beat,
+    pipe_dat_data,
+    home_rdat_beat,
+    home_rdat_data,
+    mux_snp_r1_ready,
+    lnk_up,
+    out_room,
+    res_queue,
+    tst_all,
+    t_link_all,
+    t_rtag_all,
+    t_seq_all,
+    t_line_all,
+    t_slot_all,
+    dead_now,
+    res_link,
+    presp_payload,
+    stray_q,
+    stray_link_q,
+    stray_q_payload,
+    slot_poison_q,
+    dat_mine,
+    dat_slot,
+    rdat_mine,
+    rdat_slot,
+    query_want,
+    co_ans_valid,
+    co_ans_link,
+    co_ans_payload,
+    snp_r1_valid,
+    snp_r1_type,
+    snp_r1_data,
+    out_push,
+    out_wdata_all,
+    msg_idx,
+    msg_query,
+    msg_send,
+    stray_send,
+    co_ans_send,
+    tx_trk_all,
+    tx_last,
+    tx_owns
+);
+
+  `include "bl2_defs.vh"
+  `include "bl2_cmd.vh"
+  `include "bl2_dir_state.vh"
+  `include "bl2_fabric.vh"
+  `include "bl2_pass.vh"
+  `include "bl2_regs.vh"
+  `include "bl2_fsnp.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BL2_DIE_W-1:0] die_id;
+  input wire pipe_dat_beat;
+  input wire [BL2_BEAT_W-1:0] pipe_dat_data;
+  input wire home_rdat_beat;
+  input wire [BL2_BEAT_W-1:0] home_rdat_data;
+  input wire [LW-1:0] mux_snp_r1_ready;
+  input wire [LW-1:0] lnk_up;
+  input wire [LW-1:0] out_room;
+  input wire res_queue;
+  input wire [SNP_TRK*4-1:0] tst_all;
+  input wire [SNP_TRK*2-1:0] t_link_all;
+  input wire [SNP_TRK*FB_RTAG_W-1:0] t_rtag_all;
+  input wire [SNP_TRK*FB_SEQ_W-1:0] t_seq_all;
+  input wire [SNP_TRK*BL2_LINE_W-1:0] t_line_all;
+  input wire [SNP_TRK*RS_W-1:0] t_slot_all;
+  input wire [SNP_TRK-1:0] dead_now;
+  input wire [1:0] res_link;
+  input wire [R2_PAY_W-1:0] presp_payload;
+  input wire stray_q;
+  input wire [1:0] stray_link_q;
+  input wire [R2_PAY_W-1:0] stray_q_payload;
+  input wire [READS-1:0] slot_poison_q;
+  input wire dat_mine;
+  input wire [RS_W-1:0] dat_slot;
+  input wire rdat_mine;
+  input wire [RS_W-1:0] rdat_slot;
+  input wire [SNP_TRK-1:0] query_want;
+  input wire co_ans_valid;
+  input wire [1:0] co_ans_link;
+  input wire [R2_PAY_W-1:0] co_ans_payload;
+  output wire [LW-1:0] snp_r1_valid;
+  output wire [LW*3-1:0] snp_r1_type;
+  output wire [LW*BL2_BEAT_W-1:0] snp_r1_data;
+  output reg [LW-1:0] out_push;
+  output wire [LW*OUT_W-1:0] out_wdata_all;
+  output reg [ST_W-1:0] msg_idx;
+  output reg msg_query;
+  output wire msg_send;
+  output wire stray_send;
+  output wire co_ans_send;
+  output wire [LW*ST_W-1:0] tx_trk_all;
+  output reg [LW-1:0] tx_last;
+  output reg [SNP_TRK-1:0] tx_owns;
+
+  integer i;
+  integer l;
+  genvar gl;
+  genvar gf;
+
+  // ARRAYS FROM THE OTHER PARTS
+  wire [3:0] tst_q[0:SNP_TRK-1];
+  wire [1:0] t_link_q[0:SNP_TRK-1];
+  wire [FB_RTAG_W-1:0] t_rtag_q[0:SNP_TRK-1];
+  wire [FB_SEQ_W-1:0] t_seq_q[0:SNP_TRK-1];
+  wire [BL2_LINE_W-1:0] t_line_q[0:SNP_TRK-1];
+  wire [RS_W-1:0] t_slot_q[0:SNP_TRK-1];
+
+  reg [OUT_W-1:0] out_wdata[0:LW-1];
+  reg [BL2_BEAT_W-1:0] slot_data_q[0:READS*2-1];
+
+  // Memory returns and direct reads never write one slot together, because a slot serves one
+  // tracker at a time.
+  always @(posedge clk) begin
+    if (rdat_mine) slot_data_q[{rdat_slot, home_rdat_beat}] <= home_rdat_data;
+    if (dat_mine) slot_data_q[{dat_slot, pipe_dat_beat}] <= pipe_dat_data;
+  end
+
+  // TRACKER MESSAGES
+  // One tracker message (data tag, final response or query) or one repeated final response is
+  // queued per cycle, on a link whose queue takes no partial response in that cycle. A tracker
+  // whose link went down drops its messages as if they were sent.
+  // A data tag waits while another tracker still owes its line on the same link, because the
+  // data sender serves trackers by number and data messages must follow their tags in order.
+  reg [LW-1:0] data_owed;
+
+  always @* begin
+    data_owed = {LW{1'b0}};
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      if (tst_q[i] == T_DATA) data_owed[t_link_q[i]] = 1'b1;
+    end
+  end
+
+  reg msg_any;
+  reg [ST_W-1:0] query_idx;
+  reg query_any;
+  reg [SNP_TRK-1:0] msg_room;
+  reg [1:0] msg_link;
+  reg [2:0] msg_type;
+  reg [R2_PAY_W-1:0] msg_payload;
+  wire [LW-1:0] presp_push;
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_presp
+      assign presp_push[gl] = res_queue && (res_link == gl) && lnk_up[gl];
+    end
+  endgenerate
+
+  always @* begin
+    msg_idx = {ST_W{1'b0}};
+    msg_any = 1'b0;
+    query_idx = {ST_W{1'b0}};
+    query_any = 1'b0;
+    for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+      msg_room[i] = dead_now[i] || (out_room[t_link_q[i]] && !presp_push[t_link_q[i]]);
+      if (((tst_q[i] == T_FRESP) || ((tst_q[i] == T_DTAG) && (!data_owed[t_link_q[i]] || dead_now[i]))) &&
+          msg_room[i]) begin
+        msg_idx = i[ST_W-1:0];
+        msg_any = 1'b1;
+      end
+      if (query_want[i] && msg_room[i]) begin
+        query_idx = i[ST_W-1:0];
+        query_any = 1'b1;
+      end
+    end
+    msg_query = !msg_any && query_any;
+    if (msg_query) msg_idx = query_idx;
+    msg_link = t_link_q[msg_idx];
+    msg_type = msg_query ? R2_QUERY : (tst_q[msg_idx] == T_DTAG) ? R2_DTAG : R2_FRESP;
+    msg_payload = {R2_PAY_W{1'b0}};
+    msg_payload[B2_RTAG_LSB+:FB_RTAG_W] = t_rtag_q[msg_idx];
+    msg_payload[B2_SEQ_LSB+:FB_SEQ_W] = t_seq_q[msg_idx];
+    msg_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = t_line_q[msg_idx][FB_LOW_ADR_W-1:0];
+    msg_payload[B2_SRC_LSB+:2] = die_id;
+    msg_payload[B2_CODE_LSB+:4] = {2'b00, FR_DONE};
+    msg_payload[B2_POISON] = !msg_query && (tst_q[msg_idx] == T_DTAG) && slot_poison_q[t_slot_q[msg_idx]];
+  end
+
+  wire stray_up = link_live(lnk_up, stray_link_q);
+  assign msg_send = msg_any || msg_query;
+  wire msg_drop = dead_now[msg_idx];
+  assign stray_send = stray_q && !msg_send &&
+      (!stray_up || (out_room[stray_link_q] && !presp_push[stray_link_q]));
+  assign co_ans_send = co_ans_valid && !msg_send && !stray_send && out_room[co_ans_link] &&
+      !presp_push[co_ans_link];
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      out_push[l] = 1'b0;
+      out_wdata[l] = {R2_PRESP, presp_payload};
+      if (presp_push[l]) begin
+        out_push[l] = 1'b1;
+      end else if (msg_send && !msg_drop && (msg_link == l[1:0])) begin
+        out_push[l] = 1'b1;
+        out_wdata[l] = {msg_type, msg_payload};
+      end else if (stray_send && stray_up && (stray_link_q == l[1:0])) begin
+        out_push[l] = 1'b1;
+        out_wdata[l] = {R2_FRESP, stray_q_payload};
+      end else if (co_ans_send && (co_ans_link == l[1:0])) begin
+        out_push[l] = 1'b1;
+        out_wdata[l] = {R2_FRESP, co_ans_payload};
+      end
+    end
+  end
+
+  // DATA SEND
+  // A tracker holds its link's region 1 for both beats of its line.
+  reg [LW-1:0] tx_busy_q;
+  reg [ST_W-1:0] tx_trk_q[0:LW-1];
+  reg [LW-1:0] tx_beat_q;
+  reg [ST_W-1:0] tx_pick[0:LW-1];
+  reg [LW-1:0] tx_any;
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      tx_pick[l] = {ST_W{1'b0}};
+      tx_any[l] = 1'b0;
+      for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+        if ((tst_q[i] == T_DATA) && !dead_now[i] && (t_link_q[i] == l[1:0])) begin
+          tx_pick[l] = i[ST_W-1:0];
+          tx_any[l] = 1'b1;
+        end
+      end
+      tx_last[l] = tx_busy_q[l] && tx_beat_q[l] && mux_snp_r1_ready[l];
+    end
+  end
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_r1_tx
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tx_busy_q[gl] <= 1'b0;
+          tx_trk_q[gl] <= {ST_W{1'b0}};
+          tx_beat_q[gl] <= 1'b0;
+        end else if (!lnk_up[gl]) begin
+          tx_busy_q[gl] <= 1'b0;
+        end else if (!tx_busy_q[gl]) begin
+          if (tx_any[gl]) begin
+            tx_busy_q[gl] <= 1'b1;
+            tx_trk_q[gl] <= tx_pick[gl];
+            tx_beat_q[gl] <= 1'b0;
+          end
+        end else if (mux_snp_r1_ready[gl]) begin
+          tx_beat_q[gl] <= 1'b1;
+          if (tx_beat_q[gl]) tx_busy_q[gl] <= 1'b0;
+        end
+      end
+
+      assign snp_r1_valid[gl] = tx_busy_q[gl];
+      assign snp_r1_type[gl*3+:3] = R1_DATA;
+      assign snp_r1_data[gl*BL2_BEAT_W+:BL2_BEAT_W] =
+          slot_data_q[{t_slot_q[tx_trk_q[gl]], tx_beat_q[gl]}];
+    end
+  endgenerate
+
+  always @* begin
+    tx_owns = {SNP_TRK{1'b0}};
+    for (l = 0; l < LW; l = l + 1) begin
+      if (tx_busy_q[l]) tx_owns[tx_trk_q[l]] = 1'b1;
+    end
+  end
+
+  // ARRAYS FOR THE OTHER PARTS
+  generate
+    for (gf = 0; gf < LW; gf = gf + 1) begin : g_flat_lw
+      assign out_wdata_all[gf*OUT_W+:OUT_W] = out_wdata[gf];
+      assign tx_trk_all[gf*ST_W+:ST_W] = tx_trk_q[gf];
+    end
+  endgenerate
+
+  // ARRAYS FROM THE OTHER PARTS
+  generate
+    for (gf = 0; gf < SNP_TRK; gf = gf + 1) begin : g_flat_snp_trk
+      assign tst_q[gf] = tst_all[gf*4+:4];
+      assign t_link_q[gf] = t_link_all[gf*2+:2];
+      assign t_rtag_q[gf] = t_rtag_all[gf*FB_RTAG_W+:FB_RTAG_W];
+      assign t_seq_q[gf] = t_seq_all[gf*FB_SEQ_W+:FB_SEQ_W];
+      assign t_line_q[gf] = t_line_all[gf*BL2_LINE_W+:BL2_LINE_W];
+      assign t_slot_q[gf] = t_slot_all[gf*RS_W+:RS_W];
+    end
+  endgenerate
+
+endmodule
