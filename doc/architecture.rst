@@ -325,6 +325,41 @@ response and applies it in a second pass. Three of the 16 trackers are reserved,
 die, for that die's FV request. Incoming cast-outs go to a separate intake at the home
 (``bl2_fsnp_co``) with four line buffers per slice.
 
+Both units are wrappers of parts split by function. The tracker and cast-out arrays pass between
+the parts as flat buses, and the sizes, states and shared functions of each unit are in
+``bl2_freq.vh`` and ``bl2_fsnp.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - part
+     - holds
+   * - ``bl2_freq_trk``
+     - Tracker state and its update, link state and snoop credits, the final-response,
+       partial-response and data time-outs, the holds for the snooper and the lost-credit check.
+   * - ``bl2_freq_send``
+     - Fairness (around ``bl2_freq_fv``), the broadcast send stage, the combined-response send and
+       the region-1 and region-2 output multiplexing.
+   * - ``bl2_freq_rx``
+     - Region-2 decode per link, queries, the data-tag queues, fabric data into the LFC buffer and
+       the poisoned fills.
+   * - ``bl2_freq_combine``
+     - The combine of a partial set and the go and reject answers to the LFC and I/O trackers.
+   * - ``bl2_freq_co``
+     - Remote cast-out entries, their send engine and the answer time-out.
+   * - ``bl2_freq_evt``
+     - The requester's events toward the log.
+   * - ``bl2_fsnp_intake``
+     - The snoop-queue intake and the region-2 output queues per link.
+   * - ``bl2_fsnp_pass``
+     - Snoop-queue passes, the conflict rules on their results and the partial responses.
+   * - ``bl2_fsnp_trk``
+     - Snoop tracker state and update, combined responses, memory reads, tracker passes, XI jobs,
+       the combined-response time-outs, incoming cast-outs (``bl2_fsnp_co``) and events.
+   * - ``bl2_fsnp_send``
+     - Tracker messages (data tags, final responses and queries) and the data send.
+
 Every wait in the requester and snooper has a timer from the RAS registers. The timers are
 ordered so that a snooper gives up before the requester does.
 
