@@ -9,6 +9,7 @@ module bl2_fsnp_co #(
     clk,
     rst_n,
     die_id,
+    lnk_up,
     co_r1_valid,
     mux_r1_dlv_type,
     mux_r1_dlv_beat,
@@ -83,6 +84,7 @@ module bl2_fsnp_co #(
   input wire clk;
   input wire rst_n;
   input wire [BL2_DIE_W-1:0] die_id;
+  input wire [LW-1:0] lnk_up;
   input wire [LW-1:0] co_r1_valid;  // R1_CO or cast-out data, per link
   input wire [LW*3-1:0] mux_r1_dlv_type;
   input wire [LW-1:0] mux_r1_dlv_beat;
@@ -138,6 +140,30 @@ module bl2_fsnp_co #(
   reg [FB_SEQ_W-1:0] seq_q[0:SLOTS-1];
   reg [BL2_LINE_W-1:0] line_q[0:SLOTS-1];
   reg [1:0] code_q[0:SLOTS-1];
+  reg [SLOTS-1:0] orphan_q;  // link down or replaced after the install pass was issued
+
+  // LINK DOWN
+  // A slot whose link goes down before its install pass is freed, because the sender keeps the
+  // line and sends it again after link init. A slot already in the pipeline or the memory
+  // hand-off finishes but sends no answer, since its sequence number belongs to the old link.
+  reg [SLOTS-1:0] slot_down;
+
+  always @* begin
+    for (i = 0; i < SLOTS; i = i + 1)
+      slot_down[i] = (st_q[i] != S_FREE) && !link_up_of(lnk_up, link_q[i]);
+  end
+
+  function link_up_of;
+    input [LW-1:0] up;
+    input [1:0] link;
+    integer k;
+    begin
+      link_up_of = 1'b0;
+      for (k = 0; k < LW; k = k + 1) begin
+        if (link == k[1:0]) link_up_of = up[k];
+      end
+    end
+  endfunction
 
   reg [SLOTS-1:0] free;
   reg [SL_W-1:0] free_idx;
@@ -173,7 +199,7 @@ module bl2_fsnp_co #(
           .rst_n(rst_n),
           .push(co_r2_valid[gl] && !tag_full[gl]),
           .wdata({msg[B2_RTAG_LSB+:FB_RTAG_W], msg[B2_SEQ_LSB+:FB_SEQ_W], msg[B2_POISON]}),
-          .pop(tag_pop[gl]),
+          .pop(tag_pop[gl] || (!lnk_up[gl] && !tag_empty[gl])),
           .rdata(tag_head[gl*TAG_W+:TAG_W]),
           .full(tag_full[gl]),
           .empty(tag_empty[gl]),
@@ -229,6 +255,17 @@ module bl2_fsnp_co #(
   wire [TAG_W-1:0] in_tag = tag_head[in_link*TAG_W+:TAG_W];
   wire in_take = in_co && (free != {SLOTS{1'b0}});
   wire in_reject = in_co && !in_take;
+
+  // A command from the same sender tracker for a line still held here is a later send of that
+  // cast-out. It replaces the earlier copy, whose answer the sender would discard as a stray.
+  reg [SLOTS-1:0] superseded;
+
+  always @* begin
+    for (i = 0; i < SLOTS; i = i + 1)
+      superseded[i] = in_take && (st_q[i] != S_FREE) && (link_q[i] == in_link) &&
+          (rtag_q[i] == in_data[B1_RTAG_LSB+:FB_RTAG_W]) &&
+          (line_q[i] == in_data[B1_LINE_LSB+:BL2_LINE_W]);
+  end
 
   // A data message goes to the slot whose command it follows. One that matches none belongs to
   // a rejected cast-out and is dropped.
@@ -410,7 +447,7 @@ module bl2_fsnp_co #(
     ans_idx = {SL_W{1'b0}};
     ans_slot = 1'b0;
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (st_q[i] == S_ANSWER) begin
+      if ((st_q[i] == S_ANSWER) && !orphan_q[i] && !slot_down[i]) begin
         ans_idx = i[SL_W-1:0];
         ans_slot = 1'b1;
       end
@@ -436,11 +473,13 @@ module bl2_fsnp_co #(
     end
   end
 
-  assign co_ans_valid = ans_slot || !rej_empty;
+  wire rej_head_down = !rej_empty && !link_up_of(lnk_up, rej_head[REJ_W-1-:2]);
+
+  assign co_ans_valid = ans_slot || (!rej_empty && !rej_head_down);
   assign co_ans_link = ans_link;
   assign co_ans_payload = ans_payload;
   wire ans_fire = co_ans_valid && co_ans_ready;
-  assign rej_pop = ans_fire && !ans_slot;
+  assign rej_pop = (ans_fire && !ans_slot) || (!ans_slot && rej_head_down);
 
   // SLOT UPDATE
   always @(posedge clk or negedge rst_n) begin
@@ -454,6 +493,7 @@ module bl2_fsnp_co #(
         code_q[i] <= FR_CO_REJECT;
       end
       poison_q <= {SLOTS{1'b0}};
+      orphan_q <= {SLOTS{1'b0}};
       chk_q <= {SL_W{1'b0}};
     end else begin
       chk_q <= (chk_q == LAST_SLOT) ? {SL_W{1'b0}} : chk_q + 1'b1;
@@ -493,13 +533,25 @@ module bl2_fsnp_co #(
       end
 
       if (ans_fire && ans_slot) st_q[ans_idx] <= S_FREE;
+
+      // link down, or replaced by a later send
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (slot_down[i] || superseded[i]) begin
+          if ((st_q[i] == S_DATA) || (st_q[i] == S_WAIT) || (st_q[i] == S_ANSWER) ||
+              ((st_q[i] == S_PASS) && !(pass_fire && (pass_idx == i[SL_W-1:0]))))
+            st_q[i] <= S_FREE;
+          else orphan_q[i] <= 1'b1;
+        end
+        if ((st_q[i] == S_ANSWER) && orphan_q[i]) st_q[i] <= S_FREE;
+        if (st_q[i] == S_FREE) orphan_q[i] <= 1'b0;
+      end
     end
   end
 
   // LINES HELD FOR CONFLICT RULE 4
   generate
     for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_hold
-      assign co_hold_valid[gs] = (st_q[gs] != S_FREE);
+      assign co_hold_valid[gs] = (st_q[gs] != S_FREE) && !orphan_q[gs];
       assign co_hold_line[gs*BL2_LINE_W+:BL2_LINE_W] = line_q[gs];
     end
   endgenerate

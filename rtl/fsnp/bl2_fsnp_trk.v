@@ -793,6 +793,7 @@ module bl2_fsnp_trk #(
       .clk(clk),
       .rst_n(rst_n),
       .die_id(die_id),
+      .lnk_up(lnk_up),
       .co_r1_valid(mux_snp_r1_dlv_valid & ~r1_bcast),
       .mux_r1_dlv_type(mux_r1_dlv_type),
       .mux_r1_dlv_beat(mux_r1_dlv_beat),

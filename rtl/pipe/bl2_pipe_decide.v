@@ -130,6 +130,13 @@ module bl2_pipe_decide #(
     end
   endfunction
 
+  function is_master;
+    input [3:0] state;
+    begin
+      is_master = (state >= DS_IM_RO) && (state <= DS_IM_CX_LC);
+    end
+  endfunction
+
   function is_free;
     input [3:0] state;
     begin
@@ -452,6 +459,11 @@ module bl2_pipe_decide #(
         PT_CO_INSTALL: begin
           if (conflict || (hit && (hit_state == DS_IOLOCK))) begin
             dec_code = RC_CONFLICT;
+          end else if (hit && is_master(hit_state)) begin
+            // The home is already master, so this is a second copy of a cast-out it installed
+            // (a resend after TO_FRESP or link init). It is answered as installed and dropped,
+            // because the home may have changed the line since.
+            dec_code = RC_FILLED;
           end else if (hit || vic_invalid) begin
             dec_code = RC_FILLED;
             dec_we = 1'b1;
