@@ -239,6 +239,7 @@
 #define BL2_FREQ_EVT_POISON_FILL     8 /* poisoned fill from the fabric */
 #define BL2_FREQ_EVT_CREDITS_LOST    9 /* snoop credits of a die lost, link re-initialised */
 #define BL2_FREQ_EVT_CO_TIMEOUT     10 /* remote cast-out unanswered, sent again */
+#define BL2_FREQ_EVT_CO_LIMIT       11 /* remote cast-out given up, link re-initialised */
 
 /* FABRIC SNOOPER EVENT CODES */
 #define BL2_FSNP_EVT_CRESP_TIMEOUT   1 /* combined response time-out, released */

@@ -356,8 +356,15 @@ module bl2_freq #(
   wire [R2_PAY_W-1:0] co_tag_payload;
   wire [CO_W-1:0] co_to_pick;
   wire co_to_take;
+  wire [CO_W-1:0] co_gu_pick;
+  wire co_gu_take;
+  wire [LW-1:0] co_reinit;
+  wire [LW-1:0] trk_reinit;
   wire fv_exp_take;
-  wire [9:0] log_held;
+  wire [10:0] log_held;
+
+  // A link is re-initialised for lost credits or for a cast-out given up.
+  assign freq_reinit = trk_reinit | co_reinit;
 
   bl2_freq_trk #(
       .LINKS(LINKS),
@@ -417,7 +424,7 @@ module bl2_freq #(
       .pz_fire(pz_fire),
       .want_combine(want_combine),
       .cb(cb),
-      .log_held(log_held),
+      .log_held(log_held[9:0]),
       .cb_fire(cb_fire),
       .cb_code(cb_code),
       .cb_dsrc(cb_dsrc),
@@ -442,7 +449,7 @@ module bl2_freq #(
       .freq_hold_fv(freq_hold_fv),
       .freq_io_busy(freq_io_busy),
       .freq_io_released(freq_io_released),
-      .freq_reinit(freq_reinit),
+      .freq_reinit(trk_reinit),
       .live(live),
       .up_q(up_q),
       .credit_ok(credit_ok),
@@ -678,7 +685,7 @@ module bl2_freq #(
       .presp_out_all(presp_out_all),
       .fv_all(fv_all),
       .fv_may_send(fv_may_send),
-      .log_held(log_held),
+      .log_held(log_held[9:0]),
       .freq_go_valid(freq_go_valid),
       .freq_go_trk(freq_go_trk),
       .freq_go_fill(freq_go_fill),
@@ -728,6 +735,7 @@ module bl2_freq #(
       .ras_home_shift(ras_home_shift),
       .ras_home_map(ras_home_map),
       .ras_backoff(ras_backoff),
+      .ras_reject_limit(ras_reject_limit),
       .ras_to_fresp(ras_to_fresp),
       .lnk_up(lnk_up),
       .home_fco_valid(home_fco_valid),
@@ -767,7 +775,10 @@ module bl2_freq #(
       .co_r1_type(co_r1_type),
       .co_tag_payload(co_tag_payload),
       .co_to_pick(co_to_pick),
-      .co_to_take(co_to_take)
+      .co_to_take(co_to_take),
+      .co_gu_pick(co_gu_pick),
+      .co_gu_take(co_gu_take),
+      .co_reinit(co_reinit)
   );
 
   bl2_freq_evt #(
@@ -821,6 +832,8 @@ module bl2_freq #(
       .presp_link(presp_link),
       .co_to_pick(co_to_pick),
       .co_to_take(co_to_take),
+      .co_gu_pick(co_gu_pick),
+      .co_gu_take(co_gu_take),
       .crd_evt_valid(crd_evt_valid),
       .crd_evt_link(crd_evt_link),
       .freq_evt_valid(freq_evt_valid),

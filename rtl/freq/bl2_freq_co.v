@@ -12,6 +12,7 @@ module bl2_freq_co #(
     ras_home_shift,
     ras_home_map,
     ras_backoff,
+    ras_reject_limit,
     ras_to_fresp,
     lnk_up,
     home_fco_valid,
@@ -51,7 +52,10 @@ module bl2_freq_co #(
     co_r1_type,
     co_tag_payload,
     co_to_pick,
-    co_to_take
+    co_to_take,
+    co_gu_pick,
+    co_gu_take,
+    co_reinit
 );
 
   `include "bl2_defs.vh"
@@ -66,6 +70,7 @@ module bl2_freq_co #(
   input wire [BL2_HOME_SHIFT_W-1:0] ras_home_shift;
   input wire [BL2_HOME_MAP_W-1:0] ras_home_map;
   input wire [LIM_W-1:0] ras_backoff;
+  input wire [LIM_W-1:0] ras_reject_limit;
   input wire [BL2_TO_W-1:0] ras_to_fresp;  // counted in quarters, so bits [1:0] are not used
   input wire [LW-1:0] lnk_up;
   input wire home_fco_valid;
@@ -84,7 +89,7 @@ module bl2_freq_co #(
   input wire [LW*CO_W-1:0] rx_co_trk_all;
   input wire [LW*4-1:0] rx_code_all;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [9:0] log_held;  // only the kinds raised here are read
+  input wire [10:0] log_held;  // only the kinds raised here are read
   /* verilator lint_on UNUSEDSIGNAL */
   output wire freq_fco_ready;
   output reg freq_fco_done_valid;
@@ -108,6 +113,9 @@ module bl2_freq_co #(
   output reg [R2_PAY_W-1:0] co_tag_payload;
   output wire [CO_W-1:0] co_to_pick;
   output wire co_to_take;
+  output reg [CO_W-1:0] co_gu_pick;
+  output wire co_gu_take;
+  output reg [LW-1:0] co_reinit;
 
   integer t;
   integer l;
@@ -127,6 +135,7 @@ module bl2_freq_co #(
   reg [FB_SEQ_W-1:0] co_seq_q[0:CO_TRK-1];
   reg [1:0] co_link_q[0:CO_TRK-1];
   reg [LIM_W-1:0] co_backoff_q[0:CO_TRK-1];
+  reg [LIM_W:0] co_sends_q[0:CO_TRK-1];
   reg [CO_TRK-1:0] co_done_q;
 
 
@@ -143,6 +152,27 @@ module bl2_freq_co #(
   reg [BL2_BEAT_W-1:0] eng_beat1_q;
   reg eng_poison_q;
 
+  // SEND LIMIT
+  // An entry already sent LIMITS.REJECT times after its first send is given up rather than sent
+  // again. Its link is taken through init, so both dies enter the partition state and the older
+  // copy in the home's memory is served poisoned.
+  reg [CO_TRK-1:0] co_over;
+  reg gu_any;
+
+  always @* begin
+    co_gu_pick = {CO_W{1'b0}};
+    gu_any = 1'b0;
+    for (t = CO_TRK - 1; t >= 0; t = t - 1) begin
+      co_over[t] = (co_st_q[t] == C_SEND) && (co_sends_q[t] > {1'b0, ras_reject_limit});
+      if (co_over[t] && (co_link_q[t] < LW[1:0]) && live[co_link_q[t]]) begin
+        co_gu_pick = t[CO_W-1:0];
+        gu_any = 1'b1;
+      end
+    end
+  end
+
+  assign co_gu_take = gu_any && !log_held[10];
+
   // Entry choice, lowest first, among those whose home link is up and has a credit
   reg co_pick_any;
 
@@ -150,7 +180,7 @@ module bl2_freq_co #(
     co_pick = {CO_W{1'b0}};
     co_pick_any = 1'b0;
     for (t = CO_TRK - 1; t >= 0; t = t - 1) begin
-      if ((co_st_q[t] == C_SEND) && (co_link_q[t] < LW[1:0]) && live[co_link_q[t]] &&
+      if ((co_st_q[t] == C_SEND) && !co_over[t] && (co_link_q[t] < LW[1:0]) && live[co_link_q[t]] &&
           credit_ok[co_link_q[t]]) begin
         co_pick = t[CO_W-1:0];
         co_pick_any = 1'b1;
@@ -267,8 +297,10 @@ module bl2_freq_co #(
         co_seq_q[t] <= {FB_SEQ_W{1'b0}};
         co_link_q[t] <= 2'd0;
         co_backoff_q[t] <= {LIM_W{1'b0}};
+        co_sends_q[t] <= {(LIM_W + 1) {1'b0}};
       end
       co_done_q <= {CO_TRK{1'b0}};
+      co_reinit <= {LW{1'b0}};
       freq_fco_done_valid <= 1'b0;
       freq_fco_done_trk <= {CO_W{1'b0}};
       eng_q <= E_IDLE;
@@ -287,6 +319,14 @@ module bl2_freq_co #(
         co_st_q[home_fco_trk] <= C_SEND;
         co_line_q[home_fco_trk] <= home_fco_line;
         co_link_q[home_fco_trk] <= fco_link;
+        co_sends_q[home_fco_trk] <= {(LIM_W + 1) {1'b0}};
+      end
+
+      // given up past the send limit, the line dropped
+      for (l = 0; l < LW; l = l + 1) co_reinit[l] <= co_gu_take && (co_link_q[co_gu_pick] == l[1:0]);
+      if (co_gu_take) begin
+        co_st_q[co_gu_pick] <= C_IDLE;
+        co_done_q[co_gu_pick] <= 1'b1;
       end
 
       // backoff after a reject, and resend after link init
@@ -339,6 +379,7 @@ module bl2_freq_co #(
         eng_poison_q <= 1'b0;
         co_st_q[co_pick] <= C_WAIT;
         co_seq_q[co_pick] <= co_seq_q[co_pick] + 1'b1;
+        co_sends_q[co_pick] <= co_sends_q[co_pick] + 1'b1;
       end else if ((eng_q != E_IDLE) && !eng_link_live) begin
         eng_q <= E_IDLE;
         co_st_q[eng_trk_q] <= C_SEND;

@@ -50,6 +50,8 @@ module bl2_freq_evt #(
     presp_link,
     co_to_pick,
     co_to_take,
+    co_gu_pick,
+    co_gu_take,
     crd_evt_valid,
     crd_evt_link,
     freq_evt_valid,
@@ -110,6 +112,8 @@ module bl2_freq_evt #(
   input wire [1:0] presp_link;
   input wire [CO_W-1:0] co_to_pick;
   input wire co_to_take;
+  input wire [CO_W-1:0] co_gu_pick;
+  input wire co_gu_take;
   input wire crd_evt_valid;
   input wire [1:0] crd_evt_link;
   output wire freq_evt_valid;
@@ -117,7 +121,7 @@ module bl2_freq_evt #(
   output wire [BL2_PA_W-1:0] freq_evt_addr;
   output wire [15:0] freq_evt_syndrome;
   output wire fv_exp_take;
-  output wire [9:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
+  output wire [10:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
 
   integer l;
   genvar gf;
@@ -139,7 +143,7 @@ module bl2_freq_evt #(
   // EVENTS
   // Each kind of event waits in its own register until the log takes it, lowest kind first.
   // Syndrome: [1:0] link, [3:2] remote die, [15:8] sequence number.
-  localparam integer KINDS = 10;
+  localparam integer KINDS = 11;
   localparam integer EV_LIMIT = 0;
   localparam integer EV_POISON = 1;
   localparam integer EV_COMBINE = 2;  // inconsistent set, or a target gone down
@@ -150,6 +154,7 @@ module bl2_freq_evt #(
   localparam integer EV_FV = 7;
   localparam integer EV_CREDIT = 8;
   localparam integer EV_CO = 9;  // cast-out answer time-out
+  localparam integer EV_CO_LIMIT = 10;  // cast-out given up past the send limit
 
   reg [LW-1:0] stray_seen;
   reg [1:0] stray_link;
@@ -232,6 +237,12 @@ module bl2_freq_evt #(
     ev_addr[EV_CO*BL2_PA_W+:BL2_PA_W] = {co_line_q[co_to_pick], {BL2_LINE_OFF_W{1'b0}}};
     ev_link[EV_CO] = co_link_q[co_to_pick];
     ev_seq[EV_CO] = co_seq_q[co_to_pick];
+
+    ev_set[EV_CO_LIMIT] = co_gu_take;
+    ev_code[EV_CO_LIMIT*8+:8] = FQ_EVT_CO_LIMIT;
+    ev_addr[EV_CO_LIMIT*BL2_PA_W+:BL2_PA_W] = {co_line_q[co_gu_pick], {BL2_LINE_OFF_W{1'b0}}};
+    ev_link[EV_CO_LIMIT] = co_link_q[co_gu_pick];
+    ev_seq[EV_CO_LIMIT] = co_seq_q[co_gu_pick];
 
     ev_set[EV_DATA] = data_take;
     ev_code[EV_DATA*8+:8] = FQ_EVT_DATA_TIMEOUT;

@@ -166,3 +166,4 @@ localparam [7:0]   LK_DOWN_STALL    = 8'd5;          // a delivery left untaken 
 
 // CAST-OUT ANSWER TIME-OUT
 localparam [7:0] FQ_EVT_CO_TIMEOUT    = 8'd10;       // no answer from the home to a cast-out, sent again
+localparam [7:0] FQ_EVT_CO_LIMIT      = 8'd11;       // cast-out given up past the send limit

@@ -238,6 +238,7 @@ localparam [7:0] BL2_FREQ_EVT_FV_TIMEOUT    = 8'd7;  // FV entry time-out
 localparam [7:0] BL2_FREQ_EVT_POISON_FILL   = 8'd8;  // poisoned fill from the fabric
 localparam [7:0] BL2_FREQ_EVT_CREDITS_LOST  = 8'd9;  // snoop credits of a die lost, link re-initialised
 localparam [7:0] BL2_FREQ_EVT_CO_TIMEOUT    = 8'd10;  // remote cast-out unanswered, sent again
+localparam [7:0] BL2_FREQ_EVT_CO_LIMIT      = 8'd11;  // remote cast-out given up, link re-initialised
 
 // FABRIC SNOOPER EVENT CODES
 localparam [7:0] BL2_FSNP_EVT_CRESP_TIMEOUT = 8'd1;  // combined response time-out, released
