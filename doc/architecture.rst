@@ -215,9 +215,12 @@ to ``DEL``, reserve to ``RSV``, or free ``RSV`` to ``INV``).
   a scrub pass with the poison flag set (tracker number 2). It acts only while the line is still
   in its way, logs no data event, and is told to come back while the way is pinned.
 
-A pinned way holds a delete back for as long as trackers keep using it. The sequencer only
-holds the line once it has found it free of trackers, because holding it earlier would refuse
-the re-passes of the tracker it waits for.
+A delete pass that answers ``RC_CONFLICT`` also makes the sequencer claim the way's line in the
+P1 compare, as a waiting DMA operation does (``mnt_claim_valid``), until the entry is finished.
+The claim holds only passes that would start a new holder, so the trackers already on the line
+finish and the delete waits for them alone. Holding the line as an active tracker that early
+would refuse the re-passes of the tracker it waits for, so the full hold still starts only at
+the XI pass.
 
 DMA buffer window
 -----------------
@@ -441,10 +444,16 @@ As built, the two units carry the main path:
   pulse is held off until the link has gone down.
 * A remote cast-out that waits for its home's answer counts quarters of ``TO_FRESP``
   (``bl2_freq_co_to``). On expiry the entry goes back to the send state, so the engine sends it
-  again with the next sequence number, and the expiry is logged as code 10.
-* In the fabric partition state the home agent poisons the memory returns of its LFC trackers,
-  and the requester poisons memory data that arrives over the fabric for a combine that named
-  memory. Returns for snoop trackers and I/O trackers are not changed.
+  again with the next sequence number, and the expiry is logged as code 10. Each entry counts its
+  sends, and one that would go past ``LIMITS.REJECT`` resends is dropped instead, logged as code
+  11, and its link pulsed through re-init as for lost credits.
+* The home end of remote cast-outs (``bl2_fsnp_co``) frees the buffers of a link that goes down
+  before their install pass, drains that link's data tags and refusals, and sends no answer for a
+  buffer whose pass had started. The install pass drops a copy that finds the home's own entry
+  in an IM state, which can only be a second send of a cast-out already installed.
+* In the fabric partition state the home agent poisons the memory returns of its LFC and I/O
+  trackers, and the requester poisons memory data that arrives over the fabric for a combine that
+  named memory. Returns for snoop trackers are not changed.
 
 
 The discard of the speculative home read on an intervening cast-out, a poisoned write to a

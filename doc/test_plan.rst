@@ -316,6 +316,10 @@ Corner cases of the requirements
      - every way of a set deleted from ``DEL_CTRL`` while a miss into it waits for memory; the
        miss completes with its data and its line is flushed after
      - passes
+   * - ``delete_hot``
+     - three ways of a set deleted while six cores keep one line of it busy; each delete takes
+       the start hold of the line and ends within 3,000 cycles
+     - passes
 
 
 Core ports
@@ -479,26 +483,43 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - the home's first answer to a cast-out lost; the cast-out sent again after ``TO_FRESP``, one
        event, the line installed at the home
      - passes
+   * - ``unit.fabric.castout_home_down``, ``unit.fabric.castout_sender_down``
+     - a link reset at the home while a cast-out's data is owed, and at the sender while the home
+       holds the whole line before its install pass; one send before the loss and one after link
+       init, one answer, no buffer or data tag left at the home
+     - pass
+   * - ``unit.fabric.castout_duplicate``
+     - a cast-out's first copy written to the memory of a full home set with its answer lost; the
+       home fills the line and stores to it while the link is down, and the copy sent after link
+       init must not overwrite the store
+     - passes
+   * - ``unit.fabric.castout_buffers_full``, ``unit.fabric.castout_victim_refusal``
+     - a cast-out refused with the home's four buffers taken, and one whose install pass meets a
+       home miss that chose the line's way as victim; both sent again and installed
+     - pass
+   * - ``unit.fabric.castout_send_limit``
+     - a cast-out left unanswered with ``LIMITS.REJECT`` at 2: three sends, then one requester
+       code 11 event, the link re-initialised, both dies in the partition state, and the home's
+       read answered ``POISON``
+     - passes
    * - ``test_partition_state``
      - unplanned link down; memory fills poisoned until ``CTRL.PART_CLR``
-     - ``fab_link_reset`` (see `Reset tests`_) and the downed-die case of ``unit.fabric.csnp``
-       pass. ``partition_dma`` reads a line by DMA from this die's memory in the state and fails,
-       in the known-issues list
+     - ``fab_link_reset`` (see `Reset tests`_), the downed-die case of ``unit.fabric.csnp``,
+       ``partition_dma`` and ``dma_partition`` (DMA reads and a partial write from memory in the
+       state) pass
    * - ``castout_resend_store``
      - die 1's cast-out of a line homed here sent again after die 1's ``TO_FRESP`` while its
        first copy is held back; a core here stores to the line before the first copy arrives, and
        the final value is read by a core, by DMA and from memory. A last round has the home hold
        the first copy behind its own read of the line until die 1 sends it again
-     - fails, in the known-issues list. The limit
-       on resends is not yet written, because the specification does not give it yet
+     - passes. The limit on resends is tested by ``unit.fabric.castout_send_limit``
    * - ``castout_link_down``
      - link 0 down in the middle of a cast-out: at the home after the command and data tag, and
        after an install whose answer was lost; at the sender after the data reached the home, and
        with the data lost in the wire. Data is checked after each, and a data message from die 1
        follows the first case
-     - fails, in the known-issues list (the first case). ``sys_castout_link_down`` resets the
-       link between two real dies as soon as the cast-out command leaves, from the sender's end and
-       from the home's, and passes
+     - passes. ``sys_castout_link_down`` resets the link between two real dies as soon as the
+       cast-out command leaves, from the sender's end and from the home's, and passes
    * - ``snoop_link_down``
      - link 0 down while a snoop tracker waits for its combined response after IM data, while it
        is querying, and after a Miss as home; a poisoned write-back and one snooper event after IM
