@@ -133,4 +133,5 @@
   endtask
 `include "bl2_tests_regs.svh"
 `include "bl2_tests_dmafab.svh"
+`include "bl2_tests_edge_rules.svh"
 `include "bl2_tests_verify.svh"
