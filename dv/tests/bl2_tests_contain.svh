@@ -731,43 +731,80 @@
   endtask
 
   // MISSES THAT CHOSE EACH OTHER'S LINE (case model_victim_swap)
-  // Every way of a set here holds a changed line homed on die 1. A core here misses on Y,
-  // which die 1 keeps rejecting as if Y were its protected victim, so the miss never
-  // combines. Meanwhile die 1 reads every line of the set, the victim of the miss among
-  // them, and each must be answered from the directory, never IM Reject.
+  // Every way of a set here holds a changed line homed on die 1, owned by a core of its own.
+  // A core here misses on Y, and die 1 answers the snoop of Y late, so the miss waits
+  // uncombined with a victim chosen. The victim XI at its owner tells the test which line the
+  // miss chose. Die 1 reads that line, which must be answered from the directory, never IM
+  // Reject. Die 1 holds back the combined response of its read, so that the snoop tracker still
+  // holds the line when the miss fills, and the miss must choose another victim and leave the
+  // line here.
+  localparam int VICTIM_ANSWER_DELAY = 250;
+  localparam int VICTIM_CRESP_HOLD = 500;
+
   task automatic test_fab_model_victim_swap();
     line_t lines[16];
     line_t other = fab_line(1, 63, 20, 1);
+    line_t victim;
+    int xis[16];
+    int chosen;
+    int second;
+    int reader;
     int ticket;
     int result;
     int unsigned counts[4];
     int unsigned rejects;
     longint started;
     core_op_t op;
+    bl2_rdie_pkg::misbehave_t late;
     fabric_start(3'b111);
-    u_apb.write(BL2_REG_LIMITS, 32'h0410_10ff);
     for (int i = 0; i < WAYS; i++) begin
       lines[i] = fab_line(1, 63, i, 1);
-      core_expect(i, CMD_FETCH_EX, lines[i], ST_GRANT_EX);
-      core_expect(i, CMD_STORE, lines[i], ST_DONE, 1'b0, 32'h0000_00ff, {8{$urandom}});
-      core_expect(i, CMD_UNTOUCH, lines[i], ST_DONE);
+      core_expect(i % CORES, CMD_FETCH_EX, lines[i], ST_GRANT_EX);
+      core_expect(i % CORES, CMD_STORE, lines[i], ST_DONE, 1'b0, 32'h0000_00ff, {8{$urandom}});
     end
+    for (int i = 0; i < WAYS; i++) xis[i] = core_xi_count(i % CORES, lines[i]);
     die_owns(1, other, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
-    die_force(1, other, bl2_rdie_pkg::R_IM_REJECT);
-    save_snoops(counts);
+    late = bl2_rdie_pkg::misbehave_none();
+    late.delay = VICTIM_ANSWER_DELAY;
+    die_misbehave(1, late);
+
+    // victim of the miss, from its owner's XI
     ticket = core_post(0, CMD_FETCH_RO, other);
+    chosen = -1;
     started = cycle;
-    while (die_snoops(1) == counts[1] && cycle - started < 1000) @(posedge clk);
-    rejects = die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT);
-    for (int i = 0; i < WAYS; i++) begin
-      die_request(1, bl2_rdie_pkg::FC_READ_RO, lines[i], result);
-      if (result != bl2_rdie_pkg::R_IM_HIT && result != bl2_rdie_pkg::R_IM_HIT_XI)
-        tb_fail("test", $sformatf("die 1's read of way line %0d combined %s", i, bl2_rdie_pkg::resp_name(result)));
+    while (chosen < 0 && cycle - started < 1000) begin
+      @(posedge clk);
+      for (int i = 0; i < WAYS; i++) if (core_xi_count(i % CORES, lines[i]) != xis[i]) chosen = i;
     end
-    expect_equal("IM Rejects from this die while its miss was uncombined",
-                 die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT) - rejects, 0);
-    die_force(1, other, -1);
+    if (chosen < 0) begin
+      tb_fail("test", "no owner in the full set got a victim XI for the miss");
+      return;
+    end
+    victim = lines[chosen];
+    $display("tb: the miss chose %s, owned by core %0d", bl2_ref_model::lname(victim), chosen % CORES);
+
+    // die 1 reads the victim while the miss is uncombined
+    rejects = die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT);
+    `BL2_DIE(1, cresp_hold = VICTIM_CRESP_HOLD)
+    die_request(1, bl2_rdie_pkg::FC_READ_RO, victim, result);
+    `BL2_DIE(1, cresp_hold = 0)
+    if (result != bl2_rdie_pkg::R_IM_HIT && result != bl2_rdie_pkg::R_IM_HIT_XI)
+      tb_fail("test", $sformatf("die 1's read of the victim combined %s", bl2_rdie_pkg::resp_name(result)));
+    expect_equal("IM Rejects from this die for the read of the victim", die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT) - rejects,
+                 0);
     core_wait(0, ticket, op);
+    expect_equal("status of the miss", op.status, ST_GRANT_RO);
+
+    // another victim, and the line read by die 1 still here
+    second = -1;
+    for (int i = 0; i < WAYS; i++)
+      if (i != chosen && core_xi_count(i % CORES, lines[i]) != xis[i]) second = i;
+    if (second < 0) tb_fail("test", "the miss filled without choosing another victim");
+    expect_die_state(1, victim, bl2_rdie_pkg::S_IM_MC_CH);
+    reader = (chosen + 1) % CORES;
+    save_snoops(counts);
+    core_expect(reader, CMD_FETCH_RO, victim, ST_GRANT_RO);
+    expect_equal("snoops at die 1 for a local read of the first victim", die_snoops(1) - counts[1], 0);
     fabric_report();
   endtask
 
