@@ -64,7 +64,7 @@ One test per row of the Benson-L2 design review.
    * - DR-04
      - ``test_hit_on_chosen_victim``
      - a local hit and a snoop of a line just chosen as a victim, before its fill
-     - local half passes as ``victim_hit``; the snoop half is not yet written
+     - local half passes as ``victim_hit``; the snoop half passes as ``fab_model_victim_swap``
    * - DR-05
      - ``test_skewed_link_exclusive_race``
      - two dies request one line exclusive with link delays skewed per pair
@@ -153,10 +153,12 @@ One test per row of the Benson-L2 design review.
      - passes
    * - DR-21
      - ``fab_model_victim_swap``
-     - a miss here that a remote die keeps rejecting, while that die reads every line of the full
-       set, the victim among them (case ``model_victim_swap``, derived by reasoning; the remote
-       half is played by the BFM's forced answer)
-     - fails, in the known-issues list
+     - a miss here whose answer a remote die holds back, while that die reads the victim, learnt
+       from the owner's victim XI, and holds that read's combined response past the miss's fill
+       (case ``model_victim_swap``, derived by reasoning; the remote half is played by the BFM's
+       delayed answer). The read must not be IM-rejected, the miss must choose another victim,
+       and the line must stay here
+     - passes
    * - DR-22
      - ``fab_home_read``
      - a locally homed miss whose read starts before the earliest combined response, and one that

@@ -40,6 +40,7 @@ localparam [3:0] RC_FILLED     = 4'd8;               // fill written
 localparam [3:0] RC_POISON     = 4'd9;               // data uncorrectable, poisoned response
 localparam [3:0] RC_TAG_ERROR  = 4'd10;              // uncorrectable directory entry, way deleted
 localparam [3:0] RC_HOLD       = 4'd11;              // no egress slot or bank slot, pass again
+localparam [3:0] RC_NEW_VICTIM = 4'd12;              // fill victim taken by a snoop, another chosen
 
 // PASS DATA DESTINATIONS at P6
 localparam [1:0] PD_NONE  = 2'd0;

@@ -90,6 +90,7 @@ module bl2_lfc #(
     lfc_act_valid,
     lfc_act_line,
     lfc_vic_valid,
+    lfc_vic_lock,
     lfc_vic_line,
     lfc_pin_valid,
     lfc_pin_way,
@@ -219,6 +220,7 @@ module bl2_lfc #(
   output wire [LFC_TRK-1:0] lfc_act_valid;
   output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
   output wire [LFC_TRK-1:0] lfc_vic_valid;
+  output wire [LFC_TRK-1:0] lfc_vic_lock;  // victim of a miss that has combined non-reject
   output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_vic_line;
   output wire [LFC_TRK-1:0] lfc_pin_valid;
   output wire [LFC_TRK*WAY_W-1:0] lfc_pin_way;
@@ -284,6 +286,7 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] fab_first;
   wire [LFC_TRK-1:0] fab_done;
   wire [LFC_TRK-1:0] vic_held;
+  wire [LFC_TRK-1:0] vic_locked;
   wire [LFC_TRK-1:0] mem_block;
 
   // ADMISSION
@@ -780,6 +783,7 @@ module bl2_lfc #(
           .xi_line(xi_line[gt*BL2_LINE_W+:BL2_LINE_W]),
           .want_rd(want_rd[gt]),
           .vic_valid(vic_held[gt]),
+          .vic_lock(vic_locked[gt]),
           .vic_line(lfc_vic_line[gt*BL2_LINE_W+:BL2_LINE_W]),
           .pin_valid(lfc_pin_valid[gt]),
           .pin_way(lfc_pin_way[gt*WAY_W+:WAY_W]),
@@ -823,6 +827,7 @@ module bl2_lfc #(
   // that the request that beat it is not refused in turn.
   assign lfc_act_valid = trk_active & ~freq_released;
   assign lfc_vic_valid = vic_held & ~freq_released;
+  assign lfc_vic_lock = vic_locked & ~freq_released;
   assign lfc_act_line = trk_line;
 
   // LINE BUFFERS

@@ -71,6 +71,7 @@ module bl2_lfc_trk #(
     xi_line,
     want_rd,
     vic_valid,
+    vic_lock,
     vic_line,
     pin_valid,
     pin_way,
@@ -172,6 +173,7 @@ module bl2_lfc_trk #(
   output wire [BL2_LINE_W-1:0] xi_line;
   output wire want_rd;
   output wire vic_valid;
+  output wire vic_lock;  // victim rejects snoops too, from the non-reject combine on
   output wire [BL2_LINE_W-1:0] vic_line;
   output wire pin_valid;
   output wire [WAY_W-1:0] pin_way;
@@ -373,6 +375,18 @@ module bl2_lfc_trk #(
                 state_q <= S_XI;
                 xi_need_q <= 1'b1;
               end
+            end else if (res_code == RC_NEW_VICTIM) begin
+              // A snoop took the victim before the combine, so the fill chose another. The
+              // line and its data stay, and the fill waits for the new victim's XIs.
+              state_q <= S_MISS;
+              way_q <= res_vic_valid ? res_vic_way : res_way;
+              vic_valid_q <= res_vic_valid;
+              vic_line_q <= res_vic_line;
+              vic_rd_q <= res_vic_valid && vic_changed;
+              xi_vec_q <= res_vic_vec;
+              xi_kind_q <= XI_INV;
+              xi_ro_q <= !vic_owned;
+              xi_need_q <= vic_xi;
             end else if (res_code == RC_MISS) begin
               state_q <= S_MISS;
               type_q <= PT_FILL;
@@ -570,6 +584,7 @@ module bl2_lfc_trk #(
   assign want_rd = (state_q == S_MISS) && rd_need_q;
 
   assign vic_valid = vic_valid_q;
+  assign vic_lock = vic_valid_q && !fab_wait_q;
   assign vic_line = vic_line_q;
   assign pin_valid = way_valid_q;
   assign pin_way = way_q;

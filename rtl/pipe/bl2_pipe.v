@@ -137,6 +137,7 @@ module bl2_pipe #(
     lfc_act_valid,
     lfc_act_line,
     lfc_vic_valid,
+    lfc_vic_lock,
     lfc_vic_line,
     lfc_pin_valid,
     lfc_pin_way,
@@ -303,6 +304,7 @@ module bl2_pipe #(
   input wire [LFC_TRK-1:0] lfc_act_valid;
   input wire [LFC_TRK*42-1:0] lfc_act_line;
   input wire [LFC_TRK-1:0] lfc_vic_valid;
+  input wire [LFC_TRK-1:0] lfc_vic_lock;
   input wire [LFC_TRK*42-1:0] lfc_vic_line;
   input wire [LFC_TRK-1:0] lfc_pin_valid;
   input wire [LFC_TRK*4-1:0] lfc_pin_way;
@@ -538,6 +540,7 @@ module bl2_pipe #(
 
   wire cmp_conflict_p2;
   wire [WAYS-1:0] cmp_pinned_p2;
+  wire [WAYS-1:0] cmp_snooped_p2;
 
   bl2_pipe_cmp #(
       .SETS(SETS),
@@ -557,6 +560,7 @@ module bl2_pipe #(
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_vic_valid(lfc_vic_valid),
+      .lfc_vic_lock(lfc_vic_lock),
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),
@@ -581,6 +585,7 @@ module bl2_pipe #(
       .mnt_pin_way(mnt_pin_way),
       .cmp_conflict_p2(cmp_conflict_p2),
       .cmp_pinned_p2(cmp_pinned_p2),
+      .cmp_snooped_p2(cmp_snooped_p2),
       .cmp_type_p1(pass_p1[PF_TYPE+:4]),
       .cmp_status_p1(pass_p1[PF_STATUS+:3]),
       .io_claim_valid(io_claim_valid)
@@ -635,6 +640,7 @@ module bl2_pipe #(
       .plru_rd_bits(plru_rd_bits),
       .cmp_conflict_p2(cmp_conflict_p2),
       .cmp_pinned_p2(cmp_pinned_p2),
+      .cmp_snooped_p2(cmp_snooped_p2),
       .booked6(booked6),
       .booked7_p4(booked7_p4),
       .match(match),

@@ -17,6 +17,7 @@ module bl2_pipe_cmp #(
     lfc_act_valid,
     lfc_act_line,
     lfc_vic_valid,
+    lfc_vic_lock,
     lfc_vic_line,
     lfc_pin_valid,
     lfc_pin_way,
@@ -41,6 +42,7 @@ module bl2_pipe_cmp #(
     mnt_pin_way,
     cmp_conflict_p2,
     cmp_pinned_p2,
+    cmp_snooped_p2,
     cmp_type_p1,
     cmp_status_p1,
     io_claim_valid
@@ -64,6 +66,7 @@ module bl2_pipe_cmp #(
   input wire [LFC_TRK-1:0] lfc_act_valid;
   input wire [LFC_TRK*42-1:0] lfc_act_line;
   input wire [LFC_TRK-1:0] lfc_vic_valid;
+  input wire [LFC_TRK-1:0] lfc_vic_lock;
   input wire [LFC_TRK*42-1:0] lfc_vic_line;
   input wire [LFC_TRK-1:0] lfc_pin_valid;
   input wire [LFC_TRK*4-1:0] lfc_pin_way;
@@ -88,6 +91,7 @@ module bl2_pipe_cmp #(
   input wire [3:0] mnt_pin_way;
   output wire cmp_conflict_p2;
   output reg [WAYS-1:0] cmp_pinned_p2;
+  output reg [WAYS-1:0] cmp_snooped_p2;  // ways held by snoop trackers
   input wire [3:0] cmp_type_p1;
   input wire [2:0] cmp_status_p1;
   input wire [IO_TRK-1:0] io_claim_valid;
@@ -115,6 +119,11 @@ module bl2_pipe_cmp #(
   wire [PINS*4-1:0] pin_way = {fsnp_pin_way, home_co_pin_way, io_pin_way, lfc_pin_way};
   // The snooper compares its own passes against its trackers.
   wire snp_owner = (cmp_class_p1 == PC_SNOOP);
+  // A new snoop meets the victim of a miss only once that miss has combined non-reject, and a
+  // snoop tracker's own passes never meet it.
+  wire snp_new = snp_owner && (cmp_type_p1 == PT_SNOOP);
+  wire [LFC_TRK-1:0] vic_seen = snp_owner ? (lfc_vic_valid & lfc_vic_lock & {LFC_TRK{snp_new}}) :
+      lfc_vic_valid;
 
   // MAINTENANCE ENTRY
   // Maintenance passes never meet the delete's own hold, so that its passes, the scrub and the
@@ -144,7 +153,7 @@ module bl2_pipe_cmp #(
       wire [41:0] line = lfc_act_line[trk*42+:42];
       wire self = lfc_owner && (cmp_trk_p1 == trk);
       assign lfc_match[trk] = !self && ((lfc_act_valid[trk] && (line == cmp_line_p1)) ||
-                                        (lfc_vic_valid[trk] && (lfc_vic_line[trk*42+:42] == cmp_line_p1)));
+                                        (vic_seen[trk] && (lfc_vic_line[trk*42+:42] == cmp_line_p1)));
       assign pin_match[trk] = lfc_pin_valid[trk] && (set_of(line) == set_p1);
     end
     for (trk = 0; trk < IO_TRK; trk = trk + 1) begin : g_io
@@ -220,9 +229,13 @@ module bl2_pipe_cmp #(
 
   always @* begin
     cmp_pinned_p2 = {WAYS{1'b0}};
+    cmp_snooped_p2 = {WAYS{1'b0}};
     for (way = 0; way < WAYS; way = way + 1) begin
       for (pin = 0; pin < PINS; pin = pin + 1) begin
         if (pin_match_p2[pin] && (pin_way_p2[pin*4+:4] == way[3:0])) cmp_pinned_p2[way] = 1'b1;
+      end
+      for (pin = PINS - SNP_TRK; pin < PINS; pin = pin + 1) begin
+        if (pin_match_p2[pin] && (pin_way_p2[pin*4+:4] == way[3:0])) cmp_snooped_p2[way] = 1'b1;
       end
       if (mnt_pin_match_p2 && (mnt_pin_way_p2 == way[3:0])) cmp_pinned_p2[way] = 1'b1;
     end

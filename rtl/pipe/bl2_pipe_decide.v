@@ -22,6 +22,7 @@ module bl2_pipe_decide #(
     way_vec,
     way_bad,
     way_pinned,
+    way_snooped,
     vic_found,
     vic_way,
     vic_invalid,
@@ -77,6 +78,7 @@ module bl2_pipe_decide #(
   input wire [CORES-1:0] way_vec;
   input wire way_bad;
   input wire way_pinned;
+  input wire way_snooped;  // a snoop tracker holds the line in pass_way
   input wire vic_found;
   input wire [3:0] vic_way;
   input wire vic_invalid;  // the victim choice found an empty way
@@ -381,6 +383,17 @@ module bl2_pipe_decide #(
           if (way_bad || (way_state == DS_DEL) || (way_state == DS_RSV) || (way_state == DS_IOLOCK)) begin
             dec_code = RC_NO_WAY;
             dec_co_release = 1'b1;
+          end else if (way_snooped && (pass_class == PC_REPASS)) begin
+            // A snoop took the victim before the miss combined. The fill chooses another
+            // victim, or comes back while every other way is held.
+            dec_co_release = 1'b1;
+            if (vic_found) begin
+              dec_code = RC_NEW_VICTIM;
+              dec_way = vic_way;
+              dec_vic_valid = 1'b1;
+            end else begin
+              dec_code = RC_CONFLICT;
+            end
           end else begin
             dec_code = RC_FILLED;
             dec_we = 1'b1;

@@ -23,6 +23,7 @@ module bl2_pipe_lookup #(
     plru_rd_bits,
     cmp_conflict_p2,
     cmp_pinned_p2,
+    cmp_snooped_p2,
     booked6,
     booked7_p4,
     match,
@@ -96,6 +97,7 @@ module bl2_pipe_lookup #(
   input wire [TREE_W-1:0] plru_rd_bits;
   input wire cmp_conflict_p2;
   input wire [WAYS-1:0] cmp_pinned_p2;
+  input wire [WAYS-1:0] cmp_snooped_p2;
   input wire booked6;  // response port offset 6 held by an older pass
   input wire booked7_p4;  // offset 7 held by the pass at P4
   output reg [WAYS-1:0] match;
@@ -197,6 +199,7 @@ module bl2_pipe_lookup #(
   reg [TREE_W-1:0] plru_p3;
   reg conflict_p3;
   reg [WAYS-1:0] pinned_p3;
+  reg [WAYS-1:0] snooped_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,6 +209,7 @@ module bl2_pipe_lookup #(
       plru_p3 <= {TREE_W{1'b0}};
       conflict_p3 <= 1'b0;
       pinned_p3 <= {WAYS{1'b0}};
+      snooped_p3 <= {WAYS{1'b0}};
       match <= {WAYS{1'b0}};
       avail <= {WAYS{1'b0}};
       invalid <= {WAYS{1'b0}};
@@ -219,6 +223,7 @@ module bl2_pipe_lookup #(
       plru_p3 <= plru_rd_bits;
       conflict_p3 <= cmp_conflict_p2;
       pinned_p3 <= cmp_pinned_p2;
+      snooped_p3 <= cmp_snooped_p2;
     end
   end
 
@@ -255,15 +260,18 @@ module bl2_pipe_lookup #(
   wire pass_way_ok = ({28'd0, pass_way_p3} < WAYS);
   reg pass_way_dbe;
   reg pass_way_pinned;
+  reg pass_way_snooped;
   integer pick;
 
   always @* begin
     pass_way_dbe = 1'b0;
     pass_way_pinned = 1'b0;
+    pass_way_snooped = 1'b0;
     for (pick = 0; pick < WAYS; pick = pick + 1) begin
       if (pass_way_p3 == pick[3:0]) begin
         pass_way_dbe = dbe_p3[pick];
         pass_way_pinned = pinned_p3[pick];
+        pass_way_snooped = snooped_p3[pick];
       end
     end
   end
@@ -325,6 +333,7 @@ module bl2_pipe_lookup #(
       .way_vec(way_info[0+:CORES]),
       .way_bad(!pass_way_ok || pass_way_dbe),
       .way_pinned(pass_way_pinned),
+      .way_snooped(pass_way_snooped),
       .vic_found(vic_found),
       .vic_way(vic_way),
       .vic_invalid((avail & invalid) != {WAYS{1'b0}}),

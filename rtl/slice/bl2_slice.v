@@ -369,6 +369,7 @@ module bl2_slice #(
   wire [LFC_TRK-1:0] lfc_act_valid;
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
   wire [LFC_TRK-1:0] lfc_vic_valid;
+  wire [LFC_TRK-1:0] lfc_vic_lock;
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_vic_line;
   wire [LFC_TRK-1:0] lfc_pin_valid;
   wire [LFC_TRK*WAY_W-1:0] lfc_pin_way;
@@ -794,6 +795,7 @@ module bl2_slice #(
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_vic_valid(lfc_vic_valid),
+      .lfc_vic_lock(lfc_vic_lock),
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),
@@ -918,6 +920,7 @@ module bl2_slice #(
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_vic_valid(lfc_vic_valid),
+      .lfc_vic_lock(lfc_vic_lock),
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),

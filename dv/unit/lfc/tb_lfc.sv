@@ -118,6 +118,7 @@ module tb_lfc;
   wire [LFC_TRK-1:0] lfc_act_valid;
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
   wire [LFC_TRK-1:0] lfc_vic_valid;
+  wire [LFC_TRK-1:0] lfc_vic_lock;
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_vic_line;
   wire [LFC_TRK-1:0] lfc_pin_valid;
   wire [LFC_TRK*4-1:0] lfc_pin_way;
@@ -227,6 +228,7 @@ module tb_lfc;
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_vic_valid(lfc_vic_valid),
+      .lfc_vic_lock(lfc_vic_lock),
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),

@@ -179,6 +179,8 @@ module tb_pipe;
   logic [LFC_TRK-1:0] lfc_act_valid = '0;
   logic [LFC_TRK*42-1:0] lfc_act_line = '0;
   logic [LFC_TRK-1:0] lfc_vic_valid = '0;
+  // Every victim here belongs to a miss that has combined, so snoops meet it as local passes do.
+  logic [LFC_TRK-1:0] lfc_vic_lock = '1;
   logic [LFC_TRK*42-1:0] lfc_vic_line = '0;
   logic [LFC_TRK-1:0] lfc_pin_valid = '0;
   logic [LFC_TRK*4-1:0] lfc_pin_way = '0;
