@@ -162,8 +162,10 @@ One test per row of the Benson-L2 design review.
    * - DR-22
      - ``fab_home_read``
      - a locally homed miss whose read starts before the earliest combined response, and one that
-       meets a cast-out of the line; the meeting with a DMA write is not yet written
-     - passes
+       meets a cast-out of the line (``fab_home_read``); a miss swept across the hand-off of a
+       remote cast-out to memory in a full home set, with its broadcast replayed after the home's
+       answer (``fab_home_read_castout``); the meeting with a DMA write is not yet written
+     - ``fab_home_read`` passes; ``fab_home_read_castout`` fails, in the known-issues list
    * - DR-23
      - ``test_perf_intervention``, ``test_perf_stream_up``
      - the direct fill path, through the latency and streaming measurements
@@ -445,6 +447,11 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``unit.fabric.castout_timeout``
      - the home's first answer to a cast-out lost; the cast-out sent again after ``TO_FRESP``, one
        event, the line installed at the home
+     - passes
+   * - ``unit.fabric.snoop_link_down``
+     - a link lost while a snoop tracker waits for its combined response after IM data, and
+       again after its first query; no message for it after the loss, the give-up by ``TO_SNP``
+       with the poisoned write, the copy invalid
      - passes
    * - ``test_partition_state``
      - unplanned link down; memory fills poisoned until ``CTRL.PART_CLR``

@@ -131,3 +131,4 @@
   endtask
 `include "bl2_tests_regs.svh"
 `include "bl2_tests_dmafab.svh"
+`include "bl2_tests_fsnp_rules.svh"
