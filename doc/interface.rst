@@ -1306,6 +1306,9 @@ The home takes the command into one of four cast-out buffers of the line's slice
 may arrive before the command, since the regions are not ordered, but the data message always
 follows the command on region 1. It is taken into the buffer of the command with the same link,
 rtag and sequence number. From the command on, the home MM-rejects snoops of the line (rule 4).
+A core request of the home for the line waits from the command until the home's answer. A miss
+in that time would start its memory read with its lookup, ahead of a cast-out still on its way
+to memory, and the sender, once answered, no longer rejects the miss's broadcast.
 
 While one of the home's own requests on the line has broadcast and not completed, or one of its
 snoop trackers holds the line (a snoop of the line that it has answered is not yet combined or
@@ -2345,6 +2348,9 @@ Where requests meet
      - takes the buffered data
    * - speculative home read and a cast-out or write of the line
      - read data discarded and the line read again
+   * - core request at the home and a remote cast-out of its line that the home holds
+     - the request waits until the home has answered the cast-out, then hits the installed line
+       or reads the line that the home wrote to memory
    * - line delete (uncorrectable tag) and a miss whose victim is in that way
      - the miss chooses another victim; a deleted way is never filled
    * - line delete from ``DEL_CTRL`` and a miss that chose that way as victim
