@@ -370,6 +370,8 @@ module bl2_slice #(
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
   wire [LFC_TRK-1:0] lfc_vic_valid;
   wire [LFC_TRK-1:0] lfc_vic_lock;
+  wire [LFC_TRK-1:0] freq_lfc_owned;  // combined non-reject, or about to combine
+  wire [LFC_TRK-1:0] pipe_vic_lock = lfc_vic_lock | freq_lfc_owned;
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_vic_line;
   wire [LFC_TRK-1:0] lfc_pin_valid;
   wire [LFC_TRK*WAY_W-1:0] lfc_pin_way;
@@ -795,7 +797,7 @@ module bl2_slice #(
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_vic_valid(lfc_vic_valid),
-      .lfc_vic_lock(lfc_vic_lock),
+      .lfc_vic_lock(pipe_vic_lock),
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),
@@ -1252,6 +1254,10 @@ module bl2_slice #(
       wire [NREQ-1:0] freq_hold_valid;
       wire [NREQ-1:0] freq_hold_open;
       wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
+
+      // A victim meets new snoops from its miss's combine on, which the requester shows a few
+      // cycles before the LFC hears go.
+      assign freq_lfc_owned = freq_hold_valid[LFC_TRK-1:0] & ~freq_hold_open[LFC_TRK-1:0];
       wire fsnp_lost_valid;
       wire [BL2_TRK_ID_W-1:0] fsnp_lost_trk;
       wire [NREQ-1:0] freq_hold_fv;
@@ -1672,6 +1678,7 @@ module bl2_slice #(
       assign fsnp_act_line = {BL2_SNP_TRK * BL2_LINE_W{1'b0}};
       assign fsnp_pin_valid = {BL2_SNP_TRK{1'b0}};
       assign fsnp_pin_way = {BL2_SNP_TRK * WAY_W{1'b0}};
+      assign freq_lfc_owned = {LFC_TRK{1'b0}};
       assign fsnp_xi_valid = 1'b0;
       assign fsnp_xi_trk = {BL2_TRK_ID_W{1'b0}};
       assign fsnp_xi_vec = {CORES{1'b0}};
