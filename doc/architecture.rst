@@ -287,11 +287,12 @@ them.
 A miss chooses its victim in its first pass, skipping every way pinned by an active tracker (each
 tracker on a resident line exports its set and way). It protects the victim line from local
 requests until its fill. Snoops of the victim are answered from the directory until the miss has
-combined non-reject, because the P1 compare counts a victim against a new snoop only once its
-tracker reports the non-reject combine. A snoop that takes the line pins its way, and a fill
-pass that finds its way held by a snoop tracker chooses another victim in that pass
-(``RC_NEW_VICTIM``). The tracker then sends the new victim's XIs and makes the fill pass again,
-keeping its data and its hold on the fabric. With every other way held it passes again later.
+combined non-reject, because the P1 compare counts a victim against a new snoop only once the
+requester shows that combine (or that the set is about to combine). A snoop that takes the line
+pins its way, and a fill pass that finds its way held by a snoop tracker chooses another victim
+in that pass (``RC_NEW_VICTIM``). The tracker then sends the new victim's XIs and makes the fill
+pass again, keeping its data and its hold on the fabric. With every other way held it passes
+again later.
 The fill pass reads the victim's two beats, writes the new line's two beats in the same bank, and hands a CH victim to a
 cast-out tracker reserved at P0. A miss therefore costs two passes.
 
