@@ -74,6 +74,7 @@
   `BL2_TEST("fab_castout", test_fab_castout())
   `BL2_TEST("fab_snooped", test_fab_snooped())
   `BL2_TEST("fab_link_reset", test_fab_link_reset())
+  `BL2_TEST("fab_link_stall", test_fab_link_stall())
   `BL2_TEST("fab_presp_missing", test_fab_presp_missing())
   `BL2_TEST("fab_presp_inconsistent", test_fab_presp_inconsistent())
   `BL2_TEST("fab_fresp_missing", test_fab_fresp_missing())
@@ -81,6 +82,7 @@
   `BL2_TEST("fab_stray_responses", test_fab_stray_responses())
   `BL2_TEST("fab_cresp_missing", test_fab_cresp_missing())
   `BL2_TEST("fab_bad_beat", test_fab_bad_beat())
+  `BL2_TEST("fab_drop_beat", test_fab_drop_beat())
   `BL2_TEST("fab_reject_limit", test_fab_reject_limit())
   `BL2_TEST("fab_castout_race", test_fab_castout_race())
   `BL2_TEST("fab_reject_after_xi", test_fab_reject_after_xi())
@@ -131,4 +133,5 @@
   endtask
 `include "bl2_tests_regs.svh"
 `include "bl2_tests_dmafab.svh"
+`include "bl2_tests_verify.svh"
 `include "bl2_tests_fsnp_rules.svh"
