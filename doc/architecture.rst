@@ -407,7 +407,10 @@ As built, the two units carry the main path:
   At the home, ``bl2_fsnp_co`` pairs the command with its data, holds the line (snoops of it are
   MM-rejected) and makes a cast-out pass that installs the line in its own copy or an INV way, or
   hands it to a home cast-out tracker for memory, or refuses it when a local tracker holds the
-  line. Every buffer taken also refuses.
+  line. Every buffer taken also refuses. The buffered lines also go to the P1 compare, where a
+  fresh core lookup of such a line meets them until the home's answer. A miss there would start
+  its memory read ahead of the hand-off to the home cast-out tracker, which only protects the line
+  from its first beat, and the sender, answered meanwhile, would let the older data through.
 * A request that misses a final response after a non-reject combine resends the combined
   response twice, one ``TO_FRESP`` apart, and then completes and logs, leaving the credit owed.
 * DMA over the fabric. I/O tracker ``i`` is requester entry ``LFC_TRK + i`` and tag ``48 + i``.
@@ -451,10 +454,12 @@ As built, the two units carry the main path:
   memory. Returns for snoop trackers and I/O trackers are not changed.
 
 
-The discard of the speculative home read on an intervening cast-out, a poisoned write to a
-remote home after a give-up, and the Local IM Hit entry of a DMA write to an ``IM_MC_RO*`` line
-are not built yet. Such a write enters its broadcast as Miss, so the combine names memory and the
-home sends a line that the merge then ignores. The known-issues list names each of them.
+The discard of the home's memory read when a cast-out of the line reaches the home during a
+request that the sender answered Miss (which conflict rule 1 forbids the sender), a poisoned
+write to a remote home after a give-up, and the Local IM Hit entry of a DMA write to an
+``IM_MC_RO*`` line are not built yet. Such a write enters its broadcast as Miss, so the combine
+names memory and the home sends a line that the merge then ignores. The known-issues list names
+each of them.
 
 Cast-out path
 =============

@@ -165,7 +165,7 @@ One test per row of the Benson-L2 design review.
        meets a cast-out of the line (``fab_home_read``); a miss swept across the hand-off of a
        remote cast-out to memory in a full home set, with its broadcast replayed after the home's
        answer (``fab_home_read_castout``); the meeting with a DMA write is not yet written
-     - ``fab_home_read`` passes; ``fab_home_read_castout`` fails, in the known-issues list
+     - ``fab_home_read`` and ``fab_home_read_castout`` pass
    * - DR-23
      - ``test_perf_intervention``, ``test_perf_stream_up``
      - the direct fill path, through the latency and streaming measurements

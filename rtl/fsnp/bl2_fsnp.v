@@ -37,6 +37,8 @@ module bl2_fsnp #(
     fsnp_act_line,
     fsnp_pin_valid,
     fsnp_pin_way,
+    fsnp_cin_hold_valid,
+    fsnp_cin_hold_line,
     fsnp_xi_valid,
     xi_job_ready_snp,
     fsnp_xi_trk,
@@ -162,6 +164,8 @@ module bl2_fsnp #(
   output wire [SNP_TRK*BL2_LINE_W-1:0] fsnp_act_line;
   output wire [SNP_TRK-1:0] fsnp_pin_valid;
   output wire [SNP_TRK*4-1:0] fsnp_pin_way;
+  output wire [CO_SLOTS-1:0] fsnp_cin_hold_valid;  // remote cast-outs held, for the P1 compare
+  output wire [CO_SLOTS*BL2_LINE_W-1:0] fsnp_cin_hold_line;
   output wire fsnp_xi_valid;
   input wire xi_job_ready_snp;
   output wire [BL2_TRK_ID_W-1:0] fsnp_xi_trk;
@@ -284,6 +288,10 @@ module bl2_fsnp #(
   wire [SNP_TRK-1:0] t_free;
   wire [CO_SLOTS-1:0] co_hold_valid;
   wire [CO_SLOTS*BL2_LINE_W-1:0] co_hold_line;
+
+  assign fsnp_cin_hold_valid = co_hold_valid;
+  assign fsnp_cin_hold_line = co_hold_line;
+
   wire stray_q;
   wire [1:0] stray_link_q;
   wire [R2_PAY_W-1:0] stray_q_payload;

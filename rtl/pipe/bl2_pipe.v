@@ -10,7 +10,8 @@ module bl2_pipe #(
     parameter integer SLICES = 4,
     parameter integer SLICE_ID = 0,
     parameter integer FABRIC = 1,
-    parameter integer EGR_SLOTS = 2
+    parameter integer EGR_SLOTS = 2,
+    parameter integer CIN_SLOTS = 4
 ) (
     clk,
     rst_n,
@@ -155,6 +156,8 @@ module bl2_pipe #(
     fsnp_act_line,
     fsnp_pin_valid,
     fsnp_pin_way,
+    fsnp_cin_hold_valid,
+    fsnp_cin_hold_line,
     pipe_evt_valid,
     pipe_evt_code,
     pipe_evt_addr,
@@ -323,6 +326,8 @@ module bl2_pipe #(
   input wire [SNP_TRK*42-1:0] fsnp_act_line;
   input wire [SNP_TRK-1:0] fsnp_pin_valid;
   input wire [SNP_TRK*4-1:0] fsnp_pin_way;
+  input wire [CIN_SLOTS-1:0] fsnp_cin_hold_valid;  // remote cast-outs held at this home
+  input wire [CIN_SLOTS*42-1:0] fsnp_cin_hold_line;
   output wire [EVT_SRC-1:0] pipe_evt_valid;
   output wire [EVT_SRC*8-1:0] pipe_evt_code;
   output wire [EVT_SRC*48-1:0] pipe_evt_addr;
@@ -549,7 +554,8 @@ module bl2_pipe #(
       .LFC_TRK(LFC_TRK),
       .IO_TRK(IO_TRK),
       .CO_TRK(CO_TRK),
-      .SNP_TRK(SNP_TRK)
+      .SNP_TRK(SNP_TRK),
+      .CIN_SLOTS(CIN_SLOTS)
   ) u_cmp (
       .clk(clk),
       .rst_n(rst_n),
@@ -578,6 +584,8 @@ module bl2_pipe #(
       .fsnp_act_line(fsnp_act_line),
       .fsnp_pin_valid(fsnp_pin_valid),
       .fsnp_pin_way(fsnp_pin_way),
+      .fsnp_cin_hold_valid(fsnp_cin_hold_valid),
+      .fsnp_cin_hold_line(fsnp_cin_hold_line),
       .mnt_act_valid(mnt_act_valid),
       .mnt_act_line(mnt_act_line),
       .mnt_pin_valid(mnt_pin_valid),

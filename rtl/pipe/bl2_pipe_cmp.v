@@ -6,7 +6,8 @@ module bl2_pipe_cmp #(
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
     parameter integer CO_TRK = 16,
-    parameter integer SNP_TRK = 16
+    parameter integer SNP_TRK = 16,
+    parameter integer CIN_SLOTS = 4
 ) (
     clk,
     rst_n,
@@ -35,6 +36,8 @@ module bl2_pipe_cmp #(
     fsnp_act_line,
     fsnp_pin_valid,
     fsnp_pin_way,
+    fsnp_cin_hold_valid,
+    fsnp_cin_hold_line,
     mnt_act_valid,
     mnt_act_line,
     mnt_pin_valid,
@@ -84,6 +87,8 @@ module bl2_pipe_cmp #(
   input wire [SNP_TRK*42-1:0] fsnp_act_line;
   input wire [SNP_TRK-1:0] fsnp_pin_valid;
   input wire [SNP_TRK*4-1:0] fsnp_pin_way;
+  input wire [CIN_SLOTS-1:0] fsnp_cin_hold_valid;  // remote cast-outs held at this home
+  input wire [CIN_SLOTS*42-1:0] fsnp_cin_hold_line;
   input wire mnt_act_valid;
   input wire [41:0] mnt_act_line;
   input wire mnt_pin_valid;
@@ -192,12 +197,26 @@ module bl2_pipe_cmp #(
     end
   endgenerate
 
+  // CAST-OUTS HELD AT THE HOME
+  // A core lookup waits while the home holds a remote cast-out of its line, from the command to
+  // the answer. A miss then would start its memory read before the cast-out reaches memory.
+  wire core_start = start_pass && !snp_owner;
+  wire [CIN_SLOTS-1:0] cin_match;
+
+  generate
+    for (trk = 0; trk < CIN_SLOTS; trk = trk + 1) begin : g_cin
+      assign cin_match[trk] = core_start && fsnp_cin_hold_valid[trk] &&
+          (fsnp_cin_hold_line[trk*42+:42] == cmp_line_p1);
+    end
+  endgenerate
+
   // P2 REDUCE
   reg [LFC_TRK-1:0] lfc_match_p2;
   reg [IO_TRK-1:0] io_match_p2;
   reg [CO_TRK-1:0] co_match_p2;
   reg [SNP_TRK-1:0] snp_match_p2;
   reg claim_match_p2;
+  reg cin_match_p2;
   reg [PINS-1:0] pin_match_p2;
   reg [PINS*4-1:0] pin_way_p2;
 
@@ -208,6 +227,7 @@ module bl2_pipe_cmp #(
       co_match_p2  <= {CO_TRK{1'b0}};
       snp_match_p2 <= {SNP_TRK{1'b0}};
       claim_match_p2 <= 1'b0;
+      cin_match_p2 <= 1'b0;
       pin_match_p2 <= {PINS{1'b0}};
       pin_way_p2   <= {(PINS * 4) {1'b0}};
     end else if (cmp_valid_p1) begin
@@ -216,13 +236,14 @@ module bl2_pipe_cmp #(
       co_match_p2  <= co_match;
       snp_match_p2 <= snp_match;
       claim_match_p2 <= |claim_match;
+      cin_match_p2 <= |cin_match;
       pin_match_p2 <= pin_match;
       pin_way_p2   <= pin_way;
     end
   end
 
   assign cmp_conflict_p2 = (|lfc_match_p2) || (|io_match_p2) || (|co_match_p2) || (|snp_match_p2) ||
-                           mnt_match_p2 || claim_match_p2;
+                           mnt_match_p2 || claim_match_p2 || cin_match_p2;
 
   integer pin;
   integer way;

@@ -156,6 +156,7 @@ module bl2_slice #(
   localparam integer EVT_PORTS = PIPE_EVT + 5;  // pipe lanes, lfc, xi, home, freq, fsnp
   localparam integer LINKS_W = (LINKS > 0) ? LINKS : 1;
   localparam integer NREQ = LFC_TRK + IO_TRK;
+  localparam integer CIN_SLOTS = 4;  // remote cast-out lines the snooper holds at this home
 
   input wire clk;
   input wire rst_n;
@@ -506,6 +507,8 @@ module bl2_slice #(
   wire [BL2_SNP_TRK*BL2_LINE_W-1:0] fsnp_act_line;
   wire [BL2_SNP_TRK-1:0] fsnp_pin_valid;
   wire [BL2_SNP_TRK*WAY_W-1:0] fsnp_pin_way;
+  wire [CIN_SLOTS-1:0] fsnp_cin_hold_valid;
+  wire [CIN_SLOTS*BL2_LINE_W-1:0] fsnp_cin_hold_line;
   wire freq_go_data;
   // The snooper's memory reads share the LFC read port with IDs 56 to 63, and go first.
   localparam [BL2_TRK_ID_W-1:0] SNP_RD_ID_BASE = 6'd56;
@@ -670,7 +673,8 @@ module bl2_slice #(
       .SLICES(SLICES),
       .SLICE_ID(SLICE_ID),
       .FABRIC(FABRIC),
-      .EGR_SLOTS(EGR_SLOTS)
+      .EGR_SLOTS(EGR_SLOTS),
+      .CIN_SLOTS(CIN_SLOTS)
   ) u_pipe (
       .clk(clk),
       .rst_n(rst_n),
@@ -815,6 +819,8 @@ module bl2_slice #(
       .fsnp_act_line(fsnp_act_line),
       .fsnp_pin_valid(fsnp_pin_valid),
       .fsnp_pin_way(fsnp_pin_way),
+      .fsnp_cin_hold_valid(fsnp_cin_hold_valid),
+      .fsnp_cin_hold_line(fsnp_cin_hold_line),
       .pipe_evt_valid(pipe_evt_valid),
       .pipe_evt_code(pipe_evt_code),
       .pipe_evt_addr(pipe_evt_addr),
@@ -1456,6 +1462,8 @@ module bl2_slice #(
           .fsnp_act_line(fsnp_act_line),
           .fsnp_pin_valid(fsnp_pin_valid),
           .fsnp_pin_way(fsnp_pin_way),
+          .fsnp_cin_hold_valid(fsnp_cin_hold_valid),
+          .fsnp_cin_hold_line(fsnp_cin_hold_line),
           .fsnp_xi_valid(fsnp_xi_valid),
           .xi_job_ready_snp(xi_job_ready_shared),
           .fsnp_xi_trk(fsnp_xi_trk),
@@ -1679,6 +1687,8 @@ module bl2_slice #(
       assign fsnp_pin_valid = {BL2_SNP_TRK{1'b0}};
       assign fsnp_pin_way = {BL2_SNP_TRK * WAY_W{1'b0}};
       assign freq_lfc_owned = {LFC_TRK{1'b0}};
+      assign fsnp_cin_hold_valid = {CIN_SLOTS{1'b0}};
+      assign fsnp_cin_hold_line = {CIN_SLOTS * BL2_LINE_W{1'b0}};
       assign fsnp_xi_valid = 1'b0;
       assign fsnp_xi_trk = {BL2_TRK_ID_W{1'b0}};
       assign fsnp_xi_vec = {CORES{1'b0}};

@@ -199,6 +199,8 @@ module tb_pipe;
   logic [16*42-1:0] fsnp_act_line = '0;
   logic [15:0] fsnp_pin_valid = '0;
   logic [16*4-1:0] fsnp_pin_way = '0;
+  logic [3:0] fsnp_cin_hold_valid = '0;
+  logic [4*42-1:0] fsnp_cin_hold_line = '0;
   wire [2:0] pipe_evt_valid;
   wire [23:0] pipe_evt_code;
   wire [143:0] pipe_evt_addr;
