@@ -64,7 +64,7 @@ One test per row of the Benson-L2 design review.
    * - DR-04
      - ``test_hit_on_chosen_victim``
      - a local hit and a snoop of a line just chosen as a victim, before its fill
-     - local half passes as ``victim_hit``; the snoop half is not yet written
+     - local half passes as ``victim_hit``; the snoop half passes as ``fab_model_victim_swap``
    * - DR-05
      - ``test_skewed_link_exclusive_race``
      - two dies request one line exclusive with link delays skewed per pair
@@ -153,15 +153,19 @@ One test per row of the Benson-L2 design review.
      - passes
    * - DR-21
      - ``fab_model_victim_swap``
-     - a miss here that a remote die keeps rejecting, while that die reads every line of the full
-       set, the victim among them (case ``model_victim_swap``, derived by reasoning; the remote
-       half is played by the BFM's forced answer)
-     - fails, in the known-issues list
+     - a miss here whose answer a remote die holds back, while that die reads the victim, learnt
+       from the owner's victim XI, and holds that read's combined response past the miss's fill
+       (case ``model_victim_swap``, derived by reasoning; the remote half is played by the BFM's
+       delayed answer). The read must not be IM-rejected, the miss must choose another victim,
+       and the line must stay here
+     - passes
    * - DR-22
      - ``fab_home_read``
      - a locally homed miss whose read starts before the earliest combined response, and one that
-       meets a cast-out of the line; the meeting with a DMA write is not yet written
-     - passes
+       meets a cast-out of the line (``fab_home_read``); a miss swept across the hand-off of a
+       remote cast-out to memory in a full home set, with its broadcast replayed after the home's
+       answer (``fab_home_read_castout``); the meeting with a DMA write is not yet written
+     - ``fab_home_read`` and ``fab_home_read_castout`` pass
    * - DR-23
      - ``test_perf_intervention``, ``test_perf_stream_up``
      - the direct fill path, through the latency and streaming measurements
@@ -501,6 +505,11 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - a cast-out left unanswered with ``LIMITS.REJECT`` at 2: three sends, then one requester
        code 11 event, the link re-initialised, both dies in the partition state, and the home's
        read answered ``POISON``
+     - passes
+   * - ``unit.fabric.snoop_link_down``
+     - a link lost while a snoop tracker waits for its combined response after IM data, and
+       again after its first query; no message for it after the loss, the give-up by ``TO_SNP``
+       with the poisoned write, the copy invalid
      - passes
    * - ``test_partition_state``
      - unplanned link down; memory fills poisoned until ``CTRL.PART_CLR``

@@ -135,3 +135,4 @@
 `include "bl2_tests_dmafab.svh"
 `include "bl2_tests_edge_rules.svh"
 `include "bl2_tests_verify.svh"
+`include "bl2_tests_fsnp_rules.svh"

@@ -10,7 +10,8 @@ module bl2_pipe #(
     parameter integer SLICES = 4,
     parameter integer SLICE_ID = 0,
     parameter integer FABRIC = 1,
-    parameter integer EGR_SLOTS = 2
+    parameter integer EGR_SLOTS = 2,
+    parameter integer CIN_SLOTS = 4
 ) (
     clk,
     rst_n,
@@ -139,6 +140,7 @@ module bl2_pipe #(
     lfc_act_valid,
     lfc_act_line,
     lfc_vic_valid,
+    lfc_vic_lock,
     lfc_vic_line,
     lfc_pin_valid,
     lfc_pin_way,
@@ -156,6 +158,8 @@ module bl2_pipe #(
     fsnp_act_line,
     fsnp_pin_valid,
     fsnp_pin_way,
+    fsnp_cin_hold_valid,
+    fsnp_cin_hold_line,
     pipe_evt_valid,
     pipe_evt_code,
     pipe_evt_addr,
@@ -307,6 +311,7 @@ module bl2_pipe #(
   input wire [LFC_TRK-1:0] lfc_act_valid;
   input wire [LFC_TRK*42-1:0] lfc_act_line;
   input wire [LFC_TRK-1:0] lfc_vic_valid;
+  input wire [LFC_TRK-1:0] lfc_vic_lock;
   input wire [LFC_TRK*42-1:0] lfc_vic_line;
   input wire [LFC_TRK-1:0] lfc_pin_valid;
   input wire [LFC_TRK*4-1:0] lfc_pin_way;
@@ -325,6 +330,8 @@ module bl2_pipe #(
   input wire [SNP_TRK*42-1:0] fsnp_act_line;
   input wire [SNP_TRK-1:0] fsnp_pin_valid;
   input wire [SNP_TRK*4-1:0] fsnp_pin_way;
+  input wire [CIN_SLOTS-1:0] fsnp_cin_hold_valid;  // remote cast-outs held at this home
+  input wire [CIN_SLOTS*42-1:0] fsnp_cin_hold_line;
   output wire [EVT_SRC-1:0] pipe_evt_valid;
   output wire [EVT_SRC*8-1:0] pipe_evt_code;
   output wire [EVT_SRC*48-1:0] pipe_evt_addr;
@@ -542,6 +549,7 @@ module bl2_pipe #(
 
   wire cmp_conflict_p2;
   wire [WAYS-1:0] cmp_pinned_p2;
+  wire [WAYS-1:0] cmp_snooped_p2;
 
   bl2_pipe_cmp #(
       .SETS(SETS),
@@ -550,7 +558,8 @@ module bl2_pipe #(
       .LFC_TRK(LFC_TRK),
       .IO_TRK(IO_TRK),
       .CO_TRK(CO_TRK),
-      .SNP_TRK(SNP_TRK)
+      .SNP_TRK(SNP_TRK),
+      .CIN_SLOTS(CIN_SLOTS)
   ) u_cmp (
       .clk(clk),
       .rst_n(rst_n),
@@ -561,6 +570,7 @@ module bl2_pipe #(
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_vic_valid(lfc_vic_valid),
+      .lfc_vic_lock(lfc_vic_lock),
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),
@@ -578,6 +588,8 @@ module bl2_pipe #(
       .fsnp_act_line(fsnp_act_line),
       .fsnp_pin_valid(fsnp_pin_valid),
       .fsnp_pin_way(fsnp_pin_way),
+      .fsnp_cin_hold_valid(fsnp_cin_hold_valid),
+      .fsnp_cin_hold_line(fsnp_cin_hold_line),
       .mnt_act_valid(mnt_act_valid),
       .mnt_act_line(mnt_act_line),
       .mnt_claim_valid(mnt_claim_valid),
@@ -587,6 +599,7 @@ module bl2_pipe #(
       .mnt_pin_way(mnt_pin_way),
       .cmp_conflict_p2(cmp_conflict_p2),
       .cmp_pinned_p2(cmp_pinned_p2),
+      .cmp_snooped_p2(cmp_snooped_p2),
       .cmp_type_p1(pass_p1[PF_TYPE+:4]),
       .cmp_status_p1(pass_p1[PF_STATUS+:3]),
       .io_claim_valid(io_claim_valid)
@@ -641,6 +654,7 @@ module bl2_pipe #(
       .plru_rd_bits(plru_rd_bits),
       .cmp_conflict_p2(cmp_conflict_p2),
       .cmp_pinned_p2(cmp_pinned_p2),
+      .cmp_snooped_p2(cmp_snooped_p2),
       .booked6(booked6),
       .booked7_p4(booked7_p4),
       .match(match),

@@ -6,7 +6,8 @@ module bl2_pipe_cmp #(
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
     parameter integer CO_TRK = 16,
-    parameter integer SNP_TRK = 16
+    parameter integer SNP_TRK = 16,
+    parameter integer CIN_SLOTS = 4
 ) (
     clk,
     rst_n,
@@ -17,6 +18,7 @@ module bl2_pipe_cmp #(
     lfc_act_valid,
     lfc_act_line,
     lfc_vic_valid,
+    lfc_vic_lock,
     lfc_vic_line,
     lfc_pin_valid,
     lfc_pin_way,
@@ -34,6 +36,8 @@ module bl2_pipe_cmp #(
     fsnp_act_line,
     fsnp_pin_valid,
     fsnp_pin_way,
+    fsnp_cin_hold_valid,
+    fsnp_cin_hold_line,
     mnt_act_valid,
     mnt_act_line,
     mnt_claim_valid,
@@ -43,6 +47,7 @@ module bl2_pipe_cmp #(
     mnt_pin_way,
     cmp_conflict_p2,
     cmp_pinned_p2,
+    cmp_snooped_p2,
     cmp_type_p1,
     cmp_status_p1,
     io_claim_valid
@@ -66,6 +71,7 @@ module bl2_pipe_cmp #(
   input wire [LFC_TRK-1:0] lfc_act_valid;
   input wire [LFC_TRK*42-1:0] lfc_act_line;
   input wire [LFC_TRK-1:0] lfc_vic_valid;
+  input wire [LFC_TRK-1:0] lfc_vic_lock;
   input wire [LFC_TRK*42-1:0] lfc_vic_line;
   input wire [LFC_TRK-1:0] lfc_pin_valid;
   input wire [LFC_TRK*4-1:0] lfc_pin_way;
@@ -83,6 +89,8 @@ module bl2_pipe_cmp #(
   input wire [SNP_TRK*42-1:0] fsnp_act_line;
   input wire [SNP_TRK-1:0] fsnp_pin_valid;
   input wire [SNP_TRK*4-1:0] fsnp_pin_way;
+  input wire [CIN_SLOTS-1:0] fsnp_cin_hold_valid;  // remote cast-outs held at this home
+  input wire [CIN_SLOTS*42-1:0] fsnp_cin_hold_line;
   input wire mnt_act_valid;
   input wire [41:0] mnt_act_line;
   input wire mnt_claim_valid;
@@ -92,6 +100,7 @@ module bl2_pipe_cmp #(
   input wire [3:0] mnt_pin_way;
   output wire cmp_conflict_p2;
   output reg [WAYS-1:0] cmp_pinned_p2;
+  output reg [WAYS-1:0] cmp_snooped_p2;  // ways held by snoop trackers
   input wire [3:0] cmp_type_p1;
   input wire [2:0] cmp_status_p1;
   input wire [IO_TRK-1:0] io_claim_valid;
@@ -119,6 +128,11 @@ module bl2_pipe_cmp #(
   wire [PINS*4-1:0] pin_way = {fsnp_pin_way, home_co_pin_way, io_pin_way, lfc_pin_way};
   // The snooper compares its own passes against its trackers.
   wire snp_owner = (cmp_class_p1 == PC_SNOOP);
+  // A new snoop meets the victim of a miss only once that miss has combined non-reject, and a
+  // snoop tracker's own passes never meet it.
+  wire snp_new = snp_owner && (cmp_type_p1 == PT_SNOOP);
+  wire [LFC_TRK-1:0] vic_seen = snp_owner ? (lfc_vic_valid & lfc_vic_lock & {LFC_TRK{snp_new}}) :
+      lfc_vic_valid;
 
   // MAINTENANCE ENTRY
   // Maintenance passes never meet the delete's own hold, so that its passes, the scrub and the
@@ -148,7 +162,7 @@ module bl2_pipe_cmp #(
       wire [41:0] line = lfc_act_line[trk*42+:42];
       wire self = lfc_owner && (cmp_trk_p1 == trk);
       assign lfc_match[trk] = !self && ((lfc_act_valid[trk] && (line == cmp_line_p1)) ||
-                                        (lfc_vic_valid[trk] && (lfc_vic_line[trk*42+:42] == cmp_line_p1)));
+                                        (vic_seen[trk] && (lfc_vic_line[trk*42+:42] == cmp_line_p1)));
       assign pin_match[trk] = lfc_pin_valid[trk] && (set_of(line) == set_p1);
     end
     for (trk = 0; trk < IO_TRK; trk = trk + 1) begin : g_io
@@ -187,12 +201,26 @@ module bl2_pipe_cmp #(
     end
   endgenerate
 
+  // CAST-OUTS HELD AT THE HOME
+  // A core lookup waits while the home holds a remote cast-out of its line, from the command to
+  // the answer. A miss then would start its memory read before the cast-out reaches memory.
+  wire core_start = start_pass && !snp_owner;
+  wire [CIN_SLOTS-1:0] cin_match;
+
+  generate
+    for (trk = 0; trk < CIN_SLOTS; trk = trk + 1) begin : g_cin
+      assign cin_match[trk] = core_start && fsnp_cin_hold_valid[trk] &&
+          (fsnp_cin_hold_line[trk*42+:42] == cmp_line_p1);
+    end
+  endgenerate
+
   // P2 REDUCE
   reg [LFC_TRK-1:0] lfc_match_p2;
   reg [IO_TRK-1:0] io_match_p2;
   reg [CO_TRK-1:0] co_match_p2;
   reg [SNP_TRK-1:0] snp_match_p2;
   reg claim_match_p2;
+  reg cin_match_p2;
   reg [PINS-1:0] pin_match_p2;
   reg [PINS*4-1:0] pin_way_p2;
 
@@ -203,6 +231,7 @@ module bl2_pipe_cmp #(
       co_match_p2  <= {CO_TRK{1'b0}};
       snp_match_p2 <= {SNP_TRK{1'b0}};
       claim_match_p2 <= 1'b0;
+      cin_match_p2 <= 1'b0;
       pin_match_p2 <= {PINS{1'b0}};
       pin_way_p2   <= {(PINS * 4) {1'b0}};
     end else if (cmp_valid_p1) begin
@@ -212,22 +241,27 @@ module bl2_pipe_cmp #(
       snp_match_p2 <= snp_match;
       claim_match_p2 <= (|claim_match) ||
           (start_pass && mnt_claim_valid && (mnt_claim_line == cmp_line_p1));
+      cin_match_p2 <= |cin_match;
       pin_match_p2 <= pin_match;
       pin_way_p2   <= pin_way;
     end
   end
 
   assign cmp_conflict_p2 = (|lfc_match_p2) || (|io_match_p2) || (|co_match_p2) || (|snp_match_p2) ||
-                           mnt_match_p2 || claim_match_p2;
+                           mnt_match_p2 || claim_match_p2 || cin_match_p2;
 
   integer pin;
   integer way;
 
   always @* begin
     cmp_pinned_p2 = {WAYS{1'b0}};
+    cmp_snooped_p2 = {WAYS{1'b0}};
     for (way = 0; way < WAYS; way = way + 1) begin
       for (pin = 0; pin < PINS; pin = pin + 1) begin
         if (pin_match_p2[pin] && (pin_way_p2[pin*4+:4] == way[3:0])) cmp_pinned_p2[way] = 1'b1;
+      end
+      for (pin = PINS - SNP_TRK; pin < PINS; pin = pin + 1) begin
+        if (pin_match_p2[pin] && (pin_way_p2[pin*4+:4] == way[3:0])) cmp_snooped_p2[way] = 1'b1;
       end
       if (mnt_pin_match_p2 && (mnt_pin_way_p2 == way[3:0])) cmp_pinned_p2[way] = 1'b1;
     end

@@ -181,6 +181,8 @@ module tb_pipe;
   logic [LFC_TRK-1:0] lfc_act_valid = '0;
   logic [LFC_TRK*42-1:0] lfc_act_line = '0;
   logic [LFC_TRK-1:0] lfc_vic_valid = '0;
+  // Every victim here belongs to a miss that has combined, so snoops meet it as local passes do.
+  logic [LFC_TRK-1:0] lfc_vic_lock = '1;
   logic [LFC_TRK*42-1:0] lfc_vic_line = '0;
   logic [LFC_TRK-1:0] lfc_pin_valid = '0;
   logic [LFC_TRK*4-1:0] lfc_pin_way = '0;
@@ -199,6 +201,8 @@ module tb_pipe;
   logic [16*42-1:0] fsnp_act_line = '0;
   logic [15:0] fsnp_pin_valid = '0;
   logic [16*4-1:0] fsnp_pin_way = '0;
+  logic [3:0] fsnp_cin_hold_valid = '0;
+  logic [4*42-1:0] fsnp_cin_hold_line = '0;
   wire [2:0] pipe_evt_valid;
   wire [23:0] pipe_evt_code;
   wire [143:0] pipe_evt_addr;
