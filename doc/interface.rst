@@ -886,7 +886,8 @@ Link init runs when a link's enable bit in ``LINK_CTRL`` is set after the init s
 per-link reset bit is cleared. Each region runs it alone:
 
 1. Both ends send ``INIT`` flits in each cycle with payload bits ``[1:0]`` = own die id and
-   bit ``[2]`` = 0.
+   bit ``[2]`` = 0. Bit ``[3]`` is set while the end re-initialises the link after lost snoop
+   credits (see `Identity and snoop credits`_), and is 0 otherwise.
 2. An end that receives a good ``INIT`` flit from its neighbour sends ``INIT`` flits with
    bit ``[2]`` = 1. The neighbour of link ``l`` of die ``d`` is die ``(d + l + 1) mod 4``.
 3. An end that has sent bit 1 and receives a good ``INIT`` flit with bit 1 from its neighbour is
@@ -915,7 +916,8 @@ A link that goes down while its enable bit is still set (unplanned) puts the die
 partition state. It logs a fatal event, and fills with memory as their data source are answered
 ``POISON`` until software writes ``CTRL.PART_CLR``. A planned removal of a die is done by
 software, which flushes that die's changed lines to memory first and then clears the link
-enable.
+enable. A re-init after lost snoop credits is not an unplanned loss while it completes under the
+rules of `Identity and snoop credits`_.
 
 The fatal event is the link's own down event (link code 6, marked fatal). A per-link reset
 with the enable bit still set counts as unplanned. ``STATUS.PARTITION`` reads 1 from the cycle
@@ -945,7 +947,9 @@ subsystem microarchitecture, section "Fabric topology and multibook coherency"):
 3. The requester checks the partial responses, combines them and sends the combined response,
    naming the data source, to every die whose partial response was not final. When the request
    carried FV and the result is not a reject, the other enabled dies get a copy with NOTICE set.
-   They only clear their FV entry and send no final response.
+   They only clear their FV entry and send no final response. A request that fails at the reject
+   limit on an attempt that carried FV sends a NOTICE copy of that reject to every enabled die,
+   including those that got the combined response itself.
 4. Every die that received a combined response applies it and answers with a final response,
    which also returns its snoop credit.
 5. Data moves as a data tag on region 2 followed by a data message on region 1.
@@ -1018,11 +1022,29 @@ to that die is taken through link init, which restores the credits.
 Each requester slice makes this check per link. The credits toward a die are lost when the
 slice holds none of them and neither an open request (broadcast and not complete) nor a cast-out
 waiting for the home's answer still owes one. The slice then logs requester code 9 once, with
-address 0, and restarts link init on that link as an ``INIT`` with bit 2 clear does. The re-init
-drops whatever is in flight on the link, as any loss does, and requests broadcast while the link
-is down cannot snoop that die. It therefore counts as an unplanned loss at both ends. This die
-logs the fatal link-down event with cause 4, the other die logs it with cause 2, and both enter
-the fabric partition state.
+address 0, and restarts link init on that link with bit 3 of its ``INIT`` flits set. The other
+end takes such an ``INIT`` while up as a restart and also sets bit 3 until its link is up again.
+The re-init drops whatever is in flight on the link, as any loss does, and every unit recovers
+from that by its own rules.
+
+Neither die is cut off from the other's lines during the re-init, because both hold their
+broadcasts instead of leaving that die out:
+
+* From the cycle after the link goes down until it is up again, no requester slice of either die
+  broadcasts, and a request that needs the fabric waits for its broadcast (also when no other link
+  is up). Requests still waiting for that die's partial response combine as ``ABORT`` and are
+  reissued once the link is up.
+* Memory data owed by that die as home and lost with the link is waited for until ``TO_MEM`` and
+  the request is reissued, as for a reachable home. It is not replaced by a poisoned line.
+* Both ends log the link-down event (link code 6) as an error, not as a fatal event, with cause 4
+  at the die whose slice lost its credits and cause 5 at the other die. Neither enters the fabric
+  partition state.
+
+The re-init becomes an unplanned loss, with its own fatal link-down event (cause 6) and the
+partition state at that end, when the link is not up again within 4 x ``TO_LINK`` cycles of going
+down, or when an ``INIT`` from the neighbour arrives with bit 3 clear before it is up (the other
+die was reset meanwhile). The broadcasts held at that end then go to the remaining dies. A cleared
+enable bit or a per-link reset ends the hold under the usual rules.
 
 Snoopers and partial responses
 ------------------------------
@@ -1259,8 +1281,8 @@ they take the token in turn. A first attempt carries no FV.
 
 Each slice keeps one FV entry per other die, holding the line and the requester tag. An entry is
 set, or replaced, when an FV broadcast from that die is snooped, and its timer starts again with
-each such broadcast. It is cleared by a non-reject combined response of that requester tag, a
-NOTICE copy included, or after ``TO_FV`` cycles. The
+each such broadcast. It is cleared by a non-reject combined response of that requester tag, by a
+NOTICE copy of that tag whatever its code, or after ``TO_FV`` cycles. The
 expiry is logged as requester code 7 with the line address, and the syndrome names the link and
 the die of the entry. A reject combined response leaves the entry valid, since the request will
 rebroadcast with FV.
@@ -1418,8 +1440,10 @@ The requester handles its own waits as follows:
   stands for that final response and returns the credit.
 * Every reissue (after ``TO_PRESP``, an inconsistent set or a data time-out) counts toward
   ``LIMITS.REJECT`` like a reject, and past the limit the request completes with ``ERROR``.
-* A time-out is logged when it expires. A requester logs at most one event per cycle, and an
-  event that meets another of its own kind still waiting for the log is lost.
+* A time-out is logged when it expires. A requester offers at most one event per cycle to the
+  log. An event that meets another of its own kind still waiting for the log, or a second event of
+  one kind in one cycle (strays on two links, say), is not offered to the log but is counted as
+  one the log did not keep (`Error log, interrupts and counters`_).
 
 A snooper that gives up does so in a state that is safe whatever the requester decided:
 
@@ -1930,7 +1954,11 @@ Error log, interrupts and counters
 ----------------------------------
 
 Every unit reports events to the log with a unit number, a code, an address and a 16-bit
-syndrome. The log keeps the first event after it was last cleared, and counts all events.
+syndrome. The log keeps the first event after it was last cleared, and counts all events. A unit
+may hold an event back and count it instead (the requester does so under `Time-outs`_). Such an
+event is counted in ``ERR_CNT``, ``UNIT_CNT`` of its unit and ``LOG_OVF_CNT``, and sets
+``INT_STATUS.ERROR``. It sets ``LOG_STATUS.OVERFLOW`` at once when the log holds an event, and
+otherwise together with the next event the log keeps. No event is lost without being counted.
 
 .. list-table::
    :header-rows: 1
@@ -2239,7 +2267,8 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
      - 1 to 6
      - [1:0] link, [3:2] remote die, [4] region (1 for region 2), [15:8] the message number, or
        for a link down its cause (1 replay limit, 2 ``INIT`` while up, 3 reset or disable, 4 snoop
-       credits lost)
+       credits lost, 5 the other die's snoop credits lost, 6 re-init after lost credits not
+       completed)
    * - link
      - 7
      - [1:0] link, [3:2] configured neighbour, [9:8] die id carried by the ``INIT`` flit
