@@ -93,6 +93,10 @@
   `BL2_TEST("fab_model_fv_local_clear", test_fab_model_fv_local_clear())
   `BL2_TEST("fab_home_read", test_fab_home_read())
   `BL2_TEST("fab_snoop_trackers", test_fab_snoop_trackers())
+  `BL2_TEST("fab_log_same_cycle", test_fab_log_same_cycle())
+  `BL2_TEST("fab_fv_limit_notice", test_fab_fv_limit_notice())
+  `BL2_TEST("fab_upgrade_data_wait", test_fab_upgrade_data_wait())
+  `BL2_TEST("fab_rule3_combine_cycle", test_fab_rule3_combine_cycle())
   `BL2_TEST("model_list_tail", test_model_list_tail())
   `BL2_TEST("model_data_bank", test_model_data_bank())
 `endif

@@ -978,4 +978,3 @@
     end
   endtask
 
-`undef BL2_DIE_GET

@@ -409,5 +409,6 @@
   endtask
 
 `include "bl2_tests_contain.svh"
+`include "bl2_tests_freq_rules.svh"
 
 `undef BL2_DIE

@@ -658,6 +658,7 @@ module tb_fabric;
 `include "cases_fair.svh"
 `include "cases_sysdebug.svh"
 `include "cases_linkrec.svh"
+`include "cases_freq_rules.svh"
 
     if (castout_only) begin
       for (int sender = 0; sender < DIES; sender++) begin
