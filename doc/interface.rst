@@ -1053,9 +1053,10 @@ broadcasts instead of leaving that die out:
 
 The re-init becomes an unplanned loss, with its own fatal link-down event (cause 7) and the
 partition state at that end, when the link is not up again within four times the ack time-out
-of ``TO_LINK`` from going down, or when an ``INIT`` from the neighbour arrives with bit 3 clear before it is up (the other
-die was reset meanwhile). The broadcasts held at that end then go to the remaining dies. A cleared
-enable bit or a per-link reset ends the hold under the usual rules.
+of ``TO_LINK`` from going down, when the link is reset with its enable bit set, or when an
+``INIT`` from the neighbour arrives with bit 3 clear before it is up (the other die was reset
+meanwhile). The broadcasts held at that end then go to the remaining dies. A cleared enable bit
+ends the hold as a planned removal.
 
 Snoopers and partial responses
 ------------------------------
