@@ -48,6 +48,12 @@ io/bl2_io_trk_entry.v
 
 // FABRIC REQUESTER AND SNOOPER
 freq/bl2_freq.v
+freq/bl2_freq_trk.v
+freq/bl2_freq_send.v
+freq/bl2_freq_rx.v
+freq/bl2_freq_combine.v
+freq/bl2_freq_co.v
+freq/bl2_freq_evt.v
 freq/bl2_freq_to.v
 freq/bl2_freq_tolog.v
 freq/bl2_freq_fv.v
@@ -55,6 +61,10 @@ freq/bl2_freq_query.v
 freq/bl2_freq_credit.v
 freq/bl2_freq_co_to.v
 fsnp/bl2_fsnp.v
+fsnp/bl2_fsnp_intake.v
+fsnp/bl2_fsnp_pass.v
+fsnp/bl2_fsnp_trk.v
+fsnp/bl2_fsnp_send.v
 fsnp/bl2_fsnp_to.v
 fsnp/bl2_fsnp_to_wb.v
 fsnp/bl2_fsnp_co.v
