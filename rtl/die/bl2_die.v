@@ -255,6 +255,7 @@ module bl2_die #(
   localparam integer LINK_EVTS = 4;
   localparam integer EVT_LINK_BASE = EVT_IO_BASE + AXIS_PORTS;
   localparam integer EVT_PORTS = EVT_LINK_BASE + LINKS * LINK_EVTS;
+  localparam integer LOST_PORTS = 2 * SLICES;  // per slice: requester, then snooper
 
   // RESET
   wire rst_n_sync;
@@ -307,6 +308,8 @@ module bl2_die #(
   wire [SLICES-1:0]             slc_rsv_done;
 
   wire [LINK_PORTS-1:0] lnk_up;
+  wire [LINK_PORTS-1:0] lnk_credit_hold;  // re-init after lost credits, broadcasts held
+  wire [LINK_PORTS-1:0] lnk_credit_fail;
 
   // LOST CREDIT RE-INIT
   wire [SLICES*LINK_PORTS-1:0] slice_reinit;  // [slice*LINK_PORTS + link]
@@ -401,6 +404,15 @@ module bl2_die #(
   wire [EVT_PORTS*BL2_PA_W-1:0]  evt_addr;
   wire [EVT_PORTS*16-1:0]        evt_syndrome;
   wire [EVT_PORTS-1:0]           evt_fatal;
+  wire [LOST_PORTS*4-1:0]        evt_lost_unit;
+  wire [LOST_PORTS*4-1:0]        evt_lost_n;
+
+  genvar lost_slice;
+  generate
+    for (lost_slice = 0; lost_slice < SLICES; lost_slice = lost_slice + 1) begin : g_lost_unit
+      assign evt_lost_unit[lost_slice*8+:8] = {BL2_UNIT_FSNP, BL2_UNIT_FREQ};
+    end
+  endgenerate
 
   // CIF TO SLICES
   wire [SLICES-1:0]                cif_fch_valid;
@@ -486,14 +498,17 @@ module bl2_die #(
       .CORES(CORES),
       .SLICES(SLICES),
       .LINKS(LINK_PORTS),
-      .EVT_PORTS(EVT_PORTS)
+      .EVT_PORTS(EVT_PORTS),
+      .LOST_PORTS(LOST_PORTS),
+      .LOST_W(4)
   ) u_ras (
       .clk(clk),
       .rst_n(rst_n_sync),
       .die_id(die_id),
       .init_done(init_done),
       .lnk_up(lnk_up),
-      .fab_partition(1'b0),
+      .lnk_reinit(lnk_credit_hold),
+      .fab_partition(|lnk_credit_fail),
       .apb_psel(apb_psel),
       .apb_penable(apb_penable),
       .apb_pwrite(apb_pwrite),
@@ -510,6 +525,8 @@ module bl2_die #(
       .evt_addr(evt_addr),
       .evt_syndrome(evt_syndrome),
       .evt_fatal(evt_fatal),
+      .evt_lost_unit(evt_lost_unit),
+      .evt_lost_n(evt_lost_n),
       .xi_timeout_valid(xi_timeout_valid),
       .xi_timeout_core(xi_timeout_core),
       .slc_del_done(slc_del_done),
@@ -775,12 +792,14 @@ module bl2_die #(
           .lnk_r2_dlv_data(lk_r2_dlv_data),
           .fab_r2_dlv_ready(sl_r2_dlv_ready[s*LINK_PORTS+:LINK_PORTS]),
           .lnk_up(lnk_up),
+          .lnk_credit_hold(lnk_credit_hold),
           .slice_evt_valid(evt_valid[(EVT_SLICE_BASE+s*SLICE_EVTS)+:SLICE_EVTS]),
           .slice_evt_unit(evt_unit[(EVT_SLICE_BASE+s*SLICE_EVTS)*4+:SLICE_EVTS*4]),
           .slice_evt_code(evt_code[(EVT_SLICE_BASE+s*SLICE_EVTS)*8+:SLICE_EVTS*8]),
           .slice_evt_addr(evt_addr[(EVT_SLICE_BASE+s*SLICE_EVTS)*BL2_PA_W+:SLICE_EVTS*BL2_PA_W]),
           .slice_evt_syndrome(evt_syndrome[(EVT_SLICE_BASE+s*SLICE_EVTS)*16+:SLICE_EVTS*16]),
           .slice_evt_fatal(evt_fatal[(EVT_SLICE_BASE+s*SLICE_EVTS)+:SLICE_EVTS]),
+          .slice_evt_lost_n(evt_lost_n[s*8+:8]),
           .iof_req_win(iof_req_win),
           .freq_reinit(slice_reinit[s*LINK_PORTS+:LINK_PORTS])
       );
@@ -983,7 +1002,9 @@ module bl2_die #(
             .lnk_evt_addr(evt_addr[(EVT_LINK_BASE+l*LINK_EVTS)*BL2_PA_W+:LINK_EVTS*BL2_PA_W]),
             .lnk_evt_syndrome(evt_syndrome[(EVT_LINK_BASE+l*LINK_EVTS)*16+:LINK_EVTS*16]),
             .lnk_evt_fatal(evt_fatal[(EVT_LINK_BASE+l*LINK_EVTS)+:LINK_EVTS]),
-            .fab_reinit(lnk_reinit[l])
+            .fab_reinit(lnk_reinit[l]),
+            .lnk_credit_hold(lnk_credit_hold[l]),
+            .lnk_credit_fail(lnk_credit_fail[l])
         );
       end
     end else begin : g_no_fabric
@@ -992,6 +1013,8 @@ module bl2_die #(
                                lk_r1_dlv_ready, lk_r2_dlv_ready, lnk_reinit};
       /* verilator lint_on UNUSEDSIGNAL */
       assign lnk_up = 1'b0;
+      assign lnk_credit_hold = 1'b0;
+      assign lnk_credit_fail = 1'b0;
       assign lk_r1_ready = {SLICES{1'b0}};
       assign lk_r2_ready = {SLICES{1'b0}};
       assign lk_r1_dlv_valid = {SLICES{1'b0}};

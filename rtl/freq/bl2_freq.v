@@ -19,6 +19,7 @@ module bl2_freq #(
     ras_to_fresp,
     ras_to_fv,
     lnk_up,
+    lnk_credit_hold,
     freq_fab_on,
     freq_busy,
     freq_released,
@@ -91,6 +92,7 @@ module bl2_freq #(
     freq_evt_code,
     freq_evt_addr,
     freq_evt_syndrome,
+    freq_evt_lost_n,
     io_fab_valid,
     io_fab_trk,
     io_fab_cmd,
@@ -111,6 +113,7 @@ module bl2_freq #(
     freq_qry_evt_valid,
     freq_qry_evt_syndrome,
     fsnp_qry_evt_take,
+    freq_qry_evt_lost_n,
     freq_reinit,
     io_fab_local_im
 );
@@ -136,6 +139,7 @@ module bl2_freq #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [BL2_TO_W-1:0] ras_to_fv;
   input wire [LW-1:0] lnk_up;
+  input wire [LW-1:0] lnk_credit_hold;  // re-init after lost credits, broadcasts held
   output wire freq_fab_on;
   output wire [LFC_TRK-1:0] freq_busy;
   output wire [LFC_TRK-1:0] freq_released;  // rejected, so the tracker protects nothing
@@ -210,6 +214,7 @@ module bl2_freq #(
   output wire [7:0] freq_evt_code;
   output wire [BL2_PA_W-1:0] freq_evt_addr;
   output wire [15:0] freq_evt_syndrome;
+  output wire [3:0] freq_evt_lost_n;  // events counted but not offered to the log
   input wire io_fab_valid;
   input wire [IO_W-1:0] io_fab_trk;
   input wire [2:0] io_fab_cmd;
@@ -230,11 +235,15 @@ module bl2_freq #(
   output wire freq_qry_evt_valid;  // query for a request not tracked, logged by the snooper
   output wire [15:0] freq_qry_evt_syndrome;
   input wire fsnp_qry_evt_take;
+  output wire [3:0] freq_qry_evt_lost_n;
   output wire [LW-1:0] freq_reinit;  // snoop credits lost, take the link through init
   input wire io_fab_local_im;  // the I/O write holds its line IM_MC_RO*, taken with io_fab_valid
 
   // BETWEEN THE PARTS
   wire [LW-1:0] live;
+  // While a link re-initialises after lost credits its die still counts as a target, so requests
+  // wait for their broadcast rather than leave that die out.
+  wire [LW-1:0] credit_held = ras_link_en & lnk_credit_hold;
   wire [LW-1:0] up_q;
   wire [LW-1:0] credit_ok;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -444,6 +453,7 @@ module bl2_freq #(
       .freq_io_released(freq_io_released),
       .freq_reinit(freq_reinit),
       .live(live),
+      .credit_held(credit_held),
       .up_q(up_q),
       .credit_ok(credit_ok),
       .credit_flat(credit_flat),
@@ -526,6 +536,7 @@ module bl2_freq #(
       .io_fab_first(io_fab_first),
       .io_fab_done(io_fab_done),
       .live(live),
+      .credit_held(credit_held),
       .credit_ok(credit_ok),
       .state_all(state_all),
       .seq_all(seq_all),
@@ -589,7 +600,9 @@ module bl2_freq #(
       .mux_frq_r2_dlv_valid(mux_frq_r2_dlv_valid),
       .ras_partition(ras_partition),
       .fsnp_qry_evt_take(fsnp_qry_evt_take),
+      .freq_qry_evt_lost_n(freq_qry_evt_lost_n),
       .live(live),
+      .credit_held(credit_held),
       .state_all(state_all),
       .seq_all(seq_all),
       .line_all(line_all),
@@ -827,6 +840,7 @@ module bl2_freq #(
       .freq_evt_code(freq_evt_code),
       .freq_evt_addr(freq_evt_addr),
       .freq_evt_syndrome(freq_evt_syndrome),
+      .freq_evt_lost_n(freq_evt_lost_n),
       .fv_exp_take(fv_exp_take),
       .log_held(log_held)
   );

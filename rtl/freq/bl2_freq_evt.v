@@ -56,6 +56,7 @@ module bl2_freq_evt #(
     freq_evt_code,
     freq_evt_addr,
     freq_evt_syndrome,
+    freq_evt_lost_n,
     fv_exp_take,
     log_held
 );
@@ -116,6 +117,7 @@ module bl2_freq_evt #(
   output wire [7:0] freq_evt_code;
   output wire [BL2_PA_W-1:0] freq_evt_addr;
   output wire [15:0] freq_evt_syndrome;
+  output wire [3:0] freq_evt_lost_n;  // events counted but not offered to the log
   output wire fv_exp_take;
   output wire [9:0] log_held;  // the limit, poison and stray kinds cannot wait, so they are never checked
 
@@ -156,6 +158,8 @@ module bl2_freq_evt #(
   reg [1:0] ev_link[0:KINDS-1];
   reg [FB_SEQ_W-1:0] ev_seq[0:KINDS-1];
   reg [KINDS-1:0] ev_set;
+  reg [KINDS*3-1:0] ev_extra;
+  reg [2:0] stray_n;
   reg [KINDS*8-1:0] ev_code;
   reg [KINDS*BL2_PA_W-1:0] ev_addr;
   reg [KINDS*16-1:0] ev_syndrome;
@@ -170,6 +174,7 @@ module bl2_freq_evt #(
     pz_home_link = cr_ddie_q[dat_trk] - die_id - 2'd1;
 
     ev_set = {KINDS{1'b0}};
+    ev_extra = {KINDS * 3{1'b0}};
     ev_code = {KINDS * 8{1'b0}};
     ev_addr = {KINDS * BL2_PA_W{1'b0}};
     for (l = 0; l < KINDS; l = l + 1) begin
@@ -207,6 +212,10 @@ module bl2_freq_evt #(
     ev_seq[EV_COMBINE] = seq_q[cb];
 
     ev_set[EV_STRAY] = (stray_seen != {LW{1'b0}});
+    // Strays on several links, or on both regions of one, are one event each.
+    stray_n = 3'd0;
+    for (l = 0; l < LW; l = l + 1) stray_n = stray_n + {2'd0, rx_stray[l] | rx_tag_stray[l]} + {2'd0, dat_stray[l]};
+    if (ev_set[EV_STRAY]) ev_extra[EV_STRAY*3+:3] = stray_n - 3'd1;
     ev_code[EV_STRAY*8+:8] = FQ_EVT_STRAY;
     ev_link[EV_STRAY] = stray_link;
     ev_seq[EV_STRAY] = dat_stray[stray_link] ? {FB_SEQ_W{1'b0}} : rx_seq_of[stray_link];
@@ -251,6 +260,7 @@ module bl2_freq_evt #(
       .clk(clk),
       .rst_n(rst_n),
       .set_valid(ev_set),
+      .set_extra(ev_extra),
       .set_code(ev_code),
       .set_addr(ev_addr),
       .set_syndrome(ev_syndrome),
@@ -258,7 +268,8 @@ module bl2_freq_evt #(
       .evt_valid(freq_evt_valid),
       .evt_code(freq_evt_code),
       .evt_addr(freq_evt_addr),
-      .evt_syndrome(freq_evt_syndrome)
+      .evt_syndrome(freq_evt_syndrome),
+      .evt_lost_n(freq_evt_lost_n)
   );
 
   // An FV entry time-out waits in the FV table until its kind is free.

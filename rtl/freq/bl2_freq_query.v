@@ -14,7 +14,8 @@ module bl2_freq_query #(
     qry_answer,
     evt_valid,
     evt_syndrome,
-    evt_take
+    evt_take,
+    evt_lost_n
 );
 
   localparam integer LW = (LINKS > 0) ? LINKS : 1;
@@ -31,6 +32,7 @@ module bl2_freq_query #(
   output wire evt_valid;
   output wire [15:0] evt_syndrome;
   input wire evt_take;
+  output reg [3:0] evt_lost_n;  // stray queries counted but not offered to the log
 
   integer l;
 
@@ -56,20 +58,33 @@ module bl2_freq_query #(
   end
 
   // EVENT REGISTER
-  // One stray query waits for the snooper's log port. Another that arrives meanwhile is lost.
+  // One stray query waits for the snooper's log port. The others of the cycle, and those that
+  // arrive while it waits, are counted only.
   reg held_q;
   reg [1:0] link_q;
   reg [SEQ_W-1:0] seq_q;
+  reg [2:0] stray_n;
+
+  always @* begin
+    stray_n = 3'd0;
+    for (l = 0; l < LW; l = l + 1) stray_n = stray_n + {2'd0, stray[l]};
+  end
+
+  wire open_reg = !held_q || evt_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= 1'b0;
       link_q <= 2'd0;
       seq_q <= {SEQ_W{1'b0}};
-    end else if (!held_q || evt_take) begin
-      held_q <= (stray != {LW{1'b0}});
-      link_q <= stray_link;
-      seq_q <= stray_seq;
+      evt_lost_n <= 4'd0;
+    end else begin
+      evt_lost_n <= {1'b0, stray_n} - {3'd0, open_reg && (stray_n != 3'd0)};
+      if (open_reg) begin
+        held_q <= (stray != {LW{1'b0}});
+        link_q <= stray_link;
+        seq_q <= stray_seq;
+      end
     end
   end
 

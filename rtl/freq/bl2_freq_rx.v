@@ -20,6 +20,7 @@ module bl2_freq_rx #(
     ras_partition,
     fsnp_qry_evt_take,
     live,
+    credit_held,
     state_all,
     seq_all,
     line_all,
@@ -46,6 +47,7 @@ module bl2_freq_rx #(
     freq_io_dat_trk,
     freq_qry_evt_valid,
     freq_qry_evt_syndrome,
+    freq_qry_evt_lost_n,
     rx_pr,
     rx_fr,
     rx_stray,
@@ -87,6 +89,7 @@ module bl2_freq_rx #(
   input wire ras_partition;
   input wire fsnp_qry_evt_take;
   input wire [LW-1:0] live;
+  input wire [LW-1:0] credit_held;  // re-init after lost credits, owed data waits for its time-out
   input wire [NTRK*3-1:0] state_all;
   input wire [NTRK*FB_SEQ_W-1:0] seq_all;
   input wire [NTRK*BL2_LINE_W-1:0] line_all;
@@ -113,6 +116,7 @@ module bl2_freq_rx #(
   output wire [IO_W-1:0] freq_io_dat_trk;
   output wire freq_qry_evt_valid;  // query for a request not tracked, logged by the snooper
   output wire [15:0] freq_qry_evt_syndrome;
+  output wire [3:0] freq_qry_evt_lost_n;
   output reg [LW-1:0] rx_pr;
   output reg [LW-1:0] rx_fr;
   output reg [LW-1:0] rx_stray;
@@ -251,7 +255,8 @@ module bl2_freq_rx #(
       .qry_answer(qry_answer),
       .evt_valid(freq_qry_evt_valid),
       .evt_syndrome(freq_qry_evt_syndrome),
-      .evt_take(fsnp_qry_evt_take)
+      .evt_take(fsnp_qry_evt_take),
+      .evt_lost_n(freq_qry_evt_lost_n)
   );
   // Data tags delivered ahead of their data, per link. The queue is as deep as the tag queue of
   // the link multiplexer, which holds region 2 before more tags than that run ahead, because the
@@ -351,7 +356,7 @@ module bl2_freq_rx #(
     for (t = NTRK - 1; t >= 0; t = t - 1) begin
       pz_link = cr_ddie_q[t] - die_id - 2'd1;
       want_poison[t] = (state_q[t] == Q_OWNED) && data_wait_q[t] && (poison_fill_q[t] ||
-          ((cr_dsrc_q[t] == DSRC_MEMORY) && ((pz_link >= LW[1:0]) || !live[pz_link])));
+          ((cr_dsrc_q[t] == DSRC_MEMORY) && ((pz_link >= LW[1:0]) || (!live[pz_link] && !credit_held[pz_link]))));
       if (want_poison[t]) begin
         pz_first = t[TRK_W-1:0];
         pz_first_any = 1'b1;

@@ -32,6 +32,7 @@ module bl2_freq_send #(
     io_fab_first,
     io_fab_done,
     live,
+    credit_held,
     credit_ok,
     state_all,
     seq_all,
@@ -107,6 +108,7 @@ module bl2_freq_send #(
   input wire io_fab_first;
   input wire [IO_TRK-1:0] io_fab_done;  // line operation ended, its place in the reject order too
   input wire [LW-1:0] live;
+  input wire [LW-1:0] credit_held;  // re-init after lost credits, no broadcast meanwhile
   input wire [LW-1:0] credit_ok;
   input wire [NTRK*3-1:0] state_all;
   input wire [NTRK*FB_SEQ_W-1:0] seq_all;
@@ -234,7 +236,7 @@ module bl2_freq_send #(
   wire bc_free = (bc_pend_q & ~mux_frq_r1_ready) == {LW{1'b0}};
   // A broadcast waits while a cast-out flit is offered, because an offer is held until taken.
   assign bc_fire = bc_free && (want_bcast != {NTRK{1'b0}}) && (credit_ok == {LW{1'b1}}) &&
-      freq_fab_on && !co_start && (co_r1_show == {LW{1'b0}});
+      freq_fab_on && (credit_held == {LW{1'b0}}) && !co_start && (co_r1_show == {LW{1'b0}});
 
   always @* begin
     for (t = 0; t < NTRK; t = t + 1) want_bcast[t] = (state_q[t] == Q_BCAST) && fv_may_send[t];

@@ -6,6 +6,7 @@ module bl2_freq_tolog #(
     clk,
     rst_n,
     set_valid,
+    set_extra,
     set_code,
     set_addr,
     set_syndrome,
@@ -13,12 +14,14 @@ module bl2_freq_tolog #(
     evt_valid,
     evt_code,
     evt_addr,
-    evt_syndrome
+    evt_syndrome,
+    evt_lost_n
 );
 
   input wire clk;
   input wire rst_n;
   input wire [KINDS-1:0] set_valid;  // bit 0 goes to the log first
+  input wire [KINDS*3-1:0] set_extra;  // further events of the kind in the same cycle
   input wire [KINDS*8-1:0] set_code;
   input wire [KINDS*PA_W-1:0] set_addr;
   input wire [KINDS*16-1:0] set_syndrome;
@@ -27,6 +30,7 @@ module bl2_freq_tolog #(
   output reg [7:0] evt_code;
   output reg [PA_W-1:0] evt_addr;
   output reg [15:0] evt_syndrome;
+  output reg [3:0] evt_lost_n;  // events counted but not offered to the log
 
   integer k;
 
@@ -47,6 +51,21 @@ module bl2_freq_tolog #(
     end
   end
 
+  // EVENTS THAT FIND THEIR KIND TAKEN
+  // The register keeps the older event, because the log keeps the first one, and the newer
+  // events of the kind are counted only. With ten kinds and at most six strays a cycle the sum
+  // stays below 16.
+  reg [KINDS-1:0] take;
+  reg [5:0] lost_sum;
+
+  always @* begin
+    lost_sum = 6'd0;
+    for (k = 0; k < KINDS; k = k + 1) begin
+      take[k] = set_valid[k] && (!held_q[k] || send[k]);
+      lost_sum = lost_sum + {3'd0, set_extra[k*3+:3]} + {5'd0, set_valid[k] && !take[k]};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= {KINDS{1'b0}};
@@ -59,8 +78,10 @@ module bl2_freq_tolog #(
       evt_code <= 8'd0;
       evt_addr <= {PA_W{1'b0}};
       evt_syndrome <= 16'd0;
+      evt_lost_n <= 4'd0;
     end else begin
       evt_valid <= (held_q != {KINDS{1'b0}});
+      evt_lost_n <= (lost_sum > 6'd15) ? 4'd15 : lost_sum[3:0];
       for (k = 0; k < KINDS; k = k + 1) begin
         if (send[k]) begin
           held_q[k] <= 1'b0;
@@ -68,7 +89,7 @@ module bl2_freq_tolog #(
           evt_addr <= addr_q[k];
           evt_syndrome <= syndrome_q[k];
         end
-        if (set_valid[k]) begin
+        if (take[k]) begin
           held_q[k] <= 1'b1;
           code_q[k] <= set_code[k*8+:8];
           addr_q[k] <= set_addr[k*PA_W+:PA_W];

@@ -84,6 +84,7 @@ module bl2_freq_trk #(
     freq_io_released,
     freq_reinit,
     live,
+    credit_held,
     up_q,
     credit_ok,
     credit_flat,
@@ -219,6 +220,7 @@ module bl2_freq_trk #(
   output wire [IO_TRK-1:0] freq_io_released;
   output wire [LW-1:0] freq_reinit;  // snoop credits lost, take the link through init
   output wire [LW-1:0] live;
+  input wire [LW-1:0] credit_held;  // re-init after lost credits, the die still a target
   output reg [LW-1:0] up_q;
   output wire [LW-1:0] credit_ok;
   output wire [LW*CRD_W-1:0] credit_flat;
@@ -288,7 +290,7 @@ module bl2_freq_trk #(
   reg [LW-1:0] credit_take;
   reg [LW-1:0] credit_give;
 
-  assign freq_fab_on = (live != {LW{1'b0}});
+  assign freq_fab_on = ((live | credit_held) != {LW{1'b0}});
 
   assign link_init = lnk_up & ~up_q;
 
@@ -568,9 +570,10 @@ module bl2_freq_trk #(
         end
         if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l] || rx_late[l]) owed_q[rx_trk[l]][l] <= 1'b0;
         if (rx_fr[l] || rx_late[l]) fr_wait_q[rx_trk[l]][l] <= 1'b0;
+        // The combined response goes first and the NOTICE copy after it.
         if (cr_load[l]) begin
-          cr_send_q[cr_pick[l]][l] <= 1'b0;
-          notice_q[cr_pick[l]][l] <= 1'b0;
+          if (cr_send_q[cr_pick[l]][l]) cr_send_q[cr_pick[l]][l] <= 1'b0;
+          else notice_q[cr_pick[l]][l] <= 1'b0;
         end
         if (qry_answer[l]) cr_send_q[rx_trk[l]][l] <= 1'b1;
       end
@@ -591,6 +594,10 @@ module bl2_freq_trk #(
         // The dies that get no combined response of an FV request learn the result by NOTICE.
         if (fv_q[cb] && !cb_reject)
           notice_q[cb] <= live & ~(target_q[cb] & pr_valid_q[cb] & ~pr_final_q[cb]);
+        // An FV request that fails here tells every die, the ones that get the reject included,
+        // so that their FV entries do not wait for TO_FV.
+        if (fv_q[cb] && cb_reject && (cmd_q[cb] != FC_PREFETCH) && (rej_count_q[cb] >= ras_reject_limit))
+          notice_q[cb] <= live;
         if (cb_reject) begin
           state_q[cb] <= Q_REJECT;
           rej_count_q[cb] <= rej_count_q[cb] + 1'b1;
@@ -665,15 +672,18 @@ module bl2_freq_trk #(
           if (rej_kind_q[t] == FJ_RETRY) begin
             state_q[t] <= Q_BACKOFF;
             backoff_q[t] <= ras_backoff;
-          end else if (!go_wait_q[t] && !(rej_any && (rej_pick == t[TRK_W-1:0]))) begin
+          end else if (!go_wait_q[t] && !(rej_any && (rej_pick == t[TRK_W-1:0])) &&
+                       (notice_q[t] == {LW{1'b0}})) begin
             state_q[t] <= Q_IDLE;
           end
         end
         if ((state_q[t] == Q_BACKOFF) && (backoff_q[t] != {LIM_W{1'b0}}))
           backoff_q[t] <= backoff_q[t] - 1'b1;
 
-        // A held attempt goes back to the LFC as an uncounted retry, released meanwhile.
-        if ((state_q[t] == Q_BCAST) && !fv_may_send[t]) begin
+        // A held attempt goes back to the LFC as an uncounted retry, released meanwhile. So does
+        // one that finds no target left, such as after a failed re-init of the last link, since
+        // its fresh pass is then served locally.
+        if ((state_q[t] == Q_BCAST) && (!fv_may_send[t] || !freq_fab_on)) begin
           state_q[t] <= Q_BACKOFF;
           backoff_q[t] <= {LIM_W{1'b0}};
           rej_kind_q[t] <= FJ_RETRY;

@@ -424,7 +424,8 @@ module bl2_fsnp_trk #(
   wire cr_bad_adr = !cr_hit && !cr_dup && (cr_tag_match != {SNP_TRK{1'b0}}) && !cr_notice;
   wire cr_stray = cr_take && !cr_hit && !cr_dup && !cr_bad_adr && !cr_notice;
   wire cr_reject = (cr_code == CR_ABORT) || (cr_code == CR_IM_REJ) || (cr_code == CR_MM_REJ);
-  assign fsnp_cr_reject = cr_reject;
+  // A NOTICE copy clears the FV entry whatever its code.
+  assign fsnp_cr_reject = cr_reject && !cr_notice;
   wire cr_reads = (cr_dsrc == DSRC_MEMORY) && (cr_ddie == die_id) && t_home_q[cr_idx] && !cr_reject;
 
   // What the apply pass writes, from the combined response and the snooped command.

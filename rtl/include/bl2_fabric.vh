@@ -163,6 +163,9 @@ localparam [7:0] FS_EVT_OWN_TIMEOUT   = 8'd5;        // TO_SNP while the tracker
 // LOST CREDIT RE-INIT
 localparam [7:0]   LK_DOWN_CREDIT   = 8'd4;          // a requester's snoop credits toward the die lost
 localparam [7:0]   LK_DOWN_STALL    = 8'd5;          // a delivery left untaken for TO_LINK.STALL cycles
+localparam [7:0]   LK_DOWN_CREDIT_PEER = 8'd6;       // the other die's snoop credits lost
+localparam [7:0]   LK_DOWN_REINIT_FAIL = 8'd7;       // re-init after lost credits not completed
+localparam integer LK_INIT_CREDIT  = 3;              // INIT payload: re-init after lost credits
 
 // CAST-OUT ANSWER TIME-OUT
 localparam [7:0] FQ_EVT_CO_TIMEOUT    = 8'd10;       // no answer from the home to a cast-out, sent again

@@ -50,7 +50,9 @@ module bl2_link #(
     lnk_evt_addr,
     lnk_evt_syndrome,
     lnk_evt_fatal,
-    fab_reinit
+    fab_reinit,
+    lnk_credit_hold,
+    lnk_credit_fail
 );
 
 `include "bl2_defs.vh"
@@ -115,6 +117,8 @@ module bl2_link #(
   output wire [EVT_PORTS*16-1:0] lnk_evt_syndrome;
   output wire [EVT_PORTS-1:0] lnk_evt_fatal;
   input wire fab_reinit;  // a requester lost its snoop credits toward this die
+  output wire lnk_credit_hold;  // down for a re-init after lost credits, broadcasts held
+  output wire lnk_credit_fail;  // that re-init became an unplanned loss
 
   // LINK STATE
   wire go = ras_link_en & init_done & ~ras_link_rst;
@@ -139,6 +143,8 @@ module bl2_link #(
   wire r1_up;
   wire [1:0] r1_init_die;
   wire [1:0] r2_init_die;
+  wire r1_init_credit;
+  wire r2_init_credit;
   wire r1_init_send;
   wire r1_init_ack_out;
   wire r1_init_seen;
@@ -170,7 +176,12 @@ module bl2_link #(
   // An INIT with bit 2 clear while up means that the peer has restarted. The peer's last INIT
   // flits with bit 2 set still arrive after this end is up and are ignored.
   wire link_up = r1_up & r2_up;
-  wire peer_restart = (r1_init_ok & ~r1_init_ack_in & r1_up) | (r2_init_ok & ~r2_init_ack_in & r2_up);
+  wire r1_init_plain = r1_init_ok & ~r1_init_ack_in & ~r1_init_credit;
+  wire r2_init_plain = r2_init_ok & ~r2_init_ack_in & ~r2_init_credit;
+  wire peer_restart_plain = (r1_init_plain & r1_up) | (r2_init_plain & r2_up);
+  wire peer_restart_credit = (r1_init_ok & ~r1_init_ack_in & r1_init_credit & r1_up) |
+      (r2_init_ok & ~r2_init_ack_in & r2_init_credit & r2_up);
+  wire peer_restart = peer_restart_plain | peer_restart_credit;
   wire replay_over = r1_replay_over | r2_replay_over;
   wire stall_over;
   wire restart = replay_over | peer_restart | (fab_reinit & link_up) | stall_over;
@@ -186,6 +197,39 @@ module bl2_link #(
   end
 
   assign lnk_up = link_up;
+
+  // RE-INIT AFTER LOST CREDITS
+  // Both ends mark their INIT flits until the link is up again, and the die holds its broadcasts
+  // meanwhile. The re-init fails, and counts as an unplanned loss, when the link stays down past
+  // four ack time-outs, is reset, or meets an unmarked INIT, which means the neighbour was reset.
+  wire credit_restart = link_up & go & ~replay_over & ~stall_over & ~peer_restart_plain &
+      (fab_reinit | peer_restart_credit);
+  reg hold_q;
+  reg fail_q;
+  reg [17:0] hold_time_q;
+  wire hold_over = (to_link_q != 16'd0) && (hold_time_q >= {to_link_q, 2'b00});
+  wire hold_fail = hold_q & ras_link_en & (ras_link_rst | r1_init_plain | r2_init_plain | hold_over);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      fail_q <= 1'b0;
+      hold_time_q <= 18'd0;
+    end else begin
+      fail_q <= hold_fail;
+      if (credit_restart) begin
+        hold_q <= 1'b1;
+        hold_time_q <= 18'd0;
+      end else if (hold_q & (link_up | ~ras_link_en | hold_fail)) begin
+        hold_q <= 1'b0;
+      end else if (hold_q & ~hold_over) begin
+        hold_time_q <= hold_time_q + 18'd1;
+      end
+    end
+  end
+
+  assign lnk_credit_hold = hold_q;
+  assign lnk_credit_fail = fail_q;
 
   bl2_link_init u_init_r1 (
       .clk(clk),
@@ -381,6 +425,7 @@ module bl2_link #(
       .up(r1_up),
       .init_send(r1_init_send),
       .init_ack(r1_init_ack_out),
+      .init_credit(hold_q),
       .die_id(die_id),
       .clear_done(r1_tx_clear),
       .msg_valid(r1_first_take),
@@ -433,6 +478,7 @@ module bl2_link #(
       .init_seen(r1_init_seen),
       .init_ack(r1_init_ack_in),
       .init_die(r1_init_die),
+      .init_credit(r1_init_credit),
       .peer_ack_valid(r1_peer_ack_valid),
       .peer_ack(r1_peer_ack),
       .peer_held(r1_peer_held),
@@ -501,6 +547,7 @@ module bl2_link #(
       .up(r2_up),
       .init_send(r2_init_send),
       .init_ack(r2_init_ack_out),
+      .init_credit(hold_q),
       .die_id(die_id),
       .clear_done(r2_tx_clear),
       .msg_valid(r2_take),
@@ -553,6 +600,7 @@ module bl2_link #(
       .init_seen(r2_init_seen),
       .init_ack(r2_init_ack_in),
       .init_die(r2_init_die),
+      .init_credit(r2_init_credit),
       .peer_ack_valid(r2_peer_ack_valid),
       .peer_ack(r2_peer_ack),
       .peer_held(r2_peer_held),
@@ -669,10 +717,11 @@ module bl2_link #(
       wrong_event_q <= 1'b0;
       wrong_die_q <= 2'd0;
     end else begin
-      down_q <= link_up & (~go | restart);
-      down_cause_q <= ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY : peer_restart ? LK_DOWN_INIT :
+      down_q <= (link_up & (~go | restart)) | hold_fail;
+      down_cause_q <= hold_fail ? LK_DOWN_REINIT_FAIL : ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY :
+                      peer_restart_plain ? LK_DOWN_INIT : peer_restart_credit ? LK_DOWN_CREDIT_PEER :
                       stall_over ? LK_DOWN_STALL : LK_DOWN_CREDIT;
-      down_fatal_q <= ras_link_en;
+      down_fatal_q <= ras_link_en & ~credit_restart;
       time_q <= r1_timeout | r2_timeout;
       time_region_q <= ~r1_timeout;
 

@@ -22,6 +22,7 @@ module bl2_link_rx #(
     init_seen,
     init_ack,
     init_die,
+    init_credit,
     peer_ack_valid,
     peer_ack,
     peer_held,
@@ -69,6 +70,7 @@ module bl2_link_rx #(
   output reg init_seen;
   output reg init_ack;
   output reg [1:0] init_die;
+  output reg init_credit;
   output wire peer_ack_valid;
   output wire [FB_MSEQ_W-1:0] peer_ack;
   output wire peer_held;
@@ -226,6 +228,7 @@ module bl2_link_rx #(
   reg [FH_W-1:0] m_hdr_q;
   reg m_init_ack_q;
   reg [1:0] m_init_die_q;
+  reg m_init_credit_q;
   reg m_sbe_q;
   reg m_pass_q;
   reg w_valid_q;
@@ -241,6 +244,7 @@ module bl2_link_rx #(
       m_hdr_q <= {FH_W{1'b0}};
       m_init_ack_q <= 1'b0;
       m_init_die_q <= 2'd0;
+      m_init_credit_q <= 1'b0;
       m_sbe_q <= 1'b0;
       m_pass_q <= 1'b0;
       w_valid_q <= 1'b0;
@@ -254,6 +258,7 @@ module bl2_link_rx #(
       m_hdr_q <= in_hdr_q;
       m_init_ack_q <= fixed_data[LK_INIT_ACK];
       m_init_die_q <= fixed_data[LK_INIT_DIE_LSB+:2];
+      m_init_credit_q <= fixed_data[LK_INIT_CREDIT];
       m_sbe_q <= flit_sbe;
       m_pass_q <= pass_now;
       w_valid_q <= in_valid_q & flit_numbered & (flit_beat | ~flit_last | ~flit_multi);
@@ -568,6 +573,7 @@ module bl2_link_rx #(
       init_seen <= 1'b0;
       init_ack <= 1'b0;
       init_die <= 2'd0;
+      init_credit <= 1'b0;
       evt_msg_valid <= 1'b0;
       evt_msg_code <= 8'd0;
       evt_msg_seq <= {FB_MSEQ_W{1'b0}};
@@ -576,6 +582,7 @@ module bl2_link_rx #(
       init_seen <= m_done_q & m_good_q & (m_type_q == INIT_TYPE);
       init_ack <= m_init_ack_q;
       init_die <= m_init_die_q;
+      init_credit <= m_init_credit_q;
       evt_corrected <= listen & m_sbe_q;
       evt_msg_valid <= listen & m_done_q & (~m_good_q | gap_found | m_dup);
       evt_msg_code <= ~m_good_q ? LK_EVT_BAD : gap_found ? LK_EVT_GAP : LK_EVT_DUP;

@@ -13,6 +13,7 @@ module bl2_link_tx #(
     up,
     init_send,
     init_ack,
+    init_credit,
     die_id,
     clear_done,
     msg_valid,
@@ -56,6 +57,7 @@ module bl2_link_tx #(
   input wire up;
   input wire init_send;
   input wire init_ack;
+  input wire init_credit;
   input wire [1:0] die_id;
   output wire clear_done;
   input wire msg_valid;
@@ -147,6 +149,7 @@ module bl2_link_tx #(
   reg t1_beat_q;
   reg t1_last_q;
   reg t1_init_ack_q;
+  reg t1_init_credit_q;
   reg [PAY_W-1:0] t1_data_q;
   reg [FB_MSEQ_W-1:0] ack_last_q;
 
@@ -221,9 +224,11 @@ module bl2_link_tx #(
       t1_beat_q <= 1'b0;
       t1_last_q <= 1'b0;
       t1_init_ack_q <= 1'b0;
+      t1_init_credit_q <= 1'b0;
     end else begin
       t1_valid_q <= issue_init | issue_second | issue_resend | issue_new | issue_idle;
       t1_init_ack_q <= init_ack;
+      t1_init_credit_q <= init_credit;
       if (issue_init) begin
         t1_kind_q <= KIND_INIT;
         t1_type_q <= INIT_TYPE;
@@ -284,7 +289,8 @@ module bl2_link_tx #(
 
   assign init_payload[1:0] = die_id;
   assign init_payload[LK_INIT_ACK] = t1_init_ack_q;
-  assign init_payload[PAY_W-1:LK_INIT_ACK+1] = {(PAY_W - LK_INIT_ACK - 1) {1'b0}};
+  assign init_payload[LK_INIT_CREDIT] = t1_init_credit_q;
+  assign init_payload[PAY_W-1:LK_INIT_CREDIT+1] = {(PAY_W - LK_INIT_CREDIT - 1) {1'b0}};
 
   wire [PAY_W-1:0] flit_payload = (t1_kind_q == KIND_RESEND) ? buf_rdata :
                                   (t1_kind_q == KIND_INIT) ? init_payload : t1_data_q;

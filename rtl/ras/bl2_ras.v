@@ -3,13 +3,16 @@ module bl2_ras #(
     parameter integer CORES = 16,
     parameter integer SLICES = 4,
     parameter integer LINKS = 3,
-    parameter integer EVT_PORTS = 32
+    parameter integer EVT_PORTS = 32,
+    parameter integer LOST_PORTS = 1,
+    parameter integer LOST_W = 4
 ) (
     clk,
     rst_n,
     die_id,
     init_done,
     lnk_up,
+    lnk_reinit,
     fab_partition,
     apb_psel,
     apb_penable,
@@ -27,6 +30,8 @@ module bl2_ras #(
     evt_addr,
     evt_syndrome,
     evt_fatal,
+    evt_lost_unit,
+    evt_lost_n,
     xi_timeout_valid,
     xi_timeout_core,
     slc_del_done,
@@ -77,6 +82,8 @@ module bl2_ras #(
 
   localparam integer UNITS = BL2_UNIT_CNT_NUM;
   localparam integer PORT_CNT_W = $clog2(EVT_PORTS + 1);
+  localparam integer LOST_SUM_W = LOST_W + $clog2(LOST_PORTS + 1);
+  localparam integer SUM_W = ((PORT_CNT_W > LOST_SUM_W) ? PORT_CNT_W : LOST_SUM_W) + 1;
   localparam integer WAYS_W = 16;
   localparam [9:0] UNIT_CNT_WORD = BL2_REG_UNIT_CNT[11:2];
   localparam [31:0] UNITS_WORD = UNITS;
@@ -87,6 +94,7 @@ module bl2_ras #(
   input wire [BL2_DIE_W-1:0] die_id;
   input wire init_done;
   input wire [LINKS-1:0] lnk_up;
+  input wire [LINKS-1:0] lnk_reinit;  // down for a re-init after lost snoop credits
   input wire fab_partition;
 
   // APB
@@ -111,6 +119,8 @@ module bl2_ras #(
   input wire [EVT_PORTS*BL2_PA_W-1:0] evt_addr;
   input wire [EVT_PORTS*16-1:0] evt_syndrome;
   input wire [EVT_PORTS-1:0] evt_fatal;
+  input wire [LOST_PORTS*4-1:0] evt_lost_unit;
+  input wire [LOST_PORTS*LOST_W-1:0] evt_lost_n;  // events counted but not offered to the log
   input wire [SLICES-1:0] xi_timeout_valid;
   input wire [SLICES*4-1:0] xi_timeout_core;
   input wire [SLICES-1:0] slc_del_done;  // one cycle, the slice's delete has ended
@@ -645,9 +655,13 @@ module bl2_ras #(
   reg [EVT_PORTS*8-1:0] evt_code_q;
   reg [EVT_PORTS*BL2_PA_W-1:0] evt_addr_q;
   reg [EVT_PORTS*16-1:0] evt_synd_q;
+  reg [LOST_PORTS*4-1:0] lost_unit_q;
+  reg [LOST_PORTS*LOST_W-1:0] lost_n_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lost_unit_q <= {(LOST_PORTS * 4) {1'b0}};
+      lost_n_q <= {(LOST_PORTS * LOST_W) {1'b0}};
       cnt_valid_q <= {EVT_PORTS{1'b0}};
       cnt_fatal_q <= {EVT_PORTS{1'b0}};
       cnt_unit_q <= {(EVT_PORTS * 4) {1'b0}};
@@ -655,6 +669,8 @@ module bl2_ras #(
       evt_addr_q <= {(EVT_PORTS * BL2_PA_W) {1'b0}};
       evt_synd_q <= {(EVT_PORTS * 16) {1'b0}};
     end else begin
+      lost_unit_q <= evt_lost_unit;
+      lost_n_q <= evt_lost_n;
       cnt_valid_q <= evt_valid;
       cnt_fatal_q <= evt_fatal & evt_valid;
       cnt_unit_q <= evt_unit;
@@ -663,6 +679,27 @@ module bl2_ras #(
       evt_synd_q <= evt_syndrome;
     end
   end
+
+  // EVENTS COUNTED ONLY
+  // A unit that could not offer an event to the log reports it here. It counts as an event
+  // that the log did not keep.
+  function [LOST_SUM_W-1:0] lost_sum;
+    input [LOST_PORTS*4-1:0] units;
+    input [LOST_PORTS*LOST_W-1:0] counts;
+    input all_units;
+    input [3:0] unit;
+    integer port;
+    begin
+      lost_sum = {LOST_SUM_W{1'b0}};
+      for (port = 0; port < LOST_PORTS; port = port + 1) begin
+        if (all_units || (units[port*4+:4] == unit))
+          lost_sum = lost_sum + {{(LOST_SUM_W - LOST_W) {1'b0}}, counts[port*LOST_W+:LOST_W]};
+      end
+    end
+  endfunction
+
+  wire [LOST_SUM_W-1:0] lost_all = lost_sum(lost_unit_q, lost_n_q, 1'b1, 4'd0);
+  wire lost_any = (lost_n_q != {(LOST_PORTS * LOST_W) {1'b0}});
 
   // ERROR LOG
   // The first event is kept. Within one cycle the lowest event port wins, and every other
@@ -697,6 +734,16 @@ module bl2_ras #(
   wire log_clear = wr_log_status & byte_mask_q[0] & wd[BL2_LOG_VALID_BIT];
   wire log_held = log_valid & ~log_clear;
 
+  // An event counted only while the log is empty trails an event of its own kind that is still
+  // on its way, so the overflow flag waits for the next event the log keeps.
+  reg ovf_pend_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ovf_pend_q <= 1'b0;
+    else if (log_held || first_found) ovf_pend_q <= 1'b0;
+    else if (lost_any) ovf_pend_q <= 1'b1;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_valid <= 1'b0;
@@ -707,11 +754,11 @@ module bl2_ras #(
       log_addr <= {BL2_PA_W{1'b0}};
       log_synd <= 16'd0;
     end else if (log_held) begin
-      if (first_found) log_overflow <= 1'b1;
+      if (first_found || lost_any) log_overflow <= 1'b1;
     end else if (first_found) begin
       log_valid <= 1'b1;
       log_fatal <= first_fatal;
-      log_overflow <= several;
+      log_overflow <= several || lost_any || ovf_pend_q;
       log_unit <= first_unit;
       log_code <= first_code;
       log_addr <= first_addr;
@@ -727,8 +774,8 @@ module bl2_ras #(
   // and stage three adds the counts. Every event is counted three cycles after it arrives.
   wire [PORT_CNT_W-1:0] err_n;
   wire [PORT_CNT_W-1:0] fatal_n;
-  reg  [PORT_CNT_W-1:0] err_n_q;
-  reg  [PORT_CNT_W-1:0] fatal_n_q;
+  reg  [SUM_W-1:0] err_n_q;
+  reg  [SUM_W-1:0] fatal_n_q;
 
   bl2_ras_count #(
       .N(EVT_PORTS)
@@ -746,10 +793,10 @@ module bl2_ras #(
 
   function [31:0] bump;
     input [31:0] value;
-    input [PORT_CNT_W-1:0] amount;
+    input [SUM_W-1:0] amount;
     reg [32:0] sum;
     begin
-      sum  = {1'b0, value} + {{(33 - PORT_CNT_W) {1'b0}}, amount};
+      sum  = {1'b0, value} + {{(33 - SUM_W) {1'b0}}, amount};
       bump = sum[32] ? 32'hFFFFFFFF : sum[31:0];
     end
   endfunction
@@ -763,13 +810,13 @@ module bl2_ras #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_n_q   <= {PORT_CNT_W{1'b0}};
-      fatal_n_q <= {PORT_CNT_W{1'b0}};
+      err_n_q   <= {SUM_W{1'b0}};
+      fatal_n_q <= {SUM_W{1'b0}};
       err_cnt   <= 32'd0;
       fatal_cnt <= 32'd0;
     end else begin
-      err_n_q   <= err_n;
-      fatal_n_q <= fatal_n;
+      err_n_q   <= {{(SUM_W - PORT_CNT_W) {1'b0}}, err_n} + {{(SUM_W - LOST_SUM_W) {1'b0}}, lost_all};
+      fatal_n_q <= {{(SUM_W - PORT_CNT_W) {1'b0}}, fatal_n};
       err_cnt   <= wr_err_cnt ? err_written : err_kept;
       fatal_cnt <= wr_fatal_cnt ? fatal_written : fatal_kept;
     end
@@ -785,7 +832,8 @@ module bl2_ras #(
       wire wr_unit = wr & (word_q == UNIT_OFFSET[11:2]);
       wire [EVT_PORTS-1:0] mine;
       wire [PORT_CNT_W-1:0] mine_n;
-      reg [PORT_CNT_W-1:0] mine_n_q;
+      wire [LOST_SUM_W-1:0] mine_lost = lost_sum(lost_unit_q, lost_n_q, 1'b0, UNIT_NUM);
+      reg [SUM_W-1:0] mine_n_q;
       reg [31:0] total_q;
       wire [31:0] total_kept = bump(total_q, mine_n_q);
       wire [31:0] total_written = bump(merge(total_q, wd, byte_mask_q), mine_n_q);
@@ -803,10 +851,10 @@ module bl2_ras #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          mine_n_q <= {PORT_CNT_W{1'b0}};
+          mine_n_q <= {SUM_W{1'b0}};
           total_q  <= 32'd0;
         end else begin
-          mine_n_q <= mine_n;
+          mine_n_q <= {{(SUM_W - PORT_CNT_W) {1'b0}}, mine_n} + {{(SUM_W - LOST_SUM_W) {1'b0}}, mine_lost};
           total_q  <= wr_unit ? total_written : total_kept;
         end
       end
@@ -821,8 +869,8 @@ module bl2_ras #(
   wire [PORT_CNT_W-1:0] all_n;
   wire [EVT_PORTS-1:0] corrected;
   wire [PORT_CNT_W-1:0] ce_n;
-  reg [PORT_CNT_W-1:0] ovf_n_q;
-  reg [PORT_CNT_W-1:0] ce_n_q;
+  reg [SUM_W-1:0] ovf_n_q;
+  reg [SUM_W-1:0] ce_n_q;
 
   bl2_ras_count #(
       .N(EVT_PORTS)
@@ -857,13 +905,13 @@ module bl2_ras #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ovf_n_q <= {PORT_CNT_W{1'b0}};
-      ce_n_q <= {PORT_CNT_W{1'b0}};
+      ovf_n_q <= {SUM_W{1'b0}};
+      ce_n_q <= {SUM_W{1'b0}};
       log_ovf_cnt <= 32'd0;
       ce_cnt <= 32'd0;
     end else begin
-      ovf_n_q <= not_kept;
-      ce_n_q <= ce_n;
+      ovf_n_q <= {{(SUM_W - PORT_CNT_W) {1'b0}}, not_kept} + {{(SUM_W - LOST_SUM_W) {1'b0}}, lost_all};
+      ce_n_q <= {{(SUM_W - PORT_CNT_W) {1'b0}}, ce_n};
       log_ovf_cnt <= wr_log_ovf_cnt ? ovf_written : ovf_kept;
       ce_cnt <= wr_ce_cnt ? ce_written : ce_kept;
     end
@@ -872,7 +920,7 @@ module bl2_ras #(
   // INTERRUPTS
   wire int_clear_err = wr_int_clear & byte_mask_q[0] & wd[BL2_INT_ERROR_BIT];
   wire int_clear_fatal = wr_int_clear & byte_mask_q[0] & wd[BL2_INT_FATAL_BIT];
-  wire any_err = ((cnt_valid_q & ~cnt_fatal_q) != {EVT_PORTS{1'b0}});
+  wire any_err = ((cnt_valid_q & ~cnt_fatal_q) != {EVT_PORTS{1'b0}}) || lost_any;
   wire any_fatal = (cnt_fatal_q != {EVT_PORTS{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
@@ -916,11 +964,12 @@ module bl2_ras #(
   assign ras_link_en = r_link_ctrl[BL2_LINK_CTRL_EN_LSB+:LINKS];
 
   // FABRIC PARTITION STATE
-  // A link lost while its enable bit is still set enters the state, and so does a report from
-  // the fabric units. Only a write of CTRL.PART_CLR leaves it, and an entry in the cycle of the
-  // clear wins, so that no loss goes unseen.
+  // A link lost while its enable bit is still set enters the state, unless it went down for a
+  // re-init after lost snoop credits, and so does a report from the link or fabric units. Only a
+  // write of CTRL.PART_CLR leaves it, and an entry in the cycle of the clear wins, so that no
+  // loss goes unseen.
   reg [LINKS-1:0] lnk_up_q;
-  wire [LINKS-1:0] link_lost = lnk_up_q & ~lnk_up & ras_link_en;
+  wire [LINKS-1:0] link_lost = lnk_up_q & ~lnk_up & ras_link_en & ~lnk_reinit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -24,6 +24,7 @@ module bl2_ras_chk #(
     input wire [LINE_W:0] rsv_end,
     input wire [LINKS-1:0] lnk_up,
     input wire [LINKS-1:0] link_en,
+    input wire [LINKS-1:0] lnk_reinit,
     input wire fab_partition,
     input wire partition_clr,
     input wire partition
@@ -101,7 +102,7 @@ module bl2_ras_chk #(
     else lnk_up_q <= lnk_up;
   end
 
-  wire unplanned_down = |(lnk_up_q & ~lnk_up & link_en);
+  wire unplanned_down = |(lnk_up_q & ~lnk_up & link_en & ~lnk_reinit);
 
   a_partition_enter :
   assert property (@(posedge clk) disable iff (!rst_n) unplanned_down || fab_partition |=> partition)
@@ -142,6 +143,7 @@ bind bl2_ras bl2_ras_chk #(
     .rsv_end(ras_rsv_end),
     .lnk_up(lnk_up),
     .link_en(ras_link_en),
+    .lnk_reinit(lnk_reinit),
     .fab_partition(fab_partition),
     .partition_clr(ras_partition_clr),
     .partition(ras_partition)

@@ -130,12 +130,14 @@ module bl2_slice #(
     lnk_r2_dlv_data,
     fab_r2_dlv_ready,
     lnk_up,
+    lnk_credit_hold,
     slice_evt_valid,
     slice_evt_unit,
     slice_evt_code,
     slice_evt_addr,
     slice_evt_syndrome,
     slice_evt_fatal,
+    slice_evt_lost_n,
     iof_req_win,
     freq_reinit
 );
@@ -277,12 +279,14 @@ module bl2_slice #(
   input wire [LINKS_W*R2_PAY_W-1:0] lnk_r2_dlv_data;
   output wire [LINKS_W-1:0] fab_r2_dlv_ready;
   input wire [LINKS_W-1:0] lnk_up;
+  input wire [LINKS_W-1:0] lnk_credit_hold;  // re-init after lost credits, broadcasts held
   output wire [EVT_PORTS-1:0] slice_evt_valid;
   output wire [EVT_PORTS*4-1:0] slice_evt_unit;
   output wire [EVT_PORTS*8-1:0] slice_evt_code;
   output wire [EVT_PORTS*BL2_PA_W-1:0] slice_evt_addr;
   output wire [EVT_PORTS*16-1:0] slice_evt_syndrome;
   output wire [EVT_PORTS-1:0] slice_evt_fatal;
+  output wire [7:0] slice_evt_lost_n;  // events counted only: [3:0] freq, [7:4] fsnp
   input wire [AXIS_PORTS-1:0] iof_req_win;
   output wire [LINKS_W-1:0] freq_reinit;  // snoop credits toward the die lost
 
@@ -1294,6 +1298,10 @@ module bl2_slice #(
       wire freq_qry_evt_valid;
       wire [15:0] freq_qry_evt_syndrome;
       wire fsnp_qry_evt_take;
+      wire [3:0] freq_evt_lost_n;
+      wire [3:0] freq_qry_evt_lost_n;
+
+      assign slice_evt_lost_n = {freq_qry_evt_lost_n, freq_evt_lost_n};
 
       bl2_freq #(
           .LINKS(LINKS),
@@ -1315,6 +1323,7 @@ module bl2_slice #(
           .ras_to_fresp(ras_to_fresp),
           .ras_to_fv(ras_to_fv),
           .lnk_up(lnk_up),
+          .lnk_credit_hold(lnk_credit_hold),
           .freq_fab_on(freq_fab_on),
           .freq_busy(freq_busy),
           .freq_released(freq_released),
@@ -1387,6 +1396,7 @@ module bl2_slice #(
           .freq_evt_code(freq_evt_code),
           .freq_evt_addr(freq_evt_addr),
           .freq_evt_syndrome(freq_evt_syndrome),
+          .freq_evt_lost_n(freq_evt_lost_n),
           .io_fab_valid(io_fab_valid),
           .io_fab_trk(io_fab_trk),
           .io_fab_cmd(io_fab_cmd),
@@ -1407,6 +1417,7 @@ module bl2_slice #(
           .freq_qry_evt_valid(freq_qry_evt_valid),
           .freq_qry_evt_syndrome(freq_qry_evt_syndrome),
           .fsnp_qry_evt_take(fsnp_qry_evt_take),
+          .freq_qry_evt_lost_n(freq_qry_evt_lost_n),
           .freq_reinit(freq_reinit),
           .io_fab_local_im(io_fab_local_im)
       );
@@ -1614,6 +1625,7 @@ module bl2_slice #(
         lnk_r2_dlv_type,
         lnk_r2_dlv_data,
         lnk_up,
+        lnk_credit_hold,
         fsnp_wb_ready,
         home_cow_ready,
         io_fab_valid,
@@ -1627,6 +1639,7 @@ module bl2_slice #(
       /* verilator lint_on UNUSEDSIGNAL */
       assign freq_fab_on = 1'b0;
       assign freq_reinit = {LINKS_W{1'b0}};
+      assign slice_evt_lost_n = 8'd0;
       assign freq_busy = {LFC_TRK{1'b0}};
       assign freq_released = {LFC_TRK{1'b0}};
       assign freq_admit_hold = 1'b0;

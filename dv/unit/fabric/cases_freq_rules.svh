@@ -4,6 +4,41 @@
 // link is down. Expected values come from the bench's reading of the specification: both dies
 // hold the reads until the link is up again, neither enters the partition state or counts a
 // fatal event, each counts one link-down event, and every read is granted with memory data.
+// +freqrules_part=2 holds die 1's end of the link in reset during the same re-init, so that die
+// 0's re-init fails after four ack time-outs: die 0 then enters the partition state with one
+// fatal event, and its held read is served from its memory as POISON.
+// One read on core 1 of a die, with the cycle of its first beat.
+`define FREQR_READ(DIE) \
+      begin \
+        logic [BL2_TAG_W-1:0] tag; \
+        int beats; \
+        int wait_cycles; \
+        tag = BL2_TAG_W'(next_tag++); \
+        @(negedge clk); \
+        req_valid[DIE][1] = 1'b1; \
+        req_cmd[DIE][BL2_CMD_W+:BL2_CMD_W] = CMD_FETCH_RO; \
+        req_tag[DIE][BL2_TAG_W+:BL2_TAG_W] = tag; \
+        req_addr[DIE][BL2_PA_W+:BL2_PA_W] = {own[DIE], 6'd0}; \
+        do @(posedge clk); while (!req_ready[DIE][1]); \
+        posted[DIE] = cycle; \
+        @(negedge clk); \
+        req_valid[DIE][1] = 1'b0; \
+        beats = 0; \
+        wait_cycles = 0; \
+        while (beats < 2 && wait_cycles < TIMEOUT) begin \
+          @(posedge clk); \
+          wait_cycles++; \
+          if (rsp_valid[DIE][1] && (rsp_tag[DIE][BL2_TAG_W+:BL2_TAG_W] == tag)) begin \
+            if (beats == 0) answered[DIE] = cycle; \
+            read_status[DIE] = rsp_status[DIE][BL2_STAT_W+:BL2_STAT_W]; \
+            read_data[DIE][rsp_beat[DIE][1]*256+:256] = rsp_data[DIE][256+:256]; \
+            beats++; \
+            if (!two_beats(read_status[DIE])) break; \
+          end \
+        end \
+        read_done[DIE] = 1; \
+      end
+
 if ($test$plusargs("freqrules")) begin : freqrules
   localparam int CREDITS = 2;
   localparam int TO_FRESP = 600;
@@ -21,6 +56,7 @@ if ($test$plusargs("freqrules")) begin : freqrules
   logic [2:0] read_status[DIES];
   ldata_t read_data[DIES];
   longint answered[DIES];
+  longint posted[DIES];
   bit read_done[DIES];
 
   part = 1;
@@ -36,8 +72,8 @@ if ($test$plusargs("freqrules")) begin : freqrules
   end
   fork
     forever begin
-      @(posedge clk);
       logic up_now[DIES];
+      @(posedge clk);
       up_now[0] = g_die[0].u_dut.u_die.lnk_up[LINK_OF[0]];
       up_now[1] = g_die[1].u_dut.u_die.lnk_up[LINK_OF[1]];
       for (int d = 0; d < DIES; d++) begin
@@ -51,7 +87,7 @@ if ($test$plusargs("freqrules")) begin : freqrules
     end
   join_none
 
-  if (part == 1) begin : reinit
+  if (part == 1 || part == 2) begin : reinit
     // RE-INIT AFTER LOST CREDITS
     // Die 0 gets two snoop credits per slice toward die 1 through a planned removal and
     // re-enable of the link, and two reads of lines homed on die 1 each lose die 1's final
@@ -108,7 +144,66 @@ if ($test$plusargs("freqrules")) begin : freqrules
       $display("FAIL die 0 kept its link up with every credit toward die 1 lost");
     end
 
+    if (part == 2) begin : failed
+      // die 1's end held in reset, and one read on die 0 while the link is down
+      apb_write(1, BL2_REG_LINK_CTRL, (32'h1 << LINK_OF[1]) | (32'h1 << (BL2_LINK_CTRL_RST_LSB + LINK_OF[1])));
+      own[0] = line_at(0, 0, 190);
+      mem_poke(own[0]);
+      read_done[0] = 0;
+      answered[0] = 0;
+      read_status[0] = ST_ERROR;
+      read_data[0] = '0;
+      fork
+        `FREQR_READ(0)
+      join_none
+      wait (read_done[0]);
+      $display("tb_fabric: die 0 link down at cycle %0d, read posted at %0d and answered at %0d with status %0d",
+               down_at[0], posted[0], answered[0], read_status[0]);
+      checks++;
+      if (read_status[0] != ST_POISON) begin
+        failures++;
+        $display("FAIL die 0 read of line 0x%0h after the failed re-init: status %0d, expected %0d", own[0],
+                 read_status[0], ST_POISON);
+      end
+      checks++;
+      if (answered[0] < down_at[0] + 4 * 256) begin
+        failures++;
+        $display("FAIL die 0 answered its read at cycle %0d, before four ack time-outs from the loss at %0d",
+                 answered[0], down_at[0]);
+      end
+      for (int d = 0; d < DIES; d++) begin
+        apb_read(d, BL2_REG_STATUS, word);
+        checks++;
+        if (!word[BL2_STATUS_PARTITION_BIT]) begin
+          failures++;
+          $display("FAIL die %0d not in the partition state after the failed re-init", d);
+        end
+        apb_read(d, BL2_REG_FATAL_CNT, word);
+        checks++;
+        if (word != fatal_before[d] + 1) begin
+          failures++;
+          $display("FAIL die %0d counted %0d fatal events for the failed re-init, expected 1", d,
+                   word - fatal_before[d]);
+        end
+      end
+
+      // link back, partition state cleared on both dies, reads across the link
+      apb_write(1, BL2_REG_LINK_CTRL, 32'h1 << LINK_OF[1]);
+      waited = 0;
+      do begin
+        repeat (20) @(posedge clk);
+        waited += 20;
+        apb_read(0, BL2_REG_STATUS, word);
+      end while (!word[BL2_STATUS_LINK_UP_LSB + LINK_OF[0]] && waited < 20000);
+      for (int d = 0; d < DIES; d++)
+        apb_write(d, BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
+      line = line_at(1, 0, 191);
+      mem_poke(line);
+      fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    end
+
     // one read on each die while the link is down
+    if (part == 1) begin : held
     for (int d = 0; d < DIES; d++) begin
       own[d] = line_at(d, 0, 180 + d);
       mem_poke(own[d]);
@@ -117,38 +212,10 @@ if ($test$plusargs("freqrules")) begin : freqrules
       read_status[d] = ST_ERROR;
       read_data[d] = '0;
     end
-    for (int d = 0; d < DIES; d++) begin
-      fork
-        automatic int die = d;
-        automatic logic [BL2_TAG_W-1:0] tag = BL2_TAG_W'(next_tag++);
-        begin
-          int beats;
-          int wait_cycles;
-          @(negedge clk);
-          req_valid[die][1] = 1'b1;
-          req_cmd[die][BL2_CMD_W+:BL2_CMD_W] = CMD_FETCH_RO;
-          req_tag[die][BL2_TAG_W+:BL2_TAG_W] = tag;
-          req_addr[die][BL2_PA_W+:BL2_PA_W] = {own[die], 6'd0};
-          do @(posedge clk); while (!req_ready[die][1]);
-          @(negedge clk);
-          req_valid[die][1] = 1'b0;
-          beats = 0;
-          wait_cycles = 0;
-          while (beats < 2 && wait_cycles < TIMEOUT) begin
-            @(posedge clk);
-            wait_cycles++;
-            if (rsp_valid[die][1] && (rsp_tag[die][BL2_TAG_W+:BL2_TAG_W] == tag)) begin
-              if (beats == 0) answered[die] = cycle;
-              read_status[die] = rsp_status[die][BL2_STAT_W+:BL2_STAT_W];
-              read_data[die][rsp_beat[die][1]*256+:256] = rsp_data[die][256+:256];
-              beats++;
-              if (!two_beats(read_status[die])) break;
-            end
-          end
-          read_done[die] = 1;
-        end
-      join_none
-    end
+    fork
+      `FREQR_READ(0)
+      `FREQR_READ(1)
+    join_none
     wait (read_done[0] && read_done[1]);
     repeat (200) @(posedge clk);
 
@@ -164,6 +231,13 @@ if ($test$plusargs("freqrules")) begin : freqrules
         failures++;
         $display("FAIL die %0d link went down %0d times, last down at cycle %0d and up at %0d, expected one re-init",
                  d, downs[d], down_at[d], up_at[d]);
+      end
+      $display("tb_fabric: die %0d link down at cycle %0d and up at %0d, read posted at %0d and answered at %0d", d,
+               down_at[d], up_at[d], posted[d], answered[d]);
+      checks++;
+      if (posted[d] >= up_at[d]) begin
+        failures++;
+        $display("FAIL die %0d posted its read at cycle %0d, after its link was up again", d, posted[d]);
       end
       checks++;
       if (answered[d] <= up_at[d]) begin
@@ -199,9 +273,12 @@ if ($test$plusargs("freqrules")) begin : freqrules
     line = line_at(0, 0, 183);
     mem_poke(line);
     fetch(1, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    end
   end
 
   if (failures == 0 && checks > 0) $display("tb_fabric: PASS (%0d requester rule checks)", checks);
   else $display("tb_fabric: FAIL (%0d of %0d requester rule checks)", failures, checks);
   $finish;
 end
+
+`undef FREQR_READ

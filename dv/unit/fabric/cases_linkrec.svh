@@ -198,9 +198,9 @@ if ($test$plusargs("linkrec")) begin : linkrec
     // re-enable of the link on both dies. Two reads of lines homed on die 1 then each lose die 1's
     // final response and both resends, so each completes after TO_FRESP with its credit owed.
     // After the first, one credit is left and nothing is re-initialised. After the second, the
-    // requester logs code 9 once and takes the link through init, which is an unplanned loss at
-    // both ends. Both credits are back after init, and once software leaves the partition state
-    // a read across the link is served again.
+    // requester logs code 9 once and takes the link through init, which leaves both dies out of
+    // the partition state with no fatal event. Both credits are back after init, and a read
+    // across the link is served again.
     localparam int CREDITS = 2;
     localparam int TO_FRESP = 600;
     int unsigned lost_events;
@@ -303,26 +303,24 @@ if ($test$plusargs("linkrec")) begin : linkrec
                CREDITS);
     end
 
-    // The re-init is an unplanned loss on both dies: partition state and one fatal event at die 0.
+    // The re-init is not an unplanned loss: no partition state and no fatal event at die 0.
     for (int d = 0; d < DIES; d++) begin
       apb_read(d, BL2_REG_STATUS, word);
       checks++;
-      if (!word[BL2_STATUS_PARTITION_BIT]) begin
+      if (word[BL2_STATUS_PARTITION_BIT]) begin
         failures++;
-        $display("FAIL die %0d not in the partition state after the re-init", d);
+        $display("FAIL die %0d in the partition state after the re-init", d);
       end
     end
     apb_read(0, BL2_REG_FATAL_CNT, word);
     count_after = word;
     checks++;
-    if (count_after != count_before + 1) begin
+    if (count_after != count_before) begin
       failures++;
-      $display("FAIL die 0 counted %0d fatal events for the re-init, expected 1", count_after - count_before);
+      $display("FAIL die 0 counted %0d fatal events for the re-init, expected none", count_after - count_before);
     end
 
-    // leave the partition state, and a read across the link takes a credit again
-    for (int d = 0; d < DIES; d++)
-      apb_write(d, BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
+    // a read across the link takes a credit again
     line = line_at(1, 0, 150);
     mem_poke(line);
     fetch(0, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);

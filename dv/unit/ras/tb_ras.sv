@@ -29,6 +29,7 @@ module tb_ras;
   logic init_done = 1'b0;
   logic [LINKS-1:0] lnk_up = '0;
   logic fab_partition = 1'b0;
+  logic [LINKS-1:0] lnk_reinit = '0;
   logic apb_psel = 1'b0;
   logic apb_penable = 1'b0;
   logic apb_pwrite = 1'b0;
@@ -45,6 +46,8 @@ module tb_ras;
   logic [EVT_PORTS*48-1:0] evt_addr = '0;
   logic [EVT_PORTS*16-1:0] evt_syndrome = '0;
   logic [EVT_PORTS-1:0] evt_fatal = '0;
+  logic [3:0] evt_lost_unit = '0;
+  logic [3:0] evt_lost_n = '0;
   logic [SLICES-1:0] xi_timeout_valid = '0;
   logic [SLICES*4-1:0] xi_timeout_core = '0;
   wire ras_enable;
@@ -100,6 +103,7 @@ module tb_ras;
       .die_id(die_id),
       .init_done(init_done),
       .lnk_up(lnk_up),
+      .lnk_reinit(lnk_reinit),
       .fab_partition(fab_partition),
       .apb_psel(apb_psel),
       .apb_penable(apb_penable),
@@ -117,6 +121,8 @@ module tb_ras;
       .evt_addr(evt_addr),
       .evt_syndrome(evt_syndrome),
       .evt_fatal(evt_fatal),
+      .evt_lost_unit(evt_lost_unit),
+      .evt_lost_n(evt_lost_n),
       .xi_timeout_valid(xi_timeout_valid),
       .xi_timeout_core(xi_timeout_core),
       .slc_del_done(slc_del_done),
@@ -190,6 +196,7 @@ module tb_ras;
   bit partition_model;
   longint ovf_count;
   longint ce_count;
+  bit lost_pend;  // an event counted only while the log was empty
   bit del_busy_model;
   bit del_done_model;
   bit rsv_busy_model;
@@ -246,6 +253,7 @@ module tb_ras;
     log_valid = 0;
     log_fatal = 0;
     log_overflow = 0;
+    lost_pend = 0;
     log_unit = '0;
     log_code = '0;
     log_addr = '0;
@@ -499,7 +507,8 @@ module tb_ras;
         if (!log_valid) begin
           log_valid = 1;
           log_fatal = evt_fatal[p];
-          log_overflow = 0;
+          log_overflow = lost_pend;
+          lost_pend = 0;
           log_unit = evt_unit[p*4+:4];
           log_code = evt_code[p*8+:8];
           log_addr = evt_addr[p*48+:48];
@@ -516,12 +525,31 @@ module tb_ras;
     repeat (4) @(negedge clk);  // counting finishes three cycles after the last event
   endtask
 
+  // EVENTS COUNTED ONLY
+  // A unit reports n events that it could not offer to the log. They count as events the log
+  // did not keep, and set the overflow flag now or with the next event the log keeps.
+  task automatic lost_pulse(int n, logic [3:0] unit);
+    @(negedge clk);
+    evt_lost_n = 4'(n);
+    evt_lost_unit = unit;
+    @(negedge clk);
+    evt_lost_n = '0;
+    unit_count[unit] += n;
+    err_count += n;
+    ovf_count += n;
+    int_err = 1;
+    if (log_valid) log_overflow = 1;
+    else lost_pend = 1;
+    repeat (4) @(negedge clk);
+  endtask
+
   // LINK STATES
-  // A link that falls while its enable bit is set puts the model in the partition state.
+  // A link that falls while its enable bit is set puts the model in the partition state, unless
+  // it went down for a re-init after lost credits.
   task automatic set_links(logic [LINKS-1:0] up);
     @(negedge clk);
     for (int l = 0; l < LINKS; l++) begin
-      if (lnk_up[l] && !up[l] && value[BL2_REG_LINK_CTRL][l]) partition_model = 1;
+      if (lnk_up[l] && !up[l] && value[BL2_REG_LINK_CTRL][l] && !lnk_reinit[l]) partition_model = 1;
     end
     lnk_up = up;
     @(negedge clk);
@@ -665,6 +693,15 @@ module tb_ras;
     check_all_registers("after the lost link came back");
     model_write(BL2_REG_CTRL, value[BL2_REG_CTRL] | 32'h2, 4'hF);
     partition_model = 0;
+    check_all_registers("after the partition clear");
+    lnk_reinit = 3'b010;
+    set_links(3'b101);
+    check_all_registers("after a link went down for a credit re-init");
+    set_links(3'b111);
+    lnk_reinit = 3'b000;
+    check_all_registers("after the credit re-init");
+    model_write(BL2_REG_CTRL, value[BL2_REG_CTRL] | 32'h2, 4'hF);
+    partition_model = 0;
     check_all_registers("after leaving the partition state");
 
     // a planned removal clears the enable first, so the loss that follows is not a partition
@@ -735,6 +772,18 @@ module tb_ras;
     write_reg(BL2_REG_LOG_STATUS, 32'h1);
     log_valid = 0;
     event_burst(1, 100);
+    check_all_registers("after a log clear with a new event");
+
+    // events counted only, with the log full and with it empty
+    lost_pulse(2, BL2_UNIT_FREQ);
+    check_all_registers("after two events counted only with the log full");
+    write_reg(BL2_REG_LOG_STATUS, 32'h1);
+    log_valid = 0;
+    log_overflow = 0;
+    lost_pulse(3, BL2_UNIT_FSNP);
+    check_all_registers("after three events counted only with the log empty");
+    event_burst(1, 100);
+    check_all_registers("after the event that follows them");
     fork
       write_reg(BL2_REG_LOG_STATUS, 32'h1);
       begin
