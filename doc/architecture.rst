@@ -389,7 +389,9 @@ As built, the two units carry the main path:
   ABORT and reissues with the next sequence number, inconsistent sets abort, a data time-out
   reissues a memory source or poisons an IM fill, late and stray responses are discarded and
   logged, and a downed die counts as missing. Each event kind waits in its own register for the
-  log.
+  log. An event that finds its kind's register taken, and every further event of a kind in the
+  same cycle (strays on several links), is sent to ``bl2_ras`` as a count instead, which adds to
+  ``ERR_CNT``, the unit counter and ``LOG_OVF_CNT``.
 * Snooper containment (``bl2_fsnp_to``, ``bl2_fsnp_to_wb``): a tracker with no combined response
   queries the requester each ``TO_CRESP`` up to ``LIMITS.QUERY``, then gives up, invalidates and,
   when it had sent IM data of a line homed here, writes a poisoned CH copy to memory through the
@@ -434,14 +436,26 @@ As built, the two units carry the main path:
 * The requester answers a query (``bl2_freq_query``) by setting the combined response to send
   again on that link, while the set has combined and that die's final response is outstanding. A
   query it cannot place is held in one register and logged through the snooper's log port as
-  snooper code 4, after the snooper's own combined-response events of the cycle.
+  snooper code 4, after the snooper's own combined-response events of the cycle. Further stray
+  queries are counted only, under the snooper's unit.
 * The lost-credit check (``bl2_freq_credit``) watches each link for a credit count of zero with
   no open request or waiting cast-out owing one. It logs code 9 through its own event register and
-  pulses the link's re-init input, which restarts link init as a peer's ``INIT`` does. A second
-  pulse is held off until the link has gone down.
+  pulses the link's re-init input. The link restarts link init with the credit mark set in its
+  ``INIT`` flits, and the far end restarts and marks its own flits when it sees one while up. A
+  second pulse is held off until the link has gone down.
+* While a link is in such a re-init, ``bl2_link`` raises its hold output. Every requester slice of
+  the die then counts that die as a target that cannot be reached yet: no slice broadcasts, a
+  request that needs the fabric waits for its broadcast even with no other link up, and memory
+  data owed by that die as home waits for its time-out and reissue instead of a poisoned fill.
+  ``bl2_ras`` does not enter the partition state for a loss under the hold. The link reports a
+  failed re-init (down past four ack time-outs, reset, or an unmarked ``INIT`` from the neighbour)
+  as a fatal down event, and that enters the partition state.
 * A remote cast-out that waits for its home's answer counts quarters of ``TO_FRESP``
   (``bl2_freq_co_to``). On expiry the entry goes back to the send state, so the engine sends it
   again with the next sequence number, and the expiry is logged as code 10.
+* An FV request that fails at the reject limit sets its NOTICE copies toward every live die, and
+  a die that also gets the reject combined response gets the NOTICE copy after it. The snooper
+  passes a NOTICE copy to the FV table as a clear whatever its code.
 * In the fabric partition state the home agent poisons the memory returns of its LFC trackers,
   and the requester poisons memory data that arrives over the fabric for a combine that named
   memory. Returns for snoop trackers and I/O trackers are not changed.

@@ -459,6 +459,23 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - an FV request that completes on a local pass; every die's FV entry cleared (case
        ``model_fv_local_clear``)
      - passes
+   * - ``fab_fv_limit_notice``
+     - a DMA read whose FV retry fails at ``LIMITS.REJECT`` 1; one NOTICE copy at every die, the
+       home that got the reject combined response included
+     - passes
+   * - ``fab_log_same_cycle``
+     - two stray partial responses, then two stray queries, from two dies in one cycle; one
+       event logged with OVERFLOW, ``ERR_CNT`` and the unit counter at 2, ``LOG_OVF_CNT`` at 1
+     - passes
+   * - ``fab_upgrade_data_wait``
+     - an upgrade of an ``MC_RO`` line whose home sends its memory data 600 cycles late; the grant
+       waits for the data. Shown to fail (grant after 89 cycles) on a copy with the wait removed
+     - passes
+   * - ``fab_rule3_combine_cycle``
+     - die 1's FV snoop stepped one cycle at a time across the combine of a read here (81 rounds);
+       the reference model checks every grant. Shown to fail on a copy without the about-to-combine
+       hold and the combine-cycle lost mark
+     - passes
    * - ``test_fv_table``
      - FV entry set, cleared by the combined response, and cleared by ``TO_FV``; admission held
      - not yet written at top level. ``unit.fabric.fair`` clears an entry by ``TO_FV`` with
@@ -470,7 +487,12 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``test_credit_leak``
      - a die that keeps back final responses until every credit is owed; link re-initialised
      - not yet written at top level. ``unit.fabric.credits`` loses two credits and sees one event,
-       one re-init and the credits back, and passes
+       one re-init and the credits back, and passes. ``unit.fabric.reinit`` reads a line on each
+       die while the link is down for that re-init, and checks that both reads wait for the link,
+       take memory data, and that neither die enters the partition state or counts a fatal event.
+       ``unit.fabric.reinit_fail`` holds die 1's end in reset, so that die 0's re-init fails after
+       four ack time-outs, and checks the partition state, one fatal event on each die, and the
+       held read answered ``POISON``
    * - ``unit.fabric.owed_data``
      - a link lost while a snoop tracker owes a data message; the data dropped, no tag left from
        before the loss, reads both ways after the partition clear
@@ -513,7 +535,7 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - two undefined commands crossing two core ports in one cycle, and three stray partial
        responses reaching one requester slice over three links in one cycle; ``ERR_CNT``,
        ``LOG_OVF_CNT`` and the unit counter count every event
-     - fails, in the known-issues list (the strays)
+     - passes
    * - ``unit.link``, ``unit.link.idle_gap``
      - random single-bit flips on both regions with nak and selective resend, and lone messages
        lost before idle flits; double-bit beats, duplicates and undefined types are in the bench
