@@ -53,8 +53,8 @@ module bl2_freq_tolog #(
 
   // EVENTS THAT FIND THEIR KIND TAKEN
   // The register keeps the older event, because the log keeps the first one, and the newer
-  // events of the kind are counted only. With ten kinds and at most six strays a cycle the sum
-  // stays below 16.
+  // events of the kind are counted only. Only kinds that cannot wait for their register (the
+  // reject limit, poisoned fills and strays, at most eight events a cycle) reach this count.
   reg [KINDS-1:0] take;
   reg [5:0] lost_sum;
 
