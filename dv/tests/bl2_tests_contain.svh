@@ -1065,4 +1065,3 @@
     end
   endtask
 
-`undef BL2_DIE_GET
