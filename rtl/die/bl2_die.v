@@ -313,13 +313,18 @@ module bl2_die #(
 
   // LOST CREDIT RE-INIT
   wire [SLICES*LINK_PORTS-1:0] slice_reinit;  // [slice*LINK_PORTS + link]
+  wire [SLICES*LINK_PORTS-1:0] slice_co_loss;  // [slice*LINK_PORTS + link]
   reg [LINK_PORTS-1:0] lnk_reinit;
+  reg [LINK_PORTS-1:0] lnk_co_loss;
   integer reinit_slice;
 
   always @* begin
     lnk_reinit = {LINK_PORTS{1'b0}};
-    for (reinit_slice = 0; reinit_slice < SLICES; reinit_slice = reinit_slice + 1)
+    lnk_co_loss = {LINK_PORTS{1'b0}};
+    for (reinit_slice = 0; reinit_slice < SLICES; reinit_slice = reinit_slice + 1) begin
       lnk_reinit = lnk_reinit | slice_reinit[reinit_slice*LINK_PORTS+:LINK_PORTS];
+      lnk_co_loss = lnk_co_loss | slice_co_loss[reinit_slice*LINK_PORTS+:LINK_PORTS];
+    end
   end
 
   // SLICE PORTS OF THE LINKS
@@ -801,7 +806,8 @@ module bl2_die #(
           .slice_evt_fatal(evt_fatal[(EVT_SLICE_BASE+s*SLICE_EVTS)+:SLICE_EVTS]),
           .slice_evt_lost_n(evt_lost_n[s*8+:8]),
           .iof_req_win(iof_req_win),
-          .freq_reinit(slice_reinit[s*LINK_PORTS+:LINK_PORTS])
+          .freq_reinit(slice_reinit[s*LINK_PORTS+:LINK_PORTS]),
+          .freq_co_loss(slice_co_loss[s*LINK_PORTS+:LINK_PORTS])
       );
     end
   endgenerate
@@ -1003,6 +1009,7 @@ module bl2_die #(
             .lnk_evt_syndrome(evt_syndrome[(EVT_LINK_BASE+l*LINK_EVTS)*16+:LINK_EVTS*16]),
             .lnk_evt_fatal(evt_fatal[(EVT_LINK_BASE+l*LINK_EVTS)+:LINK_EVTS]),
             .fab_reinit(lnk_reinit[l]),
+            .fab_loss(lnk_co_loss[l]),
             .lnk_credit_hold(lnk_credit_hold[l]),
             .lnk_credit_fail(lnk_credit_fail[l])
         );
@@ -1010,7 +1017,8 @@ module bl2_die #(
     end else begin : g_no_fabric
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_link_side = ^{lk_r1_valid, lk_r1_type, lk_r1_data, lk_r2_valid, lk_r2_type, lk_r2_data,
-                               lk_r1_dlv_ready, lk_r2_dlv_ready, lnk_reinit};
+                               lk_r1_dlv_ready, lk_r2_dlv_ready, lnk_reinit,
+                               lnk_co_loss};
       /* verilator lint_on UNUSEDSIGNAL */
       assign lnk_up = 1'b0;
       assign lnk_credit_hold = 1'b0;

@@ -115,6 +115,7 @@ module bl2_freq #(
     fsnp_qry_evt_take,
     freq_qry_evt_lost_n,
     freq_reinit,
+    freq_co_loss,
     io_fab_local_im
 );
 
@@ -237,6 +238,7 @@ module bl2_freq #(
   input wire fsnp_qry_evt_take;
   output wire [3:0] freq_qry_evt_lost_n;
   output wire [LW-1:0] freq_reinit;  // snoop credits lost, take the link through init
+  output wire [LW-1:0] freq_co_loss;  // a cast-out given up, take the link down unplanned
   input wire io_fab_local_im;  // the I/O write holds its line IM_MC_RO*, taken with io_fab_valid
 
   // BETWEEN THE PARTS
@@ -373,7 +375,10 @@ module bl2_freq #(
   wire [10:0] log_held;
 
   // A link is re-initialised for lost credits or for a cast-out given up.
-  assign freq_reinit = trk_reinit | co_reinit;
+  // A cast-out given up has dropped its line, so its link goes down as an unplanned loss and
+  // both dies enter the partition state, unlike the held re-init after lost credits.
+  assign freq_reinit = trk_reinit;
+  assign freq_co_loss = co_reinit;
 
   bl2_freq_trk #(
       .LINKS(LINKS),

@@ -51,6 +51,7 @@ module bl2_link #(
     lnk_evt_syndrome,
     lnk_evt_fatal,
     fab_reinit,
+    fab_loss,
     lnk_credit_hold,
     lnk_credit_fail
 );
@@ -117,6 +118,7 @@ module bl2_link #(
   output wire [EVT_PORTS*16-1:0] lnk_evt_syndrome;
   output wire [EVT_PORTS-1:0] lnk_evt_fatal;
   input wire fab_reinit;  // a requester lost its snoop credits toward this die
+  input wire fab_loss;  // a requester gave up a cast-out toward this die
   output wire lnk_credit_hold;  // down for a re-init after lost credits, broadcasts held
   output wire lnk_credit_fail;  // that re-init became an unplanned loss
 
@@ -184,7 +186,7 @@ module bl2_link #(
   wire peer_restart = peer_restart_plain | peer_restart_credit;
   wire replay_over = r1_replay_over | r2_replay_over;
   wire stall_over;
-  wire restart = replay_over | peer_restart | (fab_reinit & link_up) | stall_over;
+  wire restart = replay_over | peer_restart | ((fab_reinit | fab_loss) & link_up) | stall_over;
 
   // After a delivery stall this end keeps sending INIT with bit 2 clear and ignores the peer's
   // INIT flits until software restarts the link, so that a slice that stays stuck is logged once.
@@ -202,7 +204,7 @@ module bl2_link #(
   // Both ends mark their INIT flits until the link is up again, and the die holds its broadcasts
   // meanwhile. The re-init fails, and counts as an unplanned loss, when the link stays down past
   // four ack time-outs, is reset, or meets an unmarked INIT, which means the neighbour was reset.
-  wire credit_restart = link_up & go & ~replay_over & ~stall_over & ~peer_restart_plain &
+  wire credit_restart = link_up & go & ~replay_over & ~stall_over & ~peer_restart_plain & ~fab_loss &
       (fab_reinit | peer_restart_credit);
   reg hold_q;
   reg fail_q;

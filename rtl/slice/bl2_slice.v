@@ -139,7 +139,8 @@ module bl2_slice #(
     slice_evt_fatal,
     slice_evt_lost_n,
     iof_req_win,
-    freq_reinit
+    freq_reinit,
+    freq_co_loss
 );
 
   `include "bl2_defs.vh"
@@ -290,6 +291,7 @@ module bl2_slice #(
   output wire [7:0] slice_evt_lost_n;  // events counted only: [3:0] freq, [7:4] fsnp
   input wire [AXIS_PORTS-1:0] iof_req_win;
   output wire [LINKS_W-1:0] freq_reinit;  // snoop credits toward the die lost
+  output wire [LINKS_W-1:0] freq_co_loss;  // a remote cast-out given up on that link
 
   // PASS REQUESTS
   wire lfc_new_valid;
@@ -1440,6 +1442,7 @@ module bl2_slice #(
           .fsnp_qry_evt_take(fsnp_qry_evt_take),
           .freq_qry_evt_lost_n(freq_qry_evt_lost_n),
           .freq_reinit(freq_reinit),
+          .freq_co_loss(freq_co_loss),
           .io_fab_local_im(io_fab_local_im)
       );
 
@@ -1662,6 +1665,7 @@ module bl2_slice #(
       /* verilator lint_on UNUSEDSIGNAL */
       assign freq_fab_on = 1'b0;
       assign freq_reinit = {LINKS_W{1'b0}};
+      assign freq_co_loss = {LINKS_W{1'b0}};
       assign slice_evt_lost_n = 8'd0;
       assign freq_busy = {LFC_TRK{1'b0}};
       assign freq_released = {LFC_TRK{1'b0}};

@@ -151,6 +151,7 @@ module tb_link_pair #(
           .lnk_evt_syndrome(lnk_evt_syndrome[die]),
           .lnk_evt_fatal(lnk_evt_fatal[die]),
           .fab_reinit(1'b0),
+          .fab_loss(1'b0),
           .lnk_credit_hold(),
           .lnk_credit_fail()
       );
