@@ -6,7 +6,11 @@ module bl2_die #(
     parameter integer WAYS = 16,
     parameter integer LINKS = 3,
     parameter integer AXIS_PORTS = 1,
-    parameter integer LFC_TRK = 48
+    parameter integer LFC_TRK = 48,
+    parameter integer IO_TRK = 8,
+    parameter integer CO_TRK = 16,
+    parameter integer SNP_TRK = 16,
+    parameter integer PWB_LINES = 48
 ) (
     clk,
     rst_n,
@@ -650,6 +654,9 @@ module bl2_die #(
           .SETS(SETS),
           .WAYS(WAYS),
           .LFC_TRK(LFC_TRK),
+          .IO_TRK(IO_TRK),
+          .CO_TRK(CO_TRK),
+          .SNP_TRK(SNP_TRK),
           .SLICES(SLICES),
           .SLICE_ID(s),
           .FABRIC(FABRIC),
@@ -787,7 +794,8 @@ module bl2_die #(
 
   // MEMORY MASTER
   bl2_home_axi #(
-      .SLICES(SLICES)
+      .SLICES(SLICES),
+      .PWB_LINES(PWB_LINES)
   ) u_home_axi (
       .clk(clk),
       .rst_n(rst_n_sync),

@@ -1,6 +1,7 @@
 // Die-level AXI4 memory master with the posted write buffer
 module bl2_home_axi #(
-    parameter integer SLICES = 4
+    parameter integer SLICES = 4,
+    parameter integer PWB_LINES = 48
 ) (
     clk,
     rst_n,
@@ -67,7 +68,7 @@ module bl2_home_axi #(
   localparam integer SEL_W = (SLICES > 1) ? $clog2(SLICES) : 1;
   localparam integer TID_W = LID_W + ((SLICES > 1) ? $clog2(SLICES) : 0);
   localparam integer IDS = 1 << TID_W;
-  localparam integer PWB_W = $clog2(BL2_PWB_LINES);
+  localparam integer PWB_W = $clog2(PWB_LINES);
   localparam integer LINE_W = BL2_LINE_W;
   localparam integer BEAT_W = BL2_BEAT_W;
   localparam integer ID_W = BL2_AXIM_ID_W;
@@ -732,7 +733,8 @@ module bl2_home_axi #(
   wire [15:0] pwb_evt_syndrome;
 
   bl2_home_pwb #(
-      .SLICES(SLICES)
+      .SLICES(SLICES),
+      .PWB_LINES(PWB_LINES)
   ) u_pwb (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,6 +1,7 @@
 // Posted write buffer of the die memory master, with its AXI write channels
 module bl2_home_pwb #(
-    parameter integer SLICES = 4
+    parameter integer SLICES = 4,
+    parameter integer PWB_LINES = 48
 ) (
     clk,
     rst_n,
@@ -54,11 +55,11 @@ module bl2_home_pwb #(
 
   localparam integer LID_W = BL2_AXIM_ID_W - BL2_SLICE_IDX_W;
   localparam integer SEL_W = (SLICES > 1) ? $clog2(SLICES) : 1;
-  localparam integer PWB = BL2_PWB_LINES;
-  localparam integer PWB_W = $clog2(BL2_PWB_LINES);
+  localparam integer PWB = PWB_LINES;
+  localparam integer PWB_W = $clog2(PWB_LINES);
   localparam integer PWB_IDX = 1 << PWB_W;
-  localparam integer PWB_RAM_DEPTH = 2 * BL2_PWB_LINES;
-  localparam [31:0] PWB_LAST_WORD = BL2_PWB_LINES - 1;
+  localparam integer PWB_RAM_DEPTH = 2 * PWB_LINES;
+  localparam [31:0] PWB_LAST_WORD = PWB_LINES - 1;
   localparam [PWB_W-1:0] PWB_LAST = PWB_LAST_WORD[PWB_W-1:0];
   localparam integer LINE_W = BL2_LINE_W;
   localparam integer BEAT_W = BL2_BEAT_W;

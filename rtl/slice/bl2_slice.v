@@ -6,6 +6,7 @@ module bl2_slice #(
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
     parameter integer CO_TRK = 16,
+    parameter integer SNP_TRK = 16,
     parameter integer SLICES = 4,
     parameter integer SLICE_ID = 0,
     parameter integer FABRIC = 1,
@@ -499,10 +500,10 @@ module bl2_slice #(
   wire [CORES-1:0] fsnp_pass_xi_vec;
   wire fsnp_pass_xi_kind;
   wire [2:0] fsnp_pass_status;
-  wire [BL2_SNP_TRK-1:0] fsnp_act_valid;
-  wire [BL2_SNP_TRK*BL2_LINE_W-1:0] fsnp_act_line;
-  wire [BL2_SNP_TRK-1:0] fsnp_pin_valid;
-  wire [BL2_SNP_TRK*WAY_W-1:0] fsnp_pin_way;
+  wire [SNP_TRK-1:0] fsnp_act_valid;
+  wire [SNP_TRK*BL2_LINE_W-1:0] fsnp_act_line;
+  wire [SNP_TRK-1:0] fsnp_pin_valid;
+  wire [SNP_TRK*WAY_W-1:0] fsnp_pin_way;
   wire freq_go_data;
   // The snooper's memory reads share the LFC read port with IDs 56 to 63, and go first.
   localparam [BL2_TRK_ID_W-1:0] SNP_RD_ID_BASE = 6'd56;
@@ -664,6 +665,7 @@ module bl2_slice #(
       .LFC_TRK(LFC_TRK),
       .IO_TRK(IO_TRK),
       .CO_TRK(CO_TRK),
+      .SNP_TRK(SNP_TRK),
       .SLICES(SLICES),
       .SLICE_ID(SLICE_ID),
       .FABRIC(FABRIC),
@@ -1415,7 +1417,8 @@ module bl2_slice #(
           .CORES(CORES),
           .LINKS(LINKS),
           .LFC_TRK(LFC_TRK),
-          .IO_TRK(IO_TRK)
+          .IO_TRK(IO_TRK),
+          .SNP_TRK(SNP_TRK)
       ) u_fsnp (
           .clk(clk),
           .rst_n(rst_n),
@@ -1665,10 +1668,10 @@ module bl2_slice #(
       assign fsnp_pass_xi_vec = {CORES{1'b0}};
       assign fsnp_pass_xi_kind = 1'b0;
       assign fsnp_pass_status = AK_KEEP;
-      assign fsnp_act_valid = {BL2_SNP_TRK{1'b0}};
-      assign fsnp_act_line = {BL2_SNP_TRK * BL2_LINE_W{1'b0}};
-      assign fsnp_pin_valid = {BL2_SNP_TRK{1'b0}};
-      assign fsnp_pin_way = {BL2_SNP_TRK * WAY_W{1'b0}};
+      assign fsnp_act_valid = {SNP_TRK{1'b0}};
+      assign fsnp_act_line = {SNP_TRK * BL2_LINE_W{1'b0}};
+      assign fsnp_pin_valid = {SNP_TRK{1'b0}};
+      assign fsnp_pin_way = {SNP_TRK * WAY_W{1'b0}};
       assign fsnp_xi_valid = 1'b0;
       assign fsnp_xi_trk = {BL2_TRK_ID_W{1'b0}};
       assign fsnp_xi_vec = {CORES{1'b0}};

@@ -6,7 +6,11 @@ module bl2_mp_top #(
     parameter integer WAYS = 16,
     parameter integer LINKS = 3,
     parameter integer AXIS_PORTS = 1,
-    parameter integer LFC_TRK = 48
+    parameter integer LFC_TRK = 48,
+    parameter integer IO_TRK = 8,
+    parameter integer CO_TRK = 16,
+    parameter integer SNP_TRK = 16,
+    parameter integer PWB_LINES = 48
 ) (
     clk,
     rst_n,
@@ -245,7 +249,11 @@ module bl2_mp_top #(
       .WAYS(WAYS),
       .LINKS(LINKS),
       .AXIS_PORTS(AXIS_PORTS),
-      .LFC_TRK(LFC_TRK)
+      .LFC_TRK(LFC_TRK),
+      .IO_TRK(IO_TRK),
+      .CO_TRK(CO_TRK),
+      .SNP_TRK(SNP_TRK),
+      .PWB_LINES(PWB_LINES)
   ) u_die (
       .clk(clk),
       .rst_n(rst_n),
