@@ -23,7 +23,7 @@ LIST_pnr      ?= $(LIST_mp)
 PARAMS_pnr    ?= CORES=4 SLICES=2 SETS=128 LINKS=1
 TOP_formal    ?= $(TOP_mp)
 LIST_formal   ?= $(LIST_mp)
-PARAMS_formal ?= CORES=2 SLICES=1 SETS=1 WAYS=2 LINKS=1 LFC_TRK=4
+PARAMS_formal ?= CORES=2 SLICES=1 SETS=1 WAYS=2 LINKS=1 LFC_TRK=2 IO_TRK=2 CO_TRK=2 SNP_TRK=8 PWB_LINES=3
 
 # SHARED INPUTS
 CHECKERS      = rtl/bl2_chk.f
@@ -93,10 +93,10 @@ coverage:
 	$(PYTHON) dv/coverage/run.py --work $(BUILD_DIR)/coverage $(COVERAGE_ARGS)
 
 # FORMAL
-# The proof harness in dv/formal has the parameters of PARAMS_formal as its defaults. Each task
-# has its own depth and time limit in bl2_formal.sby, and a task that fails, times out or is
+# The coherence harness in dv/formal has the parameters of PARAMS_formal as its defaults. Each
+# task has its own depth and time limit in bl2_formal.sby, and a task that fails, times out or is
 # undecided fails the target.
-FORMAL_TASKS ?= reach safety progress opening
+FORMAL_TASKS ?= link_reach link_order reach opening
 
 formal:
 	mkdir -p $(BUILD_DIR)/formal

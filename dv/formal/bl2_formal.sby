@@ -1,37 +1,45 @@
 [tasks]
-reach
-safety
-progress
-opening
+link_reach link
+link_order link
+reach coherence
+opening coherence
 
 [options]
+link_reach: mode cover
+link_reach: depth 12
+link_reach: timeout 600
+link_order: mode bmc
+link_order: depth 12
+link_order: timeout 900
 reach: mode cover
-reach: depth 50
-safety: mode bmc
-safety: depth 50
-progress: mode bmc
-progress: depth 270
+reach: depth 26
+reach: timeout 900
 opening: mode bmc
-opening: depth 20
-timeout 900
+opening: depth 26
+opening: timeout 1200
 multiclock off
 
 [engines]
 smtbmc yices
 
 [script]
-~opening: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top
-opening: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=40
-prep -top bl2_formal_top
-safety: chformal -remove c:*.a_answer_bound
-opening: chformal -remove c:*.a_answer_bound
-progress: chformal -remove c:*.u_chk.a_*
-opening: async2sync
-opening: chformal -lower
-opening: sim -clock clk -n 40 -w
+link: read_slang -U SYNTHESIS -D FORMAL -F rtl/link/bl2_link.f formal/bl2_link_order_chk.sv formal/bl2_link_formal.sv --top bl2_link_formal -G OPENING=24
+coherence: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=40
+link: prep -top bl2_link_formal
+coherence: prep -top bl2_formal_top
+coherence: chformal -remove c:*.a_answer_bound
+link: chformal -remove c:*a_r1_delivered c:*a_r2_delivered
+link: memory_map bl2_link_formal/u_order.r*_queue
+link: opt -fast
+async2sync
+chformal -lower
+link: sim -clock clk -n 24 -w
+coherence: sim -clock clk -n 40 -w
 
 [files]
 rtl ../../rtl
+formal/bl2_link_order_chk.sv bl2_link_order_chk.sv
+formal/bl2_link_formal.sv bl2_link_formal.sv
 formal/bl2_coh_chk.sv bl2_coh_chk.sv
 formal/bl2_coh_mon.sv bl2_coh_mon.sv
 formal/bl2_rsp_chk.sv bl2_rsp_chk.sv

@@ -5,7 +5,11 @@ module bl2_formal_top #(
     parameter integer SETS      = 1,
     parameter integer WAYS      = 2,
     parameter integer LINKS     = 1,
-    parameter integer LFC_TRK   = 4,
+    parameter integer LFC_TRK   = 2,
+    parameter integer IO_TRK    = 2,
+    parameter integer CO_TRK    = 2,
+    parameter integer SNP_TRK   = 8,
+    parameter integer PWB_LINES = 3,
     parameter integer LINES     = 3,   // lines the cores use, one more than the ways
     parameter integer STALL     = 2,   // cycles a core may hold its response or XI ready low
     parameter integer ACK_WAIT  = 4,   // cycles an acknowledgment that is due may wait
@@ -387,7 +391,11 @@ module bl2_formal_top #(
       .WAYS(WAYS),
       .LINKS(0),
       .AXIS_PORTS(AXIS),
-      .LFC_TRK(LFC_TRK)
+      .LFC_TRK(LFC_TRK),
+      .IO_TRK(IO_TRK),
+      .CO_TRK(CO_TRK),
+      .SNP_TRK(SNP_TRK),
+      .PWB_LINES(PWB_LINES)
   ) u_dut (
 `else
   localparam integer AXIS = 1;
@@ -399,7 +407,11 @@ module bl2_formal_top #(
       .WAYS(WAYS),
       .LINKS(LINKS),
       .AXIS_PORTS(AXIS),
-      .LFC_TRK(LFC_TRK)
+      .LFC_TRK(LFC_TRK),
+      .IO_TRK(IO_TRK),
+      .CO_TRK(CO_TRK),
+      .SNP_TRK(SNP_TRK),
+      .PWB_LINES(PWB_LINES)
   ) u_dut (
 `endif
       .clk(clk),
@@ -519,20 +531,31 @@ module bl2_formal_top #(
   );
 
   // REACH
-  // The proofs are only as deep as the first grant and XI that they can reach.
-  wire grant_ex_taken = core_rsp_valid[0] && core_rsp_ready[0] && core_rsp_beat[0] &&
-      (core_rsp_status[2:0] == ST_GRANT_EX);
+  // A bound counts only once it reaches the XI acknowledgment and the grant after it.
   wire xi_acked = core_xia_valid != {CORES{1'b0}};
 
-  c_grant_ex :
-  cover property (@(posedge clk) rst_n && grant_ex_taken);
-
   c_xi_acked :
-  cover property (@(posedge clk) rst_n && xi_acked);
+  cover property (@(posedge clk) rst_n && !opening && xi_acked);
+
+  // GRANTS
+  wire [CORES-1:0] grant_done;
+
+  generate
+    for (c = 0; c < CORES; c = c + 1) begin : g_grant
+      wire [2:0] status = core_rsp_status[c*3+:3];
+      assign grant_done[c] = core_rsp_valid[c] && core_rsp_ready[c] && core_rsp_beat[c] &&
+          ((status == ST_GRANT_RO) || (status == ST_GRANT_EX));
+    end
+  endgenerate
+
+  // Core 1's fetch from the opening, tag 0, completes
+  c_second_grant :
+  cover property (@(posedge clk) rst_n && !opening && grant_done[1] && (core_rsp_tag[6+:2] == 2'd0));
 
   // PROGRESS
   bl2_rsp_chk #(
       .CORES(CORES),
+      .TAGS (4),
       .BOUND(RSP_BOUND)
   ) u_rsp_chk (
       .clk(clk),

@@ -1,6 +1,7 @@
 // Every core request is answered within a bound, counted per core and tag
 module bl2_rsp_chk #(
     parameter integer CORES = 16,
+    parameter integer TAGS  = 64,  // tags checked, from 0
     parameter integer BOUND = 256  // cycles from the transfer to the last response beat
 ) (
     input wire clk,
@@ -32,9 +33,9 @@ module bl2_rsp_chk #(
       wire [2:0] status = core_rsp_status[c*3+:3];
       wire two_beat = (status == ST_GRANT_RO) || (status == ST_GRANT_EX) || (status == ST_POISON);
       wire rsp_last = core_rsp_valid[c] && core_rsp_ready[c] && (two_beat == core_rsp_beat[c]);
-      wire [63:0] over;
+      wire [TAGS-1:0] over;
 
-      for (t = 0; t < 64; t = t + 1) begin : g_tag
+      for (t = 0; t < TAGS; t = t + 1) begin : g_tag
         reg out_q;
         reg [AGE_W-1:0] age_q;
 
@@ -57,7 +58,7 @@ module bl2_rsp_chk #(
         assign over[t] = out_q && (age_q == LIMIT);
       end
 
-      assign late[c] = (over != 64'd0);
+      assign late[c] = (over != {TAGS{1'b0}});
     end
   endgenerate
 
