@@ -11,4 +11,5 @@ bl2_apb_bfm.sv
 bl2_watchdog.sv
 bl2_fab_wire.sv
 bl2_sys_checker.sv
+../formal/bl2_link_order_chk.sv
 tb_sys.sv

@@ -544,6 +544,42 @@ module tb_sys;
             .b_rx_r2_data(lnk_rx_r2_data[B*R2_W +: R2_W])
         );
 
+        // Link order in both directions of the pair
+        for (genvar dir = 0; dir < 2; dir++) begin : g_order
+          localparam int TX_DIE = dir ? PEER : d;
+          localparam int TX_LINK = dir ? PL : l;
+          localparam int RX_DIE = dir ? d : PEER;
+          localparam int RX_LINK = dir ? l : PL;
+
+          bl2_link_order_chk #(
+              .SLICES(SLICES),
+              .DEPTH (256),
+              .BOUND (65536)
+          ) u_order (
+              .clk(clk),
+              .rst_n(&rst_n),
+              .tx_up(g_die[TX_DIE].u_dut.u_die.g_fabric.g_link[TX_LINK].u_link.lnk_up),
+              .rx_up(g_die[RX_DIE].u_dut.u_die.g_fabric.g_link[RX_LINK].u_link.lnk_up),
+              .fab_r1_valid(g_die[TX_DIE].u_dut.u_die.g_fabric.g_link[TX_LINK].u_link.fab_r1_valid),
+              .fab_r1_type(g_die[TX_DIE].u_dut.u_die.g_fabric.g_link[TX_LINK].u_link.fab_r1_type),
+              .fab_r1_data(g_die[TX_DIE].u_dut.u_die.g_fabric.g_link[TX_LINK].u_link.fab_r1_data),
+              .lnk_r1_ready(g_die[TX_DIE].u_dut.u_die.g_fabric.g_link[TX_LINK].u_link.lnk_r1_ready),
+              .fab_r2_valid(g_die[TX_DIE].u_dut.u_die.g_fabric.g_link[TX_LINK].u_link.fab_r2_valid),
+              .fab_r2_type(g_die[TX_DIE].u_dut.u_die.g_fabric.g_link[TX_LINK].u_link.fab_r2_type),
+              .fab_r2_data(g_die[TX_DIE].u_dut.u_die.g_fabric.g_link[TX_LINK].u_link.fab_r2_data),
+              .lnk_r2_ready(g_die[TX_DIE].u_dut.u_die.g_fabric.g_link[TX_LINK].u_link.lnk_r2_ready),
+              .lnk_r1_dlv_valid(g_die[RX_DIE].u_dut.u_die.g_fabric.g_link[RX_LINK].u_link.lnk_r1_dlv_valid),
+              .lnk_r1_dlv_type(g_die[RX_DIE].u_dut.u_die.g_fabric.g_link[RX_LINK].u_link.lnk_r1_dlv_type),
+              .lnk_r1_dlv_beat(g_die[RX_DIE].u_dut.u_die.g_fabric.g_link[RX_LINK].u_link.lnk_r1_dlv_beat),
+              .lnk_r1_dlv_data(g_die[RX_DIE].u_dut.u_die.g_fabric.g_link[RX_LINK].u_link.lnk_r1_dlv_data),
+              .fab_r1_dlv_ready(g_die[RX_DIE].u_dut.u_die.g_fabric.g_link[RX_LINK].u_link.fab_r1_dlv_ready),
+              .lnk_r2_dlv_valid(g_die[RX_DIE].u_dut.u_die.g_fabric.g_link[RX_LINK].u_link.lnk_r2_dlv_valid),
+              .lnk_r2_dlv_type(g_die[RX_DIE].u_dut.u_die.g_fabric.g_link[RX_LINK].u_link.lnk_r2_dlv_type),
+              .lnk_r2_dlv_data(g_die[RX_DIE].u_dut.u_die.g_fabric.g_link[RX_LINK].u_link.lnk_r2_dlv_data),
+              .fab_r2_dlv_ready(g_die[RX_DIE].u_dut.u_die.g_fabric.g_link[RX_LINK].u_link.fab_r2_dlv_ready)
+          );
+        end
+
         always @(wire_delays_set) begin
           u_wire.set_delay(1'b0, wire_delay_ab[d][l]);
           u_wire.set_delay(1'b1, wire_delay_ba[d][l]);

@@ -5,5 +5,6 @@
 ../../../rtl/link/bl2_link_chk.sv
 ../../../rtl/link/bl2_fab_mux_chk.sv
 tb_link_wire.sv
+../../formal/bl2_link_order_chk.sv
 tb_link_pair.sv
 tb_fab_pair.sv

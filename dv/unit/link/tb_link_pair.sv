@@ -182,4 +182,37 @@ module tb_link_pair #(
     end
   endgenerate
 
+  // LINK ORDER
+  generate
+    for (die = 0; die < 2; die = die + 1) begin : g_order
+      bl2_link_order_chk #(
+          .SLICES(SLICES),
+          .DEPTH (256),
+          .BOUND (65536)
+      ) u_order (
+          .clk(clk),
+          .rst_n(rst_n),
+          .tx_up(lnk_up[die]),
+          .rx_up(lnk_up[1-die]),
+          .fab_r1_valid(fab_r1_valid[die]),
+          .fab_r1_type(fab_r1_type[die]),
+          .fab_r1_data(fab_r1_data[die]),
+          .lnk_r1_ready(lnk_r1_ready[die]),
+          .fab_r2_valid(fab_r2_valid[die]),
+          .fab_r2_type(fab_r2_type[die]),
+          .fab_r2_data(fab_r2_data[die]),
+          .lnk_r2_ready(lnk_r2_ready[die]),
+          .lnk_r1_dlv_valid(lnk_r1_dlv_valid[1-die]),
+          .lnk_r1_dlv_type(lnk_r1_dlv_type[1-die]),
+          .lnk_r1_dlv_beat(lnk_r1_dlv_beat[1-die]),
+          .lnk_r1_dlv_data(lnk_r1_dlv_data[1-die]),
+          .fab_r1_dlv_ready(fab_r1_dlv_ready[1-die]),
+          .lnk_r2_dlv_valid(lnk_r2_dlv_valid[1-die]),
+          .lnk_r2_dlv_type(lnk_r2_dlv_type[1-die]),
+          .lnk_r2_dlv_data(lnk_r2_dlv_data[1-die]),
+          .fab_r2_dlv_ready(fab_r2_dlv_ready[1-die])
+      );
+    end
+  endgenerate
+
 endmodule
