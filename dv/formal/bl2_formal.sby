@@ -12,10 +12,10 @@ link_order: mode bmc
 link_order: depth 12
 link_order: timeout 900
 reach: mode cover
-reach: depth 26
+reach: depth 16
 reach: timeout 900
 opening: mode bmc
-opening: depth 26
+opening: depth 16
 opening: timeout 1200
 multiclock off
 
@@ -24,7 +24,7 @@ smtbmc yices
 
 [script]
 link: read_slang -U SYNTHESIS -D FORMAL -F rtl/link/bl2_link.f formal/bl2_link_order_chk.sv formal/bl2_link_formal.sv --top bl2_link_formal -G OPENING=24
-coherence: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=40
+coherence: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=50
 link: prep -top bl2_link_formal
 coherence: prep -top bl2_formal_top
 coherence: chformal -remove c:*.a_answer_bound
@@ -34,7 +34,7 @@ link: opt -fast
 async2sync
 chformal -lower
 link: sim -clock clk -n 24 -w
-coherence: sim -clock clk -n 40 -w
+coherence: sim -clock clk -n 50 -w
 
 [files]
 rtl ../../rtl

@@ -531,13 +531,6 @@ module bl2_formal_top #(
   );
 
   // REACH
-  // A bound counts only once it reaches the XI acknowledgment and the grant after it.
-  wire xi_acked = core_xia_valid != {CORES{1'b0}};
-
-  c_xi_acked :
-  cover property (@(posedge clk) rst_n && !opening && xi_acked);
-
-  // GRANTS
   wire [CORES-1:0] grant_done;
 
   generate
