@@ -6,6 +6,7 @@ module bl2_slice #(
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
     parameter integer CO_TRK = 16,
+    parameter integer SNP_TRK = 16,
     parameter integer SLICES = 4,
     parameter integer SLICE_ID = 0,
     parameter integer FABRIC = 1,
@@ -509,10 +510,10 @@ module bl2_slice #(
   wire [CORES-1:0] fsnp_pass_xi_vec;
   wire fsnp_pass_xi_kind;
   wire [2:0] fsnp_pass_status;
-  wire [BL2_SNP_TRK-1:0] fsnp_act_valid;
-  wire [BL2_SNP_TRK*BL2_LINE_W-1:0] fsnp_act_line;
-  wire [BL2_SNP_TRK-1:0] fsnp_pin_valid;
-  wire [BL2_SNP_TRK*WAY_W-1:0] fsnp_pin_way;
+  wire [SNP_TRK-1:0] fsnp_act_valid;
+  wire [SNP_TRK*BL2_LINE_W-1:0] fsnp_act_line;
+  wire [SNP_TRK-1:0] fsnp_pin_valid;
+  wire [SNP_TRK*WAY_W-1:0] fsnp_pin_way;
   wire [CIN_SLOTS-1:0] fsnp_cin_hold_valid;
   wire [CIN_SLOTS*BL2_LINE_W-1:0] fsnp_cin_hold_line;
   wire freq_go_data;
@@ -680,6 +681,7 @@ module bl2_slice #(
       .LFC_TRK(LFC_TRK),
       .IO_TRK(IO_TRK),
       .CO_TRK(CO_TRK),
+      .SNP_TRK(SNP_TRK),
       .SLICES(SLICES),
       .SLICE_ID(SLICE_ID),
       .FABRIC(FABRIC),
@@ -1450,7 +1452,8 @@ module bl2_slice #(
           .CORES(CORES),
           .LINKS(LINKS),
           .LFC_TRK(LFC_TRK),
-          .IO_TRK(IO_TRK)
+          .IO_TRK(IO_TRK),
+          .SNP_TRK(SNP_TRK)
       ) u_fsnp (
           .clk(clk),
           .rst_n(rst_n),
@@ -1705,10 +1708,10 @@ module bl2_slice #(
       assign fsnp_pass_xi_vec = {CORES{1'b0}};
       assign fsnp_pass_xi_kind = 1'b0;
       assign fsnp_pass_status = AK_KEEP;
-      assign fsnp_act_valid = {BL2_SNP_TRK{1'b0}};
-      assign fsnp_act_line = {BL2_SNP_TRK * BL2_LINE_W{1'b0}};
-      assign fsnp_pin_valid = {BL2_SNP_TRK{1'b0}};
-      assign fsnp_pin_way = {BL2_SNP_TRK * WAY_W{1'b0}};
+      assign fsnp_act_valid = {SNP_TRK{1'b0}};
+      assign fsnp_act_line = {SNP_TRK * BL2_LINE_W{1'b0}};
+      assign fsnp_pin_valid = {SNP_TRK{1'b0}};
+      assign fsnp_pin_way = {SNP_TRK * WAY_W{1'b0}};
       assign freq_lfc_owned = {LFC_TRK{1'b0}};
       assign fsnp_cin_hold_valid = {CIN_SLOTS{1'b0}};
       assign fsnp_cin_hold_line = {CIN_SLOTS * BL2_LINE_W{1'b0}};
