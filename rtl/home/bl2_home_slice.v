@@ -209,32 +209,47 @@ module bl2_home_slice #(
   // LFC trackers use IDs 0 to 47, I/O trackers 48 to 55 and the snooper's read slots 56 to 63,
   // which is also how returns are steered back to their tracker class. The snooper's reads share
   // the LFC port and carry their ID as the tracker number.
-  // Both ports are registers that hold their request until it is taken, so the choice between
-  // them goes to the memory master without a register of its own. A request shown and not taken
-  // keeps the choice, so that it stays stable.
+  // The LFC port holds its request stable until it is taken, so it goes to the memory master
+  // without a register here. I/O reads are taken into a register first, because the I/O
+  // trackers choose their read again every cycle. A request shown and not taken keeps the
+  // choice.
+  reg io_q_valid;
+  reg [IO_W-1:0] io_q_trk;
+  reg [LINE_W-1:0] io_q_line;
   reg rd_held_q;
   reg rd_held_io_q;
   reg rd_prefer_io_q;
-  wire rd_take_io = rd_held_q ? rd_held_io_q : (io_rd_valid && (!home_rd_valid || rd_prefer_io_q));
+  wire rd_take_io = rd_held_q ? rd_held_io_q : (io_q_valid && (!home_rd_valid || rd_prefer_io_q));
   wire rd_take_lfc = home_rd_valid && !rd_take_io;
+  wire io_q_free = !io_q_valid || (home_mrd_ready && rd_take_io);
 
-  assign home_mrd_valid = home_rd_valid || io_rd_valid;
-  assign home_mrd_id = rd_take_io ? (IO_ID_BASE + {{(LID_W - IO_W) {1'b0}}, io_rd_trk}) :
+  assign home_mrd_valid = home_rd_valid || io_q_valid;
+  assign home_mrd_id = rd_take_io ? (IO_ID_BASE + {{(LID_W - IO_W) {1'b0}}, io_q_trk}) :
       home_rd_trk[LID_W-1:0];
-  assign home_mrd_line = rd_take_io ? io_rd_line : home_rd_line;
+  assign home_mrd_line = rd_take_io ? io_q_line : home_rd_line;
   assign home_rd_ready = home_mrd_ready && rd_take_lfc;
-  assign home_io_rd_ready = home_mrd_ready && rd_take_io;
+  assign home_io_rd_ready = io_q_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      io_q_valid <= 1'b0;
+      io_q_trk <= {IO_W{1'b0}};
+      io_q_line <= {LINE_W{1'b0}};
       rd_held_q <= 1'b0;
       rd_held_io_q <= 1'b0;
       rd_prefer_io_q <= 1'b0;
     end else begin
+      if (io_q_free) begin
+        io_q_valid <= io_rd_valid;
+        if (io_rd_valid) begin
+          io_q_trk <= io_rd_trk;
+          io_q_line <= io_rd_line;
+        end
+      end
       rd_held_q <= home_mrd_valid && !home_mrd_ready;
       rd_held_io_q <= rd_take_io;
       if (home_mrd_ready && rd_take_io) rd_prefer_io_q <= 1'b0;
-      else if (home_mrd_ready && rd_take_lfc) rd_prefer_io_q <= io_rd_valid;
+      else if (home_mrd_ready && rd_take_lfc) rd_prefer_io_q <= io_q_valid;
     end
   end
 

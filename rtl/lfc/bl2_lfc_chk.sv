@@ -3,7 +3,8 @@ module bl2_lfc_chk #(
     parameter integer CORES   = 16,
     parameter integer LFC_TRK = 48,
     parameter integer TRK_W   = 6,
-    parameter integer LINE_W  = 42
+    parameter integer LINE_W  = 42,
+    parameter integer RSP_ENT = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,7 +25,9 @@ module bl2_lfc_chk #(
     input wire [2:0] pipe_res_class,
     input wire [TRK_W-1:0] pipe_res_trk,
     input wire [CORES-1:0] rsp_free_q,
-    input wire [CORES-1:0] tok_empty
+    input wire [CORES-1:0] tok_empty,
+    input wire [RSP_ENT-1:0] lfc_ent_valid,
+    input wire [RSP_ENT*LINE_W-1:0] lfc_ent_line
 );
 
   `include "bl2_pass.vh"
@@ -91,6 +94,23 @@ module bl2_lfc_chk #(
   )) == '0))
   else $error("bl2_lfc: completed tracker still valid");
 
+  // RESPONSE ENTRIES
+  logic dup_entry;
+  always_comb begin
+    dup_entry = 1'b0;
+    for (int i = 0; i < RSP_ENT; i++) begin
+      for (int j = i + 1; j < RSP_ENT; j++) begin
+        if (lfc_ent_valid[i] && lfc_ent_valid[j] &&
+            (lfc_ent_line[i*LINE_W+:LINE_W] == lfc_ent_line[j*LINE_W+:LINE_W]))
+          dup_entry = 1'b1;
+      end
+    end
+  end
+
+  a_one_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_entry)
+  else $error("bl2_lfc: two response entries on one line");
+
   // RESULTS AND CREDITS
   a_result_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -112,7 +132,8 @@ bind bl2_lfc bl2_lfc_chk #(
     .CORES  (CORES),
     .LFC_TRK(LFC_TRK),
     .TRK_W  (TRK_W),
-    .LINE_W (BL2_LINE_W)
+    .LINE_W (BL2_LINE_W),
+    .RSP_ENT(RSP_ENT)
 ) u_bl2_lfc_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -133,5 +154,7 @@ bind bl2_lfc bl2_lfc_chk #(
     .pipe_res_class(pipe_res_class),
     .pipe_res_trk(pipe_res_trk),
     .rsp_free_q(rsp_free_q),
-    .tok_empty(tok_empty)
+    .tok_empty(tok_empty),
+    .lfc_ent_valid(lfc_ent_valid),
+    .lfc_ent_line(lfc_ent_line)
 );

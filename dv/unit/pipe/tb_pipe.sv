@@ -182,6 +182,15 @@ module tb_pipe;
   logic [LFC_TRK*42-1:0] lfc_vic_line = '0;
   logic [LFC_TRK-1:0] lfc_pin_valid = '0;
   logic [LFC_TRK*4-1:0] lfc_pin_way = '0;
+  // response entries of the LFC, not driven by this bench
+  logic [7:0] lfc_ent_valid = '0;
+  logic [8*42-1:0] lfc_ent_line = '0;
+  logic [7:0] lfc_ent_vic_valid = '0;
+  logic [8*42-1:0] lfc_ent_vic_line = '0;
+  logic [8*4-1:0] lfc_ent_way = '0;
+  // fill data state of the LFC trackers: every line complete and clean here
+  logic [LFC_TRK-1:0] lfc_line_full = '1;
+  logic [LFC_TRK-1:0] lfc_line_poison = '0;
   logic [IO_TRK-1:0] io_act_valid = '0;
   logic [IO_TRK*42-1:0] io_act_line = '0;
   logic [IO_TRK-1:0] io_vic_valid = '0;
