@@ -258,6 +258,15 @@ tail of the line's list, the new tracker links behind it, and only the head make
 is active on its line from its first pass as head until it completes, and only active trackers
 protect a line.
 
+A miss hands its line to one of eight response entries of the slice in the result cycle of its
+fill pass (P4), and its tracker takes a new request in that same cycle. The entry keeps the
+tracker's line, victim and way in the P1 compare and in victim choice, and keeps its place in the
+per-core response order, until the core has taken the last beat. Every pass on the line meets the
+entry (``RC_CONFLICT``), since no pass belongs to it, and the next tracker on the line starts at
+the hand-off and passes again until the entry frees. With every entry taken the tracker keeps
+its response itself. The hand-off shortens a streaming miss's tracker occupancy by the response
+path (P5 to the core's last beat), about eight cycles.
+
 Two timing cases in the list needed care, and the pipeline model found the first:
 
 * A tail can complete between a new pass's P1 compare and its P4. Completions are therefore
@@ -429,6 +438,14 @@ silently.
 
 The AXI master arbitrates the slices' reads and the buffer's writes. Each read is one burst of two
 beats with an ID naming the slice and tracker, and responses return out of order across IDs.
+
+A locally homed miss shows its read to the master in the cycle of its lookup result when the
+LFC's read port is empty, and from the port register otherwise. The slice's choice between the
+LFC, snooper and I/O reads has no register of its own (a read shown and not taken keeps the port,
+so that it stays stable). The master registers the chosen read once for arbitration and once with
+the posted write buffer compare, and a read that finds the address queue empty goes to AR from
+that second register. AR therefore leaves two cycles after the lookup result. Read data is
+captured from R and routed to its slice in two registers and reaches the tracker without another.
 
 Link layer
 ==========
