@@ -39,6 +39,7 @@ module bl2_lfc #(
     lfc_rep_status,
     lfc_rep_vic_rd,
     pipe_rep_ready,
+    pipe_rep_held,
     pipe_res_valid,
     pipe_res_class,
     pipe_res_trk,
@@ -176,6 +177,7 @@ module bl2_lfc #(
   output wire [BL2_STAT_W-1:0] lfc_rep_status;
   output wire lfc_rep_vic_rd;
   input wire pipe_rep_ready;
+  input wire pipe_rep_held;  // the re-pass shown was held at P0 in the last cycle
   input wire pipe_res_valid;
   input wire [2:0] pipe_res_class;
   input wire [BL2_TRK_ID_W-1:0] pipe_res_trk;
@@ -529,11 +531,26 @@ module bl2_lfc #(
   wire new_bypass;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The new-pass, re-pass and memory read ports have a second source
+  // The new-pass, re-pass and memory read ports have a second source, and only the re-pass port
+  // swaps a held request
   wire xi_alt_pick;
+  wire new_swapped;
+  wire xi_swapped;
+  wire rd_swapped;
   /* verilator lint_on UNUSEDSIGNAL */
   wire rep_alt_pick;
   wire rd_alt_pick;
+
+  // A held fill that books its victim read goes back to its tracker when another tracker waits,
+  // at most every other cycle, since the hold flag of the cycle after a swap still belongs to the
+  // fill swapped out. Other passes keep their place, which they would lose in the round robin.
+  wire rep_swapped;
+  reg rep_swapped_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rep_swapped_q <= 1'b0;
+    else rep_swapped_q <= rep_swapped;
+  end
 
   bl2_lfc_pick #(
       .N(LFC_TRK),
@@ -546,6 +563,8 @@ module bl2_lfc #(
       .alt_valid(link_q && link_head),
       .alt_fields({link_trk_q, link_cmd, link_core, link_tag, link_line_q}),
       .ready(pipe_new_ready),
+      .swap(1'b0),
+      .swapped(new_swapped),
       .out_valid(lfc_new_valid),
       .out_fields(new_out),
       .pick(new_pick),
@@ -563,6 +582,8 @@ module bl2_lfc #(
       .alt_valid(ready_alt),
       .alt_fields(ready_fields),
       .ready(pipe_rep_ready),
+      .swap(pipe_rep_held && !rep_swapped_q && lfc_rep_vic_rd),
+      .swapped(rep_swapped),
       .out_valid(lfc_rep_valid),
       .out_fields(rep_out),
       .pick(rep_pick),
@@ -580,6 +601,8 @@ module bl2_lfc #(
       .alt_valid(1'b0),
       .alt_fields({XI_W{1'b0}}),
       .ready(xi_job_ready_lfc),
+      .swap(1'b0),
+      .swapped(xi_swapped),
       .out_valid(lfc_xi_valid),
       .out_fields(xi_out),
       .pick(xi_pick),
@@ -606,6 +629,8 @@ module bl2_lfc #(
       .alt_valid(rd_alt_valid && !rd_direct_taken),
       .alt_fields({res_trk, res_line}),
       .ready(home_rd_ready),
+      .swap(1'b0),
+      .swapped(rd_swapped),
       .out_valid(rd_port_valid),
       .out_fields(rd_port_out),
       .pick(rd_pick),
@@ -855,6 +880,7 @@ module bl2_lfc #(
           .promote(promote[gt]),
           .new_pick(new_pick[gt]),
           .rep_pick(rep_pick[gt]),
+          .rep_drop(rep_swapped && (rep_trk == TRK_ID)),
           .ready_pick(rep_alt_pick && (ready_trk == TRK_ID)),
           .res_valid(res_mine && (res_trk == TRK_ID)),
           .res_code(pipe_res_code),

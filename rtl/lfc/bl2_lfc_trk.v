@@ -16,6 +16,7 @@ module bl2_lfc_trk #(
     promote,
     new_pick,
     rep_pick,
+    rep_drop,
     ready_pick,
     res_valid,
     res_code,
@@ -120,6 +121,7 @@ module bl2_lfc_trk #(
   input wire promote;
   input wire new_pick;
   input wire rep_pick;
+  input wire rep_drop;  // the re-pass was swapped out of its port before its grant
   input wire ready_pick;  // the re-pass is taken by the port in the cycle it becomes ready
   input wire res_valid;
   input wire [3:0] res_code;
@@ -338,7 +340,9 @@ module bl2_lfc_trk #(
 
         // PASS RESULT
         S_PASS: begin
-          if (res_valid) begin
+          if (rep_drop) begin
+            state_q <= S_REP;
+          end else if (res_valid) begin
             // A filled victim stays protected until completion, because the cast-out
             // tracker covers it only from its first beat, a few cycles after the result.
             if (res_rsp && handoff) begin

@@ -40,6 +40,7 @@ module bl2_pipe #(
     lfc_rep_status,
     lfc_rep_vic_rd,
     pipe_rep_ready,
+    pipe_rep_held,
     cif_st_valid,
     cif_st_core,
     cif_st_cmd,
@@ -213,6 +214,7 @@ module bl2_pipe #(
   input wire [2:0] lfc_rep_status;
   input wire lfc_rep_vic_rd;
   output wire pipe_rep_ready;
+  output wire pipe_rep_held;
   input wire cif_st_valid;
   input wire [3:0] cif_st_core;
   input wire [3:0] cif_st_cmd;
@@ -398,6 +400,7 @@ module bl2_pipe #(
       .lfc_rep_status(lfc_rep_status),
       .lfc_rep_vic_rd(lfc_rep_vic_rd),
       .pipe_rep_ready(pipe_rep_ready),
+      .pipe_rep_held(pipe_rep_held),
       .cif_st_valid(cif_st_valid),
       .cif_st_core(cif_st_core),
       .cif_st_cmd(cif_st_cmd),

@@ -309,6 +309,7 @@ module bl2_slice #(
   wire [BL2_STAT_W-1:0] lfc_rep_status;
   wire lfc_rep_vic_rd;
   wire pipe_rep_ready;
+  wire pipe_rep_held;
   wire io_pass_valid;
   wire [IO_W-1:0] io_pass_trk;
   wire [3:0] io_pass_type;
@@ -733,6 +734,7 @@ module bl2_slice #(
       .lfc_rep_status(lfc_rep_status),
       .lfc_rep_vic_rd(lfc_rep_vic_rd),
       .pipe_rep_ready(pipe_rep_ready),
+      .pipe_rep_held(pipe_rep_held),
       .cif_st_valid(cif_st_valid),
       .cif_st_core(cif_st_core),
       .cif_st_cmd(cif_st_cmd),
@@ -911,6 +913,7 @@ module bl2_slice #(
       .lfc_rep_status(lfc_rep_status),
       .lfc_rep_vic_rd(lfc_rep_vic_rd),
       .pipe_rep_ready(pipe_rep_ready),
+      .pipe_rep_held(pipe_rep_held),
       .pipe_res_valid(pipe_res_valid),
       .pipe_res_class(pipe_res_class),
       .pipe_res_trk(pipe_res_trk),

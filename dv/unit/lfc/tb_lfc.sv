@@ -184,6 +184,7 @@ module tb_lfc;
       .lfc_rep_poison(lfc_rep_poison),
       .lfc_rep_status(lfc_rep_status),
       .pipe_rep_ready(pipe_rep_ready),
+      .pipe_rep_held(1'b0),
       .pipe_res_valid(pipe_res_valid),
       .pipe_res_class(pipe_res_class),
       .pipe_res_trk(pipe_res_trk),

@@ -41,6 +41,7 @@ module tb_pipe;
   logic [5:0] lfc_new_tag = '0;
   line_t lfc_new_line = '0;
   wire pipe_new_ready;
+  wire pipe_rep_held;  // not used here
   logic lfc_rep_valid = 1'b0;
   logic [5:0] lfc_rep_trk = '0;
   logic [3:0] lfc_rep_type = '0;
