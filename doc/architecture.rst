@@ -301,6 +301,17 @@ the victim is IM-rejected from the victim choice on, which is safe but slower. T
 victim's two beats, writes the new line's two beats in the same bank, and hands a CH victim to a
 cast-out tracker reserved at P0. A miss therefore costs two passes.
 
+A fill pass is asked for when the first data beat arrives. At P2 the pass takes its tracker's
+line state (both beats in, and poison), so that a second beat that is not yet in holds the pass
+at P3 (``RC_HOLD``, and the tracker backs off) and a poisoned second beat still reaches the
+response status and the bank.
+
+The LFC has one port per pass class, and a pass held at P0 keeps its port. A fill that books its
+victim read needs its set free and four bank slots, so when it was held in the last cycle and
+another tracker waits, the port gives its slot to that tracker and the fill goes back to wait.
+Other passes keep their port while held, because giving up the slot costs them their place in
+the round robin.
+
 The plan sends fill data to the core egress from the tracker buffer as soon as the combine
 allows, in parallel with the fill pass, and the latency and streaming budgets below depend on it.
 As built, the fill pass itself sends the data from the tracker buffer at P6 and P7, after its
@@ -522,9 +533,36 @@ Two budgets hold only under conditions:
 
 The slice as built does not yet meet the streaming budget on one slice. A fill now books the
 victim read only when the victim can need it (DR-29), which took the one-slice stream from 51% to
-64% of the port (``make test``, test ``stream``). A streaming miss still holds its tracker about
-148 cycles against the 137 that 48 trackers allow, because of the fill path above and register
-stages on the memory path. The Benson-L2 design review keeps this open (DR-30).
+64% of the port. The response entries, the shorter memory path and the fill pass started by the
+first beat took it to 69%, and the port swap of a held fill took the stream over changed victims
+from 50% to 59% (``make test``, test ``stream``). A streaming miss over clean victims holds its
+tracker 138 cycles against the 137 that 48 trackers allow:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - step
+     - cycles
+   * - list compare after admission
+     - 1
+   * - lookup pass, with one cycle of P0 wait on average
+     - 5
+   * - result to AR
+     - 2
+   * - memory
+     - 120
+   * - R to the tracker
+     - 1
+   * - first beat to the fill pass's grant, with its P0 wait
+     - 3
+   * - fill pass to its result, then the hand-off and the next admission
+     - 6
+
+The waits are P0 holds. The test's cores walk the same sets in step, so the passes of one set
+follow each other five cycles apart, and a held pass keeps its port. These are the waits that the
+planned fill without a directory pass removes. The Benson-L2 design review keeps this open
+(DR-30).
 
 Reset
 =====
