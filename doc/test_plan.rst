@@ -106,12 +106,12 @@ One test per row of the Benson-L2 design review.
    * - DR-12
      - ``test_perf_replay``
      - replay latency under full link load with the error injector
-     - 59 cycles (``make test``, ``unit.link``), passes
+     - 57 cycles (``make test``, ``unit.link``), passes
    * - DR-13
      - ``test_perf_intervention``
      - intervention latency for an IM line with no core owner and for a core-owned line, with
        ``FETCH_RO`` and ``FETCH_EX``
-     - 87 cycles, 93 with a core owner (``make test``, ``fab_intervention``), and 97 and 106
+     - 84 cycles, 90 with a core owner (``make test``, ``fab_intervention``), and 91 and 100
        between two real dies (``make test``, ``sys_latency``); both fail, in the known-issues
        list
    * - DR-14
@@ -219,6 +219,35 @@ One test per row of the Benson-L2 design review.
      - both ends starting apart and one end coming up while the other still sends ``INIT``
      - ``unit.link`` starts the two ends apart, so one end is up while the other still sends
        ``INIT``, and passes
+   * - DR-35
+     - ``fill_victim_stores``
+     - every way of a set changed and owned by cores that acknowledge XIs slowly; misses into the
+       set while each owner sends more stores to its lines, every line read back
+     - passes
+   * - DR-36
+     - ``fill_owner_store``
+     - a new owner stores as soon as its exclusive grant arrives, while the changed victim's
+       acknowledgment is held for 100 to 280 cycles; the new line, the victims and memory read back
+     - passes
+   * - DR-37
+     - ``fill_home_reuse``
+     - an intervention of a line homed here whose own memory read is held back 300 to 600 cycles,
+       followed at once by eight local misses of the same slice; which tracker they take is not
+       visible at the ports
+     - passes
+   * - DR-38
+     - ``fill_interventions``
+     - forty interventions toward die 1 back to back on one slice, twice, more than its 24 credits;
+       between the runs a combined response to die 1 dropped by the wire (the link resends it) and
+       a final response of die 1 withheld, so the requester resends its combined response.
+       ``sys_interventions`` fetches forty changed lines at once from one real die to another,
+       half of them owned by a core there, in both directions
+     - passes
+   * - DR-40
+     - ``fill_scrub_stream``
+     - ``SCRUB`` at 1 while every core stores to lines and then streams misses that push them out;
+       nothing logged, every line read back
+     - passes
 
 Corner cases of the requirements
 --------------------------------
@@ -414,6 +443,12 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - a data message with an uncorrectable beat, from the BFM and from the wire's injector; nak,
        resend and the link's event
      - passes
+   * - ``fab_drop_beat``
+     - exactly one beat of a data message lost on the wire's injector, beat 1 and then beat 0,
+       with a second data message following on the link; both lines reach their cores with the
+       reference model's data, one resend, the link's event. The link's checker asserts that
+       every data message is delivered with both beats
+     - passes
    * - ``fab_reject_limit``
      - a DMA read rejected on every attempt, by IM Reject and by the home's MM Reject; ``SLVERR``
        with ``RUSER``, the requester's event kept and the burst's I/O event counted, every unit
@@ -447,16 +482,63 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``test_partition_state``
      - unplanned link down; memory fills poisoned until ``CTRL.PART_CLR``
      - ``fab_link_reset`` (see `Reset tests`_) and the downed-die case of ``unit.fabric.csnp``
-       pass. A DMA read from memory in the partition state is not poisoned (known-issues list)
+       pass. ``partition_dma`` reads a line by DMA from this die's memory in the state and fails,
+       in the known-issues list
+   * - ``castout_resend_store``
+     - die 1's cast-out of a line homed here sent again after die 1's ``TO_FRESP`` while its
+       first copy is held back; a core here stores to the line before the first copy arrives, and
+       the final value is read by a core, by DMA and from memory. A last round has the home hold
+       the first copy behind its own read of the line until die 1 sends it again
+     - fails, in the known-issues list. The limit
+       on resends is not yet written, because the specification does not give it yet
+   * - ``castout_link_down``
+     - link 0 down in the middle of a cast-out: at the home after the command and data tag, and
+       after an install whose answer was lost; at the sender after the data reached the home, and
+       with the data lost in the wire. Data is checked after each, and a data message from die 1
+       follows the first case
+     - fails, in the known-issues list (the first case). ``sys_castout_link_down`` resets the
+       link between two real dies as soon as the cast-out command leaves, from the sender's end and
+       from the home's, and passes
+   * - ``snoop_link_down``
+     - link 0 down while a snoop tracker waits for its combined response after IM data, while it
+       is querying, and after a Miss as home; a poisoned write-back and one snooper event after IM
+       data, the line readable after the Miss
+     - passes
+   * - ``home_read_castout``
+     - a cast-out of a line homed here reaching this die between the home's memory read and the
+       combine, six offsets with a core here reading and six with die 2 reading; the cast-out's
+       sender answers the read Miss, and the reader must get its data
+     - fails, in the known-issues list
+   * - ``log_same_cycle``
+     - two undefined commands crossing two core ports in one cycle, and three stray partial
+       responses reaching one requester slice over three links in one cycle; ``ERR_CNT``,
+       ``LOG_OVF_CNT`` and the unit counter count every event
+     - fails, in the known-issues list (the strays)
    * - ``unit.link``, ``unit.link.idle_gap``
      - random single-bit flips on both regions with nak and selective resend, and lone messages
        lost before idle flits; double-bit beats, duplicates and undefined types are in the bench
        but in no line of the test list
      - passes
    * - ``unit.link.stall``
-     - deliveries stalled past ``TO_LINK``, so the sender resends on its ack time-out; a nak lost
-       in every copy is not yet written
+     - deliveries stalled past ``TO_LINK`` but below ``TO_LINK.STALL``, so the sender resends on
+       its ack time-out and the link stays up; a nak lost in every copy is not yet written
      - passes
+   * - ``unit.link.stall_limit``
+     - deliveries stalled past ``TO_LINK.STALL``; one fatal down event with the stall cause at
+       the stalled end and one ``INIT`` down event at the other, the link held down until its
+       enable is cleared and set, traffic after that
+     - passes
+   * - ``fab_link_stall``
+     - one slice's requester held from taking region 2 deliveries of link 0 with ``TO_LINK.STALL``
+       at 200; the fatal link-down event with cause 5 first in the log and the link's only event,
+       the partition state, the waiting miss answered ``POISON``, the link still down 1000 cycles
+       later with its enable set, and back up after the enable is cleared and set
+     - passes
+   * - ``unit.link.crossing``
+     - a command, a region 2 message and a data message each sent alone across a quiet link,
+       from the sending link's take to the far slice's take
+     - 29 cycles for the first beat of a data message, 28 for a one-flit message (``make test``,
+       figure ``link_crossing``, budget 29), passes
    * - ``test_link_replay_limit``
      - one message failing more than ``LIMITS.REPLAY`` times; link down
      - not yet written (``unit.link`` has it behind ``+blackout_at``, which no test line sets)
@@ -709,15 +791,15 @@ Each target is the requirement's figure and is measured by the test named here u
    * - remote intervention, first beat within 80 cycles
      - ``fab_intervention``, ``sys_latency``
      - 24-cycle links, line IM on another die, with and without a core owner
-     - 87 cycles for ``FETCH_RO``, 93 with a core owner (``make test``, ``fab_intervention``). 97
-       cycles from the remote L2 and 106 from a remote core owner between two real dies
+     - 84 cycles for ``FETCH_RO``, 90 with a core owner (``make test``, ``fab_intervention``). 91
+       cycles from the remote L2 and 100 from a remote core owner between two real dies
        (``make test``, ``sys_latency``). Both fail, in the known-issues list. These were measured
-       after two cycles came off the fill start; the last full run, before that change, measured
-       89, 95, 98 and 107
+       after each link crossing came down to the 29 cycles of the budget; before that change they
+       were 87, 93, 97 and 106
    * - each replay within 64 cycles
      - ``unit.link``
      - full link load, from the nak of the missing message to delivery of the good copy
-     - 59 cycles (``make test``, ``unit.link``, ``unit.link.idle_gap`` and
+     - 57 cycles (``make test``, ``unit.link``, ``unit.link.idle_gap`` and
        ``unit.link.init_id``), passes
    * - each replay within 64 cycles, under one flip in 10,000 flits with dropped and duplicated
        responses

@@ -14,6 +14,7 @@ module tb_link #(
   localparam int UP_LIMIT = 3000;
   localparam int LONE_LIMIT = 2 * DELAY + REPLAY_TARGET + 16;  // lone message, taken to delivered
   localparam int NAK_TRIP = 2 * DELAY + 10;  // wire back on at die 0 to the nak at its sender
+  localparam int CROSSING_TARGET = 29;  // send to use of a data message's first beat, from the budget
 
   // RUN SETTINGS
   int cycles = 40000;
@@ -32,6 +33,7 @@ module tb_link #(
   int blackout_len = 0;
   int stall_at = 0;
   int stall_len = 0;
+  int stall_limit = 16384;  // TO_LINK.STALL at its reset value
   int to_link = 256;
   int replay_limit = 16;
   int watchdog = 400000;
@@ -41,7 +43,9 @@ module tb_link #(
   int wrong_die = 0;  // die 1 starts with a die id that its neighbour does not expect
   int ack_loss = 1;  // one message whose acks are lost, so that it is resent on the ack timer
   int nak_window = 0;  // trials that bring a nak close to the end of the sender's ignore window
+  int crossing = 0;  // trials that time each kind of message across a quiet link
   bit faults_on;
+  bit stall_trip;  // the stall outlasts TO_LINK.STALL
 
   logic clk = 1'b0;
   logic rst_n;
@@ -92,6 +96,7 @@ module tb_link #(
       .link_rst({link_rst[1], link_rst[0]}),
       .to_link(16'(to_link)),
       .replay_limit(8'(replay_limit)),
+      .stall_limit(16'(stall_limit)),
       .*
   );
 
@@ -157,6 +162,11 @@ module tb_link #(
   int lone_sent = 0;
   int lone_worst = 0;
   int delivered_worst = 0;
+  bit cross_tag[2][SLICES];
+  bit measuring = 1'b0;
+  int cross_data = 0;
+  int cross_r1 = 0;
+  int cross_r2 = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -270,7 +280,8 @@ module tb_link #(
         end
 
         // new region 2 message
-        if (!r2_busy[side][slice] && ((traffic_on && chance_pct(load)) || lone_r2[side][slice])) begin
+        if (!r2_busy[side][slice] && ((traffic_on && chance_pct(load)) || lone_r2[side][slice] ||
+                                      cross_tag[side][slice])) begin
           dst = (next_random() % 4 == 0) ? (next_random() % SLICES) : slice;
           r2_dst[side][slice] = dst;
           r2_busy[side][slice] = 1'b1;
@@ -282,7 +293,9 @@ module tb_link #(
             default: kind = R2_DTAG;
           endcase
           if (lone_r2[side][slice]) kind = R2_PRESP;
+          if (cross_tag[side][slice]) kind = R2_DTAG;
           lone_r2[side][slice] = 1'b0;
+          cross_tag[side][slice] = 1'b0;
           if (kind == R2_DTAG) begin
             if (pending_data[side][slice].size() >= 6) kind = R2_FRESP;
             item.beat0 = random_beat();
@@ -318,8 +331,8 @@ module tb_link #(
         end
         fab_r1_valid[side][slice] <= r1_busy[side][slice];
 
-        fab_r1_dlv_ready[side][slice] <= chance_pct(ready_pct) && !(side == 1 && stalled);
-        fab_r2_dlv_ready[side][slice] <= chance_pct(ready_pct) && !(side == 1 && stalled);
+        fab_r1_dlv_ready[side][slice] <= (measuring || chance_pct(ready_pct)) && !(side == 1 && stalled);
+        fab_r2_dlv_ready[side][slice] <= (measuring || chance_pct(ready_pct)) && !(side == 1 && stalled);
       end
       gen_up_q[side] = lnk_up[side];
     end
@@ -364,6 +377,7 @@ module tb_link #(
           end else begin
             entry = exp_r2[source][slice].pop_front();
             if (cycle - entry.taken > delivered_worst) delivered_worst = int'(cycle - entry.taken);
+            if (measuring && cycle - entry.taken > cross_r2) cross_r2 = int'(cycle - entry.taken);
           end
         end
 
@@ -389,9 +403,12 @@ module tb_link #(
                              side, slice, lnk_r1_dlv_type[side], exp_r1[source][slice].size()));
             end else if (lnk_r1_dlv_type[side] == R1_DATA) begin
               mid_data[side][slice] = 1'b1;
+              entry = exp_r1[source][slice][0];
+              if (measuring && cycle - entry.taken > cross_data) cross_data = int'(cycle - entry.taken);
             end else begin
               entry = exp_r1[source][slice].pop_front();
               if (cycle - entry.taken > delivered_worst) delivered_worst = int'(cycle - entry.taken);
+              if (measuring && cycle - entry.taken > cross_r1) cross_r1 = int'(cycle - entry.taken);
               got_r1[side]++;
             end
           end
@@ -456,7 +473,7 @@ module tb_link #(
 `define TB_LINK_PROBE(INDEX, RX, TX) \
   always @(posedge clk) begin \
     replay_probe(INDEX, RX.up, RX.fresh_push, RX.fresh_push_seq, \
-                 TX.timeout_wants & TX.replay_taken, TX.seq_base_q, RX.m_accept, RX.m_seq_q); \
+                 TX.timeout_wants & TX.replay_taken, TX.seq_base_q, RX.m_arrived, RX.m_seq_q); \
   end
 
   `TB_LINK_PROBE(0, u_pair.g_die[1].u_link.u_rx_r1, u_pair.g_die[0].u_link.u_tx_r1)
@@ -512,6 +529,7 @@ module tb_link #(
 
   // EVENT COUNTS
   int events[2][8];
+  int down_causes[2][8];
   int fatal_events = 0;
   int init_id_die[2];
 
@@ -521,6 +539,10 @@ module tb_link #(
         if (lnk_evt_valid[side][port]) begin
           if (lnk_evt_unit[side][port*4+:4] != 4'd10) fail("event with a unit other than the link");
           if (lnk_evt_code[side][port*8+:8] < 8) events[side][lnk_evt_code[side][port*8+:8]]++;
+          if (lnk_evt_code[side][port*8+:8] == BL2_LINK_EVT_DOWN &&
+              lnk_evt_syndrome[side][port*16+BL2_LINK_SYN_INFO_LSB+:8] < 8) begin
+            down_causes[side][lnk_evt_syndrome[side][port*16+BL2_LINK_SYN_INFO_LSB+:8]]++;
+          end
           if (lnk_evt_code[side][port*8+:8] == BL2_LINK_EVT_INIT_ID) begin
             init_id_die[side] = int'(lnk_evt_syndrome[side][port*16+BL2_LINK_SYN_INFO_LSB+:8]);
           end
@@ -608,6 +630,7 @@ module tb_link #(
     void'($value$plusargs("blackout_len=%d", blackout_len));
     void'($value$plusargs("stall_at=%d", stall_at));
     void'($value$plusargs("stall_len=%d", stall_len));
+    void'($value$plusargs("stall_limit=%d", stall_limit));
     void'($value$plusargs("to_link=%d", to_link));
     void'($value$plusargs("replay_limit=%d", replay_limit));
     void'($value$plusargs("watchdog=%d", watchdog));
@@ -616,6 +639,7 @@ module tb_link #(
     void'($value$plusargs("wrong_die=%d", wrong_die));
     void'($value$plusargs("ack_loss=%d", ack_loss));
     void'($value$plusargs("nak_window=%d", nak_window));
+    void'($value$plusargs("crossing=%d", crossing));
     // The simulator's seed reaches the test through $urandom unless +seed is given.
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom() % 1000000);
     rng_state = 32'(seed) * 32'd2654435761 + 32'd7;
@@ -649,7 +673,10 @@ module tb_link #(
         lone_r1[side][slice] = 1'b0;
         lone_r2[side][slice] = 1'b0;
       end
-      for (int code = 0; code < 8; code++) events[side][code] = 0;
+      for (int code = 0; code < 8; code++) begin
+        events[side][code] = 0;
+        down_causes[side][code] = 0;
+      end
       init_id_die[side] = -1;
     end
     for (int index = 0; index < 4; index++) replays[index] = 0;
@@ -806,6 +833,34 @@ module tb_link #(
       last_progress = cycle;
     end
 
+    // CROSSING TIME
+    // One command, one data tag and its data message go across the quiet link in turn, each from
+    // the cycle the sending link takes it to the cycle the far slice takes it, with every slice
+    // ready.
+    if (crossing > 0) begin
+      measuring = 1'b1;
+      for (int trial = 0; trial < crossing; trial++) begin
+        int sender;
+        sender = trial % 2;
+        repeat (4 * DELAY + 100) @(posedge clk);
+        lone_r1[sender][0] = 1'b1;
+        wait_lone_done(sender);
+        repeat (4 * DELAY + 100) @(posedge clk);
+        cross_tag[sender][0] = 1'b1;
+        @(posedge clk);
+        wait_lone_done(sender);
+        while (pending_data[sender][0].size() != 0 || r1_busy[sender][0]) @(posedge clk);
+        wait_lone_done(sender);
+        if (!queues_settled()) fail($sformatf("crossing trial %0d not delivered", trial));
+      end
+      measuring = 1'b0;
+      $display("tb_link: crossing on a quiet link, command %0d cycles, region 2 message %0d cycles, data beat 0 %0d cycles",
+               cross_r1, cross_r2, cross_data);
+      $display("figure link_crossing: measured %0d cycles, target %0d", cross_data, CROSSING_TARGET);
+      if (cross_data > CROSSING_TARGET) fail("a data message took longer than the budget to cross the quiet link");
+      last_progress = cycle;
+    end
+
     traffic_on = 1'b1;
     last_progress = cycle;
 
@@ -834,6 +889,30 @@ module tb_link #(
           stalled = 1'b1;
           repeat (stall_len) @(posedge clk);
           stalled = 1'b0;
+
+          // A stall past TO_LINK.STALL takes the link down once, with a fatal event at die 1
+          // and an INIT event at die 0, and the link stays down until die 1's enable is
+          // cleared and set again.
+          if (stall_trip) begin
+            if (lnk_up[0] || lnk_up[1]) fail("link up at the end of a stall past the limit");
+            if (events[1][BL2_LINK_EVT_DOWN] != 1 || down_causes[1][BL2_LINK_DOWN_STALL] != 1) begin
+              fail($sformatf("die 1 logged %0d down events, %0d of them a delivery stall, expected 1 and 1",
+                             events[1][BL2_LINK_EVT_DOWN], down_causes[1][BL2_LINK_DOWN_STALL]));
+            end
+            if (events[0][BL2_LINK_EVT_DOWN] != 1 || down_causes[0][BL2_LINK_DOWN_INIT] != 1) begin
+              fail($sformatf("die 0 logged %0d down events, %0d of them an INIT while up, expected 1 and 1",
+                             events[0][BL2_LINK_EVT_DOWN], down_causes[0][BL2_LINK_DOWN_INIT]));
+            end
+            if (fatal_events != 2) fail($sformatf("%0d fatal events after a stall past the limit, expected 2", fatal_events));
+            $display("tb_link: stall past the limit, down events %0d/%0d, stall causes %0d, fatal %0d",
+                     events[0][BL2_LINK_EVT_DOWN], events[1][BL2_LINK_EVT_DOWN],
+                     down_causes[1][BL2_LINK_DOWN_STALL], fatal_events);
+            link_en[1] = 1'b0;
+            repeat (10) @(posedge clk);
+            link_en[1] = 1'b1;
+            wait_up("the restart after a stall");
+            reset_done_at = cycle;
+          end
         end
       join_none
     end
@@ -879,7 +958,7 @@ module tb_link #(
       end
     end
 
-    if ((reset_at > 0 || blackout_at > 0) && got_after_reset == 0) fail("no traffic after the link came back");
+    if ((reset_at > 0 || blackout_at > 0 || stall_trip) && got_after_reset == 0) fail("no traffic after the link came back");
     if (reset_at > 0 && load == 100 && first_cycle_takes == 0) fail("nothing taken in the first cycle after link init");
     if (got_r1[0] + got_r1[1] + got_r2[0] + got_r2[1] == 0) fail("nothing delivered");
     if (stall_at > 0 && !faults_on && downs != 0) fail("delivery backpressure alone took the link down");
@@ -924,8 +1003,9 @@ module tb_link #(
 
   // BACKPRESSURE
   // With a clean wire and no reset the links must stay up, however long the slices stall.
+  assign stall_trip = stall_at > 0 && stall_limit > 0 && stall_len > stall_limit;
   assign faults_on = (flip_ppm | double_ppm | drop_ppm | dup_ppm | dup_flit_ppm | reset_at | blackout_at |
-                      wrong_die | lone) != 0;
+                      wrong_die | lone) != 0 || stall_trip;
 
   // $fell is taken of whole signals, because Verilator refuses it on an unpacked array element.
   wire die0_up = lnk_up[0];
