@@ -17,6 +17,11 @@ and a row without one stays open.
   written.
 * DR-27, DR-28, DR-31 and DR-32 come from the protocol models.
 * DR-29, DR-30 and DR-34 were found while the units were built and measured.
+* DR-35 to DR-40 come from the review of the fill change (Fill without holding the tracker, in
+  the architecture). The built design does not yet have that fill path: it keeps the fill pass
+  and adds response entries that free the tracker at the fill's result, which has had no review
+  of its own. The rows say how the built design meets each case.
+* DR-41 to DR-48 were found by the tests and proofs written for the fabric and DMA rules.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
@@ -145,7 +150,7 @@ covered" until a test exists.
        lands up to 118 cycles after detection, and a lost nak falls back to the ack timer.
      - Selective repeat with a 64-entry receive window, the nak repeated in two later headers, and
        the bound measured from detection to the good copy.
-     - ``make test``, ``unit.link``, figure ``link_replay`` (59 cycles at full load with the
+     - ``make test``, ``unit.link``, figure ``link_replay`` (57 cycles at full load with the
        error injector); passes. ``make test``, ``sys_random.rate61`` (57 cycles between four real
        dies with flips, drops and duplicates); passes
    * - DR-13
@@ -155,8 +160,8 @@ covered" until a test exists.
      - An exclusive grant waits only for dies that answered RO Hit and XI Sent, because a rank-1
        die sends data only after its acknowledgments. The data read after the acknowledgments goes
        straight to the bank.
-     - ``make test``, ``fab_intervention`` (87 cycles for ``FETCH_RO``, 93 with a core owner)
-       and ``sys_latency`` (97 cycles, 106 with a core owner, between two real dies); both fail,
+     - ``make test``, ``fab_intervention`` (84 cycles for ``FETCH_RO``, 90 with a core owner)
+       and ``sys_latency`` (90 cycles, 99 with a core owner, between two real dies); both fail,
        in the known-issues list
    * - DR-14
      - medium
@@ -222,8 +227,9 @@ covered" until a test exists.
      - Until a miss has combined non-reject, a snoop of its victim is answered from the directory
        state, and the miss chooses another victim before its fill if the snoop took the line. The
        case is reasoned. The fabric model holds one line and cannot show it.
-     - ``fab_model_victim_swap`` (one side played by a forced BFM answer) fails, in the
-       known-issues list
+     - ``fab_model_victim_swap`` (one side played by a delayed BFM answer; the victim, learnt
+       from its owner's XI, is answered from the directory and the miss fills another way);
+       passes
    * - DR-22
      - medium
      - The memory read of a locally homed line started after the combine puts about 63 cycles of
@@ -231,8 +237,10 @@ covered" until a test exists.
      - The read starts with the broadcast. Its data is held until the combined response names
        memory, and is discarded and read again if a cast-out or write to the line reaches the home
        meanwhile.
-     - ``fab_home_read`` (the early read and a cast-out, passes); the meeting with a DMA write
-       not yet covered
+     - ``fab_home_read`` and ``fab_home_read_castout`` pass; ``home_read_castout`` (a sender
+       that answers Miss during its own cast-out, so the home's read must be discarded) fails, in
+       the known-issues list, because the discard is not built; the meeting with a DMA write not
+       yet covered
    * - DR-23
      - medium
      - Fill data sent to the core through the fill pass (P0 to P6 and egress) takes 6 cycles more
@@ -290,8 +298,8 @@ covered" until a test exists.
        ``make test`` ran at 51%.
      - A fill books the victim read only when the victim is changed or owned by a core, and a fill
        that finds a changed victim without the read yields and passes again.
-     - ``make test``, ``stream``, figure ``stream_one_slice`` (64%, 51% before the change);
-       fails, in the known-issues list
+     - ``make test``, ``stream``, figure ``stream_one_slice`` (69% with clean victims and 59%
+       with changed ones, 51% before the change); fails, in the known-issues list
    * - DR-30
      - medium
      - A streaming miss as built holds its tracker about 31 cycles beyond the memory latency
@@ -300,8 +308,8 @@ covered" until a test exists.
        DR-29 change.
      - None yet. Closing it needs the memory read issued from the pipeline at P3 or P4, or more
        trackers. Both change the architecture and need a review.
-     - ``make test``, ``stream`` (64% on one slice, below the target); fails, in the
-       known-issues list
+     - ``make test``, ``stream`` (69% on one slice with response entries and the shorter memory
+       path, below the target); fails, in the known-issues list
    * - DR-31
      - medium
      - Shown by the fabric model as an unfair schedule. A rejected request comes back before the
@@ -335,3 +343,111 @@ covered" until a test exists.
      - Only an ``INIT`` with bit 2 clear takes an up link down. One with bit 2 set is ignored.
      - ``unit.link`` (the two ends start apart, so every link init sees the peer's last ``INIT``
        flits while up); passes
+   * - DR-35
+     - high
+     - Core 3 holds V ``IM_CX`` with a store queued. Core 5's miss takes V's way and writes X's
+       entry at its lookup. Core 3's store then finds no V, so a store is lost and core 3 holds a
+       line the L2 does not.
+     - The victim stays in the directory, protected by the miss, until all its acknowledgments
+       are in. As built, the new entry is written only by the fill pass, after those
+       acknowledgments.
+     - ``fill_victim_stores``; passes
+   * - DR-36
+     - high
+     - Core 5 gets X exclusive from the receive path while the bank write waits for the victim
+       read, then stores to X. The store merges into the way that still holds V and the fill
+       overwrites it.
+     - A fill entry holds the line until its bank write. As built, the directory and data are
+       written in one fill pass before the response, and a response entry holds the line until the
+       core takes the last beat.
+     - ``fill_owner_store``; passes
+   * - DR-37
+     - high
+     - A miss homed here broadcasts and reads memory under its tracker's ID. Another die sources
+       the data, the tracker is reused for a local miss, and the first read's late data is taken
+       as the second line's.
+     - A core-request tracker is not released while a memory read under its ID is outstanding. As
+       built, a fill from the fabric waits for its own memory read to end before its hand-off.
+     - ``fill_home_reuse`` (which tracker the later misses take is not visible at the ports);
+       passes
+   * - DR-38
+     - high
+     - The tracker is gone by the combine's directory pass, so the old master's final response is
+       discarded with its credit, and a lost combined response is never resent.
+     - A tracker is released only when its broadcast owes no final response, resend or credit. As
+       built, a handed-off tracker is not reused while the requester still holds its broadcast.
+     - ``fill_interventions`` and ``sys_interventions``; pass
+   * - DR-39
+     - medium
+     - A slice streaming while it serves a streaming neighbour's snoops needs 1.05 passes per
+       cycle.
+     - The budget note says the target holds for a slice whose neighbours only answer.
+     - not yet covered (``stream`` runs the MP build with its links off)
+   * - DR-40
+     - medium
+     - A patrol scrub reads a way that the directory names before the fill has written it, and
+       writes poison after the fill lands.
+     - Scrub and every direct reader skip a way held by a fill entry. As built, a response entry
+       pins its way, so scrub meets a conflict and skips it.
+     - ``fill_scrub_stream``; passes
+   * - DR-41
+     - high
+     - Found in testing. A remote cast-out is sent again after ``TO_FRESP`` while its first copy
+       is only slow. The home installs the second copy, a core here stores to the line, and the
+       late first copy is installed over the store.
+     - The home drops a copy whose install pass finds its own entry master, and a later send
+       replaces an earlier copy still held in the buffers.
+     - ``unit.fabric.castout_duplicate`` and ``castout_resend_store``; pass
+   * - DR-42
+     - high
+     - Found in testing. A link goes down after a cast-out's command and data tag reached the home
+       and before its data. The buffer and the tag stay, the tag can pair with a later data
+       message, and the resends after link init are never answered.
+     - The home frees the buffers, data tags and refusals of a link that goes down.
+     - ``unit.fabric.castout_home_down``, ``unit.fabric.castout_sender_down``,
+       ``castout_link_down`` and ``sys_castout_link_down``; pass
+   * - DR-43
+     - medium
+     - Found by reading. A refused or unanswered remote cast-out is sent again with no bound.
+     - Each send counts toward ``LIMITS.REJECT``. Past it the cast-out is given up, logged as
+       requester code 11, and its link goes down as an unplanned loss, so both dies enter the
+       partition state.
+     - ``unit.fabric.castout_send_limit``, ``unit.fabric.castout_buffers_full`` and
+       ``unit.fabric.castout_victim_refusal``; pass
+   * - DR-44
+     - high
+     - Found by reading. A DMA read served from this die's memory in the fabric partition state
+       returns a line that the lost die may have held changed, unpoisoned.
+     - DMA data from memory is poisoned in the partition state, as core fills are.
+     - ``dma_partition`` and ``partition_dma``; pass
+   * - DR-45
+     - medium
+     - Found by reading. A line delete that meets a line in constant use waits without bound.
+     - A line delete takes the DMA start hold, so it waits only for the trackers already on the
+       line.
+     - ``delete_hot``; passes
+   * - DR-46
+     - high
+     - Found in testing. A core miss at the home looks up its line in the cycles in which the home
+       hands a remote cast-out to its cast-out tracker. Its memory read starts ahead of the write,
+       and with the broadcast replayed after the home's answer, the sender answers Miss and the core
+       gets the older data.
+     - A core lookup at the home meets every remote cast-out that the snooper holds, from the
+       command to the home's answer.
+     - ``fab_home_read_castout``; passes
+   * - DR-47
+     - medium
+     - Found in testing. The lost-credit re-init was an unplanned loss, so it put both dies in
+       the partition state and poisoned every later fill from memory.
+     - Both dies hold their broadcasts through a marked re-init and stay out of the partition
+       state. A re-init that does not complete is still an unplanned loss.
+     - ``unit.fabric.reinit`` and ``unit.fabric.reinit_fail``; pass
+   * - DR-48
+     - high
+     - Found by the opening proof. Core 1 sends ``UNTOUCH`` of a line while its own ``FETCH_RO``
+       of it is outstanding. The grant sets core 1's bit, core 1 takes the data, and the
+       ``UNTOUCH`` then clears the bit, so core 1 holds a copy the directory does not name.
+     - None yet. The specification lets store-class requests overtake the same core's fetches and
+       does not order an ``UNTOUCH`` against an older fetch of the same line, so it must first say
+       whether such an ``UNTOUCH`` is illegal or ordered.
+     - ``make formal``, task ``opening``; fails, in the known-issues list
