@@ -59,7 +59,7 @@ cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pn
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
-| `make formal` | bounded proofs of single master, inclusion and answer bound on the small formal build (outside CI; fails today) |
+| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state (outside CI; fails today) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
 | `make pnr` | the reduced build through synthesis, place and route |
 
@@ -92,31 +92,47 @@ Built and tested at the top level:
   remote intervention with XIs at the snooper, exclusive upgrade, memory data from a local or
   remote home, the five conflict rules with FV priority, reject with backoff and a fresh pass,
   the fairness interlock (FV token, FV table with its time-out, admission and start holds, NOTICE
-  copies, reserved FV snoop trackers), the reject limit, and remote cast-outs at both ends
+  copies, reserved FV snoop trackers, NOTICE copies of an FV request failed at the reject
+  limit), the reject limit, and remote cast-outs at both ends
+- a snoop of a line that a local miss chose as its victim answered from the directory until the
+  miss has combined, and a fill that finds its victim taken by a snoop choosing another victim
+- remote cast-outs that survive link loss and resends: the home frees the buffers and data tags
+  of a downed link, drops a second copy of a cast-out it already holds as master, and lets a later
+  send replace a copy it still holds; the sender gives a cast-out up past `LIMITS.REJECT` sends
+  (logged, with an unplanned loss of its link), and a core lookup at the home waits while the
+  snooper holds a remote cast-out of its line
 - fabric error containment: partial-response and data time-outs with abort and reissue,
   inconsistent sets with the die that made them named, the final-response time-out, late,
   duplicate and stray responses, downed dies, the requester's answer to a query, the lost-credit
-  check that takes the link through init, a cast-out sent again when its home does not answer
+  check that takes the link through a marked re-init with broadcasts held on both dies and no
+  partition state, a cast-out sent again when its home does not answer
   within TO_FRESP, and at the snooper the query, the give-up (which invalidates the cores still
   holding the line and writes a poisoned copy of sent IM data) and the flush of a downed die's
   snoops
 - the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
-  neighbour check at link init, and the fabric partition state, in which fills from memory are
-  answered POISON until software clears it
-- line delete from the registers, poison write-back of an uncorrectable read, the patrol scrub,
+  neighbour check at link init, a check that every delivered data message is whole, a delivery
+  stall limit (`TO_LINK.STALL`) that takes a link with a stuck slice down once, and the fabric
+  partition state, in which fills and DMA reads from memory are answered POISON until software
+  clears it
+- line delete from the registers, which takes the DMA start hold on a busy line, poison write-back of an uncorrectable read, the patrol scrub,
   and reserved ways skipped by victim choice and walked when the mask changes
-- APB register block with error log, counters (fatal events counted in ERR_CNT) and interrupts
+- APB register block with error log, counters (fatal events counted in ERR_CNT, and events a
+  unit could not offer to the log counted in ERR_CNT, UNIT_CNT and LOG_OVF_CNT) and interrupts
+- response entries that take a fill's line and response at its result, so that its core-request
+  tracker is free at once, and a memory read that leaves two cycles after the lookup result
 
 Not built yet, among others:
 
-- the snooper does not discard its speculative home read when a cast-out of the line reaches the
-  home in the meantime
-- broadcasts are not held while a link goes through the lost-credit re-init, so the re-init
-  enters the fabric partition state
-- a DMA read served from this die's memory in the partition state is not poisoned
-- no formal property is proved: `make formal` fails, because its tasks from reset time out in the
-  solver; the same coherence assertions run bound into every top-level simulation, and
-  `make coverage` does not yet give figures for every unit
+- the fill path of the architecture (Fill without holding the tracker): the new entry is still
+  written by the fill pass and the core's data still goes through it
+- the home does not discard its memory read when a remote cast-out of the line reaches it while
+  the sender answers the read Miss (test `home_read_castout`; a sender that keeps conflict rule 1
+  never does)
+- a snoop tracker that gives up after sending IM data of a line homed on another die writes no
+  poisoned copy to that home
+- a DMA write that owns its line over the fabric and finds no victim way waits without a bound
+- `make formal` fails: the link tasks and the coherence cover pass, and the coherence safety task
+  finds an `UNTOUCH` that clears a core's bit after the grant of that core's own older fetch
 
 The known-issues list names each gap.
 
@@ -129,17 +145,18 @@ the stream. The intervention figures use 24-cycle links.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | local hit, first data beat after request valid | within 14 cycles | 10 cycles | `make test`, test `hit_latency` (reduced and full size) |
-| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 64%, missed | `make test`, test `stream` |
-| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 51%, missed | `make test`, test `stream` |
+| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 69%, missed | `make test`, test `stream` |
+| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 59%, missed | `make test`, test `stream` |
 | streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
-| link replay, detection to the good copy, full load with errors | within 64 cycles | 59 cycles | `make test`, unit test `unit.link` |
-| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 87 cycles with remote-die BFMs, 97 between two real dies, missed after two attempts | `make test`, tests `fab_intervention` and `sys_latency` |
-| remote intervention, first beat, remote core owns the line | within 80 cycles | 93 cycles with remote-die BFMs, 106 between two real dies, missed after two attempts | `make test`, tests `fab_intervention` and `sys_latency` |
+| link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
+| link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
+| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 84 cycles with remote-die BFMs, 90 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
+| remote intervention, first beat, remote core owns the line | within 80 cycles | 90 cycles with remote-die BFMs, 99 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
 | link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies | within 64 cycles, every transaction completes | 57 cycles, all completed | `make test`, test `sys_random.rate61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | 88.4% of lines and 85.1% of branches of the units that sixteen unit benches reach, missed; no figures for the top-level tests, `unit.pipe` or `unit.fabric` | `make coverage` |
-| full-size synthesis at 2.78 ns | no negative slack | -505 ps worst setup slack, 2,126,288 cells, missed; the worst paths run from the pipeline into the snoop trackers and from the link receive queues into the snooper, which have had no timing work (-174 ps before the fabric units landed) | `make synth` |
+| full-size synthesis at 2.78 ns | no negative slack | -505 ps worst setup slack, 2,126,288 cells, missed; the worst paths run from the pipeline into the snoop trackers and from the link receive queues into the snooper, which have had no timing work (-174 ps before the fabric units landed); measured before the latest fabric, link and fill changes and not run again on them | `make synth` |
 
 `make pnr` has not been run on the shipped RTL. The mutant table of deliberate test bugs
 (`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`. CI runs the rows of the
@@ -152,7 +169,8 @@ The one known-issues list is `dv/known_issues.txt`. `make test` reads it, so a l
 test is reported without failing the run. Missed targets, features not yet built and known
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
 run prints them. The largest gaps:
-the remote intervention misses its 80-cycle target, one slice streams at 64% against 70%, the
-design as shipped misses the clock by 505 ps in synthesis and has not been through layout, no formal property is
-proved, coverage is below 90% with no top-level figures, and a snoop of a line that a local miss
-chose as its victim is rejected where the specification answers it from the directory.
+the remote intervention misses its 80-cycle target, one slice streams at 69% against 70%, the
+fill path of the architecture is not built, the full-size synthesis last measured misses the
+clock by 505 ps (before the changes named above), `make formal` fails, coverage is below 90%,
+and three fabric rules are not built (the discard of the home's read, the poisoned write to a
+remote home after a give-up, and the bound on a DMA write with no victim way).
