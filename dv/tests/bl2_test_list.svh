@@ -50,6 +50,7 @@
   `BL2_TEST("cex", test_cex())
   `BL2_TEST("dma", test_dma())
   `BL2_TEST("dma_meets_miss", test_dma_meets_miss())
+  `BL2_TEST("mem_read_stall", test_mem_read_stall())
   `BL2_TEST("dma_partial", test_dma_partial())
   `BL2_TEST("illegal", test_illegal())
   `BL2_TEST("store_before_grant", test_store_before_grant())

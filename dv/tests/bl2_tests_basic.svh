@@ -551,6 +551,27 @@
     end
   endtask
 
+  // MEMORY READ ADDRESS HELD OFF
+  // Every core misses at once, on lines spread over the slices, together with DMA reads, while
+  // the memory takes an address only one cycle in five. The slices' reads queue for the one
+  // address channel, so a slice's read stage stays full while its LFC and its I/O trackers offer
+  // more reads. Every fetch and DMA read must still be answered.
+  task automatic test_mem_read_stall();
+    int tickets[CORES];
+    core_op_t result;
+    u_mem.ar_ready_pct = 20;
+    for (int round = 0; round < 4; round++) begin
+      for (int c = 0; c < CORES; c++)
+        tickets[c] = core_post(c, round[0] ? CMD_FETCH_EX : CMD_FETCH_RO,
+                               make_line(c % SLICES, 26, 1 + 32 * round + c));
+      for (int i = 0; i < 8; i++)
+        void'(dma_post_read(i % AXIS_PORTS, make_line(i % SLICES, 26, 17 + 32 * round + i), 8'(i)));
+      for (int c = 0; c < CORES; c++) core_wait(c, tickets[c], result);
+      wait_all_idle();
+    end
+    u_mem.ar_ready_pct = 100;
+  endtask
+
   // STORE SENT BEFORE ITS GRANT
   // A core sends FETCH_EX and then a STORE to the same line before the grant has come
   // back. The store reaches the slice while the miss waits for memory, when the core is
