@@ -7,6 +7,8 @@ import re
 import shlex
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 from pathlib import Path
 
@@ -157,9 +159,33 @@ def command(test, work_dir):
     return argv + plusargs
 
 
+def simulate(argv, timeout):
+    """Run one simulation to its end or to the time limit, and return its output, its exit status,
+    the CPU time of it and of every process it waited for, and whether the time limit stopped it."""
+    stopped = []
+
+    def stop():
+        stopped.append(True)
+        process.kill()
+
+    with tempfile.TemporaryFile() as out:
+        process = subprocess.Popen(argv, cwd=REPO_DIR, stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL)
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        out.seek(0)
+        output = out.read().decode(errors="replace")
+    return output, process.returncode, usage.ru_utime + usage.ru_stime, bool(stopped)
+
+
 def run_one(test, work_dir, timeout):
     started = time.time()
-    result = {"test": test, "status": "FAIL", "reason": "", "figures": [], "seconds": 0.0}
+    result = {"test": test, "status": "FAIL", "reason": "", "figures": [], "seconds": 0.0, "cpu": 0.0}
     log = work_dir / f"{test['name']}.log"
     try:
         argv = command(test, work_dir)
@@ -167,20 +193,14 @@ def run_one(test, work_dir, timeout):
         result["reason"] = str(error)
         return result
     try:
-        done = subprocess.run(argv, cwd=REPO_DIR, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              stdin=subprocess.DEVNULL, timeout=timeout, text=True, errors="replace")
-        output = done.stdout
-        exit_code = done.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
+        output, exit_code, result["cpu"], timed_out = simulate(argv, timeout)
+    except OSError as error:
+        result["reason"] = f"simulator could not start: {error}"
+        return result
+    if timed_out:
         log.write_text(output)
         result["reason"] = f"wall-clock time-out after {timeout} s"
         result["seconds"] = time.time() - started
-        return result
-    except OSError as error:
-        result["reason"] = f"simulator could not start: {error}"
         return result
     log.write_text(output)
     result["seconds"] = time.time() - started
@@ -222,7 +242,7 @@ def main():
     parser.add_argument("--tests", default=str(DV_DIR / "tests" / "tests.txt"))
     parser.add_argument("--known", default=str(DV_DIR / "known_issues.txt"))
     parser.add_argument("--work", default=os.environ.get("DV_WORK", str(REPO_DIR / "build" / "dv")))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("DV_TIMEOUT", "900")))
     parser.add_argument("--only", default="", help="comma-separated test names")
     parser.add_argument("--order", default=str(DV_DIR / "tests" / "order.txt"),
@@ -264,7 +284,7 @@ def main():
             result["tag"] = tag
             detail = f" ({result['reason']})" if result["reason"] else ""
             print(f"{tag:5} {test['name']} [{test['build']}, seed {test['seed']}] "
-                  f"{result['seconds']:.1f} s{detail}", flush=True)
+                  f"{result['seconds']:.1f} s, {result['cpu']:.1f} s CPU{detail}", flush=True)
             results.append(result)
 
     cpu_after = os.times()
