@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 import time
 from pathlib import Path
 
@@ -42,27 +43,37 @@ def apply(row, copy):
     return True
 
 
+def run_child(argv, cwd):
+    """Run a command to its end and return its output and the CPU time of it and of every process
+    it waited for."""
+    with tempfile.TemporaryFile() as out:
+        process = subprocess.Popen(argv, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        out.seek(0)
+        return process.returncode, out.read().decode(errors="replace"), usage.ru_utime + usage.ru_stime
+
+
 def prove_one(row, work):
     script = row["test"].split(":", 1)[1]
     argv = [sys.executable, str(MUTANT_DIR / "equiv" / script), "--id", row["id"], "--work", str(work / "equiv")]
-    done = subprocess.run(argv, cwd=REPO_DIR, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                          errors="replace")
-    if done.returncode == 0 and re.search(r"^EQUIV\s", done.stdout, re.M):
-        return row, "proven", ""
-    return row, "unproven", done.stdout[-400:]
+    code, output, cpu = run_child(argv, REPO_DIR)
+    if code == 0 and re.search(r"^EQUIV\s", output, re.M):
+        return row, "proven", "", cpu
+    return row, "unproven", output[-400:], cpu
 
 
 def run_one(row, work, timeout):
     started = time.time()
-    row, outcome, detail = run_row(row, work, timeout)
-    return row, outcome, detail, time.time() - started
+    row, outcome, detail, cpu = run_row(row, work, timeout)
+    return row, outcome, detail, time.time() - started, cpu
 
 
 def run_row(row, work, timeout):
     # A waived row is reported and not run. A row proved equivalent runs its proof in place of a
     # test.
     if row["test"].startswith("waived:"):
-        return row, "waived", ""
+        return row, "waived", "", 0.0
     if row["test"].startswith("equiv:"):
         return prove_one(row, work)
     copy = work / f"m{int(row['id']):03d}"
@@ -76,29 +87,28 @@ def run_row(row, work, timeout):
         elif source.exists():
             shutil.copy2(source, copy / item)
     if not apply(row, copy):
-        return row, "line gone", ""
+        return row, "line gone", "", 0.0
     argv = [sys.executable, "dv/run_tests.py", "--only", row["test"], "--known", os.devnull,
             "--work", str(copy / "build" / "dv"), "--jobs", "1", "--timeout", str(timeout)]
-    done = subprocess.run(argv, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                          errors="replace")
+    _, output, cpu = run_child(argv, copy)
     log_path = copy / "build" / "dv" / f"{row['test']}.log"
-    log = log_path.read_text(errors="replace") if log_path.exists() else done.stdout
+    log = log_path.read_text(errors="replace") if log_path.exists() else output
     # A fault that does not compile, or a run stopped by the wall clock, is not a kill.
     if re.search(r"^\S+:\d+: error:", log, re.M):
-        return row, "no build", ""
-    if "wall-clock time-out" in done.stdout:
-        return row, "time-out", ""
-    if re.search(r"^FAIL\s", done.stdout, re.M):
-        return row, "killed", ""
-    if re.search(r"^PASS\s", done.stdout, re.M):
-        return row, "survived", ""
-    return row, "unparsed", done.stdout[-400:]
+        return row, "no build", "", cpu
+    if "wall-clock time-out" in output:
+        return row, "time-out", "", cpu
+    if re.search(r"^FAIL\s", output, re.M):
+        return row, "killed", "", cpu
+    if re.search(r"^PASS\s", output, re.M):
+        return row, "survived", "", cpu
+    return row, "unparsed", output[-400:], cpu
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", default=str(REPO_DIR / "build" / "mutants"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     parser.add_argument("--units", default="", help="comma-separated units, every row of each")
@@ -124,13 +134,16 @@ def main():
         rows = [r for r in rows if r["id"] in wanted]
     if not rows:
         sys.exit("mutants: the table has no rows to run")
-    work = Path(args.work)
+    work = Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
     results = []
+    started = time.time()
+    total_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, detail, seconds in pool.map(lambda r: run_one(r, work, args.timeout), rows):
+        for row, outcome, detail, seconds, cpu in pool.map(lambda r: run_one(r, work, args.timeout), rows):
             print(f"{row['id']:>3} {outcome:9} {row['test']:14} {row['file']}:{row['line']} "
-                  f"{row['operator']} {seconds:.0f} s", flush=True)
+                  f"{row['operator']} {seconds:.0f} s, {cpu:.0f} s CPU", flush=True)
+            total_cpu += cpu
             if detail:
                 print(detail)
             results.append((row, outcome))
@@ -138,6 +151,8 @@ def main():
     for _, outcome in results:
         counts[outcome] = counts.get(outcome, 0) + 1
     print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items())))
+    print(f"mutants: {len(results)} rows in {time.time() - started:.0f} s of wall time and {total_cpu:.0f} s of "
+          f"CPU time, {args.jobs} at a time")
     # Every row must be killed, proved equivalent or waived; a survivor, a time-out, an unparsed result, an
     # undecided proof or a row that no longer applies fails the run until the table or the tests
     # are mended.
