@@ -78,13 +78,11 @@ mutants mutants-ci: export SIM_CACHE_OPT =
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
 
-# The rows of the units whose every row is killed, proved equivalent or waived, run in CI. The
-# units left out and their reasons are listed in dv/mutants/README.rst.
-MUTANT_CI_UNITS ?= cif,common,data,fsnp,io,lfc,link,pipe,ras,xi
-MUTANT_CI_JOBS  ?= 4
+# Every row of the table runs in CI, one job per processor.
+MUTANT_CI_JOBS ?= $(shell nproc)
 
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --units $(MUTANT_CI_UNITS) --jobs $(MUTANT_CI_JOBS) --work $(BUILD_DIR)/mutants-ci
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_CI_JOBS) --work $(BUILD_DIR)/mutants-ci
 
 # COVERAGE
 # Line and branch coverage in Verilator of the unit benches and the top-level smoke set, outside
