@@ -576,6 +576,10 @@ AXI and registers
      - read data arriving after the first and after the second ``TO_MEM`` expiry, then reads that
        reuse the timed-out ID
      - passes
+   * - ``mem_read_stall``
+     - core misses on every slice and DMA reads meeting at the memory read address channel while
+       it is held off four cycles in five
+     - passes
    * - ``test_pwb_read_hit``
      - a read of a line waiting in the posted write buffer; buffer full
      - not yet written
@@ -859,10 +863,9 @@ Mutants
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the
 test that the row names. The 30 rows are deliberate test bugs, drawn across the units with half
 in control logic. In the last run of each row, every row was killed, proved equivalent (4
-and 20) or waived by reasoning without a proof (15 and 30); rows 19, 25 and 26 are killed by
-cases added for them. ``make mutants-ci`` runs the rows of every unit but home in CI, because
-the proof of row 4 and the top-level run of row 5 take too long; ``dv/mutants/README.rst`` has
-the detail.
+and 20) or waived by reasoning without a proof (15 and 30). Rows 5, 19, 25 and 26 are killed by
+cases added for them. ``make mutants-ci`` runs every row in CI, and ``dv/mutants/README.rst``
+has the detail.
 
 Cover points
 ============
