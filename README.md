@@ -54,7 +54,7 @@ cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pn
 | `make test` | unit and top-level simulation tests, with measured figures; the test command |
 | `make test-long` | the longer random seeds of `dv/tests/tests_long.txt` (outside CI) |
 | `make mutants` | the mutant table of deliberate test bugs, each run on a copy (outside CI) |
-| `make mutants-ci` | the mutant rows of the units whose share is settled (in CI) |
+| `make mutants-ci` | every row of the mutant table, one job per processor (in CI) |
 | `make coverage` | line and branch coverage per unit in Verilator (outside CI) |
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
@@ -64,6 +64,8 @@ cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pn
 | `make pnr` | the reduced build through synthesis, place and route |
 
 `.ci/run` installs what it needs and runs `make lint`, `make test`, `make mutants-ci` and `make elab`.
+The test and mutant runners start one job per processor (`nproc`). The CPU time of each target and
+the estimate for CI on two processors are in `dv/README.rst`.
 
 ## Features
 
@@ -159,8 +161,9 @@ the stream. The intervention figures use 24-cycle links.
 | full-size synthesis at 2.78 ns | no negative slack | -505 ps worst setup slack, 2,126,288 cells, missed; the worst paths run from the pipeline into the snoop trackers and from the link receive queues into the snooper, which have had no timing work (-174 ps before the fabric units landed); measured before the latest fabric, link and fill changes and not run again on them | `make synth` |
 
 `make pnr` has not been run on the shipped RTL. The mutant table of deliberate test bugs
-(`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`. CI runs the rows of the
-units whose share is settled (`make mutants-ci`), and `make mutants` runs them all. The coverage
+(`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`. CI runs every row of the
+table (`make mutants-ci`), with rows 15 and 30 waived by reasoning, and `make mutants` runs them
+outside CI. The coverage
 runs and why the figures stop short are described in `dv/README.rst`.
 
 ## Known issues
