@@ -6,7 +6,8 @@ module tb_top;
 
   // BUILD
   // The default build is reduced to 64 sets per slice so that the init sweep and the
-  // set-conflict tests stay short. BL2_TB_FULL runs the full 4096 sets.
+  // set-conflict tests stay short. BL2_TB_FULL runs the full 4096 sets. BL2_TB_COV, the
+  // coverage build, has 16 core-request trackers per slice to shorten Verilator's C++ compile.
 `ifdef BL2_TB_FULL
   localparam int SETS = 4096;
 `else
@@ -15,7 +16,11 @@ module tb_top;
   localparam int CORES = 16;
   localparam int SLICES = 4;
   localparam int WAYS = 16;
+`ifdef BL2_TB_COV
+  localparam int LFC_TRK = 16;
+`else
   localparam int LFC_TRK = 48;
+`endif
 `ifdef BL2_TB_UP
   localparam int AXIS_PORTS = 2;
   localparam string BUILD = "UP";

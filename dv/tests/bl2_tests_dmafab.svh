@@ -241,4 +241,7 @@
   `BL2_TEST("dma_fab_partial_owned", test_dma_fab_partial_owned())
   `BL2_TEST("dma_remote_multicopy", test_dma_remote_multicopy())
   `BL2_TEST("dma_fab_read_race", test_dma_fab_read_race())
+
+  // BL2_DIE comes from the fabric tests
+`undef BL2_DIE
 `endif

@@ -467,5 +467,3 @@
   endtask
 
 `include "bl2_tests_contain.svh"
-
-`undef BL2_DIE
