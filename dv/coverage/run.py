@@ -5,9 +5,11 @@ coverage of the RTL per unit."""
 import argparse
 import concurrent.futures
 import os
+import resource
 import shlex
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 COVERAGE_DIR = Path(__file__).resolve().parent
@@ -16,22 +18,24 @@ REPO_DIR = DV_DIR.parent
 sys.path.insert(0, str(DV_DIR))
 import run_tests  # noqa: E402  (the test list reader and the top-level builds)
 
-# Every unit bench of the test list once, and the top-level smoke set
-RUNS = [
-    "unit.secded", "unit.fifo", "unit.ram", "unit.crc16", "unit.rr_arb", "unit.cif", "unit.ras",
-    "unit.lfc", "unit.lfc_pick", "unit.xi", "unit.home_axi", "unit.io_front", "unit.io_path",
-    "unit.link", "unit.fab_mux", "unit.fab_pair", "unit.pipe", "unit.fabric",
-    "smoke", "hit_latency", "miss_memory", "xi", "dma",
-]
+# Every unit bench run of the test list (named unit.*) and this top-level set
+TOP_LEVEL_RUNS = ["smoke", "hit_latency", "miss_memory", "xi", "dma"]
 
-VERILATOR_OPTIONS = ["--binary", "--timing", "--coverage-line", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+# Verilator splits its C++ into small files and functions, so that no single compile needs
+# much memory. Verilator otherwise concatenates its files into as many groups as there are
+# compile jobs, which made two translation units of about 190 MB for the MP testbench.
+VERILATOR_OPTIONS = ["--binary", "--timing", "--coverage-line", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                     "--output-split", "10000", "--output-split-cfuncs", "1000", "--output-groups", "0"]
+UNIT_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
 
-# A top-level testbench becomes several hundred megabytes of C++, so its own code carries no
-# coverage points and it is compiled without optimization to shorten its build. The few
-# top-level runs can afford the slower simulation. A unit bench reaches the RTL through paths
-# under dv/, because its file list is read relative to itself, so the testbench pattern of
-# coverage.vlt would switch its RTL off as well, and unit benches do without it.
-TOP_LEVEL_OPTIONS = [str(COVERAGE_DIR / "coverage.vlt"), "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+# The top-level testbench carries no coverage points of its own and is compiled without
+# optimization, which shortens its compile more than it slows the few top-level runs. It is
+# built with BL2_TB_COV, the reduced tracker pool, which holds every unit and runs the same RTL
+# lines. A unit bench reaches the RTL through paths under dv/, because its file list is read
+# relative to itself, so the testbench pattern of coverage.vlt would switch its RTL off as
+# well, and unit benches do without it.
+TOP_LEVEL_OPTIONS = [str(COVERAGE_DIR / "coverage.vlt"), "-DBL2_TB_COV", "-fno-inline",
+                     "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 # Run-time options of single runs
 # Verilator checks a disable iff condition only at the clock edge, where the standard cancels
@@ -63,7 +67,7 @@ def build_argv(test, out_dir, jobs):
     if kind[0] == "unit":
         # Verilator looks for a bench's included cases in the bench's own folder only when told.
         unit_list = REPO_DIR / kind[1]
-        return argv + ["--top-module", kind[2], f"-I{unit_list.parent}", "-F", str(unit_list)]
+        return argv + UNIT_OPTIONS + ["--top-module", kind[2], f"-I{unit_list.parent}", "-F", str(unit_list)]
     build = run_tests.BUILDS[test["build"]]
     argv += TOP_LEVEL_OPTIONS + ["--top-module", build["top"]] + [f"-D{name}" for name in build["defines"]]
     for path in [REPO_DIR / build["rtl"], REPO_DIR / run_tests.CHECKERS, DV_DIR / "tb" / build.get("tb", "tb.f")]:
@@ -71,13 +75,39 @@ def build_argv(test, out_dir, jobs):
     return argv
 
 
-def build(key, test, work, jobs):
+def command_of(argv):
+    """The build command without its compile job count, which does not change the result."""
+    place = argv.index("-j")
+    return shlex.join(argv[:place] + argv[place + 2:])
+
+
+def up_to_date(out_dir, argv):
+    """True when the simulation binary was built with this command and is newer than every
+    source that Verilator read for it."""
+    sim = out_dir / "sim"
+    command = out_dir / "command.txt"
+    depends = list(out_dir.glob("*__ver.d"))
+    if not sim.exists() or not command.exists() or command.read_text() != command_of(argv) or len(depends) != 1:
+        return False
+    built = sim.stat().st_mtime
+    sources = depends[0].read_text().replace("\\\n", " ").split(":", 1)[1].split()
+    return all(Path(source).exists() and Path(source).stat().st_mtime < built for source in sources)
+
+
+def build(key, test, work, jobs, reuse):
     out_dir = work / "build" / key
     log = work / "build" / f"{key}.log"
     out_dir.mkdir(parents=True, exist_ok=True)
+    argv = build_argv(test, out_dir, jobs)
+    if reuse and up_to_date(out_dir, argv):
+        return key, True
+    (out_dir / "command.txt").unlink(missing_ok=True)
     with open(log, "w") as out:
-        done = subprocess.run(build_argv(test, out_dir, jobs), cwd=REPO_DIR, stdout=out, stderr=subprocess.STDOUT)
-    return key, done.returncode == 0 and (out_dir / "sim").exists()
+        done = subprocess.run(argv, cwd=REPO_DIR, stdout=out, stderr=subprocess.STDOUT)
+    ok = done.returncode == 0 and (out_dir / "sim").exists()
+    if ok:
+        (out_dir / "command.txt").write_text(command_of(argv))
+    return key, ok
 
 
 def passed(test, lines, exit_code):
@@ -185,21 +215,26 @@ def table(title, totals, units):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", default=str(REPO_DIR / "build" / "coverage"))
-    parser.add_argument("--jobs", type=int, default=2, help="builds and runs at once")
+    parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
+                        help="builds and runs at once")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep a build made by the same command and newer than its sources")
     parser.add_argument("--only", default="", help="comma-separated test names from the chosen set")
     parser.add_argument("--tests", default=str(DV_DIR / "tests" / "tests.txt"), help="test list to take the runs from")
     args = parser.parse_args()
 
     listed = {t["name"]: t for t in run_tests.read_tests(Path(args.tests))}
-    names = args.only.split(",") if args.only else RUNS
+    unit_runs = [t["name"] for t in listed.values() if t["build"].startswith("unit:") and t["name"].startswith("unit.")]
+    names = args.only.split(",") if args.only else unit_runs + TOP_LEVEL_RUNS
     missing = [n for n in names if n not in listed]
     if missing:
         sys.exit(f"coverage: not in the test list: {', '.join(missing)}")
     tests = [listed[n] for n in names]
     work = Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
 
     # BUILDS
     # The top-level build takes longest, so it starts first.
@@ -208,7 +243,8 @@ def main():
         builds.setdefault(build_key(test), test)
     status = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for key, ok in pool.map(lambda item: build(item[0], item[1], work, args.build_jobs), builds.items()):
+        for key, ok in pool.map(lambda item: build(item[0], item[1], work, args.build_jobs, args.reuse),
+                                 builds.items()):
             print(f"coverage: build {key} {'done' if ok else 'FAILED'}", flush=True)
             status[key] = ok
 
@@ -251,6 +287,12 @@ def main():
     out += ["", f"Target: {TARGET:.0f}% of lines and of branches over every run."]
     (work / "summary.txt").write_text("\n".join(out) + "\n")
     print("\n".join(out))
+
+    # RUN TIME
+    # CPU time and the largest process are of the builds and runs this script waited for.
+    used = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"coverage: {time.monotonic() - start:.0f} s of wall time, {used.ru_utime + used.ru_stime:.0f} s of CPU time, "
+          f"largest process {used.ru_maxrss / 1024:.0f} MB")
 
     failed = [n for n in names if outcomes.get(n) != "passed"]
     short = merged and min(shares) < TARGET
