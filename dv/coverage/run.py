@@ -18,24 +18,27 @@ REPO_DIR = DV_DIR.parent
 sys.path.insert(0, str(DV_DIR))
 import run_tests  # noqa: E402  (the test list reader and the top-level builds)
 
-# Every unit bench run of the test list (named unit.*) and this top-level set
-TOP_LEVEL_RUNS = ["smoke", "hit_latency", "miss_memory", "xi", "dma"]
+# Every unit bench run of the test list (named unit.*) and every test of this top-level build.
+# A test in the known-issues list fails in the simulator, so it is left out.
+TOP_LEVEL_BUILD = "mp"
 
 # Verilator splits its C++ into small files and functions, so that no single compile needs
 # much memory. Verilator otherwise concatenates its files into as many groups as there are
 # compile jobs, which made two translation units of about 190 MB for the MP testbench.
 VERILATOR_OPTIONS = ["--binary", "--timing", "--coverage-line", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                      "--output-split", "10000", "--output-split-cfuncs", "1000", "--output-groups", "0"]
-UNIT_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+# Every build keeps its module hierarchy (-fno-inline), so that instances of one module share
+# their code, and is compiled without optimization. The fabric bench flattened and at -O1 took
+# about 20 s of CPU time for each of its 679 C++ files.
+COMPILE_OPTIONS = ["-fno-inline", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+UNIT_OPTIONS = COMPILE_OPTIONS
 
-# The top-level testbench carries no coverage points of its own and is compiled without
-# optimization, which shortens its compile more than it slows the few top-level runs. It is
-# built with BL2_TB_COV, the reduced tracker pool, which holds every unit and runs the same RTL
-# lines. A unit bench reaches the RTL through paths under dv/, because its file list is read
-# relative to itself, so the testbench pattern of coverage.vlt would switch its RTL off as
-# well, and unit benches do without it.
-TOP_LEVEL_OPTIONS = [str(COVERAGE_DIR / "coverage.vlt"), "-DBL2_TB_COV", "-fno-inline",
-                     "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+# The top-level testbench carries no coverage points of its own. It is built with BL2_TB_COV,
+# the reduced tracker pool, which holds every unit and runs the same RTL lines. A unit bench
+# reaches the RTL through paths under dv/, because its file list is read relative to itself, so
+# the testbench pattern of coverage.vlt would switch its RTL off as well, and unit benches do
+# without it.
+TOP_LEVEL_OPTIONS = [str(COVERAGE_DIR / "coverage.vlt"), "-DBL2_TB_COV"] + COMPILE_OPTIONS
 
 # Run-time options of single runs
 # Verilator checks a disable iff condition only at the clock edge, where the standard cancels
@@ -48,8 +51,11 @@ RUN_OPTIONS = {"unit.lfc_pick": ["+verilator+noassert"]}
 # The requirements' figure for lines and for branches, in percent
 TARGET = 90.0
 
-# Branch points in the coverage data; the other kind, block, is a line.
-BRANCH_KINDS = {"if", "else", "elsif", "case", "cond"}
+# Point kinds of the coverage data, as type and statement. A source line is any line in the
+# span of a point of either kind, as verilator_coverage counts it. The body of a case item is a
+# line point in the data, and it also counts as a branch.
+LINE_KINDS = {("line", kind) for kind in ("block", "if", "elsif", "else", "case")}
+BRANCH_KINDS = {("branch", kind) for kind in ("if", "else", "cond_then", "cond_else")} | {("line", "case")}
 
 
 def build_key(test):
@@ -158,29 +164,51 @@ def unit_of(source):
     return parts[1]
 
 
-def summarize(info):
-    """Lines and branch points, found and hit, per unit from an lcov file."""
+def spans(text):
+    """Line numbers of a point's span, such as 375,434-438."""
+    lines = set()
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def summarize(data):
+    """Source lines and branch points, found and hit, per unit from coverage data files.
+
+    A point is counted once for its place in the source, hit when any instance in any run hit
+    it, because the builds differ in instances and in the spelling of a file's path."""
+    lines = {}
+    branches = {}
+    for path in data:
+        for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+            if raw.startswith("#") or not raw.strip():
+                continue
+            if not raw.startswith("C '") or "' " not in raw:
+                raise ValueError(f"{path}:{number}: unparsed coverage line")
+            body, count = raw[3:].rsplit("' ", 1)
+            fields = dict(f.split("\x02", 1) for f in body.split("\x01")[1:])
+            source = os.path.normpath(fields["f"])
+            if unit_of(source) is None:
+                continue
+            hit = int(count) > 0
+            kind = (fields["t"], fields["o"])
+            if kind not in LINE_KINDS | BRANCH_KINDS:
+                raise ValueError(f"{path}:{number}: unknown coverage point {kind[0]}/{kind[1]}")
+            for line in spans(fields.get("S", fields["l"])):
+                lines[(source, line)] = lines.get((source, line), False) or hit
+            if kind in BRANCH_KINDS:
+                key = (source, fields["l"], fields["n"], fields["o"], fields.get("S", ""))
+                branches[key] = branches.get(key, False) or hit
     totals = {}
-    unit = None
-    for line in info.read_text().splitlines():
-        if line.startswith("SF:"):
-            source = line[3:]
-            if not os.path.isabs(source):
-                source = str(REPO_DIR / source)
-            unit = unit_of(source)
-        elif unit is None:
-            continue
-        elif line.startswith("DA:"):
-            count = int(line.split(",")[1])
-            counts = totals.setdefault(unit, [0, 0, 0, 0])
-            counts[0] += 1
-            counts[1] += count > 0
-        elif line.startswith("BRDA:"):
-            fields = line[5:].split(",")
-            if fields[2] in BRANCH_KINDS:
-                counts = totals.setdefault(unit, [0, 0, 0, 0])
-                counts[2] += 1
-                counts[3] += fields[3] not in ("-", "0")
+    for (source, _), hit in lines.items():
+        counts = totals.setdefault(unit_of(source), [0, 0, 0, 0])
+        counts[0] += 1
+        counts[1] += hit
+    for (source, *_), hit in branches.items():
+        counts = totals.setdefault(unit_of(source), [0, 0, 0, 0])
+        counts[2] += 1
+        counts[3] += hit
     return totals
 
 
@@ -223,11 +251,14 @@ def main():
                         help="keep a build made by the same command and newer than its sources")
     parser.add_argument("--only", default="", help="comma-separated test names from the chosen set")
     parser.add_argument("--tests", default=str(DV_DIR / "tests" / "tests.txt"), help="test list to take the runs from")
+    parser.add_argument("--known", default=str(DV_DIR / "known_issues.txt"), help="known issues, whose tests are left out")
     args = parser.parse_args()
 
     listed = {t["name"]: t for t in run_tests.read_tests(Path(args.tests))}
+    known, _ = run_tests.read_known(Path(args.known))
     unit_runs = [t["name"] for t in listed.values() if t["build"].startswith("unit:") and t["name"].startswith("unit.")]
-    names = args.only.split(",") if args.only else unit_runs + TOP_LEVEL_RUNS
+    top_runs = [t["name"] for t in listed.values() if t["build"] == TOP_LEVEL_BUILD]
+    names = args.only.split(",") if args.only else [n for n in unit_runs + top_runs if n not in known]
     missing = [n for n in names if n not in listed]
     if missing:
         sys.exit(f"coverage: not in the test list: {', '.join(missing)}")
@@ -274,13 +305,13 @@ def main():
         out.append(f"  {name:16} {outcomes.get(name, 'not run')}")
     shares = []
     if merged:
-        lines, line_share, branch_share = table("Every run", summarize(work / "coverage.info"), units)
+        lines, line_share, branch_share = table("Every run", summarize(data), units)
         out += lines
         shares += [line_share, branch_share]
     else:
         out += ["", "No coverage data could be merged."]
     if top_merged:
-        lines, _, _ = table("Top-level runs alone", summarize(work / "top_level.info"), units)
+        lines, _, _ = table("Top-level runs alone", summarize(top_data), units)
         out += lines
     elif top_level:
         out += ["", "The top-level runs left no coverage data that could be merged."]
