@@ -808,8 +808,8 @@ Cover points
 ============
 
 Coverage is to count each of these at least once over ``make test``. ``make coverage`` gives
-line and branch figures for the unit benches that build in Verilator, but no point below has been
-counted.
+line and branch figures for the unit benches and the MP tests in Verilator, but no point below
+has been counted.
 
 .. list-table::
    :header-rows: 1
