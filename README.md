@@ -55,7 +55,7 @@ cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pn
 | `make test-long` | the longer random seeds of `dv/tests/tests_long.txt` (outside CI) |
 | `make mutants` | the mutant table of deliberate test bugs, each run on a copy (outside CI) |
 | `make mutants-ci` | every row of the mutant table, one job per processor (in CI) |
-| `make coverage` | line and branch coverage per unit in Verilator (outside CI) |
+| `make coverage` | line and branch coverage per unit in Verilator, over the unit benches and the MP tests (outside CI; fails today) |
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
@@ -157,7 +157,7 @@ the stream. The intervention figures use 24-cycle links.
 | link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies | within 64 cycles, every transaction completes | 57 cycles, all completed | `make test`, test `sys_random.rate61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
-| line and branch coverage of the RTL | 90% each | 88.4% of lines and 85.1% of branches of the units that sixteen unit benches reach, missed; no figures for the top-level tests, `unit.pipe` or `unit.fabric` | `make coverage` |
+| line and branch coverage of the RTL | 90% each | 95.2% of lines and 93.0% of branches over 24 unit bench runs and the 95 MP tests, counted by hand from the runs' data because no whole `make coverage` has finished; `unit.pipe` and `unit.fabric` not included, no exclusions, the test plan's cover points not counted | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | -505 ps worst setup slack, 2,126,288 cells, missed; the worst paths run from the pipeline into the snoop trackers and from the link receive queues into the snooper, which have had no timing work (-174 ps before the fabric units landed); measured before the latest fabric, link and fill changes and not run again on them | `make synth` |
 
 `make pnr` has not been run on the shipped RTL. The mutant table of deliberate test bugs
