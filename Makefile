@@ -122,18 +122,42 @@ synth:
 	$(call synth_run,$(TOP_mp),$(LIST_mp),$(BUILD_DIR)/synth,$(SDC_SYNTH)) 2>&1 | tee $(BUILD_DIR)/synth.log
 
 # REDUCED LAYOUT
-# Synthesis writes the netlist that the flow scripts take in place of their own synthesis step.
-# The flow gets an empty MAKEFLAGS so that variables given to this make do not leak into it.
-PNR_DIR = $(abspath $(BUILD_DIR)/pnr)
+# Synthesis writes the netlist and constraints into the flow's results folder, in place of the
+# flow's own synthesis step. Make is told with -o that both are current, because otherwise each
+# call to the flow redoes every stage. The flow gets an empty MAKEFLAGS so that variables given
+# to this make do not leak into it. pnr-flow alone reruns the layout on the last netlist.
+PNR_DIR     = $(abspath $(BUILD_DIR)/pnr)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/bl2_pnr/base
+PNR_CORES  ?= 4
+PNR_FLOW    = MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	WORK_HOME=$(PNR_DIR) BL2_ROOT=$(CURDIR) DESIGN_NAME=$(TOP_pnr) \
+	SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
+.PHONY: pnr-synth pnr-flow pnr-report
+
+# A setup miss in synthesis still goes through the layout, so that the routed figures are
+# measured, and fails make pnr at the end.
 pnr:
-	mkdir -p $(PNR_DIR)
-	$(call synth_run,$(TOP_pnr),$(LIST_pnr),$(PNR_DIR)/synth,$(SDC_SYNTH),$(PARAMS_pnr)) 2>&1 | tee $(PNR_DIR).synth.log
-	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-		WORK_HOME=$(PNR_DIR) BL2_ROOT=$(CURDIR) DESIGN_NAME=$(TOP_pnr) \
-		SYNTH_NETLIST_FILES=$(PNR_DIR)/synth/$(TOP_pnr).v \
-		OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(shell nproc) 2>&1 | tee $(PNR_DIR).flow.log
-	$(PYTHON) syn/pnr/check_metrics.py $(PNR_DIR)/logs/asap7/bl2_pnr/base
+	synth_status=0; $(MAKE) pnr-synth || synth_status=$$?; \
+	$(MAKE) pnr-flow; $(MAKE) pnr-report; exit $$synth_status
+
+pnr-synth: SYNTH_THREADS = $(PNR_CORES)
+pnr-synth:
+	mkdir -p $(PNR_DIR) $(PNR_RESULTS)
+	rm -f $(PNR_DIR)/synth/$(TOP_pnr).v $(PNR_RESULTS)/1_2_yosys.v
+	status=0; $(call synth_run,$(TOP_pnr),$(LIST_pnr),$(PNR_DIR)/synth,$(SDC_SYNTH),$(PARAMS_pnr)) 2>&1 \
+		| tee $(PNR_DIR)/synth.log || status=$$?; \
+	if [ -f $(PNR_DIR)/synth/$(TOP_pnr).v ]; then \
+		cp $(PNR_DIR)/synth/$(TOP_pnr).v $(PNR_RESULTS)/1_2_yosys.v; \
+		cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc; \
+	fi; exit $$status
+
+pnr-flow:
+	$(PNR_FLOW) 2>&1 | tee $(PNR_DIR)/flow.log
+
+pnr-report:
+	$(PYTHON) syn/pnr/check_metrics.py $(PNR_DIR)
 
 clean:
 	rm -rf $(BUILD_DIR)

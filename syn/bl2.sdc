@@ -17,3 +17,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_output_delay -max [expr {0.4 * $period}] -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 set_load 2.0 [all_outputs]
+
+# EXCEPTIONS
+# The die number is held stable while rst_n is high (Interface, top-level ports), so it changes
+# only during reset, and its paths are left untimed in both directions.
+set_false_path -from [get_ports die_id*]

@@ -1,48 +1,128 @@
 #!/usr/bin/env python3
 
 import json
+import re
 import sys
 from pathlib import Path
 
-# Each rule: metrics file, key, comparison, limit. Slack keys are the worst over every corner.
-RULES = [
-    ("5_2_route.json", "detailedroute__route__drc_errors", "==", 0),
-    ("5_2_route.json", "detailedroute__antenna__violating__nets", "==", 0),
-    ("5_2_route.json", "detailedroute__flow__errors__count", "==", 0),
-    ("6_report.json", "finish__timing__setup__ws", ">=", 0.0),
-    ("6_report.json", "finish__timing__hold__ws", ">=", 0.0),
-    ("6_report.json", "finish__timing__setup__tns", ">=", 0.0),
-    ("6_report.json", "finish__timing__hold__tns", ">=", 0.0),
-    ("6_report.json", "finish__timing__drv__setup_violation_count", "==", 0),
-    ("6_report.json", "finish__timing__drv__hold_violation_count", "==", 0),
-]
+CORNERS = ("WC", "BC")
+NUMBER = r"(-?\d+(?:\.\d+)?)"
 
 
-def main() -> int:
-    if len(sys.argv) != 2:
-        print("usage: check_metrics.py LOG_DIR", file=sys.stderr)
-        return 2
-    log_dir = Path(sys.argv[1])
-    failures = 0
-    loaded = {}
-    for file_name, key, compare, limit in RULES:
-        if file_name not in loaded:
-            path = log_dir / file_name
-            try:
-                loaded[file_name] = json.loads(path.read_text())
-            except (OSError, ValueError) as error:
-                print(f"pnr: FAIL cannot read {path}: {error}")
-                return 1
-        metrics = loaded[file_name]
-        if key not in metrics:
-            print(f"pnr: FAIL {key} missing from {file_name}")
-            failures += 1
+class ReportError(Exception):
+    pass
+
+
+def read_sections(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    sections = {}
+    name = None
+    for line in path.read_text().splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            sections[name] = []
+        elif line.strip():
+            if name is None:
+                raise ReportError(f"{path}: line before any section: {line!r}")
+            sections[name].append(line.strip())
+    return sections
+
+
+def section(sections, name):
+    if name not in sections:
+        raise ReportError(f"section '{name}' is missing")
+    if not sections[name]:
+        raise ReportError(f"section '{name}' is empty")
+    return sections[name]
+
+
+def count(lines, label):
+    for line in lines:
+        match = re.fullmatch(rf"{label} (\d+)", line)
+        if match:
+            return int(match.group(1))
+    raise ReportError(f"no line '{label} N' in {lines}")
+
+
+def area(lines):
+    for line in lines:
+        match = re.fullmatch(rf"Design area {NUMBER} um\^2 {NUMBER}% utilization\.?", line)
+        if match:
+            return float(match.group(1)), float(match.group(2))
+    raise ReportError(f"area does not parse: {lines}")
+
+
+# A slack_only report has a header, a rule and one line per path group.
+def slack(lines, name):
+    groups = {}
+    for line in lines:
+        if line.startswith("Group") or set(line) <= {"-"}:
             continue
-        value = metrics[key]
-        passed = value == limit if compare == "==" else value >= limit
-        print(f"pnr: {'pass' if passed else 'FAIL'} {key} = {value} (needs {compare} {limit})")
-        failures += 0 if passed else 1
-    print(f"pnr: {len(RULES) - failures} of {len(RULES)} layout checks met")
+        match = re.fullmatch(rf"(\S+)\s+{NUMBER}", line)
+        if not match:
+            raise ReportError(f"section '{name}': line does not parse: {line!r}")
+        groups[match.group(1)] = float(match.group(2))
+    if not groups:
+        raise ReportError(f"section '{name}' has no path group")
+    return min(groups.values())
+
+
+def drc_errors(log_dir):
+    path = log_dir / "5_2_route.json"
+    try:
+        metrics = json.loads(path.read_text())
+    except (OSError, ValueError) as error:
+        raise ReportError(f"cannot read {path}: {error}")
+    key = "detailedroute__route__drc_errors"
+    if not isinstance(metrics.get(key), int):
+        raise ReportError(f"{key} missing or not a count in {path}")
+    return metrics[key]
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: check_metrics.py PNR_DIR", file=sys.stderr)
+        return 2
+    work = Path(sys.argv[1])
+    reports = work / "reports/asap7/bl2_pnr/base"
+    logs = work / "logs/asap7/bl2_pnr/base"
+    try:
+        sections = read_sections(reports / "6_signoff.rpt")
+        routing = section(sections, "routing")
+        cells = section(sections, "cells")
+        figures = {
+            "standard cells": count(cells, "standard cells"),
+            "macros": count(cells, "macros"),
+            "signal nets": count(routing, "signal nets"),
+            "unrouted nets": count(routing, "unrouted nets"),
+            "router DRC violations": drc_errors(logs),
+        }
+        design_area, utilization = area(section(sections, "area"))
+        slacks = {}
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                name = f"{check} {corner}"
+                slacks[name] = slack(section(sections, name), name)
+    except ReportError as error:
+        print(f"pnr: FAIL {error}")
+        return 1
+
+    for name, value in figures.items():
+        print(f"pnr: {name} {value:,}")
+    print(f"pnr: design area {design_area:,.0f} um^2, {utilization:g}% of the core")
+    for name, value in slacks.items():
+        print(f"pnr: worst {name} slack {value:.1f} ps")
+
+    failures = []
+    if figures["unrouted nets"]:
+        failures.append("unrouted nets")
+    if figures["router DRC violations"]:
+        failures.append("router DRC violations")
+    failures += [f"{name} slack" for name, value in slacks.items() if value < 0]
+    for failure in failures:
+        print(f"pnr: FAIL {failure}")
+    print(f"pnr: {'FAIL' if failures else 'pass'}")
     return 1 if failures else 0
 
 

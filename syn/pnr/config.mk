@@ -22,3 +22,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
+
+# RESET BEFORE PLACEMENT
+# The synchronized reset is one unbuffered net until the resizer runs after global placement.
+# The stages up to then check data pins only, so that floorplan repair and timing-driven
+# placement do not chase recovery and removal on that net. Other stages between them do not time.
+export PRE_FLOORPLAN_TCL    = $(BL2_ROOT)/syn/pnr/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL = $(BL2_ROOT)/syn/pnr/data_pins_only.tcl
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(BL2_ROOT)/syn/pnr/signoff.tcl
