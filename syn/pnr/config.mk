@@ -23,6 +23,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 
+# TIMING REPAIR
+# The reduced build misses the clock by about a nanosecond after global placement, so repair
+# works on the worst 10% of the failing endpoints and stops without the last-gasp pass, to keep
+# the run near an hour on four threads. Repair after global route is left out, because the
+# detailed router has been seen to stop after it on a clock missed by far.
+export TNS_END_PERCENT         = 10
+export SKIP_LAST_GASP          = 1
+export SKIP_INCREMENTAL_REPAIR = 1
+
 # RESET BEFORE PLACEMENT
 # The synchronized reset is one unbuffered net until the resizer runs after global placement.
 # The stages up to then check data pins only, so that floorplan repair and timing-driven

@@ -50,6 +50,8 @@ signoff_section area
 report_design_area >> $signoff_file
 
 # SLACK PER CORNER
+# The first timing update prints library warnings, so it runs here, before output goes to the file.
+report_worst_slack -max
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     signoff_section "$check $corner"
