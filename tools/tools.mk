@@ -38,4 +38,7 @@ synth_run = mkdir -p $(3) && SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_
 PNR_EXE ?= $(shell command -v laypnr)
 
 # EQUIVALENCE
-EQUIV ?= eqcheck
+# $(call equiv_run,TOP,LIST,NETLIST,STAGES_DIR,WORK_DIR[,PARAMS]) proves NETLIST equal to the RTL,
+# with the stage folder that synthesis wrote as hints. Only a proof exits 0.
+EQUIV ?= tools/equiv.sh
+equiv_run = SYNTH_LIBS="$(SYNTH_LIBS)" $(EQUIV) $(1) $(2) $(3) $(4) $(5) $(6)
