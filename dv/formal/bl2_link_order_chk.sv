@@ -34,9 +34,12 @@ module bl2_link_order_chk #(
   localparam integer R1_W = 3 + 1 + 256;
   localparam integer R2_W = 3 + 64;
 
-  // Messages are checked only while both ends are up. A link that goes down drops what it owes,
-  // so both queues are emptied then.
-  wire live = tx_up && rx_up;
+  // Messages are recorded while the sending end is up and emptied when it goes down. The far end
+  // may come up a few cycles later than the sender, and a message taken in those cycles is still
+  // delivered once it is up, as after a restart that follows a delivery stall. An end that goes
+  // down takes the other down through link init, so a message dropped by either end is emptied
+  // with the sender's queue.
+  wire live = tx_up;
 
   // ACCEPTED MESSAGES
   // The link takes at most one slice per region and cycle.
