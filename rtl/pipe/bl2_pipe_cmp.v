@@ -283,7 +283,7 @@ module bl2_pipe_cmp #(
       for (pin = 0; pin < PINS; pin = pin + 1) begin
         if (pin_match_p2[pin] && (pin_way_p2[pin*4+:4] == way[3:0])) cmp_pinned_p2[way] = 1'b1;
       end
-      for (pin = ENT_PIN - SNP_TRK; pin < ENT_PIN; pin = pin + 1) begin
+      for (pin = PINS - SNP_TRK; pin < PINS; pin = pin + 1) begin
         if (pin_match_p2[pin] && (pin_way_p2[pin*4+:4] == way[3:0])) cmp_snooped_p2[way] = 1'b1;
       end
       if (mnt_pin_match_p2 && (mnt_pin_way_p2 == way[3:0])) cmp_pinned_p2[way] = 1'b1;
