@@ -261,15 +261,6 @@ tail of the line's list, the new tracker links behind it, and only the head make
 is active on its line from its first pass as head until it completes, and only active trackers
 protect a line.
 
-A miss hands its line to one of eight response entries of the slice in the result cycle of its
-fill pass (P4), and its tracker takes a new request in that same cycle. The entry keeps the
-tracker's line, victim and way in the P1 compare and in victim choice, and keeps its place in the
-per-core response order, until the core has taken the last beat. Every pass on the line meets the
-entry (``RC_CONFLICT``), since no pass belongs to it, and the next tracker on the line starts at
-the hand-off and passes again until the entry frees. With every entry taken the tracker keeps
-its response itself. The hand-off shortens a streaming miss's tracker occupancy by the response
-path (P5 to the core's last beat), about eight cycles.
-
 Two timing cases in the list needed care, and the pipeline model found the first:
 
 * A tail can complete between a new pass's P1 compare and its P4. Completions are therefore
@@ -307,17 +298,6 @@ pass again, keeping its data and its hold on the fabric. With every other way he
 again later.
 The fill pass reads the victim's two beats, writes the new line's two beats in the same bank, and hands a CH victim to a
 cast-out tracker reserved at P0. A miss therefore costs two passes.
-
-A fill pass is asked for when the first data beat arrives. At P2 the pass takes its tracker's
-line state (both beats in, and poison), so that a second beat that is not yet in holds the pass
-at P3 (``RC_HOLD``, and the tracker backs off) and a poisoned second beat still reaches the
-response status and the bank.
-
-The LFC has one port per pass class, and a pass held at P0 keeps its port. A fill that books its
-victim read needs its set free and four bank slots, so when it was held in the last cycle and
-another tracker waits, the port gives its slot to that tracker and the fill goes back to wait.
-Other passes keep their port while held, because giving up the slot costs them their place in
-the round robin.
 
 The plan sends fill data to the core egress from the tracker buffer as soon as the combine
 allows, in parallel with the fill pass, and the latency and streaming budgets below depend on it.
@@ -517,14 +497,6 @@ silently.
 The AXI master arbitrates the slices' reads and the buffer's writes. Each read is one burst of two
 beats with an ID naming the slice and tracker, and responses return out of order across IDs.
 
-A locally homed miss shows its read to the master in the cycle of its lookup result when the
-LFC's read port is empty, and from the port register otherwise. The slice's choice between the
-LFC, snooper and I/O reads has no register of its own (a read shown and not taken keeps the port,
-so that it stays stable). The master registers the chosen read once for arbitration and once with
-the posted write buffer compare, and a read that finds the address queue empty goes to AR from
-that second register. AR therefore leaves two cycles after the lookup result. Read data is
-captured from R and routed to its slice in two registers and reaches the tracker without another.
-
 Link layer
 ==========
 
@@ -610,36 +582,9 @@ Two budgets hold only under conditions:
 
 The slice as built does not yet meet the streaming budget on one slice. A fill now books the
 victim read only when the victim can need it (DR-29), which took the one-slice stream from 51% to
-64% of the port. The response entries, the shorter memory path and the fill pass started by the
-first beat took it to 69%, and the port swap of a held fill took the stream over changed victims
-from 50% to 59% (``make test``, test ``stream``). A streaming miss over clean victims holds its
-tracker 138 cycles against the 137 that 48 trackers allow:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 70 30
-
-   * - step
-     - cycles
-   * - list compare after admission
-     - 1
-   * - lookup pass, with one cycle of P0 wait on average
-     - 5
-   * - result to AR
-     - 2
-   * - memory
-     - 120
-   * - R to the tracker
-     - 1
-   * - first beat to the fill pass's grant, with its P0 wait
-     - 3
-   * - fill pass to its result, then the hand-off and the next admission
-     - 6
-
-The waits are P0 holds. The test's cores walk the same sets in step, so the passes of one set
-follow each other five cycles apart, and a held pass keeps its port. These are the waits that the
-planned fill without a directory pass removes. The Benson-L2 design review keeps this open
-(DR-30).
+64% of the port (``make test``, test ``stream``). A streaming miss still holds its tracker about
+148 cycles against the 137 that 48 trackers allow, because of the fill path above and register
+stages on the memory path. The Benson-L2 design review keeps this open (DR-30).
 
 Reset
 =====

@@ -363,9 +363,8 @@ cycle after the init sweep ends, except while both places are taken. It is low f
 after the transfer of the second such request until the cycle after the core takes one of the two
 answers. A core that sends only defined commands, each with a credit, never sees it low.
 
-Admission to the trackers is round-robin over cores. A core is not admitted while
-``CORE_CAP`` of its fetch-class requests to that slice are outstanding, counting those whose fill
-a response entry holds. A prefetch is answered ``DROPPED`` at admission when fewer
+Admission to the trackers is round-robin over cores. A core is not admitted while it holds
+``CORE_CAP`` trackers in that slice. A prefetch is answered ``DROPPED`` at admission when fewer
 than ``PF_THRESH`` trackers of its slice are free, and on its first fabric reject.
 
 Local results
@@ -533,10 +532,7 @@ The block guarantees:
   the acknowledgments.
 * An XI for a line is not offered to a core while a grant of that line to the same core is
   still waiting in the core's response path. The core therefore sees the grant first.
-* A fetch holds its line, as far as other requests, snoops and victim choice are concerned, until
-  its core has taken the last beat of its response. Once the fill pass has written the line, a
-  response entry of the slice (eight per slice) may hold it in place of the tracker, which then
-  takes a new request. With no response entry free the tracker holds the line itself.
+* A tracker completes only when its core has taken the last beat of its response.
 
 A core must follow this contract (the core BFMs implement it):
 
@@ -1265,8 +1261,7 @@ Conflict rules
 A snooper answers a snoop of line X from request R by the first rule that applies:
 
 1. An active local tracker holds X as IM (a local operation, a victim after its miss has combined
-   non-reject, a fill whose core has not yet taken its last beat, a cast-out in flight, a DMA
-   lock): IM Reject.
+   non-reject, a cast-out in flight, a DMA lock): IM Reject.
 2. A local requester on X has issued a non-reject combined response and has not completed:
    IM Reject.
 3. A local requester on X has broadcast but not yet combined. If its priority is above R's it

@@ -338,12 +338,7 @@ module bl2_home_axi #(
   end
 
   // READ ADDRESS QUEUE
-  // A read that finds the queue empty is shown on AR straight from the dispatch register, and
-  // goes into the queue only if AR does not take it at once.
   wire [AQ_W-1:0] arq_head;
-  wire [AQ_W-1:0] b_ar_fields = {b_poison_q, axi_id(b_sel_q, b_lid_q), b_line_q};
-  wire b_ar = b_valid_q && !b_hit_q && arq_empty;
-  wire [AQ_W-1:0] ar_head = arq_empty ? b_ar_fields : arq_head;
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire [TID_W-1:0] ar_tid = m_axi_arid[TID_W-1:0];
 
@@ -358,37 +353,51 @@ module bl2_home_axi #(
   ) u_arq (
       .clk(clk),
       .rst_n(rst_n),
-      .push(b_move && !b_hit_q && !(b_ar && m_axi_arready)),
-      .wdata(b_ar_fields),
-      .pop(ar_fire && !arq_empty),
+      .push(b_move && !b_hit_q),
+      .wdata({b_poison_q, axi_id(b_sel_q, b_lid_q), b_line_q}),
+      .pop(ar_fire),
       .rdata(arq_head),
       .full(arq_full),
       .empty(arq_empty),
       .count(arq_count_unused)
   );
 
-  assign m_axi_arvalid = !arq_empty || b_ar;
-  assign m_axi_arid = ar_head[LINE_W+:ID_W];
-  assign m_axi_araddr = {ar_head[LINE_W-1:0], {BL2_LINE_OFF_W{1'b0}}};
+  assign m_axi_arvalid = !arq_empty;
+  assign m_axi_arid = arq_head[LINE_W+:ID_W];
+  assign m_axi_araddr = {arq_head[LINE_W-1:0], {BL2_LINE_OFF_W{1'b0}}};
   assign m_axi_arlen = AXI_LEN_2;
   assign m_axi_arsize = AXI_SIZE_32;
   assign m_axi_arburst = AXI_INCR;
 
-  // READ DATA
-  // R is used in the cycle it arrives, and the routing register below is the only one on the
-  // way to the slice. The path from the port is the ID table lookup and the slice select.
+  // READ DATA CAPTURE
   reg rready_q;
+  reg r1_valid_q;
+  reg [ID_W-1:0] r1_id_q;
+  reg [BEAT_W-1:0] r1_data_q;
+  reg [1:0] r1_resp_q;
+  reg r1_user_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rready_q <= 1'b0;
-    else rready_q <= 1'b1;
+    if (!rst_n) begin
+      rready_q <= 1'b0;
+      r1_valid_q <= 1'b0;
+      r1_id_q <= {ID_W{1'b0}};
+      r1_resp_q <= 2'b00;
+      r1_user_q <= 1'b0;
+    end else begin
+      rready_q <= 1'b1;
+      r1_valid_q <= m_axi_rvalid && rready_q;
+      if (m_axi_rvalid && rready_q) begin
+        r1_id_q <= m_axi_rid;
+        r1_resp_q <= m_axi_rresp;
+        r1_user_q <= m_axi_ruser[0];
+      end
+    end
   end
 
-  wire r1_valid = m_axi_rvalid && rready_q;
-  wire [ID_W-1:0] r1_id = m_axi_rid;
-  wire [BEAT_W-1:0] r1_data = m_axi_rdata;
-  wire [1:0] r1_resp = m_axi_rresp;
-  wire r1_user = m_axi_ruser[0];
+  always @(posedge clk) begin
+    if (m_axi_rvalid && rready_q) r1_data_q <= m_axi_rdata;
+  end
 
   assign m_axi_rready = rready_q;
 
@@ -399,20 +408,20 @@ module bl2_home_axi #(
   // READ DATA ROUTING BY ID
   // The beat number comes from the per-ID count, not from RLAST, so a memory that drops RLAST
   // still fills the right half of the line.
-  wire [TID_W-1:0] r1_tid = r1_id[TID_W-1:0];
-  wire r1_outside = id_outside(r1_id);
+  wire [TID_W-1:0] r1_tid = r1_id_q[TID_W-1:0];
+  wire r1_outside = id_outside(r1_id_q);
   wire [1:0] r1_state = id_state[r1_tid*2+:2];
-  wire r1_known = r1_valid && !r1_outside && (r1_state != ID_IDLE);
+  wire r1_known = r1_valid_q && !r1_outside && (r1_state != ID_IDLE);
   wire r1_deliver = r1_known && (r1_state == ID_OUT);
   wire r1_beat = id_cnt[r1_tid];
-  wire r1_bad_resp = r1_resp[1];
+  wire r1_bad_resp = r1_resp_q[1];
   wire r1_evt_resp = r1_deliver && r1_beat && (id_err[r1_tid] || r1_bad_resp);
-  wire r1_evt_stray = r1_valid && !r1_known;
+  wire r1_evt_stray = r1_valid_q && !r1_known;
   wire r1_lost_now = ((r1_state == ID_ORPH) && id_lost[r1_tid]) ||
       ((r1_state == ID_TOUT) && (ts_q != TS_IDLE) && to_lost_q && (to_tid_q == r1_tid));
   wire r1_evt_late = r1_known && id_cnt[r1_tid] && r1_lost_now;
   wire r1_needs_ram = r1_evt_resp || r1_evt_stray || r1_evt_late;
-  wire [SEL_W-1:0] r1_sel = id_slice(r1_id[ID_W-1:LID_W]);
+  wire [SEL_W-1:0] r1_sel = id_slice(r1_id_q[ID_W-1:LID_W]);
 
   // MEMORY TIMEOUT
   // Each outstanding read ages one step per quarter of the timeout, so it expires between
@@ -514,7 +523,7 @@ module bl2_home_axi #(
       reg gone_q;
       reg poison_q;
       reg lost_q;  // second expiry logged, waiting for the late data without a timer
-      wire hit_r = r1_valid && !r1_outside && (r1_tid == gi) && (state_q != ID_IDLE);
+      wire hit_r = r1_valid_q && !r1_outside && (r1_tid == gi) && (state_q != ID_IDLE);
       wire ends_now = hit_r && cnt_q;
       wire expired = exp_q && ((state_q == ID_OUT) || ((state_q == ID_ORPH) && !lost_q));
 
@@ -535,7 +544,7 @@ module bl2_home_axi #(
           err_q <= 1'b0;
           exp_q <= 1'b0;
           gone_q <= 1'b0;
-          poison_q <= ar_head[AQ_W-1];
+          poison_q <= arq_head[AQ_W-1];
           lost_q <= 1'b0;
         end else begin
           if (tick && ((state_q == ID_OUT) || (state_q == ID_ORPH)) && !exp_q && !lost_q) begin
@@ -581,7 +590,7 @@ module bl2_home_axi #(
       assign id_lost[gi] = lost_q;
       assign id_exp[gi] = expired;
       assign pick_now[gi] = (ts_q == TS_IDLE) && pick_onehot_q[gi] && expired &&
-          !(r1_valid && !r1_outside && (r1_tid == gi));
+          !(r1_valid_q && !r1_outside && (r1_tid == gi));
     end
   endgenerate
 
@@ -600,7 +609,7 @@ module bl2_home_axi #(
       .rdata(log_line),
       .we(ar_fire),
       .waddr(ar_tid),
-      .wdata(ar_head[LINE_W-1:0])
+      .wdata(arq_head[LINE_W-1:0])
   );
 
   // FORWARD FROM THE BUFFER
@@ -672,7 +681,7 @@ module bl2_home_axi #(
   // poison, then buffer forwards.
   // Any memory beat for the slice holds the poison beat back, not only a delivered one, to keep
   // the read-ID table out of the path into the entries.
-  assign to_taken = to_ret_valid && !(r1_valid && (r1_sel == to_sel));
+  assign to_taken = to_ret_valid && !(r1_valid_q && (r1_sel == to_sel));
   assign f1_taken = f1_valid_q && !(r1_deliver && (r1_sel == f1_sel_q)) &&
       !(to_ret_valid && (to_sel == f1_sel_q));
 
@@ -687,9 +696,9 @@ module bl2_home_axi #(
         home_mret_valid[i] <= 1'b0;
         if (r1_deliver && (r1_sel == i[SEL_W-1:0])) begin
           home_mret_valid[i] <= 1'b1;
-          home_mret_id[i*LID_W+:LID_W] <= r1_id[LID_W-1:0];
+          home_mret_id[i*LID_W+:LID_W] <= r1_id_q[LID_W-1:0];
           home_mret_beat[i] <= r1_beat;
-          home_mret_poison[i] <= r1_user | r1_bad_resp | id_poison[r1_tid];
+          home_mret_poison[i] <= r1_user_q | r1_bad_resp | id_poison[r1_tid];
         end else if (to_taken && (to_sel == i[SEL_W-1:0])) begin
           home_mret_valid[i] <= 1'b1;
           home_mret_id[i*LID_W+:LID_W] <= to_tid_q[LID_W-1:0];
@@ -708,7 +717,7 @@ module bl2_home_axi #(
   always @(posedge clk) begin
     for (i = 0; i < SLICES; i = i + 1) begin
       if (r1_deliver && (r1_sel == i[SEL_W-1:0])) begin
-        home_mret_data[i*BEAT_W+:BEAT_W] <= r1_data;
+        home_mret_data[i*BEAT_W+:BEAT_W] <= r1_data_q;
       end else if (to_taken && (to_sel == i[SEL_W-1:0])) begin
         home_mret_data[i*BEAT_W+:BEAT_W] <= {BEAT_W{1'b0}};
       end else if (f1_taken && (f1_sel_q == i[SEL_W-1:0])) begin
@@ -795,7 +804,7 @@ module bl2_home_axi #(
       ev_ram_q <= log_re;
       if (r1_needs_ram) begin
         ev_code_q <= (r1_evt_stray || r1_evt_late) ? BL2_HOME_EVT_RD_STRAY : BL2_HOME_EVT_RD_RESP;
-        ev_syn_q <= {6'd0, r1_resp, r1_id};
+        ev_syn_q <= {6'd0, r1_resp_q, r1_id_q};
         ev_addr_ok_q <= !r1_evt_stray;
       end else if (to_ram_rd) begin
         ev_code_q <= to_lost_q ? BL2_HOME_EVT_RD_LOST : BL2_HOME_EVT_RD_TIMEOUT;

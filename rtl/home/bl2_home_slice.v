@@ -134,12 +134,12 @@ module bl2_home_slice #(
   output wire home_io_rd_ready;
   input wire [IO_W-1:0] io_rd_trk;
   input wire [LINE_W-1:0] io_rd_line;
-  output wire home_rdat_valid;
-  output wire [2:0] home_rdat_class;
-  output wire [BL2_TRK_ID_W-1:0] home_rdat_trk;
-  output wire home_rdat_beat;
-  output wire [BEAT_W-1:0] home_rdat_data;
-  output wire home_rdat_poison;
+  output reg home_rdat_valid;
+  output reg [2:0] home_rdat_class;
+  output reg [BL2_TRK_ID_W-1:0] home_rdat_trk;
+  output reg home_rdat_beat;
+  output reg [BEAT_W-1:0] home_rdat_data;
+  output reg home_rdat_poison;
   input wire home_wr_valid;
   output wire home_wr_ready;
   input wire [IO_W-1:0] home_wr_trk;
@@ -209,64 +209,69 @@ module bl2_home_slice #(
   // LFC trackers use IDs 0 to 47, I/O trackers 48 to 55 and the snooper's read slots 56 to 63,
   // which is also how returns are steered back to their tracker class. The snooper's reads share
   // the LFC port and carry their ID as the tracker number.
-  // The LFC port holds its request stable until it is taken, so it goes to the memory master
-  // without a register here. I/O reads are taken into a register first, because the I/O
-  // trackers choose their read again every cycle. A request shown and not taken keeps the
-  // choice.
-  reg io_q_valid;
-  reg [IO_W-1:0] io_q_trk;
-  reg [LINE_W-1:0] io_q_line;
-  reg rd_held_q;
-  reg rd_held_io_q;
+  reg rd_q_valid;
+  reg [LID_W-1:0] rd_q_id;
+  reg [LINE_W-1:0] rd_q_line;
   reg rd_prefer_io_q;
-  wire rd_take_io = rd_held_q ? rd_held_io_q : (io_q_valid && (!home_rd_valid || rd_prefer_io_q));
+  wire rd_free = !rd_q_valid || home_mrd_ready;
+  wire rd_take_io = io_rd_valid && (!home_rd_valid || rd_prefer_io_q);
   wire rd_take_lfc = home_rd_valid && !rd_take_io;
-  wire io_q_free = !io_q_valid || (home_mrd_ready && rd_take_io);
 
-  assign home_mrd_valid = home_rd_valid || io_q_valid;
-  assign home_mrd_id = rd_take_io ? (IO_ID_BASE + {{(LID_W - IO_W) {1'b0}}, io_q_trk}) :
-      home_rd_trk[LID_W-1:0];
-  assign home_mrd_line = rd_take_io ? io_q_line : home_rd_line;
-  assign home_rd_ready = home_mrd_ready && rd_take_lfc;
-  assign home_io_rd_ready = io_q_free;
+  assign home_rd_ready = rd_free && rd_take_lfc;
+  assign home_io_rd_ready = rd_free && rd_take_io;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      io_q_valid <= 1'b0;
-      io_q_trk <= {IO_W{1'b0}};
-      io_q_line <= {LINE_W{1'b0}};
-      rd_held_q <= 1'b0;
-      rd_held_io_q <= 1'b0;
+      rd_q_valid <= 1'b0;
+      rd_q_id <= {LID_W{1'b0}};
+      rd_q_line <= {LINE_W{1'b0}};
       rd_prefer_io_q <= 1'b0;
-    end else begin
-      if (io_q_free) begin
-        io_q_valid <= io_rd_valid;
-        if (io_rd_valid) begin
-          io_q_trk <= io_rd_trk;
-          io_q_line <= io_rd_line;
-        end
+    end else if (rd_free) begin
+      rd_q_valid <= home_rd_valid || io_rd_valid;
+      if (rd_take_io) begin
+        rd_q_id <= IO_ID_BASE + {{(LID_W - IO_W) {1'b0}}, io_rd_trk};
+        rd_q_line <= io_rd_line;
+        rd_prefer_io_q <= 1'b0;
+      end else if (rd_take_lfc) begin
+        rd_q_id <= home_rd_trk;
+        rd_q_line <= home_rd_line;
+        rd_prefer_io_q <= io_rd_valid;
       end
-      rd_held_q <= home_mrd_valid && !home_mrd_ready;
-      rd_held_io_q <= rd_take_io;
-      if (home_mrd_ready && rd_take_io) rd_prefer_io_q <= 1'b0;
-      else if (home_mrd_ready && rd_take_lfc) rd_prefer_io_q <= io_q_valid;
     end
   end
 
+  assign home_mrd_valid = rd_q_valid;
+  assign home_mrd_id = rd_q_id;
+  assign home_mrd_line = rd_q_line;
+
   // READ RETURNS
-  // Returns pass through unregistered, because the memory master registers them.
   wire ret_is_snp = home_mret_id >= SNP_ID_BASE;
   wire ret_is_io = (home_mret_id >= IO_ID_BASE) && !ret_is_snp;
 
-  assign home_rdat_valid = home_mret_valid;
-  assign home_rdat_class = ret_is_snp ? PC_SNOOP : (ret_is_io ? PC_IO : PC_REPASS);
-  assign home_rdat_trk = ret_is_snp ? (home_mret_id - SNP_ID_BASE) :
-      (ret_is_io ? (home_mret_id - IO_ID_BASE) : home_mret_id);
-  assign home_rdat_beat = home_mret_beat;
-  assign home_rdat_data = home_mret_data;
-  // Fills and DMA reads from memory in the fabric partition state are poisoned, because a lost
-  // die may have held the line changed.
-  assign home_rdat_poison = home_mret_poison || (ras_partition && !ret_is_snp);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      home_rdat_valid <= 1'b0;
+      home_rdat_class <= PC_REPASS;
+      home_rdat_trk <= {BL2_TRK_ID_W{1'b0}};
+      home_rdat_beat <= 1'b0;
+      home_rdat_poison <= 1'b0;
+    end else begin
+      home_rdat_valid <= home_mret_valid;
+      if (home_mret_valid) begin
+        home_rdat_class <= ret_is_snp ? PC_SNOOP : (ret_is_io ? PC_IO : PC_REPASS);
+        home_rdat_trk <= ret_is_snp ? (home_mret_id - SNP_ID_BASE) :
+            (ret_is_io ? (home_mret_id - IO_ID_BASE) : home_mret_id);
+        home_rdat_beat <= home_mret_beat;
+        // Fills and DMA reads from memory in the fabric partition state are poisoned, because a
+        // lost die may have held the line changed.
+        home_rdat_poison <= home_mret_poison || (ras_partition && !ret_is_snp);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (home_mret_valid) home_rdat_data <= home_mret_data;
+  end
 
   // HOME OF A VICTIM
   wire co_start = pipe_co_valid && !pipe_co_beat;

@@ -3,8 +3,7 @@ module bl2_lfc #(
     parameter integer CORES = 16,
     parameter integer LFC_TRK = 48,
     parameter integer EGR_SLOTS = 2,
-    parameter integer BACKOFF = 8,
-    parameter integer RSP_ENT = 8
+    parameter integer BACKOFF = 8
 ) (
     clk,
     rst_n,
@@ -39,7 +38,6 @@ module bl2_lfc #(
     lfc_rep_status,
     lfc_rep_vic_rd,
     pipe_rep_ready,
-    pipe_rep_held,
     pipe_res_valid,
     pipe_res_class,
     pipe_res_trk,
@@ -96,13 +94,6 @@ module bl2_lfc #(
     lfc_vic_line,
     lfc_pin_valid,
     lfc_pin_way,
-    lfc_ent_valid,
-    lfc_ent_line,
-    lfc_ent_vic_valid,
-    lfc_ent_vic_line,
-    lfc_ent_way,
-    lfc_line_full,
-    lfc_line_poison,
     freq_fab_on,
     freq_busy,
     freq_released,
@@ -140,8 +131,7 @@ module bl2_lfc #(
   localparam integer CORE_W = 4;
   localparam integer WAY_W = 4;
   localparam integer CNT_W = 6;
-  localparam integer ENT_W = (RSP_ENT > 1) ? $clog2(RSP_ENT) : 1;
-  localparam integer TOK_W = TRK_W + 2;  // {valid, response entry, index}
+  localparam integer TOK_W = TRK_W + 1;
   localparam [31:0] LFC_TRK_WORD = LFC_TRK;
   localparam [CNT_W-1:0] FREE_ALL = LFC_TRK_WORD[CNT_W-1:0];
 
@@ -178,7 +168,6 @@ module bl2_lfc #(
   output wire [BL2_STAT_W-1:0] lfc_rep_status;
   output wire lfc_rep_vic_rd;
   input wire pipe_rep_ready;
-  input wire pipe_rep_held;  // the re-pass shown was held at P0 in the last cycle
   input wire pipe_res_valid;
   input wire [2:0] pipe_res_class;
   input wire [BL2_TRK_ID_W-1:0] pipe_res_trk;
@@ -235,13 +224,6 @@ module bl2_lfc #(
   output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_vic_line;
   output wire [LFC_TRK-1:0] lfc_pin_valid;
   output wire [LFC_TRK*WAY_W-1:0] lfc_pin_way;
-  output wire [RSP_ENT-1:0] lfc_ent_valid;
-  output wire [RSP_ENT*BL2_LINE_W-1:0] lfc_ent_line;
-  output wire [RSP_ENT-1:0] lfc_ent_vic_valid;
-  output wire [RSP_ENT*BL2_LINE_W-1:0] lfc_ent_vic_line;
-  output wire [RSP_ENT*WAY_W-1:0] lfc_ent_way;
-  output wire [LFC_TRK-1:0] lfc_line_full;  // fill data complete, read by the fill pass at P2
-  output wire [LFC_TRK-1:0] lfc_line_poison;
   input wire freq_fab_on;
   input wire [LFC_TRK-1:0] freq_busy;  // requester still holds the tracker's last request
   input wire [LFC_TRK-1:0] freq_released;  // rejected on the fabric and waiting to retry
@@ -310,8 +292,7 @@ module bl2_lfc #(
   // ADMISSION
   // The fetch head is taken into a free tracker at once and compared against
   // the lists in the next cycle, when the entry is visible to every compare.
-  wire [LFC_TRK-1:0] handoff_vec;
-  wire [LFC_TRK-1:0] free_vec = (~trk_valid | handoff_vec) & ~freq_busy;
+  wire [LFC_TRK-1:0] free_vec = ~trk_valid & ~freq_busy;
   wire [LFC_TRK-1:0] alloc_onehot = free_vec & (~free_vec + 1'b1);
   wire have_free = (free_vec != {LFC_TRK{1'b0}});
   wire admit = cif_fch_valid && have_free;
@@ -395,7 +376,6 @@ module bl2_lfc #(
   wire link_head;
   wire [LFC_TRK-1:0] promote;
   wire [LFC_TRK-1:0] trk_done;
-  wire [LFC_TRK-1:0] list_done;  // completed, or handed to a response entry
 
   bl2_lfc_list #(
       .LFC_TRK(LFC_TRK)
@@ -404,7 +384,7 @@ module bl2_lfc #(
       .rst_n(rst_n),
       .trk_valid(trk_valid),
       .trk_line(trk_line),
-      .trk_done(list_done),
+      .trk_done(trk_done),
       .link(link_q),
       .link_trk(link_trk_q),
       .link_line(link_line_q),
@@ -534,26 +514,11 @@ module bl2_lfc #(
   wire new_bypass;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The new-pass, re-pass and memory read ports have a second source, and only the re-pass port
-  // swaps a held request
+  // The new-pass, re-pass and memory read ports have a second source
   wire xi_alt_pick;
-  wire new_swapped;
-  wire xi_swapped;
-  wire rd_swapped;
   /* verilator lint_on UNUSEDSIGNAL */
   wire rep_alt_pick;
   wire rd_alt_pick;
-
-  // A held fill that books its victim read goes back to its tracker when another tracker waits,
-  // at most every other cycle, since the hold flag of the cycle after a swap still belongs to the
-  // fill swapped out. Other passes keep their place, which they would lose in the round robin.
-  wire rep_swapped;
-  reg rep_swapped_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rep_swapped_q <= 1'b0;
-    else rep_swapped_q <= rep_swapped;
-  end
 
   bl2_lfc_pick #(
       .N(LFC_TRK),
@@ -566,8 +531,6 @@ module bl2_lfc #(
       .alt_valid(link_q && link_head),
       .alt_fields({link_trk_q, link_cmd, link_core, link_tag, link_line_q}),
       .ready(pipe_new_ready),
-      .swap(1'b0),
-      .swapped(new_swapped),
       .out_valid(lfc_new_valid),
       .out_fields(new_out),
       .pick(new_pick),
@@ -585,8 +548,6 @@ module bl2_lfc #(
       .alt_valid(ready_alt),
       .alt_fields(ready_fields),
       .ready(pipe_rep_ready),
-      .swap(pipe_rep_held && !rep_swapped_q && lfc_rep_vic_rd),
-      .swapped(rep_swapped),
       .out_valid(lfc_rep_valid),
       .out_fields(rep_out),
       .pick(rep_pick),
@@ -604,22 +565,11 @@ module bl2_lfc #(
       .alt_valid(1'b0),
       .alt_fields({XI_W{1'b0}}),
       .ready(xi_job_ready_lfc),
-      .swap(1'b0),
-      .swapped(xi_swapped),
       .out_valid(lfc_xi_valid),
       .out_fields(xi_out),
       .pick(xi_pick),
       .alt_pick(xi_alt_pick)
   );
-
-  // A miss result finds the memory read port empty in a stream, and its read is then shown to
-  // the memory master in the result cycle itself. It goes into the port register only if it is
-  // not taken at once.
-  wire rd_port_valid;
-  wire [RD_W-1:0] rd_port_out;
-  wire rd_alt_valid = res_miss && (!freq_fab_on || pipe_res_home_local);
-  wire rd_direct = rd_alt_valid && !rd_port_valid && (want_rd == {LFC_TRK{1'b0}});
-  wire rd_direct_taken = rd_direct && home_rd_ready;
 
   bl2_lfc_pick #(
       .N(LFC_TRK),
@@ -629,19 +579,14 @@ module bl2_lfc #(
       .rst_n(rst_n),
       .req(want_rd),
       .fields(rd_fields),
-      .alt_valid(rd_alt_valid && !rd_direct_taken),
+      .alt_valid(res_miss && (!freq_fab_on || pipe_res_home_local)),
       .alt_fields({res_trk, res_line}),
       .ready(home_rd_ready),
-      .swap(1'b0),
-      .swapped(rd_swapped),
-      .out_valid(rd_port_valid),
-      .out_fields(rd_port_out),
+      .out_valid(home_rd_valid),
+      .out_fields(rd_out),
       .pick(rd_pick),
       .alt_pick(rd_alt_pick)
   );
-
-  assign home_rd_valid = rd_port_valid || rd_direct;
-  assign rd_out = rd_port_valid ? rd_port_out : {res_trk, res_line};
 
   // PORT FIELDS
   wire [TRK_W-1:0] new_trk;
@@ -717,103 +662,7 @@ module bl2_lfc #(
     end
   end
 
-  // RESPONSE ENTRIES
-  // A fill hands its line, victim and way to a free response entry in its result cycle, and the
-  // tracker is freed. The entry protects them as the tracker did until the core has taken the
-  // last beat. With no entry free the tracker keeps the response itself.
-  reg [RSP_ENT-1:0] ent_valid_q;
-  reg [RSP_ENT-1:0] ent_emitted_q;
-  reg [RSP_ENT-1:0] ent_vic_valid_q;
-  reg [BL2_LINE_W-1:0] ent_line_q[0:RSP_ENT-1];
-  reg [BL2_LINE_W-1:0] ent_vic_line_q[0:RSP_ENT-1];
-  reg [WAY_W-1:0] ent_way_q[0:RSP_ENT-1];
-  reg [CORE_W-1:0] ent_core_q[0:RSP_ENT-1];
-  reg [BL2_TAG_W-1:0] ent_tag_q[0:RSP_ENT-1];
-  reg [ENT_W-1:0] ent_free_idx;
-  reg ent_any_free;
-  reg [RSP_ENT-1:0] ent_match;
-  reg [ENT_W-1:0] ent_match_idx;
-  reg [RSP_ENT-1:0] ent_done;
-  integer ent;
-
-  wire handoff = res_mine && (pipe_res_code == RC_FILLED) && ent_any_free;
-  assign handoff_vec = handoff ? ({{(LFC_TRK - 1) {1'b0}}, 1'b1} << res_trk) :
-      {LFC_TRK{1'b0}};
-
-  always @(*) begin
-    ent_free_idx = {ENT_W{1'b0}};
-    ent_any_free = 1'b0;
-    ent_match_idx = {ENT_W{1'b0}};
-    for (ent = RSP_ENT - 1; ent >= 0; ent = ent - 1) begin
-      if (!ent_valid_q[ent]) begin
-        ent_free_idx = ent[ENT_W-1:0];
-        ent_any_free = 1'b1;
-      end
-      ent_match[ent] = rsp_end && ent_valid_q[ent] && !ent_emitted_q[ent] &&
-          (ent_core_q[ent] == pipe_rsp_core) && (ent_tag_q[ent] == pipe_rsp_tag);
-      if (ent_match[ent]) ent_match_idx = ent[ENT_W-1:0];
-    end
-  end
-
-  reg [WAY_W-1:0] res_pin_way;
-  reg res_vic_held;
-  reg [BL2_LINE_W-1:0] res_vic_line_held;
-
-  always @(*) begin
-    res_pin_way = {WAY_W{1'b0}};
-    res_vic_held = 1'b0;
-    res_vic_line_held = {BL2_LINE_W{1'b0}};
-    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
-      if (res_trk == scan[TRK_W-1:0]) begin
-        res_pin_way = lfc_pin_way[scan*WAY_W+:WAY_W];
-        res_vic_held = vic_held[scan];
-        res_vic_line_held = lfc_vic_line[scan*BL2_LINE_W+:BL2_LINE_W];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ent_valid_q <= {RSP_ENT{1'b0}};
-      ent_emitted_q <= {RSP_ENT{1'b0}};
-      ent_vic_valid_q <= {RSP_ENT{1'b0}};
-    end else begin
-      ent_valid_q <= ent_valid_q & ~ent_done;
-      ent_emitted_q <= ent_emitted_q | ent_match;
-      if (handoff) begin
-        ent_valid_q[ent_free_idx] <= 1'b1;
-        ent_emitted_q[ent_free_idx] <= 1'b0;
-        ent_vic_valid_q[ent_free_idx] <= res_vic_held;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (handoff) begin
-      ent_line_q[ent_free_idx] <= res_line;
-      ent_vic_line_q[ent_free_idx] <= res_vic_line_held;
-      ent_way_q[ent_free_idx] <= res_pin_way;
-      ent_core_q[ent_free_idx] <= res_core;
-      ent_tag_q[ent_free_idx] <= res_tag;
-    end
-  end
-
-  genvar ge;
-  generate
-    for (ge = 0; ge < RSP_ENT; ge = ge + 1) begin : g_ent
-      assign lfc_ent_line[ge*BL2_LINE_W+:BL2_LINE_W] = ent_line_q[ge];
-      assign lfc_ent_vic_line[ge*BL2_LINE_W+:BL2_LINE_W] = ent_vic_line_q[ge];
-      assign lfc_ent_way[ge*WAY_W+:WAY_W] = ent_way_q[ge];
-    end
-  endgenerate
-
-  assign lfc_ent_valid = ent_valid_q;
-  assign lfc_ent_vic_valid = ent_valid_q & ent_vic_valid_q;
-
-  wire ent_hit = (ent_match != {RSP_ENT{1'b0}});
-  wire [TRK_W-1:0] ent_match_wide = {{(TRK_W - ENT_W) {1'b0}}, ent_match_idx};
-  wire [TOK_W-1:0] rsp_token = ent_hit ? {1'b1, 1'b1, ent_match_wide} :
-      {(rsp_match != {LFC_TRK{1'b0}}), 1'b0, rsp_trk};
+  wire [TOK_W-1:0] rsp_token = {(rsp_match != {LFC_TRK{1'b0}}), rsp_trk};
   wire [CORES*TOK_W-1:0] head_token;
   wire [CORES-1:0] tok_empty;
 
@@ -841,7 +690,7 @@ module bl2_lfc #(
           .count(tok_count)
       );
 
-      assign core_done[gc] = rsp_free_q[gc] && !tok_empty[gc] && head_token[gc*TOK_W+TRK_W+1];
+      assign core_done[gc] = rsp_free_q[gc] && !tok_empty[gc] && head_token[gc*TOK_W+TRK_W];
     end
   endgenerate
 
@@ -849,16 +698,12 @@ module bl2_lfc #(
 
   always @(*) begin
     done_c = {LFC_TRK{1'b0}};
-    ent_done = {RSP_ENT{1'b0}};
     for (core = 0; core < CORES; core = core + 1) begin
-      if (core_done[core] && head_token[core*TOK_W+TRK_W])
-        ent_done[head_token[core*TOK_W+:ENT_W]] = 1'b1;
-      else if (core_done[core]) done_c[head_token[core*TOK_W+:TRK_W]] = 1'b1;
+      if (core_done[core]) done_c[head_token[core*TOK_W+:TRK_W]] = 1'b1;
     end
   end
 
   assign trk_done = done_c;
-  assign list_done = done_c | handoff_vec;
 
   // TRACKERS
   genvar gt;
@@ -883,7 +728,6 @@ module bl2_lfc #(
           .promote(promote[gt]),
           .new_pick(new_pick[gt]),
           .rep_pick(rep_pick[gt]),
-          .rep_drop(rep_swapped && (rep_trk == TRK_ID)),
           .ready_pick(rep_alt_pick && (ready_trk == TRK_ID)),
           .res_valid(res_mine && (res_trk == TRK_ID)),
           .res_code(pipe_res_code),
@@ -899,7 +743,7 @@ module bl2_lfc #(
           .xi_pick(xi_pick[gt]),
           .xi_cpl((done_mine && (done_trk == TRK_ID)) || (early_mine && (early_trk == TRK_ID))),
           .rd_pick(rd_pick[gt]),
-          .rd_bypass(rd_alt_pick || rd_direct_taken),
+          .rd_bypass(rd_alt_pick),
           .rdat_valid(rdat_mine && (rdat_trk == TRK_ID)),
           .rdat_beat(home_rdat_beat),
           .rdat_poison(home_rdat_poison),
@@ -913,7 +757,6 @@ module bl2_lfc #(
           .fab_rej_kind(freq_rej_kind),
           .rsp_seen(rsp_match[gt]),
           .complete(trk_done[gt]),
-          .handoff(handoff_vec[gt]),
           .trk_valid(trk_valid[gt]),
           .trk_head(trk_head[gt]),
           .trk_active(trk_active[gt]),
@@ -949,9 +792,7 @@ module bl2_lfc #(
           .fab_req(fab_req[gt]),
           .fab_first(fab_first[gt]),
           .fab_done(fab_done[gt]),
-          .mem_block(mem_block[gt]),
-          .line_full(lfc_line_full[gt]),
-          .line_poison(lfc_line_poison[gt])
+          .mem_block(mem_block[gt])
       );
     end
   endgenerate

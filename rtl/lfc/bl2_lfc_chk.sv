@@ -3,8 +3,7 @@ module bl2_lfc_chk #(
     parameter integer CORES   = 16,
     parameter integer LFC_TRK = 48,
     parameter integer TRK_W   = 6,
-    parameter integer LINE_W  = 42,
-    parameter integer RSP_ENT = 8
+    parameter integer LINE_W  = 42
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,9 +24,7 @@ module bl2_lfc_chk #(
     input wire [2:0] pipe_res_class,
     input wire [TRK_W-1:0] pipe_res_trk,
     input wire [CORES-1:0] rsp_free_q,
-    input wire [CORES-1:0] tok_empty,
-    input wire [RSP_ENT-1:0] lfc_ent_valid,
-    input wire [RSP_ENT*LINE_W-1:0] lfc_ent_line
+    input wire [CORES-1:0] tok_empty
 );
 
   `include "bl2_pass.vh"
@@ -94,23 +91,6 @@ module bl2_lfc_chk #(
   )) == '0))
   else $error("bl2_lfc: completed tracker still valid");
 
-  // RESPONSE ENTRIES
-  logic dup_entry;
-  always_comb begin
-    dup_entry = 1'b0;
-    for (int i = 0; i < RSP_ENT; i++) begin
-      for (int j = i + 1; j < RSP_ENT; j++) begin
-        if (lfc_ent_valid[i] && lfc_ent_valid[j] &&
-            (lfc_ent_line[i*LINE_W+:LINE_W] == lfc_ent_line[j*LINE_W+:LINE_W]))
-          dup_entry = 1'b1;
-      end
-    end
-  end
-
-  a_one_entry_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !dup_entry)
-  else $error("bl2_lfc: two response entries on one line");
-
   // RESULTS AND CREDITS
   a_result_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,8 +112,7 @@ bind bl2_lfc bl2_lfc_chk #(
     .CORES  (CORES),
     .LFC_TRK(LFC_TRK),
     .TRK_W  (TRK_W),
-    .LINE_W (BL2_LINE_W),
-    .RSP_ENT(RSP_ENT)
+    .LINE_W (BL2_LINE_W)
 ) u_bl2_lfc_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -154,7 +133,5 @@ bind bl2_lfc bl2_lfc_chk #(
     .pipe_res_class(pipe_res_class),
     .pipe_res_trk(pipe_res_trk),
     .rsp_free_q(rsp_free_q),
-    .tok_empty(tok_empty),
-    .lfc_ent_valid(lfc_ent_valid),
-    .lfc_ent_line(lfc_ent_line)
+    .tok_empty(tok_empty)
 );

@@ -10,8 +10,6 @@ module bl2_lfc_pick #(
     alt_valid,
     alt_fields,
     ready,
-    swap,
-    swapped,
     out_valid,
     out_fields,
     pick,
@@ -25,8 +23,6 @@ module bl2_lfc_pick #(
   input wire alt_valid;  // taken only when no tracker requests
   input wire [W-1:0] alt_fields;
   input wire ready;
-  input wire swap;  // the request shown was held, so give the port to another tracker
-  output wire swapped;  // the request shown goes back to its tracker
   output wire out_valid;
   output wire [W-1:0] out_fields;
   output wire [N-1:0] pick;
@@ -44,9 +40,8 @@ module bl2_lfc_pick #(
   reg valid_q;
   reg [W-1:0] fields_q;
 
+  wire load = !valid_q || ready;
   wire any_req = (req != {N{1'b0}});
-  assign swapped = valid_q && swap && !ready && any_req;
-  wire load = !valid_q || ready || swapped;
   wire adv = load && any_req;
   wire [GROUPS-1:0] group_req;
   wire [GROUPS-1:0] group_grant;

@@ -7,7 +7,6 @@ module bl2_lfc_pick_chk #(
     input wire [N-1:0] req,
     input wire alt_valid,
     input wire ready,
-    input wire swapped,
     input wire out_valid,
     input wire [N-1:0] pick,
     input wire alt_pick
@@ -17,7 +16,7 @@ module bl2_lfc_pick_chk #(
   localparam integer GROUPS = (N + 7) / 8;
   localparam integer BOUND = GROUPS * ((N + GROUPS - 1) / GROUPS);
 
-  wire load = !out_valid || ready || swapped;
+  wire load = !out_valid || ready;
 
   // PICK SHAPE
   a_pick_onehot :
@@ -85,7 +84,6 @@ bind bl2_lfc_pick bl2_lfc_pick_chk #(
     .req(req),
     .alt_valid(alt_valid),
     .ready(ready),
-    .swapped(swapped),
     .out_valid(out_valid),
     .pick(pick),
     .alt_pick(alt_pick)

@@ -16,7 +16,6 @@ module bl2_lfc_trk #(
     promote,
     new_pick,
     rep_pick,
-    rep_drop,
     ready_pick,
     res_valid,
     res_code,
@@ -46,7 +45,6 @@ module bl2_lfc_trk #(
     fab_rej_kind,
     rsp_seen,
     complete,
-    handoff,
     trk_valid,
     trk_head,
     trk_active,
@@ -82,9 +80,7 @@ module bl2_lfc_trk #(
     fab_req,
     fab_first,
     fab_done,
-    mem_block,
-    line_full,
-    line_poison
+    mem_block
 );
 
   `include "bl2_defs.vh"
@@ -122,7 +118,6 @@ module bl2_lfc_trk #(
   input wire promote;
   input wire new_pick;
   input wire rep_pick;
-  input wire rep_drop;  // the re-pass was swapped out of its port before its grant
   input wire ready_pick;  // the re-pass is taken by the port in the cycle it becomes ready
   input wire res_valid;
   input wire [3:0] res_code;
@@ -152,7 +147,6 @@ module bl2_lfc_trk #(
   input wire [1:0] fab_rej_kind;
   input wire rsp_seen;
   input wire complete;
-  input wire handoff;  // a response entry takes over the fill's response and line
   output wire trk_valid;
   output wire trk_head;
   output wire trk_active;
@@ -189,8 +183,6 @@ module bl2_lfc_trk #(
   output wire fab_first;
   output wire fab_done;
   output wire mem_block;  // a memory beat must not overwrite fabric data
-  output wire line_full;  // both beats of the fill are in the buffer
-  output wire line_poison;
 
   // REQUEST FIELDS
   reg [3:0] core_q;
@@ -250,27 +242,23 @@ module bl2_lfc_trk #(
       (res_state == DS_IM_CX_LC);
   wire vic_xi = res_vic_valid && (res_vic_vec != {CORES{1'b0}});
   wire xi_empty = (res_xi_vec == {CORES{1'b0}});
-  // The beat arriving now counts, so the fill is asked for as its first beat arrives.
+  // The beat arriving now counts, so the fill is asked for in the cycle after the last beat.
   wire [1:0] beats_in = (rdat_valid && !rdat_fab) ? (rdat_beat ? 2'b10 : 2'b01) : 2'b00;
   wire [1:0] fbeats_in = (rdat_valid && rdat_fab) ? (rdat_beat ? 2'b10 : 2'b01) : 2'b00;
   // A line from the fabric also waits for a local memory read issued with the broadcast, so that
   // the read's return never lands in the buffer of the tracker's next request.
   wire mem_done = !rd_out_q || ((beats_q | beats_in) == 2'b11);
-  // The fill pass starts with the first beat. The pipeline checks at P2 that the second beat
-  // is in, and holds the pass otherwise.
-  wire data_started = src_fab_q ? (((fbeats_q | fbeats_in) != 2'b00) && mem_done) :
-      ((beats_q | beats_in) != 2'b00);
+  wire data_done = src_fab_q ? (((fbeats_q | fbeats_in) == 2'b11) && mem_done) :
+      ((beats_q | beats_in) == 2'b11);
   // A combined response that names fabric data for a line already coming over the fabric
   // releases the fill in its own cycle, which saves a cycle on the intervention path.
   wire go_now = fab_go && fab_go_data && src_fab_q;
-  wire fill_ready = data_started && !rd_need_q && !xi_need_q && !xi_wait_q &&
+  wire fill_ready = data_done && !rd_need_q && !xi_need_q && !xi_wait_q &&
       (!fab_wait_q || go_now) && !rej_q && !fab_rej;
   // A rejected attempt waits for a memory read it already issued, so that no beat of it lands
   // in the buffer of the next attempt.
   wire rej_ready = rej_q && !rd_need_q && (!rd_out_q || ((beats_q | beats_in) == 2'b11)) &&
       !xi_need_q && !xi_wait_q;
-  wire beat_track = (state_q == S_MISS) || ((type_q == PT_FILL) &&
-      ((state_q == S_REP) || (state_q == S_BACKOFF) || (state_q == S_PASS)));
   wire miss_fab = ((res_code == RC_MISS) || (res_code == RC_FABRIC)) && fab_on;
 
   always @(posedge clk or negedge rst_n) begin
@@ -307,7 +295,27 @@ module bl2_lfc_trk #(
       case (state_q)
 
         // ADMISSION AND LIST
-        S_IDLE: ;
+        S_IDLE: begin
+          if (alloc) begin
+            state_q <= S_LINK;
+            head_q <= 1'b0;
+            active_q <= 1'b0;
+            type_q <= PT_FETCH;
+            status_q <= FK_ALONE;
+            way_valid_q <= 1'b0;
+            vic_valid_q <= 1'b0;
+            xi_need_q <= 1'b0;
+            xi_wait_q <= 1'b0;
+            rd_need_q <= 1'b0;
+            beats_q <= 2'b00;
+            poison_q <= 1'b0;
+            emitted_q <= 1'b0;
+            fab_used_q <= 1'b0;
+            fab_wait_q <= 1'b0;
+            fab_first_q <= 1'b1;
+            rej_q <= 1'b0;
+          end
+        end
         S_LINK: begin
           if (link && link_head) begin
             head_q <= 1'b1;
@@ -342,18 +350,10 @@ module bl2_lfc_trk #(
 
         // PASS RESULT
         S_PASS: begin
-          if (rep_drop) begin
-            state_q <= S_REP;
-          end else if (res_valid) begin
+          if (res_valid) begin
             // A filled victim stays protected until completion, because the cast-out
             // tracker covers it only from its first beat, a few cycles after the result.
-            if (res_rsp && handoff) begin
-              state_q <= S_IDLE;
-              head_q <= 1'b0;
-              active_q <= 1'b0;
-              way_valid_q <= 1'b0;
-              vic_valid_q <= 1'b0;
-            end else if (res_rsp) begin
+            if (res_rsp) begin
               state_q <= S_RSP;
               emitted_q <= 1'b0;
               // A granted line stays pinned until its last beat is taken, which
@@ -492,6 +492,17 @@ module bl2_lfc_trk #(
             xi_wait_q <= 1'b1;
           end
           if (xi_cpl) xi_wait_q <= 1'b0;
+          if (rdat_valid && !rdat_fab) begin
+            if (rdat_beat) beats_q[1] <= 1'b1;
+            else beats_q[0] <= 1'b1;
+            if (rdat_poison && !src_fab_q && (fbeats_q == 2'b00)) poison_q <= 1'b1;
+          end
+          if (rdat_valid && rdat_fab && (type_q == PT_FILL)) begin
+            fbeats_q <= fbeats_q | fbeats_in;
+            src_fab_q <= 1'b1;
+            // the first fabric beat replaces anything memory wrote
+            poison_q <= (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
+          end
           if (fill_ready) state_q <= ready_pick ? S_PASS : S_REP;
 
           // After a reject the tracker gives up its line and victim. A retry makes a fresh
@@ -527,42 +538,6 @@ module bl2_lfc_trk #(
 
         default: state_q <= S_IDLE;
       endcase
-
-      // FILL BEATS
-      // The fill pass starts with the first beat, so the second can arrive while it waits for
-      // its pass or is in the pipeline.
-      if (beat_track && rdat_valid && !rdat_fab) begin
-        if (rdat_beat) beats_q[1] <= 1'b1;
-        else beats_q[0] <= 1'b1;
-        if (rdat_poison && !src_fab_q && (fbeats_q == 2'b00)) poison_q <= 1'b1;
-      end
-      if (beat_track && rdat_valid && rdat_fab && (type_q == PT_FILL)) begin
-        fbeats_q <= fbeats_q | fbeats_in;
-        src_fab_q <= 1'b1;
-        // the first fabric beat replaces anything memory wrote
-        poison_q <= (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
-      end
-
-      // A tracker that hands off its fill takes a new request in the same cycle.
-      if (alloc) begin
-        state_q <= S_LINK;
-        head_q <= 1'b0;
-        active_q <= 1'b0;
-        type_q <= PT_FETCH;
-        status_q <= FK_ALONE;
-        way_valid_q <= 1'b0;
-        vic_valid_q <= 1'b0;
-        xi_need_q <= 1'b0;
-        xi_wait_q <= 1'b0;
-        rd_need_q <= 1'b0;
-        beats_q <= 2'b00;
-        poison_q <= 1'b0;
-        emitted_q <= 1'b0;
-        fab_used_q <= 1'b0;
-        fab_wait_q <= 1'b0;
-        fab_first_q <= 1'b1;
-        rej_q <= 1'b0;
-      end
     end
   end
 
@@ -617,9 +592,6 @@ module bl2_lfc_trk #(
   assign fab_req = (state_q == S_PASS) && res_valid && miss_fab;
   assign fab_first = fab_first_q;
   assign mem_block = src_fab_q || (fbeats_q != 2'b00);
-  assign line_full = src_fab_q ? ((fbeats_q == 2'b11) && (!rd_out_q || (beats_q == 2'b11))) :
-      (beats_q == 2'b11);
-  assign line_poison = poison_q;
   // The requester keeps the line until the fill has written the directory, or until a fill
   // that lost its victim way goes back to a lookup.
   assign fab_done = (state_q == S_PASS) && res_valid && fab_used_q &&

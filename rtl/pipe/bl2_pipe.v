@@ -11,8 +11,7 @@ module bl2_pipe #(
     parameter integer SLICE_ID = 0,
     parameter integer FABRIC = 1,
     parameter integer EGR_SLOTS = 2,
-    parameter integer CIN_SLOTS = 4,
-    parameter integer RSP_ENT = 8
+    parameter integer CIN_SLOTS = 4
 ) (
     clk,
     rst_n,
@@ -41,7 +40,6 @@ module bl2_pipe #(
     lfc_rep_status,
     lfc_rep_vic_rd,
     pipe_rep_ready,
-    pipe_rep_held,
     cif_st_valid,
     cif_st_core,
     cif_st_cmd,
@@ -146,13 +144,6 @@ module bl2_pipe #(
     lfc_vic_line,
     lfc_pin_valid,
     lfc_pin_way,
-    lfc_ent_valid,
-    lfc_ent_line,
-    lfc_ent_vic_valid,
-    lfc_ent_vic_line,
-    lfc_ent_way,
-    lfc_line_full,
-    lfc_line_poison,
     io_act_valid,
     io_act_line,
     io_vic_valid,
@@ -220,7 +211,6 @@ module bl2_pipe #(
   input wire [2:0] lfc_rep_status;
   input wire lfc_rep_vic_rd;
   output wire pipe_rep_ready;
-  output wire pipe_rep_held;
   input wire cif_st_valid;
   input wire [3:0] cif_st_core;
   input wire [3:0] cif_st_cmd;
@@ -325,13 +315,6 @@ module bl2_pipe #(
   input wire [LFC_TRK*42-1:0] lfc_vic_line;
   input wire [LFC_TRK-1:0] lfc_pin_valid;
   input wire [LFC_TRK*4-1:0] lfc_pin_way;
-  input wire [RSP_ENT-1:0] lfc_ent_valid;  // response entries: line, victim and way as a tracker
-  input wire [RSP_ENT*42-1:0] lfc_ent_line;
-  input wire [RSP_ENT-1:0] lfc_ent_vic_valid;
-  input wire [RSP_ENT*42-1:0] lfc_ent_vic_line;
-  input wire [RSP_ENT*4-1:0] lfc_ent_way;
-  input wire [LFC_TRK-1:0] lfc_line_full;
-  input wire [LFC_TRK-1:0] lfc_line_poison;
   input wire [IO_TRK-1:0] io_act_valid;
   input wire [IO_TRK*42-1:0] io_act_line;
   input wire [IO_TRK-1:0] io_vic_valid;
@@ -411,7 +394,6 @@ module bl2_pipe #(
       .lfc_rep_status(lfc_rep_status),
       .lfc_rep_vic_rd(lfc_rep_vic_rd),
       .pipe_rep_ready(pipe_rep_ready),
-      .pipe_rep_held(pipe_rep_held),
       .cif_st_valid(cif_st_valid),
       .cif_st_core(cif_st_core),
       .cif_st_cmd(cif_st_cmd),
@@ -476,22 +458,6 @@ module bl2_pipe #(
   reg [ 31:0] st_mask_p5;
   reg [ 31:0] st_mask_p6;
 
-  // FILL DATA CHECK
-  // An LFC fill pass starts with the first beat in its tracker buffer. It takes the tracker's
-  // line state at P2, so that a beat that is still missing holds it at P3 and the poison of
-  // the second beat reaches the response status.
-  wire [5:0] trk_p2 = pass_p2[PF_TRK+:6];
-  wire lfc_fill_p2 = (pass_p2[PF_CLASS+:3] == PC_REPASS) && (pass_p2[PF_TYPE+:4] == PT_FILL) &&
-      ({26'd0, trk_p2} < LFC_TRK);
-  wire fill_short_p2 = lfc_fill_p2 && !lfc_line_full[trk_p2];
-  wire fill_poison_p2 = lfc_fill_p2 && lfc_line_poison[trk_p2];
-  reg fill_short_p3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fill_short_p3 <= 1'b0;
-    else fill_short_p3 <= fill_short_p2;
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= 8'd0;
@@ -508,7 +474,6 @@ module bl2_pipe #(
       pass_p1 <= grant_pass;
       pass_p2 <= pass_p1;
       pass_p3 <= pass_p2;
-      pass_p3[PF_POISON] <= pass_p2[PF_POISON] || fill_poison_p2;
       pass_p4 <= pass_p3;
       pass_p5 <= pass_p4;
       pass_p6 <= pass_p5;
@@ -594,8 +559,7 @@ module bl2_pipe #(
       .IO_TRK(IO_TRK),
       .CO_TRK(CO_TRK),
       .SNP_TRK(SNP_TRK),
-      .CIN_SLOTS(CIN_SLOTS),
-      .RSP_ENT(RSP_ENT)
+      .CIN_SLOTS(CIN_SLOTS)
   ) u_cmp (
       .clk(clk),
       .rst_n(rst_n),
@@ -610,11 +574,6 @@ module bl2_pipe #(
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),
-      .lfc_ent_valid(lfc_ent_valid),
-      .lfc_ent_line(lfc_ent_line),
-      .lfc_ent_vic_valid(lfc_ent_vic_valid),
-      .lfc_ent_vic_line(lfc_ent_vic_line),
-      .lfc_ent_way(lfc_ent_way),
       .io_act_valid(io_act_valid),
       .io_act_line(io_act_line),
       .io_vic_valid(io_vic_valid),
@@ -696,7 +655,6 @@ module bl2_pipe #(
       .cmp_conflict_p2(cmp_conflict_p2),
       .cmp_pinned_p2(cmp_pinned_p2),
       .cmp_snooped_p2(cmp_snooped_p2),
-      .fill_short_p3(fill_short_p3),
       .booked6(booked6),
       .booked7_p4(booked7_p4),
       .match(match),

@@ -30,7 +30,6 @@ module bl2_pipe_arb #(
     lfc_rep_status,
     lfc_rep_vic_rd,
     pipe_rep_ready,
-    pipe_rep_held,
     cif_st_valid,
     cif_st_core,
     cif_st_cmd,
@@ -126,7 +125,6 @@ module bl2_pipe_arb #(
   input wire [2:0] lfc_rep_status;
   input wire lfc_rep_vic_rd;  // fill books the victim read
   output wire pipe_rep_ready;
-  output reg pipe_rep_held;  // the re-pass request was held at P0 in the last cycle
   input wire cif_st_valid;
   input wire [3:0] cif_st_core;
   input wire [3:0] cif_st_cmd;
@@ -572,13 +570,6 @@ module bl2_pipe_arb #(
 
   assign grant_valid = |grant;
   assign pipe_new_ready = grant[PC_NEW];
-
-  // The re-pass port can give the slot of a held fill to another tracker, so that a fill that
-  // waits for its set does not stop the fills of other sets behind it.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pipe_rep_held <= 1'b0;
-    else pipe_rep_held <= cand_valid[PC_REPASS] && !eligible[PC_REPASS];
-  end
   assign pipe_st_pop = grant[PC_STORE];
   assign pipe_rep_ready = grant[PC_REPASS];
   assign pipe_snp_ready = grant[PC_SNOOP];

@@ -15,7 +15,6 @@ module bl2_pipe_chk #(
     input wire [RECORD_W-1:0] pass_p2,
     input wire [RECORD_W-1:0] pass_p3,
     input wire [RECORD_W-1:0] pass_p4,
-    input wire fill_short_p3,
     input wire [6:0] readies,
     input wire pipe_res_valid,
     input wire [2:0] pipe_res_class,
@@ -116,28 +115,14 @@ module bl2_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (stage_valid[3] && fill_p3) |-> (match_p3 == {WAYS{1'b0}}))
   else $error("bl2_pipe: fill of a line that is already present");
 
-  // A re-pass checked the port at P0, so only a first pass can be told to come back, a fill
-  // that finds a changed victim whose read it did not book, and an LFC fill whose second beat
-  // was not in at P2.
-  logic fill_short_p4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fill_short_p4 <= 1'b0;
-    else fill_short_p4 <= fill_short_p3;
-  end
-
+  // A re-pass checked the port at P0, so only a first pass can be told to come back, and a
+  // fill that finds a changed victim whose read it did not book.
   a_hold_first_only :
   assert property (@(posedge clk) disable iff (!rst_n)
     (pipe_res_valid && pipe_res_code == RC_HOLD) |->
         ((pipe_res_class == PC_NEW) ||
-         ((pass_p4[PF_TYPE+:4] == PT_FILL) && (!pass_p4[PF_BANK_MASK] || fill_short_p4))))
-  else $error("bl2_pipe: a pass other than a first pass, an unbooked fill or a fill short of a beat was held at P3");
-
-  a_short_is_lfc_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (stage_valid[3] && fill_short_p3) |->
-        ((pass_p3[PF_CLASS+:3] == PC_REPASS) && (pass_p3[PF_TYPE+:4] == PT_FILL)))
-  else $error("bl2_pipe: a pass other than an LFC fill was checked for its beats");
+         ((pass_p4[PF_TYPE+:4] == PT_FILL) && !pass_p4[PF_BANK_MASK])))
+  else $error("bl2_pipe: a pass other than a first pass or an unbooked fill was held at P3");
 
 endmodule
 
@@ -157,7 +142,6 @@ bind bl2_pipe bl2_pipe_chk #(
     .pass_p2(pass_p2),
     .pass_p3(pass_p3),
     .pass_p4(pass_p4),
-    .fill_short_p3(fill_short_p3),
     .readies({
       pipe_mnt_ready,
       pipe_cin_ready,

@@ -7,8 +7,7 @@ module bl2_pipe_cmp #(
     parameter integer IO_TRK = 8,
     parameter integer CO_TRK = 16,
     parameter integer SNP_TRK = 16,
-    parameter integer CIN_SLOTS = 4,
-    parameter integer RSP_ENT = 8
+    parameter integer CIN_SLOTS = 4
 ) (
     clk,
     rst_n,
@@ -23,11 +22,6 @@ module bl2_pipe_cmp #(
     lfc_vic_line,
     lfc_pin_valid,
     lfc_pin_way,
-    lfc_ent_valid,
-    lfc_ent_line,
-    lfc_ent_vic_valid,
-    lfc_ent_vic_line,
-    lfc_ent_way,
     io_act_valid,
     io_act_line,
     io_vic_valid,
@@ -66,8 +60,7 @@ module bl2_pipe_cmp #(
   localparam integer SLICE_BITS = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam integer SET_BITS = (SETS > 1) ? $clog2(SETS) : 0;
   localparam integer SET_W = (SET_BITS > 0) ? SET_BITS : 1;
-  localparam integer PINS = LFC_TRK + IO_TRK + CO_TRK + SNP_TRK + RSP_ENT;
-  localparam integer ENT_PIN = LFC_TRK + IO_TRK + CO_TRK + SNP_TRK;
+  localparam integer PINS = LFC_TRK + IO_TRK + CO_TRK + SNP_TRK;
 
   input wire clk;
   input wire rst_n;
@@ -82,11 +75,6 @@ module bl2_pipe_cmp #(
   input wire [LFC_TRK*42-1:0] lfc_vic_line;
   input wire [LFC_TRK-1:0] lfc_pin_valid;
   input wire [LFC_TRK*4-1:0] lfc_pin_way;
-  input wire [RSP_ENT-1:0] lfc_ent_valid;
-  input wire [RSP_ENT*42-1:0] lfc_ent_line;
-  input wire [RSP_ENT-1:0] lfc_ent_vic_valid;
-  input wire [RSP_ENT*42-1:0] lfc_ent_vic_line;
-  input wire [RSP_ENT*4-1:0] lfc_ent_way;
   input wire [IO_TRK-1:0] io_act_valid;
   input wire [IO_TRK*42-1:0] io_act_line;
   input wire [IO_TRK-1:0] io_vic_valid;
@@ -137,8 +125,7 @@ module bl2_pipe_cmp #(
   wire [CO_TRK-1:0] co_match;
   wire [PINS-1:0] pin_match;
   wire [SNP_TRK-1:0] snp_match;
-  wire [RSP_ENT-1:0] ent_match;
-  wire [PINS*4-1:0] pin_way = {lfc_ent_way, fsnp_pin_way, home_co_pin_way, io_pin_way, lfc_pin_way};
+  wire [PINS*4-1:0] pin_way = {fsnp_pin_way, home_co_pin_way, io_pin_way, lfc_pin_way};
   // The snooper compares its own passes against its trackers.
   wire snp_owner = (cmp_class_p1 == PC_SNOOP);
   // A new snoop meets the victim of a miss only once that miss has combined non-reject, and a
@@ -190,13 +177,6 @@ module bl2_pipe_cmp #(
       assign co_match[trk] = home_co_act_valid[trk] && (line == cmp_line_p1);
       assign pin_match[LFC_TRK+IO_TRK+trk] = home_co_pin_valid[trk] && (set_of(line) == set_p1);
     end
-    // A response entry stands for a tracker that is gone, so it meets every pass.
-    for (trk = 0; trk < RSP_ENT; trk = trk + 1) begin : g_ent
-      wire [41:0] line = lfc_ent_line[trk*42+:42];
-      assign ent_match[trk] = (lfc_ent_valid[trk] && (line == cmp_line_p1)) ||
-                              (lfc_ent_vic_valid[trk] && (lfc_ent_vic_line[trk*42+:42] == cmp_line_p1));
-      assign pin_match[ENT_PIN+trk] = lfc_ent_valid[trk] && (set_of(line) == set_p1);
-    end
     for (trk = 0; trk < SNP_TRK; trk = trk + 1) begin : g_snp
       wire [41:0] line = fsnp_act_line[trk*42+:42];
       assign snp_match[trk] = !snp_owner && fsnp_act_valid[trk] && (line == cmp_line_p1);
@@ -239,7 +219,6 @@ module bl2_pipe_cmp #(
   reg [IO_TRK-1:0] io_match_p2;
   reg [CO_TRK-1:0] co_match_p2;
   reg [SNP_TRK-1:0] snp_match_p2;
-  reg [RSP_ENT-1:0] ent_match_p2;
   reg claim_match_p2;
   reg cin_match_p2;
   reg [PINS-1:0] pin_match_p2;
@@ -251,7 +230,6 @@ module bl2_pipe_cmp #(
       io_match_p2  <= {IO_TRK{1'b0}};
       co_match_p2  <= {CO_TRK{1'b0}};
       snp_match_p2 <= {SNP_TRK{1'b0}};
-      ent_match_p2 <= {RSP_ENT{1'b0}};
       claim_match_p2 <= 1'b0;
       cin_match_p2 <= 1'b0;
       pin_match_p2 <= {PINS{1'b0}};
@@ -261,7 +239,6 @@ module bl2_pipe_cmp #(
       io_match_p2  <= io_match;
       co_match_p2  <= co_match;
       snp_match_p2 <= snp_match;
-      ent_match_p2 <= ent_match;
       claim_match_p2 <= (|claim_match) ||
           (start_pass && mnt_claim_valid && (mnt_claim_line == cmp_line_p1));
       cin_match_p2 <= |cin_match;
@@ -271,7 +248,7 @@ module bl2_pipe_cmp #(
   end
 
   assign cmp_conflict_p2 = (|lfc_match_p2) || (|io_match_p2) || (|co_match_p2) || (|snp_match_p2) ||
-                           (|ent_match_p2) || mnt_match_p2 || claim_match_p2 || cin_match_p2;
+                           mnt_match_p2 || claim_match_p2 || cin_match_p2;
 
   integer pin;
   integer way;

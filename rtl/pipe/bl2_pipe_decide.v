@@ -12,7 +12,6 @@ module bl2_pipe_decide #(
     pass_xi_kind,
     pass_status,
     pass_poison,
-    pass_short,
     pass_rd_booked,
     conflict,
     hit,
@@ -69,7 +68,6 @@ module bl2_pipe_decide #(
   input wire pass_xi_kind;
   input wire [2:0] pass_status;
   input wire pass_poison;
-  input wire pass_short;  // fill data not yet complete
   input wire pass_rd_booked;  // bank booked at P0 for the reads at offsets 5 and 6
   input wire conflict;
   input wire hit;
@@ -389,10 +387,7 @@ module bl2_pipe_decide #(
           dec_way   = pass_way;
           dec_state = way_state;
           dec_vec   = way_vec;
-          if (pass_short) begin
-            dec_code = RC_HOLD;
-            dec_co_release = 1'b1;
-          end else if (way_bad || (way_state == DS_DEL) || (way_state == DS_RSV) || (way_state == DS_IOLOCK)) begin
+          if (way_bad || (way_state == DS_DEL) || (way_state == DS_RSV) || (way_state == DS_IOLOCK)) begin
             dec_code = RC_NO_WAY;
             dec_co_release = 1'b1;
           end else if (way_snooped && (pass_class == PC_REPASS)) begin

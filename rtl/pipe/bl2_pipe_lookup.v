@@ -24,7 +24,6 @@ module bl2_pipe_lookup #(
     cmp_conflict_p2,
     cmp_pinned_p2,
     cmp_snooped_p2,
-    fill_short_p3,
     booked6,
     booked7_p4,
     match,
@@ -99,7 +98,6 @@ module bl2_pipe_lookup #(
   input wire cmp_conflict_p2;
   input wire [WAYS-1:0] cmp_pinned_p2;
   input wire [WAYS-1:0] cmp_snooped_p2;
-  input wire fill_short_p3;  // LFC fill whose second beat is not yet in its buffer
   input wire booked6;  // response port offset 6 held by an older pass
   input wire booked7_p4;  // offset 7 held by the pass at P4
   output reg [WAYS-1:0] match;
@@ -325,7 +323,6 @@ module bl2_pipe_lookup #(
       .pass_xi_kind(pass_p3[PF_XI_KIND]),
       .pass_status(pass_p3[PF_STATUS+:3]),
       .pass_poison(pass_p3[PF_POISON]),
-      .pass_short(fill_short_p3),
       .pass_rd_booked(pass_p3[PF_BANK_MASK]),
       .conflict(conflict_p3),
       .hit(hit),

@@ -161,7 +161,6 @@ module bl2_slice #(
   localparam integer LINKS_W = (LINKS > 0) ? LINKS : 1;
   localparam integer NREQ = LFC_TRK + IO_TRK;
   localparam integer CIN_SLOTS = 4;  // remote cast-out lines the snooper holds at this home
-  localparam integer RSP_ENT = 8;  // LFC response entries
 
   input wire clk;
   input wire rst_n;
@@ -317,7 +316,6 @@ module bl2_slice #(
   wire [BL2_STAT_W-1:0] lfc_rep_status;
   wire lfc_rep_vic_rd;
   wire pipe_rep_ready;
-  wire pipe_rep_held;
   wire io_pass_valid;
   wire [IO_W-1:0] io_pass_trk;
   wire [3:0] io_pass_type;
@@ -385,13 +383,6 @@ module bl2_slice #(
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_vic_line;
   wire [LFC_TRK-1:0] lfc_pin_valid;
   wire [LFC_TRK*WAY_W-1:0] lfc_pin_way;
-  wire [RSP_ENT-1:0] lfc_ent_valid;
-  wire [RSP_ENT*BL2_LINE_W-1:0] lfc_ent_line;
-  wire [RSP_ENT-1:0] lfc_ent_vic_valid;
-  wire [RSP_ENT*BL2_LINE_W-1:0] lfc_ent_vic_line;
-  wire [RSP_ENT*WAY_W-1:0] lfc_ent_way;
-  wire [LFC_TRK-1:0] lfc_line_full;
-  wire [LFC_TRK-1:0] lfc_line_poison;
   wire [IO_TRK-1:0] io_act_valid;
   wire [IO_TRK*BL2_LINE_W-1:0] io_act_line;
   wire [IO_TRK-1:0] io_pin_valid;
@@ -528,39 +519,11 @@ module bl2_slice #(
   wire freq_go_data;
   // The snooper's memory reads share the LFC read port with IDs 56 to 63, and go first.
   localparam [BL2_TRK_ID_W-1:0] SNP_RD_ID_BASE = 6'd56;
-  // The memory master sees this port without a register, so a request shown and not taken must
-  // stay stable. The snooper's reads are taken into a register first, because the snooper
-  // chooses its read again every cycle, and an LFC read shown and not taken keeps the port.
   wire home_rd_ready_shared;
-  reg lfc_rd_held_q;
-  reg fsnp_q_valid;
-  reg [2:0] fsnp_q_slot;
-  reg [BL2_LINE_W-1:0] fsnp_q_line;
-  wire fsnp_rd_go = fsnp_q_valid && !lfc_rd_held_q;
-  wire fsnp_q_free = !fsnp_q_valid || (home_rd_ready_shared && fsnp_rd_go);
-  wire home_fsnp_rd_ready = fsnp_q_free;
+  wire home_fsnp_rd_ready = home_rd_ready_shared;
   wire fsnp_rd_valid;
   wire [2:0] fsnp_rd_slot;
   wire [BL2_LINE_W-1:0] fsnp_rd_line;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lfc_rd_held_q <= 1'b0;
-      fsnp_q_valid <= 1'b0;
-      fsnp_q_slot <= 3'd0;
-      fsnp_q_line <= {BL2_LINE_W{1'b0}};
-    end else begin
-      lfc_rd_held_q <= home_rd_valid && !fsnp_rd_go && !home_rd_ready_shared;
-      if (fsnp_q_free) begin
-        fsnp_q_valid <= fsnp_rd_valid;
-        if (fsnp_rd_valid) begin
-          fsnp_q_slot <= fsnp_rd_slot;
-          fsnp_q_line <= fsnp_rd_line;
-        end
-      end
-    end
-  end
-
   wire freq_evt_valid;
   wire [7:0] freq_evt_code;
   wire [BL2_PA_W-1:0] freq_evt_addr;
@@ -723,8 +686,7 @@ module bl2_slice #(
       .SLICE_ID(SLICE_ID),
       .FABRIC(FABRIC),
       .EGR_SLOTS(EGR_SLOTS),
-      .CIN_SLOTS(CIN_SLOTS),
-      .RSP_ENT(RSP_ENT)
+      .CIN_SLOTS(CIN_SLOTS)
   ) u_pipe (
       .clk(clk),
       .rst_n(rst_n),
@@ -753,7 +715,6 @@ module bl2_slice #(
       .lfc_rep_status(lfc_rep_status),
       .lfc_rep_vic_rd(lfc_rep_vic_rd),
       .pipe_rep_ready(pipe_rep_ready),
-      .pipe_rep_held(pipe_rep_held),
       .cif_st_valid(cif_st_valid),
       .cif_st_core(cif_st_core),
       .cif_st_cmd(cif_st_cmd),
@@ -858,13 +819,6 @@ module bl2_slice #(
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),
-      .lfc_ent_valid(lfc_ent_valid),
-      .lfc_ent_line(lfc_ent_line),
-      .lfc_ent_vic_valid(lfc_ent_vic_valid),
-      .lfc_ent_vic_line(lfc_ent_vic_line),
-      .lfc_ent_way(lfc_ent_way),
-      .lfc_line_full(lfc_line_full),
-      .lfc_line_poison(lfc_line_poison),
       .io_act_valid(io_act_valid),
       .io_act_line(io_act_line),
       .io_vic_valid(io_vic_valid),
@@ -901,8 +855,7 @@ module bl2_slice #(
   bl2_lfc #(
       .CORES(CORES),
       .LFC_TRK(LFC_TRK),
-      .EGR_SLOTS(EGR_SLOTS),
-      .RSP_ENT(RSP_ENT)
+      .EGR_SLOTS(EGR_SLOTS)
   ) u_lfc (
       .clk(clk),
       .rst_n(rst_n),
@@ -937,7 +890,6 @@ module bl2_slice #(
       .lfc_rep_status(lfc_rep_status),
       .lfc_rep_vic_rd(lfc_rep_vic_rd),
       .pipe_rep_ready(pipe_rep_ready),
-      .pipe_rep_held(pipe_rep_held),
       .pipe_res_valid(pipe_res_valid),
       .pipe_res_class(pipe_res_class),
       .pipe_res_trk(pipe_res_trk),
@@ -979,7 +931,7 @@ module bl2_slice #(
       .home_rd_class(home_rd_class),
       .home_rd_trk(home_rd_trk),
       .home_rd_line(home_rd_line),
-      .home_rd_ready(home_rd_ready_shared && !fsnp_rd_go),
+      .home_rd_ready(home_rd_ready_shared && !fsnp_rd_valid),
       .home_rdat_valid(lfc_rdat_valid),
       .home_rdat_class(lfc_rdat_class),
       .home_rdat_trk(lfc_rdat_trk),
@@ -994,13 +946,6 @@ module bl2_slice #(
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),
-      .lfc_ent_valid(lfc_ent_valid),
-      .lfc_ent_line(lfc_ent_line),
-      .lfc_ent_vic_valid(lfc_ent_vic_valid),
-      .lfc_ent_vic_line(lfc_ent_vic_line),
-      .lfc_ent_way(lfc_ent_way),
-      .lfc_line_full(lfc_line_full),
-      .lfc_line_poison(lfc_line_poison),
       .freq_fab_on(freq_fab_on),
       .freq_busy(freq_busy),
       .freq_released(freq_released),
@@ -1085,11 +1030,11 @@ module bl2_slice #(
       .die_id(die_id),
       .ras_home_shift(ras_home_shift),
       .ras_home_map(ras_home_map),
-      .home_rd_valid(home_rd_valid || fsnp_q_valid),
+      .home_rd_valid(home_rd_valid || fsnp_rd_valid),
       .home_rd_ready(home_rd_ready_shared),
       .home_rd_class(home_rd_class),
-      .home_rd_trk(fsnp_rd_go ? (SNP_RD_ID_BASE | {3'd0, fsnp_q_slot}) : home_rd_trk),
-      .home_rd_line(fsnp_rd_go ? fsnp_q_line : home_rd_line),
+      .home_rd_trk(fsnp_rd_valid ? (SNP_RD_ID_BASE | {3'd0, fsnp_rd_slot}) : home_rd_trk),
+      .home_rd_line(fsnp_rd_valid ? fsnp_rd_line : home_rd_line),
       .io_rd_valid(io_rd_valid),
       .home_io_rd_ready(home_io_rd_ready),
       .io_rd_trk(io_rd_trk),

@@ -16,7 +16,6 @@ module tb_lfc;
 
   localparam int TRK_W = $clog2(LFC_TRK);
   localparam int EGR_SLOTS = 2;
-  localparam int RSP_ENT = 2;  // few, so that fills also keep their tracker when none is free
   localparam int BACKOFF = 8;
   localparam int PF_THRESH = 3;
   localparam int NLINES = 10;
@@ -123,13 +122,6 @@ module tb_lfc;
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_vic_line;
   wire [LFC_TRK-1:0] lfc_pin_valid;
   wire [LFC_TRK*4-1:0] lfc_pin_way;
-  wire [RSP_ENT-1:0] lfc_ent_valid;
-  wire [RSP_ENT*BL2_LINE_W-1:0] lfc_ent_line;
-  wire [RSP_ENT-1:0] lfc_ent_vic_valid;
-  wire [RSP_ENT*BL2_LINE_W-1:0] lfc_ent_vic_line;
-  wire [RSP_ENT*4-1:0] lfc_ent_way;
-  wire [LFC_TRK-1:0] lfc_line_full;
-  wire [LFC_TRK-1:0] lfc_line_poison;
   wire lfc_evt_valid;
   wire [7:0] lfc_evt_code;
   wire [BL2_PA_W-1:0] lfc_evt_addr;
@@ -150,8 +142,7 @@ module tb_lfc;
       .CORES(CORES),
       .LFC_TRK(LFC_TRK),
       .EGR_SLOTS(EGR_SLOTS),
-      .BACKOFF(BACKOFF),
-      .RSP_ENT(RSP_ENT)
+      .BACKOFF(BACKOFF)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -185,7 +176,6 @@ module tb_lfc;
       .lfc_rep_poison(lfc_rep_poison),
       .lfc_rep_status(lfc_rep_status),
       .pipe_rep_ready(pipe_rep_ready),
-      .pipe_rep_held(1'b0),
       .pipe_res_valid(pipe_res_valid),
       .pipe_res_class(pipe_res_class),
       .pipe_res_trk(pipe_res_trk),
@@ -242,13 +232,6 @@ module tb_lfc;
       .lfc_vic_line(lfc_vic_line),
       .lfc_pin_valid(lfc_pin_valid),
       .lfc_pin_way(lfc_pin_way),
-      .lfc_ent_valid(lfc_ent_valid),
-      .lfc_ent_line(lfc_ent_line),
-      .lfc_ent_vic_valid(lfc_ent_vic_valid),
-      .lfc_ent_vic_line(lfc_ent_vic_line),
-      .lfc_ent_way(lfc_ent_way),
-      .lfc_line_full(lfc_line_full),
-      .lfc_line_poison(lfc_line_poison),
       .freq_fab_on(1'b0),
       .freq_busy('0),
       .freq_released('0),
@@ -287,8 +270,6 @@ module tb_lfc;
   int stat_hold = 0;
   int stat_conflict = 0;
   int stat_early = 0;
-  int stat_handoff = 0;
-  int stat_short = 0;
   int stat_order = 0;
   int stat_events = 0;
   int stat_full = 0;  // cycles with a fetch offered and every tracker busy
@@ -333,8 +314,6 @@ module tb_lfc;
   bit tag_busy[CORES][64];
   int prev_total = 0;
   int total_out = 0;
-  bit r_handed[MAXREQ];  // fill handed to a response entry, tracker free
-  int handed_q[$];
 
   // result pipeline from ready to P4
   bit rp_valid[5];
@@ -496,7 +475,6 @@ module tb_lfc;
     tbc_valid[1] = 0;
     total_out = 0;
     prev_total = 0;
-    handed_q.delete();
     free_prev = '0;
     evt_line = -1;
   endtask
@@ -523,12 +501,13 @@ module tb_lfc;
           fail($sformatf("request %0d finish pass before its XIs completed", rid));
       end
       if (r_type[rid] == PT_FILL) begin
-        if (r_beats[rid] == 0) fail($sformatf("request %0d fill before its first beat", rid));
+        if (r_beats[rid] != 3) fail($sformatf("request %0d fill before both beats", rid));
         if (r_xi_req[rid] && !r_xi_cpl[rid])
           fail($sformatf("request %0d fill before its victim XIs completed", rid));
         if (lfc_rep_way != 4'(r_way[rid])) fail($sformatf("request %0d fill way wrong", rid));
-        if (lfc_rep_poison && !r_poison[rid])
-          fail($sformatf("request %0d fill poisoned with no poisoned beat", rid));
+        if (lfc_rep_poison != r_poison[rid])
+          fail($sformatf(
+               "request %0d fill poison %0b, expected %0b", rid, lfc_rep_poison, r_poison[rid]));
       end
       if (r_type[rid] == PT_RESPOND) begin
         if (lfc_rep_status != ((r_cmd[rid] == CMD_PREFETCH) ? ST_DROPPED : ST_ERROR))
@@ -549,9 +528,6 @@ module tb_lfc;
     end else if (!is_new && $urandom_range(0, 9) == 0) begin
       code = RC_HOLD;
       stat_hold++;
-    end else if (r_type[rid] == PT_FILL && r_beats[rid] != 3) begin
-      code = RC_HOLD;
-      stat_short++;
     end else begin
       code = script_code(rid);
       if (is_rsp_code(code) && core_slots[r_core[rid]] == EGR_SLOTS) begin
@@ -613,17 +589,6 @@ module tb_lfc;
     if (is_rsp_code(code)) begin
       int beats = (code == RC_DONE) ? 1 : 2;
       r_rsp[rid] = 1;
-      if (code == RC_FILLED && handed_q.size() < RSP_ENT) begin
-        // The line's list moves on at the hand-off, and the entry holds the line from here.
-        r_handed[rid] = 1;
-        r_active[rid] = 0;
-        handed_q.push_back(rid);
-        trk_rid[r_trk[rid]] = -1;
-        if (line_order[r_li[rid]].size() == 0 || line_order[r_li[rid]][0] != rid)
-          fail($sformatf("request %0d handed off out of line order", rid));
-        else void'(line_order[r_li[rid]].pop_front());
-        stat_handoff++;
-      end
       if (code == RC_GRANT || code == RC_POISON) r_pin[rid] = 1;
       for (int b = 0; b < beats; b++) begin
         rsp_q_core.push_back(r_core[rid]);
@@ -674,21 +639,14 @@ module tb_lfc;
     int li = r_li[rid];
     int c = r_core[rid];
     if (!r_rsp[rid]) fail($sformatf("request %0d completed with no response", rid));
-    // A handed-off request gave up its place in the line's order at the hand-off.
-    if (!r_handed[rid]) begin
-      if (line_order[li].size() == 0 || line_order[li][0] != rid)
-        fail($sformatf("request %0d completed out of line order", rid));
-      else void'(line_order[li].pop_front());
-    end
+    if (line_order[li].size() == 0 || line_order[li][0] != rid)
+      fail($sformatf("request %0d completed out of line order", rid));
+    else void'(line_order[li].pop_front());
     r_live[rid] = 0;
     r_active[rid] = 0;
     r_vic[rid] = 0;
     r_pin[rid] = 0;
-    if (r_handed[rid]) begin
-      foreach (handed_q[i]) if (handed_q[i] == rid) handed_q.delete(i);
-    end else begin
-      trk_rid[r_trk[rid]] = -1;
-    end
+    trk_rid[r_trk[rid]] = -1;
     core_out[c]--;
     total_out--;
     tag_busy[c][r_tag[rid]] = 0;
@@ -714,12 +672,7 @@ module tb_lfc;
         fail($sformatf("tracker %0d pin %0b, expected %0b", t, lfc_pin_valid[t], exp_pin));
       if (exp_pin && lfc_pin_way[t*4+:4] !== 4'(r_way[rid]))
         fail($sformatf("tracker %0d pinned way wrong", t));
-      if (rid >= 0 && r_type[rid] == PT_FILL && !r_want_rd[rid] &&
-          (lfc_line_full[t] !== (r_beats[rid] == 3) || lfc_line_poison[t] !== r_poison[rid]))
-        fail($sformatf("tracker %0d line full %0b poison %0b, expected %0b %0b", t, lfc_line_full[t],
-                       lfc_line_poison[t], r_beats[rid] == 3, r_poison[rid]));
     end
-    check_entries();
     for (int c = 0; c < CORES; c++) begin
       if (lfc_fch_block[c] !== (CORE_CAP != 0 && core_out[c] >= CORE_CAP))
         fail($sformatf("core %0d block %0b with %0d outstanding", c, lfc_fch_block[c], core_out[c]
@@ -727,36 +680,8 @@ module tb_lfc;
     end
     if (lfc_pf_ok !== ((LFC_TRK - prev_total) >= PF_THRESH))
       fail($sformatf("prefetch ok %0b with %0d trackers busy", lfc_pf_ok, prev_total));
-    if (lfc_fch_pop !== (cif_fch_valid && trackers_busy() < LFC_TRK))
+    if (lfc_fch_pop !== (cif_fch_valid && total_out < LFC_TRK))
       fail("fetch pop does not follow tracker occupancy");
-  endtask
-
-  // A fill result in this cycle frees its tracker for this cycle's admission when an entry is free.
-  function automatic bit handoff_now();
-    return pipe_res_valid && rp_code[4] == RC_FILLED && handed_q.size() < RSP_ENT;
-  endfunction
-
-  function automatic int trackers_busy();
-    return total_out - handed_q.size() - int'(handoff_now());
-  endfunction
-
-  // Each handed fill is held by one valid entry with its line, victim and way.
-  task automatic check_entries();
-    int used = 0;
-    for (int e = 0; e < RSP_ENT; e++) used += int'(lfc_ent_valid[e]);
-    if (used != handed_q.size())
-      fail($sformatf("%0d response entries valid, expected %0d", used, handed_q.size()));
-    foreach (handed_q[i]) begin
-      int rid = handed_q[i];
-      bit found = 0;
-      for (int e = 0; e < RSP_ENT; e++) begin
-        if (lfc_ent_valid[e] && lfc_ent_line[e*BL2_LINE_W+:BL2_LINE_W] === pool[r_li[rid]] &&
-            lfc_ent_way[e*4+:4] === 4'(r_way[rid]) && lfc_ent_vic_valid[e] === r_vic[rid] &&
-            (!r_vic[rid] || lfc_ent_vic_line[e*BL2_LINE_W+:BL2_LINE_W] === pool[r_vic_li[rid]]))
-          found = 1;
-      end
-      if (!found) fail($sformatf("request %0d handed to no entry with its line, victim and way", rid));
-    end
   endtask
 
   // MAIN LOOP
@@ -807,7 +732,7 @@ module tb_lfc;
 
     compare_exports();
     if (cif_fch_valid && total_out == LFC_TRK) stat_full++;
-    prev_total = trackers_busy();
+    prev_total = total_out;
     if (lfc_evt_valid !== (evt_line >= 0)) fail("event valid differs from the model");
     if (evt_line >= 0) begin
       stat_events++;
@@ -929,7 +854,6 @@ module tb_lfc;
       r_active[rid] = 0;
       r_vic[rid] = 0;
       r_pin[rid] = 0;
-      r_handed[rid] = 0;
       r_want_xi[rid] = 0;
       r_xi_req[rid] = 0;
       r_want_rd[rid] = 0;
@@ -1053,8 +977,7 @@ module tb_lfc;
     end
 
     // fills read the tracker buffer
-    if (pipe_rep_ready && lfc_rep_type == PT_FILL && trk_rid[lfc_rep_trk] >= 0 &&
-        r_beats[trk_rid[lfc_rep_trk]] == 3) begin
+    if (pipe_rep_ready && lfc_rep_type == PT_FILL && trk_rid[lfc_rep_trk] >= 0) begin
       tbr_rid.push_back(trk_rid[lfc_rep_trk]);
       tbr_beat.push_back(0);
       tbr_rid.push_back(trk_rid[lfc_rep_trk]);
@@ -1124,13 +1047,11 @@ module tb_lfc;
     wait (created >= NREQ && finished == created);
     repeat (20) @(posedge clk);
     if (u_dut.trk_valid != '0) fail("trackers still busy after every request finished");
-    if (lfc_ent_valid != '0) fail("response entries still held after every request finished");
-    if (stat_handoff == 0) fail("no fill was handed to a response entry");
     if (errors == 0) begin
       $display(
-          "tb_lfc: PASS, %0d requests, %0d cycles, %0d holds, %0d victim conflicts, %0d early XIs, %0d queued starts, %0d events, %0d full cycles, %0d resets, %0d fills handed off, %0d fills held for a beat",
+          "tb_lfc: PASS, %0d requests, %0d cycles, %0d holds, %0d victim conflicts, %0d early XIs, %0d queued starts, %0d events, %0d full cycles, %0d resets",
           created, cycle, stat_hold, stat_conflict, stat_early, stat_order, stat_events, stat_full,
-          resets, stat_handoff, stat_short);
+          resets);
       for (int k = 0; k < KINDS; k++)
       $display("tb_lfc: script kind %0d used %0d times", k, stat_kind[k]);
     end else begin

@@ -43,8 +43,6 @@ module pick_case #(
       .alt_valid(alt_valid),
       .alt_fields(alt_fields),
       .ready(ready),
-      .swap(1'b0),
-      .swapped(),
       .out_valid(out_valid),
       .out_fields(out_fields),
       .pick(pick),

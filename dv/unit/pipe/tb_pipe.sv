@@ -41,7 +41,6 @@ module tb_pipe;
   logic [5:0] lfc_new_tag = '0;
   line_t lfc_new_line = '0;
   wire pipe_new_ready;
-  wire pipe_rep_held;  // not used here
   logic lfc_rep_valid = 1'b0;
   logic [5:0] lfc_rep_trk = '0;
   logic [3:0] lfc_rep_type = '0;
@@ -187,15 +186,6 @@ module tb_pipe;
   logic [LFC_TRK*42-1:0] lfc_vic_line = '0;
   logic [LFC_TRK-1:0] lfc_pin_valid = '0;
   logic [LFC_TRK*4-1:0] lfc_pin_way = '0;
-  // response entries of the LFC, not driven by this bench
-  logic [7:0] lfc_ent_valid = '0;
-  logic [8*42-1:0] lfc_ent_line = '0;
-  logic [7:0] lfc_ent_vic_valid = '0;
-  logic [8*42-1:0] lfc_ent_vic_line = '0;
-  logic [8*4-1:0] lfc_ent_way = '0;
-  // fill data state of the LFC trackers: every line complete and clean here
-  logic [LFC_TRK-1:0] lfc_line_full = '1;
-  logic [LFC_TRK-1:0] lfc_line_poison = '0;
   logic [IO_TRK-1:0] io_act_valid = '0;
   logic [IO_TRK*42-1:0] io_act_line = '0;
   logic [IO_TRK-1:0] io_vic_valid = '0;
