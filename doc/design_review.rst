@@ -18,9 +18,8 @@ and a row without one stays open.
 * DR-27, DR-28, DR-31 and DR-32 come from the protocol models.
 * DR-29, DR-30 and DR-34 were found while the units were built and measured.
 * DR-35 to DR-40 come from the review of the fill change (Fill without holding the tracker, in
-  the architecture). The built design does not yet have that fill path: it keeps the fill pass
-  and adds response entries that free the tracker at the fill's result, which has had no review
-  of its own. The rows say how the built design meets each case.
+  the architecture). The built design does not yet have that fill path, and the rows say how the
+  older path meets each case.
 * DR-41 to DR-48 were found by the tests and proofs written for the fabric and DMA rules.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
@@ -161,7 +160,7 @@ covered" until a test exists.
        die sends data only after its acknowledgments. The data read after the acknowledgments goes
        straight to the bank.
      - ``make test``, ``fab_intervention`` (84 cycles for ``FETCH_RO``, 90 with a core owner)
-       and ``sys_latency`` (90 cycles, 99 with a core owner, between two real dies); both fail,
+       and ``sys_latency`` (91 cycles, 100 with a core owner, between two real dies); both fail,
        in the known-issues list
    * - DR-14
      - medium
@@ -298,8 +297,8 @@ covered" until a test exists.
        ``make test`` ran at 51%.
      - A fill books the victim read only when the victim is changed or owned by a core, and a fill
        that finds a changed victim without the read yields and passes again.
-     - ``make test``, ``stream``, figure ``stream_one_slice`` (69% with clean victims and 59%
-       with changed ones, 51% before the change); fails, in the known-issues list
+     - ``make test``, ``stream``, figure ``stream_one_slice`` (64%, 51% before the change);
+       fails, in the known-issues list
    * - DR-30
      - medium
      - A streaming miss as built holds its tracker about 31 cycles beyond the memory latency
@@ -308,8 +307,8 @@ covered" until a test exists.
        DR-29 change.
      - None yet. Closing it needs the memory read issued from the pipeline at P3 or P4, or more
        trackers. Both change the architecture and need a review.
-     - ``make test``, ``stream`` (69% on one slice with response entries and the shorter memory
-       path, below the target); fails, in the known-issues list
+     - ``make test``, ``stream`` (64% on one slice, below the target); fails, in the
+       known-issues list
    * - DR-31
      - medium
      - Shown by the fabric model as an unfair schedule. A rejected request comes back before the
@@ -358,7 +357,7 @@ covered" until a test exists.
        read, then stores to X. The store merges into the way that still holds V and the fill
        overwrites it.
      - A fill entry holds the line until its bank write. As built, the directory and data are
-       written in one fill pass before the response, and a response entry holds the line until the
+       written in one fill pass before the response, and the tracker holds the line until the
        core takes the last beat.
      - ``fill_owner_store``; passes
    * - DR-37
@@ -367,7 +366,8 @@ covered" until a test exists.
        the data, the tracker is reused for a local miss, and the first read's late data is taken
        as the second line's.
      - A core-request tracker is not released while a memory read under its ID is outstanding. As
-       built, a fill from the fabric waits for its own memory read to end before its hand-off.
+       built, the tracker is held through its fill until the core takes the last beat; the
+       test passes, and the wait for the memory read itself was not traced in the RTL.
      - ``fill_home_reuse`` (which tracker the later misses take is not visible at the ports);
        passes
    * - DR-38
@@ -375,7 +375,7 @@ covered" until a test exists.
      - The tracker is gone by the combine's directory pass, so the old master's final response is
        discarded with its credit, and a lost combined response is never resent.
      - A tracker is released only when its broadcast owes no final response, resend or credit. As
-       built, a handed-off tracker is not reused while the requester still holds its broadcast.
+       built, the tracker is held through its fill pass and the requester's hold of the broadcast.
      - ``fill_interventions`` and ``sys_interventions``; pass
    * - DR-39
      - medium
@@ -387,8 +387,8 @@ covered" until a test exists.
      - medium
      - A patrol scrub reads a way that the directory names before the fill has written it, and
        writes poison after the fill lands.
-     - Scrub and every direct reader skip a way held by a fill entry. As built, a response entry
-       pins its way, so scrub meets a conflict and skips it.
+     - Scrub and every direct reader skip a way held by a fill entry. As built, the fill pass
+       writes the directory entry and the data together, so no way is named before it is written.
      - ``fill_scrub_stream``; passes
    * - DR-41
      - high

@@ -120,8 +120,6 @@ Built and tested at the top level:
   and reserved ways skipped by victim choice and walked when the mask changes
 - APB register block with error log, counters (fatal events counted in ERR_CNT, and events a
   unit could not offer to the log counted in ERR_CNT, UNIT_CNT and LOG_OVF_CNT) and interrupts
-- response entries that take a fill's line and response at its result, so that its core-request
-  tracker is free at once, and a memory read that leaves two cycles after the lookup result
 
 Not built yet, among others:
 
@@ -147,13 +145,13 @@ the stream. The intervention figures use 24-cycle links.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | local hit, first data beat after request valid | within 14 cycles | 10 cycles | `make test`, test `hit_latency` (reduced and full size) |
-| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 69%, missed | `make test`, test `stream` |
-| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 59%, missed | `make test`, test `stream` |
+| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 64%, missed | `make test`, test `stream` |
+| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 51%, missed | `make test`, test `stream` |
 | streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
-| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 84 cycles with remote-die BFMs, 90 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
-| remote intervention, first beat, remote core owns the line | within 80 cycles | 90 cycles with remote-die BFMs, 99 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
+| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 84 cycles with remote-die BFMs, 91 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
+| remote intervention, first beat, remote core owns the line | within 80 cycles | 90 cycles with remote-die BFMs, 100 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
 | link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies | within 64 cycles, every transaction completes | 57 cycles, all completed | `make test`, test `sys_random.rate61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
@@ -175,7 +173,7 @@ The one known-issues list is `dv/known_issues.txt`. `make test` reads it, so a l
 test is reported without failing the run. Missed targets, features not yet built and known
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
 run prints them. The largest gaps:
-the remote intervention misses its 80-cycle target, one slice streams at 69% against 70%, the
+the remote intervention misses its 80-cycle target, one slice streams at 64% against 70%, the
 fill path of the architecture is not built, the full-size synthesis last measured misses the
 clock by 505 ps (before the changes named above), `make formal` fails, coverage is below 90%,
 and three fabric rules are not built (the discard of the home's read, the poisoned write to a
