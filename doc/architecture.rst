@@ -464,7 +464,8 @@ As built, the two units carry the main path:
   (``bl2_freq_co_to``). On expiry the entry goes back to the send state, so the engine sends it
   again with the next sequence number, and the expiry is logged as code 10. Each entry counts its
   sends, and one that would go past ``LIMITS.REJECT`` resends is dropped instead, logged as code
-  11, and its link pulsed through re-init as for lost credits.
+  11, and its link taken down as an unplanned loss through a request of its own (``freq_co_loss``),
+  which the link keeps apart from the held re-init after lost credits.
 * The home end of remote cast-outs (``bl2_fsnp_co``) frees the buffers of a link that goes down
   before their install pass, drains that link's data tags and refusals, and sends no answer for a
   buffer whose pass had started. The install pass drops a copy that finds the home's own entry

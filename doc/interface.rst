@@ -1349,8 +1349,8 @@ answer as a stray, and takes the new one. Any other second copy is taken like th
 Every send after the first, whether after ``TO_FRESP``, after ``FR_CO_REJECT`` or after link
 init, counts toward ``LIMITS.REJECT``. A cast-out that would be sent once more past the limit is
 given up instead: the sender logs requester code 11 with the line address, drops the line and
-takes the link through init as for lost snoop credits. The loss is unplanned at both ends, so
-both dies enter the fabric partition state, and a fill of the line from the home's memory is
+takes the link down as an unplanned loss, without the held re-init that follows lost snoop
+credits. Both dies therefore enter the fabric partition state, and a fill of the line from the home's memory is
 answered ``POISON`` until software clears the state.
 
 The home takes the command into one of four cast-out buffers of the line's slice. The data tag
@@ -2179,7 +2179,7 @@ headers in the same form when those units land. The RAS unit (11) logs no events
      - no answer from the home to a cast-out, sent again
    * - freq
      - 11
-     - cast-out given up past ``LIMITS.REJECT`` sends, line dropped, link re-initialised
+     - cast-out given up past ``LIMITS.REJECT`` sends, line dropped, link down as an unplanned loss
    * - fsnp (7)
      - 1
      - combined response time-out, released
