@@ -152,7 +152,8 @@ the stream. The intervention figures use 24-cycle links.
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
 | remote intervention, first beat, remote L2 holds the line | within 80 cycles | 84 cycles with remote-die BFMs, 91 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
 | remote intervention, first beat, remote core owns the line | within 80 cycles | 90 cycles with remote-die BFMs, 100 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
-| link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies | within 64 cycles, every transaction completes | 57 cycles, all completed | `make test`, test `sys_random.rate61` |
+| link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies | within 64 cycles, every transaction completes | not measured on the final design: the seed's drops opened no replay that the wire model counts (0 replays), every transaction completed; 57 cycles on an earlier design | `make test`, test `sys_random.rate61` (in the known-issues list) |
+| link replay with flips and with drops and duplicates of every message, not only responses | within 64 cycles | longest 70 cycles (one replay, two dies) and 58 to 77 cycles (four dies, five seeds), missed; every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21` to `f61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | 95.2% of lines and 93.0% of branches over 24 unit bench runs and the 95 MP tests, counted by hand from the runs' data because no whole `make coverage` has finished; `unit.pipe` and `unit.fabric` not included, no exclusions, the test plan's cover points not counted | `make coverage` |
