@@ -174,8 +174,10 @@ The one known-issues list is `dv/known_issues.txt`. `make test` reads it, so a l
 test is reported without failing the run. Missed targets, features not yet built and known
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
 run prints them. The largest gaps:
-the remote intervention misses its 80-cycle target, one slice streams at 64% against 70%, the
-fill path of the architecture is not built, the full-size synthesis last measured misses the
-clock by 505 ps (before the changes named above), `make formal` fails, coverage is below 90%,
-and three fabric rules are not built (the discard of the home's read, the poisoned write to a
-remote home after a give-up, and the bound on a DMA write with no victim way).
+the remote intervention misses its 80-cycle target, one slice streams at 64% against 70%,
+replays with drops of every message run past 64 cycles, and the requirements' fault case made no
+replay to measure on the final design. The fill path of the architecture is not built. The
+full-size synthesis last measured misses the clock by 505 ps (before the changes named above).
+`make formal` and `make coverage` fail, and three fabric rules are not built (the discard of the
+home's read, the poisoned write to a remote home after a give-up, and the bound on a DMA write
+with no victim way).
