@@ -289,20 +289,59 @@ them.
 
 A miss chooses its victim in its first pass, skipping every way pinned by an active tracker (each
 tracker on a resident line exports its set and way). It protects the victim line from local
-requests until its fill. Snoops of the victim are answered from the directory until the miss has
-combined non-reject, because the P1 compare counts a victim against a new snoop only once the
-requester shows that combine (or that the set is about to combine). A snoop that takes the line
-pins its way, and a fill pass that finds its way held by a snoop tracker chooses another victim
-in that pass (``RC_NEW_VICTIM``). The tracker then sends the new victim's XIs and makes the fill
-pass again, keeping its data and its hold on the fabric. With every other way held it passes
-again later.
-The fill pass reads the victim's two beats, writes the new line's two beats in the same bank, and hands a CH victim to a
-cast-out tracker reserved at P0. A miss therefore costs two passes.
+requests until the victim has left the directory and the array. Snoops of the victim are answered
+from the directory until the miss has combined non-reject, because the P1 compare counts a victim
+against a new snoop only once the requester shows that combine (or that the set is about to
+combine). A snoop that takes the line pins its way, and a directory pass that finds its way held
+by a snoop tracker chooses another victim in that pass (``RC_NEW_VICTIM``). The tracker then
+sends the new victim's XIs and makes the directory pass again, keeping its data and its hold on
+the fabric. With every other way held it passes again later.
 
-The plan sends fill data to the core egress from the tracker buffer as soon as the combine
-allows, in parallel with the fill pass, and the latency and streaming budgets below depend on it.
-As built, the fill pass itself sends the data from the tracker buffer at P6 and P7, after its
-directory work.
+Fill path
+---------
+
+A miss must not stretch its memory latency by its fill. The fill is therefore split into a
+directory step, a bank step and a response step, and the core-request tracker leaves before the
+bank step when it can.
+
+* The victim's XI invalidates go out at the lookup pass. The victim stays in the directory,
+  protected by the miss, until every acknowledgment is in, so the owner's stores to it still
+  merge there.
+* The new line's entry (tag, state and the requester's bit) is written by one directory pass once
+  the outcome is known and the victim's acknowledgments are in. When no broadcast is needed and
+  the victim has no core copies, this is the lookup pass itself. Otherwise it is one further pass
+  after the non-reject combine or after the last acknowledgment, whichever comes later. A changed
+  victim is handed to a cast-out tracker in that pass, and the cast-out tracker reads it by a
+  direct bank read into the posted write buffer.
+* From the directory pass to the bank write, a fill entry holds the line. The fill entries are a
+  pool per slice, apart from the core-request trackers and sized from the streaming budget (about
+  43 in the UP build). The P1 compare covers them, so every pass on the line waits for the bank
+  write, the new owner's stores included. The bank write waits only for the data and for the
+  victim read, never for a core, so no store can close a loop through it. Scrub and every direct
+  reader skip a way that a fill entry holds.
+* The new line is written by a direct bank write with no directory pass, once its data is in and
+  the victim has been read.
+* The core's data goes from the receive path (memory return or fabric) straight to its response
+  egress, in parallel with the bank write. It leaves only after the directory pass, so the
+  directory names the line and the core's bit before the first beat is sent and inclusion holds
+  in every cycle. Data that arrives before the directory pass waits in the tracker buffer and
+  leaves after that pass.
+* The core-request tracker is released once its core has taken the last beat, a fill entry holds
+  the line, no memory read issued under its ID is outstanding, and its broadcast owes no final
+  response, resend or credit. A memory read still in flight would otherwise land in the buffer of
+  the tracker's next request, and a broadcast still owing finals would lose their credits. A
+  streaming miss owes nothing once its data is in, because Miss answers are final.
+* The memory read of a locally homed miss is issued in the cycle after its lookup result in the
+  UP build, and with its broadcast in the MP build.
+
+A miss therefore costs its lookup pass, at most one directory pass and its direct bank accesses.
+In the UP build a streaming miss whose victim has no core copies makes its lookup pass only.
+
+As built, the slice still fills by one fill pass once the data, the combine and the victim's
+acknowledgments are all in. That pass writes the entry, reads a changed victim into a cast-out
+tracker reserved at P0, writes the new line and sends the core's data from the tracker buffer at
+P6 and P7, and the tracker holds the line until its core takes the last beat. There are no fill
+entries yet. The known-issues list names what is missing.
 
 XI engine
 =========
@@ -488,7 +527,8 @@ each of them.
 Cast-out path
 =============
 
-A CH victim leaves the fill pass into a cast-out tracker's buffer. When the line is homed locally
+A CH victim is handed to a cast-out tracker by the directory pass of its miss, and the tracker
+reads it from the array by a direct bank read into its buffer. When the line is homed locally
 the tracker hands it to the die-level posted write buffer (48 lines) and frees. Memory reads
 compare against that buffer and take its data, so a read never overtakes a buffered write. When
 the home is another die the tracker sends a cast-out command and the data, protects the line
@@ -557,10 +597,10 @@ are those of the requirements, with a 120-cycle memory model and 24-cycle links.
        3 in place of P4 to P6
      - 79
    * - streaming misses, 70% of 32 bytes per cycle per slice
-     - 0.35 lines per cycle with 48 trackers allows 137 cycles per tracker; admission 1, P0 to P3 4,
-       read request 2, memory 120, second beat 1, buffer 1, then the fill pass up to its write 5, with
-       the response to the core (4) in parallel
-     - 134
+     - 0.35 lines per cycle with 48 trackers allows 137 cycles per tracker; admission 1, P0 to P4 5
+       (the lookup writes the directory), memory read issued 1, memory 120, second beat 1, egress 1,
+       last beat taken and the slot returned 2
+     - 131
    * - replay within 64, from detection to the good copy
      - nak 2, wire 24, receive and CRC 3, resend 3, wire 24, receive and CRC 3
      - 59
@@ -568,24 +608,22 @@ are those of the requirements, with a 120-cycle memory model and 24-cycle links.
 The streaming budget holds because the memory read of a locally homed line starts with the
 broadcast. The partial responses are back after about 63 cycles, well inside the memory latency,
 so the combine adds nothing. Snoop credits (24 per die and slice) cover the 62-cycle credit loop
-at 0.39 broadcasts per cycle. A streaming miss costs two passes, so one slice's own stream takes
-0.7 passes per cycle. One core can hold at most ``CORE_CAP`` trackers of a slice, so the stream is
+at 0.39 broadcasts per cycle. One core can hold at most ``CORE_CAP`` trackers of a slice, so the stream is
 measured with enough cores to fill 48 trackers.
 
-Two budgets hold only under conditions:
+The direct path from the receive path to the egress is what lets both the streaming and the
+intervention budgets close. With fill data waiting for a full fill pass (P0 to P6 and egress),
+the core-owned intervention takes about 85 cycles and a streaming tracker about 139.
 
-* Fill data that waits for the fill pass (P0 to P6 and egress) adds 6 cycles. The core-owned
-  intervention then takes 85 cycles and the streaming tracker 139. Both targets need the
-  direct path from the tracker buffer to the egress described above.
-* A slice whose neighbour on another die streams at the same rate must also snoop 0.35 lines per
-  cycle, which makes 1.05 passes per cycle. Two dies streaming at once on one slice therefore reach
-  about 67% each, not 70%. The streaming target is measured with the other dies idle.
+A slice whose neighbour on another die streams at the same rate must also snoop 0.35 lines per
+cycle. In the MP build a streaming miss costs two passes (the lookup and the directory pass after
+the combine) and a snoop one, which makes 1.05 passes per cycle. The streaming target therefore
+holds for a slice whose neighbours only answer, and two dies streaming on one slice settle near
+two thirds of the port each.
 
-The slice as built does not yet meet the streaming budget on one slice. A fill now books the
-victim read only when the victim can need it (DR-29), which took the one-slice stream from 51% to
-64% of the port (``make test``, test ``stream``). A streaming miss still holds its tracker about
-148 cycles against the 137 that 48 trackers allow, because of the fill path above and register
-stages on the memory path. The Benson-L2 design review keeps this open (DR-30).
+As built, without the fill entries and the direct path, a streaming miss holds its tracker about
+148 cycles, and one slice reaches 64% of its port with clean victims and 51% with changed ones
+(``make test``, test ``stream``).
 
 Reset
 =====

@@ -1924,7 +1924,8 @@ Each slice walks its directory one entry per scrub pass, way 0 to 15 of set 0, t
 so on, wrapping after the last set. A scrub pass is offered when ``SCRUB`` cycles have passed since
 the slice's last scrub pass, and it may then wait behind other passes. A new ``SCRUB`` value takes
 effect at once, and 0 stops the walk where it is. A scrub pass skips an entry that is ``INV``,
-``DEL``, ``RSV`` or ``IOLOCK``, or whose way a tracker is using. Otherwise it reads both beats and
+``DEL``, ``RSV`` or ``IOLOCK``, or whose way a tracker is using, a way whose new line has not
+yet been written included. Otherwise it reads both beats and
 writes them back, corrected, or poisoned where a beat is uncorrectable. The scrub logs data code
 0x20 or 0x21 for each failing beat it finds, and logs nothing for a beat that is already
 poisoned.
