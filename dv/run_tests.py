@@ -19,6 +19,7 @@ BUILDS = {
     "mp": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": []},
     "up": {"top": "tb_top", "dut": "bl2_up_top", "rtl": "rtl/bl2_up.f", "defines": ["BL2_TB_UP"]},
     "mp_full": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_TB_FULL"]},
+    "layout": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_TB_LAYOUT"]},
     "selftest": {"top": "tb_bfm_selftest", "dut": None, "rtl": None, "defines": []},
     "sys2": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": [], "tb": "sys.f"},
     "sys4": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_SYS4"], "tb": "sys.f"},

@@ -1,6 +1,6 @@
   // CORE DISPATCH
   // Generate-block instances take only constant indices, so a call for core c goes
-  // through a case over the sixteen BFMs.
+  // through a case over the BFMs of the build.
 `define BL2_CORE(C, CALL) \
   case (C) \
     0: g_core[0].u_bfm.CALL; \
@@ -21,6 +21,18 @@
     15: g_core[15].u_bfm.CALL; \
     default: tb_fail("tb", $sformatf("no core %0d", C)); \
   endcase
+
+`ifdef BL2_TB_LAYOUT
+`undef BL2_CORE
+`define BL2_CORE(C, CALL) \
+  case (C) \
+    0: g_core[0].u_bfm.CALL; \
+    1: g_core[1].u_bfm.CALL; \
+    2: g_core[2].u_bfm.CALL; \
+    3: g_core[3].u_bfm.CALL; \
+    default: tb_fail("tb", $sformatf("no core %0d in this build", C)); \
+  endcase
+`endif
 
 `define BL2_DMA(P, CALL) \
   case (P) \

@@ -8,13 +8,21 @@ module tb_top;
   // The default build is reduced to 64 sets per slice so that the init sweep and the
   // set-conflict tests stay short. BL2_TB_FULL runs the full 4096 sets. BL2_TB_COV, the
   // coverage build, has 16 core-request trackers per slice to shorten Verilator's C++ compile.
+  // BL2_TB_LAYOUT is the layout build: two slices of 128 KB, four cores and one link.
 `ifdef BL2_TB_FULL
   localparam int SETS = 4096;
+`elsif BL2_TB_LAYOUT
+  localparam int SETS = 128;
 `else
   localparam int SETS = 64;
 `endif
+`ifdef BL2_TB_LAYOUT
+  localparam int CORES = 4;
+  localparam int SLICES = 2;
+`else
   localparam int CORES = 16;
   localparam int SLICES = 4;
+`endif
   localparam int WAYS = 16;
 `ifdef BL2_TB_COV
   localparam int LFC_TRK = 16;
@@ -26,9 +34,15 @@ module tb_top;
   localparam string BUILD = "UP";
 `else
   localparam int AXIS_PORTS = 1;
+`ifdef BL2_TB_LAYOUT
+  localparam int LINKS = 1;
+  localparam string BUILD = "MP layout";
+`else
   localparam int LINKS = 3;
   localparam string BUILD = "MP";
 `endif
+`endif
+  localparam int REMOTE_DIES = 3;
   localparam int SET_W = $clog2(SETS);
   localparam int SLICE_W = $clog2(SLICES);
   localparam int ID_W = BL2_AXIS_ID_W;
@@ -171,25 +185,38 @@ module tb_top;
 `else
   // Each link goes through a wire model to a remote-die BFM. The BFMs stay silent until a
   // fabric test enables them with the links, so the other tests see idle receive inputs.
-  logic [LINKS-1:0] lnk_tx_r1_valid;
-  logic [LINKS*47-1:0] lnk_tx_r1_hdr;
-  logic [LINKS*BL2_BEAT_W-1:0] lnk_tx_r1_data;
-  logic [LINKS*32-1:0] lnk_tx_r1_ecc;
-  logic [LINKS-1:0] lnk_tx_r2_valid;
-  logic [LINKS*47-1:0] lnk_tx_r2_hdr;
-  logic [LINKS*64-1:0] lnk_tx_r2_data;
-  logic [LINKS-1:0] lnk_rx_r1_valid;
-  logic [LINKS*47-1:0] lnk_rx_r1_hdr;
-  logic [LINKS*BL2_BEAT_W-1:0] lnk_rx_r1_data;
-  logic [LINKS*32-1:0] lnk_rx_r1_ecc;
-  logic [LINKS-1:0] lnk_rx_r2_valid;
-  logic [LINKS*47-1:0] lnk_rx_r2_hdr;
-  logic [LINKS*64-1:0] lnk_rx_r2_data;
-  logic [LINKS-1:0] die_progress;
+  // The layout build keeps all three remote dies, so that the shared test files elaborate, and
+  // ties the transmit side of the dies without a link low. A test that reaches such a die fails
+  // when its link does not come up.
+  logic [REMOTE_DIES-1:0] lnk_tx_r1_valid;
+  logic [REMOTE_DIES*47-1:0] lnk_tx_r1_hdr;
+  logic [REMOTE_DIES*BL2_BEAT_W-1:0] lnk_tx_r1_data;
+  logic [REMOTE_DIES*32-1:0] lnk_tx_r1_ecc;
+  logic [REMOTE_DIES-1:0] lnk_tx_r2_valid;
+  logic [REMOTE_DIES*47-1:0] lnk_tx_r2_hdr;
+  logic [REMOTE_DIES*64-1:0] lnk_tx_r2_data;
+  logic [REMOTE_DIES-1:0] lnk_rx_r1_valid;
+  logic [REMOTE_DIES*47-1:0] lnk_rx_r1_hdr;
+  logic [REMOTE_DIES*BL2_BEAT_W-1:0] lnk_rx_r1_data;
+  logic [REMOTE_DIES*32-1:0] lnk_rx_r1_ecc;
+  logic [REMOTE_DIES-1:0] lnk_rx_r2_valid;
+  logic [REMOTE_DIES*47-1:0] lnk_rx_r2_hdr;
+  logic [REMOTE_DIES*64-1:0] lnk_rx_r2_data;
+  logic [REMOTE_DIES-1:0] die_progress;
+
+  if (LINKS < REMOTE_DIES) begin : g_no_link
+    assign lnk_tx_r1_valid[REMOTE_DIES-1:LINKS] = '0;
+    assign lnk_tx_r1_hdr[REMOTE_DIES*47-1:LINKS*47] = '0;
+    assign lnk_tx_r1_data[REMOTE_DIES*BL2_BEAT_W-1:LINKS*BL2_BEAT_W] = '0;
+    assign lnk_tx_r1_ecc[REMOTE_DIES*32-1:LINKS*32] = '0;
+    assign lnk_tx_r2_valid[REMOTE_DIES-1:LINKS] = '0;
+    assign lnk_tx_r2_hdr[REMOTE_DIES*47-1:LINKS*47] = '0;
+    assign lnk_tx_r2_data[REMOTE_DIES*64-1:LINKS*64] = '0;
+  end
 
   // REMOTE DIES
   // Link l of die 0 reaches die l + 1.
-  for (genvar l = 0; l < LINKS; l++) begin : g_die
+  for (genvar l = 0; l < REMOTE_DIES; l++) begin : g_die
     logic         tx_r1_valid;
     logic [46:0]  tx_r1_hdr;
     logic [255:0] tx_r1_data;
@@ -273,20 +300,20 @@ module tb_top;
       .AXIS_PORTS(AXIS_PORTS),
       .LFC_TRK(LFC_TRK)
   ) u_dut (
-      .lnk_tx_r1_valid(lnk_tx_r1_valid),
-      .lnk_tx_r1_hdr(lnk_tx_r1_hdr),
-      .lnk_tx_r1_data(lnk_tx_r1_data),
-      .lnk_tx_r1_ecc(lnk_tx_r1_ecc),
-      .lnk_tx_r2_valid(lnk_tx_r2_valid),
-      .lnk_tx_r2_hdr(lnk_tx_r2_hdr),
-      .lnk_tx_r2_data(lnk_tx_r2_data),
-      .lnk_rx_r1_valid(lnk_rx_r1_valid),
-      .lnk_rx_r1_hdr(lnk_rx_r1_hdr),
-      .lnk_rx_r1_data(lnk_rx_r1_data),
-      .lnk_rx_r1_ecc(lnk_rx_r1_ecc),
-      .lnk_rx_r2_valid(lnk_rx_r2_valid),
-      .lnk_rx_r2_hdr(lnk_rx_r2_hdr),
-      .lnk_rx_r2_data(lnk_rx_r2_data),
+      .lnk_tx_r1_valid(lnk_tx_r1_valid[LINKS-1:0]),
+      .lnk_tx_r1_hdr(lnk_tx_r1_hdr[LINKS*47-1:0]),
+      .lnk_tx_r1_data(lnk_tx_r1_data[LINKS*BL2_BEAT_W-1:0]),
+      .lnk_tx_r1_ecc(lnk_tx_r1_ecc[LINKS*32-1:0]),
+      .lnk_tx_r2_valid(lnk_tx_r2_valid[LINKS-1:0]),
+      .lnk_tx_r2_hdr(lnk_tx_r2_hdr[LINKS*47-1:0]),
+      .lnk_tx_r2_data(lnk_tx_r2_data[LINKS*64-1:0]),
+      .lnk_rx_r1_valid(lnk_rx_r1_valid[LINKS-1:0]),
+      .lnk_rx_r1_hdr(lnk_rx_r1_hdr[LINKS*47-1:0]),
+      .lnk_rx_r1_data(lnk_rx_r1_data[LINKS*BL2_BEAT_W-1:0]),
+      .lnk_rx_r1_ecc(lnk_rx_r1_ecc[LINKS*32-1:0]),
+      .lnk_rx_r2_valid(lnk_rx_r2_valid[LINKS-1:0]),
+      .lnk_rx_r2_hdr(lnk_rx_r2_hdr[LINKS*47-1:0]),
+      .lnk_rx_r2_data(lnk_rx_r2_data[LINKS*64-1:0]),
 `endif
       .clk(clk),
       .rst_n(rst_n),
@@ -555,6 +582,7 @@ module tb_top;
       1: return g_core[1].u_bfm.hold_state(line);
       2: return g_core[2].u_bfm.hold_state(line);
       3: return g_core[3].u_bfm.hold_state(line);
+`ifndef BL2_TB_LAYOUT
       4: return g_core[4].u_bfm.hold_state(line);
       5: return g_core[5].u_bfm.hold_state(line);
       6: return g_core[6].u_bfm.hold_state(line);
@@ -567,6 +595,7 @@ module tb_top;
       13: return g_core[13].u_bfm.hold_state(line);
       14: return g_core[14].u_bfm.hold_state(line);
       15: return g_core[15].u_bfm.hold_state(line);
+`endif
       default: return HOLD_NONE;
     endcase
   endfunction

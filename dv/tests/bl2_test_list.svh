@@ -125,6 +125,7 @@
   `BL2_TEST("dma_remote_home", test_dma_remote_home())
   `BL2_TEST("dma_remote_held", test_dma_remote_held())
   `BL2_TEST("dma_remote_partial", test_dma_remote_partial())
+  `BL2_TEST("layout_e2e", test_layout_e2e())
 `endif
 
   task automatic run_test();
@@ -141,3 +142,6 @@
 `include "bl2_tests_edge_rules.svh"
 `include "bl2_tests_verify.svh"
 `include "bl2_tests_fsnp_rules.svh"
+`ifndef BL2_TB_UP
+`include "bl2_tests_layout.svh"
+`endif

@@ -41,6 +41,7 @@
     logic [1:0] resp;
     ldata_t value;
     burst_data_t burst;
+    logic [47:0] window_addr;
 
     window_configure(base, line_t'(WINDOW_WAY_COUNT * per_way), WINDOW_WAYS);
     wait_all_idle();
@@ -78,7 +79,8 @@
 
     // core requests into the window are refused and logged
     clear_events();
-    g_core[5].u_bfm.reserved_addr = {base + line_t'(4 * WINDOW_SET), 6'b0};
+    window_addr = {base + line_t'(4 * WINDOW_SET), 6'b0};
+    `BL2_CORE(5, reserved_addr = window_addr)
     core_expect(5, CMD_FETCH_RO, base, ST_ERROR, 1'b0, '0, '0, ILL_RSV);
     expect_log("after a core fetch in the window", BL2_UNIT_CIF, BL2_CIF_EVT_RSV, 1'b0);
     expect_log_addr("after a core fetch in the window", {base + line_t'(4 * WINDOW_SET), 6'b0});

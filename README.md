@@ -35,7 +35,8 @@ Two builds are shipped. `bl2_mp_top` has three fabric links and one DMA slave. `
 has no links and two DMA slaves. Both wrap the same die core, `bl2_die`. The reduced builds for
 the layout (two slices of 128 KB, four cores, one link) and for proofs (one set, two ways, two
 cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pnr`,
-`PARAMS_formal`).
+`PARAMS_formal`). The testbench builds the layout configuration as well (build `layout`), and
+test `layout_e2e` runs it end to end.
 
 ## Documents
 
@@ -150,7 +151,7 @@ the stream. The intervention figures use 24-cycle links.
 | streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
-| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 84 cycles with remote-die BFMs, 91 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
+| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 84 cycles with remote-die BFMs, 91 between two real dies, missed after three attempts; 144 cycles for a line homed on the requesting die, printed but not asserted | `make test`, tests `fab_intervention` and `sys_latency`; `layout_e2e` for the line homed here |
 | remote intervention, first beat, remote core owns the line | within 80 cycles | 90 cycles with remote-die BFMs, 100 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
 | link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies | within 64 cycles, every transaction completes | not measured on the final design: the seed's drops opened no replay that the wire model counts (0 replays), every transaction completed; 57 cycles on an earlier design | `make test`, test `sys_random.rate61` (in the known-issues list) |
 | link replay with flips and with drops and duplicates of every message, not only responses | within 64 cycles | longest 70 cycles (one replay, two dies) and 58 to 77 cycles (four dies, five seeds), missed; every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21` to `f61` |
