@@ -25,6 +25,7 @@ pipe/bl2_pipe_mnt.v
 pipe/bl2_pipe_decide.v
 pipe/bl2_pipe_lookup.v
 pipe/bl2_pipe_plru.v
+pipe/bl2_pipe_stage.v
 dir/bl2_dir.v
 data/bl2_data.v
 
@@ -79,6 +80,7 @@ link/bl2_link_tx.v
 // REGISTERS
 ras/bl2_ras.v
 ras/bl2_ras_count.v
+ras/bl2_ras_log.v
 
 // SLICE AND DIE
 slice/bl2_slice.v

@@ -13,4 +13,5 @@ bl2_pipe_arb.v
 bl2_pipe_lookup.v
 bl2_pipe_datapath.v
 bl2_pipe_mnt.v
+bl2_pipe_stage.v
 bl2_pipe.v

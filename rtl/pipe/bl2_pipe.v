@@ -349,15 +349,15 @@ module bl2_pipe #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // P0 ARBITRATION
-  reg [8:1] stage_valid;
-  reg [PASS_W-1:0] pass_p1;
-  reg [PASS_W-1:0] pass_p2;
-  reg [PASS_W-1:0] pass_p3;
-  reg [PASS_W-1:0] pass_p4;
-  reg [PASS_W-1:0] pass_p5;
-  reg [PASS_W-1:0] pass_p6;
-  reg [PASS_W-1:0] pass_p7;
-  reg [PASS_W-1:0] pass_p8;
+  wire [8:1] stage_valid;
+  wire [PASS_W-1:0] pass_p1;
+  wire [PASS_W-1:0] pass_p2;
+  wire [PASS_W-1:0] pass_p3;
+  wire [PASS_W-1:0] pass_p4;
+  wire [PASS_W-1:0] pass_p5;
+  wire [PASS_W-1:0] pass_p6;
+  wire [PASS_W-1:0] pass_p7;
+  wire [PASS_W-1:0] pass_p8;
   wire grant_valid;
   wire [PASS_W-1:0] grant_pass;
   wire refund_valid;
@@ -445,58 +445,30 @@ module bl2_pipe #(
   );
 
   // STAGE REGISTERS
-  reg [255:0] st_data_p1;
-  reg [255:0] st_data_p2;
-  reg [255:0] st_data_p3;
-  reg [255:0] st_data_p4;
-  reg [255:0] st_data_p5;
-  reg [255:0] st_data_p6;
-  reg [ 31:0] st_mask_p1;
-  reg [ 31:0] st_mask_p2;
-  reg [ 31:0] st_mask_p3;
-  reg [ 31:0] st_mask_p4;
-  reg [ 31:0] st_mask_p5;
-  reg [ 31:0] st_mask_p6;
+  wire [255:0] st_data_p6;
+  wire [ 31:0] st_mask_p6;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_valid <= 8'd0;
-      pass_p1 <= {PASS_W{1'b0}};
-      pass_p2 <= {PASS_W{1'b0}};
-      pass_p3 <= {PASS_W{1'b0}};
-      pass_p4 <= {PASS_W{1'b0}};
-      pass_p5 <= {PASS_W{1'b0}};
-      pass_p6 <= {PASS_W{1'b0}};
-      pass_p7 <= {PASS_W{1'b0}};
-      pass_p8 <= {PASS_W{1'b0}};
-    end else begin
-      stage_valid <= {stage_valid[7:1], grant_valid};
-      pass_p1 <= grant_pass;
-      pass_p2 <= pass_p1;
-      pass_p3 <= pass_p2;
-      pass_p4 <= pass_p3;
-      pass_p5 <= pass_p4;
-      pass_p6 <= pass_p5;
-      pass_p7 <= pass_p6;
-      pass_p8 <= pass_p7;
-    end
-  end
-
-  // Store data is only used at the P6 merge, so it is carried without reset.
-  always @(posedge clk) begin
-    st_data_p1 <= cif_st_data;
-    st_mask_p1 <= cif_st_mask;
-    st_data_p2 <= st_data_p1;
-    st_mask_p2 <= st_mask_p1;
-    st_data_p3 <= st_data_p2;
-    st_mask_p3 <= st_mask_p2;
-    st_data_p4 <= st_data_p3;
-    st_mask_p4 <= st_mask_p3;
-    st_data_p5 <= st_data_p4;
-    st_mask_p5 <= st_mask_p4;
-    st_data_p6 <= st_data_p5;
-    st_mask_p6 <= st_mask_p5;
-  end
+  bl2_pipe_stage #(
+      .CORES(CORES)
+  ) u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .grant_valid(grant_valid),
+      .grant_pass(grant_pass),
+      .cif_st_data(cif_st_data),
+      .cif_st_mask(cif_st_mask),
+      .stage_valid(stage_valid),
+      .pass_p1(pass_p1),
+      .pass_p2(pass_p2),
+      .pass_p3(pass_p3),
+      .pass_p4(pass_p4),
+      .pass_p5(pass_p5),
+      .pass_p6(pass_p6),
+      .pass_p7(pass_p7),
+      .pass_p8(pass_p8),
+      .st_data_p6(st_data_p6),
+      .st_mask_p6(st_mask_p6)
+  );
 
   // CAST-OUT TRACKER
   // The reservation is reported from P1, off the arbitration path. Fills use the tracker

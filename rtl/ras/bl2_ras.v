@@ -81,9 +81,6 @@ module bl2_ras #(
   `include "bl2_regs.vh"
 
   localparam integer UNITS = BL2_UNIT_CNT_NUM;
-  localparam integer PORT_CNT_W = $clog2(EVT_PORTS + 1);
-  localparam integer LOST_SUM_W = LOST_W + $clog2(LOST_PORTS + 1);
-  localparam integer SUM_W = ((PORT_CNT_W > LOST_SUM_W) ? PORT_CNT_W : LOST_SUM_W) + 1;
   localparam integer WAYS_W = 16;
   localparam [9:0] UNIT_CNT_WORD = BL2_REG_UNIT_CNT[11:2];
   localparam [31:0] UNITS_WORD = UNITS;
@@ -243,18 +240,18 @@ module bl2_ras #(
   reg del_busy;
   reg del_done;
   reg [SLICES-1:0] rsv_walking;
-  reg [31:0] log_ovf_cnt;
-  reg [31:0] ce_cnt;
-  reg [1:0] int_status;
-  reg log_valid;
-  reg log_fatal;
-  reg log_overflow;
-  reg [3:0] log_unit;
-  reg [7:0] log_code;
-  reg [BL2_PA_W-1:0] log_addr;
-  reg [15:0] log_synd;
-  reg [31:0] err_cnt;
-  reg [31:0] fatal_cnt;
+  wire [31:0] log_ovf_cnt;
+  wire [31:0] ce_cnt;
+  wire [1:0] int_status;
+  wire log_valid;
+  wire log_fatal;
+  wire log_overflow;
+  wire [3:0] log_unit;
+  wire [7:0] log_code;
+  wire [BL2_PA_W-1:0] log_addr;
+  wire [15:0] log_synd;
+  wire [31:0] err_cnt;
+  wire [31:0] fatal_cnt;
   wire [UNITS*32-1:0] unit_cnt;
 
   function [31:0] merge;
@@ -580,8 +577,8 @@ module bl2_ras #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ras_rsv_start <= 1'b0;
-      ras_rsv_old <= {WAYS_W{1'b0}};
-      rsv_walking <= {SLICES{1'b0}};
+      ras_rsv_old   <= {WAYS_W{1'b0}};
+      rsv_walking   <= {SLICES{1'b0}};
     end else begin
       ras_rsv_start <= rsv_go;
       if (rsv_go) begin
@@ -646,293 +643,50 @@ module bl2_ras #(
     end
   end
 
-  // EVENT INPUTS
-  // Events are registered before the log and the counters see them, because the event
-  // sources arrive late from across the die.
-  reg [EVT_PORTS-1:0] cnt_valid_q;
-  reg [EVT_PORTS-1:0] cnt_fatal_q;
-  reg [EVT_PORTS*4-1:0] cnt_unit_q;
-  reg [EVT_PORTS*8-1:0] evt_code_q;
-  reg [EVT_PORTS*BL2_PA_W-1:0] evt_addr_q;
-  reg [EVT_PORTS*16-1:0] evt_synd_q;
-  reg [LOST_PORTS*4-1:0] lost_unit_q;
-  reg [LOST_PORTS*LOST_W-1:0] lost_n_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_unit_q <= {(LOST_PORTS * 4) {1'b0}};
-      lost_n_q <= {(LOST_PORTS * LOST_W) {1'b0}};
-      cnt_valid_q <= {EVT_PORTS{1'b0}};
-      cnt_fatal_q <= {EVT_PORTS{1'b0}};
-      cnt_unit_q <= {(EVT_PORTS * 4) {1'b0}};
-      evt_code_q <= {(EVT_PORTS * 8) {1'b0}};
-      evt_addr_q <= {(EVT_PORTS * BL2_PA_W) {1'b0}};
-      evt_synd_q <= {(EVT_PORTS * 16) {1'b0}};
-    end else begin
-      lost_unit_q <= evt_lost_unit;
-      lost_n_q <= evt_lost_n;
-      cnt_valid_q <= evt_valid;
-      cnt_fatal_q <= evt_fatal & evt_valid;
-      cnt_unit_q <= evt_unit;
-      evt_code_q <= evt_code;
-      evt_addr_q <= evt_addr;
-      evt_synd_q <= evt_syndrome;
-    end
-  end
-
-  // EVENTS COUNTED ONLY
-  // A unit that could not offer an event to the log reports it here. It counts as an event
-  // that the log did not keep.
-  function [LOST_SUM_W-1:0] lost_sum;
-    input [LOST_PORTS*4-1:0] units;
-    input [LOST_PORTS*LOST_W-1:0] counts;
-    input all_units;
-    input [3:0] unit;
-    integer port;
-    begin
-      lost_sum = {LOST_SUM_W{1'b0}};
-      for (port = 0; port < LOST_PORTS; port = port + 1) begin
-        if (all_units || (units[port*4+:4] == unit))
-          lost_sum = lost_sum + {{(LOST_SUM_W - LOST_W) {1'b0}}, counts[port*LOST_W+:LOST_W]};
-      end
-    end
-  endfunction
-
-  wire [LOST_SUM_W-1:0] lost_all = lost_sum(lost_unit_q, lost_n_q, 1'b1, 4'd0);
-  wire lost_any = (lost_n_q != {(LOST_PORTS * LOST_W) {1'b0}});
-
-  // ERROR LOG
-  // The first event is kept. Within one cycle the lowest event port wins, and every other
-  // event that arrives while the log is full sets the overflow flag.
-  reg first_found;
-  reg [3:0] first_unit;
-  reg [7:0] first_code;
-  reg [BL2_PA_W-1:0] first_addr;
-  reg [15:0] first_synd;
-  reg first_fatal;
-  integer p;
-  always @(*) begin
-    first_found = 1'b0;
-    first_unit  = 4'd0;
-    first_code  = 8'd0;
-    first_addr  = {BL2_PA_W{1'b0}};
-    first_synd  = 16'd0;
-    first_fatal = 1'b0;
-    for (p = EVT_PORTS - 1; p >= 0; p = p - 1) begin
-      if (cnt_valid_q[p]) begin
-        first_found = 1'b1;
-        first_unit  = cnt_unit_q[p*4+:4];
-        first_code  = evt_code_q[p*8+:8];
-        first_addr  = evt_addr_q[p*BL2_PA_W+:BL2_PA_W];
-        first_synd  = evt_synd_q[p*16+:16];
-        first_fatal = cnt_fatal_q[p];
-      end
-    end
-  end
-
-  wire several = ((cnt_valid_q & (cnt_valid_q - 1'b1)) != {EVT_PORTS{1'b0}});
+  // ERROR LOG AND COUNTERS
   wire log_clear = wr_log_status & byte_mask_q[0] & wd[BL2_LOG_VALID_BIT];
-  wire log_held = log_valid & ~log_clear;
 
-  // An event counted only while the log is empty trails an event of its own kind that is still
-  // on its way, so the overflow flag waits for the next event the log keeps.
-  reg ovf_pend_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ovf_pend_q <= 1'b0;
-    else if (log_held || first_found) ovf_pend_q <= 1'b0;
-    else if (lost_any) ovf_pend_q <= 1'b1;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_valid <= 1'b0;
-      log_fatal <= 1'b0;
-      log_overflow <= 1'b0;
-      log_unit <= 4'd0;
-      log_code <= 8'd0;
-      log_addr <= {BL2_PA_W{1'b0}};
-      log_synd <= 16'd0;
-    end else if (log_held) begin
-      if (first_found || lost_any) log_overflow <= 1'b1;
-    end else if (first_found) begin
-      log_valid <= 1'b1;
-      log_fatal <= first_fatal;
-      log_overflow <= several || lost_any || ovf_pend_q;
-      log_unit <= first_unit;
-      log_code <= first_code;
-      log_addr <= first_addr;
-      log_synd <= first_synd;
-    end else if (log_clear) begin
-      log_valid <= 1'b0;
-      log_overflow <= 1'b0;
-    end
-  end
-
-  // EVENT COUNTING
-  // Stage one is the event input register, stage two counts the events per unit and kind,
-  // and stage three adds the counts. Every event is counted three cycles after it arrives.
-  wire [PORT_CNT_W-1:0] err_n;
-  wire [PORT_CNT_W-1:0] fatal_n;
-  reg  [SUM_W-1:0] err_n_q;
-  reg  [SUM_W-1:0] fatal_n_q;
-
-  bl2_ras_count #(
-      .N(EVT_PORTS)
-  ) u_count_err (
-      .bits (cnt_valid_q),
-      .count(err_n)
+  bl2_ras_log #(
+      .EVT_PORTS(EVT_PORTS),
+      .LOST_PORTS(LOST_PORTS),
+      .LOST_W(LOST_W)
+  ) u_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .evt_valid(evt_valid),
+      .evt_unit(evt_unit),
+      .evt_code(evt_code),
+      .evt_addr(evt_addr),
+      .evt_syndrome(evt_syndrome),
+      .evt_fatal(evt_fatal),
+      .evt_lost_unit(evt_lost_unit),
+      .evt_lost_n(evt_lost_n),
+      .wr(wr),
+      .word_q(word_q),
+      .wd(wd),
+      .byte_mask_q(byte_mask_q),
+      .log_clear(log_clear),
+      .wr_err_cnt(wr_err_cnt),
+      .wr_fatal_cnt(wr_fatal_cnt),
+      .wr_log_ovf_cnt(wr_log_ovf_cnt),
+      .wr_ce_cnt(wr_ce_cnt),
+      .wr_int_clear(wr_int_clear),
+      .log_valid(log_valid),
+      .log_fatal(log_fatal),
+      .log_overflow(log_overflow),
+      .log_unit(log_unit),
+      .log_code(log_code),
+      .log_addr(log_addr),
+      .log_synd(log_synd),
+      .err_cnt(err_cnt),
+      .fatal_cnt(fatal_cnt),
+      .log_ovf_cnt(log_ovf_cnt),
+      .ce_cnt(ce_cnt),
+      .unit_cnt(unit_cnt),
+      .int_status(int_status)
   );
-
-  bl2_ras_count #(
-      .N(EVT_PORTS)
-  ) u_count_fatal (
-      .bits (cnt_fatal_q),
-      .count(fatal_n)
-  );
-
-  function [31:0] bump;
-    input [31:0] value;
-    input [SUM_W-1:0] amount;
-    reg [32:0] sum;
-    begin
-      sum  = {1'b0, value} + {{(33 - SUM_W) {1'b0}}, amount};
-      bump = sum[32] ? 32'hFFFFFFFF : sum[31:0];
-    end
-  endfunction
-
-  // Both the kept and the written value are counted up ahead of the write strobe, so the
-  // strobe only selects between two finished sums.
-  wire [31:0] err_kept = bump(err_cnt, err_n_q);
-  wire [31:0] err_written = bump(merge(err_cnt, wd, byte_mask_q), err_n_q);
-  wire [31:0] fatal_kept = bump(fatal_cnt, fatal_n_q);
-  wire [31:0] fatal_written = bump(merge(fatal_cnt, wd, byte_mask_q), fatal_n_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_n_q   <= {SUM_W{1'b0}};
-      fatal_n_q <= {SUM_W{1'b0}};
-      err_cnt   <= 32'd0;
-      fatal_cnt <= 32'd0;
-    end else begin
-      err_n_q   <= {{(SUM_W - PORT_CNT_W) {1'b0}}, err_n} + {{(SUM_W - LOST_SUM_W) {1'b0}}, lost_all};
-      fatal_n_q <= {{(SUM_W - PORT_CNT_W) {1'b0}}, fatal_n};
-      err_cnt   <= wr_err_cnt ? err_written : err_kept;
-      fatal_cnt <= wr_fatal_cnt ? fatal_written : fatal_kept;
-    end
-  end
-
-  genvar u;
-  genvar q;
-  generate
-    for (u = 0; u < UNITS; u = u + 1) begin : gen_unit
-      localparam [3:0] UNIT_NUM = u;
-      localparam [11:0] UNIT_STEP = 4 * u;
-      localparam [11:0] UNIT_OFFSET = BL2_REG_UNIT_CNT + UNIT_STEP;
-      wire wr_unit = wr & (word_q == UNIT_OFFSET[11:2]);
-      wire [EVT_PORTS-1:0] mine;
-      wire [PORT_CNT_W-1:0] mine_n;
-      wire [LOST_SUM_W-1:0] mine_lost = lost_sum(lost_unit_q, lost_n_q, 1'b0, UNIT_NUM);
-      reg [SUM_W-1:0] mine_n_q;
-      reg [31:0] total_q;
-      wire [31:0] total_kept = bump(total_q, mine_n_q);
-      wire [31:0] total_written = bump(merge(total_q, wd, byte_mask_q), mine_n_q);
-
-      for (q = 0; q < EVT_PORTS; q = q + 1) begin : gen_port
-        assign mine[q] = cnt_valid_q[q] & (cnt_unit_q[q*4+:4] == UNIT_NUM);
-      end
-
-      bl2_ras_count #(
-          .N(EVT_PORTS)
-      ) u_count (
-          .bits (mine),
-          .count(mine_n)
-      );
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          mine_n_q <= {SUM_W{1'b0}};
-          total_q  <= 32'd0;
-        end else begin
-          mine_n_q <= {{(SUM_W - PORT_CNT_W) {1'b0}}, mine_n} + {{(SUM_W - LOST_SUM_W) {1'b0}}, mine_lost};
-          total_q  <= wr_unit ? total_written : total_kept;
-        end
-      end
-
-      assign unit_cnt[u*32+:32] = total_q;
-    end
-  endgenerate
-
-  // LOG OVERFLOW AND CORRECTED-EVENT COUNTS
-  // Every event the log does not keep is counted, which is all of them while it holds an
-  // event and all but the kept one otherwise.
-  wire [PORT_CNT_W-1:0] all_n;
-  wire [EVT_PORTS-1:0] corrected;
-  wire [PORT_CNT_W-1:0] ce_n;
-  reg [SUM_W-1:0] ovf_n_q;
-  reg [SUM_W-1:0] ce_n_q;
-
-  bl2_ras_count #(
-      .N(EVT_PORTS)
-  ) u_count_all (
-      .bits (cnt_valid_q),
-      .count(all_n)
-  );
-
-  generate
-    for (q = 0; q < EVT_PORTS; q = q + 1) begin : gen_ce
-      wire [3:0] ce_unit = cnt_unit_q[q*4+:4];
-      wire [7:0] ce_code = evt_code_q[q*8+:8];
-      assign corrected[q] = cnt_valid_q[q] &
-          (((ce_unit == BL2_UNIT_DIR) & (ce_code == BL2_DIR_EVT_CE)) |
-          ((ce_unit == BL2_UNIT_DATA) & (ce_code == BL2_DATA_EVT_CE)) |
-        ((ce_unit == BL2_UNIT_LINK) & (ce_code == BL2_LINK_EVT_CORRECTED)));
-    end
-  endgenerate
-
-  bl2_ras_count #(
-      .N(EVT_PORTS)
-  ) u_count_ce (
-      .bits (corrected),
-      .count(ce_n)
-  );
-
-  wire [PORT_CNT_W-1:0] not_kept = (log_held || !first_found) ? all_n : (all_n - 1'b1);
-  wire [31:0] ovf_kept = bump(log_ovf_cnt, ovf_n_q);
-  wire [31:0] ovf_written = bump(merge(log_ovf_cnt, wd, byte_mask_q), ovf_n_q);
-  wire [31:0] ce_kept = bump(ce_cnt, ce_n_q);
-  wire [31:0] ce_written = bump(merge(ce_cnt, wd, byte_mask_q), ce_n_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ovf_n_q <= {SUM_W{1'b0}};
-      ce_n_q <= {SUM_W{1'b0}};
-      log_ovf_cnt <= 32'd0;
-      ce_cnt <= 32'd0;
-    end else begin
-      ovf_n_q <= {{(SUM_W - PORT_CNT_W) {1'b0}}, not_kept} + {{(SUM_W - LOST_SUM_W) {1'b0}}, lost_all};
-      ce_n_q <= {{(SUM_W - PORT_CNT_W) {1'b0}}, ce_n};
-      log_ovf_cnt <= wr_log_ovf_cnt ? ovf_written : ovf_kept;
-      ce_cnt <= wr_ce_cnt ? ce_written : ce_kept;
-    end
-  end
 
   // INTERRUPTS
-  wire int_clear_err = wr_int_clear & byte_mask_q[0] & wd[BL2_INT_ERROR_BIT];
-  wire int_clear_fatal = wr_int_clear & byte_mask_q[0] & wd[BL2_INT_FATAL_BIT];
-  wire any_err = ((cnt_valid_q & ~cnt_fatal_q) != {EVT_PORTS{1'b0}}) || lost_any;
-  wire any_fatal = (cnt_fatal_q != {EVT_PORTS{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      int_status <= 2'b00;
-    end else begin
-      int_status[BL2_INT_ERROR_BIT] <= any_err | (int_status[BL2_INT_ERROR_BIT] & ~int_clear_err);
-      int_status[BL2_INT_FATAL_BIT] <= any_fatal |
-          (int_status[BL2_INT_FATAL_BIT] & ~int_clear_fatal);
-    end
-  end
-
   assign irq_error = int_status[BL2_INT_ERROR_BIT] & r_int_enable[BL2_INT_ERROR_BIT];
   assign irq_fatal = int_status[BL2_INT_FATAL_BIT] & r_int_enable[BL2_INT_FATAL_BIT];
 
@@ -968,7 +722,7 @@ module bl2_ras #(
   // re-init after lost snoop credits, and so does a report from the link or fabric units. Only a
   // write of CTRL.PART_CLR leaves it, and an entry in the cycle of the clear wins, so that no
   // loss goes unseen.
-  reg [LINKS-1:0] lnk_up_q;
+  reg  [LINKS-1:0] lnk_up_q;
   wire [LINKS-1:0] link_lost = lnk_up_q & ~lnk_up & ras_link_en & ~lnk_reinit;
 
   always @(posedge clk or negedge rst_n) begin
@@ -981,8 +735,8 @@ module bl2_ras #(
       else if (ras_partition_clr) ras_partition <= 1'b0;
     end
   end
-  assign ras_link_rst = r_link_ctrl[BL2_LINK_CTRL_RST_LSB+:LINKS];
+  assign ras_link_rst   = r_link_ctrl[BL2_LINK_CTRL_RST_LSB+:LINKS];
   assign ras_core_fence = r_fence[CORES-1:0];
-  assign ras_scrub_gap = r_scrub[BL2_SCRUB_W-1:0];
+  assign ras_scrub_gap  = r_scrub[BL2_SCRUB_W-1:0];
 
 endmodule
