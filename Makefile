@@ -41,7 +41,7 @@ SYNTH_TIE_HIGH    = $(ASAP7_TIE_HIGH)
 SYNTH_TIE_LOW     = $(ASAP7_TIE_LOW)
 SYNTH_PORT_BUFFER = $(ASAP7_PORT_BUFFER)
 
-.PHONY: all lint test test-long elab model mutants mutants-ci coverage formal synth pnr clean
+.PHONY: all lint test test-long elab model mutants mutants-ci coverage formal synth synth-unit pnr clean
 
 all: lint test elab
 
@@ -118,6 +118,15 @@ model:
 synth:
 	mkdir -p $(BUILD_DIR)
 	$(call synth_run,$(TOP_mp),$(LIST_mp),$(BUILD_DIR)/synth,$(SDC_SYNTH)) 2>&1 | tee $(BUILD_DIR)/synth.log
+
+# ONE UNIT
+# A unit synthesized alone at the full-size clock, for example make synth-unit UNIT=link, which
+# takes bl2_link from rtl/link/bl2_link.f. Its ports are timed like the block's own.
+UNIT ?= link
+synth-unit:
+	mkdir -p $(BUILD_DIR)
+	$(call synth_run,bl2_$(UNIT),rtl/$(UNIT)/bl2_$(UNIT).f,$(BUILD_DIR)/synth_$(UNIT),$(SDC_SYNTH)) 2>&1 \
+		| tee $(BUILD_DIR)/synth_$(UNIT).log
 
 # REDUCED LAYOUT
 # Synthesis writes the netlist and constraints into the flow's results folder, in place of the

@@ -549,6 +549,10 @@ one, so only that message is resent. Data is forwarded to a slice only after its
 The sender keeps each message until it is acknowledged. The link multiplexes the four slices
 round-robin on transmit and routes by slice on receive.
 
+A nak that checks at the sender puts its resend straight into the issue stage in the next
+cycle. A new message taken from a slice in that cycle goes first and the resend follows it
+from the resend queue, because the slices' ready cannot wait for the nak compare.
+
 The message the receiver expects next does not wait in the window. When nothing older is still
 on its way out, it goes to the slices from one of two pass slots in the cycle after its CRC has
 checked, so the first beat of a data message reaches the far slice 29 cycles after the sending

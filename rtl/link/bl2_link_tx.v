@@ -162,7 +162,10 @@ module bl2_link_tx #(
   wire queued_resend = up & ~second_q & ~resend_empty & head_offset_ok;
   wire issue_resend = direct_resend | queued_resend;
   wire drop_resend = up & ~second_q & ~resend_empty & ~head_offset_ok;
-  wire new_ok = up & ~second_q & resend_empty & window_room & ~direct_resend;
+  // A new message goes ahead of a resend that wants the direct path in the same cycle, and the
+  // resend then waits one message in the queue. This keeps msg_ready clear of the nak compare,
+  // which it cannot follow within the cycle.
+  wire new_ok = up & ~second_q & resend_empty & window_room;
   wire issue_new = new_ok & msg_valid;
   // Idle flits also go out while messages are unacknowledged, because each names the next new
   // number and so shows the receiver a message lost just before the region went quiet.
@@ -261,18 +264,16 @@ module bl2_link_tx #(
         t1_last_q <= 1'b1;
       end
 
+      // The number and kind of a second flit load in every cycle without one, so that only
+      // second_q waits for the slot type of a resend.
       if (!up) begin
         second_q <= 1'b0;
       end else if (issue_second) begin
         second_q <= 1'b0;
-      end else if (issue_resend & resend_multi) begin
-        second_q <= 1'b1;
-        second_resend_q <= 1'b1;
-        second_seq_q <= resend_seq;
-      end else if (issue_new & new_multi) begin
-        second_q <= 1'b1;
-        second_resend_q <= 1'b0;
-        second_seq_q <= seq_next_q;
+      end else begin
+        second_q <= (issue_resend & resend_multi) | (issue_new & new_multi);
+        second_resend_q <= issue_resend;
+        second_seq_q <= issue_resend ? resend_seq : seq_next_q;
       end
     end
   end
@@ -426,7 +427,7 @@ module bl2_link_tx #(
 
   // A resend goes straight to the issue stage when nothing is queued or half sent, which saves
   // the queue's cycle on the replay path.
-  assign direct_resend = up & ~second_q & resend_empty & replay_go;
+  assign direct_resend = up & ~second_q & resend_empty & replay_go & ~issue_new;
   assign resend_push = replay_go & ~direct_resend & ~resend_full;
   wire replay_taken = direct_resend | resend_push;
 

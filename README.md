@@ -159,6 +159,7 @@ the stream. The intervention figures use 24-cycle links.
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | 95.2% of lines and 93.0% of branches over 24 unit bench runs and the 95 MP tests, counted by hand from the runs' data because no whole `make coverage` has finished; `unit.pipe` and `unit.fabric` not included, no exclusions, the test plan's cover points not counted | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | -505 ps worst setup slack, 2,126,288 cells, missed; the worst paths run from the pipeline into the snoop trackers and from the link receive queues into the snooper, which have had no timing work (-174 ps before the fabric units landed); measured before the latest fabric, link and fill changes and not run again on them | `make synth` |
+| the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 744,265 cells and 150 macros; reached global routing with 2.8% of the die over capacity and -1,441 ps setup and -114.7 ps hold slack on global-route parasitics, from a run whose placement used the earlier SDC; no detailed routing, equivalence or netlist test yet, missed | `make pnr` |
 
 `make pnr` lays out the reduced build (`PARAMS_pnr` in the Makefile: `bl2_mp_top` with two slices
