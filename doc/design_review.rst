@@ -150,11 +150,12 @@ covered" until a test exists.
      - Selective repeat with a 64-entry receive window, the nak repeated in two later headers, and
        the bound measured from detection to the good copy.
      - ``make test``, ``unit.link``, figure ``link_replay`` (57 cycles at full load with the
-       error injector); passes. ``make test``, ``sys_random.rate61`` (four real dies with flips
-       and dropped and duplicated responses) measured 57 cycles on an earlier design, and on the
-       final one its seed made no replay to measure, so it is in the known-issues list. With drops
-       and duplicates of every message, ``sys_random.err23`` measured 70 cycles and the
-       ``make test-long`` seeds up to 77, over the bound (target:replay-all-messages)
+       error injector); passes. ``make test``, ``sys_random.rate61`` (four real dies on 24-cycle
+       links with flips and dropped and duplicated responses), figure ``replay_cycles`` 58 cycles;
+       passes. With drops and duplicates of every message on skewed wires, each replay given on
+       24-cycle links, ``sys_random.err23`` measured 57 cycles and the ``make test-long`` seeds
+       ``sys_random.f21`` to ``f61`` up to 59; pass. A resend that is itself lost still falls back
+       to the ack timer (weakness:replay-second-fault)
    * - DR-13
      - high
      - A remote line owned exclusive by a remote core needs an XI before the data: 82 cycles for

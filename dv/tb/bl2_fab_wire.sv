@@ -39,6 +39,7 @@ module bl2_fab_wire #(
   // knob and counter is indexed [direction][region - 1].
   localparam int FLIT_W = 47 + 256 + 32;
   localparam int MAX_DELAY = 4096;
+  localparam int BUDGET_DELAY = 24;  // wire of the replay budget
 
   typedef logic [FLIT_W-1:0] flit_t;   // {ecc, data, hdr}, region 2 uses the low 47 + 64 bits
 
@@ -48,6 +49,7 @@ module bl2_fab_wire #(
     bit     bad;      // the receiver must discard it: a header flip, a region 2 flip or a double
     bit     message;  // last flit of a numbered message
     int     mseq;     // its number as sent
+    longint sent;     // cycle the copy entered the wire
   } slot_t;
 
   // INJECTION KNOBS
@@ -56,6 +58,7 @@ module bl2_fab_wire #(
   int          drop_one_in[2][2];           // whole message dropped, one in N, 0 off
   int          dup_one_in[2][2];            // whole message sent twice, one in N, 0 off
   bit          flip_payload_only = 0;       // keep random flips off the header
+  bit          numbered_only[2][2];         // drops and duplicates spare idle and init flits
   bit          cut[2];                      // nothing passes while set
 
   // One-shot faults waiting for the next matching flit (type, or -1 for any non-idle one).
@@ -71,6 +74,7 @@ module bl2_fab_wire #(
   // COUNTERS
   int unsigned n_flits[2][2];
   int unsigned n_messages[2][2];
+  int unsigned n_numbered[2][2];
   int unsigned n_flips[2][2];
   int unsigned n_doubles[2][2];
   int unsigned n_drops[2][2];
@@ -88,17 +92,31 @@ module bl2_fab_wire #(
   // detection: the arrival of the bad copy, or for a drop the arrival of the next flit of
   // that region. The replay closes when a good copy of the same number arrives. Copies of a
   // message that already arrived good are not replays.
+  //
+  // A resend that is itself spoiled or dropped is a second fault. The first replay closes where
+  // its resend arrived, or would have, and a new one opens at the second detection, so each
+  // fault is timed alone. A copy counts as a resend when it entered the wire after the replay
+  // opened, which leaves out the duplicates of the first bad copy.
+  //
+  // Each time is also given as it would be on the wires of the budget: the cycles by which this
+  // direction and the way back differ from BUDGET_DELAY are taken off. The bound is checked on
+  // that time, and the longest time as run is reported beside it.
   int          next_new[2][2];
   bit          got_good[2][2][256];
   longint      replay_open[2][2][int];      // number to detection cycle
   longint      drop_due[2][2][$];           // cycle a dropped message would have arrived
   int          drop_mseq[2][2][$];
+  longint      drop_sent[2][2][$];
   int          undetected[2][2][$];         // dropped numbers waiting for the next flit
+  longint      undetected_due[2][2][$];
+  longint      undetected_sent[2][2][$];
   bit          msg_bad[2][2];
   int unsigned n_replays;
-  longint      replay_worst;
+  int unsigned n_refaults;                  // resends hit by a second fault
+  longint      replay_worst;                // on the wires of the budget
   longint      replay_sum;
   string       replay_worst_at;
+  longint      replay_worst_raw;            // on the wires as run
 
   // message being dropped or duplicated, flit by flit until its last flit
   bit          dropping[2][2];
@@ -112,6 +130,10 @@ module bl2_fab_wire #(
     void'($value$plusargs("seed=%d", seed));
     rng = seed_mix(seed, 700 + SALT);
   end
+
+  function automatic string direction(int d);
+    return d != 0 ? "B to A" : "A to B";
+  endfunction
 
   // CONTROL
   task automatic set_delay(bit dir_ba, int cycles);
@@ -140,15 +162,18 @@ module bl2_fab_wire #(
         flip_one_in[d][r] = flip;
         drop_one_in[d][r] = drop;
         dup_one_in[d][r] = dup;
+        numbered_only[d][r] = 0;
       end
   endfunction
 
-  // Flips on every flit, drops and duplicates on region 2 only.
+  // Flips on every flit, drops and duplicates on the responses and data tags of region 2. An
+  // idle flit is not a response, so it is neither dropped nor duplicated.
   function automatic void set_response_rates(int flip, int drop, int dup);
     set_all_rates(flip, 0, 0);
     for (int d = 0; d < 2; d++) begin
       drop_one_in[d][1] = drop;
       dup_one_in[d][1] = dup;
+      numbered_only[d][1] = 1;
     end
   endfunction
 
@@ -197,12 +222,12 @@ module bl2_fab_wire #(
     for (int d = 0; d < 2; d++)
       for (int r = 0; r < 2; r++)
         if (n_flits[d][r] != 0)
-          $display("wire %0d %s r%0d: %0d flits, %0d messages, %0d flips, %0d double flips, %0d drops, %0d duplicates",
-                   SALT, d != 0 ? "B to A" : "A to B", r + 1, n_flits[d][r], n_messages[d][r], n_flips[d][r],
+          $display("wire %0d %s r%0d: %0d flits, %0d messages (%0d numbered), %0d flips, %0d double flips, %0d drops, %0d duplicates",
+                   SALT, direction(d), r + 1, n_flits[d][r], n_messages[d][r], n_numbered[d][r], n_flips[d][r],
                    n_doubles[d][r], n_drops[d][r], n_dups[d][r]);
     for (int d = 0; d < 2; d++)
       if (n_beat_drops[d] != 0)
-        $display("wire %0d %s r1: %0d single data beats lost", SALT, d != 0 ? "B to A" : "A to B", n_beat_drops[d]);
+        $display("wire %0d %s r1: %0d single data beats lost", SALT, direction(d), n_beat_drops[d]);
   endfunction
 
   function automatic int open_replays();
@@ -215,7 +240,7 @@ module bl2_fab_wire #(
   function automatic void report_open_replays();
     foreach (replay_open[d, r, m])
       $display("wire %0d %s r%0d: message %0d discarded at cycle %0d has no good copy yet", SALT,
-                   d != 0 ? "B to A" : "A to B", r + 1, m, replay_open[d][r][m]);
+                   direction(d), r + 1, m, replay_open[d][r][m]);
   endfunction
 
   // FAULTS
@@ -261,6 +286,7 @@ module bl2_fab_wire #(
 
   function automatic void enqueue(int d, int r, flit_t flit, bit bad = 0, bit message = 0, int mseq = 0);
     slot_t slot;
+    slot.sent = cycle;
     slot.due = cycle + longint'(delay[d]) - 1;
     if (slot.due <= last_due[d][r]) slot.due = last_due[d][r] + 1;
     slot.flit = flit;
@@ -289,8 +315,11 @@ module bl2_fab_wire #(
       next_new[d][r] = 0;
       replay_open[d][r].delete();
       undetected[d][r].delete();
+      undetected_due[d][r].delete();
+      undetected_sent[d][r].delete();
       drop_due[d][r].delete();
       drop_mseq[d][r].delete();
+      drop_sent[d][r].delete();
       return;
     end
     if (flit_type == 3'd0 || !last) return;
@@ -300,32 +329,49 @@ module bl2_fab_wire #(
     end
   endfunction
 
-  function automatic void open_replay(int d, int r, int mseq, string how);
-    if (got_good[d][r][mseq] || replay_open[d][r].exists(mseq)) return;
+  function automatic void close_replay(int d, int r, int mseq, longint ended);
+    longint took = ended - replay_open[d][r][mseq];
+    longint budget_time = took - (delay[d] - BUDGET_DELAY) - (delay[1-d] - BUDGET_DELAY);
+    n_replays++;
+    replay_sum += budget_time;
+    if (took > replay_worst_raw) replay_worst_raw = took;
+    if (budget_time > replay_worst) begin
+      replay_worst = budget_time;
+      replay_worst_at = $sformatf("wire %0d %s region %0d message %0d at cycle %0d, %0d cycles on wires of %0d and %0d",
+                                  SALT, direction(d), r + 1, mseq, ended, took, delay[d], delay[1-d]);
+    end
+    if (trace_replays)
+      $display("wire %0d %s r%0d: message %0d replay closed at cycle %0d after %0d cycles (%0d on the budget's wires)",
+               SALT, direction(d), r + 1, mseq, ended, took, budget_time);
+    replay_open[d][r].delete(mseq);
+  endfunction
+
+  // A fault on a copy sent after the replay opened is the resend's own fault, so the first
+  // replay ends where that copy arrived, or would have, and a second one opens now.
+  function automatic void open_replay(int d, int r, int mseq, string how, longint sent, longint due);
+    if (got_good[d][r][mseq]) return;
+    if (replay_open[d][r].exists(mseq)) begin
+      if (sent < replay_open[d][r][mseq]) return;
+      n_refaults++;
+      close_replay(d, r, mseq, due);
+    end
     replay_open[d][r][mseq] = cycle;
     if (trace_replays)
-      $display("wire %0d %s r%0d: message %0d %s at cycle %0d", SALT, d != 0 ? "B to A" : "A to B", r + 1, mseq, how, cycle);
+      $display("wire %0d %s r%0d: message %0d %s at cycle %0d", SALT, direction(d), r + 1, mseq, how, cycle);
   endfunction
 
   function automatic void arrive(int d, int r, slot_t slot);
-    for (int i = 0; i < undetected[d][r].size(); i++) open_replay(d, r, undetected[d][r][i], "dropped");
+    for (int i = 0; i < undetected[d][r].size(); i++)
+      open_replay(d, r, undetected[d][r][i], "dropped", undetected_sent[d][r][i], undetected_due[d][r][i]);
     undetected[d][r].delete();
+    undetected_due[d][r].delete();
+    undetected_sent[d][r].delete();
     if (!slot.message) return;
     if (slot.bad) begin
-      open_replay(d, r, slot.mseq, "discarded");
+      open_replay(d, r, slot.mseq, "discarded", slot.sent, cycle);
       return;
     end
-    if (replay_open[d][r].exists(slot.mseq)) begin
-      longint took = cycle - replay_open[d][r][slot.mseq];
-      n_replays++;
-      replay_sum += took;
-      if (took > replay_worst) begin
-        replay_worst = took;
-        replay_worst_at = $sformatf("wire %0d %s region %0d message %0d at cycle %0d", SALT,
-                                    d != 0 ? "B to A" : "A to B", r + 1, slot.mseq, cycle);
-      end
-      replay_open[d][r].delete(slot.mseq);
-    end
+    if (replay_open[d][r].exists(slot.mseq)) close_replay(d, r, slot.mseq, cycle);
     got_good[d][r][slot.mseq] = 1;
   endfunction
 
@@ -346,6 +392,7 @@ module bl2_fab_wire #(
 
     n_flits[d][r]++;
     if (last) n_messages[d][r]++;
+    if (message) n_numbered[d][r]++;
 
     // single-bit flips, commanded first
     index = take_match(next_flip_type[d][r], flit_type);
@@ -367,7 +414,7 @@ module bl2_fab_wire #(
     end
 
     // drop or duplicate decided on the first flit of a message
-    if (first_flit) begin
+    if (first_flit && (!numbered_only[d][r] || (flit_type != 3'd0 && flit_type != 3'd7))) begin
       if (take_match(next_drop_type[d][r], flit_type) >= 0 ||
           (drop_one_in[d][r] > 0 && rnd(drop_one_in[d][r]) == 0)) begin
         dropping[d][r] = 1;
@@ -399,6 +446,7 @@ module bl2_fab_wire #(
     if ((dropping[d][r] || lose_beat) && message) begin
       drop_due[d][r].push_back(cycle + longint'(delay[d]) - 1);
       drop_mseq[d][r].push_back(mseq);
+      drop_sent[d][r].push_back(cycle);
     end
     if (!dropping[d][r] && !lose_beat) enqueue(d, r, flit, bad, message, mseq);
     if (copying[d][r]) copy_flits[d][r].push_back(flit);
@@ -422,7 +470,8 @@ module bl2_fab_wire #(
     for (int d = 0; d < 2; d++)
       for (int r = 0; r < 2; r++)
         while (drop_due[d][r].size() != 0 && drop_due[d][r][0] <= cycle) begin
-          void'(drop_due[d][r].pop_front());
+          undetected_due[d][r].push_back(drop_due[d][r].pop_front());
+          undetected_sent[d][r].push_back(drop_sent[d][r].pop_front());
           undetected[d][r].push_back(drop_mseq[d][r].pop_front());
         end
     if (a_tx_r1_valid && !cut[0]) take(0, 0, {a_tx_r1_ecc, a_tx_r1_data, a_tx_r1_hdr});

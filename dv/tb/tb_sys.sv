@@ -490,9 +490,11 @@ module tb_sys;
   bit          replay_figure_wanted;
   bit          replay_figure_done;
   int unsigned replay_count;
-  longint      replay_worst;
+  longint      replay_worst;                 // on the wires of the budget
   longint      replay_sum;
   string       replay_worst_at;
+  longint      replay_worst_raw;             // on the wires as run
+  int unsigned replay_refaults;
   int          replay_open_total;
 
   for (genvar d = 0; d < DIES; d++) begin : g_pair_die
@@ -601,7 +603,9 @@ module tb_sys;
 
         always @(wire_stats_take) begin
           replay_count += u_wire.n_replays;
+          replay_refaults += u_wire.n_refaults;
           replay_sum += u_wire.replay_sum;
+          if (u_wire.replay_worst_raw > replay_worst_raw) replay_worst_raw = u_wire.replay_worst_raw;
           if (u_wire.replay_worst > replay_worst) begin
             replay_worst = u_wire.replay_worst;
             replay_worst_at = u_wire.replay_worst_at;
@@ -1076,7 +1080,8 @@ module tb_sys;
     bl2_sys_model::dump_state();
   end
 
-  // A run stopped by the watchdog or a failure still reports the replays it saw.
+  // A run stopped by the watchdog or a failure still reports the replays it saw. The run has
+  // failed already, so the figure is not checked again here.
   final begin
     if (replay_figure_wanted && !replay_figure_done) begin
       automatic int unsigned total = 0;

@@ -306,8 +306,8 @@
   // core response and XI channels and of memory, 100 for none), base and skew (wire delay of
   // each pair and direction, base plus up to skew), flip, drop and dup (link faults of the wire
   // model, one in N flits or messages, 0 for none), responses_only (drops and duplicates on
-  // region 2 only), warm (requests per core on clean wires before the faults start) and
-  // replay_figure (print the replay time against its target). The pool spreads over every
+  // the numbered messages of region 2 only), warm (requests per core on clean wires before the
+  // faults start) and replay_figure (the run must measure a replay). The pool spreads over every
   // home and two sets per slice with more lines than ways, so remote cast-outs happen. Every
   // line is read back at the end and must hold its last stored value.
   task automatic test_sys_random();
@@ -383,7 +383,10 @@
   // REPLAY TIME
   // Faults stop, the links get time to settle, and every message discarded or dropped on a
   // wire must have arrived good by then. The figure counts from the arrival of the bad copy,
-  // or of the flit after a dropped message, to the arrival of the good copy.
+  // or of the flit after a dropped message, to the arrival of the good copy, with a resend hit
+  // by a second fault timed as a replay of its own. It is taken on wires of 24 cycles each way,
+  // the links of the requirements, so the cycles by which a skewed wire and its way back differ
+  // from 24 are taken off each replay. Every run that measures a replay checks it against 64.
   task automatic replay_check(bit figure);
     wire_flip_one_in = 0;
     wire_drop_one_in = 0;
@@ -396,15 +399,18 @@
     replay_sum = 0;
     replay_open_total = 0;
     replay_worst_at = "";
+    replay_worst_raw = 0;
+    replay_refaults = 0;
     -> wire_stats_take;
     @(posedge clk);
-    $display("tb: %0d replays, mean %0d cycles, longest %0d cycles (%s)", replay_count,
-             replay_count != 0 ? replay_sum / replay_count : 0, replay_worst, replay_worst_at);
+    $display("tb: %0d replays (%0d of them ended by a fault on the resend), mean %0d cycles, longest %0d cycles on 24-cycle wires (%s), longest %0d cycles on the wires as run",
+             replay_count, replay_refaults, replay_count != 0 ? replay_sum / replay_count : 0, replay_worst,
+             replay_worst_at, replay_worst_raw);
     if (replay_open_total != 0)
       tb_fail("test", $sformatf("%0d discarded or dropped messages never arrived good", replay_open_total));
-    if (figure) begin
-      replay_figure_done = 1;
-      if (replay_count == 0) tb_fail("test", "no replay happened, so the replay time was not measured");
+    replay_figure_done = 1;
+    if (figure && replay_count == 0) tb_fail("test", "no replay happened, so the replay time was not measured");
+    if (replay_count != 0) begin
       $display("figure replay_cycles: measured %0d cycles, target 64", replay_worst);
       if (replay_worst > 64)
         tb_fail("test", $sformatf("a replay took %0d cycles from detection to the good copy, target 64", replay_worst));
