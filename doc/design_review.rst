@@ -155,7 +155,8 @@ covered" until a test exists.
        passes. With drops and duplicates of every message on skewed wires, each replay given on
        24-cycle links, ``sys_random.err23`` measured 57 cycles and the ``make test-long`` seeds
        ``sys_random.f21`` to ``f61`` up to 59; pass. A resend that is itself lost still falls back
-       to the ack timer (weakness:replay-second-fault)
+       to the ack timer, 255 cycles after the nak in ``unit.link.resend_lost``, which fails and
+       is in the known-issues list (weakness:replay-second-fault)
    * - DR-13
      - high
      - A remote line owned exclusive by a remote core needs an XI before the data: 82 cycles for

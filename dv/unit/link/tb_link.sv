@@ -40,6 +40,7 @@ module tb_link #(
   int seed = 1;
   int strict_replay = 1;
   int lone = 0;  // messages sent alone on a quiet link, each lost once on the wire
+  int lone_losses = 1;  // copies of each lone message lost in a row, its resends included
   int wrong_die = 0;  // die 1 starts with a die id that its neighbour does not expect
   int ack_loss = 1;  // one message whose acks are lost, so that it is resent on the ack timer
   int nak_window = 0;  // trials that bring a nak close to the end of the sender's ignore window
@@ -636,6 +637,7 @@ module tb_link #(
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("strict_replay=%d", strict_replay));
     void'($value$plusargs("lone=%d", lone));
+    void'($value$plusargs("lone_losses=%d", lone_losses));
     void'($value$plusargs("wrong_die=%d", wrong_die));
     void'($value$plusargs("ack_loss=%d", ack_loss));
     void'($value$plusargs("nak_window=%d", nak_window));
@@ -738,7 +740,8 @@ module tb_link #(
     wait_up("reset");
 
     // Each lone message is lost on the wire and then followed only by idle flits, so that its
-    // loss can be seen from the idle flits alone.
+    // loss can be seen from the idle flits alone. With lone_losses above 1 its resends are lost
+    // too, and each of those faults must again be repaired within the replay target.
     if (lone > 0) begin
       for (int index = 0; index < lone; index++) begin
         int sender;
@@ -753,10 +756,10 @@ module tb_link #(
         gaps_before = events[1-sender][LK_EVT_GAP];
         replays_before = replays[index % 4];
         case (index % 4)
-          0: u_pair.g_die[0].u_wire_r1.drop_next = 1;
-          1: u_pair.g_die[0].u_wire_r2.drop_next = 1;
-          2: u_pair.g_die[1].u_wire_r1.drop_next = 1;
-          default: u_pair.g_die[1].u_wire_r2.drop_next = 1;
+          0: u_pair.g_die[0].u_wire_r1.drop_next = lone_losses;
+          1: u_pair.g_die[0].u_wire_r2.drop_next = lone_losses;
+          2: u_pair.g_die[1].u_wire_r1.drop_next = lone_losses;
+          default: u_pair.g_die[1].u_wire_r2.drop_next = lone_losses;
         endcase
         if (index % 2 == 0) lone_r1[sender][0] = 1'b1;
         else lone_r2[sender][0] = 1'b1;
@@ -766,15 +769,20 @@ module tb_link #(
         if (!queues_settled()) fail($sformatf("lone message %0d not delivered", index));
         if (delivered_worst > lone_worst) lone_worst = delivered_worst;
         lone_wire(index, drops_after, armed);
-        if (drops_after != drops_before + 1 || armed != 0) begin
-          fail($sformatf("lone message %0d was not the one flit lost on its wire", index));
+        if (drops_after != drops_before + lone_losses || armed != 0) begin
+          fail($sformatf("lone message %0d: %0d flits lost on its wire, expected %0d", index,
+                         drops_after - drops_before, lone_losses));
         end
         if (events[1-sender][LK_EVT_GAP] == gaps_before) fail($sformatf("loss of lone message %0d logged no gap", index));
-        if (replays[index % 4] == replays_before) fail($sformatf("lone message %0d was not resent on a nak", index));
+        if (lone_losses == 1 && replays[index % 4] == replays_before) begin
+          fail($sformatf("lone message %0d was not resent on a nak", index));
+        end
       end
-      $display("tb_link: lone messages %0d, each lost once, worst taken to delivered %0d cycles, limit %0d",
-               lone_sent, lone_worst, LONE_LIMIT);
-      if (lone_worst > LONE_LIMIT) fail("a lone message lost on the wire was not recovered by a nak at the next idle flit");
+      $display("tb_link: lone messages %0d, each lost %0d times, worst taken to delivered %0d cycles, limit %0d",
+               lone_sent, lone_losses, lone_worst, LONE_LIMIT + (lone_losses - 1) * REPLAY_TARGET);
+      if (lone_worst > LONE_LIMIT + (lone_losses - 1) * REPLAY_TARGET) begin
+        fail("a lone message lost on the wire was not recovered within the replay target of each loss");
+      end
       last_progress = cycle;
     end
 
@@ -984,7 +992,7 @@ module tb_link #(
     $display("replay max %0d cycles, target %0d", replay_max, REPLAY_TARGET);
     if (replays[0] + replays[1] + replays[2] + replays[3] > 0) begin
       $display("figure link_replay: measured %0d cycles, target %0d", replay_max, REPLAY_TARGET);
-    end else if (events[0][LK_EVT_GAP] + events[1][LK_EVT_GAP] > 0 && nak_window == 0) begin
+    end else if (events[0][LK_EVT_GAP] + events[1][LK_EVT_GAP] > 0 && nak_window == 0 && lone_losses == 1) begin
       // Every gap of the nak window trials follows a time-out resend, so it counts as an
       // ack-timer recovery.
       fail("gaps were found but no nak replay was measured");

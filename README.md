@@ -150,6 +150,7 @@ the stream. The intervention figures use 24-cycle links.
 | streaming misses, one slice, changed victims | 70% of 32 B per cycle | 51%, missed | `make test`, test `stream` |
 | streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
+| link replay of a lone message whose first resend is lost too, each loss repaired in turn | within 64 cycles per loss | missed: delivered 285 cycles after the link took it, against 192, because the ack time-out repairs the lost resend 255 cycles after the nak | `make test`, unit test `unit.link.resend_lost` (in the known-issues list) |
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
 | remote intervention, first beat, remote L2 holds the line | within 80 cycles | 84 cycles with remote-die BFMs, 91 between two real dies, missed after three attempts; 144 cycles for a line homed on the requesting die, printed but not asserted | `make test`, tests `fab_intervention` and `sys_latency`; `layout_e2e` for the line homed here |
 | remote intervention, first beat, remote core owns the line | within 80 cycles | 90 cycles with remote-die BFMs, 100 between two real dies, missed after three attempts | `make test`, tests `fab_intervention` and `sys_latency` |
@@ -177,7 +178,8 @@ test is reported without failing the run. Missed targets, features not yet built
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
 run prints them. The largest gaps:
 the remote intervention misses its 80-cycle target and one slice streams at 64% against 70%.
-A link replay whose own resend is dropped or spoiled is repaired only by the ack time-out. The
+A link replay whose own resend is dropped or spoiled is repaired only by the ack time-out,
+about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is not built. The
 full-size synthesis last measured misses the clock by 505 ps (before the changes named above).
 `make formal` and `make coverage` fail, and three fabric rules are not built (the discard of the
