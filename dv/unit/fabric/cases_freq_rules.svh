@@ -7,13 +7,15 @@
 // +freqrules_part=2 holds die 1's end of the link in reset during the same re-init, so that die
 // 0's re-init fails after four ack time-outs: die 0 then enters the partition state with one
 // fatal event, and its held read is served from its memory as POISON.
-// One read on core 1 of a die, with the cycle of its first beat.
+// One read on core 1 of a die, with the cycle of its first beat. The tag counter is stepped in
+// a statement of its own, because Verilator refuses the temporary of next_tag++ in a forked block.
 `define FREQR_READ(DIE) \
       begin \
         logic [BL2_TAG_W-1:0] tag; \
         int beats; \
         int wait_cycles; \
-        tag = BL2_TAG_W'(next_tag++); \
+        tag = BL2_TAG_W'(next_tag); \
+        next_tag = next_tag + 1; \
         @(negedge clk); \
         req_valid[DIE][1] = 1'b1; \
         req_cmd[DIE][BL2_CMD_W+:BL2_CMD_W] = CMD_FETCH_RO; \
