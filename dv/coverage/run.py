@@ -5,8 +5,9 @@ coverage of the RTL per unit."""
 import argparse
 import concurrent.futures
 import os
-import resource
+import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -24,13 +25,16 @@ TOP_LEVEL_BUILD = "mp"
 
 # Verilator splits its C++ into small files and functions, so that no single compile needs
 # much memory. Verilator otherwise concatenates its files into as many groups as there are
-# compile jobs, which made two translation units of about 190 MB for the MP testbench.
-VERILATOR_OPTIONS = ["--binary", "--timing", "--coverage-line", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                     "--output-split", "10000", "--output-split-cfuncs", "1000", "--output-groups", "0"]
+# compile jobs, which made two translation units of about 190 MB for the MP testbench. It
+# writes the C++ only, and make compiles it in a second step, because Verilator's own process
+# (2.4 GB for the MP testbench) would otherwise stay in memory through the whole compile.
+VERILATOR_OPTIONS = ["--cc", "--exe", "--main", "--timing", "--coverage-line", "-Wno-fatal", "-Wno-lint",
+                     "-Wno-style", "--output-split", "10000", "--output-split-cfuncs", "1000", "--output-groups", "0"]
 # Every build keeps its module hierarchy (-fno-inline), so that instances of one module share
 # their code, and is compiled without optimization. The fabric bench flattened and at -O1 took
 # about 20 s of CPU time for each of its 679 C++ files.
-COMPILE_OPTIONS = ["-fno-inline", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+COMPILE_OPTIONS = ["-fno-inline"]
+MAKE_OPTIONS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 UNIT_OPTIONS = COMPILE_OPTIONS
 
 # The top-level testbench carries no coverage points of its own. It is built with BL2_TB_COV,
@@ -48,6 +52,11 @@ TOP_LEVEL_OPTIONS = [str(COVERAGE_DIR / "coverage.vlt"), "-DBL2_TB_COV"] + COMPI
 # own model still checks every cycle, and the assertions run in make test.
 RUN_OPTIONS = {"unit.lfc_pick": ["+verilator+noassert"]}
 
+# Unit bench runs that make coverage leaves out, each with its reason, which the summary prints
+LEFT_OUT = {
+    "unit.pipe": "Verilator's front end does not finish on the pipe bench (its lint alone ran over 15 minutes)",
+}
+
 # The requirements' figure for lines and for branches, in percent
 TARGET = 90.0
 
@@ -56,6 +65,25 @@ TARGET = 90.0
 # line point in the data, and it also counts as a branch.
 LINE_KINDS = {("line", kind) for kind in ("block", "if", "elsif", "else", "case")}
 BRANCH_KINDS = {("branch", kind) for kind in ("if", "else", "cond_then", "cond_else")} | {("line", "case")}
+
+
+def measured(argv, cwd, out, timeout=None):
+    """Run a command to its end, and return its exit code (None on a time-out), its CPU time
+    with that of the processes it waited for, and its largest resident size in MB."""
+    started = time.monotonic()
+    child = subprocess.Popen(argv, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                             start_new_session=True)
+    while True:
+        pid, status, usage = os.wait4(child.pid, os.WNOHANG)
+        if pid:
+            break
+        if timeout is not None and time.monotonic() - started > timeout:
+            os.killpg(child.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(child.pid, 0)
+            return None, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1024
+        time.sleep(0.5)
+    child.returncode = os.waitstatus_to_exitcode(status)
+    return child.returncode, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1024
 
 
 def build_key(test):
@@ -67,9 +95,9 @@ def build_key(test):
     return test["build"]
 
 
-def build_argv(test, out_dir, jobs):
+def build_argv(test, out_dir):
     kind = test["build"].split(":")
-    argv = ["verilator"] + VERILATOR_OPTIONS + ["-j", str(jobs), "-Mdir", str(out_dir), "-o", "sim"]
+    argv = ["verilator"] + VERILATOR_OPTIONS + ["-Mdir", str(out_dir), "-o", "sim"]
     if kind[0] == "unit":
         # Verilator looks for a bench's included cases in the bench's own folder only when told.
         unit_list = REPO_DIR / kind[1]
@@ -82,9 +110,8 @@ def build_argv(test, out_dir, jobs):
 
 
 def command_of(argv):
-    """The build command without its compile job count, which does not change the result."""
-    place = argv.index("-j")
-    return shlex.join(argv[:place] + argv[place + 2:])
+    """The Verilator command and the compile options, which together decide the build."""
+    return shlex.join(argv + MAKE_OPTIONS)
 
 
 def up_to_date(out_dir, argv):
@@ -104,16 +131,24 @@ def build(key, test, work, jobs, reuse):
     out_dir = work / "build" / key
     log = work / "build" / f"{key}.log"
     out_dir.mkdir(parents=True, exist_ok=True)
-    argv = build_argv(test, out_dir, jobs)
+    argv = build_argv(test, out_dir)
     if reuse and up_to_date(out_dir, argv):
-        return key, True
+        return key, True, 0.0, 0.0
     (out_dir / "command.txt").unlink(missing_ok=True)
+    (out_dir / "sim").unlink(missing_ok=True)
     with open(log, "w") as out:
-        done = subprocess.run(argv, cwd=REPO_DIR, stdout=out, stderr=subprocess.STDOUT)
-    ok = done.returncode == 0 and (out_dir / "sim").exists()
+        code, cpu, largest = measured(argv, REPO_DIR, out)
+        if code == 0:
+            top = argv[argv.index("--top-module") + 1]
+            out.flush()
+            code, compile_cpu, compile_size = measured(["make", "-C", str(out_dir), "-f", f"V{top}.mk", "-j", str(jobs)] +
+                                                       MAKE_OPTIONS, REPO_DIR, out)
+            cpu += compile_cpu
+            largest = max(largest, compile_size)
+    ok = code == 0 and (out_dir / "sim").exists()
     if ok:
         (out_dir / "command.txt").write_text(command_of(argv))
-    return key, ok
+    return key, ok, cpu, largest
 
 
 def passed(test, lines, exit_code):
@@ -131,23 +166,34 @@ def run(test, work, timeout):
     run_dir = work / "run" / test["name"]
     run_dir.mkdir(parents=True, exist_ok=True)
     data = run_dir / "coverage.dat"
-    if data.exists():
-        data.unlink()
+    result = run_dir / "outcome.txt"
+    data.unlink(missing_ok=True)
+    result.unlink(missing_ok=True)
     sim = work / "build" / build_key(test) / "sim"
     plusargs = [f"+seed={test['seed']}", f"+verilator+seed+{test['seed']}"] + RUN_OPTIONS.get(test["name"], [])
     plusargs += test["plusargs"]
     if test["build"] in run_tests.BUILDS and not any(p.startswith("+TEST=") for p in plusargs):
         plusargs.insert(0, f"+TEST={test['name'].split('.')[0]}")
-    try:
-        done = subprocess.run([str(sim), f"+verilator+coverage+file+{data}"] + plusargs, cwd=run_dir,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                              timeout=timeout, text=True, errors="replace")
-    except subprocess.TimeoutExpired:
-        return test, "time-out"
-    (run_dir / "run.log").write_text(done.stdout)
-    if not data.exists():
-        return test, "no coverage data"
-    return test, "passed" if passed(test, done.stdout.splitlines(), done.returncode) else "failed"
+    log = run_dir / "run.log"
+    with open(log, "w") as out:
+        code, cpu, _ = measured([str(sim), f"+verilator+coverage+file+{data}"] + plusargs, run_dir, out, timeout)
+    if code is None:
+        outcome = "time-out"
+    elif not data.exists():
+        outcome = "no coverage data"
+    else:
+        outcome = "passed" if passed(test, log.read_text(errors="replace").splitlines(), code) else "failed"
+    result.write_text(f"{outcome}\n{cpu:.0f}\n")
+    return test, outcome, cpu
+
+
+def earlier(test, work):
+    """The outcome and CPU time of a run made by an earlier call in the same work folder."""
+    result = work / "run" / test["name"] / "outcome.txt"
+    if not result.exists():
+        return test, "not run", 0.0
+    outcome, cpu = result.read_text().splitlines()
+    return test, outcome, float(cpu)
 
 
 def unit_of(source):
@@ -164,6 +210,30 @@ def unit_of(source):
     return parts[1]
 
 
+def read_exclusions(path):
+    """Excluded constant functions as (source, first line, last line, reason), found by name in
+    the source, so that the exclusion follows the function when the file is edited."""
+    excluded = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = raw.split(None, 2)
+        if len(fields) < 3:
+            raise ValueError(f"{path}:{number}: expected 'file function reason'")
+        source = REPO_DIR / fields[0]
+        if not source.exists():
+            raise ValueError(f"{path}:{number}: {fields[0]} is missing")
+        text = source.read_text().splitlines()
+        start = re.compile(rf"^\s*function\b.*\b{re.escape(fields[1])}\s*[;(]")
+        first = next((i for i, line in enumerate(text, 1) if start.search(line)), None)
+        last = next((i for i, line in enumerate(text, 1) if first and i > first and re.match(r"\s*endfunction\b", line)),
+                    None)
+        if first is None or last is None:
+            raise ValueError(f"{path}:{number}: function {fields[1]} not found in {fields[0]}")
+        excluded.append((os.path.normpath(str(source)), first, last, fields[2]))
+    return excluded
+
+
 def spans(text):
     """Line numbers of a point's span, such as 375,434-438."""
     lines = set()
@@ -173,13 +243,16 @@ def spans(text):
     return lines
 
 
-def summarize(data):
+def summarize(data, excluded=(), missed_path=None):
     """Source lines and branch points, found and hit, per unit from coverage data files.
 
     A point is counted once for its place in the source, hit when any instance in any run hit
-    it, because the builds differ in instances and in the spelling of a file's path."""
+    it, because the builds differ in instances and in the spelling of a file's path. A point
+    that starts inside an excluded function is not counted. The source lines that no run hit
+    are written to missed_path, when given."""
     lines = {}
     branches = {}
+    dropped = set()
     for path in data:
         for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
             if raw.startswith("#") or not raw.strip():
@@ -195,11 +268,22 @@ def summarize(data):
             kind = (fields["t"], fields["o"])
             if kind not in LINE_KINDS | BRANCH_KINDS:
                 raise ValueError(f"{path}:{number}: unknown coverage point {kind[0]}/{kind[1]}")
+            if any(source == file and first <= int(fields["l"]) <= last for file, first, last, _ in excluded):
+                dropped.add((source, fields["l"], fields["n"], fields["o"]))
+                continue
             for line in spans(fields.get("S", fields["l"])):
                 lines[(source, line)] = lines.get((source, line), False) or hit
             if kind in BRANCH_KINDS:
                 key = (source, fields["l"], fields["n"], fields["o"], fields.get("S", ""))
                 branches[key] = branches.get(key, False) or hit
+    if missed_path:
+        unhit = {}
+        for (source, line), hit in lines.items():
+            if not hit:
+                unhit.setdefault(source, set()).add(line)
+        report = [f"{os.path.relpath(source, REPO_DIR)}: {', '.join(str(l) for l in sorted(numbers))}"
+                  for source, numbers in sorted(unhit.items())]
+        missed_path.write_text("\n".join(report) + "\n")
     totals = {}
     for (source, _), hit in lines.items():
         counts = totals.setdefault(unit_of(source), [0, 0, 0, 0])
@@ -209,7 +293,7 @@ def summarize(data):
         counts = totals.setdefault(unit_of(source), [0, 0, 0, 0])
         counts[2] += 1
         counts[3] += hit
-    return totals
+    return totals, len(dropped)
 
 
 def percent(hit, found):
@@ -240,25 +324,34 @@ def table(title, totals, units):
     return out, line_share, branch_share
 
 
+def processors():
+    """Processors this process may use, as nproc counts them."""
+    return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else (os.cpu_count() or 1)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", default=str(REPO_DIR / "build" / "coverage"))
-    parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
-                        help="builds and runs at once")
+    parser.add_argument("--jobs", type=int, default=processors(), help="runs at once")
+    parser.add_argument("--builds", type=int, default=max(1, processors() // 2), help="builds at once")
     parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=1800, help="limit of one run in seconds")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build made by the same command and newer than its sources")
     parser.add_argument("--only", default="", help="comma-separated test names from the chosen set")
     parser.add_argument("--tests", default=str(DV_DIR / "tests" / "tests.txt"), help="test list to take the runs from")
     parser.add_argument("--known", default=str(DV_DIR / "known_issues.txt"), help="known issues, whose tests are left out")
+    parser.add_argument("--exclusions", default=str(COVERAGE_DIR / "exclusions.txt"))
+    parser.add_argument("--merge-only", action="store_true",
+                        help="build and run nothing, and summarize the runs that earlier calls left in the work folder")
     args = parser.parse_args()
 
     listed = {t["name"]: t for t in run_tests.read_tests(Path(args.tests))}
     known, _ = run_tests.read_known(Path(args.known))
+    excluded = read_exclusions(Path(args.exclusions))
     unit_runs = [t["name"] for t in listed.values() if t["build"].startswith("unit:") and t["name"].startswith("unit.")]
     top_runs = [t["name"] for t in listed.values() if t["build"] == TOP_LEVEL_BUILD]
-    names = args.only.split(",") if args.only else [n for n in unit_runs + top_runs if n not in known]
+    names = args.only.split(",") if args.only else [n for n in unit_runs + top_runs if n not in known and n not in LEFT_OUT]
     missing = [n for n in names if n not in listed]
     if missing:
         sys.exit(f"coverage: not in the test list: {', '.join(missing)}")
@@ -267,33 +360,50 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
 
-    # BUILDS
-    # The top-level build takes longest, so it starts first.
+    # BUILDS AND RUNS
+    # Each build's runs start as soon as it is done, so the unit benches run while the larger
+    # builds compile. The builds with the most runs, which take longest, start first.
     builds = {}
-    for test in sorted(tests, key=lambda t: t["build"].startswith("unit:")):
-        builds.setdefault(build_key(test), test)
-    status = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for key, ok in pool.map(lambda item: build(item[0], item[1], work, args.build_jobs, args.reuse),
-                                 builds.items()):
-            print(f"coverage: build {key} {'done' if ok else 'FAILED'}", flush=True)
-            status[key] = ok
-
-    # RUNS
-    outcomes = {}
-    runnable = [t for t in tests if status[build_key(t)]]
     for test in tests:
-        if not status[build_key(test)]:
-            outcomes[test["name"]] = "not built"
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, outcome in pool.map(lambda t: run(t, work, args.timeout), runnable):
-            print(f"coverage: run {test['name']} {outcome}", flush=True)
-            outcomes[test["name"]] = outcome
+        builds.setdefault(build_key(test), []).append(test)
+    order = sorted(builds, key=lambda key: (key != TOP_LEVEL_BUILD, -len(builds[key])))
+    outcomes = {}
+    cpu = {"build": 0.0, "run": 0.0}
+    largest = 0.0
+    if args.merge_only:
+        for test in tests:
+            _, outcomes[test["name"]], seconds = earlier(test, work)
+            cpu["run"] += seconds
+        order = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.builds) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
+        pending = {build_pool.submit(build, key, builds[key][0], work, args.build_jobs, args.reuse): "build"
+                   for key in order}
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                result = future.result()
+                if pending.pop(future) == "build":
+                    key, ok, seconds, size = result
+                    cpu["build"] += seconds
+                    largest = max(largest, size)
+                    print(f"coverage: build {key} {'done' if ok else 'FAILED'}, {seconds:.0f} s of CPU time, "
+                          f"{size:.0f} MB", flush=True)
+                    for test in builds[key]:
+                        if ok:
+                            pending[run_pool.submit(run, test, work, args.timeout)] = "run"
+                        else:
+                            outcomes[test["name"]] = "not built"
+                else:
+                    test, outcome, seconds = result
+                    cpu["run"] += seconds
+                    print(f"coverage: run {test['name']} {outcome}, {seconds:.0f} s of CPU time", flush=True)
+                    outcomes[test["name"]] = outcome
 
     # MERGE AND SUMMARY
     # Every run together, and the top-level runs alone, which exercise the design through its
     # ports only.
-    data = sorted(str(p) for p in (work / "run").glob("*/coverage.dat") if p.parent.name in outcomes)
+    data = sorted(str(p) for p in (work / "run").glob("*/coverage.dat") if outcomes.get(p.parent.name, "not run") != "not run")
     top_level = {t["name"] for t in tests if t["build"] in run_tests.BUILDS}
     top_data = [d for d in data if Path(d).parent.name in top_level]
     merged = merge(data, work / "coverage.info")
@@ -303,15 +413,20 @@ def main():
     out = ["Line and branch coverage of the RTL in Verilator (make coverage), over these runs:", ""]
     for name in names:
         out.append(f"  {name:16} {outcomes.get(name, 'not run')}")
+    if not args.only:
+        out += ["", "Left out:"] + [f"  {name:16} {reason}" for name, reason in LEFT_OUT.items()]
+        out += [f"  {name:16} in the known-issues list" for name in unit_runs + top_runs if name in known]
     shares = []
     if merged:
-        lines, line_share, branch_share = table("Every run", summarize(data), units)
+        totals, dropped = summarize(data, excluded, work / "missed.txt")
+        lines, line_share, branch_share = table("Every run", totals, units)
         out += lines
         shares += [line_share, branch_share]
+        out += ["", f"Excluded: {dropped} points in {len(excluded)} constant functions of {args.exclusions}."]
     else:
         out += ["", "No coverage data could be merged."]
     if top_merged:
-        lines, _, _ = table("Top-level runs alone", summarize(top_data), units)
+        lines, _, _ = table("Top-level runs alone", summarize(top_data, excluded)[0], units)
         out += lines
     elif top_level:
         out += ["", "The top-level runs left no coverage data that could be merged."]
@@ -320,10 +435,8 @@ def main():
     print("\n".join(out))
 
     # RUN TIME
-    # CPU time and the largest process are of the builds and runs this script waited for.
-    used = resource.getrusage(resource.RUSAGE_CHILDREN)
-    print(f"coverage: {time.monotonic() - start:.0f} s of wall time, {used.ru_utime + used.ru_stime:.0f} s of CPU time, "
-          f"largest process {used.ru_maxrss / 1024:.0f} MB")
+    print(f"coverage: {time.monotonic() - start:.0f} s of wall time, {cpu['build']:.0f} s of CPU time in builds and "
+          f"{cpu['run']:.0f} s in runs, largest build {largest:.0f} MB, {args.builds} builds and {args.jobs} runs at once")
 
     failed = [n for n in names if outcomes.get(n) != "passed"]
     short = merged and min(shares) < TARGET
