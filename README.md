@@ -56,7 +56,7 @@ test `layout_e2e` runs it end to end.
 | `make test-long` | the longer random seeds of `dv/tests/tests_long.txt` (outside CI) |
 | `make mutants` | the mutant table of deliberate test bugs, each run on a copy (outside CI) |
 | `make mutants-ci` | every row of the mutant table, one job per processor (in CI) |
-| `make coverage` | line and branch coverage per unit in Verilator, over the unit benches and the MP tests (outside CI; fails today) |
+| `make coverage` | line and branch coverage per unit in Verilator, over the unit benches and the MP tests, with constant functions excluded (outside CI; not yet run to its end) |
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
@@ -158,7 +158,7 @@ the stream. The intervention figures use 24-cycle links.
 | link replay with flips and with drops and duplicates of every message, not only responses, each replay given on 24-cycle links | within 64 cycles | 57 cycles (one replay, two dies, 70 as run on wires of 31 and 30 cycles); 58 and 59 cycles on four dies (`f21` 59 of 10 replays, `f23` 59 of 8, `f41` 58 of 3, `f61` 58 of 9 on 24-cycle wires; up to 72 as run); every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21`, `f23`, `f41` and `f61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
-| line and branch coverage of the RTL | 90% each | 95.2% of lines and 93.0% of branches over 24 unit bench runs and the 95 MP tests, counted by hand from the runs' data because no whole `make coverage` has finished; `unit.pipe` and `unit.fabric` not included, no exclusions, the test plan's cover points not counted | `make coverage` |
+| line and branch coverage of the RTL | 90% each | not measured: `make coverage` has not run to its end, because the fabric bench and the MP testbench did not finish compiling on the loaded machine; the 24 unit bench runs other than `unit.fabric.*` and `unit.pipe` give 96.1% of lines and 93.2% of branches of the units they build (`lfc` 85.1% and 82.1%), and an earlier hand count with 95 MP tests gave 95.2% and 93.0%; `unit.pipe` is left out, and the test plan's cover points are not counted | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | -505 ps worst setup slack, 2,126,288 cells, missed; the worst paths run from the pipeline into the snoop trackers and from the link receive queues into the snooper, which have had no timing work (-174 ps before the fabric units landed); measured before the latest fabric, link and fill changes and not run again on them | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 744,265 cells and 150 macros; reached global routing with 2.8% of the die over capacity and -1,441 ps setup and -114.7 ps hold slack on global-route parasitics, from a run whose placement used the earlier SDC; no detailed routing, equivalence or netlist test yet, missed | `make pnr` |
@@ -169,7 +169,7 @@ gives the flow and the tool versions. The mutant table of deliberate test bugs
 (`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`. CI runs every row of the
 table (`make mutants-ci`), with rows 15 and 30 waived by reasoning, and `make mutants` runs them
 outside CI. The coverage
-runs and why the figures stop short are described in `dv/README.rst`.
+runs, their exclusions and why the figures stop short are described in `dv/README.rst`.
 
 ## Known issues
 
@@ -182,6 +182,6 @@ A link replay whose own resend is dropped or spoiled is repaired only by the ack
 about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is not built. The
 full-size synthesis last measured misses the clock by 505 ps (before the changes named above).
-`make formal` and `make coverage` fail, and three fabric rules are not built (the discard of the
+`make formal` fails, `make coverage` has not been run to its end, and three fabric rules are not built (the discard of the
 home's read, the poisoned write to a remote home after a give-up, and the bound on a DMA write
 with no victim way).
