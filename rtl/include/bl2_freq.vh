@@ -34,7 +34,7 @@ localparam [2:0] E_DAT1 = 3'd5;
 
 // TRACKER NUMBERS IN FABRIC TAGS
 // LFC trackers keep their number, and I/O trackers start at the I/O base.
-function [TRK_W-1:0] tag_of_index;
+function automatic [TRK_W-1:0] tag_of_index;
   input [TRK_W-1:0] index;
   begin
     if (index < LFC_TRK[TRK_W-1:0]) tag_of_index = index;

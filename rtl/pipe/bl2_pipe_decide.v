@@ -117,7 +117,7 @@ module bl2_pipe_decide #(
     end
   endfunction
 
-  function is_changed;
+  function automatic is_changed;
     input [3:0] state;
     begin
       is_changed = (state == DS_IM_RO_CH) || (state == DS_IM_MC_RO_CH) || (state == DS_IM_EX_CH) ||

@@ -254,7 +254,7 @@ module bl2_ras #(
   wire [31:0] fatal_cnt;
   wire [UNITS*32-1:0] unit_cnt;
 
-  function [31:0] merge;
+  function automatic [31:0] merge;
     input [31:0] old_value;
     input [31:0] new_value;
     input [31:0] lanes;
