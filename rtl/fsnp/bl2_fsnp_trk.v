@@ -461,12 +461,22 @@ module bl2_fsnp_trk #(
     end
   end
 
-  wire [RS_W-1:0] free_slot = rd_idx[RS_W-1:0];
+  // Tracker numbers are widened before the slot bits are taken, so that a pool of fewer than
+  // eight trackers still gives a whole slot number. At full size the top bit goes unused.
+  localparam integer SLOT_PICK_W = (ST_W > RS_W) ? ST_W : RS_W;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_PICK_W-1:0] rd_wide = rd_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RS_W-1:0] free_slot = rd_wide[RS_W-1:0];
 
   // TRACKER PASSES
   // A direct read takes its slot like a memory read, in a cycle with no memory read issued.
   reg [ST_W-1:0] tp_pick;
   reg tp_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_PICK_W-1:0] tp_wide = tp_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RS_W-1:0] tp_slot = tp_wide[RS_W-1:0];
 
   always @* begin
     tp_pick = {ST_W{1'b0}};
@@ -678,11 +688,11 @@ module bl2_fsnp_trk #(
 
       if (direct_grant) begin
         tst_q[tp_pick] <= T_MEM;
-        t_slot_q[tp_pick] <= tp_pick[RS_W-1:0];
-        slot_busy_q[tp_pick[RS_W-1:0]] <= 1'b1;
-        slot_trk_q[tp_pick[RS_W-1:0]] <= tp_pick;
-        slot_beats_q[tp_pick[RS_W-1:0]] <= 2'b00;
-        slot_poison_q[tp_pick[RS_W-1:0]] <= 1'b0;
+        t_slot_q[tp_pick] <= tp_slot;
+        slot_busy_q[tp_slot] <= 1'b1;
+        slot_trk_q[tp_slot] <= tp_pick;
+        slot_beats_q[tp_slot] <= 2'b00;
+        slot_poison_q[tp_slot] <= 1'b0;
       end
       if (apply_grant) tst_q[tp_pick] <= T_APPLY_WAIT;
       if (res_trk && (tst_q[res_idx] == T_APPLY_WAIT)) begin
