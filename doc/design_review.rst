@@ -452,7 +452,10 @@ covered" until a test exists.
      - Found by the opening proof. Core 1 sends ``UNTOUCH`` of a line while its own ``FETCH_RO``
        of it is outstanding. The grant sets core 1's bit, core 1 takes the data, and the
        ``UNTOUCH`` then clears the bit, so core 1 holds a copy the directory does not name.
-     - None yet. The specification lets store-class requests overtake the same core's fetches and
-       does not order an ``UNTOUCH`` against an older fetch of the same line, so it must first say
-       whether such an ``UNTOUCH`` is illegal or ordered.
-     - ``make formal``, task ``opening``; fails, in the known-issues list
+     - The core contract forbids an ``UNTOUCH`` of a line with a fetch of it outstanding. Because
+       the slice must survive such input, an ``UNTOUCH`` whose P1 compare finds an active
+       core-request tracker of the same core on the line leaves the line unchanged and answers
+       ``DONE``. An ``UNTOUCH`` whose pass comes after that tracker has left still clears the bit;
+       the specification states this window.
+     - ``untouch_own_fetch`` (fails on the earlier RTL) and ``unit.pipe``; pass. The ``opening``
+       task of ``make formal`` keeps the contract, so it no longer sends such an ``UNTOUCH``

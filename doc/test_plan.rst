@@ -375,6 +375,11 @@ Core ports
      - a fetch after the same core's store-class request; two cores on one line and two fetches
        of one core are not yet written as directed tests
      - passes
+   * - ``untouch_own_fetch``
+     - an ``UNTOUCH`` sent against the core contract while the same core's ``FETCH_RO`` of the
+       line waits, held in the response path, then another core's ``FETCH_EX`` and ``STORE`` and
+       a read-back, data checked by the reference model
+     - passes; fails on the RTL before the rule
 
 Fabric
 ------

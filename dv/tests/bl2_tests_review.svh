@@ -23,6 +23,39 @@
     end
   endtask
 
+  // UNTOUCH BEHIND THE SAME CORE'S OWN FETCH
+  // Core 2 breaks the core contract: it sends UNTOUCH of a line while its own FETCH_RO of
+  // the line is outstanding. Its grant is held in the response path so that the UNTOUCH
+  // passes after the grant pass. The UNTOUCH must leave core 2's bit set, so the later
+  // exclusive fetch by core 5 invalidates core 2 before core 5 stores.
+  task automatic test_untouch_own_fetch();
+    u_apb.write(BL2_REG_TO_XI, 32'hffff);
+    for (int s = 0; s < SLICES; s++) begin
+      line_t line = make_line(s, 46, 1);
+      int ids[2];
+      int xi_count0;
+      core_op_t result;
+      core_holds(2, 1'b1, 1'b0, 1'b0);
+      ids[0] = core_post(2, CMD_FETCH_RO, line);
+      while (!core_rsp_valid[2]) @(posedge clk);
+      ids[1] = core_post(2, CMD_UNTOUCH, line);
+      repeat (60) @(posedge clk);
+      core_holds(2, 1'b0, 1'b0, 1'b0);
+      core_wait(2, ids[0], result);
+      expect_equal("held FETCH_RO status", result.status, ST_GRANT_RO);
+      core_wait(2, ids[1], result);
+      expect_equal("UNTOUCH status", result.status, ST_DONE);
+      expect_hold(2, line, HOLD_RO);
+      xi_count0 = core_xi_count(2, line);
+      core_expect(5, CMD_FETCH_EX, line, ST_GRANT_EX);
+      expect_equal("XIs to the core that sent the UNTOUCH", core_xi_count(2, line) - xi_count0, 1);
+      expect_hold(2, line, HOLD_NONE);
+      core_expect(5, CMD_STORE, line, ST_DONE, 1'b0, 32'hffff_ffff, {8{$urandom}});
+      core_expect(2, CMD_FETCH_RO, line, ST_GRANT_RO);
+    end
+    u_apb.write(BL2_REG_TO_XI, 32'd512);
+  endtask
+
   // FETCH HELD BEHIND THE SAME CORE'S DEMOTE
   // If FETCH_EX overtook the DEMOTE, the late DEMOTE would leave the core read-only in
   // the directory while it holds the line exclusive, and its next store would be refused.

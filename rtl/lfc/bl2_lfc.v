@@ -89,6 +89,7 @@ module bl2_lfc #(
     home_rdat_fab,
     lfc_act_valid,
     lfc_act_line,
+    lfc_act_core,
     lfc_vic_valid,
     lfc_vic_lock,
     lfc_vic_line,
@@ -219,6 +220,7 @@ module bl2_lfc #(
   input wire home_rdat_fab;  // the return carries fabric data for the tracker
   output wire [LFC_TRK-1:0] lfc_act_valid;
   output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
+  output wire [LFC_TRK*4-1:0] lfc_act_core;
   output wire [LFC_TRK-1:0] lfc_vic_valid;
   output wire [LFC_TRK-1:0] lfc_vic_lock;  // victim of a miss that has combined non-reject
   output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_vic_line;
@@ -829,6 +831,7 @@ module bl2_lfc #(
   assign lfc_vic_valid = vic_held & ~freq_released;
   assign lfc_vic_lock = vic_locked & ~freq_released;
   assign lfc_act_line = trk_line;
+  assign lfc_act_core = trk_core;
 
   // LINE BUFFERS
   bl2_lfc_buf #(

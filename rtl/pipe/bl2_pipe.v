@@ -139,6 +139,7 @@ module bl2_pipe #(
     tb_rd_strb,
     lfc_act_valid,
     lfc_act_line,
+    lfc_act_core,
     lfc_vic_valid,
     lfc_vic_lock,
     lfc_vic_line,
@@ -310,6 +311,7 @@ module bl2_pipe #(
   input wire [31:0] tb_rd_strb;  // bytes of an I/O write beat to merge
   input wire [LFC_TRK-1:0] lfc_act_valid;
   input wire [LFC_TRK*42-1:0] lfc_act_line;
+  input wire [LFC_TRK*4-1:0] lfc_act_core;
   input wire [LFC_TRK-1:0] lfc_vic_valid;
   input wire [LFC_TRK-1:0] lfc_vic_lock;
   input wire [LFC_TRK*42-1:0] lfc_vic_line;
@@ -520,6 +522,7 @@ module bl2_pipe #(
   );
 
   wire cmp_conflict_p2;
+  wire cmp_own_fetch_p2;
   wire [WAYS-1:0] cmp_pinned_p2;
   wire [WAYS-1:0] cmp_snooped_p2;
 
@@ -539,8 +542,10 @@ module bl2_pipe #(
       .cmp_class_p1(pass_p1[PF_CLASS+:3]),
       .cmp_trk_p1(pass_p1[PF_TRK+:6]),
       .cmp_line_p1(line_p1),
+      .cmp_core_p1(pass_p1[PF_CORE+:4]),
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
+      .lfc_act_core(lfc_act_core),
       .lfc_vic_valid(lfc_vic_valid),
       .lfc_vic_lock(lfc_vic_lock),
       .lfc_vic_line(lfc_vic_line),
@@ -570,6 +575,7 @@ module bl2_pipe #(
       .mnt_pin_line(mnt_pin_line),
       .mnt_pin_way(mnt_pin_way),
       .cmp_conflict_p2(cmp_conflict_p2),
+      .cmp_own_fetch_p2(cmp_own_fetch_p2),
       .cmp_pinned_p2(cmp_pinned_p2),
       .cmp_snooped_p2(cmp_snooped_p2),
       .cmp_type_p1(pass_p1[PF_TYPE+:4]),
@@ -625,6 +631,7 @@ module bl2_pipe #(
       .dir_rd_syndrome(dir_rd_syndrome),
       .plru_rd_bits(plru_rd_bits),
       .cmp_conflict_p2(cmp_conflict_p2),
+      .cmp_own_fetch_p2(cmp_own_fetch_p2),
       .cmp_pinned_p2(cmp_pinned_p2),
       .cmp_snooped_p2(cmp_snooped_p2),
       .booked6(booked6),

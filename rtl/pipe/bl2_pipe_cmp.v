@@ -15,8 +15,10 @@ module bl2_pipe_cmp #(
     cmp_class_p1,
     cmp_trk_p1,
     cmp_line_p1,
+    cmp_core_p1,
     lfc_act_valid,
     lfc_act_line,
+    lfc_act_core,
     lfc_vic_valid,
     lfc_vic_lock,
     lfc_vic_line,
@@ -46,6 +48,7 @@ module bl2_pipe_cmp #(
     mnt_pin_line,
     mnt_pin_way,
     cmp_conflict_p2,
+    cmp_own_fetch_p2,
     cmp_pinned_p2,
     cmp_snooped_p2,
     cmp_type_p1,
@@ -68,8 +71,10 @@ module bl2_pipe_cmp #(
   input wire [2:0] cmp_class_p1;
   input wire [5:0] cmp_trk_p1;
   input wire [41:0] cmp_line_p1;
+  input wire [3:0] cmp_core_p1;
   input wire [LFC_TRK-1:0] lfc_act_valid;
   input wire [LFC_TRK*42-1:0] lfc_act_line;
+  input wire [LFC_TRK*4-1:0] lfc_act_core;
   input wire [LFC_TRK-1:0] lfc_vic_valid;
   input wire [LFC_TRK-1:0] lfc_vic_lock;
   input wire [LFC_TRK*42-1:0] lfc_vic_line;
@@ -99,6 +104,7 @@ module bl2_pipe_cmp #(
   input wire [41:0] mnt_pin_line;
   input wire [3:0] mnt_pin_way;
   output wire cmp_conflict_p2;
+  output reg cmp_own_fetch_p2;  // a tracker of the pass's own core is active on the line
   output reg [WAYS-1:0] cmp_pinned_p2;
   output reg [WAYS-1:0] cmp_snooped_p2;  // ways held by snoop trackers
   input wire [3:0] cmp_type_p1;
@@ -156,6 +162,8 @@ module bl2_pipe_cmp #(
     end
   end
 
+  wire [LFC_TRK-1:0] own_match;
+
   genvar trk;
   generate
     for (trk = 0; trk < LFC_TRK; trk = trk + 1) begin : g_lfc
@@ -163,6 +171,8 @@ module bl2_pipe_cmp #(
       wire self = lfc_owner && (cmp_trk_p1 == trk);
       assign lfc_match[trk] = !self && ((lfc_act_valid[trk] && (line == cmp_line_p1)) ||
                                         (vic_seen[trk] && (lfc_vic_line[trk*42+:42] == cmp_line_p1)));
+      assign own_match[trk] = lfc_act_valid[trk] && (line == cmp_line_p1) &&
+          (lfc_act_core[trk*4+:4] == cmp_core_p1);
       assign pin_match[trk] = lfc_pin_valid[trk] && (set_of(line) == set_p1);
     end
     for (trk = 0; trk < IO_TRK; trk = trk + 1) begin : g_io
@@ -230,6 +240,7 @@ module bl2_pipe_cmp #(
       io_match_p2  <= {IO_TRK{1'b0}};
       co_match_p2  <= {CO_TRK{1'b0}};
       snp_match_p2 <= {SNP_TRK{1'b0}};
+      cmp_own_fetch_p2 <= 1'b0;
       claim_match_p2 <= 1'b0;
       cin_match_p2 <= 1'b0;
       pin_match_p2 <= {PINS{1'b0}};
@@ -239,6 +250,7 @@ module bl2_pipe_cmp #(
       io_match_p2  <= io_match;
       co_match_p2  <= co_match;
       snp_match_p2 <= snp_match;
+      cmp_own_fetch_p2 <= |own_match;
       claim_match_p2 <= (|claim_match) ||
           (start_pass && mnt_claim_valid && (mnt_claim_line == cmp_line_p1));
       cin_match_p2 <= |cin_match;

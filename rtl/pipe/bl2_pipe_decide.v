@@ -14,6 +14,7 @@ module bl2_pipe_decide #(
     pass_poison,
     pass_rd_booked,
     conflict,
+    own_fetch,
     hit,
     hit_way,
     hit_state,
@@ -70,6 +71,7 @@ module bl2_pipe_decide #(
   input wire pass_poison;
   input wire pass_rd_booked;  // bank booked at P0 for the reads at offsets 5 and 6
   input wire conflict;
+  input wire own_fetch;  // a fetch of the pass's own core is active on the line
   input wire hit;
   input wire [3:0] hit_way;
   input wire [3:0] hit_state;
@@ -534,7 +536,9 @@ module bl2_pipe_decide #(
         PT_UNTOUCH: begin
           dec_rsp_beats = 2'd1;
           dec_rsp_late  = 1'b1;
-          if (hit && ((hit_vec & me) != {CORES{1'b0}})) begin
+          // An UNTOUCH sent while the core's own fetch of the line is outstanding refers to no
+          // copy, so the bit that the fetch's grant sets is kept.
+          if (hit && !own_fetch && ((hit_vec & me) != {CORES{1'b0}})) begin
             dec_we  = 1'b1;
             dec_vec = hit_vec & ~me;
             if (owner) dec_state = is_changed(hit_state) ? DS_IM_EX_CH : DS_IM_EX;

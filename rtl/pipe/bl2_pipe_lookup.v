@@ -22,6 +22,7 @@ module bl2_pipe_lookup #(
     dir_rd_syndrome,
     plru_rd_bits,
     cmp_conflict_p2,
+    cmp_own_fetch_p2,
     cmp_pinned_p2,
     cmp_snooped_p2,
     booked6,
@@ -96,6 +97,7 @@ module bl2_pipe_lookup #(
   input wire [WAYS*8-1:0] dir_rd_syndrome;
   input wire [TREE_W-1:0] plru_rd_bits;
   input wire cmp_conflict_p2;
+  input wire cmp_own_fetch_p2;
   input wire [WAYS-1:0] cmp_pinned_p2;
   input wire [WAYS-1:0] cmp_snooped_p2;
   input wire booked6;  // response port offset 6 held by an older pass
@@ -198,6 +200,7 @@ module bl2_pipe_lookup #(
   reg [WAYS*8-1:0] syndrome_p3;
   reg [TREE_W-1:0] plru_p3;
   reg conflict_p3;
+  reg own_fetch_p3;
   reg [WAYS-1:0] pinned_p3;
   reg [WAYS-1:0] snooped_p3;
 
@@ -208,6 +211,7 @@ module bl2_pipe_lookup #(
       syndrome_p3 <= {(WAYS * 8) {1'b0}};
       plru_p3 <= {TREE_W{1'b0}};
       conflict_p3 <= 1'b0;
+      own_fetch_p3 <= 1'b0;
       pinned_p3 <= {WAYS{1'b0}};
       snooped_p3 <= {WAYS{1'b0}};
       match <= {WAYS{1'b0}};
@@ -222,6 +226,7 @@ module bl2_pipe_lookup #(
       syndrome_p3 <= dir_rd_syndrome;
       plru_p3 <= plru_rd_bits;
       conflict_p3 <= cmp_conflict_p2;
+      own_fetch_p3 <= cmp_own_fetch_p2;
       pinned_p3 <= cmp_pinned_p2;
       snooped_p3 <= cmp_snooped_p2;
     end
@@ -325,6 +330,7 @@ module bl2_pipe_lookup #(
       .pass_poison(pass_p3[PF_POISON]),
       .pass_rd_booked(pass_p3[PF_BANK_MASK]),
       .conflict(conflict_p3),
+      .own_fetch(own_fetch_p3),
       .hit(hit),
       .hit_way(hit_way),
       .hit_state(hit_state),

@@ -376,6 +376,7 @@ module bl2_slice #(
   // P1 COMPARE
   wire [LFC_TRK-1:0] lfc_act_valid;
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
+  wire [LFC_TRK*4-1:0] lfc_act_core;
   wire [LFC_TRK-1:0] lfc_vic_valid;
   wire [LFC_TRK-1:0] lfc_vic_lock;
   wire [LFC_TRK-1:0] freq_lfc_owned;  // combined non-reject, or about to combine
@@ -814,6 +815,7 @@ module bl2_slice #(
       .tb_rd_strb(tb_rd_strb),
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
+      .lfc_act_core(lfc_act_core),
       .lfc_vic_valid(lfc_vic_valid),
       .lfc_vic_lock(pipe_vic_lock),
       .lfc_vic_line(lfc_vic_line),
@@ -941,6 +943,7 @@ module bl2_slice #(
       .home_rdat_fab(!home_rdat_valid),
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
+      .lfc_act_core(lfc_act_core),
       .lfc_vic_valid(lfc_vic_valid),
       .lfc_vic_lock(lfc_vic_lock),
       .lfc_vic_line(lfc_vic_line),

@@ -180,6 +180,7 @@ module tb_pipe;
   logic [31:0] tb_rd_strb = '0;
   logic [LFC_TRK-1:0] lfc_act_valid = '0;
   logic [LFC_TRK*42-1:0] lfc_act_line = '0;
+  logic [LFC_TRK*4-1:0] lfc_act_core = '0;
   logic [LFC_TRK-1:0] lfc_vic_valid = '0;
   // Every victim here belongs to a miss that has combined, so snoops meet it as local passes do.
   logic [LFC_TRK-1:0] lfc_vic_lock = '1;
@@ -510,14 +511,21 @@ module tb_pipe;
   int protect_end  [line_t];
   int protect_owner[line_t];
 
-  task automatic set_act(int trk, bit valid, line_t line);
+  task automatic set_act(int trk, bit valid, line_t line, int core = 0);
     if (!valid && lfc_act_valid[trk]) begin
       protect_end[lfc_act_line[trk*42+:42]]   = cycle;
       protect_owner[lfc_act_line[trk*42+:42]] = trk;
     end
     lfc_act_valid[trk] = valid;
     lfc_act_line[trk*42+:42] = line;
+    lfc_act_core[trk*4+:4] = 4'(core);
   endtask
+
+  function automatic bit own_fetch_active(int core, line_t line);
+    for (int t = 0; t < LFC_TRK; t++)
+      if (lfc_act_valid[t] && lfc_act_line[t*42+:42] == line && lfc_act_core[t*4+:4] == 4'(core)) return 1;
+    return 0;
+  endfunction
 
   task automatic set_pin(int trk, bit valid, int way);
     lfc_pin_valid[trk] = valid;
@@ -934,7 +942,7 @@ module tb_pipe;
     logic [CORES-1:0] xi_vec = '0;
     logic xi_kind = 1'b0;
     bit retry;
-    set_act(trk, 1, line);
+    set_act(trk, 1, line, core);
     forever begin
       if (first) pass_new(trk, cmd, core, line, grant);
       else if (finish) pass_rep(trk, PT_FINISH, cmd, core, line, 0, xi_vec, xi_kind, 0, 0, grant);
@@ -1201,6 +1209,7 @@ module tb_pipe;
     logic [CORES-1:0] me = CORES'(1) << core;
     bit owner;
     logic [2:0] status = ST_DONE;
+    bit own_fetch = own_fetch_active(core, line);
     pass_store(core, cmd, tag, line, half, mask, data, grant);
     wait_result(PC_STORE * 64 + 0, grant, r);
     // the line may have been replaced by another tracker's fill while the store waited
@@ -1227,7 +1236,8 @@ module tb_pipe;
         if (r.code !== RC_DONE) fail($sformatf("demote %h: code %0d", line, r.code));
       end
       default: begin
-        if (hit && (lines[line].vec & me) != 0) begin
+        // an UNTOUCH that meets the core's own fetch of the line leaves the line alone
+        if (hit && !own_fetch && (lines[line].vec & me) != 0) begin
           lines[line].vec = lines[line].vec & ~me;
           if (owner) lines[line].state = st_ch(lines[line].state) ? DS_IM_EX_CH : DS_IM_EX;
         end
@@ -1717,6 +1727,13 @@ module tb_pipe;
     op_store(2, PT_DEMOTE, a, 0, '0, '0);
     op_store(2, PT_UNTOUCH, a, 0, '0, '0);
     op_store(1, PT_UNTOUCH, a, 0, '0, '0);
+    // an UNTOUCH beside the core's own fetch of the line, and beside another core's
+    op_fetch(0, 1, CMD_FETCH_RO, a, 0);
+    set_act(5, 1, a, 1);
+    op_store(1, PT_UNTOUCH, a, 0, '0, '0);
+    set_act(5, 1, a, 3);
+    op_store(1, PT_UNTOUCH, a, 0, '0, '0);
+    set_act(5, 0, 0);
     // prefetch miss and hit
     op_fetch(1, 0, CMD_PREFETCH, b, 0);
     op_fetch(1, 0, CMD_PREFETCH, b, 0);
