@@ -438,10 +438,14 @@ As built, the two units carry the main path:
   log. An event that finds its kind's register taken, and every further event of a kind in the
   same cycle (strays on several links), is sent to ``bl2_ras`` as a count instead, which adds to
   ``ERR_CNT``, the unit counter and ``LOG_OVF_CNT``.
-* Snooper containment (``bl2_fsnp_to``, ``bl2_fsnp_to_wb``): a tracker with no combined response
+* Snooper containment (``bl2_fsnp_to``, ``bl2_fsnp_wb``): a tracker with no combined response
   queries the requester each ``TO_CRESP`` up to ``LIMITS.QUERY``, then gives up, invalidates and,
-  when it had sent IM data of a line homed here, writes a poisoned CH copy to memory through the
-  home's I/O write port. Before the invalidating pass it posts one more XI job for the cores of
+  when it had sent IM data, hands a poisoned copy of the line to a cast-out tracker of its slice
+  on the intake that incoming cast-outs for memory use. The tracker writes a line homed here to
+  the posted write buffer under its own ID, and hands a line homed elsewhere to the requester,
+  which sends it as a cast-out marked as a write-back. The home never installs such a cast-out:
+  its install pass (``PT_CO_MEMORY``) drops it when the home is master of the line and otherwise
+  sends it to memory. Before the invalidating pass it posts one more XI job for the cores of
   the vector that its snoop pass read and its own XIs did not invalidate. Repeated and stray
   combined responses are dropped or answered again, and a downed die's queued snoops are
   flushed.
@@ -518,8 +522,8 @@ As built, the two units carry the main path:
 
 
 The discard of the home's memory read when a cast-out of the line reaches the home during a
-request that the sender answered Miss (which conflict rule 1 forbids the sender), a poisoned
-write to a remote home after a give-up, and the Local IM Hit entry of a DMA write to an
+request that the sender answered Miss (which conflict rule 1 forbids the sender) and the Local IM
+Hit entry of a DMA write to an
 ``IM_MC_RO*`` line are not built yet. Such a write enters its broadcast as Miss, so the combine
 names memory and the home sends a line that the merge then ignores. The known-issues list names
 each of them.

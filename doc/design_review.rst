@@ -20,7 +20,8 @@ and a row without one stays open.
 * DR-35 to DR-40 come from the review of the fill change (Fill without holding the tracker, in
   the architecture). The built design does not yet have that fill path, and the rows say how the
   older path meets each case.
-* DR-41 to DR-48 were found by the tests and proofs written for the fabric and DMA rules.
+* DR-41 to DR-49 were found by the tests and proofs written for the fabric and DMA rules, or by
+  reading them.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
@@ -95,8 +96,9 @@ covered" until a test exists.
        past the limit or on link down it invalidates, writes a CH copy to memory marked poisoned,
        and logs.
      - ``unit.fabric.csnp`` (combined response hidden after IM data, on a line homed on the
-       snooper's die, passes); ``fab_cresp_missing`` (combined response dropped after IM data,
-       passes); the delay by replays and the link loss not yet covered
+       snooper's die and on one homed on the requester, passes); ``fab_cresp_missing`` and
+       ``fab_giveup_remote_home`` (combined response dropped after IM data, homed here and on a
+       third die, pass); the delay by replays and the link loss not yet covered
    * - DR-07
      - high
      - A's final-response timer fires for tracker 5, which completes and is reused for ``FETCH_EX``
@@ -459,3 +461,14 @@ covered" until a test exists.
        the specification states this window.
      - ``untouch_own_fetch`` (fails on the earlier RTL) and ``unit.pipe``; pass. The ``opening``
        task of ``make formal`` keeps the contract, so it no longer sends such an ``UNTOUCH``
+   * - DR-49
+     - high
+     - Found by reading. B sources IM data of a line homed on C to A, and A's combined response
+       never reaches B. B gives up and invalidates, but its poisoned write went only to a home on
+       its own die. When A did not take the line, C's memory keeps the older value unpoisoned and
+       the next read gets it. Installing B's copy at C instead would make C a second master when A
+       did take the line.
+     - B sends the poisoned copy to C as a cast-out marked as a write-back. C drops it when it is
+       master of the line and otherwise writes it to memory, and never installs it.
+     - ``fab_giveup_remote_home`` (home is a third die, written to memory) and ``unit.fabric.csnp``
+       (home is the requester, which is master and drops it); pass

@@ -780,7 +780,8 @@ Fields are listed from bit 0. Unused bits are sent as 0 and ignored.
      - fabric command, see `Fabric commands`_
    * - flags
      - [24:21]
-     - bit 2 FV (fairness); other bits 0
+     - bit 2 FV (fairness) on a broadcast, bit 0 write-back on a cast-out command (see
+       `Cast-out`_); other bits 0
    * - line
      - [66:25]
      - ``PA[47:6]``
@@ -1402,6 +1403,18 @@ Once handed to the cast-out path, the line is protected and written like a local
 and memory reads of it take the buffered data (see `AXI master`_). Poison travels with the line.
 A cast-out whose data tag has poison set is installed poisoned, or written with ``WUSER`` = 1.
 
+A snooper that gives up after IM data (see `Time-outs`_) sends its poisoned copy of a line homed
+on another die as a write-back cast-out. The command has flag bit 0 set and its data tag has
+poison set. It is sent, resent, answered and given up like any other cast-out, and the sender
+protects the line until the answer. The die that took the line from that snooper may be master
+of it, so the home never installs a write-back. Its install pass answers as follows:
+
+* a local tracker holds the line, or it is ``IOLOCK``: ``FR_CO_REJECT``, as for any cast-out;
+* the home holds the line in an IM state: ``FR_CO_INSTALL``, and the write-back is dropped,
+  because that copy is newer;
+* otherwise: ``FR_CO_MEMORY``, and the line is written to memory with ``WUSER`` = 1, whether or
+  not the home holds a read-only copy.
+
 The four buffers hold lines, and a command that finds every buffer taken is refused at once.
 Its answer waits in a queue with room for 48 refusals. Each other die can have at most 16
 cast-outs outstanding toward one home slice, one per cast-out tracker of that slice, so every
@@ -1500,7 +1513,9 @@ A snooper that gives up does so in a state that is safe whatever the requester d
   logs. It never returns to its old state. Cores of its die that still hold the line (a read
   request left them their copies, or the owner was only demoted) are sent an invalidating XI
   first, and the copy is invalidated once they have acknowledged, because an invalid line must
-  not stay in a core.
+  not stay in a core. The poisoned copy goes to a cast-out tracker of the slice, which writes a
+  line homed on this die to memory as a changed victim, and sends a line homed on another die to
+  its home as a write-back cast-out (see `Cast-out`_).
 * If it answered RO Hit, or RO Hit and XI Sent, to an exclusive request, it collects its XI
   acknowledgments and invalidates its copy before it releases. The requester does not wait for
   a plain RO Hit die before an exclusive grant, so this case needs the same care.

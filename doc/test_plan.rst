@@ -77,8 +77,11 @@ One test per row of the Benson-L2 design review.
        ``TO_SNP``; the snooper invalidates and writes a poisoned copy
      - ``fab_cresp_missing`` drops the combined response after IM data (query, give-up that
        invalidates the cores still holding the line, poisoned write) and passes.
-       ``unit.fabric.csnp`` hides it on a line homed on the snooper's die and passes. The delay
-       past ``TO_SNP`` by replays and the loss to a link reset are not yet written
+       ``unit.fabric.csnp`` hides it on a line homed on the snooper's die, and on a line homed on
+       the requester, which drops the write-back because it is master, and passes.
+       ``fab_giveup_remote_home`` drops it for a line homed on a third die, which takes the
+       write-back into memory poisoned, and passes. The delay past ``TO_SNP`` by replays and the
+       loss to a link reset are not yet written
    * - DR-07
      - ``test_late_fresp_tracker_reuse``
      - a final response delayed past its time-out while the tracker is reused on another line
@@ -451,6 +454,11 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - a combined response that never comes after IM data (query, then invalidate and a poisoned
        write to memory) and after a Miss at the home (release); a query answered by a resend and
        a query for an untracked request are not yet written at top level
+     - passes
+   * - ``fab_giveup_remote_home``
+     - a combined response that never comes after IM data of a line homed on die 2, read by die 1;
+       one write-back cast-out with a poisoned data tag reaches die 2 and none the other dies, die 2
+       writes it to memory, and a later read here is answered ``POISON``
      - passes
    * - ``fab_bad_beat``
      - a data message with an uncorrectable beat, from the BFM and from the wire's injector; nak,

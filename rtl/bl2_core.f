@@ -67,7 +67,7 @@ fsnp/bl2_fsnp_pass.v
 fsnp/bl2_fsnp_trk.v
 fsnp/bl2_fsnp_send.v
 fsnp/bl2_fsnp_to.v
-fsnp/bl2_fsnp_to_wb.v
+fsnp/bl2_fsnp_wb.v
 fsnp/bl2_fsnp_co.v
 
 // FABRIC

@@ -528,9 +528,11 @@ module bl2_rdie_bfm #(
   // A data tag and its data message leave together, so tag order equals data order.
   bit bad_ecc_next = 0;
 
-  function automatic void send_data(int rtag, int seq, line_t line, int code, ldata_t value, int delay = 0);
+  function automatic void send_data(int rtag, int seq, line_t line, int code, ldata_t value, int delay = 0,
+                                    bit poison = 0);
     r2_t tag = reply(T2_DTAG, rtag, seq, line, code);
     msg_t msg = '{default: '0};
+    tag.poison = poison;
     msg.kind = T1_DATA;
     msg.beat0 = value[255:0];
     msg.beat1 = value[511:256];
@@ -801,7 +803,8 @@ module bl2_rdie_bfm #(
         if (!s.home) tb_fail(who(), $sformatf("combined response names die %0d memory for %s, which it does not home",
                                               DIE, bl2_ref_model::lname(line)));
         home_busy[line] = 1;
-        if (!s.how.no_data) send_data(s.b.rtag, s.b.seq, line, 0, me.read_memory(line), mem_latency);
+        if (!s.how.no_data)
+          send_data(s.b.rtag, s.b.seq, line, 0, me.read_memory(line), mem_latency, me.memory_poisoned(line));
         delay = mem_latency + 1;
         fork_home_release(line, mem_latency);
       end
@@ -838,6 +841,8 @@ module bl2_rdie_bfm #(
   co_in_t co_in[longint];
   int     co_reject_next = 0;
   int unsigned n_castouts_in;
+  int unsigned n_writebacks_in;        // cast-outs marked as a snooper's write-back
+  int unsigned n_writebacks_clean;     // of those, ones whose data tag lacked poison
 
   function automatic void on_castout_cmd(bcast_t b);
     co_in_t c;
@@ -853,15 +858,31 @@ module bl2_rdie_bfm #(
     longint key = snoop_key(d.tag.rtag, d.tag.seq);
     line_t line;
     int code;
+    bit writeback;
     if (!co_in.exists(key)) begin
       n_stray++;
       tb_fail(who(), $sformatf("cast-out data for rtag %0h seq %0d with no cast-out command", d.tag.rtag, d.tag.seq));
       return;
     end
     line = co_in[key].b.line;
+    writeback = (co_in[key].b.flags & FL_WRITEBACK) != 0;
     co_in.delete(key);
     home_busy.delete(line);
     n_castouts_in++;
+    // A snooper's write-back carries no data, only poison. It goes to memory, unless this die
+    // is master of the line and so holds a newer copy.
+    if (writeback) begin
+      n_writebacks_in++;
+      if (!d.tag.poison) n_writebacks_clean++;
+      code = st_im(me.get_state(line)) ? FR_CO_INSTALL : FR_CO_MEMORY;
+      if (code == FR_CO_MEMORY) begin
+        me.memory[line] = d.value;
+        me.memory_poison[line] = 1;
+      end
+      if (verbose) $display("%s: write-back of %s in, answered %0d", who(), bl2_ref_model::lname(line), code);
+      send_r2(reply(T2_FRESP, d.tag.rtag, d.tag.seq, line, code), co_answer_delay);
+      return;
+    end
     bl2_ref_model::check_read($sformatf("%s cast-out in", who()), line, d.value, bl2_ref_model::commits_of(line));
     if (co_reject_next > 0) begin
       co_reject_next--;
@@ -874,6 +895,7 @@ module bl2_rdie_bfm #(
     end else begin
       code = FR_CO_MEMORY;
       me.memory[line] = d.value;
+      me.memory_poison[line] = 0;
     end
     if (verbose) $display("%s: cast-out of %s in, answered %0d", who(), bl2_ref_model::lname(line), code);
     send_r2(reply(T2_FRESP, d.tag.rtag, d.tag.seq, line, code), co_answer_delay);

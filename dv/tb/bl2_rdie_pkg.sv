@@ -59,6 +59,7 @@ package bl2_rdie_pkg;
   localparam int FL_CH     = 2;
   localparam int FL_FV     = 4;
   localparam int FL_FINAL  = 8;        // NOTICE on a combined response
+  localparam int FL_WRITEBACK = 1;     // cast-out command: a snooper's poisoned write-back
 
   // DIRECTORY STATES
   localparam int S_INV       = 0;
@@ -322,6 +323,7 @@ package bl2_rdie_pkg;
     bit     cores[line_t];       // a core of this die holds the line, so a snoop must XI
     ldata_t data[line_t];
     ldata_t memory[line_t];      // this die's memory, for lines homed here
+    bit     memory_poison[line_t];  // memory copy written poisoned
     bit     set_full;            // a cast-out into this die finds no way
     bit     castout_busy[line_t];  // cast-out in flight, so snoops of the line are IM-rejected
 
@@ -339,6 +341,10 @@ package bl2_rdie_pkg;
 
     function automatic ldata_t read_memory(line_t line);
       return memory.exists(line) ? memory[line] : background(line);
+    endfunction
+
+    function automatic bit memory_poisoned(line_t line);
+      return memory_poison.exists(line) && memory_poison[line];
     endfunction
   endclass
 

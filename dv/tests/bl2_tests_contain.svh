@@ -406,6 +406,55 @@
     fabric_report();
   endtask
 
+  // GIVE-UP AFTER IM DATA OF A LINE HOMED ON ANOTHER DIE
+  // This die holds a changed line homed on die 2. Die 1 reads it and never sends its combined
+  // response, so this die gives up after its IM data. Die 1 installed nothing, so die 2's memory
+  // must not keep the older value unpoisoned: this die sends die 2 a cast-out marked as a
+  // write-back with a poisoned data tag, die 2 writes it to memory, and a later read here is
+  // answered POISON from that memory.
+  task automatic test_fab_giveup_remote_home();
+    line_t line;
+    int result;
+    int unsigned writebacks_before;
+    int unsigned clean_before;
+    int unsigned writebacks = 0;
+    int unsigned clean = 0;
+    longint started;
+    fabric_start(3'b111);
+
+    line = fab_line(1, 57, 0, 2);
+    core_expect(3, CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_expect(3, CMD_STORE, line, ST_DONE, 1'b0, 32'h0ff0_0ff0, {8{$urandom}});
+    clear_events();
+    writebacks_before = g_die[1].u_bfm.n_writebacks_in;
+    clean_before = g_die[1].u_bfm.n_writebacks_clean;
+    `BL2_DIE(1, cresp_hold = -1)
+    die_request(1, bl2_rdie_pkg::FC_READ_RO, line, result);
+    `BL2_DIE(1, cresp_hold = 0)
+    expect_equal("partial response of this die for a changed remote line", result, bl2_rdie_pkg::R_IM_HIT_XI);
+    wait_unit_count(BL2_UNIT_FSNP, 1, 2 * TO_SNP_RESET + 1000);
+    expect_fab_event("after a missing combined response and IM data of a remote line", BL2_UNIT_FSNP, FSNP_POISONED, 1,
+                     line, 0);
+    expect_unit_count("after a missing combined response and IM data of a remote line", BL2_UNIT_FSNP, 1);
+    expect_hold(3, line, HOLD_NONE);
+
+    started = cycle;
+    while (writebacks == 0 && cycle - started < 2000) begin
+      @(posedge clk);
+      writebacks = g_die[1].u_bfm.n_writebacks_in - writebacks_before;
+    end
+    clean = g_die[1].u_bfm.n_writebacks_clean - clean_before;
+    expect_equal("write-back cast-outs received by the home, die 2", writebacks, 1);
+    expect_equal("write-backs whose data tag lacked poison", clean, 0);
+    expect_equal("die 2 memory copy marked poisoned", bl2_rdie_pkg::dies[2].memory_poisoned(line), 1);
+    expect_equal("write-backs received by die 1, which is not the home", g_die[0].u_bfm.n_writebacks_in, 0);
+    expect_equal("write-backs received by die 3, which is not the home", g_die[2].u_bfm.n_writebacks_in, 0);
+
+    bl2_ref_model::mark_poison(line);
+    core_expect(5, CMD_FETCH_RO, line, ST_POISON);
+    fabric_report();
+  endtask
+
   // BAD DATA BEAT
   // A data message whose beat 1 carries a double-bit error is discarded by the link and
   // resent, once from the BFM and once from the wire's injector.

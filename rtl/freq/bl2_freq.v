@@ -27,6 +27,7 @@ module bl2_freq #(
     freq_fco_ready,
     home_fco_trk,
     home_fco_line,
+    home_fco_writeback,
     freq_fco_done_valid,
     freq_fco_done_trk,
     freq_fco_rd_valid,
@@ -148,6 +149,7 @@ module bl2_freq #(
   output wire freq_fco_ready;
   input wire [CO_W-1:0] home_fco_trk;
   input wire [BL2_LINE_W-1:0] home_fco_line;
+  input wire home_fco_writeback;
   output wire freq_fco_done_valid;
   output wire [CO_W-1:0] freq_fco_done_trk;
   output wire freq_fco_rd_valid;
@@ -759,6 +761,7 @@ module bl2_freq #(
       .home_fco_valid(home_fco_valid),
       .home_fco_trk(home_fco_trk),
       .home_fco_line(home_fco_line),
+      .home_fco_writeback(home_fco_writeback),
       .home_fco_rd_ready(home_fco_rd_ready),
       .home_fco_rdata(home_fco_rdata),
       .mux_frq_r1_ready(mux_frq_r1_ready),

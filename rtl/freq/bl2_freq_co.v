@@ -18,6 +18,7 @@ module bl2_freq_co #(
     home_fco_valid,
     home_fco_trk,
     home_fco_line,
+    home_fco_writeback,
     home_fco_rd_ready,
     home_fco_rdata,
     mux_frq_r1_ready,
@@ -76,6 +77,7 @@ module bl2_freq_co #(
   input wire home_fco_valid;
   input wire [CO_W-1:0] home_fco_trk;
   input wire [BL2_LINE_W-1:0] home_fco_line;
+  input wire home_fco_writeback;
   input wire home_fco_rd_ready;
   input wire [BL2_BEAT_W:0] home_fco_rdata;
   input wire [LW-1:0] mux_frq_r1_ready;
@@ -128,7 +130,9 @@ module bl2_freq_co #(
   // REMOTE CAST-OUT
   // A changed victim homed on another die is sent to the home alone, one cast-out at a time:
   // R1_CO, then its data tag (code 1) and the line. The entry waits for the home's answer and
-  // the cast-out tracker keeps rejecting snoops of the line until then.
+  // the cast-out tracker keeps rejecting snoops of the line until then. The poisoned write-back
+  // of a snoop tracker that gave up travels the same way, marked so that the home writes it to
+  // memory and never installs it.
 
   reg [1:0] co_st_q[0:CO_TRK-1];
   reg [BL2_LINE_W-1:0] co_line_q[0:CO_TRK-1];
@@ -136,6 +140,7 @@ module bl2_freq_co #(
   reg [1:0] co_link_q[0:CO_TRK-1];
   reg [LIM_W-1:0] co_backoff_q[0:CO_TRK-1];
   reg [LIM_W:0] co_sends_q[0:CO_TRK-1];
+  reg [CO_TRK-1:0] co_writeback_q;  // a snooper's write-back, which the home never installs
   reg [CO_TRK-1:0] co_done_q;
 
 
@@ -217,6 +222,7 @@ module bl2_freq_co #(
         co_r1_data[B1_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, {(TRK_W - CO_W) {1'b0}}, eng_trk_q};
         co_r1_data[B1_SEQ_LSB+:FB_SEQ_W] = co_seq_q[eng_trk_q];
         co_r1_data[B1_CMD_LSB+:3] = FC_CASTOUT;
+        co_r1_data[B1_FLAG_LSB+RF_WRITEBACK] = co_writeback_q[eng_trk_q];
         co_r1_data[B1_LINE_LSB+:BL2_LINE_W] = co_line_q[eng_trk_q];
       end
     endcase
@@ -300,6 +306,7 @@ module bl2_freq_co #(
         co_sends_q[t] <= {(LIM_W + 1) {1'b0}};
       end
       co_done_q <= {CO_TRK{1'b0}};
+      co_writeback_q <= {CO_TRK{1'b0}};
       co_reinit <= {LW{1'b0}};
       freq_fco_done_valid <= 1'b0;
       freq_fco_done_trk <= {CO_W{1'b0}};
@@ -318,6 +325,7 @@ module bl2_freq_co #(
       if (home_fco_valid) begin
         co_st_q[home_fco_trk] <= C_SEND;
         co_line_q[home_fco_trk] <= home_fco_line;
+        co_writeback_q[home_fco_trk] <= home_fco_writeback;
         co_link_q[home_fco_trk] <= fco_link;
         co_sends_q[home_fco_trk] <= {(LIM_W + 1) {1'b0}};
       end

@@ -103,6 +103,7 @@ module bl2_fsnp #(
     fsnp_cin_valid,
     fsnp_cin_trk,
     fsnp_cin_line,
+    fsnp_cin_writeback,
     pipe_cin_ready,
     pipe_tb_rd_en,
     pipe_tb_rd_class,
@@ -231,6 +232,7 @@ module bl2_fsnp #(
   output wire fsnp_cin_valid;
   output wire [BL2_TRK_ID_W-1:0] fsnp_cin_trk;
   output wire [BL2_LINE_W-1:0] fsnp_cin_line;
+  output wire fsnp_cin_writeback;
   input wire pipe_cin_ready;
   input wire pipe_tb_rd_en;
   input wire [2:0] pipe_tb_rd_class;
@@ -519,6 +521,7 @@ module bl2_fsnp #(
       .fsnp_cin_valid(fsnp_cin_valid),
       .fsnp_cin_trk(fsnp_cin_trk),
       .fsnp_cin_line(fsnp_cin_line),
+      .fsnp_cin_writeback(fsnp_cin_writeback),
       .co_tb_rd_data(co_tb_rd_data),
       .co_tb_rd_poison(co_tb_rd_poison),
       .fsnp_cow_valid(fsnp_cow_valid),

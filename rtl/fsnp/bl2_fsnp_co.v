@@ -25,6 +25,7 @@ module bl2_fsnp_co #(
     fsnp_cin_valid,
     fsnp_cin_trk,
     fsnp_cin_line,
+    fsnp_cin_writeback,
     pipe_cin_ready,
     pipe_res_valid,
     pipe_res_class,
@@ -100,6 +101,7 @@ module bl2_fsnp_co #(
   output wire fsnp_cin_valid;
   output wire [BL2_TRK_ID_W-1:0] fsnp_cin_trk;
   output wire [BL2_LINE_W-1:0] fsnp_cin_line;
+  output wire fsnp_cin_writeback;  // the install pass may only drop the line or send it to memory
   input wire pipe_cin_ready;
   input wire pipe_res_valid;
   input wire [2:0] pipe_res_class;
@@ -140,6 +142,7 @@ module bl2_fsnp_co #(
   reg [FB_SEQ_W-1:0] seq_q[0:SLOTS-1];
   reg [BL2_LINE_W-1:0] line_q[0:SLOTS-1];
   reg [1:0] code_q[0:SLOTS-1];
+  reg [SLOTS-1:0] writeback_q;  // a snooper's poisoned write-back
   reg [SLOTS-1:0] orphan_q;  // link down or replaced after the install pass was issued
 
   // LINK DOWN
@@ -381,6 +384,7 @@ module bl2_fsnp_co #(
   assign fsnp_cin_valid = pass_any;
   assign fsnp_cin_trk = {{(BL2_TRK_ID_W - SL_W) {1'b0}}, pass_idx};
   assign fsnp_cin_line = line_q[pass_idx];
+  assign fsnp_cin_writeback = writeback_q[pass_idx];
   wire pass_fire = pass_any && pipe_cin_ready;
   wire res_mine = pipe_res_valid && (pipe_res_class == PC_CO);
   wire [SL_W-1:0] res_idx = pipe_res_trk[SL_W-1:0];
@@ -493,6 +497,7 @@ module bl2_fsnp_co #(
         code_q[i] <= FR_CO_REJECT;
       end
       poison_q <= {SLOTS{1'b0}};
+      writeback_q <= {SLOTS{1'b0}};
       orphan_q <= {SLOTS{1'b0}};
       chk_q <= {SL_W{1'b0}};
     end else begin
@@ -504,6 +509,7 @@ module bl2_fsnp_co #(
         rtag_q[free_idx] <= in_data[B1_RTAG_LSB+:FB_RTAG_W];
         seq_q[free_idx] <= in_data[B1_SEQ_LSB+:FB_SEQ_W];
         line_q[free_idx] <= in_data[B1_LINE_LSB+:BL2_LINE_W];
+        writeback_q[free_idx] <= in_data[B1_FLAG_LSB+RF_WRITEBACK];
       end
 
       if (dat_write) begin

@@ -108,6 +108,7 @@ module bl2_fsnp_trk #(
     fsnp_cin_valid,
     fsnp_cin_trk,
     fsnp_cin_line,
+    fsnp_cin_writeback,
     co_tb_rd_data,
     co_tb_rd_poison,
     fsnp_cow_valid,
@@ -260,6 +261,7 @@ module bl2_fsnp_trk #(
   output wire fsnp_cin_valid;
   output wire [BL2_TRK_ID_W-1:0] fsnp_cin_trk;
   output wire [BL2_LINE_W-1:0] fsnp_cin_line;
+  output wire fsnp_cin_writeback;
   output wire [BL2_BEAT_W-1:0] co_tb_rd_data;
   output wire co_tb_rd_poison;
   output wire fsnp_cow_valid;
@@ -550,8 +552,8 @@ module bl2_fsnp_trk #(
   wire [1:0] rdat_beats = slot_beats_q[rdat_slot] | (home_rdat_beat ? 2'b10 : 2'b01);
 
   // POISONED WRITE-BACK
-  // A line homed here goes to the home's write port. A line homed on another die is only
-  // invalidated, since the snooper has no path to a remote home's memory.
+  // The line goes to a cast-out tracker of this slice, which writes it to memory when it is homed
+  // here and sends it to its home as a marked remote cast-out otherwise.
   wire [ST_W-1:0] res_idx = pipe_res_trk[ST_W-1:0];
   reg [ST_W-1:0] wb_idx;
   reg wb_any;
@@ -697,7 +699,7 @@ module bl2_fsnp_trk #(
       if (apply_grant) tst_q[tp_pick] <= T_APPLY_WAIT;
       if (res_trk && (tst_q[res_idx] == T_APPLY_WAIT)) begin
         if (!t_gu_q[res_idx]) tst_q[res_idx] <= T_FRESP;
-        else if ((t_role_q[res_idx] == ROLE_IM) && t_home_q[res_idx]) tst_q[res_idx] <= T_WBACK;
+        else if (t_role_q[res_idx] == ROLE_IM) tst_q[res_idx] <= T_WBACK;
         else tst_q[res_idx] <= T_FREE;
       end
       if (wb_any && fsnp_wb_ready) tst_q[wb_idx] <= T_FREE;
@@ -820,6 +822,7 @@ module bl2_fsnp_trk #(
       .fsnp_cin_valid(fsnp_cin_valid),
       .fsnp_cin_trk(fsnp_cin_trk),
       .fsnp_cin_line(fsnp_cin_line),
+      .fsnp_cin_writeback(fsnp_cin_writeback),
       .pipe_cin_ready(pipe_cin_ready),
       .pipe_res_valid(pipe_res_valid),
       .pipe_res_class(pipe_res_class),

@@ -47,6 +47,7 @@ module bl2_home_slice #(
     fsnp_cow_line,
     fsnp_cow_data,
     fsnp_cow_poison,
+    fsnp_cow_remote,
     home_cow_ready,
     home_co_act_valid,
     home_co_act_line,
@@ -56,6 +57,7 @@ module bl2_home_slice #(
     freq_fco_ready,
     home_fco_trk,
     home_fco_line,
+    home_fco_writeback,
     freq_fco_done_valid,
     freq_fco_done_trk,
     freq_fco_rd_valid,
@@ -162,6 +164,7 @@ module bl2_home_slice #(
   input wire [LINE_W-1:0] fsnp_cow_line;
   input wire [BEAT_W-1:0] fsnp_cow_data;
   input wire fsnp_cow_poison;
+  input wire fsnp_cow_remote;  // a snooper's write-back homed on another die
   output wire home_cow_ready;
   output wire [CO_TRK-1:0] home_co_act_valid;
   output wire [CO_TRK*LINE_W-1:0] home_co_act_line;
@@ -171,6 +174,7 @@ module bl2_home_slice #(
   input wire freq_fco_ready;
   output wire [CO_W-1:0] home_fco_trk;
   output wire [LINE_W-1:0] home_fco_line;
+  output wire home_fco_writeback;  // a snooper's poisoned write-back, for the home's memory only
   input wire freq_fco_done_valid;
   input wire [CO_W-1:0] freq_fco_done_trk;
   input wire freq_fco_rd_valid;
@@ -300,10 +304,10 @@ module bl2_home_slice #(
 
   assign home_co_free = free_cnt > resv_q;
 
-  // INCOMING CAST-OUT FOR MEMORY
-  // The line takes a free cast-out tracker as a locally homed victim does, in cycles with no
-  // victim beat. Beat 0 needs two trackers beyond the reservations, because a fill may reserve
-  // one in the same cycle.
+  // SNOOPER LINES
+  // An incoming cast-out for memory, or the poisoned write-back of a snoop tracker that gave up,
+  // takes a free cast-out tracker as a victim does, in cycles with no victim beat. Beat 0 needs
+  // two trackers beyond the reservations, because a fill may reserve one in the same cycle.
   reg [CO_W-1:0] cow_trk_q;
   wire cow_room = ({1'b0, free_cnt} > ({1'b0, resv_q} + 1'b1));
   wire cow_start = fsnp_cow_valid && !fsnp_cow_beat && !pipe_co_valid && cow_room;
@@ -493,6 +497,7 @@ module bl2_home_slice #(
 
   // FABRIC HAND-OFF
   reg [CO_TRK-1:0] co_remote;
+  wire [CO_TRK-1:0] co_writeback;
   wire [CO_TRK-1:0] fco_grant;
   reg [CO_W-1:0] fco_idx;
   reg drop_any;
@@ -527,6 +532,7 @@ module bl2_home_slice #(
   assign home_fco_valid = (co_remote != {CO_TRK{1'b0}});
   assign home_fco_trk = fco_idx;
   assign home_fco_line = home_co_act_line[fco_idx*LINE_W+:LINE_W];
+  assign home_fco_writeback = co_writeback[fco_idx];
 
   // TRACKER STATE
   // A cast-out tracker holds a line that has already left the array, so it pins no way.
@@ -535,12 +541,14 @@ module bl2_home_slice #(
       reg [2:0] state_q;
       reg [LINE_W-1:0] line_q;
       reg local_q;
+      reg writeback_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           state_q <= CS_FREE;
           line_q <= {LINE_W{1'b0}};
           local_q <= 1'b1;
+          writeback_q <= 1'b0;
         end else begin
           case (state_q)
             CS_FREE: begin
@@ -548,15 +556,19 @@ module bl2_home_slice #(
                 state_q <= CS_FILL;
                 line_q <= pipe_co_line;
                 local_q <= start_local;
+                writeback_q <= 1'b0;
               end else if (cow_start && (free_idx == gi)) begin
                 state_q <= CS_FILL;
                 line_q <= fsnp_cow_line;
-                local_q <= 1'b1;
+                local_q <= !fsnp_cow_remote;
+                writeback_q <= fsnp_cow_remote;
               end
             end
             CS_FILL: begin
               if (cow_end && (cow_trk_q == gi)) begin
-                state_q <= CS_READY;
+                if (local_q) state_q <= CS_READY;
+                else if (FABRIC != 0) state_q <= CS_REMOTE;
+                else state_q <= CS_DROP;
               end else if (pipe_co_valid && pipe_co_beat && (fill_trk_q == gi)) begin
                 if (local_q) state_q <= CS_READY;
                 else if (FABRIC != 0) state_q <= CS_REMOTE;
@@ -588,6 +600,7 @@ module bl2_home_slice #(
       assign co_state[gi*3+:3] = state_q;
       assign home_co_act_valid[gi] = (state_q != CS_FREE);
       assign home_co_act_line[gi*LINE_W+:LINE_W] = line_q;
+      assign co_writeback[gi] = writeback_q;
       assign home_co_pin_valid[gi] = 1'b0;
       assign home_co_pin_way[gi*4+:4] = 4'd0;
     end

@@ -24,6 +24,7 @@ localparam integer RF_LC = 0;                        // locally changed, for CEX
 localparam integer RF_CH = 1;                        // changed
 localparam integer RF_FV = 2;                        // fairness flag of the request
 localparam integer RF_W  = 3;
+localparam integer RF_WRITEBACK = 0;                 // cast-out command only: poisoned write-back of a snooper
 
 // COMBINED RESPONSE CODE: the winning rank, or abort
 localparam [3:0] CR_IM_HIT_XI = 4'd0;

@@ -26,6 +26,7 @@ localparam [3:0] PT_SCRUB      = 4'd11;
 localparam [3:0] PT_DELETE     = 4'd12;
 localparam [3:0] PT_DIRECT_RD  = 4'd13;              // bank read by a tracker that holds line and way
 localparam [3:0] PT_RESPOND    = 4'd14;              // response from a tracker buffer, no array access
+localparam [3:0] PT_CO_MEMORY  = 4'd15;              // write-back cast out by another die: drop or to memory
 
 // PASS RESULTS, reported at P4 to the pass owner
 localparam [3:0] RC_GRANT      = 4'd0;               // hit granted, data leaves P6 for the core

@@ -71,6 +71,7 @@ module bl2_pipe #(
     fsnp_cin_valid,
     fsnp_cin_trk,
     fsnp_cin_line,
+    fsnp_cin_writeback,
     pipe_cin_ready,
     ras_mnt_valid,
     ras_mnt_type,
@@ -243,6 +244,7 @@ module bl2_pipe #(
   input wire fsnp_cin_valid;
   input wire [5:0] fsnp_cin_trk;
   input wire [41:0] fsnp_cin_line;
+  input wire fsnp_cin_writeback;
   output wire pipe_cin_ready;
   input wire ras_mnt_valid;
   input wire [3:0] ras_mnt_type;
@@ -426,6 +428,7 @@ module bl2_pipe #(
       .fsnp_cin_valid(fsnp_cin_valid),
       .fsnp_cin_trk(fsnp_cin_trk),
       .fsnp_cin_line(fsnp_cin_line),
+      .fsnp_cin_writeback(fsnp_cin_writeback),
       .pipe_cin_ready(pipe_cin_ready),
       .ras_mnt_valid(ras_mnt_valid),
       .ras_mnt_type(ras_mnt_type),

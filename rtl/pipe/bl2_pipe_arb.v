@@ -60,6 +60,7 @@ module bl2_pipe_arb #(
     fsnp_cin_valid,
     fsnp_cin_trk,
     fsnp_cin_line,
+    fsnp_cin_writeback,
     pipe_cin_ready,
     ras_mnt_valid,
     ras_mnt_type,
@@ -155,6 +156,7 @@ module bl2_pipe_arb #(
   input wire fsnp_cin_valid;
   input wire [5:0] fsnp_cin_trk;
   input wire [41:0] fsnp_cin_line;
+  input wire fsnp_cin_writeback;
   output wire pipe_cin_ready;
   input wire ras_mnt_valid;
   input wire [3:0] ras_mnt_type;
@@ -383,7 +385,7 @@ module bl2_pipe_arb #(
     cand[PC_CO] = {PASS_W{1'b0}};
     cand[PC_CO][PF_CLASS+:3] = PC_CO;
     cand[PC_CO][PF_TRK+:6] = fsnp_cin_trk;
-    cand[PC_CO][PF_TYPE+:4] = PT_CO_INSTALL;
+    cand[PC_CO][PF_TYPE+:4] = fsnp_cin_writeback ? PT_CO_MEMORY : PT_CO_INSTALL;
     cand[PC_CO][PF_LINE+:42] = fsnp_cin_line;
     cand[PC_CO][PF_BANK_MASK+:4] = 4'b1100;
     cand[PC_CO][PF_TB] = 1'b1;

@@ -493,6 +493,19 @@ module bl2_pipe_decide #(
           end
         end
 
+        // Poisoned write-back of another die's snooper. It never becomes a copy here, because the
+        // die that took the line from that snooper may be master. A master copy here is newer and
+        // drops it, and otherwise the snooper writes it to memory.
+        PT_CO_MEMORY: begin
+          if (conflict || (hit && (hit_state == DS_IOLOCK))) begin
+            dec_code = RC_CONFLICT;
+          end else if (hit && is_master(hit_state)) begin
+            dec_code = RC_FILLED;
+          end else begin
+            dec_code = RC_NO_WAY;
+          end
+        end
+
         // answer from a tracker buffer
         PT_RESPOND: begin
           dec_rsp_status = pass_status;

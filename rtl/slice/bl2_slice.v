@@ -447,15 +447,6 @@ module bl2_slice #(
   wire home_wr_poison;
   wire home_wr_done_valid;
   wire [IO_W-1:0] home_wr_done_trk;
-  wire io_wr_valid;
-  wire io_wr_ready;
-  wire [IO_W-1:0] io_wr_trk;
-  wire [BL2_LINE_W-1:0] io_wr_line;
-  wire io_wr_beat;
-  wire [BL2_BEAT_W-1:0] io_wr_data;
-  wire io_wr_poison;
-  wire io_wr_done_valid;
-  wire [IO_W-1:0] io_wr_done_trk;
   wire fsnp_wb_valid;
   wire fsnp_wb_ready;
   wire [BL2_LINE_W-1:0] fsnp_wb_line;
@@ -567,6 +558,7 @@ module bl2_slice #(
   wire fsnp_cin_valid;
   wire [BL2_TRK_ID_W-1:0] fsnp_cin_trk;
   wire [BL2_LINE_W-1:0] fsnp_cin_line;
+  wire fsnp_cin_writeback;
   wire [BL2_BEAT_W-1:0] co_tb_rd_data;
   wire co_tb_rd_poison;
   wire fsnp_cow_valid;
@@ -575,6 +567,13 @@ module bl2_slice #(
   wire [BL2_BEAT_W-1:0] fsnp_cow_data;
   wire fsnp_cow_poison;
   wire home_cow_ready;
+  wire cow_valid;
+  wire cow_ready;
+  wire cow_beat;
+  wire [BL2_LINE_W-1:0] cow_line;
+  wire [BL2_BEAT_W-1:0] cow_data;
+  wire cow_poison;
+  wire cow_remote;
 
   // TIE-OFFS
   // MAINTENANCE
@@ -613,6 +612,7 @@ module bl2_slice #(
   wire home_fco_valid;
   wire [CO_W-1:0] home_fco_trk;
   wire [BL2_LINE_W-1:0] home_fco_line;
+  wire home_fco_writeback;
   wire home_fco_rd_ready;
   wire [BL2_BEAT_W:0] home_fco_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -747,6 +747,7 @@ module bl2_slice #(
       .fsnp_cin_valid(fsnp_cin_valid),
       .fsnp_cin_trk(fsnp_cin_trk),
       .fsnp_cin_line(fsnp_cin_line),
+      .fsnp_cin_writeback(fsnp_cin_writeback),
       .pipe_cin_ready(pipe_cin_ready),
       .ras_mnt_valid(ras_mnt_valid),
       .ras_mnt_type(ras_mnt_type),
@@ -1065,12 +1066,13 @@ module bl2_slice #(
       .pipe_co_line(pipe_co_line),
       .pipe_co_data(pipe_co_data),
       .pipe_co_poison(pipe_co_poison),
-      .fsnp_cow_valid(fsnp_cow_valid),
-      .fsnp_cow_beat(fsnp_cow_beat),
-      .fsnp_cow_line(fsnp_cow_line),
-      .fsnp_cow_data(fsnp_cow_data),
-      .fsnp_cow_poison(fsnp_cow_poison),
-      .home_cow_ready(home_cow_ready),
+      .fsnp_cow_valid(cow_valid),
+      .fsnp_cow_beat(cow_beat),
+      .fsnp_cow_line(cow_line),
+      .fsnp_cow_data(cow_data),
+      .fsnp_cow_poison(cow_poison),
+      .fsnp_cow_remote(cow_remote),
+      .home_cow_ready(cow_ready),
       .home_co_act_valid(home_co_act_valid),
       .home_co_act_line(home_co_act_line),
       .home_co_pin_valid(home_co_pin_valid),
@@ -1079,6 +1081,7 @@ module bl2_slice #(
       .freq_fco_ready(freq_fco_ready),
       .home_fco_trk(home_fco_trk),
       .home_fco_line(home_fco_line),
+      .home_fco_writeback(home_fco_writeback),
       .freq_fco_done_valid(freq_fco_done_valid),
       .freq_fco_done_trk(freq_fco_done_trk),
       .freq_fco_rd_valid(freq_fco_rd_valid),
@@ -1111,33 +1114,29 @@ module bl2_slice #(
       .ras_partition(ras_partition)
   );
 
-  // SNOOPER WRITE-BACK ON THE I/O WRITE PORT
-  bl2_fsnp_to_wb #(
-      .IO_TRK(IO_TRK)
-  ) u_fsnp_wb (
+  // SNOOPER LINES INTO THE CAST-OUT TRACKERS
+  bl2_fsnp_wb u_fsnp_wb (
       .clk(clk),
       .rst_n(rst_n),
+      .die_id(die_id),
+      .ras_home_shift(ras_home_shift),
+      .ras_home_map(ras_home_map),
       .snp_wb_valid(fsnp_wb_valid),
       .snp_wb_ready(fsnp_wb_ready),
       .snp_wb_line(fsnp_wb_line),
-      .io_wr_valid(io_wr_valid),
-      .io_wr_ready(io_wr_ready),
-      .io_wr_trk(io_wr_trk),
-      .io_wr_line(io_wr_line),
-      .io_wr_beat(io_wr_beat),
-      .io_wr_data(io_wr_data),
-      .io_wr_poison(io_wr_poison),
-      .io_wr_done_valid(io_wr_done_valid),
-      .io_wr_done_trk(io_wr_done_trk),
-      .home_wr_valid(home_wr_valid),
-      .home_wr_ready(home_wr_ready),
-      .home_wr_trk(home_wr_trk),
-      .home_wr_line(home_wr_line),
-      .home_wr_beat(home_wr_beat),
-      .home_wr_data(home_wr_data),
-      .home_wr_poison(home_wr_poison),
-      .home_wr_done_valid(home_wr_done_valid),
-      .home_wr_done_trk(home_wr_done_trk)
+      .co_wr_valid(fsnp_cow_valid),
+      .co_wr_ready(home_cow_ready),
+      .co_wr_beat(fsnp_cow_beat),
+      .co_wr_line(fsnp_cow_line),
+      .co_wr_data(fsnp_cow_data),
+      .co_wr_poison(fsnp_cow_poison),
+      .home_cow_valid(cow_valid),
+      .home_cow_ready(cow_ready),
+      .home_cow_beat(cow_beat),
+      .home_cow_line(cow_line),
+      .home_cow_data(cow_data),
+      .home_cow_poison(cow_poison),
+      .home_cow_remote(cow_remote)
   );
 
   // I/O TRACKERS
@@ -1204,15 +1203,15 @@ module bl2_slice #(
       .home_rdat_beat(io_rdat_beat),
       .home_rdat_data(io_rdat_data),
       .home_rdat_poison(io_rdat_poison),
-      .home_wr_valid(io_wr_valid),
-      .home_wr_ready(io_wr_ready),
-      .home_wr_trk(io_wr_trk),
-      .home_wr_line(io_wr_line),
-      .home_wr_beat(io_wr_beat),
-      .home_wr_data(io_wr_data),
-      .home_wr_poison(io_wr_poison),
-      .home_wr_done_valid(io_wr_done_valid),
-      .home_wr_done_trk(io_wr_done_trk),
+      .home_wr_valid(home_wr_valid),
+      .home_wr_ready(home_wr_ready),
+      .home_wr_trk(home_wr_trk),
+      .home_wr_line(home_wr_line),
+      .home_wr_beat(home_wr_beat),
+      .home_wr_data(home_wr_data),
+      .home_wr_poison(home_wr_poison),
+      .home_wr_done_valid(home_wr_done_valid),
+      .home_wr_done_trk(home_wr_done_trk),
       .io_xi_valid(io_xi_valid),
       .xi_job_ready_io(xi_job_ready_shared && !fsnp_xi_valid),
       .io_xi_trk(io_xi_trk),
@@ -1360,6 +1359,7 @@ module bl2_slice #(
           .freq_fco_ready(freq_fco_ready),
           .home_fco_trk(home_fco_trk),
           .home_fco_line(home_fco_line),
+          .home_fco_writeback(home_fco_writeback),
           .freq_fco_done_valid(freq_fco_done_valid),
           .freq_fco_done_trk(freq_fco_done_trk),
           .freq_fco_rd_valid(freq_fco_rd_valid),
@@ -1554,6 +1554,7 @@ module bl2_slice #(
           .fsnp_cin_valid(fsnp_cin_valid),
           .fsnp_cin_trk(fsnp_cin_trk),
           .fsnp_cin_line(fsnp_cin_line),
+          .fsnp_cin_writeback(fsnp_cin_writeback),
           .pipe_cin_ready(pipe_cin_ready),
           .pipe_tb_rd_en(pipe_tb_rd_en),
           .pipe_tb_rd_class(pipe_tb_rd_class),
@@ -1660,6 +1661,7 @@ module bl2_slice #(
         lnk_credit_hold,
         fsnp_wb_ready,
         home_cow_ready,
+        home_fco_writeback,
         io_fab_valid,
         io_fab_trk,
         io_fab_cmd,
@@ -1740,6 +1742,7 @@ module bl2_slice #(
       assign fsnp_cin_valid = 1'b0;
       assign fsnp_cin_trk = {BL2_TRK_ID_W{1'b0}};
       assign fsnp_cin_line = {BL2_LINE_W{1'b0}};
+      assign fsnp_cin_writeback = 1'b0;
       assign co_tb_rd_data = {BL2_BEAT_W{1'b0}};
       assign co_tb_rd_poison = 1'b0;
       assign fsnp_cow_valid = 1'b0;

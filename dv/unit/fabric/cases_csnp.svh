@@ -239,6 +239,68 @@ if ($test$plusargs("csnp")) begin : csnp
   end
   watch = 1'b0;
 
+  // MISSING COMBINED RESPONSE AFTER IM DATA OF A LINE HOMED ON THE REQUESTER
+  // Die 0 owns a changed line homed on die 1, and die 1 reads it with the combined response
+  // hidden from die 0. Die 0 gives up and sends die 1 its poisoned write-back as a cast-out
+  // marked as such. Die 1 holds it until its own request has given up die 0's final response
+  // (two resends of the combined response, each after TO_FRESP), and die 0 sends it again after
+  // its own TO_FRESP meanwhile. Die 1 applied its combined response and is master of the line,
+  // so it must answer FR_CO_INSTALL once and drop the write-back: its memory stays unpoisoned
+  // and its copy keeps die 0's store.
+  begin
+    int unsigned writebacks_seen;
+    int unsigned poisoned_tags_seen;
+    int unsigned install_answers_seen;
+    bit watch_co;
+    line = line_at(1, slice, 112);
+    mem_poke(line);
+    fetch(0, 0, CMD_FETCH_EX, line, ST_GRANT_EX, 1'b1);
+    store(0, 0, line, 1'b1, 32'hFF00_00FF, {8{32'h3C5A_0002}});
+    writebacks_seen = 0;
+    poisoned_tags_seen = 0;
+    install_answers_seen = 0;
+    watch_co = 1'b1;
+    fork
+      while (watch_co) begin
+        @(posedge clk);
+        if (tx_r1_valid[0][LINK_OF[0]] && tx_r1_hdr[0][LINK_OF[0]*FH+:3] == 3'd2 &&
+            tx_r1_data[0][LINK_OF[0]*256+25+:42] == line && tx_r1_data[0][LINK_OF[0]*256+21])
+          writebacks_seen++;
+        if (tx_r2_valid[0][LINK_OF[0]] && tx_r2_hdr[0][LINK_OF[0]*FH+:3] == 3'd4 &&
+            tx_r2_data[0][LINK_OF[0]*64+28+:4] == 4'd1 && tx_r2_data[0][LINK_OF[0]*64+18+:8] == line[7:0] &&
+            tx_r2_data[0][LINK_OF[0]*64+40])
+          poisoned_tags_seen++;
+        if (tx_r2_valid[1][LINK_OF[1]] && tx_r2_hdr[1][LINK_OF[1]*FH+:3] == R2_FRESP &&
+            tx_r2_data[1][LINK_OF[1]*64+8+:2] == 2'd0 && tx_r2_data[1][LINK_OF[1]*64+18+:8] == line[7:0] &&
+            tx_r2_data[1][LINK_OF[1]*64+28+:4] == 4'd1)
+          install_answers_seen++;
+      end
+    join_none
+    watch_adr = line[7:0];
+    cresp_hidden = 0;
+    hide_cresp = 1'b1;
+    fetch(1, 0, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+    repeat (TO_CRESP * (QUERIES + 2) + 600) @(posedge clk);
+    hide_cresp = 1'b0;
+    for (int waited = 0; waited < 4 * BL2_TO_FRESP_RESET && install_answers_seen == 0; waited++) @(posedge clk);
+    repeat (100) @(posedge clk);
+    watch_co = 1'b0;
+
+    checks++;
+    if (cresp_hidden == 0 || writebacks_seen == 0 || poisoned_tags_seen != writebacks_seen ||
+        install_answers_seen != 1) begin
+      failures++;
+      $display("FAIL remote-home give-up: %0d combined responses hidden, %0d marked cast-outs from die 0 (expected 1 or more), %0d poisoned cast-out data tags (expected one each), %0d FR_CO_INSTALL answers from die 1 (expected 1)",
+               cresp_hidden, writebacks_seen, poisoned_tags_seen, install_answers_seen);
+    end
+    checks++;
+    if (g_die[1].u_mem.poisoned.exists(line) && g_die[1].u_mem.poisoned[line]) begin
+      failures++;
+      $display("FAIL die 1 memory holds line 0x%0h poisoned, although die 1 is master of it", line);
+    end
+    fetch(1, 1, CMD_FETCH_RO, line, ST_GRANT_RO, 1'b1);
+  end
+
   // READ-ONLY COPY AFTER AN EXCLUSIVE REQUEST
   // Die 1 reads a line of its own memory and die 0 then reads it, so die 0 is the master and
   // die 1 keeps MC_RO with core 0's copy. Die 0 upgrades, die 1 answers RO Hit and XI Sent, and

@@ -86,6 +86,7 @@ module tb_pipe;
   logic fsnp_cin_valid = 1'b0;
   logic [5:0] fsnp_cin_trk = '0;
   line_t fsnp_cin_line = '0;
+  logic fsnp_cin_writeback = 1'b0;
   wire pipe_cin_ready;
   // Raw maintenance passes from the bench and the sequencer's share one port.
   logic tb_mnt_valid = 1'b0;

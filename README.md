@@ -110,8 +110,9 @@ Built and tested at the top level:
   check that takes the link through a marked re-init with broadcasts held on both dies and no
   partition state, a cast-out sent again when its home does not answer
   within TO_FRESP, and at the snooper the query, the give-up (which invalidates the cores still
-  holding the line and writes a poisoned copy of sent IM data) and the flush of a downed die's
-  snoops
+  holding the line and writes a poisoned copy of sent IM data to the line's home, over the fabric
+  as a write-back cast-out that the home never installs when the home is another die) and the
+  flush of a downed die's snoops
 - the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
   neighbour check at link init, a check that every delivered data message is whole, a delivery
   stall limit (`TO_LINK.STALL`) that takes a link with a stuck slice down once, and the fabric
@@ -129,8 +130,6 @@ Not built yet, among others:
 - the home does not discard its memory read when a remote cast-out of the line reaches it while
   the sender answers the read Miss (test `home_read_castout`; a sender that keeps conflict rule 1
   never does)
-- a snoop tracker that gives up after sending IM data of a line homed on another die writes no
-  poisoned copy to that home
 - a DMA write that owns its line over the fabric and finds no victim way waits without a bound
 - `make formal` fails: the link tasks and the coherence cover pass, and the coherence safety task
   finds an `UNTOUCH` that clears a core's bit after the grant of that core's own older fetch
@@ -182,6 +181,5 @@ A link replay whose own resend is dropped or spoiled is repaired only by the ack
 about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is not built. The
 full-size synthesis last measured misses the clock by 505 ps (before the changes named above).
-`make formal` fails, `make coverage` has not been run to its end, and three fabric rules are not built (the discard of the
-home's read, the poisoned write to a remote home after a give-up, and the bound on a DMA write
-with no victim way).
+`make formal` fails, `make coverage` has not been run to its end, and two fabric rules are not
+built (the discard of the home's read and the bound on a DMA write with no victim way).
