@@ -20,7 +20,7 @@ and a row without one stays open.
 * DR-35 to DR-40 come from the review of the fill change (Fill without holding the tracker, in
   the architecture). The built design does not yet have that fill path, and the rows say how the
   older path meets each case.
-* DR-41 to DR-49 were found by the tests and proofs written for the fabric and DMA rules, or by
+* DR-41 to DR-50 were found by the tests and proofs written for the fabric and DMA rules, or by
   reading them.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
@@ -472,3 +472,13 @@ covered" until a test exists.
        master of the line and otherwise writes it to memory, and never installs it.
      - ``fab_giveup_remote_home`` (home is a third die, written to memory) and ``unit.fabric.csnp``
        (home is the requester, which is master and drops it); pass
+   * - DR-50
+     - medium
+     - Found by the cast-out rule bench. A core sends ``FETCH_EX`` of a line held here
+       ``IM_MC_RO_CH`` while the die's only link is down with its enable set. The local fetch unit
+       treats the upgrade as a request that needs the fabric in a build without it and answers
+       ``ERROR`` (LFC code 1), although no other die can hold a copy it must invalidate.
+     - With no live die the upgrade combines on its own entry at once: the line and its data stay,
+       the other local cores are invalidated and the line is granted exclusive. Code 1 is left to
+       a build without the fabric.
+     - ``fab_no_live_die``; passes

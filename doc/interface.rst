@@ -980,9 +980,17 @@ subsystem microarchitecture, section "Fabric topology and multibook coherency"):
 
 Each link keeps order per region and direction. Nothing is ordered between the two regions or
 between links, and the protocol relies on no such order except the pairing of data tags with
-data messages. With no enabled die the request combines on its own entry at once, as in the UP
-build. A data
-tag with poison set makes the fill poisoned, and the core is answered ``POISON``.
+data messages. A data tag with poison set makes the fill poisoned, and the core is answered
+``POISON``.
+
+With no live die (no link that is both enabled and up) a request that needs the fabric is not
+broadcast. It combines on its own entry at once, as in the UP build, whether the links were
+disabled or lost. A miss is then filled from memory, under the partition rules of `Link init and
+link down`_ when a link was lost. An exclusive request on a line held here ``MC_RO`` or
+``IM_MC_RO*`` keeps its line and data, as after a Local IM Hit or a Miss from every die, and is
+granted ``IM_CX`` (``IM_CX_CH`` from a CH state) once its own cores are invalidated. It is not
+answered ``ERROR`` and logs nothing. The exception is the re-init after lost snoop credits, in
+which requests wait for the link (see `Identity and snoop credits`_).
 
 The requester sends data to its core only after it has issued a non-reject combined response.
 An exclusive grant also waits for the final response of every die that answered RO Hit and XI

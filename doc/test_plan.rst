@@ -460,6 +460,11 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        one write-back cast-out with a poisoned data tag reaches die 2 and none the other dies, die 2
        writes it to memory, and a later read here is answered ``POISON``
      - passes
+   * - ``fab_no_live_die``
+     - a line installed here ``IM_MC_RO_CH`` by die 1's cast-out and read by core 0; link 0, the
+       only enabled link, reset with its enable set; ``FETCH_EX`` from core 1 granted with the data
+       of the reference model, core 0 invalidated, no event of the local fetch unit
+     - passes
    * - ``fab_bad_beat``
      - a data message with an uncorrectable beat, from the BFM and from the wire's injector; nak,
        resend and the link's event

@@ -84,6 +84,7 @@
   `BL2_TEST("fab_stray_responses", test_fab_stray_responses())
   `BL2_TEST("fab_cresp_missing", test_fab_cresp_missing())
   `BL2_TEST("fab_giveup_remote_home", test_fab_giveup_remote_home())
+  `BL2_TEST("fab_no_live_die", test_fab_no_live_die())
   `BL2_TEST("fab_bad_beat", test_fab_bad_beat())
   `BL2_TEST("fab_drop_beat", test_fab_drop_beat())
   `BL2_TEST("fab_reject_limit", test_fab_reject_limit())

@@ -794,6 +794,39 @@
     fabric_report();
   endtask
 
+  // UPGRADE WITH NO LIVE DIE
+  // Die 1 casts out a changed line homed here, which this die installs IM_MC_RO_CH, and core 0
+  // reads it. Link 0, the only enabled link, is then reset with its enable bit set. A FETCH_EX
+  // from core 1 combines on its own entry as Local IM Hit: core 0 is invalidated, core 1 is
+  // granted the line with die 1's store, and the local fetch unit logs nothing.
+  task automatic test_fab_no_live_die();
+    line_t line = fab_line(2, 62, 0, 0);
+    int answer;
+    longint taken;
+    logic [31:0] status;
+    fabric_start(3'b001);
+    die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    die_castout(1, line, answer);
+    expect_equal("answer to the cast-out", answer, bl2_rdie_pkg::FR_CO_INSTALL);
+    core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+    clear_events();
+
+    u_apb.write(BL2_REG_LINK_CTRL, 32'h101);
+    repeat (100) @(posedge clk);
+    u_apb.read(BL2_REG_STATUS, status);
+    expect_equal("STATUS link 0 up during its reset", status[BL2_STATUS_LINK_UP_LSB], 0);
+    core_expect(1, CMD_FETCH_EX, line, ST_GRANT_EX);
+    expect_hold(0, line, HOLD_NONE);
+    expect_reg("UNIT_CNT of the local fetch unit after the upgrade", unit_cnt_addr(BL2_UNIT_LFC), 32'd0);
+    core_expect(1, CMD_STORE, line, ST_DONE, 1'b1, 32'h00ff_0000, {8{$urandom}});
+    core_expect(2, CMD_FETCH_RO, line, ST_GRANT_RO);
+
+    u_apb.write(BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
+    u_apb.write(BL2_REG_LINK_CTRL, 32'h1);
+    wait_links_up(3'b001, taken);
+    fabric_report();
+  endtask
+
   // SNOOPER TIME-OUT AFTER RO HIT (case model_snoop_timeout)
   // Die 1 holds the master copy and upgrades. This die answers RO Hit and XI Sent, or RO Hit
   // with no core copy, and die 1's combined response comes after TO_SNP. This die must

@@ -3,7 +3,8 @@ module bl2_lfc #(
     parameter integer CORES = 16,
     parameter integer LFC_TRK = 48,
     parameter integer EGR_SLOTS = 2,
-    parameter integer BACKOFF = 8
+    parameter integer BACKOFF = 8,
+    parameter integer FABRIC = 0
 ) (
     clk,
     rst_n,
@@ -715,7 +716,8 @@ module bl2_lfc #(
 
       bl2_lfc_trk #(
           .CORES  (CORES),
-          .BACKOFF(BACKOFF)
+          .BACKOFF(BACKOFF),
+          .FABRIC (FABRIC)
       ) u_trk (
           .clk(clk),
           .rst_n(rst_n),
@@ -853,7 +855,7 @@ module bl2_lfc #(
   // EVENTS
   reg [15:0] fabric_syndrome;
   reg [15:0] stray_syndrome;
-  wire ev_fabric = res_mine && (pipe_res_code == RC_FABRIC) && !freq_fab_on;
+  wire ev_fabric = (FABRIC == 0) && res_mine && (pipe_res_code == RC_FABRIC) && !freq_fab_on;
   wire [CORES-1:0] stray_free = rsp_free_q & tok_empty;
   wire ev_free = (stray_free != {CORES{1'b0}});
 

@@ -1,7 +1,8 @@
 // State of one local fetch tracker from admission until its core takes the last beat
 module bl2_lfc_trk #(
     parameter integer CORES   = 16,
-    parameter integer BACKOFF = 8
+    parameter integer BACKOFF = 8,
+    parameter integer FABRIC  = 0
 ) (
     clk,
     rst_n,
@@ -449,9 +450,17 @@ module bl2_lfc_trk #(
               fab_wait_q <= 1'b1;
               rej_q <= 1'b0;
               fab_first_q <= 1'b0;
+            end else if (FABRIC != 0) begin
+              // With no live die the upgrade combines on its own entry at once, so the line and
+              // its data stay and the next lookup grants it exclusive.
+              state_q <= S_REP;
+              type_q <= PT_FETCH;
+              way_q <= res_way;
+              way_valid_q <= 1'b1;
+              status_q <= FK_UPGRADE;
             end else begin
-              // There is no enabled die, and the core gets ERROR for a fabric result, or
-              // DROPPED for a prefetch.
+              // A build without the fabric answers a fabric result ERROR, or DROPPED for a
+              // prefetch.
               state_q <= S_REP;
               type_q <= PT_RESPOND;
               status_q <= (cmd_q == CMD_PREFETCH) ? ST_DROPPED : ST_ERROR;

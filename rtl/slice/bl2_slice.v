@@ -858,7 +858,8 @@ module bl2_slice #(
   bl2_lfc #(
       .CORES(CORES),
       .LFC_TRK(LFC_TRK),
-      .EGR_SLOTS(EGR_SLOTS)
+      .EGR_SLOTS(EGR_SLOTS),
+      .FABRIC(FABRIC)
   ) u_lfc (
       .clk(clk),
       .rst_n(rst_n),

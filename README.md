@@ -92,7 +92,8 @@ Built and tested at the top level:
 - a memory read that times out twice keeps its AXI ID blocked until its late data has been dropped
 - the fabric requester and snooper: misses broadcast to every enabled die with snoop credits and
   per-tracker sequence numbers, partial responses combined by rank with an explicit data source,
-  remote intervention with XIs at the snooper, exclusive upgrade, memory data from a local or
+  remote intervention with XIs at the snooper, exclusive upgrade (combined on its own entry and
+  granted when no die is live), memory data from a local or
   remote home, the five conflict rules with FV priority, reject with backoff and a fresh pass,
   the fairness interlock (FV token, FV table with its time-out, admission and start holds, NOTICE
   copies, reserved FV snoop trackers, NOTICE copies of an FV request failed at the reject
