@@ -470,12 +470,15 @@ As built, the two units carry the main path:
   memory when the combine names it. A write that owns the line after its combine makes a fresh
   lookup that chooses a victim, then a fill pass installs the merged line ``IM_EX_CH`` and casts
   a changed victim out as a core miss does. From its combine until that fill the tracker keeps
-  the line and does not count meetings. A write whose lookup hits a multicopy (``MC_RO``,
-  ``IM_MC_RO*``) is answered ``RC_FABRIC`` and broadcasts in the same way. The tracker keeps
-  whether that result found the line ``IM_MC_RO`` or ``IM_MC_RO_CH`` and offers the flag with its
-  request, so the requester's own entry is Local IM Hit, the combine names the requester as the
-  data source and the home reads nothing. Every result of the tracker rewrites the flag, so an
-  attempt whose fresh lookup misses enters as Miss. After its combine it
+  the line and does not count meetings. Its lookups that find no way do count, and the one past
+  ``LIMITS.REJECT`` gives the line up: the tracker hands a poisoned copy to the slice's cast-out
+  intake (``bl2_fsnp_wb``) as a snooper that gives up does, and answers ``SLVERR``. A write
+  whose lookup hits a multicopy (``MC_RO``, ``IM_MC_RO*``) is answered ``RC_FABRIC`` and
+  broadcasts in the same way. The tracker keeps whether that result found the line ``IM_MC_RO`` or
+  ``IM_MC_RO_CH`` and offers the flag with its request, so the requester's own entry is Local IM
+  Hit, the combine names the requester as the data source and the home reads nothing. Every result
+  of the tracker rewrites the flag, so an attempt whose fresh lookup misses enters as Miss. After
+  its combine it
   passes again with the owned flag (bit 2 of the pass status), which skips the ``RC_FABRIC``
   answer, so the hit goes through the XI, ``IOLOCK`` and merge steps of a local write. Such a
   write books the read slots only when it has strobe holes. The tracker pins the way of the

@@ -20,7 +20,7 @@ and a row without one stays open.
 * DR-35 to DR-40 come from the review of the fill change (Fill without holding the tracker, in
   the architecture). The built design does not yet have that fill path, and the rows say how the
   older path meets each case.
-* DR-41 to DR-50 were found by the tests and proofs written for the fabric and DMA rules, or by
+* DR-41 to DR-51 were found by the tests and proofs written for the fabric and DMA rules, or by
   reading them.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
@@ -482,3 +482,11 @@ covered" until a test exists.
        the other local cores are invalidated and the line is granted exclusive. Code 1 is left to
        a build without the fabric.
      - ``fab_no_live_die``; passes
+   * - DR-51
+     - medium
+     - Found by reading. A DMA write takes its line over the fabric into a set whose every way is
+       deleted. Its lookups find no way for ever, and it keeps rejecting every snoop of the line,
+       so no other die can use the line again.
+     - The write gives the line up at its (``LIMITS.REJECT`` + 1)-th lookup with no way, 16 cycles
+       apart, answers SLVERR and sends a poisoned copy to the line's home.
+     - ``dma_owned_no_way``; passes

@@ -1411,11 +1411,12 @@ Once handed to the cast-out path, the line is protected and written like a local
 and memory reads of it take the buffered data (see `AXI master`_). Poison travels with the line.
 A cast-out whose data tag has poison set is installed poisoned, or written with ``WUSER`` = 1.
 
-A snooper that gives up after IM data (see `Time-outs`_) sends its poisoned copy of a line homed
-on another die as a write-back cast-out. The command has flag bit 0 set and its data tag has
-poison set. It is sent, resent, answered and given up like any other cast-out, and the sender
-protects the line until the answer. The die that took the line from that snooper may be master
-of it, so the home never installs a write-back. Its install pass answers as follows:
+A snooper that gives up after IM data (see `Time-outs`_), or a DMA write that gives up a line it
+took over the fabric (see `AXI slave`_), sends its poisoned copy of a line homed on another die
+as a write-back cast-out. The command has flag bit 0 set and its data tag has poison set. It is
+sent, resent, answered and given up like any other cast-out, and the sender protects the line
+until the answer. The die that took the line from that snooper may be master of it, so the home
+never installs a write-back. Its install pass answers as follows:
 
 * a local tracker holds the line, or it is ``IOLOCK``: ``FR_CO_REJECT``, as for any cast-out;
 * the home holds the line in an IM state: ``FR_CO_INSTALL``, and the write-back is dropped,
@@ -1710,7 +1711,14 @@ them.
   and the cast-out. The line has then left the cache, so this happens at most once.
 * A write that has taken the line over the fabric is not failed by meetings, because the other
   dies have already given up their copies. It passes again every 16 cycles until it has installed
-  the line. A line operation that needs the fabric gives up its start hold when it broadcasts, and
+  the line. A lookup of such a write that finds no way for the line (every way of the set
+  deleted, reserved, locked or chosen by another miss) also passes again 16 cycles later. These
+  lookups count toward ``LIMITS.REJECT`` as rejects do, on a count of their own, so the lookup
+  that finds no way for the (``LIMITS.REJECT`` + 1)-th time gives the line up, as a request
+  rejected more than ``LIMITS.REJECT`` times fails. The write's data is dropped, the line is answered as failed (below), and a poisoned copy of the
+  line goes to its home as after a snooper's give-up (see `Time-outs`_), so the home's memory
+  never keeps its older value unpoisoned. The line stays protected until the copy has left for
+  the home. A line operation that needs the fabric gives up its start hold when it broadcasts, and
   is then rejected and retried as a core request is. At the reject limit its line fails as in the
   error table below.
 
@@ -1740,7 +1748,8 @@ below) as an I/O job with ``io_job_win`` set and ``n`` in its line field.
    * - poisoned line read
      - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats, logged as I/O code 5
    * - line failed by the reject limit, a memory error, a partial write into a poisoned line, a
-       window entry that is not ``RSV``, or a write of a multicopy line while no link is live
+       window entry that is not ``RSV``, a write of a multicopy line while no link is live, or a
+       write given up after its lookups found no way for the line
      - ``SLVERR`` on its beats with ``RUSER`` = 1 (read) or on B (write), logged as I/O code 5;
        the reject limit is logged first by the requester (code 6)
 

@@ -300,6 +300,13 @@ Corner cases of the requirements
      - a DMA read of a line held ``IM_CX_LC`` on die 1 while its core stores; one version of the
        store order, the owner left in place
      - passes
+   * - ``dma_owned_no_way``
+     - whole-line DMA writes that take their line over the fabric into a set whose 16 ways are
+       deleted; with ``LIMITS.REJECT`` at 4 and 12 (lines homed on die 2) and at 4 (homed here),
+       ``SLVERR`` within the bound, I/O code 5 with the burst address, a poisoned copy at the home
+       (a write-back cast-out to die 2, or local memory), a later DMA read answered ``SLVERR``, and
+       eight more lookups taking 128 to 448 more cycles
+     - passes
    * - ``dma_remote_multicopy``
      - a DMA partial write of a line held ``MC_RO`` here with a core copy while die 1 holds it
        ``IM_MC_RO``; ``FC_IO_WRITE``, other copies ``INV``, the line ``IM_EX_CH`` here

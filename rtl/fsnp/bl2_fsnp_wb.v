@@ -1,4 +1,4 @@
-// Snooper lines into the home's cast-out intake: give-up write-backs and incoming cast-outs
+// Lines into the home's cast-out intake: give-up write-backs and incoming cast-outs for memory
 module bl2_fsnp_wb (
     clk,
     rst_n,
@@ -8,6 +8,9 @@ module bl2_fsnp_wb (
     snp_wb_valid,
     snp_wb_ready,
     snp_wb_line,
+    io_wb_valid,
+    io_wb_ready,
+    io_wb_line,
     co_wr_valid,
     co_wr_ready,
     co_wr_beat,
@@ -34,6 +37,9 @@ module bl2_fsnp_wb (
   input wire snp_wb_valid;
   output wire snp_wb_ready;  // beat 0 taken, the line is held here for beat 1
   input wire [BL2_LINE_W-1:0] snp_wb_line;
+  input wire io_wb_valid;  // an owned DMA write given up
+  output wire io_wb_ready;
+  input wire [BL2_LINE_W-1:0] io_wb_line;
   input wire co_wr_valid;
   output wire co_wr_ready;
   input wire co_wr_beat;
@@ -49,7 +55,10 @@ module bl2_fsnp_wb (
   output wire home_cow_remote;  // homed on another die, so the line leaves as a remote cast-out
 
   // HOME OF THE WRITE-BACK
-  wire [BL2_PA_W+17:0] wb_pa_wide = {18'd0, snp_wb_line, {BL2_LINE_OFF_W{1'b0}}};  // any shift stays inside
+  // The snoop trackers go ahead of the I/O trackers.
+  wire wb_valid = snp_wb_valid || io_wb_valid;
+  wire [BL2_LINE_W-1:0] wb_line = snp_wb_valid ? snp_wb_line : io_wb_line;
+  wire [BL2_PA_W+17:0] wb_pa_wide = {18'd0, wb_line, {BL2_LINE_OFF_W{1'b0}}};  // any shift stays inside
   wire [1:0] wb_map_idx = wb_pa_wide[{1'b0, ras_home_shift}+:2];
   wire [BL2_DIE_W-1:0] wb_home = ras_home_map[wb_map_idx*BL2_DIE_W+:BL2_DIE_W];
 
@@ -62,17 +71,18 @@ module bl2_fsnp_wb (
   reg [BL2_LINE_W-1:0] wb_line_q;
   reg wb_remote_q;
 
-  wire wb_start = snp_wb_valid && !wb_mid_q && !co_mid_q && !co_wr_valid;
+  wire wb_start = wb_valid && !wb_mid_q && !co_mid_q && !co_wr_valid;
   wire sel_wb = wb_mid_q || wb_start;
 
   assign home_cow_valid = sel_wb || co_wr_valid;
   assign home_cow_beat = sel_wb ? wb_mid_q : co_wr_beat;
-  assign home_cow_line = wb_mid_q ? wb_line_q : (wb_start ? snp_wb_line : co_wr_line);
+  assign home_cow_line = wb_mid_q ? wb_line_q : (wb_start ? wb_line : co_wr_line);
   assign home_cow_data = sel_wb ? {BL2_BEAT_W{1'b0}} : co_wr_data;
   assign home_cow_poison = sel_wb || co_wr_poison;
   assign home_cow_remote = wb_mid_q ? wb_remote_q : (wb_start && (wb_home != die_id));
   assign co_wr_ready = home_cow_ready && !sel_wb;
-  assign snp_wb_ready = wb_start && home_cow_ready;
+  assign snp_wb_ready = wb_start && home_cow_ready && snp_wb_valid;
+  assign io_wb_ready = wb_start && home_cow_ready && !snp_wb_valid;
 
   wire co_fire = co_wr_valid && co_wr_ready;
   wire wb_fire = sel_wb && home_cow_ready;
@@ -87,7 +97,7 @@ module bl2_fsnp_wb (
       if (co_fire) co_mid_q <= !co_wr_beat;
       if (wb_fire && !wb_mid_q) begin
         wb_mid_q <= 1'b1;
-        wb_line_q <= snp_wb_line;
+        wb_line_q <= wb_line;
         wb_remote_q <= (wb_home != die_id);
       end
       if (wb_fire && wb_mid_q) wb_mid_q <= 1'b0;

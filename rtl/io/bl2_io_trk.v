@@ -106,13 +106,18 @@ module bl2_io_trk #(
     io_pass_owned,
     io_claim_valid,
     pipe_res_state,
-    io_fab_local_im
+    io_fab_local_im,
+    ras_reject_limit,
+    io_wb_valid,
+    io_wb_ready,
+    io_wb_line
 );
 
 `include "bl2_defs.vh"
 `include "bl2_pass.vh"
 `include "bl2_cmd.vh"
 `include "bl2_dir_state.vh"
+`include "bl2_regs.vh"
 
   localparam integer LINE_W = BL2_LINE_W;
   localparam integer BEAT_W = BL2_BEAT_W;
@@ -223,6 +228,10 @@ module bl2_io_trk #(
   output wire [IO_TRK-1:0] io_claim_valid;
   input wire [BL2_STATE_W-1:0] pipe_res_state;
   output wire io_fab_local_im;  // the line is held here IM_MC_RO or IM_MC_RO_CH
+  input wire [BL2_LIMITS_FIELD_W-1:0] ras_reject_limit;
+  output wire io_wb_valid;  // poisoned write-back of an owned write given up
+  input wire io_wb_ready;
+  output wire [LINE_W-1:0] io_wb_line;
 
   integer i;
   genvar gi;
@@ -257,6 +266,7 @@ module bl2_io_trk #(
   wire [IO_TRK-1:0] trk_pass_merge;
   wire [IO_TRK-1:0] trk_win;
   wire [IO_TRK-1:0] trk_owned;
+  wire [IO_TRK-1:0] trk_want_giveup;
 
   // ALLOCATION
   // A full-line write lands in the tracker buffer when it is accepted, so it waits for a cycle
@@ -578,6 +588,19 @@ module bl2_io_trk #(
     end
   end
 
+  // GIVE-UP WRITE-BACK
+  reg [TRK_W-1:0] giveup_idx;
+
+  always @* begin
+    giveup_idx = {TRK_W{1'b0}};
+    for (i = IO_TRK - 1; i >= 0; i = i - 1) begin
+      if (trk_want_giveup[i]) giveup_idx = i[TRK_W-1:0];
+    end
+  end
+
+  assign io_wb_valid = (trk_want_giveup != {IO_TRK{1'b0}});
+  assign io_wb_line = trk_line[giveup_idx*LINE_W+:LINE_W];
+
   // TRACKERS
   generate
     for (gi = 0; gi < IO_TRK; gi = gi + 1) begin : g_trk
@@ -659,7 +682,10 @@ module bl2_io_trk #(
           .alloc_win(alloc_win),
           .claim(io_claim_valid[gi]),
           .win(trk_win[gi]),
-          .owned(trk_owned[gi])
+          .owned(trk_owned[gi]),
+          .ras_reject_limit(ras_reject_limit),
+          .want_giveup(trk_want_giveup[gi]),
+          .giveup_me(io_wb_ready && (giveup_idx == gi))
       );
 
       assign io_act_line[gi*LINE_W+:LINE_W] = trk_line[gi*LINE_W+:LINE_W];

@@ -77,13 +77,17 @@ module bl2_io_trk_entry #(
     alloc_win,
     claim,
     win,
-    owned
+    owned,
+    ras_reject_limit,
+    want_giveup,
+    giveup_me
 );
 
 `include "bl2_defs.vh"
 `include "bl2_pass.vh"
 `include "bl2_cmd.vh"
 `include "bl2_fabric.vh"
+`include "bl2_regs.vh"
 
   localparam integer LINE_W = BL2_LINE_W;
 
@@ -102,6 +106,7 @@ module bl2_io_trk_entry #(
   localparam [3:0] T_RET = 4'd11;  // read data or write done to return to the front
   localparam [3:0] T_WAIT = 4'd12;  // backoff after meeting another tracker's line
   localparam [3:0] T_FAB = 4'd13;  // fabric request, steps in fab_q
+  localparam [3:0] T_GIVEUP = 4'd14;  // owned write given up, poisoned write-back to hand off
 
   // Wait between passes of a lookup that meets another tracker
   localparam [4:0] MEET_BACKOFF = 5'd16;
@@ -178,6 +183,9 @@ module bl2_io_trk_entry #(
   output wire claim;  // holds the start of its line for the lookup that met a holder
   output wire win;  // window job, the line field holds the window line index
   output wire owned;  // write whose combine gave it the line
+  input wire [BL2_LIMITS_FIELD_W-1:0] ras_reject_limit;
+  output wire want_giveup;
+  input wire giveup_me;  // the write-back intake took the line
 
   reg [3:0] state_q;
   reg write_q;
@@ -199,6 +207,7 @@ module bl2_io_trk_entry #(
   reg pin_q;
   reg [3:0] way_q;
   reg [4:0] wait_q;
+  reg [BL2_LIMITS_FIELD_W:0] noway_q;  // lookups of an owned write that found no way
 
   wire [1:0] beats_next = beats_q | ({1'b0, dat_me && !dat_beat} | {dat_me && dat_beat, 1'b0}) |
       ({1'b0, hq_me && !hq_beat} | {hq_me && hq_beat, 1'b0});
@@ -322,6 +331,7 @@ module bl2_io_trk_entry #(
       pin_q <= 1'b0;
       way_q <= 4'd0;
       wait_q <= 5'd0;
+      noway_q <= {(BL2_LIMITS_FIELD_W + 1) {1'b0}};
     end else begin
       dep_q <= dep_q & trk_busy;
       beats_q <= beats_next;
@@ -346,6 +356,7 @@ module bl2_io_trk_entry #(
             tag_q <= alloc_tag;
             act_q <= 1'b0;
             pin_q <= 1'b0;
+            noway_q <= {(BL2_LIMITS_FIELD_W + 1) {1'b0}};
           end
         end
         T_ORDER: begin
@@ -437,13 +448,24 @@ module bl2_io_trk_entry #(
                 state_q <= T_RET;
               end
               RC_NO_WAY, RC_TAG_ERROR: begin
-                // a victim way lost before the fill is given up, and the lookup is redone
+                // A victim way lost before the fill is given up, and the lookup is redone. An
+                // owned write whose lookup finds no way passes again after the meeting backoff,
+                // and past LIMITS.REJECT such lookups it gives the line up, because it keeps
+                // the line from every other die while it waits.
                 if (ptype_q == PT_FILL) begin
                   ptype_q <= PT_IO_WRITE;
                   pin_q <= 1'b0;
                   vic_q <= 1'b0;
+                  state_q <= T_PASS;
+                end else if (owned_q && (noway_q >= {1'b0, ras_reject_limit})) begin
+                  state_q <= T_GIVEUP;
+                end else if (owned_q) begin
+                  noway_q <= noway_q + 1'b1;
+                  wait_q <= MEET_BACKOFF - 5'd1;
+                  state_q <= T_WAIT;
+                end else begin
+                  state_q <= T_PASS;
                 end
-                state_q <= T_PASS;
               end
               default: begin
                 state_q <= T_PASS;
@@ -498,6 +520,14 @@ module bl2_io_trk_entry #(
         T_WRWAIT: begin
           if (wr_done_me) state_q <= T_RET;
         end
+        T_GIVEUP: begin
+          // The merged line is dropped and the write answered SLVERR. A poisoned copy goes to
+          // the line's home, so the home's memory never keeps its older value unpoisoned.
+          if (giveup_me) begin
+            err_q <= 1'b1;
+            state_q <= T_RET;
+          end
+        end
         default: begin
           state_q <= T_FREE;
         end
@@ -541,6 +571,7 @@ module bl2_io_trk_entry #(
   assign want_xi = (state_q == T_XI);
   assign want_drain = (state_q == T_MEMWR) || (state_q == T_RET);
   assign want_mem_write = (state_q == T_MEMWR);
+  assign want_giveup = (state_q == T_GIVEUP);
   assign write = write_q;
   assign busy = (state_q != T_FREE);
   assign line = line_q;

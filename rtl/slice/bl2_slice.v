@@ -450,6 +450,9 @@ module bl2_slice #(
   wire fsnp_wb_valid;
   wire fsnp_wb_ready;
   wire [BL2_LINE_W-1:0] fsnp_wb_line;
+  wire io_wb_valid;
+  wire io_wb_ready;
+  wire [BL2_LINE_W-1:0] io_wb_line;
 
   // EVENTS
   wire [PIPE_EVT-1:0] pipe_evt_valid;
@@ -1125,6 +1128,9 @@ module bl2_slice #(
       .snp_wb_valid(fsnp_wb_valid),
       .snp_wb_ready(fsnp_wb_ready),
       .snp_wb_line(fsnp_wb_line),
+      .io_wb_valid(io_wb_valid),
+      .io_wb_ready(io_wb_ready),
+      .io_wb_line(io_wb_line),
       .co_wr_valid(fsnp_cow_valid),
       .co_wr_ready(home_cow_ready),
       .co_wr_beat(fsnp_cow_beat),
@@ -1248,7 +1254,11 @@ module bl2_slice #(
       .io_pass_owned(io_pass_owned),
       .io_claim_valid(io_claim_valid),
       .pipe_res_state(pipe_res_state),
-      .io_fab_local_im(io_fab_local_im)
+      .io_fab_local_im(io_fab_local_im),
+      .ras_reject_limit(ras_reject_limit),
+      .io_wb_valid(io_wb_valid),
+      .io_wb_ready(io_wb_ready),
+      .io_wb_line(io_wb_line)
   );
 
   // TRACKER BUFFER READ DATA
@@ -1645,7 +1655,6 @@ module bl2_slice #(
         pipe_res_home_local,
         pipe_res_vec,
         home_fsnp_rd_ready,
-        ras_reject_limit,
         ras_backoff,
         ras_snp_credits,
         ras_link_en,

@@ -267,6 +267,7 @@ module tb_io_path;
       wire home_wr_poison;
       wire home_wr_done_valid;
       wire [2:0] home_wr_done_trk;
+      wire io_wb_valid;  // the scripted pipe never makes an owned write give up
 
       bl2_io_trk #(
           .SLICE_ID(gs),
@@ -375,7 +376,11 @@ module tb_io_path;
           .freq_io_go_data(1'b0),
           .freq_io_rej_valid(1'b0),
           .freq_io_rej_trk(3'd0),
-          .freq_io_rej_kind(2'd0)
+          .freq_io_rej_kind(2'd0),
+          .ras_reject_limit(8'd64),
+          .io_wb_valid(io_wb_valid),
+          .io_wb_ready(io_wb_valid),
+          .io_wb_line()
       );
 
       bl2_home_slice #(

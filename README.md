@@ -88,7 +88,9 @@ Built and tested at the top level:
 - the DMA buffer window in reserved ways, served by the I/O trackers with no memory access
 - DMA line operations over the fabric (FC_IO_READ and FC_IO_WRITE): a read answered from IM data
   or from memory, a write that takes the line over and installs the merged line IM_EX_CH here,
-  retry after a reject and SLVERR at the reject limit
+  retry after a reject and SLVERR at the reject limit, and a write that has taken its line but
+  finds no way for it given up after `LIMITS.REJECT` lookups, answered SLVERR, with a poisoned
+  copy sent to the line's home
 - a memory read that times out twice keeps its AXI ID blocked until its late data has been dropped
 - the fabric requester and snooper: misses broadcast to every enabled die with snoop credits and
   per-tracker sequence numbers, partial responses combined by rank with an explicit data source,
@@ -131,7 +133,6 @@ Not built yet, among others:
 - the home does not discard its memory read when a remote cast-out of the line reaches it while
   the sender answers the read Miss (test `home_read_castout`; a sender that keeps conflict rule 1
   never does)
-- a DMA write that owns its line over the fabric and finds no victim way waits without a bound
 - `make formal` fails: the link tasks and the coherence cover pass, and the coherence safety task
   finds an `UNTOUCH` that clears a core's bit after the grant of that core's own older fetch
 
@@ -182,5 +183,5 @@ A link replay whose own resend is dropped or spoiled is repaired only by the ack
 about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is not built. The
 full-size synthesis last measured misses the clock by 505 ps (before the changes named above).
-`make formal` fails, `make coverage` has not been run to its end, and two fabric rules are not
-built (the discard of the home's read and the bound on a DMA write with no victim way).
+`make formal` fails, `make coverage` has not been run to its end, and one fabric rule is not
+built (the discard of the home's read).
