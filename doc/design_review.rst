@@ -470,8 +470,9 @@ covered" until a test exists.
        did take the line.
      - B sends the poisoned copy to C as a cast-out marked as a write-back. C drops it when it is
        master of the line and otherwise writes it to memory, and never installs it.
-     - ``fab_giveup_remote_home`` (home is a third die, written to memory) and ``unit.fabric.csnp``
-       (home is the requester, which is master and drops it); pass
+     - ``fab_giveup_remote_home`` (home is a third die, written to memory), ``unit.fabric.csnp``
+       (home is the requester, which is master and drops it) and ``unit.pipe`` (the home's install
+       pass for each directory state); pass
    * - DR-50
      - medium
      - Found by the cast-out rule bench. A core sends ``FETCH_EX`` of a line held here

@@ -2310,6 +2310,7 @@ module tb_pipe;
 `include "cases_mutants.svh"
 `include "cases_claim.svh"
 `include "cases_dmamc.svh"
+`include "cases_comem.svh"
 
   // MAIN
   initial begin
@@ -2333,6 +2334,7 @@ module tb_pipe;
     poisoned_word_case(1, 2);
     claim_case();
     multicopy_write_case();
+    writeback_case();
 
     // line delete, poison write-back, scrub rate and reserved ways
     rst_n = 1'b0;
