@@ -31,7 +31,7 @@ module bl2_freq_chk #(
     input wire [LW-1:0] link_init,
     input wire [CRD_W-1:0] ras_snp_credits,
     input wire home_fco_valid,
-    input wire [$clog2(CO_TRK)-1:0] home_fco_trk,
+    input wire [((CO_TRK > 1) ? $clog2(CO_TRK) : 1)-1:0] home_fco_trk,
     input wire [CO_TRK-1:0] co_busy
 );
 

@@ -129,12 +129,16 @@ module bl2_home_pwb #(
   wire [PWB_IDX*PWB_W-1:0] pwb_blk_idx;
   wire [PWB_IDX*LINE_W-1:0] pwb_line;
 
-  assign pwb_full[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
-  assign pwb_issued[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
-  assign pwb_blk[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
-  assign pwb_retried[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
-  assign pwb_blk_idx[PWB_IDX*PWB_W-1:PWB*PWB_W] = {(PWB_IDX - PWB) * PWB_W{1'b0}};
-  assign pwb_line[PWB_IDX*LINE_W-1:PWB*LINE_W] = {(PWB_IDX - PWB) * LINE_W{1'b0}};
+  generate
+    if (PWB_IDX > PWB) begin : g_pad
+      assign pwb_full[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
+      assign pwb_issued[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
+      assign pwb_blk[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
+      assign pwb_retried[PWB_IDX-1:PWB] = {(PWB_IDX - PWB) {1'b0}};
+      assign pwb_blk_idx[PWB_IDX*PWB_W-1:PWB*PWB_W] = {(PWB_IDX - PWB) * PWB_W{1'b0}};
+      assign pwb_line[PWB_IDX*LINE_W-1:PWB*LINE_W] = {(PWB_IDX - PWB) * LINE_W{1'b0}};
+    end
+  endgenerate
 
   // COMPARE FOR READS
   reg [PWB-1:0] a_match;

@@ -97,9 +97,10 @@ module bl2_home_slice #(
   localparam integer LID_W = BL2_AXIM_ID_W - BL2_SLICE_IDX_W;
   localparam integer LINE_W = BL2_LINE_W;
   localparam integer BEAT_W = BL2_BEAT_W;
-  localparam integer CO_W = $clog2(CO_TRK);
-  localparam integer IO_W = $clog2(IO_TRK);
+  localparam integer CO_W = (CO_TRK > 1) ? $clog2(CO_TRK) : 1;
+  localparam integer IO_W = (IO_TRK > 1) ? $clog2(IO_TRK) : 1;
   localparam integer CO_CNT_W = $clog2(CO_TRK + 1);
+  localparam integer CO_BUF_AW = $clog2(CO_TRK * 2);
   localparam [31:0] IO_ID_BASE_WORD = BL2_IO_TRK_BASE;
   localparam [LID_W-1:0] IO_ID_BASE = IO_ID_BASE_WORD[LID_W-1:0];
   localparam [LID_W-1:0] SNP_ID_BASE = IO_ID_BASE + 6'd8;
@@ -423,16 +424,23 @@ module bl2_home_slice #(
   assign home_fco_rd_ready = !co_rd;
   assign home_fco_rdata = co_rdata;
 
+  // A single tracker leaves its number out of the address, so the buffer holds just its two beats.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CO_W:0] co_buf_raddr = co_rd ? {co_rd_trk, co_rd_beat} : {freq_fco_rd_trk, freq_fco_rd_beat};
+  wire [CO_W:0] co_buf_waddr = pipe_co_valid ? {fill_trk, pipe_co_beat} :
+      {cow_start ? free_idx : cow_trk_q, fsnp_cow_beat};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bl2_ram_1r1w #(
       .DEPTH(CO_TRK * 2),
       .WIDTH(BEAT_W + 1)
   ) u_co_buf (
       .clk(clk),
       .re(co_rd || fco_rd),
-      .raddr(co_rd ? {co_rd_trk, co_rd_beat} : {freq_fco_rd_trk, freq_fco_rd_beat}),
+      .raddr(co_buf_raddr[CO_BUF_AW-1:0]),
       .rdata(co_rdata),
       .we(pipe_co_valid || home_cow_ready),
-      .waddr(pipe_co_valid ? {fill_trk, pipe_co_beat} : {cow_start ? free_idx : cow_trk_q, fsnp_cow_beat}),
+      .waddr(co_buf_waddr[CO_BUF_AW-1:0]),
       .wdata(pipe_co_valid ? {pipe_co_poison, pipe_co_data} : {fsnp_cow_poison, fsnp_cow_data})
   );
 

@@ -7,8 +7,8 @@ localparam integer LW = (LINKS > 0) ? LINKS : 1;
 localparam integer CRD_W = BL2_SNP_CRD_W;
 localparam integer LIM_W = BL2_LIMITS_FIELD_W;
 localparam [1:0] SLICE_NUM = SLICE_ID[1:0];
-localparam integer CO_W = $clog2(CO_TRK);
-localparam integer IO_W = $clog2(IO_TRK);
+localparam integer CO_W = (CO_TRK > 1) ? $clog2(CO_TRK) : 1;
+localparam integer IO_W = (IO_TRK > 1) ? $clog2(IO_TRK) : 1;
 
 // TRACKER STATES
 localparam [2:0] Q_IDLE = 3'd0;

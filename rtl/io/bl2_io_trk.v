@@ -121,7 +121,7 @@ module bl2_io_trk #(
 
   localparam integer LINE_W = BL2_LINE_W;
   localparam integer BEAT_W = BL2_BEAT_W;
-  localparam integer TRK_W = $clog2(IO_TRK);
+  localparam integer TRK_W = (IO_TRK > 1) ? $clog2(IO_TRK) : 1;
   localparam integer PORT_W = (AXIS_PORTS > 1) ? $clog2(AXIS_PORTS) : 1;
   localparam integer TAG_W = 5;  // front tag, read order slot or write burst
   localparam integer STRB_W = 2 * BL2_BEAT_BYTES;

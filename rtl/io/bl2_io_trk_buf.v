@@ -39,7 +39,7 @@ module bl2_io_trk_buf #(
 `include "bl2_defs.vh"
 
   localparam integer BEAT_W = BL2_BEAT_W;
-  localparam integer TRK_W = $clog2(IO_TRK);
+  localparam integer TRK_W = (IO_TRK > 1) ? $clog2(IO_TRK) : 1;
   localparam integer HQ_W = TRK_W + 1 + BEAT_W + 1;
   localparam integer LANES = BL2_BEAT_BYTES;
 

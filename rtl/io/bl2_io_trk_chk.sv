@@ -19,7 +19,7 @@ module bl2_io_trk_chk #(
     input wire home_wr_valid,
     input wire home_wr_ready,
     input wire home_wr_beat,
-    input wire [$clog2(IO_TRK)-1:0] home_wr_trk,
+    input wire [((IO_TRK > 1) ? $clog2(IO_TRK) : 1)-1:0] home_wr_trk,
     input wire [IO_TRK-1:0] io_claim_valid,
     input wire [IO_TRK-1:0] trk_win,
     input wire [IO_TRK-1:0] trk_busy
@@ -54,12 +54,12 @@ module bl2_io_trk_chk #(
   // PIPE PROTOCOL
   a_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_io |-> trk_state[pipe_res_trk[$clog2(IO_TRK)-1:0]*4+:4] == T_RESULT)
+      res_io |-> trk_state[pipe_res_trk[((IO_TRK > 1) ? $clog2(IO_TRK) : 1)-1:0]*4+:4] == T_RESULT)
   else $error("bl2_io_trk: pass result for tracker %0d that has no pass in flight", pipe_res_trk);
 
   a_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dat_io |-> trk_state[pipe_dat_trk[$clog2(IO_TRK)-1:0]*4+:4] == T_DATA)
+      dat_io |-> trk_state[pipe_dat_trk[((IO_TRK > 1) ? $clog2(IO_TRK) : 1)-1:0]*4+:4] == T_DATA)
   else $error("bl2_io_trk: P6 data for tracker %0d that expects none", pipe_dat_trk);
 
   a_buffer_port :

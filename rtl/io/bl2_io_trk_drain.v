@@ -45,7 +45,7 @@ module bl2_io_trk_drain #(
 
   localparam integer LINE_W = BL2_LINE_W;
   localparam integer BEAT_W = BL2_BEAT_W;
-  localparam integer TRK_W = $clog2(IO_TRK);
+  localparam integer TRK_W = (IO_TRK > 1) ? $clog2(IO_TRK) : 1;
   localparam integer OQ_W = 1 + PORT_W + TAG_W + TRK_W + LINE_W + 1 + BEAT_W + 1;
 
   input wire clk;

@@ -153,9 +153,9 @@ module bl2_slice #(
   localparam integer CORE_W = 4;
   localparam integer WAY_W = 4;
   localparam integer LID_W = BL2_AXIM_ID_W - BL2_SLICE_IDX_W;
-  localparam integer IO_W = $clog2(IO_TRK);
+  localparam integer IO_W = (IO_TRK > 1) ? $clog2(IO_TRK) : 1;
   localparam integer IO_TAG_W = 5;
-  localparam integer CO_W = $clog2(CO_TRK);
+  localparam integer CO_W = (CO_TRK > 1) ? $clog2(CO_TRK) : 1;
   localparam integer PIPE_EVT = 3;
   localparam integer EVT_PORTS = PIPE_EVT + 5;  // pipe lanes, lfc, xi, home, freq, fsnp
   localparam integer LINKS_W = (LINKS > 0) ? LINKS : 1;
