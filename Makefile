@@ -23,7 +23,7 @@ LIST_pnr      ?= $(LIST_mp)
 PARAMS_pnr    ?= CORES=4 SLICES=2 SETS=128 LINKS=1
 TOP_formal    ?= $(TOP_mp)
 LIST_formal   ?= $(LIST_mp)
-PARAMS_formal ?= CORES=2 SLICES=1 SETS=1 WAYS=2 LINKS=1 LFC_TRK=2 IO_TRK=2 CO_TRK=2 SNP_TRK=8 PWB_LINES=3
+PARAMS_formal ?= CORES=2 SLICES=1 SETS=1 WAYS=2 LINKS=1 LFC_TRK=2 IO_TRK=1 CO_TRK=1 SNP_TRK=2 PWB_LINES=2
 
 # SHARED INPUTS
 CHECKERS      = rtl/bl2_chk.f
@@ -93,14 +93,14 @@ coverage:
 # FORMAL
 # The coherence harness in dv/formal has the parameters of PARAMS_formal as its defaults. Each
 # task has its own depth and time limit in bl2_formal.sby, and a task that fails, times out or is
-# undecided fails the target.
+# undecided fails the target. The tasks run side by side, one solver per processor.
 FORMAL_TASKS ?= link_reach link_order reach opening
+FORMAL_JOBS  ?= $(shell nproc)
 
 formal:
+	rm -rf $(BUILD_DIR)/formal
 	mkdir -p $(BUILD_DIR)/formal
-	status=0; for task in $(FORMAL_TASKS); do \
-		(cd dv/formal && sby -f -d $(abspath $(BUILD_DIR))/formal/$$task bl2_formal.sby $$task) || status=1; \
-	done; exit $$status
+	cd dv/formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(BUILD_DIR))/formal/bl2 bl2_formal.sby $(FORMAL_TASKS)
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))

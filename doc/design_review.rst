@@ -20,7 +20,7 @@ and a row without one stays open.
 * DR-35 to DR-40 come from the review of the fill change (Fill without holding the tracker, in
   the architecture). The built design does not yet have that fill path, and the rows say how the
   older path meets each case.
-* DR-41 to DR-51 were found by the tests and proofs written for the fabric and DMA rules, or by
+* DR-41 to DR-52 were found by the tests and proofs written for the fabric and DMA rules, or by
   reading them.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
@@ -491,3 +491,14 @@ covered" until a test exists.
      - The write gives the line up at its (``LIMITS.REJECT`` + 1)-th lookup with no way, 16 cycles
        apart, answers SLVERR and sends a poisoned copy to the line's home.
      - ``dma_owned_no_way``; passes
+   * - DR-52
+     - high
+     - Found by the opening proof. Core 0 owns a line ``IM_CX``, sends ``FETCH_EX`` of it and
+       then ``DEMOTE`` of it while the fetch is outstanding. The ``DEMOTE`` passes after core 0
+       has taken its ``GRANT_EX`` and writes ``IM_RO``, so core 0 holds the line exclusive while
+       the directory holds it read-only, and by the specification its next store would be
+       answered ``ERROR``.
+     - None yet. The core contract does not forbid such a ``DEMOTE``, and the slice does not
+       leave it without effect as it does an ``UNTOUCH`` beside the core's own fetch (DR-48). The
+       specification must say which changes.
+     - ``make formal``, task ``opening``; fails, in the known-issues list

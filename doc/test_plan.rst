@@ -905,10 +905,11 @@ Protocol model and formal
 ``make model`` runs the Murphi models of the fabric protocol (two dies without a request limit,
 three dies with a limit) and of the slice pipeline, and checks that each rule put back as first
 written is caught. Each counterexample they found is a directed test above, named after its case
-file in ``dv/tests/cases/`` (``test_model_*``). ``make formal`` runs the proofs on the formal
-build (one set of two ways, two cores, the links idle), and the same assertions are bound into
-every top-level simulation (``dv/formal/bl2_coh_mon.sv`` and ``dv/formal/bl2_rsp_chk.sv``). The
-testbench notes describe the harness, what it leaves out and the depth of each task.
+file in ``dv/tests/cases/`` (``test_model_*``). ``make formal`` runs bounded searches on the
+formal build (one set of two ways, two cores, the links idle) and on a link pair, and the same
+assertions are bound into every top-level simulation (``dv/formal/bl2_coh_mon.sv`` and
+``dv/formal/bl2_rsp_chk.sv``). The testbench notes describe the harness, what it leaves out and
+the depth of each task.
 
 .. list-table::
    :header-rows: 1
@@ -919,20 +920,24 @@ testbench notes describe the harness, what it leaves out and the depth of each t
      - status
    * - single master
      - formal build and every simulation
-     - assertions ``a_single_master``, ``a_owner_in_dir``, ``a_dir_one_owner`` and ``a_dir_one_way``
-       bound into every top-level simulation, passing in the tests run; no proof from reset (the
-       ``safety`` task times out), and a bounded search from one state (``opening`` task, every
-       assertion holding for 16 cycles from cycle 40 of a directed run, run by hand)
+     - assertions ``a_single_master``, ``a_owner_in_dir``, ``a_dir_one_owner`` and
+       ``a_dir_one_way`` bound into every top-level simulation, passing in the tests run; a
+       bounded search from one state (``opening`` task of ``make formal``), in which
+       ``a_owner_in_dir`` fails at step 14 (DR-52); no proof from reset
    * - inclusion
      - formal build and every simulation
      - assertion ``a_inclusion`` bound into every top-level simulation, passing in the tests
-       run, and caught a planted fault that dropped the requester's bit on a read-only grant; no
-       proof from reset, a bounded search from one state as above
+       run, and caught a planted fault that dropped the requester's bit on a read-only grant; a
+       bounded search from one state as above
    * - bounded retry
      - formal build, with its depth stated
      - assertion ``a_answer_bound``, 256 cycles in the harness and a 65,536-cycle starvation
-       bound in simulation, passing in the tests run; the ``progress`` task (depth 270) times
-       out at step 10, so nothing is proved
+       bound in simulation, passing in the tests run; no task reaches its depth, and no
+       broadcast is sent in the coherence harness, so nothing is proved
+   * - link order, nothing lost or duplicated
+     - link pair and every simulation with links
+     - ``link_order`` task, bounded at 12 cycles after link init with up to two faults, passes;
+       the delivery bounds are not proved
 
 Mutants
 =======

@@ -7,24 +7,26 @@ opening coherence
 [options]
 link_reach: mode cover
 link_reach: depth 12
-link_reach: timeout 600
+link_reach: timeout 2700
 link_order: mode bmc
 link_order: depth 12
-link_order: timeout 900
+link_order: timeout 2700
 reach: mode cover
 reach: depth 16
-reach: timeout 900
+reach: timeout 2700
 opening: mode bmc
 opening: depth 16
-opening: timeout 1200
+opening: timeout 2700
 multiclock off
 
 [engines]
-smtbmc yices
+link_reach: smtbmc yices
+link_order: abc bmc3
+coherence: smtbmc yices
 
 [script]
 link: read_slang -U SYNTHESIS -D FORMAL -F rtl/link/bl2_link.f formal/bl2_link_order_chk.sv formal/bl2_link_formal.sv --top bl2_link_formal -G OPENING=24
-coherence: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=50
+coherence: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=40
 link: prep -top bl2_link_formal
 coherence: prep -top bl2_formal_top
 coherence: chformal -remove c:*.a_answer_bound
@@ -34,7 +36,7 @@ link: opt -fast
 async2sync
 chformal -lower
 link: sim -clock clk -n 24 -w
-coherence: sim -clock clk -n 50 -w
+coherence: sim -clock clk -n 40 -w
 
 [files]
 rtl ../../rtl

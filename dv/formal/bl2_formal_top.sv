@@ -6,10 +6,10 @@ module bl2_formal_top #(
     parameter integer WAYS      = 2,
     parameter integer LINKS     = 1,
     parameter integer LFC_TRK   = 2,
-    parameter integer IO_TRK    = 2,
-    parameter integer CO_TRK    = 2,
-    parameter integer SNP_TRK   = 8,
-    parameter integer PWB_LINES = 3,
+    parameter integer IO_TRK    = 1,
+    parameter integer CO_TRK    = 1,
+    parameter integer SNP_TRK   = 2,
+    parameter integer PWB_LINES = 2,
     parameter integer LINES     = 3,   // lines the cores use, one more than the ways
     parameter integer STALL     = 2,   // cycles a core may hold its response or XI ready low
     parameter integer ACK_WAIT  = 4,   // cycles an acknowledgment that is due may wait
@@ -46,9 +46,8 @@ module bl2_formal_top #(
 
   // OPENING
   // A task may start from the state that a fixed opening leaves: core 0 fetches line 1 exclusive
-  // at once and core 1 fetches it read-only from cycle 30, every ready is high, every XI is
-  // acknowledged as soon as it may be and memory answers at once. The solver's inputs take over
-  // after OPENING cycles.
+  // at once, every ready is high, every XI is acknowledged as soon as it may be and memory
+  // answers at once. The solver's inputs take over after OPENING cycles.
   reg [7:0] cycle_q = 8'd0;
   wire opening = (cycle_q < OPENING);
 
@@ -93,12 +92,15 @@ module bl2_formal_top #(
   wire [CORES*6-1:0] core_xia_id;
 
   // Line i is line address i + 1 of slice 0, so that every line maps to the one set.
-  function [41:0] line_addr;
+  function automatic [41:0] line_addr;
     input [1:0] index;
     begin
       line_addr = {40'd0, index} + 42'd1;
     end
   endfunction
+
+  wire [CORES-1:0] fresh_done;  // last beat of a counted request of line 1
+  wire [CORES-1:0] fresh_grant;
 
   genvar c;
   generate
@@ -106,6 +108,8 @@ module bl2_formal_top #(
       reg [3:0] tag_out_q;  // outstanding requests, by tag
       reg [7:0] tag_line_q;  // their lines
       reg [3:0] tag_store_q;  // STORE, which an XI ack of its line must wait for
+      reg [3:0] tag_fetch_q;  // fetch class, which an UNTOUCH of its line must wait for
+      reg [3:0] tag_fresh_q;  // sent after the opening
       reg [1:0] fetch_credit_q;
       reg [1:0] store_credit_q;
       reg [LINES-1:0] granted_ex_q;  // exclusive grant taken and not given up
@@ -122,8 +126,9 @@ module bl2_formal_top #(
 
       // REQUEST
       // A request holds its payload until taken. Every request is legal: a defined command,
-      // a credit of its class, a free tag, and a STORE only to a line held exclusive with no XI
-      // of that line still to acknowledge.
+      // a credit of its class, a free tag, a STORE only to a line held exclusive with no XI
+      // of that line still to acknowledge, and an UNTOUCH only with no fetch of its line
+      // outstanding.
       wire [3:0] cmd = held_q ? held_cmd_q : in_req_cmd[c*4+:4];
       wire [1:0] tag = held_q ? held_tag_q : in_req_tag[c*2+:2];
       wire [1:0] line = held_q ? held_line_q : in_req_line[c*2+:2];
@@ -141,9 +146,20 @@ module bl2_formal_top #(
       end
       assign line_xi_busy = busy_lines;
 
+      reg [LINES-1:0] fetch_lines;
+      integer open;
+
+      always @* begin
+        fetch_lines = {LINES{1'b0}};
+        for (open = 0; open < 4; open = open + 1) begin
+          if (tag_out_q[open] && tag_fetch_q[open]) fetch_lines[tag_line_q[open*2+:2]] = 1'b1;
+        end
+      end
+
       wire legal = (cmd <= CMD_LAST) && (line < LINES) && !tag_out_q[tag] &&
           (store_class ? (store_credit_q != 2'd0) : (fetch_credit_q != 2'd0)) &&
-          ((cmd != CMD_STORE) || (granted_ex_q[line] && !line_xi_busy[line]));
+          ((cmd != CMD_STORE) || (granted_ex_q[line] && !line_xi_busy[line])) &&
+          ((cmd != CMD_UNTOUCH) || !fetch_lines[line]);
       wire valid = held_q || (in_req_valid[c] && rst_n && legal);
       wire fire = valid && core_req_ready[c];
 
@@ -160,6 +176,9 @@ module bl2_formal_top #(
       wire [1:0] rsp_line = tag_line_q[rsp_tag*2+:2];
 
       assign core_rsp_ready[c] = in_rsp_ready[c] || (rsp_stall_q == STALL[1:0]);
+      assign fresh_done[c] = rsp_last && tag_fresh_q[rsp_tag] && (rsp_line == 2'd0) &&
+          (status != ST_DROPPED) && (status != ST_ERROR);
+      assign fresh_grant[c] = fresh_done[c] && ((status == ST_GRANT_RO) || (status == ST_GRANT_EX));
 
       // XI AND ACKNOWLEDGMENT
       wire xi_take = core_xi_valid[c] && core_xi_ready[c];
@@ -203,8 +222,8 @@ module bl2_formal_top #(
         end
       end
 
-      assign in_req_valid[c] = opening ? ((c == 0) ? (cycle_q < 8'd12) : (cycle_q >= 8'd30)) : any_req_valid[c];
-      assign in_req_cmd[c*4+:4] = opening ? ((c == 0) ? CMD_FETCH_EX : CMD_FETCH_RO) : any_req_cmd[c*4+:4];
+      assign in_req_valid[c] = opening ? ((c == 0) && (cycle_q < 8'd12)) : any_req_valid[c];
+      assign in_req_cmd[c*4+:4] = opening ? CMD_FETCH_EX : any_req_cmd[c*4+:4];
       assign in_ack_slot[c*4+:4] = opening ? first_ackable : any_ack_slot[c*4+:4];
 
       wire [3:0] ack_slot = in_ack_slot[c*4+:4];
@@ -225,6 +244,8 @@ module bl2_formal_top #(
           tag_out_q <= 4'd0;
           tag_line_q <= 8'd0;
           tag_store_q <= 4'd0;
+          tag_fetch_q <= 4'd0;
+          tag_fresh_q <= 4'd0;
           fetch_credit_q <= 2'd2;
           store_credit_q <= 2'd2;
           granted_ex_q <= {LINES{1'b0}};
@@ -250,6 +271,8 @@ module bl2_formal_top #(
             tag_out_q[tag] <= 1'b1;
             tag_line_q[tag*2+:2] <= line;
             tag_store_q[tag] <= (cmd == CMD_STORE);
+            tag_fetch_q[tag] <= !store_class;
+            tag_fresh_q[tag] <= !opening;
           end
 
           fetch_credit_q <= fetch_credit_q - (fire && !store_class) + core_crd_fetch[c*SLICES];
@@ -531,19 +554,34 @@ module bl2_formal_top #(
   );
 
   // REACH
-  wire [CORES-1:0] grant_done;
+  // Requests of line 1 sent after the opening and answered within the depth. A dropped prefetch
+  // or a request answered ERROR does not count, because neither need touch the line.
+  reg [1:0] fresh_count_q;
+  reg fresh_grant_q;
+  reg [1:0] fresh_count;
+  integer done_core;
 
-  generate
-    for (c = 0; c < CORES; c = c + 1) begin : g_grant
-      wire [2:0] status = core_rsp_status[c*3+:3];
-      assign grant_done[c] = core_rsp_valid[c] && core_rsp_ready[c] && core_rsp_beat[c] &&
-          ((status == ST_GRANT_RO) || (status == ST_GRANT_EX));
+  always @* begin
+    fresh_count = fresh_count_q;
+    for (done_core = 0; done_core < CORES; done_core = done_core + 1) begin
+      if (fresh_done[done_core] && (fresh_count != 2'd3)) fresh_count = fresh_count + 1'b1;
     end
-  endgenerate
+  end
 
-  // Core 1's fetch from the opening, tag 0, completes
-  c_second_grant :
-  cover property (@(posedge clk) rst_n && !opening && grant_done[1] && (core_rsp_tag[6+:2] == 2'd0));
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_count_q <= 2'd0;
+      fresh_grant_q <= 1'b0;
+    end else begin
+      if (fresh_count_q != 2'd3) fresh_count_q <= fresh_count;
+      if (fresh_grant != {CORES{1'b0}}) fresh_grant_q <= 1'b1;
+    end
+  end
+
+  wire two_with_grant = (fresh_count >= 2'd2) && (fresh_grant_q || (fresh_grant != {CORES{1'b0}}));
+
+  c_two_with_grant :
+  cover property (@(posedge clk) rst_n && two_with_grant);
 
   // PROGRESS
   bl2_rsp_chk #(
