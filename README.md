@@ -133,9 +133,9 @@ Not built yet, among others:
 - the home does not discard its memory read when a remote cast-out of the line reaches it while
   the sender answers the read Miss (test `home_read_castout`; a sender that keeps conflict rule 1
   never does)
-- `make formal` fails: the link tasks pass, the coherence cover of two transactions on a line ends
-  undecided, and the coherence safety task finds a `DEMOTE` that takes effect after the grant of
-  that core's own older fetch
+- `make formal` fails: the link tasks pass, the coherence cover of two transactions on a line
+  takes about half an hour, and the coherence safety task finds a `DEMOTE` that takes effect
+  after the grant of that core's own older fetch
 
 The known-issues list names each gap.
 
