@@ -243,11 +243,32 @@ module bl2_freq #(
   output wire [LW-1:0] freq_co_loss;  // a cast-out given up, take the link down unplanned
   input wire io_fab_local_im;  // the I/O write holds its line IM_MC_RO*, taken with io_fab_valid
 
+  // LINK STATE
+  // The link state and enables are registered on their way in, because they come from across
+  // the die and feed the broadcast, combine and data paths of every tracker. The requester sees
+  // a link come up or go down one cycle after the link does, and the hold after lost credits
+  // with the same delay, so that the two never disagree.
+  reg [LW-1:0] link_up_q;
+  reg [LW-1:0] link_hold_q;
+  reg [LW-1:0] link_en_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_q <= {LW{1'b0}};
+      link_hold_q <= {LW{1'b0}};
+      link_en_q <= {LW{1'b0}};
+    end else begin
+      link_up_q <= lnk_up;
+      link_hold_q <= lnk_credit_hold;
+      link_en_q <= ras_link_en;
+    end
+  end
+
   // BETWEEN THE PARTS
   wire [LW-1:0] live;
   // While a link re-initialises after lost credits its die still counts as a target, so requests
   // wait for their broadcast rather than leave that die out.
-  wire [LW-1:0] credit_held = ras_link_en & lnk_credit_hold;
+  wire [LW-1:0] credit_held = link_en_q & link_hold_q;
   wire [LW-1:0] up_q;
   wire [LW-1:0] credit_ok;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -298,13 +319,12 @@ module bl2_freq #(
   wire [1:0] presp_link;
   wire crd_evt_valid;
   wire [1:0] crd_evt_link;
-  wire fv_token_valid;
-  wire [TRK_W-1:0] fv_token_trk;
+  wire [NTRK-1:0] fv_token;
   wire fv_exp_valid;
   wire [1:0] fv_exp_link;
   wire [BL2_LINE_W-1:0] fv_exp_line;
   wire [NTRK-1:0] fv_may_send;
-  wire [TRK_W-1:0] bcast_pick;
+  wire [NTRK-1:0] bcast_grant;
   wire [LW-1:0] bc_pend_q;
   wire [LW-1:0] cr_out_valid_q;
   wire bc_fire;
@@ -392,13 +412,13 @@ module bl2_freq #(
       .clk(clk),
       .rst_n(rst_n),
       .die_id(die_id),
-      .ras_link_en(ras_link_en),
+      .ras_link_en(link_en_q),
       .ras_snp_credits(ras_snp_credits),
       .ras_reject_limit(ras_reject_limit),
       .ras_backoff(ras_backoff),
       .ras_to_presp(ras_to_presp),
       .ras_to_fresp(ras_to_fresp),
-      .lnk_up(lnk_up),
+      .lnk_up(link_up_q),
       .lfc_fab_valid(lfc_fab_valid),
       .lfc_fab_trk(lfc_fab_trk),
       .lfc_fab_cmd(lfc_fab_cmd),
@@ -417,10 +437,9 @@ module bl2_freq #(
       .io_fab_first(io_fab_first),
       .io_fab_done(io_fab_done),
       .io_fab_local_im(io_fab_local_im),
-      .fv_token_valid(fv_token_valid),
-      .fv_token_trk(fv_token_trk),
+      .fv_token(fv_token),
       .fv_may_send(fv_may_send),
-      .bcast_pick(bcast_pick),
+      .bcast_grant(bcast_grant),
       .co_start(co_start),
       .bc_fire(bc_fire),
       .co_st_all(co_st_all),
@@ -580,13 +599,12 @@ module bl2_freq #(
       .frq_r2_valid(frq_r2_valid),
       .frq_r2_type(frq_r2_type),
       .frq_r2_data(frq_r2_data),
-      .fv_token_valid(fv_token_valid),
-      .fv_token_trk(fv_token_trk),
+      .fv_token(fv_token),
       .fv_exp_valid(fv_exp_valid),
       .fv_exp_link(fv_exp_link),
       .fv_exp_line(fv_exp_line),
       .fv_may_send(fv_may_send),
-      .bcast_pick(bcast_pick),
+      .bcast_grant(bcast_grant),
       .bc_pend_q(bc_pend_q),
       .cr_out_valid_q(cr_out_valid_q),
       .bc_fire(bc_fire),
@@ -604,7 +622,7 @@ module bl2_freq #(
       .clk(clk),
       .rst_n(rst_n),
       .die_id(die_id),
-      .lnk_up(lnk_up),
+      .lnk_up(link_up_q),
       .freq_dat_ready(freq_dat_ready),
       .mux_r1_dlv_beat(mux_r1_dlv_beat),
       .mux_r1_dlv_data(mux_r1_dlv_data),
@@ -757,7 +775,7 @@ module bl2_freq #(
       .ras_backoff(ras_backoff),
       .ras_reject_limit(ras_reject_limit),
       .ras_to_fresp(ras_to_fresp),
-      .lnk_up(lnk_up),
+      .lnk_up(link_up_q),
       .home_fco_valid(home_fco_valid),
       .home_fco_trk(home_fco_trk),
       .home_fco_line(home_fco_line),

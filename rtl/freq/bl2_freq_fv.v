@@ -19,8 +19,7 @@ module bl2_freq_fv #(
     snp_cr_link,
     snp_cr_rtag,
     snp_cr_reject,
-    fv_token_valid,
-    fv_token_trk,
+    fv_token,
     fv_waiting,
     fv_block,
     fv_admit_hold,
@@ -55,8 +54,7 @@ module bl2_freq_fv #(
   input wire [1:0] snp_cr_link;
   input wire [FB_RTAG_W-1:0] snp_cr_rtag;
   input wire snp_cr_reject;
-  output wire fv_token_valid;
-  output wire [TRK_W-1:0] fv_token_trk;
+  output wire [NTRK-1:0] fv_token;  // one-hot holder
   output wire [NTRK-1:0] fv_waiting;
   output reg [NTRK-1:0] fv_block;
   output wire fv_admit_hold;
@@ -106,8 +104,22 @@ module bl2_freq_fv #(
     end
   end
 
-  assign fv_token_valid = !queue_empty && waiting_q[head];
-  assign fv_token_trk = queue_empty ? {TRK_W{1'b0}} : head;
+  // FV TOKEN
+  // The token is taken from a register of the queue head, one cycle after the head changes,
+  // because the head read is too slow to feed the broadcast pick in the same cycle. A tracker
+  // whose request ended in that cycle is no longer waiting, so it cannot hold the token.
+  reg [NTRK-1:0] token_q;  // one-hot head
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_q <= {NTRK{1'b0}};
+    end else begin
+      for (t = 0; t < NTRK; t = t + 1) token_q[t] <= !queue_empty && (head == t[TRK_W-1:0]);
+    end
+  end
+
+  assign fv_token = token_q & waiting_q;
+  wire fv_token_valid = (fv_token != {NTRK{1'b0}});
   assign fv_waiting = waiting_q;
 
   // FV TABLE
@@ -185,7 +197,7 @@ module bl2_freq_fv #(
       for (l = 0; l < LW; l = l + 1) begin
         entry_die = die_id + l[1:0] + 2'd1;
         if (ent_valid_q[l] && (ent_line_q[l] == trk_line[t*BL2_LINE_W+:BL2_LINE_W]) &&
-            !(fv_token_valid && (fv_token_trk == t[TRK_W-1:0]) && (die_id < entry_die)))
+            !(fv_token[t] && (die_id < entry_die)))
           fv_block[t] = 1'b1;
       end
     end

@@ -62,13 +62,12 @@ module bl2_freq_send #(
     frq_r2_valid,
     frq_r2_type,
     frq_r2_data,
-    fv_token_valid,
-    fv_token_trk,
+    fv_token,
     fv_exp_valid,
     fv_exp_link,
     fv_exp_line,
     fv_may_send,
-    bcast_pick,
+    bcast_grant,
     bc_pend_q,
     cr_out_valid_q,
     bc_fire,
@@ -138,13 +137,12 @@ module bl2_freq_send #(
   output wire [LW-1:0] frq_r2_valid;
   output wire [LW*3-1:0] frq_r2_type;
   output wire [LW*R2_PAY_W-1:0] frq_r2_data;
-  output wire fv_token_valid;
-  output wire [TRK_W-1:0] fv_token_trk;
+  output wire [NTRK-1:0] fv_token;  // one-hot holder of the FV token
   output wire fv_exp_valid;
   output wire [1:0] fv_exp_link;
   output wire [BL2_LINE_W-1:0] fv_exp_line;
   output reg [NTRK-1:0] fv_may_send;
-  output reg [TRK_W-1:0] bcast_pick;
+  output wire [NTRK-1:0] bcast_grant;
   output reg [LW-1:0] bc_pend_q;
   output reg [LW-1:0] cr_out_valid_q;
   output wire bc_fire;
@@ -206,8 +204,7 @@ module bl2_freq_send #(
       .snp_cr_link(fsnp_cr_link),
       .snp_cr_rtag(fsnp_cr_rtag),
       .snp_cr_reject(fsnp_cr_reject),
-      .fv_token_valid(fv_token_valid),
-      .fv_token_trk(fv_token_trk),
+      .fv_token(fv_token),
       .fv_waiting(fv_waiting),
       .fv_block(fv_block),
       .fv_admit_hold(freq_admit_hold),
@@ -219,8 +216,7 @@ module bl2_freq_send #(
 
   always @* begin
     for (t = 0; t < NTRK; t = t + 1) begin
-      fv_may_send[t] = !fv_block[t] &&
-          (!fv_waiting[t] || (fv_token_valid && (fv_token_trk == t[TRK_W-1:0])));
+      fv_may_send[t] = !fv_block[t] && (!fv_waiting[t] || fv_token[t]);
       // With no live link a retry is served from local memory and never reports back here, so
       // every place in the reject order ends.
       fv_end[t] = !freq_fab_on || (lfc_fab_done_valid && (lfc_fab_done_trk == t[TRK_W-1:0])) ||
@@ -231,7 +227,7 @@ module bl2_freq_send #(
   // BROADCAST SEND STAGE
   // One broadcast at a time is offered to every target link, and each link takes it on its own.
   reg [NTRK-1:0] want_bcast;
-  wire [NTRK-1:0] bcast_grant;
+  reg [TRK_W-1:0] bcast_pick;
   reg [BL2_BEAT_W-1:0] bc_data_q;
   wire bc_free = (bc_pend_q & ~mux_frq_r1_ready) == {LW{1'b0}};
   // A broadcast waits while a cast-out flit is offered, because an offer is held until taken.
@@ -256,15 +252,27 @@ module bl2_freq_send #(
       .grant(bcast_grant)
   );
 
+  // The fields are selected by the one-hot grant, in parallel with the encoded pick.
   reg [BL2_BEAT_W-1:0] bc_payload;
+  reg [FB_SEQ_W-1:0] bc_seq;
+  reg [2:0] bc_cmd;
+  reg [BL2_LINE_W-1:0] bc_line;
 
   always @* begin
+    bc_seq = {FB_SEQ_W{1'b0}};
+    bc_cmd = 3'd0;
+    bc_line = {BL2_LINE_W{1'b0}};
+    for (t = 0; t < NTRK; t = t + 1) begin
+      bc_seq = bc_seq | ({FB_SEQ_W{bcast_grant[t]}} & seq_q[t]);
+      bc_cmd = bc_cmd | ({3{bcast_grant[t]}} & cmd_q[t]);
+      bc_line = bc_line | ({BL2_LINE_W{bcast_grant[t]}} & line_q[t]);
+    end
     bc_payload = {BL2_BEAT_W{1'b0}};
     bc_payload[B1_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, tag_of_index(bcast_pick)};
-    bc_payload[B1_SEQ_LSB+:FB_SEQ_W] = seq_q[bcast_pick] + 1'b1;
-    bc_payload[B1_CMD_LSB+:3] = cmd_q[bcast_pick];
-    bc_payload[B1_FLAG_LSB+RF_FV] = fv_token_valid && (fv_token_trk == bcast_pick);
-    bc_payload[B1_LINE_LSB+:BL2_LINE_W] = line_q[bcast_pick];
+    bc_payload[B1_SEQ_LSB+:FB_SEQ_W] = bc_seq + 1'b1;
+    bc_payload[B1_CMD_LSB+:3] = bc_cmd;
+    bc_payload[B1_FLAG_LSB+RF_FV] = ((fv_token & bcast_grant) != {NTRK{1'b0}});
+    bc_payload[B1_LINE_LSB+:BL2_LINE_W] = bc_line;
   end
 
   always @(posedge clk or negedge rst_n) begin

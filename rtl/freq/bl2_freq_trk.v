@@ -34,10 +34,9 @@ module bl2_freq_trk #(
     io_fab_first,
     io_fab_done,
     io_fab_local_im,
-    fv_token_valid,
-    fv_token_trk,
+    fv_token,
     fv_may_send,
-    bcast_pick,
+    bcast_grant,
     co_start,
     bc_fire,
     co_st_all,
@@ -168,10 +167,9 @@ module bl2_freq_trk #(
   input wire io_fab_first;
   input wire [IO_TRK-1:0] io_fab_done;  // line operation ended, its place in the reject order too
   input wire io_fab_local_im;  // the I/O write holds its line IM_MC_RO*, taken with io_fab_valid
-  input wire fv_token_valid;
-  input wire [TRK_W-1:0] fv_token_trk;
+  input wire [NTRK-1:0] fv_token;  // one-hot holder
   input wire [NTRK-1:0] fv_may_send;
-  input wire [TRK_W-1:0] bcast_pick;
+  input wire [NTRK-1:0] bcast_grant;  // one-hot
   input wire co_start;
   input wire bc_fire;
   input wire [CO_TRK*2-1:0] co_st_all;
@@ -522,22 +520,26 @@ module bl2_freq_trk #(
       end
 
       // broadcast
-      if (bc_fire) begin
-        state_q[bcast_pick] <= Q_PRESP;
-        seq_q[bcast_pick] <= seq_q[bcast_pick] + 1'b1;
-        target_q[bcast_pick] <= live;
-        owed_q[bcast_pick] <= owed_q[bcast_pick] | live;
-        pr_valid_q[bcast_pick] <= {LW{1'b0}};
-        pr_final_q[bcast_pick] <= {LW{1'b0}};
-        lost_q[bcast_pick] <= 1'b0;
-        abort_q[bcast_pick] <= 1'b0;
-        ro_xi_q[bcast_pick] <= {LW{1'b0}};
-        data_got_q[bcast_pick] <= 1'b0;
-        fr_resend_q[bcast_pick] <= 2'd0;
-        presp_out_q[bcast_pick] <= 1'b0;
-        poison_fill_q[bcast_pick] <= 1'b0;
-        fv_q[bcast_pick] <= fv_token_valid && (fv_token_trk == bcast_pick);
-        notice_q[bcast_pick] <= {LW{1'b0}};
+      // Each tracker updates from its own grant bit and its own registers, so that the
+      // broadcast pick is not encoded and decoded again on its way here.
+      for (t = 0; t < NTRK; t = t + 1) begin
+        if (bc_fire && bcast_grant[t]) begin
+          state_q[t] <= Q_PRESP;
+          seq_q[t] <= seq_q[t] + 1'b1;
+          target_q[t] <= live;
+          owed_q[t] <= owed_q[t] | live;
+          pr_valid_q[t] <= {LW{1'b0}};
+          pr_final_q[t] <= {LW{1'b0}};
+          lost_q[t] <= 1'b0;
+          abort_q[t] <= 1'b0;
+          ro_xi_q[t] <= {LW{1'b0}};
+          data_got_q[t] <= 1'b0;
+          fr_resend_q[t] <= 2'd0;
+          presp_out_q[t] <= 1'b0;
+          poison_fill_q[t] <= 1'b0;
+          fv_q[t] <= fv_token[t];
+          notice_q[t] <= {LW{1'b0}};
+        end
       end
 
       // partial-response time-out
