@@ -247,9 +247,14 @@ module bl2_io_front #(
   reg [7:0] ev_aw_code_q;
   reg [BL2_PA_W-1:0] ev_ar_addr_q;
   reg [BL2_PA_W-1:0] ev_aw_addr_q;
-  reg [BL2_PA_W-1:0] ev_wl_addr_q;
-  reg [BL2_PA_W-1:0] ev_rf_addr_q;
-  reg [BL2_PA_W-1:0] ev_bf_addr_q;
+  // A burst event keeps its line and window flag, and the window base is added on the way out,
+  // so that the burst queue read and the add are in separate cycles.
+  reg [LINE_W-1:0] ev_wl_line_q;
+  reg [LINE_W-1:0] ev_rf_line_q;
+  reg [LINE_W-1:0] ev_bf_line_q;
+  reg ev_wl_win_q;
+  reg ev_rf_win_q;
+  reg ev_bf_win_q;
   reg [15:0] ev_ar_syn_q;
   reg [15:0] ev_aw_syn_q;
   reg [15:0] ev_wl_syn_q;
@@ -793,9 +798,12 @@ module bl2_io_front #(
       ev_aw_code_q <= 8'd0;
       ev_ar_addr_q <= {BL2_PA_W{1'b0}};
       ev_aw_addr_q <= {BL2_PA_W{1'b0}};
-      ev_wl_addr_q <= {BL2_PA_W{1'b0}};
-      ev_rf_addr_q <= {BL2_PA_W{1'b0}};
-      ev_bf_addr_q <= {BL2_PA_W{1'b0}};
+      ev_wl_line_q <= {LINE_W{1'b0}};
+      ev_rf_line_q <= {LINE_W{1'b0}};
+      ev_bf_line_q <= {LINE_W{1'b0}};
+      ev_wl_win_q <= 1'b0;
+      ev_rf_win_q <= 1'b0;
+      ev_bf_win_q <= 1'b0;
       ev_ar_syn_q <= 16'd0;
       ev_aw_syn_q <= 16'd0;
       ev_wl_syn_q <= 16'd0;
@@ -823,19 +831,19 @@ module bl2_io_front #(
         ev_wl_q <= 1'b0;
         io_evt_valid <= 1'b1;
         io_evt_code <= BL2_IO_EVT_WR_SHAPE;
-        io_evt_addr <= ev_wl_addr_q;
+        io_evt_addr <= burst_addr(ev_wl_line_q, ev_wl_win_q);
         io_evt_syndrome <= ev_wl_syn_q;
       end else if (ev_rf_q) begin
         ev_rf_q <= 1'b0;
         io_evt_valid <= 1'b1;
         io_evt_code <= BL2_IO_EVT_LINE_FAIL;
-        io_evt_addr <= ev_rf_addr_q;
+        io_evt_addr <= burst_addr(ev_rf_line_q, ev_rf_win_q);
         io_evt_syndrome <= ev_rf_syn_q;
       end else if (ev_bf_q) begin
         ev_bf_q <= 1'b0;
         io_evt_valid <= 1'b1;
         io_evt_code <= BL2_IO_EVT_LINE_FAIL;
-        io_evt_addr <= ev_bf_addr_q;
+        io_evt_addr <= burst_addr(ev_bf_line_q, ev_bf_win_q);
         io_evt_syndrome <= ev_bf_syn_q;
       end
 
@@ -853,17 +861,20 @@ module bl2_io_front #(
       end
       if (wd_fault) begin
         ev_wl_q <= 1'b1;
-        ev_wl_addr_q <= burst_addr(wb_line_q[wb_dp_q*LINE_W+:LINE_W], wb_win_q[wb_dp_q]);
+        ev_wl_line_q <= wb_line_q[wb_dp_q*LINE_W+:LINE_W];
+        ev_wl_win_q <= wb_win_q[wb_dp_q];
         ev_wl_syn_q <= {wd_awlen, wb_id_q[wb_dp_q*ID_W+:ID_W]};
       end
       if (ro_done && ro_fail) begin
         ev_rf_q <= 1'b1;
-        ev_rf_addr_q <= burst_addr(rb_line_q[rb_rp_q*LINE_W+:LINE_W], rb_win_q[rb_rp_q]);
+        ev_rf_line_q <= rb_line_q[rb_rp_q*LINE_W+:LINE_W];
+        ev_rf_win_q <= rb_win_q[rb_rp_q];
         ev_rf_syn_q <= {ro_arlen, ro_id};
       end
       if (b_fire && b_fail) begin
         ev_bf_q <= 1'b1;
-        ev_bf_addr_q <= burst_addr(wb_line_q[wb_bp_q*LINE_W+:LINE_W], wb_win_q[wb_bp_q]);
+        ev_bf_line_q <= wb_line_q[wb_bp_q*LINE_W+:LINE_W];
+        ev_bf_win_q <= wb_win_q[wb_bp_q];
         ev_bf_syn_q <= {b_awlen, s_axi_bid};
       end
     end
