@@ -1,7 +1,8 @@
 // Flop-based FIFO whose read data is the head entry
 module bl2_fifo #(
     parameter integer DEPTH = 4,
-    parameter integer WIDTH = 8
+    parameter integer WIDTH = 8,
+    parameter integer HEAD_REG = 0  // read data from a register of its own
 ) (
     clk,
     rst_n,
@@ -59,7 +60,24 @@ module bl2_fifo #(
     end
   end
 
-  assign rdata = entry[rd_ptr];
+  // HEAD
+  // With HEAD_REG the head is copied into a register whenever it changes, taking the entry after
+  // it or the pushed word, so that rdata comes from a flop and not through the read multiplexer.
+  generate
+    if (HEAD_REG != 0) begin : g_head_reg
+      wire [PTR_W-1:0] rd_after = (rd_ptr == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
+      reg [WIDTH-1:0] head_q;
+
+      always @(posedge clk) begin
+        if (do_pop) head_q <= (do_push && (wr_ptr == rd_after)) ? wdata : entry[rd_after];
+        else if (do_push && (count_q == {CNT_W{1'b0}})) head_q <= wdata;
+      end
+
+      assign rdata = head_q;
+    end else begin : g_head_mux
+      assign rdata = entry[rd_ptr];
+    end
+  endgenerate
   assign full = (count_q == CNT_FULL);
   assign empty = (count_q == {CNT_W{1'b0}});
   assign count = count_q;

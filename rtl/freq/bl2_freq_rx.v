@@ -287,7 +287,8 @@ module bl2_freq_rx #(
 
       bl2_fifo #(
           .DEPTH(DQ_DEPTH),
-          .WIDTH(DQ_W)
+          .WIDTH(DQ_W),
+          .HEAD_REG(1)
       ) u_dq (
           .clk(clk),
           .rst_n(rst_n),
