@@ -353,6 +353,7 @@ module bl2_freq #(
   wire [TRK_W-1:0] fv_rej_trk;
   wire [NTRK-1:0] want_combine;
   wire [TRK_W-1:0] cb;
+  wire [NTRK-1:0] cb_grant;
   wire cb_fire;
   wire [3:0] cb_code;
   wire [1:0] cb_dsrc;
@@ -459,6 +460,7 @@ module bl2_freq #(
       .pz_fire(pz_fire),
       .want_combine(want_combine),
       .cb(cb),
+      .cb_grant(cb_grant),
       .log_held(log_held[9:0]),
       .cb_fire(cb_fire),
       .cb_code(cb_code),
@@ -741,6 +743,7 @@ module bl2_freq #(
       .fv_rej_trk(fv_rej_trk),
       .want_combine(want_combine),
       .cb(cb),
+      .combine_grant(cb_grant),
       .cb_fire(cb_fire),
       .cb_code(cb_code),
       .cb_dsrc(cb_dsrc),

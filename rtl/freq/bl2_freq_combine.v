@@ -58,6 +58,7 @@ module bl2_freq_combine #(
     fv_rej_trk,
     want_combine,
     cb,
+    combine_grant,
     cb_fire,
     cb_code,
     cb_dsrc,
@@ -137,6 +138,7 @@ module bl2_freq_combine #(
   output wire [TRK_W-1:0] fv_rej_trk;
   output reg [NTRK-1:0] want_combine;
   output reg [TRK_W-1:0] cb;
+  output wire [NTRK-1:0] combine_grant;  // one-hot cb
   output wire cb_fire;
   output reg [3:0] cb_code;
   output reg [1:0] cb_dsrc;
@@ -188,7 +190,6 @@ module bl2_freq_combine #(
   // COMBINE
   // A tracker whose every target has answered, whose missing target has gone down, or whose
   // TO_PRESP has expired, combines. One tracker combines per cycle.
-  wire [NTRK-1:0] combine_grant;
   assign cb_fire = (want_combine != {NTRK{1'b0}}) && !log_held[2];
 
   always @* begin

@@ -56,6 +56,7 @@ module bl2_freq_trk #(
     pz_fire,
     want_combine,
     cb,
+    cb_grant,
     log_held,
     cb_fire,
     cb_code,
@@ -189,6 +190,7 @@ module bl2_freq_trk #(
   input wire pz_fire;
   input wire [NTRK-1:0] want_combine;
   input wire [TRK_W-1:0] cb;
+  input wire [NTRK-1:0] cb_grant;  // one-hot cb
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [9:0] log_held;  // only the kinds raised here are read
   /* verilator lint_on UNUSEDSIGNAL */
@@ -580,43 +582,45 @@ module bl2_freq_trk #(
         if (qry_answer[l]) cr_send_q[rx_trk[l]][l] <= 1'b1;
       end
 
-      // combine
-      if (cb_fire) begin
-        cr_code_q[cb] <= cb_code;
-        cr_dsrc_q[cb] <= cb_dsrc;
-        cr_ddie_q[cb] <= cb_ddie;
-        cr_flag_q[cb] <= cb_flags;
-        fill_q[cb] <= cb_fill;
-        // A target that never answered gets the ABORT too. Its final response, or the one a
-        // snooper sends for a snoop it no longer tracks, brings back the credit.
-        cr_send_q[cb] <= target_q[cb] & ~(pr_valid_q[cb] & pr_final_q[cb]) & live;
-        fr_wait_q[cb] <= target_q[cb] & ~(pr_valid_q[cb] & pr_final_q[cb]) & live;
-        ro_xi_q[cb] <= cb_ro_xi;
-        go_wait_q[cb] <= 1'b1;
-        // The dies that get no combined response of an FV request learn the result by NOTICE.
-        if (fv_q[cb] && !cb_reject)
-          notice_q[cb] <= live & ~(target_q[cb] & pr_valid_q[cb] & ~pr_final_q[cb]);
-        // An FV request that fails here tells every die, the ones that get the reject included,
-        // so that their FV entries do not wait for TO_FV.
-        if (fv_q[cb] && cb_reject && (cmd_q[cb] != FC_PREFETCH) && (rej_count_q[cb] >= ras_reject_limit))
-          notice_q[cb] <= live;
-        if (cb_reject) begin
-          state_q[cb] <= Q_REJECT;
-          rej_count_q[cb] <= rej_count_q[cb] + 1'b1;
-          rej_link_q[cb] <= cb_rej_link;
-          if (cmd_q[cb] == FC_PREFETCH) rej_kind_q[cb] <= FJ_DROP;
-          else if (rej_count_q[cb] >= ras_reject_limit) rej_kind_q[cb] <= FJ_ERROR;
-          else rej_kind_q[cb] <= FJ_RETRY;
-        end else begin
-          state_q[cb] <= Q_OWNED;
-          // An upgrade does not use the data, but still waits for it, so that no late beat
-          // lands in the buffer of the tracker's next request.
-          fab_data_q[cb] <= !upgrade_q[cb] &&
-              ((cb_dsrc == DSRC_IM_DIE) || ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id)));
-          data_wait_q[cb] <=
-              ((cb_dsrc == DSRC_IM_DIE) && !data_got_q[cb] && !(dat_busy && dat_beat && (dat_trk == cb))) ||
-              ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
-          fill_wait_q[cb] <= 1'b1;
+      // combine, each tracker from its own grant bit and its own registers
+      for (t = 0; t < NTRK; t = t + 1) begin
+        if (cb_fire && cb_grant[t]) begin
+          cr_code_q[t] <= cb_code;
+          cr_dsrc_q[t] <= cb_dsrc;
+          cr_ddie_q[t] <= cb_ddie;
+          cr_flag_q[t] <= cb_flags;
+          fill_q[t] <= cb_fill;
+          // A target that never answered gets the ABORT too. Its final response, or the one a
+          // snooper sends for a snoop it no longer tracks, brings back the credit.
+          cr_send_q[t] <= target_q[t] & ~(pr_valid_q[t] & pr_final_q[t]) & live;
+          fr_wait_q[t] <= target_q[t] & ~(pr_valid_q[t] & pr_final_q[t]) & live;
+          ro_xi_q[t] <= cb_ro_xi;
+          go_wait_q[t] <= 1'b1;
+          // The dies that get no combined response of an FV request learn the result by NOTICE.
+          if (fv_q[t] && !cb_reject)
+            notice_q[t] <= live & ~(target_q[t] & pr_valid_q[t] & ~pr_final_q[t]);
+          // An FV request that fails here tells every die, the ones that get the reject included,
+          // so that their FV entries do not wait for TO_FV.
+          if (fv_q[t] && cb_reject && (cmd_q[t] != FC_PREFETCH) && (rej_count_q[t] >= ras_reject_limit))
+            notice_q[t] <= live;
+          if (cb_reject) begin
+            state_q[t] <= Q_REJECT;
+            rej_count_q[t] <= rej_count_q[t] + 1'b1;
+            rej_link_q[t] <= cb_rej_link;
+            if (cmd_q[t] == FC_PREFETCH) rej_kind_q[t] <= FJ_DROP;
+            else if (rej_count_q[t] >= ras_reject_limit) rej_kind_q[t] <= FJ_ERROR;
+            else rej_kind_q[t] <= FJ_RETRY;
+          end else begin
+            state_q[t] <= Q_OWNED;
+            // An upgrade does not use the data, but still waits for it, so that no late beat
+            // lands in the buffer of the tracker's next request.
+            fab_data_q[t] <= !upgrade_q[t] &&
+                ((cb_dsrc == DSRC_IM_DIE) || ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id)));
+            data_wait_q[t] <=
+                ((cb_dsrc == DSRC_IM_DIE) && !data_got_q[t] && !(dat_busy && dat_beat && (dat_trk == t[TRK_W-1:0]))) ||
+                ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
+            fill_wait_q[t] <= 1'b1;
+          end
         end
       end
 
@@ -667,10 +671,10 @@ module bl2_freq_trk #(
       for (t = 0; t < NTRK; t = t + 1) begin
         if ((state_q[t] == Q_OWNED) && !go_wait_q[t] && !data_wait_q[t] && !fill_wait_q[t] &&
             (fr_wait_q[t] == {LW{1'b0}}) && (cr_send_q[t] == {LW{1'b0}}) &&
-            (notice_q[t] == {LW{1'b0}}) && !(cb_fire && (cb == t[TRK_W-1:0])))
+            (notice_q[t] == {LW{1'b0}}) && !(cb_fire && cb_grant[t]))
           state_q[t] <= Q_IDLE;
         if ((state_q[t] == Q_REJECT) && (fr_wait_q[t] == {LW{1'b0}}) &&
-            (cr_send_q[t] == {LW{1'b0}}) && !(cb_fire && (cb == t[TRK_W-1:0]))) begin
+            (cr_send_q[t] == {LW{1'b0}}) && !(cb_fire && cb_grant[t])) begin
           if (rej_kind_q[t] == FJ_RETRY) begin
             state_q[t] <= Q_BACKOFF;
             backoff_q[t] <= ras_backoff;
