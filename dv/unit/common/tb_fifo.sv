@@ -3,6 +3,7 @@
 module fifo_case #(
     parameter integer DEPTH = 5,
     parameter integer WIDTH = 16,
+    parameter integer HEAD_REG = 0,
     parameter integer CYCLES = 20000
 ) (
     input wire clk
@@ -28,7 +29,8 @@ module fifo_case #(
 
   bl2_fifo #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .HEAD_REG(HEAD_REG)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -46,7 +48,7 @@ module fifo_case #(
 
   task automatic fail(input string what);
     errors++;
-    $error("fifo DEPTH=%0d: %s", DEPTH, what);
+    $error("fifo DEPTH=%0d HEAD_REG=%0d: %s", DEPTH, HEAD_REG, what);
   endtask
 
   // Outputs are compared before the edge, against the queue as it stands.
@@ -127,15 +129,21 @@ module tb_fifo;
   fifo_case #(.DEPTH(1), .WIDTH(8)) u_d1 (.clk(clk));
   fifo_case #(.DEPTH(8), .WIDTH(33)) u_d8 (.clk(clk));
 
+  // head register
+  fifo_case #(.DEPTH(5), .WIDTH(16), .HEAD_REG(1)) u_h5 (.clk(clk));
+  fifo_case #(.DEPTH(1), .WIDTH(8), .HEAD_REG(1)) u_h1 (.clk(clk));
+  fifo_case #(.DEPTH(8), .WIDTH(33), .HEAD_REG(1)) u_h8 (.clk(clk));
+
   initial begin
     int errors;
     int checks;
-    wait (u_d5.done && u_d1.done && u_d8.done);
-    errors = u_d5.errors + u_d1.errors + u_d8.errors;
-    checks = u_d5.checks + u_d1.checks + u_d8.checks;
+    wait (u_d5.done && u_d1.done && u_d8.done && u_h5.done && u_h1.done && u_h8.done);
+    errors = u_d5.errors + u_d1.errors + u_d8.errors + u_h5.errors + u_h1.errors + u_h8.errors;
+    checks = u_d5.checks + u_d1.checks + u_d8.checks + u_h5.checks + u_h1.checks + u_h8.checks;
     if (errors == 0) begin
       $display("tb_fifo: PASS, %0d cycles checked, %0d pushes, %0d resets", checks,
-               u_d5.pushes + u_d1.pushes + u_d8.pushes, u_d5.resets + u_d1.resets + u_d8.resets);
+               u_d5.pushes + u_d1.pushes + u_d8.pushes + u_h5.pushes + u_h1.pushes + u_h8.pushes,
+               u_d5.resets + u_d1.resets + u_d8.resets + u_h5.resets + u_h1.resets + u_h8.resets);
     end else begin
       $display("tb_fifo: FAIL, %0d errors in %0d cycles", errors, checks);
       $fatal(1, "tb_fifo failed");

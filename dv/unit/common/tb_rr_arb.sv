@@ -52,7 +52,9 @@ module arb_case #(
         next_index = 0;
         #1 rst_n = 1'b1;
       end
-      req = N'($urandom()) & N'($urandom());
+      req = N'({$urandom(), $urandom()}) & N'({$urandom(), $urandom()});
+      if ($urandom_range(3) == 0)
+        req = (N'(1) << $urandom_range(N - 1)) | (N'(1) << $urandom_range(N - 1));
       if ($urandom_range(9) == 0) req = '1;
       adv = ($urandom_range(99) < 70);
       #1;
@@ -79,13 +81,15 @@ module tb_rr_arb;
   arb_case #(.N(5)) u_n5 (.clk(clk));
   arb_case #(.N(1)) u_n1 (.clk(clk));
   arb_case #(.N(16)) u_n16 (.clk(clk));
+  arb_case #(.N(56)) u_n56 (.clk(clk));
 
   initial begin
     int errors;
-    wait (u_n5.done && u_n1.done && u_n16.done);
-    errors = u_n5.errors + u_n1.errors + u_n16.errors;
-    if (errors == 0 && u_n5.grants > 0 && u_n16.grants > 0) begin
-      $display("tb_rr_arb: PASS, %0d grants checked", u_n5.grants + u_n1.grants + u_n16.grants);
+    wait (u_n5.done && u_n1.done && u_n16.done && u_n56.done);
+    errors = u_n5.errors + u_n1.errors + u_n16.errors + u_n56.errors;
+    if (errors == 0 && u_n5.grants > 0 && u_n16.grants > 0 && u_n56.grants > 0) begin
+      $display("tb_rr_arb: PASS, %0d grants checked",
+               u_n5.grants + u_n1.grants + u_n16.grants + u_n56.grants);
     end else begin
       $display("tb_rr_arb: FAIL, %0d errors", errors);
       $fatal(1, "tb_rr_arb failed");
