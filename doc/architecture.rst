@@ -406,6 +406,11 @@ the parts as flat buses, and the sizes, states and shared functions of each unit
    * - ``bl2_fsnp_send``
      - Tracker messages (data tags, final responses and queries) and the data send.
 
+The requester registers the link state, the hold after lost credits and the link enables as they
+arrive from across the die, so it sees a link come up or go down one cycle after the link does.
+Its broadcast and combine update the chosen tracker from the arbiter's one-hot grant, and the
+data-tag queues keep their head in a register.
+
 Every wait in the requester and snooper has a timer from the RAS registers. The timers are
 ordered so that a snooper gives up before the requester does.
 
@@ -426,7 +431,9 @@ As built, the two units carry the main path:
   waits, collects the finals of its attempt, backs off and makes a fresh directory pass. Late
   fabric data is dropped by sequence number.
 * The fairness interlock sits in ``bl2_freq_fv``. Rejected requests queue in reject order, and
-  only the oldest holds the slice's FV token and rebroadcasts with FV. The FV table keeps one
+  only the oldest holds the slice's FV token and rebroadcasts with FV. The token is a register
+  of the queue head, so the next request in the order takes it one cycle after the head leaves.
+  The FV table keeps one
   entry per link, set by a snooped FV broadcast and cleared by its non-reject combined response,
   its NOTICE copy or ``TO_FV``. While an entry is valid or the token is held, the slice's LFC
   takes no new fetch. With no live link every place in the reject order ends, because a retry
