@@ -355,18 +355,18 @@ module bl2_freq #(
   wire [TRK_W-1:0] cb;
   wire [NTRK-1:0] cb_grant;
   wire cb_fire;
-  wire [3:0] cb_code;
-  wire [1:0] cb_dsrc;
-  wire [1:0] cb_ddie;
-  wire [RF_W-1:0] cb_flags;
-  wire cb_reject;
   wire cb_bad;
   wire cb_gone;
-  wire [LW-1:0] cb_ro_xi;
   wire [1:0] cb_link;
   wire [1:0] cb_bad_link;
-  wire [2:0] cb_fill;
-  wire [1:0] cb_rej_link;
+  wire [NTRK*4-1:0] cb_code_all;
+  wire [NTRK*2-1:0] cb_dsrc_all;
+  wire [NTRK*2-1:0] cb_ddie_all;
+  wire [NTRK*RF_W-1:0] cb_flags_all;
+  wire [NTRK-1:0] cb_reject_all;
+  wire [NTRK*LW-1:0] cb_ro_xi_all;
+  wire [NTRK*3-1:0] cb_fill_all;
+  wire [NTRK*2-1:0] cb_rej_link_all;
   wire [TRK_W-1:0] go_pick;
   wire [TRK_W-1:0] rej_pick;
   wire go_any;
@@ -463,14 +463,14 @@ module bl2_freq #(
       .cb_grant(cb_grant),
       .log_held(log_held[9:0]),
       .cb_fire(cb_fire),
-      .cb_code(cb_code),
-      .cb_dsrc(cb_dsrc),
-      .cb_ddie(cb_ddie),
-      .cb_flags(cb_flags),
-      .cb_reject(cb_reject),
-      .cb_ro_xi(cb_ro_xi),
-      .cb_fill(cb_fill),
-      .cb_rej_link(cb_rej_link),
+      .cb_code_all(cb_code_all),
+      .cb_dsrc_all(cb_dsrc_all),
+      .cb_ddie_all(cb_ddie_all),
+      .cb_flags_all(cb_flags_all),
+      .cb_reject_all(cb_reject_all),
+      .cb_ro_xi_all(cb_ro_xi_all),
+      .cb_fill_all(cb_fill_all),
+      .cb_rej_link_all(cb_rej_link_all),
       .go_pick(go_pick),
       .rej_pick(rej_pick),
       .go_any(go_any),
@@ -745,18 +745,18 @@ module bl2_freq #(
       .cb(cb),
       .combine_grant(cb_grant),
       .cb_fire(cb_fire),
-      .cb_code(cb_code),
-      .cb_dsrc(cb_dsrc),
-      .cb_ddie(cb_ddie),
-      .cb_flags(cb_flags),
-      .cb_reject(cb_reject),
       .cb_bad(cb_bad),
       .cb_gone(cb_gone),
-      .cb_ro_xi(cb_ro_xi),
       .cb_link(cb_link),
       .cb_bad_link(cb_bad_link),
-      .cb_fill(cb_fill),
-      .cb_rej_link(cb_rej_link),
+      .cb_code_all(cb_code_all),
+      .cb_dsrc_all(cb_dsrc_all),
+      .cb_ddie_all(cb_ddie_all),
+      .cb_flags_all(cb_flags_all),
+      .cb_reject_all(cb_reject_all),
+      .cb_ro_xi_all(cb_ro_xi_all),
+      .cb_fill_all(cb_fill_all),
+      .cb_rej_link_all(cb_rej_link_all),
       .go_pick(go_pick),
       .rej_pick(rej_pick),
       .go_any(go_any),

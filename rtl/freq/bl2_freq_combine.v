@@ -60,18 +60,18 @@ module bl2_freq_combine #(
     cb,
     combine_grant,
     cb_fire,
-    cb_code,
-    cb_dsrc,
-    cb_ddie,
-    cb_flags,
-    cb_reject,
     cb_bad,
     cb_gone,
-    cb_ro_xi,
     cb_link,
     cb_bad_link,
-    cb_fill,
-    cb_rej_link,
+    cb_code_all,
+    cb_dsrc_all,
+    cb_ddie_all,
+    cb_flags_all,
+    cb_reject_all,
+    cb_ro_xi_all,
+    cb_fill_all,
+    cb_rej_link_all,
     go_pick,
     rej_pick,
     go_any,
@@ -140,25 +140,24 @@ module bl2_freq_combine #(
   output reg [TRK_W-1:0] cb;
   output wire [NTRK-1:0] combine_grant;  // one-hot cb
   output wire cb_fire;
-  output reg [3:0] cb_code;
-  output reg [1:0] cb_dsrc;
-  output reg [1:0] cb_ddie;
-  output reg [RF_W-1:0] cb_flags;
-  output reg cb_reject;
   output reg cb_bad;  // inconsistent set
   output reg cb_gone;  // a target went down before answering
-  output reg [LW-1:0] cb_ro_xi;
   output reg [1:0] cb_link;  // first missing target, or else the first that answered
   output reg [1:0] cb_bad_link;  // the die an inconsistent set names
-  output reg [2:0] cb_fill;
-  output reg [1:0] cb_rej_link;
+  output wire [NTRK*4-1:0] cb_code_all;  // every tracker's own decision
+  output wire [NTRK*2-1:0] cb_dsrc_all;
+  output wire [NTRK*2-1:0] cb_ddie_all;
+  output wire [NTRK*RF_W-1:0] cb_flags_all;
+  output wire [NTRK-1:0] cb_reject_all;
+  output wire [NTRK*LW-1:0] cb_ro_xi_all;
+  output wire [NTRK*3-1:0] cb_fill_all;
+  output wire [NTRK*2-1:0] cb_rej_link_all;
   output reg [TRK_W-1:0] go_pick;
   output reg [TRK_W-1:0] rej_pick;
   output reg go_any;
   output reg rej_any;
 
   integer t;
-  integer l;
   genvar gf;
 
   // ARRAYS FROM THE OTHER PARTS
@@ -213,135 +212,180 @@ module bl2_freq_combine #(
       .grant(combine_grant)
   );
 
-  // A lost mark from the snooper's pass of the cycle before takes effect in a combine of this
-  // cycle, because lost_q is written only at its end.
-  reg [NTRK-1:0] lost_now;
+  // DECISION OF EVERY TRACKER
+  // Every tracker works out its own combined response from its own registers, in parallel with
+  // the combine arbiter, and takes it by its own grant bit. A decision made after the pick put
+  // the arbiter, the pick's multiplexers and the decision in series in front of the updates of
+  // every tracker, which did not fit in the clock.
+  wire [NTRK-1:0] bad_all;
+  wire [NTRK-1:0] gone_all;
+  wire [NTRK*2-1:0] link_all;
+  wire [NTRK*2-1:0] bad_link_all;
+  wire [NTRK-1:0] fv_rej_want;
 
+  generate
+    for (gf = 0; gf < NTRK; gf = gf + 1) begin : g_decide
+      // A lost mark from the snooper's pass of the cycle before takes effect in a combine of
+      // this cycle, because lost_q is written only at its end.
+      wire lost_now = fsnp_lost_valid && (fsnp_lost_trk == gf[TRK_W-1:0]);
+      reg [3:0] code;
+      reg [1:0] dsrc;
+      reg [1:0] ddie;
+      reg [RF_W-1:0] flags;
+      reg reject;
+      reg bad;
+      reg gone;
+      reg [LW-1:0] ro_xi;
+      reg [1:0] link;
+      reg [1:0] bad_link;
+      reg [2:0] fill;
+      reg [1:0] rej_link;
+      reg [2:0] best;
+      reg [1:0] im_count;
+      reg im_rej;
+      reg mm_rej;
+      reg [2:0] pr;
+      reg [1:0] home;
+      reg bad_local;  // Local IM Hit from another die
+      reg bad_mm;  // MM Reject from a die that is not the home
+      reg [1:0] local_link;
+      reg [1:0] mm_link;
+      reg [1:0] im_link;
+      integer dl;
+
+      always @* begin
+        home = home_of(line_q[gf], ras_home_shift, ras_home_map);
+        best = local_im_q[gf] ? PR_LOCAL_IM : PR_MISS;
+        im_count = 2'd0;
+        im_rej = 1'b0;
+        mm_rej = 1'b0;
+        bad = abort_q[gf];
+        gone = 1'b0;
+        link = 2'd0;
+        ro_xi = {LW{1'b0}};
+        for (dl = LW - 1; dl >= 0; dl = dl - 1) begin
+          if (target_q[gf][dl] && pr_valid_q[gf][dl]) link = dl[1:0];
+        end
+        for (dl = LW - 1; dl >= 0; dl = dl - 1) begin
+          if (target_q[gf][dl] && !pr_valid_q[gf][dl]) link = dl[1:0];
+        end
+        ddie = home;
+        flags = {RF_W{1'b0}};
+        bad_local = 1'b0;
+        bad_mm = 1'b0;
+        local_link = 2'd0;
+        mm_link = 2'd0;
+        im_link = 2'd0;
+        for (dl = LW - 1; dl >= 0; dl = dl - 1) begin
+          pr = pr_code_q[gf][dl*3+:3];
+          if (target_q[gf][dl] && pr_valid_q[gf][dl]) begin
+            if (pr == PR_LOCAL_IM) begin
+              bad_local = 1'b1;
+              local_link = dl[1:0];
+            end
+            if ((pr == PR_MM_REJ) && (die_of_link(dl[1:0], die_id) != home)) begin
+              bad_mm = 1'b1;
+              mm_link = dl[1:0];
+            end
+            if ((pr == PR_IM_HIT_XI) || (pr == PR_IM_HIT)) im_link = dl[1:0];
+          end
+        end
+        for (dl = 0; dl < LW; dl = dl + 1) begin
+          pr = pr_code_q[gf][dl*3+:3];
+          if (target_q[gf][dl] && !pr_valid_q[gf][dl]) gone = 1'b1;
+          if (target_q[gf][dl] && pr_valid_q[gf][dl]) begin
+            if ((pr == PR_IM_HIT_XI) || (pr == PR_IM_HIT)) begin
+              im_count = im_count + 2'd1;
+              ddie = die_of_link(dl[1:0], die_id);
+              flags = pr_flag_q[gf][dl*RF_W+:RF_W];
+            end
+            if (pr == PR_IM_REJ) im_rej = 1'b1;
+            if (pr == PR_MM_REJ) begin
+              mm_rej = 1'b1;
+              if (die_of_link(dl[1:0], die_id) != home) bad = 1'b1;
+            end
+            if (pr == PR_LOCAL_IM) bad = 1'b1;
+            if (pr == PR_RO_HIT_XI) ro_xi[dl] = 1'b1;
+            if (pr < best) best = pr;
+          end
+        end
+        if (im_count > 2'd1) bad = 1'b1;
+        if ((im_count != 2'd0) && local_im_q[gf]) bad = 1'b1;
+
+        // The die whose answer made the set inconsistent, in the specification's order
+        if (abort_q[gf]) bad_link = dup_link_q[gf];
+        else if (bad_local) bad_link = local_link;
+        else if (bad_mm) bad_link = mm_link;
+        else if (im_count > 2'd1) bad_link = im_link_q[gf];
+        else bad_link = im_link;
+
+        flags[RF_FV] = fv_q[gf];
+        if (bad || gone || presp_out_q[gf]) code = CR_ABORT;
+        else if (im_rej || lost_q[gf] || lost_now) code = CR_IM_REJ;
+        else if (mm_rej) code = CR_MM_REJ;
+        else code = {1'b0, best};
+        reject = (code == CR_ABORT) || (code == CR_IM_REJ) || (code == CR_MM_REJ);
+
+        // The requester's own Local IM Hit makes it the source even below an RO Hit.
+        if (reject) dsrc = DSRC_NONE;
+        else if ((code == CR_IM_HIT_XI) || (code == CR_IM_HIT)) dsrc = DSRC_IM_DIE;
+        else if (local_im_q[gf]) dsrc = DSRC_REQUESTER;
+        else dsrc = DSRC_MEMORY;
+        if (dsrc == DSRC_REQUESTER) ddie = die_id;
+
+        // fill kind of the requester's directory entry after a non-reject combine
+        case (code)
+          CR_IM_HIT_XI, CR_IM_HIT: fill = flags[RF_CH] ? FK_MASTER_CH : FK_MASTER;
+          CR_RO_HIT_XI, CR_RO_HIT: fill = FK_SHARED;
+          default: fill = FK_ALONE;
+        endcase
+        if ((cmd_q[gf] == FC_READ_CEX) && flags[RF_LC] && (dsrc == DSRC_IM_DIE)) fill = FK_CEX_LC;
+        // An upgrade keeps its own data, since every read-only copy holds the same bytes, and
+        // takes only CH from the old master.
+        if (upgrade_q[gf]) fill = flags[RF_CH] ? FK_UPGRADE_CH : FK_UPGRADE;
+
+        // lowest link that answered a reject, named by the reject limit event
+        rej_link = 2'd3;
+        for (dl = LW - 1; dl >= 0; dl = dl - 1) begin
+          if (target_q[gf][dl] && pr_valid_q[gf][dl] &&
+              ((pr_code_q[gf][dl*3+:3] == PR_IM_REJ) || (pr_code_q[gf][dl*3+:3] == PR_MM_REJ))) begin
+            rej_link = dl[1:0];
+          end
+        end
+      end
+
+      assign cb_code_all[gf*4+:4] = code;
+      assign cb_dsrc_all[gf*2+:2] = dsrc;
+      assign cb_ddie_all[gf*2+:2] = ddie;
+      assign cb_flags_all[gf*RF_W+:RF_W] = flags;
+      assign cb_reject_all[gf] = reject;
+      assign bad_all[gf] = bad;
+      assign gone_all[gf] = gone;
+      assign cb_ro_xi_all[gf*LW+:LW] = ro_xi;
+      assign link_all[gf*2+:2] = link;
+      assign bad_link_all[gf*2+:2] = bad_link;
+      assign cb_fill_all[gf*3+:3] = fill;
+      assign cb_rej_link_all[gf*2+:2] = rej_link;
+      assign fv_rej_want[gf] = reject && (cmd_q[gf] != FC_PREFETCH) &&
+          (rej_count_q[gf] < ras_reject_limit);
+    end
+  endgenerate
+
+  // The combining tracker's decision for the event log, selected by the one-hot grant
   always @* begin
-    for (t = 0; t < NTRK; t = t + 1) lost_now[t] = fsnp_lost_valid && (fsnp_lost_trk == t[TRK_W-1:0]);
-  end
-
-  reg [2:0] cb_best;
-  reg [1:0] cb_im_count;
-  reg cb_im_rej;
-  reg cb_mm_rej;
-  reg [2:0] pr;
-  reg [1:0] cb_home;
-  reg cb_bad_local;  // Local IM Hit from another die
-  reg cb_bad_mm;  // MM Reject from a die that is not the home
-  reg [1:0] cb_local_link;
-  reg [1:0] cb_mm_link;
-  reg [1:0] cb_im_link;
-
-  always @* begin
-    cb_home = home_of(line_q[cb], ras_home_shift, ras_home_map);
-    cb_best = local_im_q[cb] ? PR_LOCAL_IM : PR_MISS;
-    cb_im_count = 2'd0;
-    cb_im_rej = 1'b0;
-    cb_mm_rej = 1'b0;
-    cb_bad = abort_q[cb];
+    cb_bad = 1'b0;
     cb_gone = 1'b0;
     cb_link = 2'd0;
-    cb_ro_xi = {LW{1'b0}};
-    for (l = LW - 1; l >= 0; l = l - 1) begin
-      if (target_q[cb][l] && pr_valid_q[cb][l]) cb_link = l[1:0];
-    end
-    for (l = LW - 1; l >= 0; l = l - 1) begin
-      if (target_q[cb][l] && !pr_valid_q[cb][l]) cb_link = l[1:0];
-    end
-    cb_ddie = cb_home;
-    cb_flags = {RF_W{1'b0}};
-    cb_bad_local = 1'b0;
-    cb_bad_mm = 1'b0;
-    cb_local_link = 2'd0;
-    cb_mm_link = 2'd0;
-    cb_im_link = 2'd0;
-    for (l = LW - 1; l >= 0; l = l - 1) begin
-      pr = pr_code_q[cb][l*3+:3];
-      if (target_q[cb][l] && pr_valid_q[cb][l]) begin
-        if (pr == PR_LOCAL_IM) begin
-          cb_bad_local = 1'b1;
-          cb_local_link = l[1:0];
-        end
-        if ((pr == PR_MM_REJ) && (die_of_link(l[1:0], die_id) != cb_home)) begin
-          cb_bad_mm = 1'b1;
-          cb_mm_link = l[1:0];
-        end
-        if ((pr == PR_IM_HIT_XI) || (pr == PR_IM_HIT)) cb_im_link = l[1:0];
-      end
-    end
-    for (l = 0; l < LW; l = l + 1) begin
-      pr = pr_code_q[cb][l*3+:3];
-      if (target_q[cb][l] && !pr_valid_q[cb][l]) cb_gone = 1'b1;
-      if (target_q[cb][l] && pr_valid_q[cb][l]) begin
-        if ((pr == PR_IM_HIT_XI) || (pr == PR_IM_HIT)) begin
-          cb_im_count = cb_im_count + 2'd1;
-          cb_ddie = die_of_link(l[1:0], die_id);
-          cb_flags = pr_flag_q[cb][l*RF_W+:RF_W];
-        end
-        if (pr == PR_IM_REJ) cb_im_rej = 1'b1;
-        if (pr == PR_MM_REJ) begin
-          cb_mm_rej = 1'b1;
-          if (die_of_link(l[1:0], die_id) != cb_home) cb_bad = 1'b1;
-        end
-        if (pr == PR_LOCAL_IM) cb_bad = 1'b1;
-        if (pr == PR_RO_HIT_XI) cb_ro_xi[l] = 1'b1;
-        if (pr < cb_best) cb_best = pr;
-      end
-    end
-    if (cb_im_count > 2'd1) cb_bad = 1'b1;
-    if ((cb_im_count != 2'd0) && local_im_q[cb]) cb_bad = 1'b1;
-
-    // The die whose answer made the set inconsistent, in the specification's order
-    if (abort_q[cb]) cb_bad_link = dup_link_q[cb];
-    else if (cb_bad_local) cb_bad_link = cb_local_link;
-    else if (cb_bad_mm) cb_bad_link = cb_mm_link;
-    else if (cb_im_count > 2'd1) cb_bad_link = im_link_q[cb];
-    else cb_bad_link = cb_im_link;
-
-    cb_flags[RF_FV] = fv_q[cb];
-    if (cb_bad || cb_gone || presp_out_q[cb]) cb_code = CR_ABORT;
-    else if (cb_im_rej || lost_q[cb] || lost_now[cb]) cb_code = CR_IM_REJ;
-    else if (cb_mm_rej) cb_code = CR_MM_REJ;
-    else cb_code = {1'b0, cb_best};
-    cb_reject = (cb_code == CR_ABORT) || (cb_code == CR_IM_REJ) || (cb_code == CR_MM_REJ);
-
-    // The requester's own Local IM Hit makes it the source even below an RO Hit.
-    if (cb_reject) cb_dsrc = DSRC_NONE;
-    else if ((cb_code == CR_IM_HIT_XI) || (cb_code == CR_IM_HIT)) cb_dsrc = DSRC_IM_DIE;
-    else if (local_im_q[cb]) cb_dsrc = DSRC_REQUESTER;
-    else cb_dsrc = DSRC_MEMORY;
-    if (cb_dsrc == DSRC_REQUESTER) cb_ddie = die_id;
-  end
-
-  // Fill kind of the requester's directory entry after a non-reject combine.
-
-  always @* begin
-    case (cb_code)
-      CR_IM_HIT_XI, CR_IM_HIT: cb_fill = cb_flags[RF_CH] ? FK_MASTER_CH : FK_MASTER;
-      CR_RO_HIT_XI, CR_RO_HIT: cb_fill = FK_SHARED;
-      default: cb_fill = FK_ALONE;
-    endcase
-    if ((cmd_q[cb] == FC_READ_CEX) && cb_flags[RF_LC] && (cb_dsrc == DSRC_IM_DIE)) cb_fill = FK_CEX_LC;
-    // An upgrade keeps its own data, since every read-only copy holds the same bytes, and takes
-    // only CH from the old master.
-    if (upgrade_q[cb]) cb_fill = cb_flags[RF_CH] ? FK_UPGRADE_CH : FK_UPGRADE;
-  end
-
-  // Lowest link that answered a reject, named by the reject limit event
-
-  always @* begin
-    cb_rej_link = 2'd3;
-    for (l = LW - 1; l >= 0; l = l - 1) begin
-      if (target_q[cb][l] && pr_valid_q[cb][l] &&
-          ((pr_code_q[cb][l*3+:3] == PR_IM_REJ) || (pr_code_q[cb][l*3+:3] == PR_MM_REJ))) begin
-        cb_rej_link = l[1:0];
-      end
+    cb_bad_link = 2'd0;
+    for (t = 0; t < NTRK; t = t + 1) begin
+      cb_bad = cb_bad | (combine_grant[t] & bad_all[t]);
+      cb_gone = cb_gone | (combine_grant[t] & gone_all[t]);
+      cb_link = cb_link | ({2{combine_grant[t]}} & link_all[t*2+:2]);
+      cb_bad_link = cb_bad_link | ({2{combine_grant[t]}} & bad_link_all[t*2+:2]);
     end
   end
 
-  assign fv_rej_valid = cb_fire && cb_reject && (cmd_q[cb] != FC_PREFETCH) &&
-      (rej_count_q[cb] < ras_reject_limit);
+  assign fv_rej_valid = cb_fire && ((combine_grant & fv_rej_want) != {NTRK{1'b0}});
   assign fv_rej_trk = cb;
 
   // GO AND REJECT TO THE LFC

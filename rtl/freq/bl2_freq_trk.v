@@ -59,14 +59,14 @@ module bl2_freq_trk #(
     cb_grant,
     log_held,
     cb_fire,
-    cb_code,
-    cb_dsrc,
-    cb_ddie,
-    cb_flags,
-    cb_reject,
-    cb_ro_xi,
-    cb_fill,
-    cb_rej_link,
+    cb_code_all,
+    cb_dsrc_all,
+    cb_ddie_all,
+    cb_flags_all,
+    cb_reject_all,
+    cb_ro_xi_all,
+    cb_fill_all,
+    cb_rej_link_all,
     go_pick,
     rej_pick,
     go_any,
@@ -195,14 +195,14 @@ module bl2_freq_trk #(
   input wire [9:0] log_held;  // only the kinds raised here are read
   /* verilator lint_on UNUSEDSIGNAL */
   input wire cb_fire;
-  input wire [3:0] cb_code;
-  input wire [1:0] cb_dsrc;
-  input wire [1:0] cb_ddie;
-  input wire [RF_W-1:0] cb_flags;
-  input wire cb_reject;
-  input wire [LW-1:0] cb_ro_xi;
-  input wire [2:0] cb_fill;
-  input wire [1:0] cb_rej_link;
+  input wire [NTRK*4-1:0] cb_code_all;  // every tracker's own combine decision
+  input wire [NTRK*2-1:0] cb_dsrc_all;
+  input wire [NTRK*2-1:0] cb_ddie_all;
+  input wire [NTRK*RF_W-1:0] cb_flags_all;
+  input wire [NTRK-1:0] cb_reject_all;
+  input wire [NTRK*LW-1:0] cb_ro_xi_all;
+  input wire [NTRK*3-1:0] cb_fill_all;
+  input wire [NTRK*2-1:0] cb_rej_link_all;
   input wire [TRK_W-1:0] go_pick;
   input wire [TRK_W-1:0] rej_pick;
   input wire go_any;
@@ -281,6 +281,14 @@ module bl2_freq_trk #(
   wire [3:0] rx_code[0:LW-1];
   wire [RF_W:0] rx_flags[0:LW-1];
   wire [TRK_W-1:0] cr_pick[0:LW-1];
+  wire [3:0] decided_code[0:NTRK-1];
+  wire [1:0] decided_dsrc[0:NTRK-1];
+  wire [1:0] decided_ddie[0:NTRK-1];
+  wire [RF_W-1:0] decided_flags[0:NTRK-1];
+  wire decided_reject[0:NTRK-1];
+  wire [LW-1:0] decided_ro_xi[0:NTRK-1];
+  wire [2:0] decided_fill[0:NTRK-1];
+  wire [1:0] decided_rej_link[0:NTRK-1];
 
   // LINK STATE AND CREDITS
   // A die is a target while its link is enabled and up. Credits are reloaded whenever a link
@@ -582,31 +590,32 @@ module bl2_freq_trk #(
         if (qry_answer[l]) cr_send_q[rx_trk[l]][l] <= 1'b1;
       end
 
-      // combine, each tracker from its own grant bit and its own registers
+      // combine, each tracker by its own grant bit and with its own decision
       for (t = 0; t < NTRK; t = t + 1) begin
         if (cb_fire && cb_grant[t]) begin
-          cr_code_q[t] <= cb_code;
-          cr_dsrc_q[t] <= cb_dsrc;
-          cr_ddie_q[t] <= cb_ddie;
-          cr_flag_q[t] <= cb_flags;
-          fill_q[t] <= cb_fill;
+          cr_code_q[t] <= decided_code[t];
+          cr_dsrc_q[t] <= decided_dsrc[t];
+          cr_ddie_q[t] <= decided_ddie[t];
+          cr_flag_q[t] <= decided_flags[t];
+          fill_q[t] <= decided_fill[t];
           // A target that never answered gets the ABORT too. Its final response, or the one a
           // snooper sends for a snoop it no longer tracks, brings back the credit.
           cr_send_q[t] <= target_q[t] & ~(pr_valid_q[t] & pr_final_q[t]) & live;
           fr_wait_q[t] <= target_q[t] & ~(pr_valid_q[t] & pr_final_q[t]) & live;
-          ro_xi_q[t] <= cb_ro_xi;
+          ro_xi_q[t] <= decided_ro_xi[t];
           go_wait_q[t] <= 1'b1;
           // The dies that get no combined response of an FV request learn the result by NOTICE.
-          if (fv_q[t] && !cb_reject)
+          if (fv_q[t] && !decided_reject[t])
             notice_q[t] <= live & ~(target_q[t] & pr_valid_q[t] & ~pr_final_q[t]);
           // An FV request that fails here tells every die, the ones that get the reject included,
           // so that their FV entries do not wait for TO_FV.
-          if (fv_q[t] && cb_reject && (cmd_q[t] != FC_PREFETCH) && (rej_count_q[t] >= ras_reject_limit))
+          if (fv_q[t] && decided_reject[t] && (cmd_q[t] != FC_PREFETCH) &&
+              (rej_count_q[t] >= ras_reject_limit))
             notice_q[t] <= live;
-          if (cb_reject) begin
+          if (decided_reject[t]) begin
             state_q[t] <= Q_REJECT;
             rej_count_q[t] <= rej_count_q[t] + 1'b1;
-            rej_link_q[t] <= cb_rej_link;
+            rej_link_q[t] <= decided_rej_link[t];
             if (cmd_q[t] == FC_PREFETCH) rej_kind_q[t] <= FJ_DROP;
             else if (rej_count_q[t] >= ras_reject_limit) rej_kind_q[t] <= FJ_ERROR;
             else rej_kind_q[t] <= FJ_RETRY;
@@ -614,11 +623,11 @@ module bl2_freq_trk #(
             state_q[t] <= Q_OWNED;
             // An upgrade does not use the data, but still waits for it, so that no late beat
             // lands in the buffer of the tracker's next request.
-            fab_data_q[t] <= !upgrade_q[t] &&
-                ((cb_dsrc == DSRC_IM_DIE) || ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id)));
-            data_wait_q[t] <=
-                ((cb_dsrc == DSRC_IM_DIE) && !data_got_q[t] && !(dat_busy && dat_beat && (dat_trk == t[TRK_W-1:0]))) ||
-                ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
+            fab_data_q[t] <= !upgrade_q[t] && ((decided_dsrc[t] == DSRC_IM_DIE) ||
+                ((decided_dsrc[t] == DSRC_MEMORY) && (decided_ddie[t] != die_id)));
+            data_wait_q[t] <= ((decided_dsrc[t] == DSRC_IM_DIE) && !data_got_q[t] &&
+                !(dat_busy && dat_beat && (dat_trk == t[TRK_W-1:0]))) ||
+                ((decided_dsrc[t] == DSRC_MEMORY) && (decided_ddie[t] != die_id));
             fill_wait_q[t] <= 1'b1;
           end
         end
@@ -804,6 +813,19 @@ module bl2_freq_trk #(
   endgenerate
 
   // ARRAYS FROM THE OTHER PARTS
+  generate
+    for (gf = 0; gf < NTRK; gf = gf + 1) begin : g_flat_decided
+      assign decided_code[gf] = cb_code_all[gf*4+:4];
+      assign decided_dsrc[gf] = cb_dsrc_all[gf*2+:2];
+      assign decided_ddie[gf] = cb_ddie_all[gf*2+:2];
+      assign decided_flags[gf] = cb_flags_all[gf*RF_W+:RF_W];
+      assign decided_reject[gf] = cb_reject_all[gf];
+      assign decided_ro_xi[gf] = cb_ro_xi_all[gf*LW+:LW];
+      assign decided_fill[gf] = cb_fill_all[gf*3+:3];
+      assign decided_rej_link[gf] = cb_rej_link_all[gf*2+:2];
+    end
+  endgenerate
+
   generate
     for (gf = 0; gf < CO_TRK; gf = gf + 1) begin : g_flat_co_trk
       assign co_st_q[gf] = co_st_all[gf*2+:2];

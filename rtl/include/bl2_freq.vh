@@ -43,7 +43,7 @@ function automatic [TRK_W-1:0] tag_of_index;
 endfunction
 
 // HOME OF A LINE
-function [1:0] home_of;
+function automatic [1:0] home_of;
   input [BL2_LINE_W-1:0] line;
   input [BL2_HOME_SHIFT_W-1:0] shift;
   input [BL2_HOME_MAP_W-1:0] map;
