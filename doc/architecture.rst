@@ -409,7 +409,10 @@ the parts as flat buses, and the sizes, states and shared functions of each unit
 The requester registers the link state, the hold after lost credits and the link enables as they
 arrive from across the die, so it sees a link come up or go down one cycle after the link does.
 Its broadcast and combine update the chosen tracker from the arbiter's one-hot grant, and the
-data-tag queues keep their head in a register.
+data-tag queues keep their head in a register. Every tracker decides its own combined response,
+data source and fill kind from its own registers in parallel with the combine arbiter, so the
+arbiter's grant only selects which tracker writes its decision. The event log takes the chosen
+tracker's decision through a one-hot selection.
 
 Every wait in the requester and snooper has a timer from the RAS registers. The timers are
 ordered so that a snooper gives up before the requester does.
