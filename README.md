@@ -161,7 +161,7 @@ the stream. The intervention figures use 24-cycle links.
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | not measured: `make coverage` has not run to its end, because the fabric bench and the MP testbench did not finish compiling on the loaded machine; the 24 unit bench runs other than `unit.fabric.*` and `unit.pipe` give 96.1% of lines and 93.2% of branches of the units they build (`lfc` 85.1% and 82.1%), and an earlier hand count with 95 MP tests gave 95.2% and 93.0%; `unit.pipe` is left out, and the test plan's cover points are not counted | `make coverage` |
-| full-size synthesis at 2.78 ns | no negative slack | -505 ps worst setup slack, 2,126,288 cells, missed; the worst paths run from the pipeline into the snoop trackers and from the link receive queues into the snooper, which have had no timing work (-174 ps before the fabric units landed); measured before the latest fabric, link and fill changes and not run again on them | `make synth` |
+| full-size synthesis at 2.78 ns | no negative slack | -668.6 ps worst setup slack, total -3,568,457 ps, 2,147,003 cells, missed (-503 ps before the requester's registered link state, FV token and data-tag queue head); measured before each requester tracker decided its own combine, whose run has not finished; the worst paths run through the requester's combine into its trackers, from the pipeline's P4 pass register into the snoop trackers, and from the link receive queues into the snooper; run on a loaded machine | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 744,265 cells and 150 macros; reached global routing with 2.8% of the die over capacity and -1,441 ps setup and -114.7 ps hold slack on global-route parasitics, from a run whose placement used the earlier SDC; no detailed routing, equivalence or netlist test yet, missed | `make pnr` |
 
@@ -183,6 +183,7 @@ the remote intervention misses its 80-cycle target and one slice streams at 64% 
 A link replay whose own resend is dropped or spoiled is repaired only by the ack time-out,
 about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is not built. The
-full-size synthesis last measured misses the clock by 505 ps (before the changes named above).
+full-size synthesis last measured misses the clock by 669 ps (before the requester's per-tracker
+combine decision).
 `make formal` fails, `make coverage` has not been run to its end, and one fabric rule is not
 built (the discard of the home's read).
