@@ -469,6 +469,24 @@ As built, the two units carry the main path:
   fresh core lookup of such a line meets them until the home's answer. A miss there would start
   its memory read ahead of the hand-off to the home cast-out tracker, which only protects the line
   from its first beat, and the sender, answered meanwhile, would let the older data through.
+* Reads at the home that meet a remote cast-out are handled in three places:
+
+  - ``bl2_fsnp_co`` shows each command it takes to the LFC and the snoop trackers one cycle
+    later. An LFC tracker whose memory read was already issued marks it stale, and a snoop
+    tracker in ``T_MEM`` after a combine that named memory does the same.
+  - A stale tracker lets the old read's beats arrive and drops them. The LFC tracker then sets
+    its read again once the combine is in (``fill_ready`` is held while the mark is set), and
+    the snoop tracker goes back to ``T_READ``.
+  - ``bl2_home_slice`` keeps a read in its read register while the line matches a cast-out
+    tracker or a held remote cast-out, so a new read always follows the posted write buffer.
+    A read already offered to the memory master is not withdrawn, and its owner has marked it
+    stale.
+
+  The busy check of ``bl2_fsnp_co`` sends a held line to memory at once when its holder is a
+  reader, that is a requester entry in ``Q_OWNED`` (not an upgrade) or a snoop tracker whose
+  combine named this die's memory (``freq_hold_reads`` and ``t_mem_q``). Holding it for an install would deadlock against the held read, and the reader's
+  final state (the line filled clean from memory, or sent to another die) needs no copy at the
+  home.
 * A request that misses a final response after a non-reject combine resends the combined
   response twice, one ``TO_FRESP`` apart, and then completes and logs, leaving the credit owed.
 * DMA over the fabric. I/O tracker ``i`` is requester entry ``LFC_TRK + i`` and tag ``48 + i``.
@@ -534,12 +552,9 @@ As built, the two units carry the main path:
   named memory. Returns for snoop trackers are not changed.
 
 
-The discard of the home's memory read when a cast-out of the line reaches the home during a
-request that the sender answered Miss (which conflict rule 1 forbids the sender) and the Local IM
-Hit entry of a DMA write to an
-``IM_MC_RO*`` line are not built yet. Such a write enters its broadcast as Miss, so the combine
-names memory and the home sends a line that the merge then ignores. The known-issues list names
-each of them.
+The Local IM Hit entry of a DMA write to an ``IM_MC_RO*`` line is not built yet. Such a write
+enters its broadcast as Miss, so the combine names memory and the home sends a line that the
+merge then ignores. The known-issues list names it.
 
 Cast-out path
 =============
@@ -547,7 +562,9 @@ Cast-out path
 A CH victim is handed to a cast-out tracker by the directory pass of its miss, and the tracker
 reads it from the array by a direct bank read into its buffer. When the line is homed locally
 the tracker hands it to the die-level posted write buffer (48 lines) and frees. Memory reads
-compare against that buffer and take its data, so a read never overtakes a buffered write. When
+compare against that buffer and take its data, so a read never overtakes a buffered write. A read
+of a line still in a cast-out tracker waits in the slice's read register until the buffer has
+it. When
 the home is another die the tracker sends a cast-out command and the data, protects the line
 until the home answers, and retries after a backoff when the home is busy. A clean victim leaves
 silently.

@@ -1268,10 +1268,33 @@ When the combined response names memory, the home die reads the line and sends i
 tag. The home reads memory for another die's request once it receives the combined response.
 When a core request's requester is itself the home, it starts the memory read with its
 broadcast. It holds the data until the combined response names memory, and discards it when the
-result is a reject or names another source. It also discards it and reads again when a cast-out
-or a write to the line reaches the home meanwhile. A DMA request whose requester is the home
-reads memory only after its combined response names memory. When the home is not reachable (link
+result is a reject or names another source. A DMA request whose requester is the home reads
+memory only after its combined response names memory. When the home is not reachable (link
 down) the fill is answered ``POISON`` and logged.
+
+The data that the home sends or fills must be newer than every cast-out of the line that reached
+the home before it. A remote cast-out whose command reaches the home changes the home's reads of
+the line as follows:
+
+* The speculative read of a core request at the home, and the read of a snoop tracker for
+  another die's request, are discarded when they were issued before the command arrived. The
+  home reads the line again once the discarded data is back and the combined response has named
+  memory.
+* From the command on, no memory read of the line is issued until the line is in the posted
+  write buffer (see `AXI master`_), so the second read returns the cast-out's data. This also
+  holds for the read of a DMA request, which starts after its combine.
+* A request of the home, or a snoop tracker, whose combined response names this die's memory
+  makes the home write the cast-out to memory at once instead of holding it (see `Cast-out`_).
+  An exclusive upgrade that keeps its own copy reads no memory and does not count.
+
+The rule holds whatever the cast-out's sender answered to the request, including a Miss that
+conflict rule 1 forbids it. It covers a command that reaches the home before a core request's
+fill is ready (its combined response, both memory beats and its XI acknowledgments are in), or
+before the last beat of a snoop tracker's memory read returns. A command that arrives later, or
+after a DMA request's read was issued, meets a reader that has already used the older line, and
+the outcome is then undefined. A sender that keeps conflict rule 1 never makes that case, because
+the request that reads the line is then rejected. A DMA write cannot meet such a read, because a
+DMA line operation waits for the trackers that hold its line.
 
 Conflict rules
 --------------
@@ -1399,13 +1422,20 @@ line, and it never evicts a line, so an install starts no cast-out of its own. T
        copy's core vector) or in an ``INV`` way
    * - ``FR_CO_MEMORY``
      - 2
-     - no copy and no ``INV`` way (a full home set): the line is handed to the home's cast-out
-       path and written to memory, and the answer is sent once that path holds the line
+     - no copy and no ``INV`` way (a full home set), or a holder that reads the home's memory for
+       the line: the line is handed to the home's cast-out path and written to memory, and the
+       answer is sent once that path holds the line
    * - ``FR_CO_REJECT``
      - 3
      - every cast-out buffer was taken when the command arrived, or a local tracker of the home
        held the line at the install pass; data discarded, the sender retries after
        ``LIMITS.BACKOFF`` cycles
+
+The home does not wait for a holder that will read its memory for the line. Such a holder is a
+request of the home other than an upgrade that keeps its copy, or a snoop tracker, whose combined
+response names this die's memory. The home then hands the line to its cast-out path at once,
+without an install pass, and answers ``FR_CO_MEMORY``. The holder's read returns the cast-out's
+data (see `Home memory`_).
 
 Once handed to the cast-out path, the line is protected and written like a locally homed victim,
 and memory reads of it take the buffered data (see `AXI master`_). Poison travels with the line.
@@ -1632,6 +1662,9 @@ these rules toward memory:
 
 * It issues at most one write per line at a time, and issues no read of a line while a write of
   it is in the posted write buffer or outstanding. Such a read takes the buffered data.
+* A read of a line that a cast-out tracker of the slice holds, or that a remote cast-out held at
+  the home holds, waits until the posted write buffer has taken the line. This wait holds every
+  memory read of the slice behind it.
 * A cast-out frees its tracker when the posted write buffer (48 lines) takes the line. The write
   is visible to later reads from then on.
 * ``SLVERR`` or ``DECERR`` on a read, or ``TO_MEM`` expiry, poisons the fill and is logged.
@@ -2464,8 +2497,9 @@ Where requests meet
      - take effect in acceptance order
    * - memory read of a line in the posted write buffer
      - takes the buffered data
-   * - speculative home read and a cast-out or write of the line
-     - read data discarded and the line read again
+   * - speculative home read, or a snoop tracker's memory read, and a remote cast-out of the line
+     - read data discarded, and the line read again after the cast-out is in the posted write
+       buffer (see `Home memory`_)
    * - core request at the home and a remote cast-out of its line that the home holds
      - the request waits until the home has answered the cast-out, then hits the installed line
        or reads the line that the home wrote to memory
