@@ -59,6 +59,7 @@ module bl2_freq #(
     freq_dat_poison,
     freq_hold_valid,
     freq_hold_open,
+    freq_hold_reads,
     freq_hold_line,
     fsnp_lost_valid,
     fsnp_lost_trk,
@@ -181,6 +182,7 @@ module bl2_freq #(
   output wire freq_dat_poison;
   output wire [NTRK-1:0] freq_hold_valid;
   output wire [NTRK-1:0] freq_hold_open;  // broadcast out and not yet combined
+  output wire [NTRK-1:0] freq_hold_reads;  // combined with this die's memory as the source
   output wire [NTRK*BL2_LINE_W-1:0] freq_hold_line;
   input wire fsnp_lost_valid;
   input wire [TRK_W-1:0] fsnp_lost_trk;
@@ -482,6 +484,7 @@ module bl2_freq #(
       .freq_released(freq_released),
       .freq_hold_valid(freq_hold_valid),
       .freq_hold_open(freq_hold_open),
+      .freq_hold_reads(freq_hold_reads),
       .freq_hold_line(freq_hold_line),
       .freq_hold_fv(freq_hold_fv),
       .freq_io_busy(freq_io_busy),

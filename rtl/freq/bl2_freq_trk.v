@@ -78,6 +78,7 @@ module bl2_freq_trk #(
     freq_released,
     freq_hold_valid,
     freq_hold_open,
+    freq_hold_reads,
     freq_hold_line,
     freq_hold_fv,
     freq_io_busy,
@@ -214,6 +215,7 @@ module bl2_freq_trk #(
   output wire [LFC_TRK-1:0] freq_released;  // rejected, so the tracker protects nothing
   output wire [NTRK-1:0] freq_hold_valid;
   output wire [NTRK-1:0] freq_hold_open;  // broadcast out and not yet combined
+  output wire [NTRK-1:0] freq_hold_reads;  // combined with this die's memory as the source
   output wire [NTRK*BL2_LINE_W-1:0] freq_hold_line;
   output wire [NTRK-1:0] freq_hold_fv;  // the open broadcast carries FV
   output wire [IO_TRK-1:0] freq_io_busy;
@@ -724,6 +726,8 @@ module bl2_freq_trk #(
       // A request that may combine in this cycle is no longer open to conflict rule 3, since a
       // lost mark made now would reach it too late. The snooper takes it as combined (rule 2).
       assign freq_hold_open[gt] = (state_q[gt] == Q_PRESP) && !want_combine[gt];
+      assign freq_hold_reads[gt] = (state_q[gt] == Q_OWNED) && !upgrade_q[gt] &&
+          (cr_dsrc_q[gt] == DSRC_MEMORY) && (cr_ddie_q[gt] == die_id);
       assign freq_hold_fv[gt] = fv_q[gt];
       assign freq_hold_line[gt*BL2_LINE_W+:BL2_LINE_W] = line_q[gt];
       if (gt < LFC_TRK) begin : g_busy

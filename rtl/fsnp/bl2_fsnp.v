@@ -39,6 +39,9 @@ module bl2_fsnp #(
     fsnp_pin_way,
     fsnp_cin_hold_valid,
     fsnp_cin_hold_line,
+    fsnp_co_busy_valid,
+    fsnp_co_arrive_valid,
+    fsnp_co_arrive_line,
     fsnp_xi_valid,
     xi_job_ready_snp,
     fsnp_xi_trk,
@@ -50,6 +53,7 @@ module bl2_fsnp #(
     xi_done_trk,
     freq_hold_valid,
     freq_hold_open,
+    freq_hold_reads,
     freq_hold_line,
     freq_hold_fv,
     fsnp_lost_valid,
@@ -167,6 +171,9 @@ module bl2_fsnp #(
   output wire [SNP_TRK*4-1:0] fsnp_pin_way;
   output wire [CO_SLOTS-1:0] fsnp_cin_hold_valid;  // remote cast-outs held, for the P1 compare
   output wire [CO_SLOTS*BL2_LINE_W-1:0] fsnp_cin_hold_line;
+  output wire [CO_SLOTS-1:0] fsnp_co_busy_valid;  // same lines, until the home's cast-out path has them
+  output wire fsnp_co_arrive_valid;  // a remote cast-out command taken, a cycle late
+  output wire [BL2_LINE_W-1:0] fsnp_co_arrive_line;
   output wire fsnp_xi_valid;
   input wire xi_job_ready_snp;
   output wire [BL2_TRK_ID_W-1:0] fsnp_xi_trk;
@@ -177,6 +184,7 @@ module bl2_fsnp #(
   input wire [2:0] xi_done_class;
   input wire [NREQ-1:0] freq_hold_valid;
   input wire [NREQ-1:0] freq_hold_open;
+  input wire [NREQ-1:0] freq_hold_reads;
   input wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
   input wire [NREQ-1:0] freq_hold_fv;
   output wire fsnp_lost_valid;
@@ -440,6 +448,7 @@ module bl2_fsnp #(
       .xi_done_valid(xi_done_valid),
       .xi_done_class(xi_done_class),
       .freq_hold_valid(freq_hold_valid),
+      .freq_hold_reads(freq_hold_reads),
       .freq_hold_line(freq_hold_line),
       .home_fsnp_rd_ready(home_fsnp_rd_ready),
       .home_rdat_valid(home_rdat_valid),
@@ -545,6 +554,9 @@ module bl2_fsnp #(
       .t_free(t_free),
       .co_hold_valid(co_hold_valid),
       .co_hold_line(co_hold_line),
+      .co_busy_valid(fsnp_co_busy_valid),
+      .co_arrive_valid(fsnp_co_arrive_valid),
+      .co_arrive_line(fsnp_co_arrive_line),
       .stray_q(stray_q),
       .stray_link_q(stray_link_q),
       .stray_q_payload(stray_q_payload),

@@ -20,7 +20,9 @@ module bl2_fsnp_co #(
     co_r2_ready,
     snp_busy_valid,
     snp_busy_line,
+    snp_read_valid,
     freq_hold_valid,
+    freq_hold_reads,
     freq_hold_line,
     fsnp_cin_valid,
     fsnp_cin_trk,
@@ -45,6 +47,9 @@ module bl2_fsnp_co #(
     home_cow_ready,
     co_hold_valid,
     co_hold_line,
+    co_busy_valid,
+    co_arrive_valid,
+    co_arrive_line,
     co_ans_valid,
     co_ans_link,
     co_ans_payload,
@@ -96,7 +101,9 @@ module bl2_fsnp_co #(
   output wire [LW-1:0] co_r2_ready;
   input wire [SNP_TRK-1:0] snp_busy_valid;
   input wire [SNP_TRK*BL2_LINE_W-1:0] snp_busy_line;
+  input wire [SNP_TRK-1:0] snp_read_valid;  // combine named this home's memory
   input wire [NREQ-1:0] freq_hold_valid;
+  input wire [NREQ-1:0] freq_hold_reads;
   input wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
   output wire fsnp_cin_valid;
   output wire [BL2_TRK_ID_W-1:0] fsnp_cin_trk;
@@ -125,6 +132,9 @@ module bl2_fsnp_co #(
   input wire home_cow_ready;
   output wire [SLOTS-1:0] co_hold_valid;
   output wire [SLOTS*BL2_LINE_W-1:0] co_hold_line;
+  output wire [SLOTS-1:0] co_busy_valid;  // line not yet with the home's cast-out path
+  output reg co_arrive_valid;
+  output reg [BL2_LINE_W-1:0] co_arrive_line;
   output wire co_ans_valid;
   output wire [1:0] co_ans_link;
   output wire [R2_PAY_W-1:0] co_ans_payload;
@@ -347,23 +357,33 @@ module bl2_fsnp_co #(
   // BUSY CHECK
   // One waiting slot a cycle is compared against the snoop trackers and the local requests.
   // While any of them holds the line, a snoop answer or a broadcast of the home on it is not yet
-  // combined, and an install now could be overwritten by its outcome.
+  // combined, and an install now could be overwritten by its outcome. A holder that has
+  // combined with this home's memory as the source is a reader instead. Its read must return
+  // the cast-out's data, so the line goes to memory at once and the read is held at the home's
+  // read port until the posted write buffer has it.
   reg [SL_W-1:0] chk_q;
   reg line_busy;
+  reg line_read;
   wire [BL2_LINE_W-1:0] chk_line = line_q[chk_q];
 
   always @* begin
     line_busy = 1'b0;
+    line_read = 1'b0;
     for (i = 0; i < SNP_TRK; i = i + 1) begin
-      if (snp_busy_valid[i] && (snp_busy_line[i*BL2_LINE_W+:BL2_LINE_W] == chk_line))
-        line_busy = 1'b1;
+      if (snp_busy_line[i*BL2_LINE_W+:BL2_LINE_W] == chk_line) begin
+        if (snp_busy_valid[i]) line_busy = 1'b1;
+        if (snp_read_valid[i]) line_read = 1'b1;
+      end
     end
     for (i = 0; i < NREQ; i = i + 1) begin
-      if (freq_hold_valid[i] && (freq_hold_line[i*BL2_LINE_W+:BL2_LINE_W] == chk_line))
-        line_busy = 1'b1;
+      if (freq_hold_line[i*BL2_LINE_W+:BL2_LINE_W] == chk_line) begin
+        if (freq_hold_valid[i]) line_busy = 1'b1;
+        if (freq_hold_reads[i]) line_read = 1'b1;
+      end
     end
   end
 
+  wire chk_mem = (st_q[chk_q] == S_WAIT) && line_read;
   wire chk_go = (st_q[chk_q] == S_WAIT) && !line_busy;
 
   // INSTALL PASS
@@ -517,7 +537,8 @@ module bl2_fsnp_co #(
         if (in_beat) st_q[dat_idx] <= S_WAIT;
       end
 
-      if (chk_go) st_q[chk_q] <= S_PASS;
+      if (chk_mem) st_q[chk_q] <= S_MEM;
+      else if (chk_go) st_q[chk_q] <= S_PASS;
       if (pass_fire) st_q[pass_idx] <= S_RESULT;
 
       // installed, no way for it, or a local tracker holds the line
@@ -559,7 +580,21 @@ module bl2_fsnp_co #(
     for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_hold
       assign co_hold_valid[gs] = (st_q[gs] != S_FREE) && !orphan_q[gs];
       assign co_hold_line[gs*BL2_LINE_W+:BL2_LINE_W] = line_q[gs];
+      assign co_busy_valid[gs] = (st_q[gs] != S_FREE);
     end
   endgenerate
+
+  // ARRIVALS
+  // Every command taken is shown to the home's readers a cycle later, so that a memory read
+  // issued before it is discarded and read again.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      co_arrive_valid <= 1'b0;
+      co_arrive_line <= {BL2_LINE_W{1'b0}};
+    end else begin
+      co_arrive_valid <= in_take;
+      if (in_take) co_arrive_line <= in_data[B1_LINE_LSB+:BL2_LINE_W];
+    end
+  end
 
 endmodule

@@ -27,6 +27,7 @@ module bl2_fsnp_trk #(
     xi_done_valid,
     xi_done_class,
     freq_hold_valid,
+    freq_hold_reads,
     freq_hold_line,
     home_fsnp_rd_ready,
     home_rdat_valid,
@@ -132,6 +133,9 @@ module bl2_fsnp_trk #(
     t_free,
     co_hold_valid,
     co_hold_line,
+    co_busy_valid,
+    co_arrive_valid,
+    co_arrive_line,
     stray_q,
     stray_link_q,
     stray_q_payload,
@@ -176,6 +180,7 @@ module bl2_fsnp_trk #(
   input wire xi_done_valid;
   input wire [2:0] xi_done_class;
   input wire [NREQ-1:0] freq_hold_valid;
+  input wire [NREQ-1:0] freq_hold_reads;
   input wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
   input wire home_fsnp_rd_ready;
   input wire home_rdat_valid;
@@ -285,6 +290,9 @@ module bl2_fsnp_trk #(
   output reg [SNP_TRK-1:0] t_free;
   output wire [CO_SLOTS-1:0] co_hold_valid;
   output wire [CO_SLOTS*BL2_LINE_W-1:0] co_hold_line;
+  output wire [CO_SLOTS-1:0] co_busy_valid;
+  output wire co_arrive_valid;
+  output wire [BL2_LINE_W-1:0] co_arrive_line;
   output reg stray_q;
   output reg [1:0] stray_link_q;
   output reg [R2_PAY_W-1:0] stray_q_payload;
@@ -326,6 +334,8 @@ module bl2_fsnp_trk #(
   reg [SNP_TRK-1:0] t_dead_q;  // its link went down, so it sends nothing more
   reg [CORES-1:0] t_vec_q[0:SNP_TRK-1];  // core vector seen by the snoop pass
   reg [SNP_TRK-1:0] t_flush_q;  // give-up XIs posted
+  reg [SNP_TRK-1:0] t_mem_q;  // combine named this home's memory
+  reg [SNP_TRK-1:0] t_stale_q;  // memory read issued before a cast-out of the line arrived
 
   always @* begin
     for (i = 0; i < SNP_TRK; i = i + 1) dead_now[i] = t_dead_q[i] || !link_live(lnk_up, t_link_q[i]);
@@ -551,6 +561,17 @@ module bl2_fsnp_trk #(
   assign rdat_slot = home_rdat_trk[RS_W-1:0];
   wire [1:0] rdat_beats = slot_beats_q[rdat_slot] | (home_rdat_beat ? 2'b10 : 2'b01);
 
+  // CAST-OUT ARRIVALS
+  // A memory read already issued when a cast-out of the line arrives returns older data. Its
+  // beats are dropped and the line read again, which the read port holds until the cast-out
+  // is in the posted write buffer.
+  reg [SNP_TRK-1:0] co_meet;
+
+  always @* begin
+    for (i = 0; i < SNP_TRK; i = i + 1)
+      co_meet[i] = co_arrive_valid && t_mem_q[i] && (tst_q[i] == T_MEM) && (t_line_q[i] == co_arrive_line);
+  end
+
   // POISONED WRITE-BACK
   // The line goes to a cast-out tracker of this slice, which writes it to memory when it is homed
   // here and sends it to its home as a marked remote cast-out otherwise.
@@ -648,6 +669,8 @@ module bl2_fsnp_trk #(
       t_gu_q <= {SNP_TRK{1'b0}};
       t_dead_q <= {SNP_TRK{1'b0}};
       t_flush_q <= {SNP_TRK{1'b0}};
+      t_mem_q <= {SNP_TRK{1'b0}};
+      t_stale_q <= {SNP_TRK{1'b0}};
     end else begin
       if (take_trk) begin
         if (xi_vec != {CORES{1'b0}}) tst_q[free_idx] <= T_XI;
@@ -674,6 +697,7 @@ module bl2_fsnp_trk #(
       if (cr_hit && !cr_notice) begin
         t_cr_q[cr_idx] <= 1'b1;
         t_apply_q[cr_idx] <= cr_apply;
+        t_mem_q[cr_idx] <= cr_reads;
         if (tst_q[cr_idx] == T_WAIT) begin
           if (cr_reads) tst_q[cr_idx] <= T_READ;
           else if (t_role_q[cr_idx] != ROLE_HOME) tst_q[cr_idx] <= T_APPLY;
@@ -727,10 +751,19 @@ module bl2_fsnp_trk #(
         slot_poison_q[free_slot] <= 1'b0;
       end
 
+      t_stale_q <= t_stale_q | co_meet;
       if (rdat_mine) begin
         slot_beats_q[rdat_slot] <= rdat_beats;
         if (home_rdat_poison) slot_poison_q[rdat_slot] <= 1'b1;
-        if (rdat_beats == 2'b11) tst_q[slot_trk_q[rdat_slot]] <= T_DTAG;
+        if (rdat_beats == 2'b11) begin
+          if (t_stale_q[slot_trk_q[rdat_slot]] || co_meet[slot_trk_q[rdat_slot]]) begin
+            tst_q[slot_trk_q[rdat_slot]] <= T_READ;
+            t_stale_q[slot_trk_q[rdat_slot]] <= 1'b0;
+            slot_busy_q[rdat_slot] <= 1'b0;
+          end else begin
+            tst_q[slot_trk_q[rdat_slot]] <= T_DTAG;
+          end
+        end
       end
 
       if (msg_send && !msg_query) tst_q[msg_idx] <= (tst_q[msg_idx] == T_DTAG) ? T_DATA : T_FREE;
@@ -779,6 +812,8 @@ module bl2_fsnp_trk #(
         t_gu_q[free_idx] <= 1'b0;
         t_dead_q[free_idx] <= 1'b0;
         t_flush_q[free_idx] <= 1'b0;
+        t_mem_q[free_idx] <= 1'b0;
+        t_stale_q[free_idx] <= 1'b0;
       end
     end
   end
@@ -793,8 +828,13 @@ module bl2_fsnp_trk #(
     end
   endgenerate
 
+  reg [SNP_TRK-1:0] snp_read_valid;
+
   always @* begin
-    for (i = 0; i < SNP_TRK; i = i + 1) snp_busy_valid[i] = (tst_q[i] != T_FREE);
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      snp_busy_valid[i] = (tst_q[i] != T_FREE);
+      snp_read_valid[i] = (tst_q[i] != T_FREE) && t_mem_q[i];
+    end
   end
 
   bl2_fsnp_co #(
@@ -817,7 +857,9 @@ module bl2_fsnp_trk #(
       .co_r2_ready(co_r2_ready),
       .snp_busy_valid(snp_busy_valid),
       .snp_busy_line(snp_busy_line),
+      .snp_read_valid(snp_read_valid),
       .freq_hold_valid(freq_hold_valid),
+      .freq_hold_reads(freq_hold_reads),
       .freq_hold_line(freq_hold_line),
       .fsnp_cin_valid(fsnp_cin_valid),
       .fsnp_cin_trk(fsnp_cin_trk),
@@ -842,6 +884,9 @@ module bl2_fsnp_trk #(
       .home_cow_ready(home_cow_ready),
       .co_hold_valid(co_hold_valid),
       .co_hold_line(co_hold_line),
+      .co_busy_valid(co_busy_valid),
+      .co_arrive_valid(co_arrive_valid),
+      .co_arrive_line(co_arrive_line),
       .co_ans_valid(co_ans_valid),
       .co_ans_link(co_ans_link),
       .co_ans_payload(co_ans_payload),

@@ -3,7 +3,8 @@ module bl2_home_slice #(
     parameter integer SLICE_ID = 0,
     parameter integer CO_TRK = 16,
     parameter integer IO_TRK = 8,
-    parameter integer FABRIC = 1
+    parameter integer FABRIC = 1,
+    parameter integer CIN_SLOTS = 4
 ) (
     clk,
     rst_n,
@@ -49,6 +50,8 @@ module bl2_home_slice #(
     fsnp_cow_poison,
     fsnp_cow_remote,
     home_cow_ready,
+    fsnp_co_busy_valid,
+    fsnp_co_busy_line,
     home_co_act_valid,
     home_co_act_line,
     home_co_pin_valid,
@@ -167,6 +170,8 @@ module bl2_home_slice #(
   input wire fsnp_cow_poison;
   input wire fsnp_cow_remote;  // a snooper's write-back homed on another die
   output wire home_cow_ready;
+  input wire [CIN_SLOTS-1:0] fsnp_co_busy_valid;  // remote cast-outs held at this home
+  input wire [CIN_SLOTS*LINE_W-1:0] fsnp_co_busy_line;
   output wire [CO_TRK-1:0] home_co_act_valid;
   output wire [CO_TRK*LINE_W-1:0] home_co_act_line;
   output wire [CO_TRK-1:0] home_co_pin_valid;
@@ -225,6 +230,27 @@ module bl2_home_slice #(
   assign home_rd_ready = rd_free && rd_take_lfc;
   assign home_io_rd_ready = rd_free && rd_take_io;
 
+  // A read of a line that a cast-out tracker or a held remote cast-out still has waits here
+  // until the posted write buffer has taken the line, because only that buffer is compared by
+  // the memory master. A read already offered to the master stays offered.
+  reg rd_shown_q;
+  reg rd_line_held;
+
+  always @* begin
+    rd_line_held = 1'b0;
+    for (i = 0; i < CO_TRK; i = i + 1) begin
+      if (home_co_act_valid[i] && (home_co_act_line[i*LINE_W+:LINE_W] == rd_q_line)) rd_line_held = 1'b1;
+    end
+    for (i = 0; i < CIN_SLOTS; i = i + 1) begin
+      if (fsnp_co_busy_valid[i] && (fsnp_co_busy_line[i*LINE_W+:LINE_W] == rd_q_line)) rd_line_held = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_shown_q <= 1'b0;
+    else rd_shown_q <= home_mrd_valid && !home_mrd_ready;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_q_valid <= 1'b0;
@@ -245,7 +271,7 @@ module bl2_home_slice #(
     end
   end
 
-  assign home_mrd_valid = rd_q_valid;
+  assign home_mrd_valid = rd_q_valid && (rd_shown_q || !rd_line_held);
   assign home_mrd_id = rd_q_id;
   assign home_mrd_line = rd_q_line;
 

@@ -88,6 +88,8 @@ module bl2_lfc #(
     home_rdat_data,
     home_rdat_poison,
     home_rdat_fab,
+    fsnp_co_arrive_valid,
+    fsnp_co_arrive_line,
     lfc_act_valid,
     lfc_act_line,
     lfc_act_core,
@@ -219,6 +221,8 @@ module bl2_lfc #(
   input wire [BL2_BEAT_W-1:0] home_rdat_data;
   input wire home_rdat_poison;
   input wire home_rdat_fab;  // the return carries fabric data for the tracker
+  input wire fsnp_co_arrive_valid;  // a remote cast-out of this line reached the home
+  input wire [BL2_LINE_W-1:0] fsnp_co_arrive_line;
   output wire [LFC_TRK-1:0] lfc_act_valid;
   output wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
   output wire [LFC_TRK*4-1:0] lfc_act_core;
@@ -752,6 +756,7 @@ module bl2_lfc #(
           .rdat_beat(home_rdat_beat),
           .rdat_poison(home_rdat_poison),
           .rdat_fab(home_rdat_fab),
+          .co_meet(fsnp_co_arrive_valid && (trk_line[gt*BL2_LINE_W+:BL2_LINE_W] == fsnp_co_arrive_line)),
           .fab_on(freq_fab_on),
           .res_home_local(pipe_res_home_local),
           .fab_go(freq_go_valid && (freq_go_trk == {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, TRK_ID})),

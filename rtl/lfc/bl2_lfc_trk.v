@@ -37,6 +37,7 @@ module bl2_lfc_trk #(
     rdat_beat,
     rdat_poison,
     rdat_fab,
+    co_meet,
     fab_on,
     res_home_local,
     fab_go,
@@ -139,6 +140,7 @@ module bl2_lfc_trk #(
   input wire rdat_beat;
   input wire rdat_poison;
   input wire rdat_fab;  // the beat came over the fabric
+  input wire co_meet;  // a remote cast-out of this line reached the home
   input wire fab_on;  // some die is enabled and up, so a miss goes to the fabric
   input wire res_home_local;
   input wire fab_go;  // non-reject combined response, fill may follow its data
@@ -229,6 +231,7 @@ module bl2_lfc_trk #(
   reg [1:0] rej_kind_q;
   reg [1:0] fbeats_q;  // fabric beats of this attempt
   reg src_fab_q;
+  reg stale_q;  // memory read issued before a cast-out of the line reached the home
 
   // RESULT DECODE
   wire res_rsp = (res_code == RC_GRANT) || (res_code == RC_DONE) || (res_code == RC_POISON) ||
@@ -255,12 +258,22 @@ module bl2_lfc_trk #(
   // releases the fill in its own cycle, which saves a cycle on the intervention path.
   wire go_now = fab_go && fab_go_data && src_fab_q;
   wire fill_ready = data_done && !rd_need_q && !xi_need_q && !xi_wait_q &&
-      (!fab_wait_q || go_now) && !rej_q && !fab_rej;
+      (!fab_wait_q || go_now) && !rej_q && !fab_rej && !stale_q && !co_meet;
   // A rejected attempt waits for a memory read it already issued, so that no beat of it lands
   // in the buffer of the next attempt.
   wire rej_ready = rej_q && !rd_need_q && (!rd_out_q || ((beats_q | beats_in) == 2'b11)) &&
       !xi_need_q && !xi_wait_q;
   wire miss_fab = ((res_code == RC_MISS) || (res_code == RC_FABRIC)) && fab_on;
+
+  // STALE MEMORY READ
+  // A read issued before a remote cast-out of the line reached the home returns the older
+  // line. Once that read is back and the combine has named memory, the line is read again,
+  // and the home holds the new read until the cast-out is in the posted write buffer.
+  wire read_issued = ((state_q == S_MISS) && (rd_out_q || rd_pick)) ||
+      ((state_q == S_PASS) && res_valid && (res_code == RC_MISS) && rd_bypass);
+  wire stale_mark = co_meet && read_issued && !((state_q == S_MISS) && src_fab_q);
+  wire stale_back = (stale_q || stale_mark) && ((!rd_out_q && !rd_pick) || ((beats_q | beats_in) == 2'b11));
+  wire reread = (state_q == S_MISS) && stale_back && !fab_wait_q && !src_fab_q && !rej_q && !fab_rej;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,7 +305,11 @@ module bl2_lfc_trk #(
       rej_kind_q <= FJ_RETRY;
       fbeats_q <= 2'b00;
       src_fab_q <= 1'b0;
+      stale_q <= 1'b0;
     end else begin
+      if (stale_mark) stale_q <= 1'b1;
+      if ((state_q == S_MISS) && stale_q && src_fab_q && !fab_wait_q) stale_q <= 1'b0;
+
       case (state_q)
 
         // ADMISSION AND LIST
@@ -315,6 +332,7 @@ module bl2_lfc_trk #(
             fab_wait_q <= 1'b0;
             fab_first_q <= 1'b1;
             rej_q <= 1'b0;
+            stale_q <= 1'b0;
           end
         end
         S_LINK: begin
@@ -514,11 +532,20 @@ module bl2_lfc_trk #(
           end
           if (fill_ready) state_q <= ready_pick ? S_PASS : S_REP;
 
+          if (reread) begin
+            stale_q <= 1'b0;
+            beats_q <= 2'b00;
+            poison_q <= 1'b0;
+            rd_need_q <= 1'b1;
+            rd_out_q <= 1'b0;
+          end
+
           // After a reject the tracker gives up its line and victim. A retry makes a fresh
           // lookup, and an attempt past the reject limit or a prefetch is answered at once.
           if (rej_ready) begin
             state_q <= S_REP;
             rej_q <= 1'b0;
+            stale_q <= 1'b0;
             active_q <= 1'b0;
             vic_valid_q <= 1'b0;
             way_valid_q <= 1'b0;

@@ -511,6 +511,9 @@ module bl2_slice #(
   wire [SNP_TRK*WAY_W-1:0] fsnp_pin_way;
   wire [CIN_SLOTS-1:0] fsnp_cin_hold_valid;
   wire [CIN_SLOTS*BL2_LINE_W-1:0] fsnp_cin_hold_line;
+  wire [CIN_SLOTS-1:0] fsnp_co_busy_valid;
+  wire fsnp_co_arrive_valid;
+  wire [BL2_LINE_W-1:0] fsnp_co_arrive_line;
   wire freq_go_data;
   // The snooper's memory reads share the LFC read port with IDs 56 to 63, and go first.
   localparam [BL2_TRK_ID_W-1:0] SNP_RD_ID_BASE = 6'd56;
@@ -939,6 +942,8 @@ module bl2_slice #(
       .home_rd_trk(home_rd_trk),
       .home_rd_line(home_rd_line),
       .home_rd_ready(home_rd_ready_shared && !fsnp_rd_valid),
+      .fsnp_co_arrive_valid(fsnp_co_arrive_valid),
+      .fsnp_co_arrive_line(fsnp_co_arrive_line),
       .home_rdat_valid(lfc_rdat_valid),
       .home_rdat_class(lfc_rdat_class),
       .home_rdat_trk(lfc_rdat_trk),
@@ -1031,7 +1036,8 @@ module bl2_slice #(
       .SLICE_ID(SLICE_ID),
       .CO_TRK  (CO_TRK),
       .IO_TRK  (IO_TRK),
-      .FABRIC  (FABRIC)
+      .FABRIC  (FABRIC),
+      .CIN_SLOTS(CIN_SLOTS)
   ) u_home (
       .clk(clk),
       .rst_n(rst_n),
@@ -1077,6 +1083,8 @@ module bl2_slice #(
       .fsnp_cow_poison(cow_poison),
       .fsnp_cow_remote(cow_remote),
       .home_cow_ready(cow_ready),
+      .fsnp_co_busy_valid(fsnp_co_busy_valid),
+      .fsnp_co_busy_line(fsnp_cin_hold_line),
       .home_co_act_valid(home_co_act_valid),
       .home_co_act_line(home_co_act_line),
       .home_co_pin_valid(home_co_pin_valid),
@@ -1286,6 +1294,7 @@ module bl2_slice #(
     if ((FABRIC != 0) && (LINKS > 0)) begin : g_fabric
       wire [NREQ-1:0] freq_hold_valid;
       wire [NREQ-1:0] freq_hold_open;
+      wire [NREQ-1:0] freq_hold_reads;
       wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
 
       // A victim meets new snoops from its miss's combine on, which the requester shows a few
@@ -1402,6 +1411,7 @@ module bl2_slice #(
           .freq_dat_poison(freq_dat_poison),
           .freq_hold_valid(freq_hold_valid),
           .freq_hold_open(freq_hold_open),
+          .freq_hold_reads(freq_hold_reads),
           .freq_hold_line(freq_hold_line),
           .fsnp_lost_valid(fsnp_lost_valid),
           .fsnp_lost_trk(fsnp_lost_trk),
@@ -1501,6 +1511,9 @@ module bl2_slice #(
           .fsnp_pin_way(fsnp_pin_way),
           .fsnp_cin_hold_valid(fsnp_cin_hold_valid),
           .fsnp_cin_hold_line(fsnp_cin_hold_line),
+          .fsnp_co_busy_valid(fsnp_co_busy_valid),
+          .fsnp_co_arrive_valid(fsnp_co_arrive_valid),
+          .fsnp_co_arrive_line(fsnp_co_arrive_line),
           .fsnp_xi_valid(fsnp_xi_valid),
           .xi_job_ready_snp(xi_job_ready_shared),
           .fsnp_xi_trk(fsnp_xi_trk),
@@ -1512,6 +1525,7 @@ module bl2_slice #(
           .xi_done_trk(xi_done_trk),
           .freq_hold_valid(freq_hold_valid),
           .freq_hold_open(freq_hold_open),
+          .freq_hold_reads(freq_hold_reads),
           .freq_hold_line(freq_hold_line),
           .fsnp_lost_valid(fsnp_lost_valid),
           .fsnp_lost_trk(fsnp_lost_trk),
@@ -1730,6 +1744,9 @@ module bl2_slice #(
       assign freq_lfc_owned = {LFC_TRK{1'b0}};
       assign fsnp_cin_hold_valid = {CIN_SLOTS{1'b0}};
       assign fsnp_cin_hold_line = {CIN_SLOTS * BL2_LINE_W{1'b0}};
+      assign fsnp_co_busy_valid = {CIN_SLOTS{1'b0}};
+      assign fsnp_co_arrive_valid = 1'b0;
+      assign fsnp_co_arrive_line = {BL2_LINE_W{1'b0}};
       assign fsnp_xi_valid = 1'b0;
       assign fsnp_xi_trk = {BL2_TRK_ID_W{1'b0}};
       assign fsnp_xi_vec = {CORES{1'b0}};

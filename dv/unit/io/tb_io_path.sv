@@ -433,6 +433,8 @@ module tb_io_path;
           .fsnp_cow_poison(1'b0),
           .fsnp_cow_remote(1'b0),
           .home_cow_ready(),
+          .fsnp_co_busy_valid(4'b0000),
+          .fsnp_co_busy_line({4 * LINE_W{1'b0}}),
           .home_co_act_valid(home_co_act_valid[gs*16+:16]),
           .home_co_act_line(home_co_act_line[gs*16*LINE_W+:16*LINE_W]),
           .home_co_pin_valid(),

@@ -225,6 +225,8 @@ module tb_lfc;
       .home_rdat_data(home_rdat_data),
       .home_rdat_poison(home_rdat_poison),
       .home_rdat_fab(1'b0),
+      .fsnp_co_arrive_valid(1'b0),
+      .fsnp_co_arrive_line({BL2_LINE_W{1'b0}}),
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_vic_valid(lfc_vic_valid),
