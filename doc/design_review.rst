@@ -243,10 +243,9 @@ covered" until a test exists.
      - The read starts with the broadcast. Its data is held until the combined response names
        memory, and is discarded and read again if a cast-out or write to the line reaches the home
        meanwhile.
-     - ``fab_home_read`` and ``fab_home_read_castout`` pass; ``home_read_castout`` (a sender
-       that answers Miss during its own cast-out, so the home's read must be discarded) fails, in
-       the known-issues list, because the discard is not built; the meeting with a DMA write not
-       yet covered
+     - ``fab_home_read``, ``fab_home_read_castout`` and ``home_read_castout`` (a sender that
+       answers Miss during its own cast-out, so the home's read must be discarded) pass; the
+       meeting with a DMA write not yet covered
    * - DR-23
      - medium
      - Fill data sent to the core through the fill pass (P0 to P6 and egress) takes 6 cycles more

@@ -585,7 +585,12 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - a cast-out of a line homed here reaching this die between the home's memory read and the
        combine, six offsets with a core here reading and six with die 2 reading; the cast-out's
        sender answers the read Miss, and the reader must get its data
-     - fails, in the known-issues list
+     - passes
+   * - ``home_read_castout_late``
+     - the same meeting after the combine: the cast-out reaches this die after the last partial
+       response of the core's request and before the core's first beat (four delays), or after
+       die 2's combined response and before this die sends die 2 its data tag (four delays)
+     - passes
    * - ``log_same_cycle``
      - two undefined commands crossing two core ports in one cycle, and three stray partial
        responses reaching one requester slice over three links in one cycle; ``ERR_CNT``,

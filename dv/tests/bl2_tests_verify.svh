@@ -496,6 +496,79 @@
     fabric_report();
   endtask
 
+  // CAST-OUT AFTER THE COMBINE, BEFORE THE HOME'S DATA
+  // As home_read_castout, but the cast-out reaches this die after the combine has named memory
+  // and before the reader has the line. For a core here the combine follows the last partial
+  // response, and every die answers Miss, so no combined response goes out. The window then
+  // runs from the last partial response to the core's first beat. For die 2 it runs from die
+  // 2's combined response at the home to the data tag that the home sends it.
+  task automatic test_home_read_castout_late();
+    int delays[8] = '{58, 66, 75, 85, 70, 85, 110, 135};
+    fab_clean_start();
+    g_die[1].u_bfm.siblings = 4'b1000;
+    for (int round = 0; round < 8; round++) begin
+      bit remote = round >= 4;
+      line_t line = fab_line(round % 4, 61 + round / 4, 0, 0);
+      int answer = -1;
+      bit done = 0;
+      int result;
+      int ticket;
+      core_op_t op;
+      longint window_open = -1;
+      longint window_close = -1;
+      longint arrived = -1;
+      die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+      `BL2_VDIE(1, force_answer(line, bl2_rdie_pkg::R_MISS))
+      wait_all_idle();
+      fork
+        begin
+          repeat (delays[round]) @(posedge clk);
+          die_castout(1, line, answer);
+          done = 1;
+        end
+        begin
+          repeat (delays[round] + 2) @(posedge clk);
+          bl2_ref_model::remote_hold(1, line, HOLD_NONE);
+        end
+        begin
+          longint started = cycle;
+          while (cycle - started < 800) begin
+            @(posedge clk);
+            if (lnk_rx_r1_valid[0] && lnk_rx_r1_hdr[2:0] == bl2_rdie_pkg::T1_CO && arrived < 0) arrived = cycle;
+            for (int l = 0; l < LINKS; l++)
+              if (!remote && lnk_rx_r2_valid[l] && lnk_rx_r2_hdr[l*47 +: 3] == bl2_rdie_pkg::T2_PRESP && window_close < 0)
+                window_open = cycle;
+            if (remote && lnk_rx_r2_valid[1] && lnk_rx_r2_hdr[47 +: 3] == bl2_rdie_pkg::T2_CRESP && window_open < 0)
+              window_open = cycle;
+            if (remote && lnk_tx_r2_valid[1] && lnk_tx_r2_hdr[47 +: 3] == bl2_rdie_pkg::T2_DTAG && window_close < 0)
+              window_close = cycle;
+          end
+        end
+      join_none
+      if (remote) begin
+        die_request(2, bl2_rdie_pkg::FC_READ_RO, line, result);
+        if (bl2_rdie_pkg::is_reject(result)) tb_fail("test", $sformatf("round %0d: die 2's read never completed", round));
+        `BL2_VDIE(2, preload_state(line, bl2_rdie_pkg::S_INV, 1'b0))
+      end else begin
+        ticket = core_post(round % 8, CMD_FETCH_RO, line);
+        core_wait(round % 8, ticket, op);
+        expect_equal($sformatf("round %0d: status of the read", round), op.status, ST_GRANT_RO);
+        window_close = op.t_first;
+      end
+      `BL2_WAIT_FLAG(done, 3 * TO_FRESP_RESET, $sformatf("round %0d: die 1's cast-out", round))
+      $display("tb: round %0d, %s read: window from cycle %0d to %0d, cast-out command in cycle %0d", round,
+               remote ? "die 2's" : "a core's", window_open, window_close, arrived);
+      if (window_open < 0 || window_close < 0 || arrived <= window_open || arrived >= window_close)
+        tb_fail("test", $sformatf("round %0d: the cast-out reached this die in cycle %0d, outside the window %0d to %0d",
+                                  round, arrived, window_open, window_close));
+      if (!castout_answered(answer)) tb_fail("test", $sformatf("round %0d: cast-out answered %0d", round, answer));
+      `BL2_VDIE(1, force_answer(line, -1))
+      core_expect(8 + round % 8, CMD_FETCH_RO, line, ST_GRANT_RO);
+    end
+    g_die[1].u_bfm.siblings = 4'b1010;
+    fabric_report();
+  endtask
+
   // FILL PATH: CHANGED VICTIMS WITH STORES IN FLIGHT
   // Cores 0 to 7 hold every way of a set changed, with slow XI acknowledgments. Cores 8 to 15
   // miss into the set while each owner sends more stores to its lines. Every line is read back.
@@ -715,6 +788,7 @@
   `BL2_TEST("castout_link_down", test_castout_link_down())
   `BL2_TEST("snoop_link_down", test_snoop_link_down())
   `BL2_TEST("home_read_castout", test_home_read_castout())
+  `BL2_TEST("home_read_castout_late", test_home_read_castout_late())
   `BL2_TEST("fill_victim_stores", test_fill_victim_stores())
   `BL2_TEST("fill_owner_store", test_fill_owner_store())
   `BL2_TEST("fill_home_reuse", test_fill_home_reuse())

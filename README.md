@@ -107,6 +107,10 @@ Built and tested at the top level:
   send replace a copy it still holds; the sender gives a cast-out up past `LIMITS.REJECT` sends
   (logged, with an unplanned loss of its link), and a core lookup at the home waits while the
   snooper holds a remote cast-out of its line
+- the home's memory read discarded and issued again when a remote cast-out of the line reaches
+  the home after the read, for a core request at the home and for a snoop tracker reading for
+  another die, even when the cast-out's sender answered the read Miss; the second read waits
+  until the posted write buffer has the line
 - fabric error containment: partial-response and data time-outs with abort and reissue,
   inconsistent sets with the die that made them named, the final-response time-out, late,
   duplicate and stray responses, downed dies, the requester's answer to a query, the lost-credit
@@ -130,9 +134,6 @@ Not built yet, among others:
 
 - the fill path of the architecture (Fill without holding the tracker): the new entry is still
   written by the fill pass and the core's data still goes through it
-- the home does not discard its memory read when a remote cast-out of the line reaches it while
-  the sender answers the read Miss (test `home_read_castout`; a sender that keeps conflict rule 1
-  never does)
 - `make formal` fails: the link tasks pass, the coherence cover of two transactions on a line
   takes about half an hour, and the coherence safety task finds a `DEMOTE` that takes effect
   after the grant of that core's own older fetch
@@ -185,5 +186,6 @@ about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is not built. The
 full-size synthesis last measured misses the clock by 669 ps (before the requester's per-tracker
 combine decision).
-`make formal` fails, `make coverage` has not been run to its end, and one fabric rule is not
-built (the discard of the home's read).
+`make formal` fails and `make coverage` has not been run to its end. A remote cast-out that
+reaches the home after the reader has used the older line is not discarded, which only a sender
+that breaks conflict rule 1 can cause.
