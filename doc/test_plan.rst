@@ -591,6 +591,11 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        response of the core's request and before the core's first beat (four delays), or after
        die 2's combined response and before this die sends die 2 its data tag (four delays)
      - passes
+   * - ``snoop_ro_home_read``
+     - this die is the home and holds the line ``MC_RO`` for a core; die 1's exclusive request
+       combines as RO Hit and XI Sent before the core's XI is taken (two rounds) or acknowledged
+       (two rounds), and die 1 must get the line from this die's memory
+     - passes
    * - ``log_same_cycle``
      - two undefined commands crossing two core ports in one cycle, and three stray partial
        responses reaching one requester slice over three links in one cycle; ``ERR_CNT``,

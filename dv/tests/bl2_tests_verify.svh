@@ -569,6 +569,51 @@
     fabric_report();
   endtask
 
+  // COMBINED RESPONSE AHEAD OF THE XI OF AN RO HIT AT THE HOME
+  // This die is the home and holds the line MC_RO for a core beside die 2, so no die is the
+  // intervention master. Die 1 asks for the line exclusive while the core does not take its XI,
+  // and die 1's combined response, which names this die's memory, arrives before the XI is
+  // taken. The home must still read memory and send die 1 the line. Two rounds hold the XI
+  // until the combined response is in, and two only slow the XI's acknowledgment.
+  task automatic test_snoop_ro_home_read();
+    fabric_start(3'b111);
+    for (int round = 0; round < 4; round++) begin
+      line_t line = fab_line(round, 44, 0, 0);
+      bit held = round < 2;
+      int result;
+      longint combined = -1;
+      longint taken = -1;
+      `BL2_VDIE(2, preload(line, bl2_rdie_pkg::S_MC_RO, 1'b0))
+      core_expect(round, CMD_FETCH_RO, line, ST_GRANT_RO);
+      expect_hold(round, line, HOLD_RO);
+      if (held) `BL2_CORE(round, hold_xi = 1)
+      else `BL2_CORE(round, set_knobs(100, 100, 150 + 40 * round, 0, 100))
+      fork
+        begin
+          longint started = cycle;
+          while (cycle - started < 2000 && (taken < 0 || combined < 0)) begin
+            @(posedge clk);
+            if (lnk_rx_r2_valid[0] && lnk_rx_r2_hdr[2:0] == bl2_rdie_pkg::T2_CRESP && combined < 0) combined = cycle;
+            if (held && combined >= 0 && cycle - combined == 20 + 30 * round) `BL2_CORE(round, hold_xi = 0)
+            if (core_xi_valid[round] && core_xi_ready[round] && taken < 0) taken = cycle;
+          end
+        end
+      join_none
+      die_request(1, bl2_rdie_pkg::FC_READ_EX, line, result);
+      $display("tb: round %0d: combined response here in cycle %0d, XI taken in cycle %0d, request done in cycle %0d",
+               round, combined, taken, cycle);
+      expect_equal($sformatf("round %0d: combined response", round), result, bl2_rdie_pkg::R_RO_HIT_XI);
+      if (held && (combined < 0 || taken <= combined))
+        tb_fail("test", $sformatf("round %0d: the combined response did not reach this die ahead of the XI", round));
+      expect_hold(round, line, HOLD_NONE);
+      expect_die_state(1, line, bl2_rdie_pkg::S_IM_CX);
+      `BL2_CORE(round, hold_xi = 0)
+      `BL2_CORE(round, set_knobs(100, 100, 1, 0, 100))
+      core_expect(8 + round, CMD_FETCH_RO, line, ST_GRANT_RO);
+    end
+    fabric_report();
+  endtask
+
   // FILL PATH: CHANGED VICTIMS WITH STORES IN FLIGHT
   // Cores 0 to 7 hold every way of a set changed, with slow XI acknowledgments. Cores 8 to 15
   // miss into the set while each owner sends more stores to its lines. Every line is read back.
@@ -789,6 +834,7 @@
   `BL2_TEST("snoop_link_down", test_snoop_link_down())
   `BL2_TEST("home_read_castout", test_home_read_castout())
   `BL2_TEST("home_read_castout_late", test_home_read_castout_late())
+  `BL2_TEST("snoop_ro_home_read", test_snoop_ro_home_read())
   `BL2_TEST("fill_victim_stores", test_fill_victim_stores())
   `BL2_TEST("fill_owner_store", test_fill_owner_store())
   `BL2_TEST("fill_home_reuse", test_fill_home_reuse())

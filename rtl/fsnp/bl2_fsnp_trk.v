@@ -705,11 +705,15 @@ module bl2_fsnp_trk #(
         end
       end
 
+      // A combined response kept during the XIs may name this home's memory, and the read
+      // then comes before the apply pass, as from the wait.
       if (xi_fire) tst_q[xi_pick] <= T_XI_WAIT;
       if (xi_done_mine && (tst_q[xi_done_idx] == T_XI_WAIT)) begin
         if (t_flush_q[xi_done_idx]) tst_q[xi_done_idx] <= T_APPLY;
         else if (t_role_q[xi_done_idx] == ROLE_IM) tst_q[xi_done_idx] <= T_DIRECT;
-        else tst_q[xi_done_idx] <= t_cr_q[xi_done_idx] ? T_APPLY : T_WAIT;
+        else if (!t_cr_q[xi_done_idx]) tst_q[xi_done_idx] <= T_WAIT;
+        else if (t_mem_q[xi_done_idx]) tst_q[xi_done_idx] <= T_READ;
+        else tst_q[xi_done_idx] <= T_APPLY;
       end
 
       if (direct_grant) begin
