@@ -300,6 +300,12 @@ module bl2_fsnp #(
   wire [READS-1:0] slot_poison_q;
   wire dat_mine;
   wire [RS_W-1:0] dat_slot;
+  wire dat_last;
+  wire [ST_W-1:0] dat_last_trk;
+  wire dat_last_poison;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pass_read_p6;  // read only by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
   wire rdat_mine;
   wire [RS_W-1:0] rdat_slot;
   wire [SNP_TRK-1:0] query_want;
@@ -551,6 +557,10 @@ module bl2_fsnp #(
       .slot_poison_q(slot_poison_q),
       .dat_mine(dat_mine),
       .dat_slot(dat_slot),
+      .dat_last(dat_last),
+      .dat_last_trk(dat_last_trk),
+      .dat_last_poison(dat_last_poison),
+      .pass_read_p6(pass_read_p6),
       .rdat_mine(rdat_mine),
       .rdat_slot(rdat_slot),
       .query_want(query_want),
@@ -593,6 +603,9 @@ module bl2_fsnp #(
       .slot_poison_q(slot_poison_q),
       .dat_mine(dat_mine),
       .dat_slot(dat_slot),
+      .dat_last(dat_last),
+      .dat_last_trk(dat_last_trk),
+      .dat_last_poison(dat_last_poison),
       .rdat_mine(rdat_mine),
       .rdat_slot(rdat_slot),
       .query_want(query_want),

@@ -24,8 +24,15 @@ module bl2_fsnp_chk #(
     input wire [LW-1:0] out_full,
     input wire [3:0] inflight_q,
     input wire [SNP_TRK-1:0] fsnp_act_valid,
-    input wire [SNP_TRK*LINE_W-1:0] fsnp_act_line
+    input wire [SNP_TRK*LINE_W-1:0] fsnp_act_line,
+    input wire pass_read_p6,
+    input wire pipe_dat_valid,
+    input wire [2:0] pipe_dat_class,
+    input wire pipe_dat_queue,  // a snoop-queue pass, not a tracker's
+    input wire pipe_dat_beat
 );
+
+  `include "bl2_pass.vh"
 
   // DEFINED HANDSHAKES
   a_no_x :
@@ -58,6 +65,14 @@ module bl2_fsnp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    fsnp_xi_valid && !xi_job_ready_snp |=> fsnp_xi_valid && $stable(fsnp_xi_trk))
   else $error("bl2_fsnp: XI job withdrawn before it was taken");
+
+  // A snoop-pass read that a tracker kept delivers both beats from that pass.
+  a_pass_read_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_read_p6 |-> pipe_dat_valid && (pipe_dat_class == PC_SNOOP) && pipe_dat_queue &&
+                   !pipe_dat_beat ##1 pipe_dat_valid && (pipe_dat_class == PC_SNOOP) && pipe_dat_queue &&
+                   pipe_dat_beat)
+  else $error("bl2_fsnp: a kept snoop-pass read did not deliver its two beats");
 
   // RULE 1: ONE SNOOP TRACKER HOLDS A LINE
   logic dup_line;
@@ -103,5 +118,10 @@ bind bl2_fsnp bl2_fsnp_chk #(
     .out_full(out_full),
     .inflight_q(inflight_q),
     .fsnp_act_valid(fsnp_act_valid),
-    .fsnp_act_line(fsnp_act_line)
+    .fsnp_act_line(fsnp_act_line),
+    .pass_read_p6(pass_read_p6),
+    .pipe_dat_valid(pipe_dat_valid),
+    .pipe_dat_class(pipe_dat_class),
+    .pipe_dat_queue(pipe_dat_trk[5]),
+    .pipe_dat_beat(pipe_dat_beat)
 );

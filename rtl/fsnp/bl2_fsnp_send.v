@@ -33,6 +33,9 @@ module bl2_fsnp_send #(
     slot_poison_q,
     dat_mine,
     dat_slot,
+    dat_last,
+    dat_last_trk,
+    dat_last_poison,
     rdat_mine,
     rdat_slot,
     query_want,
@@ -88,6 +91,9 @@ module bl2_fsnp_send #(
   input wire [READS-1:0] slot_poison_q;
   input wire dat_mine;
   input wire [RS_W-1:0] dat_slot;
+  input wire dat_last;
+  input wire [ST_W-1:0] dat_last_trk;
+  input wire dat_last_poison;
   input wire rdat_mine;
   input wire [RS_W-1:0] rdat_slot;
   input wire [SNP_TRK-1:0] query_want;
@@ -137,7 +143,14 @@ module bl2_fsnp_send #(
   // whose link went down drops its messages as if they were sent.
   // A data tag waits while another tracker still owes its line on the same link, because the
   // data sender serves trackers by number and data messages must follow their tags in order.
+  // The tag of a line read from the array may go in the cycle its last beat arrives.
   reg [LW-1:0] data_owed;
+  reg [SNP_TRK-1:0] tag_due;
+
+  always @* begin
+    for (i = 0; i < SNP_TRK; i = i + 1)
+      tag_due[i] = (tst_q[i] == T_DTAG) || (dat_last && (dat_last_trk == i[ST_W-1:0]));
+  end
 
   always @* begin
     data_owed = {LW{1'b0}};
@@ -168,7 +181,7 @@ module bl2_fsnp_send #(
     query_any = 1'b0;
     for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
       msg_room[i] = dead_now[i] || (out_room[t_link_q[i]] && !presp_push[t_link_q[i]]);
-      if (((tst_q[i] == T_FRESP) || ((tst_q[i] == T_DTAG) && (!data_owed[t_link_q[i]] || dead_now[i]))) &&
+      if (((tst_q[i] == T_FRESP) || (tag_due[i] && (!data_owed[t_link_q[i]] || dead_now[i]))) &&
           msg_room[i]) begin
         msg_idx = i[ST_W-1:0];
         msg_any = 1'b1;
@@ -181,14 +194,15 @@ module bl2_fsnp_send #(
     msg_query = !msg_any && query_any;
     if (msg_query) msg_idx = query_idx;
     msg_link = t_link_q[msg_idx];
-    msg_type = msg_query ? R2_QUERY : (tst_q[msg_idx] == T_DTAG) ? R2_DTAG : R2_FRESP;
+    msg_type = msg_query ? R2_QUERY : tag_due[msg_idx] ? R2_DTAG : R2_FRESP;
     msg_payload = {R2_PAY_W{1'b0}};
     msg_payload[B2_RTAG_LSB+:FB_RTAG_W] = t_rtag_q[msg_idx];
     msg_payload[B2_SEQ_LSB+:FB_SEQ_W] = t_seq_q[msg_idx];
     msg_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = t_line_q[msg_idx][FB_LOW_ADR_W-1:0];
     msg_payload[B2_SRC_LSB+:2] = die_id;
     msg_payload[B2_CODE_LSB+:4] = {2'b00, FR_DONE};
-    msg_payload[B2_POISON] = !msg_query && (tst_q[msg_idx] == T_DTAG) && slot_poison_q[t_slot_q[msg_idx]];
+    msg_payload[B2_POISON] = !msg_query && tag_due[msg_idx] &&
+        ((tst_q[msg_idx] == T_DTAG) ? slot_poison_q[t_slot_q[msg_idx]] : dat_last_poison);
   end
 
   wire stray_up = link_live(lnk_up, stray_link_q);

@@ -138,6 +138,10 @@ module bl2_fsnp_trk #(
     slot_poison_q,
     dat_mine,
     dat_slot,
+    dat_last,
+    dat_last_trk,
+    dat_last_poison,
+    pass_read_p6,
     rdat_mine,
     rdat_slot,
     query_want,
@@ -291,6 +295,10 @@ module bl2_fsnp_trk #(
   output reg [READS-1:0] slot_poison_q;
   output wire dat_mine;
   output wire [RS_W-1:0] dat_slot;
+  output wire dat_last;  // last array beat of a tracker's line, its data tag may go now
+  output wire [ST_W-1:0] dat_last_trk;
+  output wire dat_last_poison;
+  output wire pass_read_p6;  // first beat of a kept snoop-pass read is due
   output wire rdat_mine;
   output wire [RS_W-1:0] rdat_slot;
   output wire [SNP_TRK-1:0] query_want;
@@ -331,14 +339,26 @@ module bl2_fsnp_trk #(
     for (i = 0; i < SNP_TRK; i = i + 1) dead_now[i] = t_dead_q[i] || !link_live(lnk_up, t_link_q[i]);
   end
 
+  // A new tracker is taken where its read slot is also free if it can be, so that the data of
+  // its own pass can be kept.
   reg [ST_W-1:0] free_idx;
+  reg [ST_W-1:0] free_read_idx;
+  reg free_read_any;
+  reg [READS-1:0] slot_busy_q;
 
   always @* begin
     free_idx = {ST_W{1'b0}};
+    free_read_idx = {ST_W{1'b0}};
+    free_read_any = 1'b0;
     for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
       t_free[i] = (tst_q[i] == T_FREE);
       if (t_free[i] && t_allowed[i]) free_idx = i[ST_W-1:0];
+      if (t_free[i] && t_allowed[i] && !slot_busy_q[i%READS]) begin
+        free_read_idx = i[ST_W-1:0];
+        free_read_any = 1'b1;
+      end
     end
+    if (free_read_any) free_idx = free_read_idx;
   end
   wire [LW-1:0] co_r2_ready;
 
@@ -445,7 +465,6 @@ module bl2_fsnp_trk #(
   end
 
   // MEMORY READS
-  reg [READS-1:0] slot_busy_q;
   reg [ST_W-1:0] slot_trk_q[0:READS-1];
   reg [1:0] slot_beats_q[0:READS-1];
   reg [ST_W-1:0] rd_idx;
@@ -526,11 +545,6 @@ module bl2_fsnp_trk #(
   wire xi_done_mine = xi_done_valid && (xi_done_class == PC_IO) && xi_done_trk[4];
   wire [ST_W-1:0] xi_done_idx = xi_done_trk[ST_W-1:0];
 
-  // ARRAY DATA OF A DIRECT READ
-  assign dat_mine = pipe_dat_valid && (pipe_dat_class == PC_SNOOP);
-  assign dat_slot = pipe_dat_trk[RS_W-1:0];
-  wire [1:0] dat_beats = slot_beats_q[dat_slot] | (pipe_dat_beat ? 2'b10 : 2'b01);
-
   // TRACKER LINES FOR THE PIPELINE COMPARE
   genvar gt;
   generate
@@ -550,6 +564,43 @@ module bl2_fsnp_trk #(
   assign rdat_mine = home_rdat_valid && (home_rdat_class == PC_SNOOP);
   assign rdat_slot = home_rdat_trk[RS_W-1:0];
   wire [1:0] rdat_beats = slot_beats_q[rdat_slot] | (home_rdat_beat ? 2'b10 : 2'b01);
+
+  // READ IN THE SNOOP PASS
+  // An IM hit that needs no XI keeps the two beats its own pass read, when a read slot is free
+  // for its new tracker. Otherwise the beats are dropped and the tracker reads the line again
+  // by a direct read. Queue passes carry only their flight slot, so the read slot follows the
+  // pass from P4 to its beats at P6 and P7.
+  wire [RS_W-1:0] take_slot = free_idx[RS_W-1:0];
+  wire take_slot_free = !slot_busy_q[take_slot] && !(rd_fire && (free_slot == take_slot)) &&
+      !(direct_grant && (tp_pick[RS_W-1:0] == take_slot));
+  wire take_read = take_trk && (role == ROLE_IM) && (xi_vec == {CORES{1'b0}}) &&
+      (pipe_res_code == RC_DONE) && take_slot_free;
+  reg [2:0] pass_read_q;  // P5, P6 and P7
+  reg [RS_W-1:0] pass_slot_q[0:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_read_q <= 3'b000;
+      for (i = 0; i < 3; i = i + 1) pass_slot_q[i] <= {RS_W{1'b0}};
+    end else begin
+      pass_read_q <= {pass_read_q[1:0], take_read};
+      pass_slot_q[0] <= take_slot;
+      pass_slot_q[1] <= pass_slot_q[0];
+      pass_slot_q[2] <= pass_slot_q[1];
+    end
+  end
+
+  // ARRAY DATA
+  wire dat_queue = pipe_dat_trk[5];
+  assign dat_mine = pipe_dat_valid && (pipe_dat_class == PC_SNOOP) &&
+      (!dat_queue || (pipe_dat_beat ? pass_read_q[2] : pass_read_q[1]));
+  assign dat_slot = !dat_queue ? pipe_dat_trk[RS_W-1:0] :
+      (pipe_dat_beat ? pass_slot_q[2] : pass_slot_q[1]);
+  wire [1:0] dat_beats = slot_beats_q[dat_slot] | (pipe_dat_beat ? 2'b10 : 2'b01);
+  assign dat_last = dat_mine && (dat_beats == 2'b11);
+  assign dat_last_trk = slot_trk_q[dat_slot];
+  assign dat_last_poison = slot_poison_q[dat_slot] || pipe_dat_poison;
+  assign pass_read_p6 = pass_read_q[1];
 
   // POISONED WRITE-BACK
   // The line goes to a cast-out tracker of this slice, which writes it to memory when it is homed
@@ -651,6 +702,7 @@ module bl2_fsnp_trk #(
     end else begin
       if (take_trk) begin
         if (xi_vec != {CORES{1'b0}}) tst_q[free_idx] <= T_XI;
+        else if (take_read) tst_q[free_idx] <= T_MEM;
         else if (role == ROLE_IM) tst_q[free_idx] <= T_DIRECT;
         else tst_q[free_idx] <= T_WAIT;
         t_link_q[free_idx] <= res_link;
@@ -696,6 +748,13 @@ module bl2_fsnp_trk #(
         slot_beats_q[tp_slot] <= 2'b00;
         slot_poison_q[tp_slot] <= 1'b0;
       end
+      if (take_read) begin
+        t_slot_q[free_idx] <= take_slot;
+        slot_busy_q[take_slot] <= 1'b1;
+        slot_trk_q[take_slot] <= free_idx;
+        slot_beats_q[take_slot] <= 2'b00;
+        slot_poison_q[take_slot] <= 1'b0;
+      end
       if (apply_grant) tst_q[tp_pick] <= T_APPLY_WAIT;
       if (res_trk && (tst_q[res_idx] == T_APPLY_WAIT)) begin
         if (!t_gu_q[res_idx]) tst_q[res_idx] <= T_FRESP;
@@ -733,7 +792,10 @@ module bl2_fsnp_trk #(
         if (rdat_beats == 2'b11) tst_q[slot_trk_q[rdat_slot]] <= T_DTAG;
       end
 
-      if (msg_send && !msg_query) tst_q[msg_idx] <= (tst_q[msg_idx] == T_DTAG) ? T_DATA : T_FREE;
+      if (msg_send && !msg_query) begin
+        if ((tst_q[msg_idx] == T_DTAG) || (dat_last && (dat_last_trk == msg_idx))) tst_q[msg_idx] <= T_DATA;
+        else tst_q[msg_idx] <= T_FREE;
+      end
 
       for (l = 0; l < LW; l = l + 1) begin
         if (tx_last[l]) begin

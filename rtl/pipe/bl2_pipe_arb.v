@@ -376,8 +376,9 @@ module bl2_pipe_arb #(
     cand[PC_SNOOP][PF_XI_VEC+:CORES] = fsnp_pass_xi_vec;
     cand[PC_SNOOP][PF_XI_KIND] = fsnp_pass_xi_kind;
     cand[PC_SNOOP][PF_STATUS+:3] = fsnp_pass_status;
-    // A snoop tracker that holds its line and way reads both beats with no lookup.
-    if (fsnp_pass_type == PT_DIRECT_RD) begin
+    // A snoop lookup books the bank as a core lookup does, so that an IM hit reads its data in
+    // the same pass. A snoop tracker that holds its line and way reads both beats with no lookup.
+    if ((fsnp_pass_type == PT_SNOOP) || (fsnp_pass_type == PT_DIRECT_RD)) begin
       cand[PC_SNOOP][PF_BANK_MASK+:4] = 4'b0011;
       cand[PC_SNOOP][PF_DAT] = 1'b1;
     end

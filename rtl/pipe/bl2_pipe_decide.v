@@ -570,10 +570,17 @@ module bl2_pipe_decide #(
           end
         end
 
-        // snoop lookup, answered by the snooper from the state it reports
+        // Snoop lookup, answered by the snooper from the state it reports. An IM hit reads the
+        // line for the snooper, which drops the beats when its answer does not source them.
         PT_SNOOP: begin
-          if (conflict) dec_code = RC_CONFLICT;
-          else if (!hit) dec_code = RC_MISS;
+          if (conflict) begin
+            dec_code = RC_CONFLICT;
+          end else if (!hit) begin
+            dec_code = RC_MISS;
+          end else if (is_master(hit_state)) begin
+            dec_rd_line = pass_rd_booked;
+            dec_dat_out = pass_rd_booked;
+          end
         end
 
         // IM data sourced by a snoop tracker that holds the line and its way
