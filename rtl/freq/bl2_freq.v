@@ -310,6 +310,8 @@ module bl2_freq #(
   wire bc_fire;
   wire [LW*TRK_W-1:0] cr_pick_all;
   wire [LW-1:0] cr_load;
+  wire [LW-1:0] cb_direct;
+  wire [LW-1:0] cb_send;
   wire [LW-1:0] rx_pr;
   wire [LW-1:0] rx_fr;
   wire [LW-1:0] rx_stray;
@@ -349,6 +351,7 @@ module bl2_freq #(
   wire [TRK_W-1:0] go_pick;
   wire [TRK_W-1:0] rej_pick;
   wire go_any;
+  wire go_now;
   wire rej_any;
   wire co_start;
   wire [LW-1:0] co_r1_show;
@@ -453,9 +456,12 @@ module bl2_freq #(
       .go_pick(go_pick),
       .rej_pick(rej_pick),
       .go_any(go_any),
+      .go_now(go_now),
       .rej_any(rej_any),
       .cr_pick_all(cr_pick_all),
       .cr_load(cr_load),
+      .cb_direct(cb_direct),
+      .cb_send(cb_send),
       .freq_fab_on(freq_fab_on),
       .freq_busy(freq_busy),
       .freq_released(freq_released),
@@ -591,7 +597,15 @@ module bl2_freq #(
       .cr_out_valid_q(cr_out_valid_q),
       .bc_fire(bc_fire),
       .cr_pick_all(cr_pick_all),
-      .cr_load(cr_load)
+      .cr_load(cr_load),
+      .cb_fire(cb_fire),
+      .cb(cb),
+      .cb_code(cb_code),
+      .cb_dsrc(cb_dsrc),
+      .cb_ddie(cb_ddie),
+      .cb_flags(cb_flags),
+      .cb_send(cb_send),
+      .cb_direct(cb_direct)
   );
 
   bl2_freq_rx #(
@@ -739,6 +753,7 @@ module bl2_freq #(
       .go_pick(go_pick),
       .rej_pick(rej_pick),
       .go_any(go_any),
+      .go_now(go_now),
       .rej_any(rej_any)
   );
 

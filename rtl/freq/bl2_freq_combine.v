@@ -74,6 +74,7 @@ module bl2_freq_combine #(
     go_pick,
     rej_pick,
     go_any,
+    go_now,
     rej_any
 );
 
@@ -153,6 +154,7 @@ module bl2_freq_combine #(
   output reg [TRK_W-1:0] go_pick;
   output reg [TRK_W-1:0] rej_pick;
   output reg go_any;
+  output wire go_now;  // this cycle's combine is told go
   output reg rej_any;
 
   integer t;
@@ -345,10 +347,17 @@ module bl2_freq_combine #(
 
   // GO AND REJECT TO THE LFC
   // The LFC hears at most one of each per cycle. An exclusive grant waits for the final
-  // responses of the dies that answered RO Hit and XI Sent.
+  // responses of the dies that answered RO Hit and XI Sent. A non-reject combine that waits for
+  // none is told go in its own cycle when no older go is due. That go is kept apart from go_any,
+  // which the data time-out reads, so that the combine does not lengthen the time-out's path.
   reg [NTRK-1:0] want_go;
   reg [NTRK-1:0] want_rej;
-  wire go_io = (go_pick >= LFC_TRK[TRK_W-1:0]);
+  wire cb_go = cb_fire && !cb_reject && !upgrade_q[cb] &&
+      (!is_exclusive(cmd_q[cb]) || ((cb_ro_xi & live) == {LW{1'b0}}));
+  wire cb_fab_data = (cb_dsrc == DSRC_IM_DIE) || ((cb_dsrc == DSRC_MEMORY) && (cb_ddie != die_id));
+  assign go_now = !go_any && cb_go;
+  wire [TRK_W-1:0] go_trk = go_now ? cb : go_pick;
+  wire go_io = (go_trk >= LFC_TRK[TRK_W-1:0]);
   wire rej_io = (rej_pick >= LFC_TRK[TRK_W-1:0]);
 
   always @* begin
@@ -385,10 +394,10 @@ module bl2_freq_combine #(
       freq_rej_trk <= {TRK_W{1'b0}};
       freq_rej_kind <= FJ_RETRY;
     end else begin
-      freq_go_valid <= go_any && !go_io;
-      freq_go_trk <= go_pick;
-      freq_go_fill <= fill_q[go_pick];
-      freq_go_data <= fab_data_q[go_pick];
+      freq_go_valid <= (go_any || go_now) && !go_io;
+      freq_go_trk <= go_trk;
+      freq_go_fill <= go_now ? cb_fill : fill_q[go_pick];
+      freq_go_data <= go_now ? cb_fab_data : fab_data_q[go_pick];
       freq_rej_valid <= rej_any && !rej_io;
       freq_rej_trk <= rej_pick;
       freq_rej_kind <= rej_kind_q[rej_pick];
@@ -406,9 +415,9 @@ module bl2_freq_combine #(
       freq_io_rej_trk <= {IO_W{1'b0}};
       freq_io_rej_kind <= FJ_RETRY;
     end else begin
-      freq_io_go_valid <= go_any && go_io;
-      freq_io_go_trk <= go_pick[IO_W-1:0] - LFC_TRK[IO_W-1:0];
-      freq_io_go_data <= fab_data_q[go_pick];
+      freq_io_go_valid <= (go_any || go_now) && go_io;
+      freq_io_go_trk <= go_trk[IO_W-1:0] - LFC_TRK[IO_W-1:0];
+      freq_io_go_data <= go_now ? cb_fab_data : fab_data_q[go_pick];
       freq_io_rej_valid <= rej_any && rej_io;
       freq_io_rej_trk <= rej_pick[IO_W-1:0] - LFC_TRK[IO_W-1:0];
       freq_io_rej_kind <= rej_kind_q[rej_pick];

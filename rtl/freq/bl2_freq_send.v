@@ -73,7 +73,15 @@ module bl2_freq_send #(
     cr_out_valid_q,
     bc_fire,
     cr_pick_all,
-    cr_load
+    cr_load,
+    cb_fire,
+    cb,
+    cb_code,
+    cb_dsrc,
+    cb_ddie,
+    cb_flags,
+    cb_send,
+    cb_direct
 );
 
   `include "bl2_defs.vh"
@@ -150,6 +158,14 @@ module bl2_freq_send #(
   output wire bc_fire;
   output wire [LW*TRK_W-1:0] cr_pick_all;
   output reg [LW-1:0] cr_load;
+  input wire cb_fire;
+  input wire [TRK_W-1:0] cb;
+  input wire [3:0] cb_code;
+  input wire [1:0] cb_dsrc;
+  input wire [1:0] cb_ddie;
+  input wire [RF_W-1:0] cb_flags;
+  input wire [LW-1:0] cb_send;
+  output reg [LW-1:0] cb_direct;
 
   integer t;
   integer l;
@@ -288,11 +304,14 @@ module bl2_freq_send #(
   endgenerate
 
   // COMBINED RESPONSE SEND
-  // Each link sends the combined responses owed to its die, lowest tracker first.
+  // Each link sends the combined responses owed to its die, lowest tracker first. A link that
+  // owes nothing else takes the response of this cycle's combine straight into its register.
   reg [R2_PAY_W-1:0] cr_out_q[0:LW-1];
   reg [TRK_W-1:0] cr_pick[0:LW-1];
   reg [LW-1:0] cr_any;
   reg [R2_PAY_W-1:0] cr_payload[0:LW-1];
+  reg [LW-1:0] cr_want;
+  wire [LW-1:0] cb_want = {LW{cb_fire}} & cb_send;
 
   always @* begin
     for (l = 0; l < LW; l = l + 1) begin
@@ -306,9 +325,11 @@ module bl2_freq_send #(
       end
       // A data tag on offer keeps the link until taken, and goes next after the response in the
       // register.
-      if (co_r2_show[l]) cr_load[l] = cr_any[l] && mux_frq_r2_ready[l];
-      else cr_load[l] = cr_any[l] && (!cr_out_valid_q[l] ||
+      cr_want[l] = cr_any[l] || cb_want[l];
+      if (co_r2_show[l]) cr_load[l] = cr_want[l] && mux_frq_r2_ready[l];
+      else cr_load[l] = cr_want[l] && (!cr_out_valid_q[l] ||
           (mux_frq_r2_ready[l] && !((eng_q == E_TAG) && (eng_link_q == l[1:0]))));
+      cb_direct[l] = cr_load[l] && !cr_any[l];
       cr_payload[l] = {R2_PAY_W{1'b0}};
       cr_payload[l][B2_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, tag_of_index(cr_pick[l])};
       cr_payload[l][B2_SEQ_LSB+:FB_SEQ_W] = seq_q[cr_pick[l]];
@@ -319,6 +340,16 @@ module bl2_freq_send #(
       cr_payload[l][B2_FLAG_LSB+3] = !cr_send_q[cr_pick[l]][l];
       cr_payload[l][B2_DSRC_LSB+:2] = cr_dsrc_q[cr_pick[l]];
       cr_payload[l][B2_DDIE_LSB+:2] = cr_ddie_q[cr_pick[l]];
+      if (!cr_any[l]) begin
+        cr_payload[l][B2_RTAG_LSB+:FB_RTAG_W] = {die_id, SLICE_NUM, tag_of_index(cb)};
+        cr_payload[l][B2_SEQ_LSB+:FB_SEQ_W] = seq_q[cb];
+        cr_payload[l][B2_ADR_LSB+:FB_LOW_ADR_W] = line_q[cb][FB_LOW_ADR_W-1:0];
+        cr_payload[l][B2_CODE_LSB+:4] = cb_code;
+        cr_payload[l][B2_FLAG_LSB+:RF_W] = cb_flags;
+        cr_payload[l][B2_FLAG_LSB+3] = 1'b0;
+        cr_payload[l][B2_DSRC_LSB+:2] = cb_dsrc;
+        cr_payload[l][B2_DDIE_LSB+:2] = cb_ddie;
+      end
     end
   end
 

@@ -70,9 +70,12 @@ module bl2_freq_trk #(
     go_pick,
     rej_pick,
     go_any,
+    go_now,
     rej_any,
     cr_pick_all,
     cr_load,
+    cb_direct,
+    cb_send,
     freq_fab_on,
     freq_busy,
     freq_released,
@@ -206,9 +209,12 @@ module bl2_freq_trk #(
   input wire [TRK_W-1:0] go_pick;
   input wire [TRK_W-1:0] rej_pick;
   input wire go_any;
+  input wire go_now;
   input wire rej_any;
   input wire [LW*TRK_W-1:0] cr_pick_all;
   input wire [LW-1:0] cr_load;
+  input wire [LW-1:0] cb_direct;  // combined response loaded for sending in its combine cycle
+  output wire [LW-1:0] cb_send;  // dies owed the combined response of this cycle's combine
   output wire freq_fab_on;
   output wire [LFC_TRK-1:0] freq_busy;
   output wire [LFC_TRK-1:0] freq_released;  // rejected, so the tracker protects nothing
@@ -459,6 +465,10 @@ module bl2_freq_trk #(
     credit_give = give;
   end
 
+  // A target that never answered gets the ABORT too. Its final response, or the one a snooper
+  // sends for a snoop it no longer tracks, brings back the credit.
+  assign cb_send = target_q[cb] & ~(pr_valid_q[cb] & pr_final_q[cb]) & live;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (t = 0; t < NTRK; t = t + 1) begin
@@ -571,7 +581,7 @@ module bl2_freq_trk #(
         if ((rx_pr[l] && rx_flags[l][3]) || rx_fr[l] || rx_late[l]) owed_q[rx_trk[l]][l] <= 1'b0;
         if (rx_fr[l] || rx_late[l]) fr_wait_q[rx_trk[l]][l] <= 1'b0;
         // The combined response goes first and the NOTICE copy after it.
-        if (cr_load[l]) begin
+        if (cr_load[l] && !cb_direct[l]) begin
           if (cr_send_q[cr_pick[l]][l]) cr_send_q[cr_pick[l]][l] <= 1'b0;
           else notice_q[cr_pick[l]][l] <= 1'b0;
         end
@@ -585,10 +595,8 @@ module bl2_freq_trk #(
         cr_ddie_q[cb] <= cb_ddie;
         cr_flag_q[cb] <= cb_flags;
         fill_q[cb] <= cb_fill;
-        // A target that never answered gets the ABORT too. Its final response, or the one a
-        // snooper sends for a snoop it no longer tracks, brings back the credit.
-        cr_send_q[cb] <= target_q[cb] & ~(pr_valid_q[cb] & pr_final_q[cb]) & live;
-        fr_wait_q[cb] <= target_q[cb] & ~(pr_valid_q[cb] & pr_final_q[cb]) & live;
+        cr_send_q[cb] <= cb_send & ~cb_direct;
+        fr_wait_q[cb] <= cb_send;
         ro_xi_q[cb] <= cb_ro_xi;
         go_wait_q[cb] <= 1'b1;
         // The dies that get no combined response of an FV request learn the result by NOTICE.
@@ -650,6 +658,7 @@ module bl2_freq_trk #(
 
       // LFC told
       if (go_any) go_wait_q[go_pick] <= 1'b0;
+      if (go_now) go_wait_q[cb] <= 1'b0;
       if (rej_any) begin
         go_wait_q[rej_pick] <= 1'b0;
         if (state_q[rej_pick] == Q_BACKOFF) state_q[rej_pick] <= Q_IDLE;
