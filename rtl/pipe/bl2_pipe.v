@@ -364,6 +364,9 @@ module bl2_pipe #(
   wire [PASS_W-1:0] pass_p8;
   wire grant_valid;
   wire [PASS_W-1:0] grant_pass;
+  wire direct_valid;
+  wire [PASS_W-1:0] direct_pass;
+  wire direct_p4;  // the pass at P4 entered there as a direct read
   wire refund_valid;
   wire [3:0] refund_core;
 
@@ -442,11 +445,15 @@ module bl2_pipe #(
       .home_co_free(home_co_free),
       .stage_valid(stage_valid[4:1]),
       .stage_pass({pass_p4, pass_p3, pass_p2, pass_p1}),
+      .late_valid(stage_valid[6:5]),
+      .late_pass({pass_p6, pass_p5}),
       .refund_valid(refund_valid),
       .refund_core(refund_core),
       .cif_rsp_free(cif_rsp_free),
       .grant_valid(grant_valid),
-      .grant_pass(grant_pass)
+      .grant_pass(grant_pass),
+      .direct_valid(direct_valid),
+      .direct_pass(direct_pass)
   );
 
   // STAGE REGISTERS
@@ -460,9 +467,12 @@ module bl2_pipe #(
       .rst_n(rst_n),
       .grant_valid(grant_valid),
       .grant_pass(grant_pass),
+      .direct_valid(direct_valid),
+      .direct_pass(direct_pass),
       .cif_st_data(cif_st_data),
       .cif_st_mask(cif_st_mask),
       .stage_valid(stage_valid),
+      .direct_p4(direct_p4),
       .pass_p1(pass_p1),
       .pass_p2(pass_p2),
       .pass_p3(pass_p3),
@@ -681,11 +691,12 @@ module bl2_pipe #(
 
   assign dir_wr_en = stage_valid[4] && dir_we_p4;
   assign dir_wr_set = set_of(line_p4);
-  assign pipe_res_valid = stage_valid[4];
+  // A direct read has no lookup, so it gives no result.
+  assign pipe_res_valid = stage_valid[4] && !direct_p4;
   assign pipe_res_class = pass_p4[PF_CLASS+:3];
   assign pipe_res_trk = pass_p4[PF_TRK+:6];
   assign refund_core = pass_p4[PF_CORE+:4];
-  assign pipe_co_release = stage_valid[4] && co_release_p4;
+  assign pipe_co_release = stage_valid[4] && !direct_p4 && co_release_p4;
 
   // DATA BANKS
   wire [41:0] line_p5 = pass_p5[PF_LINE+:42];
@@ -782,6 +793,8 @@ module bl2_pipe #(
       .clk(clk),
       .rst_n(rst_n),
       .stage_valid(stage_valid[8:3]),
+      .direct_valid(direct_valid),
+      .direct_way(direct_pass[PF_WAY+:4]),
       .pass_p4(pass_p4),
       .pass_p5(pass_p5),
       .pass_p6(pass_p6),

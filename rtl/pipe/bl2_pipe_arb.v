@@ -74,11 +74,15 @@ module bl2_pipe_arb #(
     home_co_free,
     stage_valid,
     stage_pass,
+    late_valid,
+    late_pass,
     refund_valid,
     refund_core,
     cif_rsp_free,
     grant_valid,
-    grant_pass
+    grant_pass,
+    direct_valid,
+    direct_pass
 );
 
   `include "bl2_defs.vh"
@@ -170,11 +174,15 @@ module bl2_pipe_arb #(
   input wire home_co_free;
   input wire [STAGES:1] stage_valid;
   input wire [STAGES*PASS_W-1:0] stage_pass;  // P1 in the low record
+  input wire [2:1] late_valid;  // P5 and P6
+  input wire [2*PASS_W-1:0] late_pass;  // P5 in the low record
   input wire refund_valid;
   input wire [3:0] refund_core;
   input wire [CORES-1:0] cif_rsp_free;
   output wire grant_valid;
   output reg [PASS_W-1:0] grant_pass;
+  output wire direct_valid;  // snoop tracker read enters at P4 in the next cycle
+  output wire [PASS_W-1:0] direct_pass;
 
   // SET AND BANK OF A LINE
   // Address helpers take whole lines and keep only their set or tag bits.
@@ -527,6 +535,44 @@ module bl2_pipe_arb #(
     end
   endfunction
 
+  // DIRECT BANK READ
+  // A snoop tracker that holds its line and way reads it after its acknowledgments by entering at
+  // P4 in the next cycle, with no lookup, when P3 is empty and its two bank cycles and the tracker
+  // data port are free. A pass at Pk books the bank at P4 plus each set bit of its mask, so it
+  // meets the read's P4 and P5 through bits k-3 and k-2. Otherwise the read takes its turn at P0.
+  // A pass to the same set is not granted beside it, which keeps the set apart from P1 to P4.
+  wire [PASS_W-1:0] direct_rec = cand[PC_SNOOP];
+  wire [SET_W-1:0] direct_set = set_of(direct_rec[PF_LINE+:42]);
+  wire [6:1] flight_valid = {late_valid, stage_valid};
+  wire [6*PASS_W-1:0] flight_pass = {late_pass, stage_pass};
+  reg direct_clash;
+  reg [PASS_W-1:0] direct_flight;
+  reg [3:0] direct_window;
+  integer direct_k;
+
+  always @* begin
+    direct_clash = stage_valid[3];
+    for (direct_k = 2; direct_k <= 6; direct_k = direct_k + 1) begin
+      direct_flight = flight_pass[(direct_k-1)*PASS_W+:PASS_W];
+      case (direct_k)
+        2: direct_window = 4'b0001;
+        4: direct_window = 4'b0110;
+        5: direct_window = 4'b1100;
+        6: direct_window = 4'b1000;
+        default: direct_window = 4'b0011;
+      endcase
+      if (flight_valid[direct_k] && ((direct_flight[PF_BANK_MASK+:4] & direct_window) != 4'b0000) &&
+          (data_bank_of(set_of(direct_flight[PF_LINE+:42])) == data_bank_of(direct_set)))
+        direct_clash = 1'b1;
+      // tracker data port at P6 and P7
+      if (((direct_k == 2) || (direct_k == 4)) && flight_valid[direct_k] && direct_flight[PF_DAT])
+        direct_clash = 1'b1;
+    end
+  end
+
+  assign direct_valid = fsnp_pass_valid && (fsnp_pass_type == PT_DIRECT_RD) && dir_init_done && !direct_clash;
+  assign direct_pass = direct_rec;
+
   // The scrub has its own hold check, so that the maintenance request never waits on a mux.
   reg [CANDS-1:0] eligible;
   reg scrub_ok;
@@ -547,6 +593,13 @@ module bl2_pipe_arb #(
     scrub_ok = scrub_due && dir_init_done &&
         !held(scrub_rec, 1'b0, 1'b0, 1'b0, stage_valid, stage_pass, slot_free, home_co_free);
     if (!ras_mnt_valid) eligible[PC_MAINT] = scrub_ok;
+    if (direct_valid) begin
+      eligible[PC_SNOOP] = 1'b0;
+      for (index = 0; index < CANDS; index = index + 1) begin
+        if (set_of(cand[index][PF_LINE+:42]) == direct_set) eligible[index] = 1'b0;
+      end
+      if (!ras_mnt_valid && (set_of(scrub_rec[PF_LINE+:42]) == direct_set)) eligible[PC_MAINT] = 1'b0;
+    end
   end
 
   // ROUND ROBIN OVER CLASSES
@@ -575,7 +628,7 @@ module bl2_pipe_arb #(
   assign pipe_new_ready = grant[PC_NEW];
   assign pipe_st_pop = grant[PC_STORE];
   assign pipe_rep_ready = grant[PC_REPASS];
-  assign pipe_snp_ready = grant[PC_SNOOP];
+  assign pipe_snp_ready = grant[PC_SNOOP] || direct_valid;
   assign pipe_io_ready = grant[PC_IO];
   assign pipe_cin_ready = grant[PC_CO];
   assign pipe_mnt_ready = grant[PC_MAINT] && ras_mnt_valid;

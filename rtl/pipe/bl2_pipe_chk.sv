@@ -16,6 +16,7 @@ module bl2_pipe_chk #(
     input wire [RECORD_W-1:0] pass_p3,
     input wire [RECORD_W-1:0] pass_p4,
     input wire [6:0] readies,
+    input wire direct_valid,
     input wire pipe_res_valid,
     input wire [2:0] pipe_res_class,
     input wire [3:0] pipe_res_code,
@@ -48,6 +49,10 @@ module bl2_pipe_chk #(
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(readies))
   else $error("bl2_pipe: more than one class granted in a cycle");
+
+  a_direct_p3_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_valid |-> !stage_valid[3])
+  else $error("bl2_pipe: direct read entered P4 behind a pass in P3");
 
   a_grant_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) !dir_init_done |-> (readies == 7'd0))
@@ -146,11 +151,12 @@ bind bl2_pipe bl2_pipe_chk #(
       pipe_mnt_ready,
       pipe_cin_ready,
       pipe_io_ready,
-      pipe_snp_ready,
+      pipe_snp_ready && !direct_valid,  // a direct read enters at P4, not P0
       pipe_rep_ready,
       pipe_st_pop,
       pipe_new_ready
     }),
+    .direct_valid(direct_valid),
     .pipe_res_valid(pipe_res_valid),
     .pipe_res_class(pipe_res_class),
     .pipe_res_code(pipe_res_code),

@@ -5,6 +5,8 @@ module bl2_pipe_datapath #(
     clk,
     rst_n,
     stage_valid,
+    direct_valid,
+    direct_way,
     pass_p4,
     pass_p5,
     pass_p6,
@@ -135,6 +137,8 @@ module bl2_pipe_datapath #(
   input wire clk;
   input wire rst_n;
   input wire [8:3] stage_valid;
+  input wire direct_valid;  // a direct read enters P4 in the next cycle
+  input wire [3:0] direct_way;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PASS_W-1:0] pass_p4;  // each stage reads only a few fields
   input wire [PASS_W-1:0] pass_p5;
@@ -266,6 +270,15 @@ module bl2_pipe_datapath #(
     dec_next[DF_IO_MERGE] = dec_io_merge;
   end
 
+  reg [DEC_W-1:0] direct_dec;
+
+  always @* begin
+    direct_dec = {DEC_W{1'b0}};
+    direct_dec[DF_WAY+:4] = direct_way;
+    direct_dec[DF_RD_LINE] = 1'b1;
+    direct_dec[DF_DAT] = 1'b1;
+  end
+
   reg [DEC_W-1:0] dec_p4;
   reg [DEC_W-1:0] dec_p5;
   reg [DEC_W-1:0] dec_p6;
@@ -275,6 +288,7 @@ module bl2_pipe_datapath #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) dec_p4 <= {DEC_W{1'b0}};
     else if (stage_valid[3]) dec_p4 <= dec_next;
+    else if (direct_valid) dec_p4 <= direct_dec;
   end
 
   // RESPONSE PORT BOOKING

@@ -6,9 +6,12 @@ module bl2_pipe_stage #(
     rst_n,
     grant_valid,
     grant_pass,
+    direct_valid,
+    direct_pass,
     cif_st_data,
     cif_st_mask,
     stage_valid,
+    direct_p4,
     pass_p1,
     pass_p2,
     pass_p3,
@@ -27,9 +30,12 @@ module bl2_pipe_stage #(
   input wire rst_n;
   input wire grant_valid;
   input wire [PASS_W-1:0] grant_pass;
+  input wire direct_valid;  // a snoop tracker's direct read enters at P4
+  input wire [PASS_W-1:0] direct_pass;
   input wire [255:0] cif_st_data;
   input wire [31:0] cif_st_mask;
   output reg [8:1] stage_valid;
+  output reg direct_p4;
   output reg [PASS_W-1:0] pass_p1;
   output reg [PASS_W-1:0] pass_p2;
   output reg [PASS_W-1:0] pass_p3;
@@ -45,6 +51,7 @@ module bl2_pipe_stage #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= 8'd0;
+      direct_p4 <= 1'b0;
       pass_p1 <= {PASS_W{1'b0}};
       pass_p2 <= {PASS_W{1'b0}};
       pass_p3 <= {PASS_W{1'b0}};
@@ -54,11 +61,13 @@ module bl2_pipe_stage #(
       pass_p7 <= {PASS_W{1'b0}};
       pass_p8 <= {PASS_W{1'b0}};
     end else begin
-      stage_valid <= {stage_valid[7:1], grant_valid};
+      // The arbiter offers a direct read only while P3 is empty.
+      stage_valid <= {stage_valid[7:4], stage_valid[3] || direct_valid, stage_valid[2:1], grant_valid};
+      direct_p4 <= direct_valid;
       pass_p1 <= grant_pass;
       pass_p2 <= pass_p1;
       pass_p3 <= pass_p2;
-      pass_p4 <= pass_p3;
+      pass_p4 <= direct_valid ? direct_pass : pass_p3;
       pass_p5 <= pass_p4;
       pass_p6 <= pass_p5;
       pass_p7 <= pass_p6;
