@@ -415,10 +415,21 @@ As built, the two units carry the main path:
   credits per link that are reloaded at link init and returned by the first final response. A
   locally homed miss starts its memory read with the broadcast and fills only after a non-reject
   combine. A remote home reads memory when the combined response names it.
+* A set combines in the cycle after its last partial response arrives. In that cycle the
+  combined response goes into the send register of each link that owes no older one, and a
+  non-reject combine that waits for no final response tells the LFC go when no other go is due.
+  Otherwise the response waits in the tracker for its link, and go for its turn.
 * The snooper answers Miss and RO Hit in its pass. A hit that needs XIs or data takes a snoop
-  tracker, which posts its XI job on the XI engine's I/O job port (job numbers 16 and up), reads
-  the bank directly after the acknowledgments, sends the data tag and line, applies the combined
-  response in a second pass and sends the final response.
+  tracker, which posts its XI job on the XI engine's I/O job port (job numbers 16 and up), sends
+  the data tag and line, applies the combined response in a second pass and sends the final
+  response. A snoop pass books the data bank as a core lookup does, and an IM hit reads both beats
+  at P4 to P6. When the answer needs no XI and the new tracker's read slot is free, the tracker
+  keeps those beats. Otherwise they are dropped, and the tracker reads the line by a direct read,
+  as a tracker does after its acknowledgments. A direct read skips P0 to P3 and enters at P4 in
+  the cycle after it is offered, when P3 is empty, its bank is free at P4 and P5 and the tracker
+  data port is free at P6 and P7. No pass to its set is granted in that cycle. Otherwise it
+  takes its turn at P0 and passes through P1 to P3 unused. The data tag is queued in the cycle
+  the last beat arrives from the array, and the line follows it on region 1.
 * Conflict rules 1 to 5 are applied in the snoop pass, rule 3 by the FV flag of the local
   request's open broadcast and then by die id. The snooper's lost mark is registered, so the
   requester stops showing a request as open from the cycle it may combine, and a combine also
