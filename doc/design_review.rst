@@ -167,7 +167,7 @@ covered" until a test exists.
        die sends data only after its acknowledgments. The data read after the acknowledgments goes
        straight to the bank.
      - ``make test``, ``fab_intervention`` (84 cycles for ``FETCH_RO``, 90 with a core owner)
-       and ``sys_latency`` (91 cycles, 100 with a core owner, between two real dies); both fail,
+       and ``sys_latency`` (85 cycles, 96 with a core owner, between two real dies); both fail,
        in the known-issues list
    * - DR-14
      - medium
@@ -254,8 +254,8 @@ covered" until a test exists.
        80, and a streaming tracker 139 cycles against 137.
      - Fill data goes from the tracker buffer to the egress once the combine allows it, in parallel
        with the fill pass. Not yet in the design, where the fill pass itself sends the data.
-     - not yet covered (``make test``, ``fab_intervention`` measures the intervention at 87
-       cycles and 93 with a core owner, and fails, in the known-issues list)
+     - not yet covered (``make test``, ``fab_intervention`` measures the intervention at 84
+       cycles and 90 with a core owner, and fails, in the known-issues list)
    * - DR-24
      - medium
      - With the same slice streaming on two dies, each slice makes 0.7 passes per cycle for its own

@@ -114,7 +114,7 @@ One test per row of the Benson-L2 design review.
      - ``test_perf_intervention``
      - intervention latency for an IM line with no core owner and for a core-owned line, with
        ``FETCH_RO`` and ``FETCH_EX``
-     - 84 cycles, 90 with a core owner (``make test``, ``fab_intervention``), and 91 and 100
+     - 84 cycles, 90 with a core owner (``make test``, ``fab_intervention``), and 85 and 96
        between two real dies (``make test``, ``sys_latency``); both fail, in the known-issues
        list
    * - DR-14
@@ -872,11 +872,11 @@ Each target is the requirement's figure and is measured by the test named here u
    * - remote intervention, first beat within 80 cycles
      - ``fab_intervention``, ``sys_latency``
      - 24-cycle links, line IM on another die, with and without a core owner
-     - 84 cycles for ``FETCH_RO``, 90 with a core owner (``make test``, ``fab_intervention``). 91
-       cycles from the remote L2 and 100 from a remote core owner between two real dies
-       (``make test``, ``sys_latency``). Both fail, in the known-issues list. These were measured
-       after each link crossing came down to the 29 cycles of the budget; before that change they
-       were 87, 93, 97 and 106
+     - 84 cycles for ``FETCH_RO``, 90 with a core owner (``make test``, ``fab_intervention``). 85
+       cycles from the remote L2 and 96 from a remote core owner between two real dies
+       (``make test``, ``sys_latency``). Both fail, in the known-issues list. Between real dies
+       the figures were 91 and 100 before the IM die kept its snoop pass's data and started its
+       direct read at P4
    * - each replay within 64 cycles
      - ``unit.link``
      - full link load, from the nak of the missing message to delivery of the good copy
