@@ -415,6 +415,11 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        a remote home
      - ``fab_snooped``, ``sys_fetch`` and ``sys_intervene`` pass. ``fab_intervention`` fails on
        its latency figure, in the known-issues list
+   * - ``sys_snoop_reads``
+     - forty-eight lines of one slice held changed with no core copy on one real die, fetched all
+       at once by the other, more than the holder has snoop trackers, so that each IM Hit sources
+       the data its own snoop pass read
+     - passes
    * - ``unit.fabric``, ``unit.fabric.rounds``
      - two dies on one link: every fetch command and both homes, interventions, upgrades, a
        same-cycle contention, random rounds on a small pool, and a miss homed on an unreachable

@@ -108,3 +108,41 @@
   endtask
 
   `BL2_SYS_TEST("sys_interventions", test_sys_interventions())
+
+  // A BURST OF SNOOP-PASS READS
+  // The cores of die 1 take forty-eight lines of one slice exclusive, store to each and give it
+  // up, so that die 1 holds them changed with no core copy and answers each snoop with IM Hit
+  // and the data that its own snoop pass read. The cores of die 0 then fetch all of them at
+  // once, which keeps more lines in flight at die 1 than it has read slots and snoop trackers.
+  // Every grant is checked by the reference model.
+  task automatic test_sys_snoop_reads();
+    int tickets[48];
+    core_op_t result;
+    sys_start();
+    for (int i = 0; i < 48; i++)
+      tickets[i] = core_post(core_of(1, i % CORES), CMD_FETCH_EX, sys_line(i % 2, 0, i % 32, 70 + i / 32));
+    for (int i = 0; i < 48; i++) begin
+      core_wait(tickets[i], result);
+      if (result.status != ST_GRANT_EX)
+        tb_fail("test", $sformatf("owner's fetch %0d answered %s", i, status_name(result.status)));
+    end
+    for (int i = 0; i < 48; i++) begin
+      line_t line = sys_line(i % 2, 0, i % 32, 70 + i / 32);
+      beat_t data;
+      for (int k = 0; k < 8; k++) data[k*32 +: 32] = $urandom;
+      void'(core_post(core_of(1, i % CORES), CMD_STORE, line, 1'(i % 2), 32'hffff_ffff, data));
+      void'(core_post(core_of(1, i % CORES), CMD_UNTOUCH, line));
+    end
+    wait_all_idle();
+    for (int i = 0; i < 48; i++)
+      tickets[i] = core_post(core_of(0, i % CORES), i % 4 == 0 ? CMD_FETCH_EX : CMD_FETCH_RO,
+                             sys_line(i % 2, 0, i % 32, 70 + i / 32));
+    for (int i = 0; i < 48; i++) begin
+      core_wait(tickets[i], result);
+      if (result.status != (i % 4 == 0 ? ST_GRANT_EX : ST_GRANT_RO))
+        tb_fail("test", $sformatf("intervention %0d answered %s", i, status_name(result.status)));
+    end
+    wait_all_idle();
+  endtask
+
+  `BL2_SYS_TEST("sys_snoop_reads", test_sys_snoop_reads())
