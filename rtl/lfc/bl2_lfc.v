@@ -291,11 +291,12 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] vic_held;
   wire [LFC_TRK-1:0] vic_locked;
   wire [LFC_TRK-1:0] mem_block;
+  wire [LFC_TRK-1:0] rd_held;
 
   // ADMISSION
   // The fetch head is taken into a free tracker at once and compared against
   // the lists in the next cycle, when the entry is visible to every compare.
-  wire [LFC_TRK-1:0] free_vec = ~trk_valid & ~freq_busy;
+  wire [LFC_TRK-1:0] free_vec = ~trk_valid & ~freq_busy & ~rd_held;
   wire [LFC_TRK-1:0] alloc_onehot = free_vec & (~free_vec + 1'b1);
   wire have_free = (free_vec != {LFC_TRK{1'b0}});
   wire admit = cif_fch_valid && have_free;
@@ -796,7 +797,8 @@ module bl2_lfc #(
           .fab_req(fab_req[gt]),
           .fab_first(fab_first[gt]),
           .fab_done(fab_done[gt]),
-          .mem_block(mem_block[gt])
+          .mem_block(mem_block[gt]),
+          .rd_held(rd_held[gt])
       );
     end
   endgenerate

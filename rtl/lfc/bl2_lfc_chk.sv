@@ -24,7 +24,14 @@ module bl2_lfc_chk #(
     input wire [2:0] pipe_res_class,
     input wire [TRK_W-1:0] pipe_res_trk,
     input wire [CORES-1:0] rsp_free_q,
-    input wire [CORES-1:0] tok_empty
+    input wire [CORES-1:0] tok_empty,
+    input wire [TRK_W-1:0] alloc_idx,
+    input wire home_rd_valid,
+    input wire home_rd_ready,
+    input wire [TRK_W-1:0] rd_trk,
+    input wire rdat_mine,
+    input wire home_rdat_fab,
+    input wire [TRK_W-1:0] rdat_trk
 );
 
   `include "bl2_pass.vh"
@@ -102,6 +109,33 @@ module bl2_lfc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (rsp_free_q & tok_empty) == '0)
   else $error("bl2_lfc: response slot returned with none outstanding");
 
+  // MEMORY READS UNDER A TRACKER'S ID
+  // Beats still owed to each tracker, two per read issued. A tracker is never admitted again while
+  // any are owed, because a late beat would land in its next request's buffer.
+  logic [2:0] beats_owed[LFC_TRK];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < LFC_TRK; i++) beats_owed[i] <= '0;
+    end else begin
+      for (int i = 0; i < LFC_TRK; i++) begin
+        automatic logic [2:0] owed = beats_owed[i];
+        if (home_rd_valid && home_rd_ready && (int'(rd_trk) == i)) owed = owed + 3'd2;
+        if (rdat_mine && !home_rdat_fab && (int'(rdat_trk) == i)) owed = owed - 3'd1;
+        beats_owed[i] <= owed;
+      end
+    end
+  end
+
+  a_no_reuse_with_read_out :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> (beats_owed[alloc_idx] == '0))
+  else $error("bl2_lfc: tracker %0d admitted while a memory read under its ID is outstanding", alloc_idx);
+
+  a_no_stray_memory_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rdat_mine && !home_rdat_fab) |-> (beats_owed[rdat_trk] != '0))
+  else $error("bl2_lfc: memory beat for tracker %0d with no read outstanding", rdat_trk);
+
   a_core_cap :
   assert property (@(posedge clk) disable iff (!rst_n) admit |-> !lfc_fch_block[cif_fch_core])
   else $error("bl2_lfc: fetch admitted for core %0d at its cap", cif_fch_core);
@@ -133,5 +167,12 @@ bind bl2_lfc bl2_lfc_chk #(
     .pipe_res_class(pipe_res_class),
     .pipe_res_trk(pipe_res_trk),
     .rsp_free_q(rsp_free_q),
-    .tok_empty(tok_empty)
+    .tok_empty(tok_empty),
+    .alloc_idx(alloc_idx),
+    .home_rd_valid(home_rd_valid),
+    .home_rd_ready(home_rd_ready),
+    .rd_trk(rd_trk),
+    .rdat_mine(rdat_mine),
+    .home_rdat_fab(home_rdat_fab),
+    .rdat_trk(rdat_trk)
 );

@@ -81,7 +81,8 @@ module bl2_lfc_trk #(
     fab_req,
     fab_first,
     fab_done,
-    mem_block
+    mem_block,
+    rd_held
 );
 
   `include "bl2_defs.vh"
@@ -184,6 +185,7 @@ module bl2_lfc_trk #(
   output wire fab_first;
   output wire fab_done;
   output wire mem_block;  // a memory beat must not overwrite fabric data
+  output wire rd_held;  // a memory read under this tracker's ID is still outstanding
 
   // REQUEST FIELDS
   reg [3:0] core_q;
@@ -246,11 +248,11 @@ module bl2_lfc_trk #(
   // The beat arriving now counts, so the fill is asked for in the cycle after the last beat.
   wire [1:0] beats_in = (rdat_valid && !rdat_fab) ? (rdat_beat ? 2'b10 : 2'b01) : 2'b00;
   wire [1:0] fbeats_in = (rdat_valid && rdat_fab) ? (rdat_beat ? 2'b10 : 2'b01) : 2'b00;
-  // A line from the fabric also waits for a local memory read issued with the broadcast, so that
-  // the read's return never lands in the buffer of the tracker's next request.
+  // A line from the fabric does not wait for a local memory read issued with the broadcast. The
+  // tracker is not reused, and makes no new lookup, until that read has returned, so that its
+  // beats never land in the buffer of a later request.
   wire mem_done = !rd_out_q || ((beats_q | beats_in) == 2'b11);
-  wire data_done = src_fab_q ? (((fbeats_q | fbeats_in) == 2'b11) && mem_done) :
-      ((beats_q | beats_in) == 2'b11);
+  wire data_done = src_fab_q ? ((fbeats_q | fbeats_in) == 2'b11) : ((beats_q | beats_in) == 2'b11);
   // A combined response that names fabric data for a line already coming over the fabric
   // releases the fill in its own cycle, which saves a cycle on the intervention path.
   wire go_now = fab_go && fab_go_data && src_fab_q;
@@ -258,8 +260,7 @@ module bl2_lfc_trk #(
       (!fab_wait_q || go_now) && !rej_q && !fab_rej;
   // A rejected attempt waits for a memory read it already issued, so that no beat of it lands
   // in the buffer of the next attempt.
-  wire rej_ready = rej_q && !rd_need_q && (!rd_out_q || ((beats_q | beats_in) == 2'b11)) &&
-      !xi_need_q && !xi_wait_q;
+  wire rej_ready = rej_q && !rd_need_q && mem_done && !xi_need_q && !xi_wait_q;
   wire miss_fab = ((res_code == RC_MISS) || (res_code == RC_FABRIC)) && fab_on;
 
   always @(posedge clk or negedge rst_n) begin
@@ -293,6 +294,9 @@ module bl2_lfc_trk #(
       fbeats_q <= 2'b00;
       src_fab_q <= 1'b0;
     end else begin
+      // Memory beats are counted in every state, because a read can outlast the fill.
+      if (rdat_valid && !rdat_fab) beats_q <= beats_q | beats_in;
+
       case (state_q)
 
         // ADMISSION AND LIST
@@ -308,6 +312,7 @@ module bl2_lfc_trk #(
             xi_need_q <= 1'b0;
             xi_wait_q <= 1'b0;
             rd_need_q <= 1'b0;
+            rd_out_q <= 1'b0;
             beats_q <= 2'b00;
             poison_q <= 1'b0;
             emitted_q <= 1'b0;
@@ -345,8 +350,8 @@ module bl2_lfc_trk #(
           end
         end
         S_BACKOFF: begin
-          if (backoff_q == {BO_W{1'b0}}) state_q <= S_REP;
-          else backoff_q <= backoff_q - 1'b1;
+          if (backoff_q != {BO_W{1'b0}}) backoff_q <= backoff_q - 1'b1;
+          else if ((type_q != PT_FETCH) || mem_done) state_q <= S_REP;
         end
 
         // PASS RESULT
@@ -501,11 +506,7 @@ module bl2_lfc_trk #(
             xi_wait_q <= 1'b1;
           end
           if (xi_cpl) xi_wait_q <= 1'b0;
-          if (rdat_valid && !rdat_fab) begin
-            if (rdat_beat) beats_q[1] <= 1'b1;
-            else beats_q[0] <= 1'b1;
-            if (rdat_poison && !src_fab_q && (fbeats_q == 2'b00)) poison_q <= 1'b1;
-          end
+          if (rdat_valid && !rdat_fab && rdat_poison && !src_fab_q && (fbeats_q == 2'b00)) poison_q <= 1'b1;
           if (rdat_valid && rdat_fab && (type_q == PT_FILL)) begin
             fbeats_q <= fbeats_q | fbeats_in;
             src_fab_q <= 1'b1;
@@ -601,6 +602,7 @@ module bl2_lfc_trk #(
   assign fab_req = (state_q == S_PASS) && res_valid && miss_fab;
   assign fab_first = fab_first_q;
   assign mem_block = src_fab_q || (fbeats_q != 2'b00);
+  assign rd_held = rd_out_q && (beats_q != 2'b11);
   // The requester keeps the line until the fill has written the directory, or until a fill
   // that lost its victim way goes back to a lookup.
   assign fab_done = (state_q == S_PASS) && res_valid && fab_used_q &&
