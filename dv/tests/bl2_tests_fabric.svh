@@ -182,15 +182,16 @@
 
   // REMOTE INTERVENTION
   // Die 1 holds the line changed, with or without a core owner, and sources it. The first
-  // beat is measured from request valid with 24-cycle wires.
+  // beat is measured from request valid with 24-cycle wires. The lines are homed on die 2, and
+  // the last one on this die, whose own memory read then starts with the broadcast.
   task automatic test_fab_intervention();
-    string names[4] = '{"remote_intervention_ro", "remote_intervention_ex", "remote_intervention_ro_core",
-                        "remote_intervention_ex_core"};
+    string names[5] = '{"remote_intervention_ro", "remote_intervention_ex", "remote_intervention_ro_core",
+                        "remote_intervention_ex_core", "remote_intervention_ro_home"};
     fabric_start(3'b111);
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < 5; k++) begin
       bit exclusive = k[0];
       bit core_owner = k[1];
-      line_t line = fab_line(k, 30, k, 2);
+      line_t line = k < 4 ? fab_line(k, 30, k, 2) : fab_line(0, 30, k, 0);
       core_op_t result;
       longint latency;
       die_owns(1, line, core_owner ? bl2_rdie_pkg::S_IM_CX_LC : bl2_rdie_pkg::S_IM_EX_CH, core_owner);

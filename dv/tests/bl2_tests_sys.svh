@@ -265,15 +265,19 @@
 
   // REMOTE INTERVENTION LATENCY
   // First beat at the requesting core after request valid, with 24-cycle wires and an
-  // unloaded system: once with the line IM in the remote L2 and no core copy, once with a
-  // remote core owning it. The target is the requirements' 80 cycles for both. The first
-  // line is IM_EX_CH on die 1 and is answered IM Hit with CH, the second IM_CX_LC and is
-  // answered IM Hit and XI Sent with CH (LC goes with a CEX request only).
+  // unloaded system: with the line IM in the remote L2 and no core copy, with a remote core
+  // owning it, and with the line IM in the remote L2 but homed on the requesting die, whose own
+  // memory read then starts with the broadcast. The target is the requirements' 80 cycles for
+  // all three. The first and third lines are IM_EX_CH on die 1 and are answered IM Hit with CH,
+  // the second IM_CX_LC and is answered IM Hit and XI Sent with CH (LC goes with a CEX request
+  // only).
   task automatic test_sys_latency();
     line_t plain = sys_line(1, 0, 15, 40);
     line_t owned = sys_line(1, 1, 15, 41);
+    line_t home_here = sys_line(0, 2, 15, 42);
+    string names[3] = '{"remote_intervention", "remote_intervention_owner", "remote_intervention_home_here"};
     core_op_t result;
-    longint latency[2];
+    longint latency[3];
     sys_start(24, 0);
 
     core_expect(core_of(1, 0), CMD_FETCH_EX, plain, ST_GRANT_EX);
@@ -281,23 +285,24 @@
     core_expect(core_of(1, 0), CMD_UNTOUCH, plain, ST_DONE);
     core_expect(core_of(1, 1), CMD_FETCH_EX, owned, ST_GRANT_EX);
     core_store(core_of(1, 1), owned);
+    core_expect(core_of(1, 2), CMD_FETCH_EX, home_here, ST_GRANT_EX);
+    core_store(core_of(1, 2), home_here);
+    core_expect(core_of(1, 2), CMD_UNTOUCH, home_here, ST_DONE);
     wait_all_idle();
 
     foreach (latency[i]) begin
-      line_t line = i == 0 ? plain : owned;
+      line_t line = i == 0 ? plain : i == 1 ? owned : home_here;
       repeat (200) @(posedge clk);
       core_wait(core_post(core_of(0, 0), CMD_FETCH_RO, line), result);
       expect_equal("intervention status", result.status, ST_GRANT_RO);
       latency[i] = result.t_first - result.t_valid;
-      $display("tb: remote intervention %s, first beat %0d cycles after request valid",
-               i == 0 ? "from the remote L2" : "from a remote core owner", latency[i]);
       expect_reads(line, 1);
-      expect_presp(1, line, i == 0 ? 1 : 0, 4'b0010);
+      expect_presp(1, line, i == 1 ? 0 : 1, 4'b0010);
     end
-    $display("figure remote_intervention: measured %0d cycles, target 80", latency[0]);
-    $display("figure remote_intervention_owner: measured %0d cycles, target 80", latency[1]);
-    foreach (latency[i])
-      if (latency[i] > 80) tb_fail("test", $sformatf("remote intervention took %0d cycles to its first beat, target 80", latency[i]));
+    foreach (latency[i]) begin
+      $display("figure %s: measured %0d cycles, target 80", names[i], latency[i]);
+      if (latency[i] > 80) tb_fail("test", $sformatf("%s took %0d cycles to its first beat, target 80", names[i], latency[i]));
+    end
   endtask
 
   // RANDOM TRAFFIC ACROSS DIES
