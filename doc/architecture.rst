@@ -343,6 +343,11 @@ tracker reserved at P0, writes the new line and sends the core's data from the t
 P6 and P7, and the tracker holds the line until its core takes the last beat. There are no fill
 entries yet. The known-issues list names what is missing.
 
+A line homed here that comes over the fabric (an IM die sources it) fills without waiting for the
+memory read issued with the broadcast. That read's beats are dropped at the tracker buffer, and
+the tracker is not admitted again, nor makes a new lookup, until both have returned. This is the
+release rule for memory reads above, applied to the tracker as it is built today.
+
 XI engine
 =========
 

@@ -373,10 +373,12 @@ covered" until a test exists.
        the data, the tracker is reused for a local miss, and the first read's late data is taken
        as the second line's.
      - A core-request tracker is not released while a memory read under its ID is outstanding. As
-       built, the tracker is held through its fill until the core takes the last beat; the
-       test passes, and the wait for the memory read itself was not traced in the RTL.
-     - ``fill_home_reuse`` (which tracker the later misses take is not visible at the ports);
-       passes
+       built, the tracker is held through its fill until the core takes the last beat, and a
+       tracker whose line came over the fabric is then kept from admission until its own memory
+       read has returned. The LFC's bound checker counts the beats owed to each tracker and
+       asserts that no tracker is admitted while any are owed.
+     - ``fill_home_reuse`` with the bound checker (which tracker the later misses take is not
+       visible at the ports); passes
    * - DR-38
      - high
      - The tracker is gone by the combine's directory pass, so the old master's final response is

@@ -115,8 +115,8 @@ One test per row of the Benson-L2 design review.
      - intervention latency for an IM line with no core owner and for a core-owned line, with
        ``FETCH_RO`` and ``FETCH_EX``
      - 84 cycles, 90 with a core owner (``make test``, ``fab_intervention``), and 85 and 96
-       between two real dies (``make test``, ``sys_latency``); both fail, in the known-issues
-       list
+       between two real dies (``make test``, ``sys_latency``), with 84 and 85 for a line homed
+       on the requesting die; both fail, in the known-issues list
    * - DR-14
      - ``test_reissue_seq_wrap``
      - one request reissued more than eight times while late responses of old attempts arrive
@@ -240,7 +240,8 @@ One test per row of the Benson-L2 design review.
      - ``fill_home_reuse``
      - an intervention of a line homed here whose own memory read is held back 300 to 600 cycles,
        followed at once by eight local misses of the same slice; which tracker they take is not
-       visible at the ports
+       visible at the ports, so the LFC's bound checker asserts that no tracker is admitted while
+       a memory read under its ID is outstanding
      - passes
    * - DR-38
      - ``fill_interventions``
@@ -876,10 +877,13 @@ Each target is the requirement's figure and is measured by the test named here u
        in the known-issues list. The MP case with remote dies answering is not yet written
    * - remote intervention, first beat within 80 cycles
      - ``fab_intervention``, ``sys_latency``
-     - 24-cycle links, line IM on another die, with and without a core owner
+     - 24-cycle links, line IM on another die, with and without a core owner, and a line homed
+       on the requesting die with no core owner
      - 84 cycles for ``FETCH_RO``, 90 with a core owner (``make test``, ``fab_intervention``). 85
        cycles from the remote L2 and 96 from a remote core owner between two real dies
-       (``make test``, ``sys_latency``). Both fail, in the known-issues list. Between real dies
+       (``make test``, ``sys_latency``). A line homed on the requesting die takes 84 and 85
+       cycles, where it took 144 while its fill waited for the home's own memory read. Both
+       fail, in the known-issues list. Between real dies
        the figures were 91 and 100 before the IM die kept its snoop pass's data and started its
        direct read at P4
    * - each replay within 64 cycles
