@@ -239,9 +239,12 @@ One test per row of the Benson-L2 design review.
    * - DR-37
      - ``fill_home_reuse``
      - an intervention of a line homed here whose own memory read is held back 300 to 600 cycles,
-       followed at once by eight local misses of the same slice; which tracker they take is not
-       visible at the ports, so the LFC's bound checker asserts that no tracker is admitted while
-       a memory read under its ID is outstanding
+       followed by four local misses of the same slice at once and four more 100 cycles later,
+       when only the held read keeps the tracker; which tracker they take is not visible at the
+       ports, so the LFC's bound checker asserts that no tracker is admitted while a memory read
+       under its ID is outstanding. With the hold removed from the LFC's admission in a copy (a
+       deliberate test bug), the run fails on that assertion, on the memory master's ID checker
+       and on the reference model's data check
      - passes
    * - DR-38
      - ``fill_interventions``

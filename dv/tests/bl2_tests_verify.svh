@@ -574,8 +574,11 @@
 
   // FILL PATH: TRACKER REUSE AFTER AN INTERVENTION OF A LINE HOMED HERE
   // Die 1 sources a line homed here while this die's own memory read of it, started with the
-  // broadcast, is held back. Local misses of the same slice follow at once, so they may take
-  // the same tracker, and their memory reads return before the first one.
+  // broadcast, is held back. Four local misses of the same slice follow at once, while the
+  // requester still waits for die 1's final response, and four more 100 cycles later, once that
+  // response is in and only the held read keeps the tracker. The lowest free tracker is taken
+  // first, so the later misses would take the intervention's tracker if it were released, and
+  // their memory reads would return before the held one.
   task automatic test_fill_home_reuse();
     fab_clean_start();
     for (int round = 0; round < 4; round++) begin
@@ -598,7 +601,10 @@
       join_none
       core_wait(0, core_post(0, CMD_FETCH_RO, line), op);
       expect_equal($sformatf("round %0d: status of the intervention", round), op.status, ST_GRANT_RO);
-      for (int i = 0; i < 8; i++) ids[i] = core_post(1 + i, CMD_FETCH_RO, fab_line(round, 63 - i % 2, 10 + 8 * round + i, 0));
+      for (int i = 0; i < 8; i++) begin
+        if (i == 4) repeat (100) @(posedge clk);
+        ids[i] = core_post(1 + i, CMD_FETCH_RO, fab_line(round, 63 - i % 2, 10 + 8 * round + i, 0));
+      end
       for (int i = 0; i < 8; i++) core_wait(1 + i, ids[i], op);
       wait_all_idle();
       repeat (500) @(posedge clk);
