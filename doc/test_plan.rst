@@ -114,9 +114,9 @@ One test per row of the Benson-L2 design review.
      - ``test_perf_intervention``
      - intervention latency for an IM line with no core owner and for a core-owned line, with
        ``FETCH_RO`` and ``FETCH_EX``
-     - 84 cycles, 90 with a core owner (``make test``, ``fab_intervention``), and 91 and 100
-       between two real dies (``make test``, ``sys_latency``); both fail, in the known-issues
-       list
+     - 84 cycles, 90 with a core owner (``make test``, ``fab_intervention``), and 85 and 96
+       between two real dies (``make test``, ``sys_latency``), with 84 and 85 for a line homed
+       on the requesting die; both fail, in the known-issues list
    * - DR-14
      - ``test_reissue_seq_wrap``
      - one request reissued more than eight times while late responses of old attempts arrive
@@ -239,8 +239,12 @@ One test per row of the Benson-L2 design review.
    * - DR-37
      - ``fill_home_reuse``
      - an intervention of a line homed here whose own memory read is held back 300 to 600 cycles,
-       followed at once by eight local misses of the same slice; which tracker they take is not
-       visible at the ports
+       followed by four local misses of the same slice at once and four more 100 cycles later,
+       when only the held read keeps the tracker; which tracker they take is not visible at the
+       ports, so the LFC's bound checker asserts that no tracker is admitted while a memory read
+       under its ID is outstanding. With the hold removed from the LFC's admission in a copy (a
+       deliberate test bug), the run fails on that assertion, on the memory master's ID checker
+       and on the reference model's data check
      - passes
    * - DR-38
      - ``fill_interventions``
@@ -415,6 +419,11 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        a remote home
      - ``fab_snooped``, ``sys_fetch`` and ``sys_intervene`` pass. ``fab_intervention`` fails on
        its latency figure, in the known-issues list
+   * - ``sys_snoop_reads``
+     - forty-eight lines of one slice held changed with no core copy on one real die, fetched all
+       at once by the other, more than the holder has snoop trackers, so that each IM Hit sources
+       the data its own snoop pass read
+     - passes
    * - ``unit.fabric``, ``unit.fabric.rounds``
      - two dies on one link: every fetch command and both homes, interventions, upgrades, a
        same-cycle contention, random rounds on a small pool, and a miss homed on an unreachable
@@ -881,12 +890,15 @@ Each target is the requirement's figure and is measured by the test named here u
        in the known-issues list. The MP case with remote dies answering is not yet written
    * - remote intervention, first beat within 80 cycles
      - ``fab_intervention``, ``sys_latency``
-     - 24-cycle links, line IM on another die, with and without a core owner
-     - 84 cycles for ``FETCH_RO``, 90 with a core owner (``make test``, ``fab_intervention``). 91
-       cycles from the remote L2 and 100 from a remote core owner between two real dies
-       (``make test``, ``sys_latency``). Both fail, in the known-issues list. These were measured
-       after each link crossing came down to the 29 cycles of the budget; before that change they
-       were 87, 93, 97 and 106
+     - 24-cycle links, line IM on another die, with and without a core owner, and a line homed
+       on the requesting die with no core owner
+     - 84 cycles for ``FETCH_RO``, 90 with a core owner (``make test``, ``fab_intervention``). 85
+       cycles from the remote L2 and 96 from a remote core owner between two real dies
+       (``make test``, ``sys_latency``). A line homed on the requesting die takes 84 and 85
+       cycles, where it took 144 while its fill waited for the home's own memory read. Both
+       fail, in the known-issues list. Between real dies
+       the figures were 91 and 100 before the IM die kept its snoop pass's data and started its
+       direct read at P4
    * - each replay within 64 cycles
      - ``unit.link``
      - full link load, from the nak of the missing message to delivery of the good copy

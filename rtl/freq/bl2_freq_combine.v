@@ -64,6 +64,10 @@ module bl2_freq_combine #(
     cb_gone,
     cb_link,
     cb_bad_link,
+    cb_code,
+    cb_dsrc,
+    cb_ddie,
+    cb_flags,
     cb_code_all,
     cb_dsrc_all,
     cb_ddie_all,
@@ -75,6 +79,7 @@ module bl2_freq_combine #(
     go_pick,
     rej_pick,
     go_any,
+    go_now,
     rej_any
 );
 
@@ -144,6 +149,10 @@ module bl2_freq_combine #(
   output reg cb_gone;  // a target went down before answering
   output reg [1:0] cb_link;  // first missing target, or else the first that answered
   output reg [1:0] cb_bad_link;  // the die an inconsistent set names
+  output reg [3:0] cb_code;  // the combining tracker's own decision
+  output reg [1:0] cb_dsrc;
+  output reg [1:0] cb_ddie;
+  output reg [RF_W-1:0] cb_flags;
   output wire [NTRK*4-1:0] cb_code_all;  // every tracker's own decision
   output wire [NTRK*2-1:0] cb_dsrc_all;
   output wire [NTRK*2-1:0] cb_ddie_all;
@@ -155,6 +164,7 @@ module bl2_freq_combine #(
   output reg [TRK_W-1:0] go_pick;
   output reg [TRK_W-1:0] rej_pick;
   output reg go_any;
+  output wire go_now;  // this cycle's combine is told go
   output reg rej_any;
 
   integer t;
@@ -222,6 +232,8 @@ module bl2_freq_combine #(
   wire [NTRK*2-1:0] link_all;
   wire [NTRK*2-1:0] bad_link_all;
   wire [NTRK-1:0] fv_rej_want;
+  wire [NTRK-1:0] go_want;  // told go in the combine's own cycle
+  wire [NTRK-1:0] fab_data_want;
 
   generate
     for (gf = 0; gf < NTRK; gf = gf + 1) begin : g_decide
@@ -368,16 +380,32 @@ module bl2_freq_combine #(
       assign cb_rej_link_all[gf*2+:2] = rej_link;
       assign fv_rej_want[gf] = reject && (cmd_q[gf] != FC_PREFETCH) &&
           (rej_count_q[gf] < ras_reject_limit);
+      assign go_want[gf] = !reject && !upgrade_q[gf] &&
+          (!is_exclusive(cmd_q[gf]) || ((ro_xi & live) == {LW{1'b0}}));
+      assign fab_data_want[gf] = (dsrc == DSRC_IM_DIE) || ((dsrc == DSRC_MEMORY) && (ddie != die_id));
     end
   endgenerate
 
-  // The combining tracker's decision for the event log, selected by the one-hot grant
+  // The combining tracker's decision for the event log, the direct send and the go of the
+  // combine's own cycle, selected by the one-hot grant
+  reg [2:0] cb_fill;
+
   always @* begin
     cb_bad = 1'b0;
     cb_gone = 1'b0;
     cb_link = 2'd0;
     cb_bad_link = 2'd0;
+    cb_code = 4'd0;
+    cb_dsrc = 2'd0;
+    cb_ddie = 2'd0;
+    cb_flags = {RF_W{1'b0}};
+    cb_fill = 3'd0;
     for (t = 0; t < NTRK; t = t + 1) begin
+      cb_code = cb_code | ({4{combine_grant[t]}} & cb_code_all[t*4+:4]);
+      cb_dsrc = cb_dsrc | ({2{combine_grant[t]}} & cb_dsrc_all[t*2+:2]);
+      cb_ddie = cb_ddie | ({2{combine_grant[t]}} & cb_ddie_all[t*2+:2]);
+      cb_flags = cb_flags | ({RF_W{combine_grant[t]}} & cb_flags_all[t*RF_W+:RF_W]);
+      cb_fill = cb_fill | ({3{combine_grant[t]}} & cb_fill_all[t*3+:3]);
       cb_bad = cb_bad | (combine_grant[t] & bad_all[t]);
       cb_gone = cb_gone | (combine_grant[t] & gone_all[t]);
       cb_link = cb_link | ({2{combine_grant[t]}} & link_all[t*2+:2]);
@@ -390,10 +418,16 @@ module bl2_freq_combine #(
 
   // GO AND REJECT TO THE LFC
   // The LFC hears at most one of each per cycle. An exclusive grant waits for the final
-  // responses of the dies that answered RO Hit and XI Sent.
+  // responses of the dies that answered RO Hit and XI Sent. A non-reject combine that waits for
+  // none is told go in its own cycle when no older go is due. That go is kept apart from go_any,
+  // which the data time-out reads, so that the combine does not lengthen the time-out's path.
   reg [NTRK-1:0] want_go;
   reg [NTRK-1:0] want_rej;
-  wire go_io = (go_pick >= LFC_TRK[TRK_W-1:0]);
+  wire cb_go = cb_fire && ((combine_grant & go_want) != {NTRK{1'b0}});
+  wire cb_fab_data = ((combine_grant & fab_data_want) != {NTRK{1'b0}});
+  assign go_now = !go_any && cb_go;
+  wire [TRK_W-1:0] go_trk = go_now ? cb : go_pick;
+  wire go_io = (go_trk >= LFC_TRK[TRK_W-1:0]);
   wire rej_io = (rej_pick >= LFC_TRK[TRK_W-1:0]);
 
   always @* begin
@@ -430,10 +464,10 @@ module bl2_freq_combine #(
       freq_rej_trk <= {TRK_W{1'b0}};
       freq_rej_kind <= FJ_RETRY;
     end else begin
-      freq_go_valid <= go_any && !go_io;
-      freq_go_trk <= go_pick;
-      freq_go_fill <= fill_q[go_pick];
-      freq_go_data <= fab_data_q[go_pick];
+      freq_go_valid <= (go_any || go_now) && !go_io;
+      freq_go_trk <= go_trk;
+      freq_go_fill <= go_now ? cb_fill : fill_q[go_pick];
+      freq_go_data <= go_now ? cb_fab_data : fab_data_q[go_pick];
       freq_rej_valid <= rej_any && !rej_io;
       freq_rej_trk <= rej_pick;
       freq_rej_kind <= rej_kind_q[rej_pick];
@@ -451,9 +485,9 @@ module bl2_freq_combine #(
       freq_io_rej_trk <= {IO_W{1'b0}};
       freq_io_rej_kind <= FJ_RETRY;
     end else begin
-      freq_io_go_valid <= go_any && go_io;
-      freq_io_go_trk <= go_pick[IO_W-1:0] - LFC_TRK[IO_W-1:0];
-      freq_io_go_data <= fab_data_q[go_pick];
+      freq_io_go_valid <= (go_any || go_now) && go_io;
+      freq_io_go_trk <= go_trk[IO_W-1:0] - LFC_TRK[IO_W-1:0];
+      freq_io_go_data <= go_now ? cb_fab_data : fab_data_q[go_pick];
       freq_io_rej_valid <= rej_any && rej_io;
       freq_io_rej_trk <= rej_pick[IO_W-1:0] - LFC_TRK[IO_W-1:0];
       freq_io_rej_kind <= rej_kind_q[rej_pick];
