@@ -12,7 +12,9 @@ SIM_RANDINIT   ?= --two-state=random:{seed} --two-state-module {dut}
 # replaces an entry by renaming, so parallel runs may share the folder. A random start state
 # is compiled afresh each run.
 SIM_CACHE_OPT  ?= --cache
-export SIM SIM_TOP_OPT SIM_SEED_OPT SIM_LIST_OPT SIM_DEFINE_OPT SIM_RANDINIT SIM_CACHE_OPT
+# A synthesized netlist runs with the cells' functional models, their timing left out.
+SIM_NETLIST_OPT ?= -nospecify
+export SIM SIM_TOP_OPT SIM_SEED_OPT SIM_LIST_OPT SIM_DEFINE_OPT SIM_RANDINIT SIM_CACHE_OPT SIM_NETLIST_OPT
 
 # ELABORATION CHECK
 # Refuses latches, combinational loops, undriven and multiply driven nets. The macro port
