@@ -141,13 +141,14 @@ PNR_FLOW    = MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspat
 	SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr-synth pnr-flow pnr-report
+.PHONY: pnr-synth pnr-netlist-test pnr-flow pnr-report
 
-# A setup miss in synthesis still goes through the layout, so that the routed figures are
-# measured, and fails make pnr at the end.
+# A setup miss in synthesis or a failed netlist test still goes through the layout, so that the
+# routed figures are measured, and fails make pnr at the end.
 pnr:
-	synth_status=0; $(MAKE) pnr-synth || synth_status=$$?; \
-	$(MAKE) pnr-flow; $(MAKE) pnr-report; exit $$synth_status
+	status=0; $(MAKE) pnr-synth || status=$$?; \
+	$(MAKE) pnr-netlist-test || status=1; \
+	$(MAKE) pnr-flow; $(MAKE) pnr-report; exit $$status
 
 pnr-synth: SYNTH_THREADS = $(PNR_CORES)
 pnr-synth:
@@ -159,6 +160,15 @@ pnr-synth:
 		cp $(PNR_DIR)/synth/$(TOP_pnr).v $(PNR_RESULTS)/1_2_yosys.v; \
 		cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc; \
 	fi; exit $$status
+
+# The testbench runs the synthesized netlist of the layout build from unknown values, with the
+# cell models and behavioural models of the memory macros.
+PNR_NETLIST = $(PNR_DIR)/synth/$(TOP_pnr).v
+NETLIST_TIMEOUT ?= 14400
+pnr-netlist-test: export NETLIST_FILES = $(ASAP7_CELL_MODELS) dv/tb/netlist/bl2_macro_models.v $(PNR_NETLIST)
+pnr-netlist-test:
+	$(PYTHON) dv/run_tests.py --tests dv/tests/tests_netlist.txt --work $(BUILD_DIR)/netlist \
+		--timeout $(NETLIST_TIMEOUT) --jobs 1
 
 pnr-flow:
 	$(PNR_FLOW) 2>&1 | tee $(PNR_DIR)/flow.log

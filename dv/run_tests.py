@@ -20,6 +20,8 @@ BUILDS = {
     "up": {"top": "tb_top", "dut": "bl2_up_top", "rtl": "rtl/bl2_up.f", "defines": ["BL2_TB_UP"]},
     "mp_full": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_TB_FULL"]},
     "layout": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_TB_LAYOUT"]},
+    "netlist": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": None, "netlist": True,
+                "defines": ["BL2_TB_LAYOUT", "BL2_TB_NETLIST"]},
     "selftest": {"top": "tb_bfm_selftest", "dut": None, "rtl": None, "defines": []},
     "sys2": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": [], "tb": "sys.f"},
     "sys4": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_SYS4"], "tb": "sys.f"},
@@ -143,7 +145,16 @@ def command(test, work_dir):
     argv += [define + name for name in build["defines"]]
     argv += cache_words(work_dir)
     lists = []
-    if build["rtl"]:
+    if build.get("netlist"):
+        # The synthesized netlist with its cell and macro models stands in for the RTL, and the
+        # RTL's bound checkers are left out, since they name signals that the netlist does not keep.
+        files = shlex.split(sim_words("NETLIST_FILES"))
+        missing = [f for f in files if not Path(f).exists()]
+        if missing:
+            raise FileNotFoundError(f"netlist or model files missing: {' '.join(missing)}")
+        argv += shlex.split(os.environ.get("SIM_NETLIST_OPT", "")) + files
+        lists += [DV_DIR / "tb" / "tb.f"]
+    elif build["rtl"]:
         lists += [REPO_DIR / build["rtl"], REPO_DIR / CHECKERS, DV_DIR / "tb" / build.get("tb", "tb.f")]
     else:
         lists += [DV_DIR / "tb" / "selftest.f"]

@@ -21,6 +21,12 @@ ASAP7_MACROS = \
 ASAP7_MACRO_LIBS = $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LIB)/$(macro).lib)
 ASAP7_MACRO_LEFS = $(foreach macro,$(ASAP7_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
 
+# CELL MODELS
+# Functional models of the RVT cells, for simulation of a synthesized netlist.
+ASAP7_CELL_MODELS = $(addprefix $(ASAP7_DIR)/verilog/stdcell/, \
+	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+
 # CELLS
 ASAP7_DONT_USE    = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 ASAP7_TIE_HIGH    = TIEHIx1_ASAP7_75t_R H

@@ -12,4 +12,5 @@ bl2_dma_bfm.sv
 bl2_apb_bfm.sv
 bl2_watchdog.sv
 bl2_port_checker.sv
+bl2_known_checker.sv
 tb_top.sv

@@ -291,7 +291,10 @@ module tb_top;
     );
   end
 
-  bl2_mp_top #(
+  // The synthesized netlist has its parameters built in, so it is instantiated without them.
+  bl2_mp_top
+`ifndef BL2_TB_NETLIST
+  #(
       .CORES(CORES),
       .SLICES(SLICES),
       .SETS(SETS),
@@ -299,7 +302,9 @@ module tb_top;
       .LINKS(LINKS),
       .AXIS_PORTS(AXIS_PORTS),
       .LFC_TRK(LFC_TRK)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .lnk_tx_r1_valid(lnk_tx_r1_valid[LINKS-1:0]),
       .lnk_tx_r1_hdr(lnk_tx_r1_hdr[LINKS*47-1:0]),
       .lnk_tx_r1_data(lnk_tx_r1_data[LINKS*BL2_BEAT_W-1:0]),
@@ -638,12 +643,39 @@ module tb_top;
       .SLICES(SLICES),
       .AXIS_PORTS(AXIS_PORTS)
   ) u_port_checker (.*);
+`elsif BL2_TB_NETLIST
+  // A bind takes its parameter values in the scope of the bound module, and the netlist has no
+  // parameters, so the layout build's sizes are given as numbers and checked against the
+  // testbench's own.
+  bind bl2_mp_top bl2_port_checker #(
+      .CORES(4),
+      .SLICES(2),
+      .AXIS_PORTS(1)
+  ) u_port_checker (.*);
+
+  bind bl2_mp_top bl2_known_checker #(
+      .CORES(4),
+      .LINKS(1),
+      .AXIS_PORTS(1)
+  ) u_known_checker (.*);
+
+  initial begin
+    if (CORES != 4 || SLICES != 2 || LINKS != 1 || AXIS_PORTS != 1)
+      tb_fail("tb", "the netlist checkers' sizes differ from the layout build's");
+  end
 `else
   bind bl2_mp_top bl2_port_checker #(
       .CORES(CORES),
       .SLICES(SLICES),
       .AXIS_PORTS(AXIS_PORTS)
   ) u_port_checker (.*);
+
+  // CONTROL OUTPUTS KNOWN
+  bind bl2_mp_top bl2_known_checker #(
+      .CORES(CORES),
+      .LINKS(LINKS),
+      .AXIS_PORTS(AXIS_PORTS)
+  ) u_known_checker (.*);
 `endif
 
   // TEST CONTROL

@@ -428,15 +428,21 @@
     u_apb.write(BL2_REG_TO_LINK, {16'(STALL_TEST), 16'd256});
     line = fab_line(1, 47, 0, 2);
     bl2_ref_model::mark_poison(line);
+`ifdef BL2_TB_NETLIST
+    tb_fail("test", "the delivery stall is forced inside the RTL hierarchy, which a netlist does not keep");
+`else
     force tb_top.u_dut.u_die.g_slice[1].u_slice.g_fabric.mux_frq_r2_dlv_valid[0] = 1'b0;
     force tb_top.u_dut.u_die.g_slice[1].u_slice.g_fabric.frq_r2_dlv_ready[0] = 1'b0;
+`endif
     id = core_post(2, CMD_FETCH_RO, line);
     taken = cycle;
     status = 32'h1 << BL2_STATUS_LINK_UP_LSB;
     while (status[BL2_STATUS_LINK_UP_LSB] && cycle - taken < 2000) u_apb.read(BL2_REG_STATUS, status);
     @(negedge clk);
+`ifndef BL2_TB_NETLIST
     release tb_top.u_dut.u_die.g_slice[1].u_slice.g_fabric.mux_frq_r2_dlv_valid[0];
     release tb_top.u_dut.u_die.g_slice[1].u_slice.g_fabric.frq_r2_dlv_ready[0];
+`endif
     if (status[BL2_STATUS_LINK_UP_LSB]) tb_fail("test", "link 0 still up 2000 cycles after its slice stopped taking deliveries");
     u_apb.read(BL2_REG_STATUS, status);
     expect_equal("STATUS.PARTITION after the delivery stall", status[BL2_STATUS_PARTITION_BIT], 1);

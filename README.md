@@ -62,7 +62,8 @@ test `layout_e2e` runs it end to end.
 | `make model` | the protocol models (outside CI) |
 | `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state (outside CI; fails today) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
-| `make pnr` | the reduced build through synthesis, place and route |
+| `make pnr` | the reduced build through synthesis, the netlist test, place and route |
+| `make pnr-netlist-test` | `layout_e2e` on the reduced build's synthesized netlist, started from unknown values (outside CI) |
 
 `.ci/run` installs what it needs and runs `make lint`, `make test`, `make mutants-ci` and `make elab`.
 The test and mutant runners start one job per processor (`nproc`). The CPU time of each target and
@@ -164,7 +165,8 @@ the stream. The intervention figures use 24-cycle links.
 | line and branch coverage of the RTL | 90% each | not measured: `make coverage` has not run to its end, because the fabric bench and the MP testbench did not finish compiling on the loaded machine; the 24 unit bench runs other than `unit.fabric.*` and `unit.pipe` give 96.1% of lines and 93.2% of branches of the units they build (`lfc` 85.1% and 82.1%), and an earlier hand count with 95 MP tests gave 95.2% and 93.0%; `unit.pipe` is left out, and the test plan's cover points are not counted | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | -668.6 ps worst setup slack, total -3,568,457 ps, 2,147,003 cells, missed (-503 ps before the requester's registered link state, FV token and data-tag queue head); measured before each requester tracker decided its own combine, whose run has not finished; the worst paths run through the requester's combine into its trackers, from the pipeline's P4 pass register into the snoop trackers, and from the link receive queues into the snooper; run on a loaded machine | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
-| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 744,265 cells and 150 macros; reached global routing with 2.8% of the die over capacity and -1,441 ps setup and -114.7 ps hold slack on global-route parasitics, from a run whose placement used the earlier SDC; no detailed routing, equivalence or netlist test yet, missed | `make pnr` |
+| synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,571 cycles with the same output as the RTL, and no control output was unknown from the second clock edge of reset on | `make pnr-netlist-test` |
+| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 744,265 cells and 150 macros; reached global routing with 2.8% of the die over capacity and -1,441 ps setup and -114.7 ps hold slack on global-route parasitics, from a run whose placement used the earlier SDC; no detailed routing or equivalence proof yet, missed | `make pnr` |
 
 `make pnr` lays out the reduced build (`PARAMS_pnr` in the Makefile: `bl2_mp_top` with two slices
 of 128 KB, four cores and one link) and has reached global routing once; `tools/README.rst`
