@@ -10,7 +10,8 @@ export SDC_FILE        = $(BL2_ROOT)/syn/bl2.sdc
 # MEMORY MACROS
 export ADDITIONAL_LEFS  = $(ASAP7_MACRO_LEFS)
 export ADDITIONAL_LIBS  = $(ASAP7_MACRO_LIBS)
-export MACRO_PLACE_HALO = 2 2
+# The halo leaves a channel of 4 um around every macro for the wires to its pins.
+export MACRO_PLACE_HALO = 4 4
 export GDS_ALLOW_EMPTY  = fake.*
 
 # CORNERS
@@ -20,8 +21,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.60
+# At 40% of the core and a density of 0.60, global routing left 2.8% of the die over capacity
+# on M2 to M7. The core is larger, the cells are spread thinner and M8 and M9 carry signals.
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.50
+
+# ROUTING LAYERS
+export MIN_ROUTING_LAYER = M2
+export MAX_ROUTING_LAYER = M9
 
 # TIMING REPAIR
 # The reduced build misses the clock by about a nanosecond after global placement, so repair
