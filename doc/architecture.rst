@@ -451,13 +451,15 @@ As built, the two units carry the main path:
 * Snooper containment (``bl2_fsnp_to``, ``bl2_fsnp_wb``): a tracker with no combined response
   queries the requester each ``TO_CRESP`` up to ``LIMITS.QUERY``, then gives up, invalidates and,
   when it had sent IM data, hands a poisoned copy of the line to a cast-out tracker of its slice
-  on the intake that incoming cast-outs for memory use. The tracker writes a line homed here to
-  the posted write buffer under its own ID, and hands a line homed elsewhere to the requester,
-  which sends it as a cast-out marked as a write-back. The home never installs such a cast-out:
-  its install pass (``PT_CO_MEMORY``) drops it when the home is master of the line and otherwise
-  sends it to memory. Before the invalidating pass it posts one more XI job for the cores of
-  the vector that its snoop pass read and its own XIs did not invalidate. Repeated and stray
-  combined responses are dropped or answered again, and a downed die's queued snoops are
+  on the intake that incoming cast-outs for memory use. On that intake a write-back waits for at
+  most three other lines to start, because a write-back that has waited through the end of a
+  cast-out line goes next, and the snoopers' and DMA write-backs take turns. The tracker writes a
+  line homed here to the posted write buffer under its own ID, and hands a line homed elsewhere to
+  the requester, which sends it as a cast-out marked as a write-back. The home never installs such
+  a cast-out: its install pass (``PT_CO_MEMORY``) drops it when the home is master of the line and
+  otherwise sends it to memory. Before the invalidating pass it posts one more XI job for the
+  cores of the vector that its snoop pass read and its own XIs did not invalidate. Repeated and
+  stray combined responses are dropped or answered again, and a downed die's queued snoops are
   flushed.
 * A changed victim homed on another die leaves its cast-out tracker through the requester, as
   ``R1_CO`` to the home followed by a code-1 data tag and the line, and the tracker keeps

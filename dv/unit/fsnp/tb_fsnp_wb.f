@@ -1,0 +1,3 @@
++incdir+../../../rtl/include
+../../../rtl/fsnp/bl2_fsnp_wb.v
+tb_fsnp_wb.sv
