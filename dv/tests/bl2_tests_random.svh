@@ -67,8 +67,8 @@
   // The lines written by DMA are read back by one core at the end, against the model.
   task automatic read_back_dma_lines();
     foreach (random_dma_lines[i]) begin
-      core_expect(15, CMD_FETCH_RO, random_dma_lines[i], ST_GRANT_RO);
-      core_expect(15, CMD_UNTOUCH, random_dma_lines[i], ST_DONE);
+      core_expect(CORES - 1, CMD_FETCH_RO, random_dma_lines[i], ST_GRANT_RO);
+      core_expect(CORES - 1, CMD_UNTOUCH, random_dma_lines[i], ST_DONE);
     end
   endtask
 
