@@ -19,9 +19,11 @@ REPO_DIR = DV_DIR.parent
 sys.path.insert(0, str(DV_DIR))
 import run_tests  # noqa: E402  (the test list reader and the top-level builds)
 
-# Every unit bench run of the test list (named unit.*) and every test of this top-level build.
-# A test in the known-issues list fails in the simulator, so it is left out.
-TOP_LEVEL_BUILD = "mp"
+# Every unit bench run of the test list (named unit.*), and the top-level tests that run on the
+# layout build: its own tests and the MP tests named in layout_tests.txt, which use only cores 0
+# to 3 and die 1. A test in the known-issues list fails in the simulator, so it is left out.
+TOP_LEVEL_BUILD = "layout"
+LAYOUT_TESTS = COVERAGE_DIR / "layout_tests.txt"
 
 # Verilator splits its C++ into small files and functions, so that no single compile needs
 # much memory. Verilator otherwise concatenates its files into as many groups as there are
@@ -37,8 +39,8 @@ COMPILE_OPTIONS = ["-fno-inline"]
 MAKE_OPTIONS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 UNIT_OPTIONS = COMPILE_OPTIONS
 
-# The top-level testbench carries no coverage points of its own. It is built with BL2_TB_COV,
-# the reduced tracker pool, which holds every unit and runs the same RTL lines. A unit bench
+# The top-level testbench carries no coverage points of its own. It is the layout build with
+# BL2_TB_COV, the reduced tracker pool, which holds every unit and runs the same RTL lines. A unit bench
 # reaches the RTL through paths under dv/, because its file list is read relative to itself, so
 # the testbench pattern of coverage.vlt would switch its RTL off as well, and unit benches do
 # without it.
@@ -52,10 +54,17 @@ TOP_LEVEL_OPTIONS = [str(COVERAGE_DIR / "coverage.vlt"), "-DBL2_TB_COV"] + COMPI
 # own model still checks every cycle, and the assertions run in make test.
 RUN_OPTIONS = {"unit.lfc_pick": ["+verilator+noassert"]}
 
-# Unit bench runs that make coverage leaves out, each with its reason, which the summary prints
+# Unit bench runs that make coverage leaves out, each with its reason, which the summary prints.
+# A name stands for the run of that name and for every run whose name continues it after a dot.
 LEFT_OUT = {
     "unit.pipe": "Verilator's front end does not finish on the pipe bench (its lint alone ran over 15 minutes)",
+    "unit.fabric": "the fabric bench's C++ compile (1,222 files of 255 MB, two dies of four slices) did not "
+                   "finish in 25 minutes on the shared machine",
 }
+
+
+def left_out(name):
+    return next((key for key in LEFT_OUT if name == key or name.startswith(key + ".")), None)
 
 # The requirements' figure for lines and for branches, in percent
 TARGET = 90.0
@@ -333,8 +342,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", default=str(REPO_DIR / "build" / "coverage"))
     parser.add_argument("--jobs", type=int, default=processors(), help="runs at once")
-    parser.add_argument("--builds", type=int, default=max(1, processors() // 2), help="builds at once")
-    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs per build")
+    parser.add_argument("--builds", type=int, default=1, help="builds at once")
+    parser.add_argument("--build-jobs", type=int, default=min(3, processors()), help="compile jobs per build")
     parser.add_argument("--timeout", type=int, default=1800, help="limit of one run in seconds")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build made by the same command and newer than its sources")
@@ -351,7 +360,15 @@ def main():
     excluded = read_exclusions(Path(args.exclusions))
     unit_runs = [t["name"] for t in listed.values() if t["build"].startswith("unit:") and t["name"].startswith("unit.")]
     top_runs = [t["name"] for t in listed.values() if t["build"] == TOP_LEVEL_BUILD]
-    names = args.only.split(",") if args.only else [n for n in unit_runs + top_runs if n not in known and n not in LEFT_OUT]
+    for number, raw in enumerate(LAYOUT_TESTS.read_text().splitlines(), 1):
+        name = raw.split("#", 1)[0].strip()
+        if not name:
+            continue
+        if listed.get(name, {}).get("build") != "mp":
+            sys.exit(f"coverage: {LAYOUT_TESTS.name}:{number}: {name} is not an MP test of the test list")
+        listed[name] = dict(listed[name], build=TOP_LEVEL_BUILD)
+        top_runs.append(name)
+    names = args.only.split(",") if args.only else [n for n in unit_runs + top_runs if n not in known and not left_out(n)]
     missing = [n for n in names if n not in listed]
     if missing:
         sys.exit(f"coverage: not in the test list: {', '.join(missing)}")
@@ -414,7 +431,7 @@ def main():
     for name in names:
         out.append(f"  {name:16} {outcomes.get(name, 'not run')}")
     if not args.only:
-        out += ["", "Left out:"] + [f"  {name:16} {reason}" for name, reason in LEFT_OUT.items()]
+        out += ["", "Left out:"] + [f"  {name:16} {LEFT_OUT[left_out(name)]}" for name in unit_runs if left_out(name)]
         out += [f"  {name:16} in the known-issues list" for name in unit_runs + top_runs if name in known]
     shares = []
     if merged:
