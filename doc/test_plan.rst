@@ -637,6 +637,18 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - the per-link multiplexer alone, with its tag order filled and a link down in mid-traffic,
        and two links with multiplexers joined through faulty wires against a scoreboard
      - passes
+   * - ``layout_fabric``
+     - on the layout build with die 1 only: die 1's snoops in each answering state of the snooper
+       table (Miss for a read and a prefetch, IM Hit with no core copy, IM Hit and XI Sent after a
+       demote, an invalidate and a conditional exclusive read of a locally changed line, and an
+       I/O read that leaves the owner its copy), a cast-out into die 1's empty slot and to memory
+       past its full set, die 1's cast-out into an empty slot here, and a local miss whose first
+       broadcast die 1 answers IM Reject, MM Reject or not at all
+     - passes
+   * - ``layout_ro_hit_xi``
+     - on the layout build, die 1 reads exclusive a line that this die holds read-only beside die
+       1's multicopy, which must answer RO Hit and XI Sent
+     - fails, in the known-issues list
 
 AXI and registers
 -----------------

@@ -129,6 +129,8 @@
   `BL2_TEST("dma_remote_held", test_dma_remote_held())
   `BL2_TEST("dma_remote_partial", test_dma_remote_partial())
   `BL2_TEST("layout_e2e", test_layout_e2e())
+  `BL2_TEST("layout_fabric", test_layout_fabric())
+  `BL2_TEST("layout_ro_hit_xi", test_layout_ro_hit_xi())
 `endif
 
   task automatic run_test();

@@ -64,3 +64,135 @@
     core_expect(1, CMD_FETCH_RO, remote, ST_GRANT_RO);
     fabric_report();
   endtask
+
+  // LAYOUT BUILD FABRIC
+  // Die 1 snoops this die in each answering state of the specification's snooper table, the two
+  // dies cast out to each other's home, and die 1 rejects or leaves unanswered one broadcast of
+  // a local miss, which must then retry and complete. Cores 0 to 3 and slices 0 and 1 only.
+  task automatic layout_snooped(string what, int cmd, line_t line, int expected_result, int expected_state);
+    int result;
+    die_request(1, cmd, line, result);
+    expect_equal($sformatf("combined response for die 1's %s", what), result, expected_result);
+    expect_die_state_soon(1, line, expected_state);
+  endtask
+
+  task automatic layout_evict(int slice, int set);
+    int ids[2*WAYS];
+    core_op_t op;
+    for (int i = 0; i < 2 * WAYS; i++) ids[i] = core_post(2 + i % 2, CMD_FETCH_RO, fab_line(slice, set, 1 + i, 0));
+    for (int i = 0; i < 2 * WAYS; i++) core_wait(2 + i % 2, ids[i], op);
+    wait_all_idle();
+    repeat (400) @(posedge clk);
+  endtask
+
+  task automatic test_layout_fabric();
+    line_t line;
+    int xi_before;
+    int answer;
+    int unsigned snoops;
+    int unsigned castouts;
+    int bad_answers[3] = '{bl2_rdie_pkg::R_IM_REJECT, bl2_rdie_pkg::R_MM_REJECT, bl2_rdie_pkg::R_NONE};
+
+    fabric_start(3'b001);
+
+    // SNOOPS THAT ONLY ANSWER
+    layout_snooped("read of an untouched line", bl2_rdie_pkg::FC_READ_RO, fab_line(0, 20, 0, 0),
+                   bl2_rdie_pkg::R_MISS, bl2_rdie_pkg::S_IM_RO);
+    layout_snooped("prefetch of an untouched line", bl2_rdie_pkg::FC_PREFETCH, fab_line(1, 20, 1, 0),
+                   bl2_rdie_pkg::R_MISS, bl2_rdie_pkg::S_IM_EX);
+
+    // IM HIT, NO XI
+    line = fab_line(0, 21, 0, 0);
+    core_expect(3, CMD_FETCH_RO, line, ST_GRANT_RO);
+    core_expect(3, CMD_UNTOUCH, line, ST_DONE);
+    layout_snooped("exclusive read of a line no core holds", bl2_rdie_pkg::FC_READ_EX, line,
+                   bl2_rdie_pkg::R_IM_HIT, bl2_rdie_pkg::S_IM_CX);
+
+    // IM HIT AFTER A DEMOTE OF THE OWNER
+    line = fab_line(1, 21, 1, 0);
+    core_expect(0, CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_expect(0, CMD_STORE, line, ST_DONE, 1'b0, 32'h0000_ffff, {8{$urandom}});
+    xi_before = core_xi_count(0, line);
+    layout_snooped("read of a line a core owns changed", bl2_rdie_pkg::FC_READ_RO, line,
+                   bl2_rdie_pkg::R_IM_HIT_XI, bl2_rdie_pkg::S_IM_MC_CH);
+    expect_equal("XIs to the demoted owner", core_xi_count(0, line) - xi_before, 1);
+    expect_hold(0, line, HOLD_RO);
+
+    // IM HIT AFTER AN INVALIDATE OF THE OWNER
+    line = fab_line(0, 22, 0, 1);
+    core_expect(1, CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_expect(1, CMD_STORE, line, ST_DONE, 1'b1, 32'hff00_0000, {8{$urandom}});
+    layout_snooped("exclusive read of a line a core owns changed", bl2_rdie_pkg::FC_READ_EX, line,
+                   bl2_rdie_pkg::R_IM_HIT_XI, bl2_rdie_pkg::S_IM_CX_CH);
+    expect_hold(1, line, HOLD_NONE);
+    core_expect(2, CMD_FETCH_RO, line, ST_GRANT_RO);
+
+    // CONDITIONAL EXCLUSIVE ON A LOCALLY CHANGED LINE
+    line = fab_line(1, 22, 1, 0);
+    core_expect(2, CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_expect(2, CMD_STORE, line, ST_DONE, 1'b0, 32'h00ff_00ff, {8{$urandom}});
+    layout_snooped("conditional exclusive read of a locally changed line", bl2_rdie_pkg::FC_READ_CEX, line,
+                   bl2_rdie_pkg::R_IM_HIT_XI, bl2_rdie_pkg::S_IM_CX_CH);
+    expect_hold(2, line, HOLD_NONE);
+
+    // I/O READ OF AN OWNED LINE
+    // The owner keeps its exclusive copy, because an I/O read needs no XI.
+    line = fab_line(0, 23, 0, 0);
+    core_expect(3, CMD_FETCH_EX, line, ST_GRANT_EX);
+    xi_before = core_xi_count(3, line);
+    layout_snooped("I/O read of a line a core owns", bl2_rdie_pkg::FC_IO_READ, line,
+                   bl2_rdie_pkg::R_IM_HIT, bl2_rdie_pkg::S_INV);
+    expect_equal("XIs to the owner for an I/O read", core_xi_count(3, line) - xi_before, 0);
+    expect_hold(3, line, HOLD_EX);
+
+    // CAST-OUT TO DIE 1
+    // A changed line homed on die 1 is pushed out of its set, first into die 1's empty slot
+    // and then, with die 1's set full, to memory.
+    for (int round = 0; round < 2; round++) begin
+      line = fab_line(round, 24, 0, 1);
+      castouts = g_die[0].u_bfm.n_castouts_in;
+      bl2_rdie_pkg::dies[1].set_full = round;
+      core_expect(1, CMD_FETCH_EX, line, ST_GRANT_EX);
+      core_expect(1, CMD_STORE, line, ST_DONE, 1'b0, 32'hf0f0_f0f0, {8{$urandom}});
+      core_expect(1, CMD_UNTOUCH, line, ST_DONE);
+      layout_evict(round, 24);
+      expect_equal($sformatf("cast-outs received by die 1 in round %0d", round),
+                   g_die[0].u_bfm.n_castouts_in - castouts, 1);
+      expect_die_state(1, line, round == 0 ? bl2_rdie_pkg::S_IM_MC_CH : bl2_rdie_pkg::S_INV);
+      core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+    end
+    bl2_rdie_pkg::dies[1].set_full = 0;
+
+    // CAST-OUT FROM DIE 1
+    line = fab_line(0, 25, 0, 0);
+    die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    die_castout(1, line, answer);
+    expect_equal("answer to a cast-out into an empty slot", answer, bl2_rdie_pkg::FR_CO_INSTALL);
+    expect_die_state(1, line, bl2_rdie_pkg::S_INV);
+    core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
+
+    // ONE BROADCAST REJECTED OR UNANSWERED
+    foreach (bad_answers[k]) begin
+      line = fab_line(k % 2, 26, k, 1);
+      snoops = die_snoops(1);
+      die_misbehave(1, answer_with(bad_answers[k]));
+      core_expect(k % CORES, CMD_FETCH_RO, line, ST_GRANT_RO);
+      expect_equal($sformatf("broadcasts seen by die 1 after answer %0d", bad_answers[k]),
+                   die_snoops(1) - snoops, 2);
+    end
+    fabric_report();
+  endtask
+
+  // RO HIT WITH AN INVALIDATE
+  // This die holds a line read-only beside die 1's multicopy, and die 1 then reads it
+  // exclusive, which must invalidate the local reader.
+  task automatic test_layout_ro_hit_xi();
+    line_t line = fab_line(1, 23, 1, 1);
+    fabric_start(3'b001);
+    `BL2_DIE(1, preload(line, bl2_rdie_pkg::S_MC_RO, 1'b0))
+    core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+    layout_snooped("exclusive read of a multicopy line a core holds", bl2_rdie_pkg::FC_READ_EX, line,
+                   bl2_rdie_pkg::R_RO_HIT_XI, bl2_rdie_pkg::S_IM_CX);
+    expect_hold(0, line, HOLD_NONE);
+    fabric_report();
+  endtask
