@@ -136,13 +136,15 @@ def up_to_date(out_dir, argv):
     return all(Path(source).exists() and Path(source).stat().st_mtime < built for source in sources)
 
 
-def build(key, test, work, jobs, reuse):
+def build(key, test, work, jobs, reuse, built_only=False):
     out_dir = work / "build" / key
     log = work / "build" / f"{key}.log"
     out_dir.mkdir(parents=True, exist_ok=True)
     argv = build_argv(test, out_dir)
-    if reuse and up_to_date(out_dir, argv):
+    if (reuse or built_only) and up_to_date(out_dir, argv):
         return key, True, 0.0, 0.0
+    if built_only:
+        return key, False, 0.0, 0.0
     (out_dir / "command.txt").unlink(missing_ok=True)
     (out_dir / "sim").unlink(missing_ok=True)
     with open(log, "w") as out:
@@ -347,6 +349,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="limit of one run in seconds")
     parser.add_argument("--reuse", action="store_true",
                         help="keep a build made by the same command and newer than its sources")
+    parser.add_argument("--built-only", action="store_true",
+                        help="compile nothing: run on builds that --reuse would keep, and fail the others")
     parser.add_argument("--only", default="", help="comma-separated test names from the chosen set")
     parser.add_argument("--tests", default=str(DV_DIR / "tests" / "tests.txt"), help="test list to take the runs from")
     parser.add_argument("--known", default=str(DV_DIR / "known_issues.txt"), help="known issues, whose tests are left out")
@@ -394,7 +398,7 @@ def main():
         order = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.builds) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
-        pending = {build_pool.submit(build, key, builds[key][0], work, args.build_jobs, args.reuse): "build"
+        pending = {build_pool.submit(build, key, builds[key][0], work, args.build_jobs, args.reuse, args.built_only): "build"
                    for key in order}
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
