@@ -390,6 +390,13 @@ Core ports
        line waits, held in the response path, then another core's ``FETCH_EX`` and ``STORE`` and
        a read-back, data checked by the reference model
      - passes; fails on the RTL before the rule
+   * - ``layout_local``
+     - on the four cores and two slices of the layout build: ``POISON`` for a memory read answered
+       ``SLVERR``, ``DECERR`` or with poison and a DMA read of it, ``FETCH_CEX`` of a locally
+       changed line, of a clean owned line, of a miss and from the owner, ``DEMOTE`` from the owner
+       and from other cores, ``STORE`` without ownership, and a line delete of every way while a
+       miss to the set waits
+     - passes
 
 Fabric
 ------

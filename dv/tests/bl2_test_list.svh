@@ -131,6 +131,7 @@
   `BL2_TEST("layout_e2e", test_layout_e2e())
   `BL2_TEST("layout_fabric", test_layout_fabric())
   `BL2_TEST("layout_ro_hit_xi", test_layout_ro_hit_xi())
+  `BL2_TEST("layout_local", test_layout_local())
 `endif
 
   task automatic run_test();

@@ -196,3 +196,90 @@
     expect_hold(0, line, HOLD_NONE);
     fabric_report();
   endtask
+
+  // LAYOUT BUILD LOCAL COMMANDS
+  // The specification's local cases whose MP tests use more than four cores: poison from
+  // memory, conditional exclusive fetches, demotes, stores without ownership and a line delete
+  // that meets a miss. Cores 0 to 3 and slices 0 and 1 only.
+  task automatic test_layout_local();
+    line_t line;
+    int xi_before;
+    int ticket;
+    core_op_t result;
+    bit ok;
+    ldata_t data;
+    logic [1:0] resp;
+    logic [1:0] read_errors[3] = '{2'b10, 2'b11, 2'b00};  // SLVERR, DECERR, OKAY with poison
+
+    // POISON FROM MEMORY
+    foreach (read_errors[k]) begin
+      line = make_line(k % 2, 30, 1 + k);
+      if (read_errors[k] == 2'b00) u_mem.poisoned[line] = 1'b1;
+      else u_mem.set_error(line, read_errors[k]);
+      bl2_ref_model::mark_poison(line);
+      core_expect(k, CMD_FETCH_RO, line, ST_POISON);
+      expect_hold(k, line, HOLD_NONE);
+    end
+    g_dma[0].u_bfm.expect_error[line] = 1'b1;
+    dma_read(0, line, 8'd9, data, resp);
+    expect_equal("DMA read response of a poisoned line", resp, 2'b10);
+    core_expect(3, CMD_FETCH_RO, make_line(0, 30, 8), ST_GRANT_RO);
+
+    // CONDITIONAL EXCLUSIVE
+    line = make_line(1, 31, 1);
+    core_expect(0, CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_expect(0, CMD_STORE, line, ST_DONE, 1'b0, 32'h3, {8{$urandom}});
+    core_expect(1, CMD_FETCH_CEX, line, ST_GRANT_EX);
+    expect_hold(0, line, HOLD_NONE);
+    core_expect(2, CMD_FETCH_CEX, line, ST_GRANT_RO);
+    expect_hold(1, line, HOLD_RO);
+    core_expect(3, CMD_FETCH_CEX, make_line(1, 31, 2), ST_GRANT_RO);
+    line = make_line(0, 31, 3);
+    core_expect(3, CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_expect(3, CMD_FETCH_CEX, line, ST_GRANT_EX);
+    core_expect(3, CMD_STORE, line, ST_DONE, 1'b1, 32'h1, {8{$urandom}});
+
+    // DEMOTE
+    line = make_line(1, 32, 1);
+    core_expect(2, CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_expect(2, CMD_STORE, line, ST_DONE, 1'b0, 32'h00ff_00ff, {8{$urandom}});
+    core_expect(2, CMD_DEMOTE, line, ST_DONE);
+    expect_hold(2, line, HOLD_RO);
+    xi_before = core_xi_count(2, line);
+    core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+    expect_equal("XIs to a demoted core for a reader", core_xi_count(2, line) - xi_before, 0);
+    core_expect(2, CMD_STORE, line, ST_ERROR, 1'b0, 32'h1, '1);
+    core_expect(0, CMD_DEMOTE, line, ST_DONE);
+    core_expect(1, CMD_FETCH_EX, line, ST_GRANT_EX);
+    expect_hold(0, line, HOLD_NONE);
+    expect_hold(2, line, HOLD_NONE);
+    core_expect(1, CMD_STORE, line, ST_DONE, 1'b1, 32'h0f0f_0f0f, {8{$urandom}});
+    core_expect(3, CMD_DEMOTE, line, ST_DONE);
+    core_expect(1, CMD_STORE, line, ST_DONE, 1'b1, 32'hf0f0_f0f0, {8{$urandom}});
+    core_expect(3, CMD_FETCH_RO, line, ST_GRANT_RO);
+
+    // STORE WITHOUT OWNERSHIP
+    line = make_line(0, 33, 1);
+    core_expect(0, CMD_STORE, line, ST_ERROR, 1'b0, 32'hffff_ffff, '1);
+    core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+    core_expect(0, CMD_STORE, line, ST_ERROR, 1'b1, 32'hffff_ffff, '1);
+    core_expect(1, CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_expect(1, CMD_STORE, line, ST_DONE, 1'b1, 32'hffff_0000, {8{$urandom}});
+
+    // LINE DELETE DURING A MISS
+    line = make_line(1, 34, 1);
+    xi_before = core_xi_count(2, line);
+    u_mem.set_read_delay(line, 600);
+    ticket = core_post(2, CMD_FETCH_RO, line);
+    repeat (60) @(posedge clk);
+    for (int way = 0; way < WAYS; way++) begin
+      delete_entry("delete during a miss", 1, 34, way, ok);
+      if (!ok) break;
+    end
+    core_wait(2, ticket, result);
+    expect_equal("status of the miss met by deletes", result.status, ST_GRANT_RO);
+    if (!ok) return;
+    wait_all_idle();
+    expect_equal("XIs after the miss's line was deleted", core_xi_count(2, line) - xi_before, 1);
+    expect_hold(2, line, HOLD_NONE);
+  endtask
