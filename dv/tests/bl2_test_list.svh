@@ -132,6 +132,7 @@
   `BL2_TEST("layout_fabric", test_layout_fabric())
   `BL2_TEST("layout_ro_hit_xi", test_layout_ro_hit_xi())
   `BL2_TEST("layout_local", test_layout_local())
+  `BL2_TEST("layout_upgrade", test_layout_upgrade())
 `endif
 
   task automatic run_test();

@@ -283,3 +283,40 @@
     expect_equal("XIs after the miss's line was deleted", core_xi_count(2, line) - xi_before, 1);
     expect_hold(2, line, HOLD_NONE);
   endtask
+
+  // LAYOUT BUILD UPGRADES AND REJECT LIMIT
+  // Upgrades of a local read-only copy beside die 1's copy, and a DMA read that die 1 rejects on
+  // every attempt until the reject limit ends it with SLVERR. Die 1 and cores 0 to 3 only.
+  task automatic test_layout_upgrade();
+    line_t line;
+    int xi_before;
+
+    fabric_start(3'b001);
+    u_apb.write(BL2_REG_LIMITS, {8'd4, 8'd16, 8'd16, 8'(REJECT_LIMIT_TEST)});
+    reject_limit_round("IM Reject on every attempt", fab_line(0, 40, 0, 0), 1, bl2_rdie_pkg::R_IM_REJECT);
+    reject_limit_round("MM Reject from the home on every attempt", fab_line(1, 40, 0, 1), 1,
+                       bl2_rdie_pkg::R_MM_REJECT);
+
+    // MC_RO HERE BESIDE DIE 1
+    line = fab_line(1, 41, 1, 0);
+    `BL2_DIE(1, preload(line, bl2_rdie_pkg::S_MC_RO, 1'b1))
+    core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+    core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
+    xi_before = core_xi_count(1, line);
+    core_expect(0, CMD_FETCH_EX, line, ST_GRANT_EX);
+    expect_equal("XIs to the other local reader", core_xi_count(1, line) - xi_before, 1);
+    expect_die_state_soon(1, line, bl2_rdie_pkg::S_INV);
+    core_expect(0, CMD_STORE, line, ST_DONE, 1'b0, 32'h00ff_00ff, {8{$urandom}});
+
+    // IM_MC_RO_CH HERE AFTER AN INTERVENTION
+    line = fab_line(0, 41, 2, 0);
+    die_owns(1, line, bl2_rdie_pkg::S_IM_CX_LC, 1'b1);
+    core_expect(2, CMD_FETCH_RO, line, ST_GRANT_RO);
+    expect_die_state_soon(1, line, bl2_rdie_pkg::S_MC_RO);
+    core_expect(3, CMD_FETCH_EX, line, ST_GRANT_EX);
+    expect_die_state_soon(1, line, bl2_rdie_pkg::S_INV);
+    expect_hold(2, line, HOLD_NONE);
+    core_expect(3, CMD_STORE, line, ST_DONE, 1'b1, 32'hffff_0000, {8{$urandom}});
+    core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
+    fabric_report();
+  endtask
