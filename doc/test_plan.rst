@@ -662,6 +662,12 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        ``SLVERR`` and a logged event, then upgrades of a local read-only copy beside die 1's
        multicopy and of ``IM_MC_RO_CH`` taken from die 1 by an intervention
      - passes
+   * - ``layout_dma``
+     - on the layout build: byte-strobed DMA writes to a missing line, a line two cores hold
+       read-only, a line a core owns changed (one XI, the owner loses it) and a changed line with
+       no core copy, two writes to one line, a full write beside a partial one, and eight writes
+       in flight to one set, each line read back by a core
+     - passes
 
 AXI and registers
 -----------------

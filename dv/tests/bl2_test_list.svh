@@ -133,6 +133,7 @@
   `BL2_TEST("layout_ro_hit_xi", test_layout_ro_hit_xi())
   `BL2_TEST("layout_local", test_layout_local())
   `BL2_TEST("layout_upgrade", test_layout_upgrade())
+  `BL2_TEST("layout_dma", test_layout_dma())
 `endif
 
   task automatic run_test();

@@ -320,3 +320,73 @@
     core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
     fabric_report();
   endtask
+
+  // LAYOUT BUILD DMA WRITES
+  // Byte-strobed DMA writes over lines in each local state: missing, held read-only by two
+  // cores, owned changed by a core that keeps it, and changed with no core copy; then two
+  // writes to one line, eight in flight, and a full write next to a partial one. Every line is
+  // read back by a core against the reference model.
+  task automatic test_layout_dma();
+    lmask_t strobes[4] = '{64'h0000_0000_0000_00ff, 64'h8000_0000_0000_0001, 64'h00ff_00ff_00ff_00ff,
+                           64'hffff_ffff_0000_0000};
+    logic [1:0] resp;
+    line_t line;
+    int xi_before;
+
+    for (int i = 0; i < 4; i++) begin
+      // missing
+      line = make_line(i % 2, 50, 1 + i);
+      dma_write(0, line, random_line_data(), strobes[i], 8'(i), resp);
+      expect_equal($sformatf("partial write %0d to a missing line", i), resp, 0);
+      core_expect(i, CMD_FETCH_RO, line, ST_GRANT_RO);
+
+      // read-only at two cores
+      line = make_line(i % 2, 51, 1 + i);
+      core_expect(i, CMD_FETCH_RO, line, ST_GRANT_RO);
+      core_expect((i + 1) % 4, CMD_FETCH_RO, line, ST_GRANT_RO);
+      dma_write(0, line, random_line_data(), strobes[i], 8'(i), resp);
+      expect_equal($sformatf("partial write %0d to a shared line", i), resp, 0);
+      expect_hold(i, line, HOLD_NONE);
+      expect_hold((i + 1) % 4, line, HOLD_NONE);
+      core_expect((i + 2) % 4, CMD_FETCH_RO, line, ST_GRANT_RO);
+
+      // owned and changed by a core
+      line = make_line(i % 2, 52, 1 + i);
+      core_expect(i, CMD_FETCH_EX, line, ST_GRANT_EX);
+      core_expect(i, CMD_STORE, line, ST_DONE, 1'(i), 32'hffff_ffff, {8{$urandom}});
+      xi_before = core_xi_count(i, line);
+      dma_write(0, line, random_line_data(), strobes[i], 8'(i), resp);
+      expect_equal($sformatf("partial write %0d to an owned line", i), resp, 0);
+      expect_equal("XIs to the owner of a line written by DMA", core_xi_count(i, line) - xi_before, 1);
+      expect_hold(i, line, HOLD_NONE);
+      core_expect((i + 3) % 4, CMD_FETCH_RO, line, ST_GRANT_RO);
+
+      // changed with no core copy
+      line = make_line(i % 2, 53, 1 + i);
+      core_expect(i, CMD_FETCH_EX, line, ST_GRANT_EX);
+      core_expect(i, CMD_STORE, line, ST_DONE, 1'(i), 32'hffff_ffff, {8{$urandom}});
+      core_expect(i, CMD_UNTOUCH, line, ST_DONE);
+      dma_write(0, line, random_line_data(), strobes[i], 8'(i), resp);
+      expect_equal($sformatf("partial write %0d to a changed line", i), resp, 0);
+      core_expect((i + 1) % 4, CMD_FETCH_RO, line, ST_GRANT_RO);
+
+      // two writes to one line, and a full write beside a partial one
+      line = make_line(i % 2, 54, 1 + i);
+      dma_write(0, line, random_line_data(), strobes[i], 8'(i), resp);
+      dma_write(0, line, random_line_data(), strobes[(i + 1) % 4], 8'(i + 1), resp);
+      core_expect(i, CMD_FETCH_RO, line, ST_GRANT_RO);
+      line = make_line(i % 2, 55, 1 + i);
+      dma_write(0, line, random_line_data(), i[0] ? strobes[i] : '1, 8'(i), resp);
+      dma_write(0, line, random_line_data(), i[0] ? '1 : strobes[i], 8'(i), resp);
+      core_expect(i, CMD_FETCH_RO, line, ST_GRANT_RO);
+    end
+
+    // eight in flight to one set
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < 8; i++)
+        void'(dma_post_write(0, make_line(round, 56, 1 + i), random_line_data(), {$urandom, $urandom},
+                             round == 0 ? 8'(i) : 8'(i % 2)));
+      wait_all_idle();
+      for (int i = 0; i < 8; i++) core_expect(i % 4, CMD_FETCH_RO, make_line(round, 56, 1 + i), ST_GRANT_RO);
+    end
+  endtask
