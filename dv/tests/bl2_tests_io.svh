@@ -290,16 +290,17 @@
     bit found = 0;
     longint start;
 
+    // Core numbers are taken modulo CORES, so that the round also runs on the layout build.
     for (int t = 0; t <= WAYS; t++) lines[t] = make_line(2, set, t);
     for (int t = 0; t < WAYS; t++) begin
-      core_expect(5, CMD_FETCH_EX, lines[t], ST_GRANT_EX);
-      core_expect(5, CMD_STORE, lines[t], ST_DONE, t[0], 32'hffff_ffff, {8{$urandom}});
+      core_expect(5 % CORES, CMD_FETCH_EX, lines[t], ST_GRANT_EX);
+      core_expect(5 % CORES, CMD_STORE, lines[t], ST_DONE, t[0], 32'hffff_ffff, {8{$urandom}});
     end
     wait_all_idle();
     for (int t = 0; t < WAYS; t++) u_mem.set_write_error(lines[t], error, failures);
     clear_events();
 
-    core_expect(6, CMD_FETCH_RO, lines[WAYS], ST_GRANT_RO);
+    core_expect(6 % CORES, CMD_FETCH_RO, lines[WAYS], ST_GRANT_RO);
     start = cycle;
     while (!found && cycle - start < 4000) begin
       for (int t = 0; t < WAYS; t++)
@@ -329,12 +330,12 @@
       if (u_mem.peek(victim) != bl2_ref_model::value_of(victim))
         tb_fail("test", $sformatf("%s: memory does not hold the changed %s after one failed write",
                                   when, bl2_ref_model::lname(victim)));
-      core_expect(7, CMD_FETCH_RO, victim, ST_GRANT_RO);
+      core_expect(7 % CORES, CMD_FETCH_RO, victim, ST_GRANT_RO);
     end else begin
       logic [1:0] resp;
       ldata_t value;
       bl2_ref_model::mark_poison(victim);
-      core_expect(7, CMD_FETCH_RO, victim, ST_POISON);
+      core_expect(7 % CORES, CMD_FETCH_RO, victim, ST_POISON);
       g_dma[0].u_bfm.expect_error[victim] = 1'b1;
       dma_read(0, victim, 8'd11, value, resp);
       expect_equal({when, " DMA RRESP of the lost line"}, resp, 2);
@@ -374,7 +375,7 @@
     if (after_free) while (cycle - start < 1650) @(posedge clk);
     for (int n = 0; n < 64 && !reused; n++) begin
       line_t other = make_line(1, n % 60, 8 + n / 60 + (after_free ? 2 : 0));
-      core_expect(8, CMD_FETCH_RO, other, ST_GRANT_RO);
+      core_expect(8 % CORES, CMD_FETCH_RO, other, ST_GRANT_RO);
       if (u_mem.last_arid.exists(other) && u_mem.last_arid[other] == late_id &&
           u_mem.read_done_cycle.exists(line))
         reused = 1;

@@ -337,10 +337,11 @@
     end
   endtask
 
+  // Core 7 on the MP build, and core 3 on the four cores of the layout build.
   task automatic regs_read_back();
     foreach (regs_dma_lines[i]) begin
-      core_expect(7, CMD_FETCH_RO, regs_dma_lines[i], ST_GRANT_RO);
-      core_expect(7, CMD_UNTOUCH, regs_dma_lines[i], ST_DONE);
+      core_expect(7 % CORES, CMD_FETCH_RO, regs_dma_lines[i], ST_GRANT_RO);
+      core_expect(7 % CORES, CMD_UNTOUCH, regs_dma_lines[i], ST_DONE);
     end
     regs_dma_lines.delete();
   endtask
