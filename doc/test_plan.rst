@@ -655,7 +655,7 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``layout_ro_hit_xi``
      - on the layout build, die 1 reads exclusive a line that this die holds read-only beside die
        1's multicopy, which must answer RO Hit and XI Sent
-     - fails, in the known-issues list
+     - passes
    * - ``layout_upgrade``
      - on the layout build with die 1 only: a DMA read that die 1 answers IM Reject, and one it
        answers MM Reject as the home, on every attempt until ``LIMITS.REJECT`` ends it with

@@ -189,7 +189,7 @@
   task automatic test_layout_ro_hit_xi();
     line_t line = fab_line(1, 23, 1, 1);
     fabric_start(3'b001);
-    `BL2_DIE(1, preload(line, bl2_rdie_pkg::S_MC_RO, 1'b0))
+    g_die[0].u_bfm.preload(line, bl2_rdie_pkg::S_MC_RO, 1'b0);
     core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
     layout_snooped("exclusive read of a multicopy line a core holds", bl2_rdie_pkg::FC_READ_EX, line,
                    bl2_rdie_pkg::R_RO_HIT_XI, bl2_rdie_pkg::S_IM_CX);
@@ -299,7 +299,7 @@
 
     // MC_RO HERE BESIDE DIE 1
     line = fab_line(1, 41, 1, 0);
-    `BL2_DIE(1, preload(line, bl2_rdie_pkg::S_MC_RO, 1'b1))
+    g_die[0].u_bfm.preload(line, bl2_rdie_pkg::S_MC_RO, 1'b1);
     core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
     core_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO);
     xi_before = core_xi_count(1, line);
