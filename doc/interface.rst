@@ -495,14 +495,14 @@ before the acknowledgments).
      - none
      - bit ``c`` cleared
 
-``DEMOTE`` and ``UNTOUCH`` in any other case leave the line unchanged and answer ``DONE``. An
-``UNTOUCH`` whose pass finds a core-request tracker of the same core active on the line (that
-core's own fetch of the line, not yet complete) also leaves the line unchanged and answers
-``DONE``, because it cannot refer to the copy that the fetch is about to grant. The tracker
-leaves once the core has taken the last beat of its grant, so an ``UNTOUCH`` that the core sends
-a few cycles before that beat, and whose pass comes after the tracker has left, still clears
-the bit while the core holds the line. The core contract rules this case out, and the slice
-does not detect it. A store
+``DEMOTE`` and ``UNTOUCH`` in any other case leave the line unchanged and answer ``DONE``. A
+``DEMOTE`` or ``UNTOUCH`` whose pass finds a core-request tracker of the same core active on the
+line (that core's own fetch of the line, not yet complete) also leaves the line unchanged and
+answers ``DONE``, because it cannot refer to the copy that the fetch is about to grant. The
+tracker leaves once the core has taken the last beat of its grant, so a ``DEMOTE`` or
+``UNTOUCH`` that the core sends a few cycles before that beat, and whose pass comes after the
+tracker has left, still demotes the line or clears the bit while the core holds the line from
+the grant. The core contract rules this case out, and the slice does not detect it. A store
 into a poisoned line is merged and answered ``DONE``, and the line stays poisoned. A fetch of a
 poisoned line is answered ``POISON``.
 
@@ -551,8 +551,8 @@ A core must follow this contract (the core BFMs implement it):
 * It stores only to a line it holds exclusive, and sends no new store to a line once it has
   accepted an invalidate or demote for it. Otherwise the acknowledgment, which waits for the
   stores, could be held back for good.
-* It sends ``UNTOUCH`` only for a line it holds, and never while a fetch of that line is
-  outstanding.
+* It sends ``UNTOUCH`` only for a line it holds, and sends neither ``UNTOUCH`` nor ``DEMOTE``
+  of a line while a fetch of that line is outstanding.
 
 An XI job that is not complete within ``TO_XI`` cycles fences every core that has not yet
 acknowledged its XI, and no other (see `Core fence`_). The slice reports these cores one per
@@ -2458,6 +2458,10 @@ Where requests meet
      - breaks the core contract; while the fetch's tracker is active the ``UNTOUCH`` leaves the
        line unchanged and answers ``DONE``, so the core's bit stays set after the grant (see
        `Local results`_ for the window that remains)
+   * - ``DEMOTE`` after the same core's older fetch to the same line
+     - breaks the core contract; while the fetch's tracker is active the ``DEMOTE`` leaves the
+       line unchanged and answers ``DONE``, so an exclusive grant stays exclusive in the
+       directory (see `Local results`_ for the window that remains)
    * - XI and a grant of the same line to one core
      - the grant reaches the core first; an XI the core accepted earlier applies to its older copy
    * - local fetch and a snoop of the same line

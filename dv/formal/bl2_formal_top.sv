@@ -108,7 +108,7 @@ module bl2_formal_top #(
       reg [3:0] tag_out_q;  // outstanding requests, by tag
       reg [7:0] tag_line_q;  // their lines
       reg [3:0] tag_store_q;  // STORE, which an XI ack of its line must wait for
-      reg [3:0] tag_fetch_q;  // fetch class, which an UNTOUCH of its line must wait for
+      reg [3:0] tag_fetch_q;  // fetch class, which a DEMOTE or UNTOUCH of its line must wait for
       reg [3:0] tag_fresh_q;  // sent after the opening
       reg [1:0] fetch_credit_q;
       reg [1:0] store_credit_q;
@@ -127,8 +127,8 @@ module bl2_formal_top #(
       // REQUEST
       // A request holds its payload until taken. Every request is legal: a defined command,
       // a credit of its class, a free tag, a STORE only to a line held exclusive with no XI
-      // of that line still to acknowledge, and an UNTOUCH only with no fetch of its line
-      // outstanding.
+      // of that line still to acknowledge, and a DEMOTE or UNTOUCH only with no fetch of its
+      // line outstanding.
       wire [3:0] cmd = held_q ? held_cmd_q : in_req_cmd[c*4+:4];
       wire [1:0] tag = held_q ? held_tag_q : in_req_tag[c*2+:2];
       wire [1:0] line = held_q ? held_line_q : in_req_line[c*2+:2];
@@ -159,7 +159,7 @@ module bl2_formal_top #(
       wire legal = (cmd <= CMD_LAST) && (line < LINES) && !tag_out_q[tag] &&
           (store_class ? (store_credit_q != 2'd0) : (fetch_credit_q != 2'd0)) &&
           ((cmd != CMD_STORE) || (granted_ex_q[line] && !line_xi_busy[line])) &&
-          ((cmd != CMD_UNTOUCH) || !fetch_lines[line]);
+          (((cmd != CMD_UNTOUCH) && (cmd != CMD_DEMOTE)) || !fetch_lines[line]);
       wire valid = held_q || (in_req_valid[c] && rst_n && legal);
       wire fire = valid && core_req_ready[c];
 

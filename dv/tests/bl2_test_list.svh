@@ -60,6 +60,7 @@
   `BL2_TEST("backpressure", test_backpressure())
   `BL2_TEST("untouch_then_fetch", test_untouch_then_fetch())
   `BL2_TEST("untouch_own_fetch", test_untouch_own_fetch())
+  `BL2_TEST("demote_own_fetch", test_demote_own_fetch())
   `BL2_TEST("demote_then_fetch", test_demote_then_fetch())
   `BL2_TEST("victim_hit", test_victim_hit())
   `BL2_TEST("pinned_set", test_pinned_set())

@@ -56,6 +56,38 @@
     u_apb.write(BL2_REG_TO_XI, 32'd512);
   endtask
 
+  // DEMOTE BEHIND THE SAME CORE'S OWN FETCH
+  // Core 2 breaks the core contract: it sends DEMOTE of a line while its own FETCH_EX of the
+  // line is outstanding, with the grant held in the response path so that the DEMOTE passes
+  // after the grant pass. The DEMOTE must leave the line exclusive, so core 2 may still store
+  // to it, and core 5's read later demotes core 2 and sees the stored bytes.
+  task automatic test_demote_own_fetch();
+    u_apb.write(BL2_REG_TO_XI, 32'hffff);
+    for (int s = 0; s < SLICES; s++) begin
+      line_t line = make_line(s, 47, 1);
+      int ids[2];
+      int xi_count0;
+      core_op_t result;
+      core_holds(2, 1'b1, 1'b0, 1'b0);
+      ids[0] = core_post(2, CMD_FETCH_EX, line);
+      while (!core_rsp_valid[2]) @(posedge clk);
+      ids[1] = core_post(2, CMD_DEMOTE, line);
+      repeat (60) @(posedge clk);
+      core_holds(2, 1'b0, 1'b0, 1'b0);
+      core_wait(2, ids[0], result);
+      expect_equal("held FETCH_EX status", result.status, ST_GRANT_EX);
+      core_wait(2, ids[1], result);
+      expect_equal("DEMOTE status", result.status, ST_DONE);
+      expect_hold(2, line, HOLD_EX);
+      core_expect(2, CMD_STORE, line, ST_DONE, 1'b1, 32'h00ff_ff00, {8{$urandom}});
+      xi_count0 = core_xi_count(2, line);
+      core_expect(5, CMD_FETCH_RO, line, ST_GRANT_RO);
+      expect_equal("XIs to the core that sent the DEMOTE", core_xi_count(2, line) - xi_count0, 1);
+      expect_hold(2, line, HOLD_RO);
+    end
+    u_apb.write(BL2_REG_TO_XI, 32'd512);
+  endtask
+
   // FETCH HELD BEHIND THE SAME CORE'S DEMOTE
   // If FETCH_EX overtook the DEMOTE, the late DEMOTE would leave the core read-only in
   // the directory while it holds the line exclusive, and its next store would be refused.

@@ -540,7 +540,9 @@ module bl2_pipe_decide #(
         PT_DEMOTE: begin
           dec_rsp_beats = 2'd1;
           dec_rsp_late  = 1'b1;
-          if (hit && owner) begin
+          // A DEMOTE sent while the core's own fetch of the line is outstanding cannot refer to
+          // the copy that the fetch grants, so the grant's exclusive state is kept.
+          if (hit && owner && !own_fetch) begin
             dec_we = 1'b1;
             dec_state = is_changed(hit_state) ? DS_IM_RO_CH : DS_IM_RO;
           end

@@ -1233,7 +1233,8 @@ module tb_pipe;
         end
       end
       PT_DEMOTE: begin
-        if (owner) lines[line].state = st_ch(lines[line].state) ? DS_IM_RO_CH : DS_IM_RO;
+        // a DEMOTE that meets the core's own fetch of the line leaves the line alone
+        if (owner && !own_fetch) lines[line].state = st_ch(lines[line].state) ? DS_IM_RO_CH : DS_IM_RO;
         if (r.code !== RC_DONE) fail($sformatf("demote %h: code %0d", line, r.code));
       end
       default: begin
@@ -1734,6 +1735,13 @@ module tb_pipe;
     op_store(1, PT_UNTOUCH, a, 0, '0, '0);
     set_act(5, 1, a, 3);
     op_store(1, PT_UNTOUCH, a, 0, '0, '0);
+    set_act(5, 0, 0);
+    // a DEMOTE by the owner beside its own fetch of the line, and beside another core's
+    op_fetch(0, 2, CMD_FETCH_EX, a, 0);
+    set_act(5, 1, a, 2);
+    op_store(2, PT_DEMOTE, a, 0, '0, '0);
+    set_act(5, 1, a, 3);
+    op_store(2, PT_DEMOTE, a, 0, '0, '0);
     set_act(5, 0, 0);
     // prefetch miss and hit
     op_fetch(1, 0, CMD_PREFETCH, b, 0);
