@@ -394,6 +394,13 @@ Core ports
        line waits, held in the response path, then another core's ``FETCH_EX`` and ``STORE`` and
        a read-back, data checked by the reference model
      - passes; fails on the RTL before the rule
+   * - ``layout_local``
+     - on the four cores and two slices of the layout build: ``POISON`` for a memory read answered
+       ``SLVERR``, ``DECERR`` or with poison and a DMA read of it, ``FETCH_CEX`` of a locally
+       changed line, of a clean owned line, of a miss and from the owner, ``DEMOTE`` from the owner
+       and from other cores, ``STORE`` without ownership, and a line delete of every way while a
+       miss to the set waits
+     - passes
 
 Fabric
 ------
@@ -645,6 +652,30 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
    * - ``unit.fab_mux``, ``unit.fab_mux.s2``, ``unit.fab_pair``
      - the per-link multiplexer alone, with its tag order filled and a link down in mid-traffic,
        and two links with multiplexers joined through faulty wires against a scoreboard
+     - passes
+   * - ``layout_fabric``
+     - on the layout build with die 1 only: die 1's snoops in each answering state of the snooper
+       table (Miss for a read and a prefetch, IM Hit with no core copy, IM Hit and XI Sent after a
+       demote, an invalidate and a conditional exclusive read of a locally changed line, and an
+       I/O read that leaves the owner its copy), a cast-out into die 1's empty slot and to memory
+       past its full set, die 1's cast-out into an empty slot here, and a local miss whose first
+       broadcast die 1 answers IM Reject, MM Reject or not at all
+     - passes
+   * - ``layout_ro_hit_xi``
+     - on the layout build, die 1 reads exclusive a line that this die holds read-only beside die
+       1's multicopy, which must answer RO Hit and XI Sent
+     - passes
+   * - ``layout_upgrade``
+     - on the layout build with die 1 only: a DMA read that die 1 answers IM Reject, and one it
+       answers MM Reject as the home, on every attempt until ``LIMITS.REJECT`` ends it with
+       ``SLVERR`` and a logged event, then upgrades of a local read-only copy beside die 1's
+       multicopy and of ``IM_MC_RO_CH`` taken from die 1 by an intervention
+     - passes
+   * - ``layout_dma``
+     - on the layout build: byte-strobed DMA writes to a missing line, a line two cores hold
+       read-only, a line a core owns changed (one XI, the owner loses it) and a changed line with
+       no core copy, two writes to one line, a full write beside a partial one, and eight writes
+       in flight to one set, each line read back by a core
      - passes
 
 AXI and registers

@@ -60,6 +60,7 @@
   `BL2_TEST("backpressure", test_backpressure())
   `BL2_TEST("untouch_then_fetch", test_untouch_then_fetch())
   `BL2_TEST("untouch_own_fetch", test_untouch_own_fetch())
+  `BL2_TEST("demote_own_fetch", test_demote_own_fetch())
   `BL2_TEST("demote_then_fetch", test_demote_then_fetch())
   `BL2_TEST("victim_hit", test_victim_hit())
   `BL2_TEST("pinned_set", test_pinned_set())
@@ -129,6 +130,11 @@
   `BL2_TEST("dma_remote_held", test_dma_remote_held())
   `BL2_TEST("dma_remote_partial", test_dma_remote_partial())
   `BL2_TEST("layout_e2e", test_layout_e2e())
+  `BL2_TEST("layout_fabric", test_layout_fabric())
+  `BL2_TEST("layout_ro_hit_xi", test_layout_ro_hit_xi())
+  `BL2_TEST("layout_local", test_layout_local())
+  `BL2_TEST("layout_upgrade", test_layout_upgrade())
+  `BL2_TEST("layout_dma", test_layout_dma())
 `endif
 
   task automatic run_test();
