@@ -73,6 +73,7 @@
   `BL2_TEST("fab_link_init", test_fab_link_init())
   `BL2_TEST("fab_miss", test_fab_miss())
   `BL2_TEST("fab_intervention", test_fab_intervention())
+  `BL2_TEST("stream_fabric", test_stream_fabric())
   `BL2_TEST("fab_upgrade", test_fab_upgrade())
   `BL2_TEST("fab_castout", test_fab_castout())
   `BL2_TEST("fab_snooped", test_fab_snooped())

@@ -180,6 +180,18 @@
     fabric_report();
   endtask
 
+  // STREAMING WITH THE FABRIC UP
+  // Every miss broadcasts to three remote dies that hold none of the lines, so each snoop is
+  // answered Miss from the snoop queue. The lines are homed here, and the memory read starts
+  // with the broadcast.
+  task automatic test_stream_fabric();
+    int percent;
+    fabric_start(3'b111);
+    stream_rate(2, 100, "stream_fabric_one_slice", percent);
+    stream_changed(2, "stream_fabric_changed_victims", percent);
+    fabric_report();
+  endtask
+
   // REMOTE INTERVENTION
   // Die 1 holds the line changed, with or without a core owner, and sources it. The first
   // beat is measured from request valid with 24-cycle wires. The lines are homed on die 2, and

@@ -126,72 +126,70 @@
   endtask
 
   // STREAMING MISSES
-  // Sixteen cores read distinct lines as fast as their credits allow, first all on slice 0,
-  // then over four slices. The rate is taken in steady state, over the middle half of the
-  // read data beats, so that the first memory latency and the drain at the end are left out.
-  task automatic test_stream();
+  // Sixteen cores read distinct lines as fast as their credits allow. The rate is taken in steady
+  // state, over the middle half of the read data beats, so that the first memory latency and the
+  // drain at the end are left out. Mode 0 reads on slice 0, mode 1 over four slices, and mode 2
+  // on slice 0 with lines homed on this die under the home map of the fabric tests.
+  function automatic line_t stream_line(int mode, int n, int base);
+    case (mode)
+      1: return make_line(n % SLICES, (n / SLICES) % SETS, base + n / (SLICES * SETS));
+      2: return make_line(0, n % SETS, 4 * (base + n / SETS));
+      default: return make_line(0, n % SETS, base + n / SETS);
+    endcase
+  endfunction
+
+  task automatic stream_rate(input int mode, input int base, input string figure, output int percent);
     int per_core = 32;
+    int tickets[$];
+    int cores[$];
     int total;
     longint span;
-    int percent;
-    for (int round = 0; round < 2; round++) begin
-      int tickets[$];
-      int cores[$];
-      longint latency_sum = 0;
-      wait_all_idle();
-      u_mem.beat_cycles.delete();
-      for (int c = 0; c < CORES; c++)
-        for (int i = 0; i < per_core; i++) begin
-          int n = c * per_core + i;
-          tickets.push_back(core_post(c, CMD_FETCH_RO, round == 0 ? make_line(0, n % SETS, 100 + n / SETS)
-                                                                  : make_line(n % SLICES, (n / SLICES) % SETS, 120 + n / (SLICES * SETS))));
-          cores.push_back(c);
-        end
-      foreach (tickets[i]) begin
-        core_op_t result;
-        core_wait(cores[i], tickets[i], result);
-        latency_sum += result.t_first - result.t_sent;
-      end
-      wait_all_idle();
-      $display("tb: stream round %0d, mean %0d cycles from request taken to first beat", round,
-               latency_sum / tickets.size());
-      total = u_mem.beat_cycles.size();
-      expect_equal("read beats of the stream", total, 2 * CORES * per_core);
-      span = u_mem.beat_cycles[3 * total / 4] - u_mem.beat_cycles[total / 4];
-      percent = int'((longint'(total / 2) * 100) / span);
-      $display("figure %s: measured %0d %%, target 70", round == 0 ? "stream_one_slice" : "stream_four_slices", percent);
-      if (percent < 70)
-        tb_fail("test", $sformatf("streaming misses used %0d%% of the 32-byte port, target 70%%", percent));
-    end
-
-    // every way of slice 0 changed and held by no core, so each miss of the stream casts
-    // out a changed, locally homed victim
-    for (int c = 0; c < CORES; c++)
-      for (int i = 0; i < SETS * WAYS / CORES; i++) begin
-        int n = c * (SETS * WAYS / CORES) + i;
-        void'(core_post(c, CMD_FETCH_EX, make_line(0, n % SETS, 200 + n / SETS)));
-      end
-    wait_all_idle();
-    for (int c = 0; c < CORES; c++)
-      for (int i = 0; i < SETS * WAYS / CORES; i++) begin
-        int n = c * (SETS * WAYS / CORES) + i;
-        line_t line = make_line(0, n % SETS, 200 + n / SETS);
-        void'(core_post(c, CMD_STORE, line, 1'b0, 32'h1, {8{32'(n)}}));
-        void'(core_post(c, CMD_UNTOUCH, line));
-      end
+    longint latency_sum = 0;
     wait_all_idle();
     u_mem.beat_cycles.delete();
     for (int c = 0; c < CORES; c++)
       for (int i = 0; i < per_core; i++) begin
-        int n = c * per_core + i;
-        void'(core_post(c, CMD_FETCH_RO, make_line(0, n % SETS, 400 + n / SETS)));
+        tickets.push_back(core_post(c, CMD_FETCH_RO, stream_line(mode, c * per_core + i, base)));
+        cores.push_back(c);
       end
+    foreach (tickets[i]) begin
+      core_op_t result;
+      core_wait(cores[i], tickets[i], result);
+      latency_sum += result.t_first - result.t_sent;
+    end
     wait_all_idle();
+    $display("tb: stream %s, mean %0d cycles from request taken to first beat", figure,
+             latency_sum / tickets.size());
     total = u_mem.beat_cycles.size();
-    expect_equal("read beats of the stream over changed victims", total, 2 * CORES * per_core);
+    expect_equal($sformatf("read beats of %s", figure), total, 2 * CORES * per_core);
     span = u_mem.beat_cycles[3 * total / 4] - u_mem.beat_cycles[total / 4];
     percent = int'((longint'(total / 2) * 100) / span);
-    $display("figure stream_changed_victims: measured %0d %%, target 70", percent);
+    $display("figure %s: measured %0d %%, target 70", figure, percent);
     if (percent < 70)
-      tb_fail("test", $sformatf("streaming misses over changed victims used %0d%% of the 32-byte port, target 70%%", percent));
+      tb_fail("test", $sformatf("%s used %0d%% of the 32-byte port, target 70%%", figure, percent));
+  endtask
+
+  // Every way of slice 0 is filled changed and held by no core, so each miss of the stream that
+  // follows casts out a changed, locally homed victim.
+  task automatic stream_changed(input int mode, input string figure, output int percent);
+    for (int c = 0; c < CORES; c++)
+      for (int i = 0; i < SETS * WAYS / CORES; i++)
+        void'(core_post(c, CMD_FETCH_EX, stream_line(mode, c * (SETS * WAYS / CORES) + i, 200)));
+    wait_all_idle();
+    for (int c = 0; c < CORES; c++)
+      for (int i = 0; i < SETS * WAYS / CORES; i++) begin
+        int n = c * (SETS * WAYS / CORES) + i;
+        line_t line = stream_line(mode, n, 200);
+        void'(core_post(c, CMD_STORE, line, 1'b0, 32'h1, {8{32'(n)}}));
+        void'(core_post(c, CMD_UNTOUCH, line));
+      end
+    wait_all_idle();
+    stream_rate(mode, 400, figure, percent);
+  endtask
+
+  task automatic test_stream();
+    int percent;
+    stream_rate(0, 100, "stream_one_slice", percent);
+    stream_rate(1, 120, "stream_four_slices", percent);
+    stream_changed(0, "stream_changed_victims", percent);
   endtask

@@ -657,9 +657,10 @@
   // Core 1 holds every way of a set changed and acknowledges XIs slowly. Core 5 fetches a new
   // line of the set exclusive and stores to it as soon as it is granted, while the victim's
   // acknowledgment is still out. The new line, the victim and, after both leave, memory must
-  // hold every store.
+  // hold every store. In rounds 4 and 5 core 1 has given the changed lines up, so the lookup
+  // writes the new entry and the data reaches core 5 ahead of its bank write.
   task automatic test_fill_owner_store();
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 6; round++) begin
       int slice = round % SLICES;
       int set = 24 + round;
       line_t fresh = make_line(slice, set, 500 + round);
@@ -669,8 +670,9 @@
         line_t line = make_line(slice, set, 300 + w);
         core_expect(1, CMD_FETCH_EX, line, ST_GRANT_EX);
         core_expect(1, CMD_STORE, line, ST_DONE, 1'(w % 2), 32'hffff_ffff, {8{$urandom}});
+        if (round >= 4) core_expect(1, CMD_UNTOUCH, line, ST_DONE);
       end
-      core_knobs(1, 100, 100, 100 + 60 * round, 0);
+      core_knobs(1, 100, 100, 100 + 60 * (round % 4), 0);
       core_wait(5, core_post(5, CMD_FETCH_EX, fresh), op);
       expect_equal($sformatf("round %0d: status of the new line", round), op.status, ST_GRANT_EX);
       store_id = core_post(5, CMD_STORE, fresh, 1'(round % 2), 32'h00ff_ff00, {8{$urandom}});

@@ -60,6 +60,14 @@ module bl2_cif #(
     pipe_rsp_data,
     pipe_rsp_line,
     cif_rsp_free,
+    lfc_frsp_valid,
+    lfc_frsp_core,
+    lfc_frsp_tag,
+    lfc_frsp_status,
+    lfc_frsp_beat,
+    lfc_frsp_data,
+    lfc_frsp_line,
+    cif_frsp_free,
     xi_out_valid,
     xi_out_slot,
     xi_out_kind,
@@ -148,6 +156,14 @@ module bl2_cif #(
   input wire [SLICES*BL2_BEAT_W-1:0] pipe_rsp_data;
   input wire [SLICES*BL2_LINE_W-1:0] pipe_rsp_line;
   output wire [SLICES*CORES-1:0] cif_rsp_free;
+  input wire [SLICES-1:0] lfc_frsp_valid;  // fill data from a slice's receive path
+  input wire [SLICES*CORE_W-1:0] lfc_frsp_core;
+  input wire [SLICES*BL2_TAG_W-1:0] lfc_frsp_tag;
+  input wire [SLICES*BL2_STAT_W-1:0] lfc_frsp_status;
+  input wire [SLICES-1:0] lfc_frsp_beat;
+  input wire [SLICES*BL2_BEAT_W-1:0] lfc_frsp_data;
+  input wire [SLICES*BL2_LINE_W-1:0] lfc_frsp_line;
+  output wire [SLICES*CORES-1:0] cif_frsp_free;
 
   // SLICE XI
   input wire [SLICES*CORES-1:0] xi_out_valid;
@@ -203,6 +219,8 @@ module bl2_cif #(
       wire [SLICES-1:0] crd_store;
       wire [SLICES-1:0] wr_valid;
       wire [SLICES-1:0] rsp_free;
+      wire [SLICES-1:0] fill_valid;
+      wire [SLICES-1:0] fill_free;
       wire [SLICES-1:0] xi_valid;
       wire [SLICES-1:0] xi_hold;
       wire [SLICES-1:0] xi_take;
@@ -234,6 +252,8 @@ module bl2_cif #(
         assign core_crd_store[c*SLICES+s] = crd_store[s];
         assign wr_valid[s] = pipe_rsp_valid[s] & (pipe_rsp_core[s*CORE_W+:CORE_W] == CORE_NUM);
         assign cif_rsp_free[s*CORES+c] = rsp_free[s];
+        assign fill_valid[s] = lfc_frsp_valid[s] & (lfc_frsp_core[s*CORE_W+:CORE_W] == CORE_NUM);
+        assign cif_frsp_free[s*CORES+c] = fill_free[s];
         assign xi_valid[s] = xi_out_valid[s*CORES+c];
         assign cif_xi_take[s*CORES+c] = xi_take[s];
         assign cif_xi_dlv[s*CORES+c] = xi_dlv[s];
@@ -305,6 +325,12 @@ module bl2_cif #(
           .rsp_last(pipe_rsp_last),
           .rsp_data(pipe_rsp_data),
           .rsp_line(pipe_rsp_line),
+          .fill_valid(fill_valid),
+          .fill_tag(lfc_frsp_tag),
+          .fill_status(lfc_frsp_status),
+          .fill_beat(lfc_frsp_beat),
+          .fill_data(lfc_frsp_data),
+          .fill_line(lfc_frsp_line),
           .err_valid(err_valid),
           .err_tag(err_tag),
           .err_status(err_status),
@@ -321,6 +347,7 @@ module bl2_cif #(
           .core_rsp_beat(core_rsp_beat[c]),
           .core_rsp_data(core_rsp_data[c*BL2_BEAT_W+:BL2_BEAT_W]),
           .rsp_free(rsp_free),
+          .fill_free(fill_free),
           .xi_line(xi_out_line),
           .xi_hold(xi_hold)
       );

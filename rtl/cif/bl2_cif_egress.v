@@ -12,6 +12,12 @@ module bl2_cif_egress #(
     rsp_last,
     rsp_data,
     rsp_line,
+    fill_valid,
+    fill_tag,
+    fill_status,
+    fill_beat,
+    fill_data,
+    fill_line,
     err_valid,
     err_tag,
     err_status,
@@ -28,6 +34,7 @@ module bl2_cif_egress #(
     core_rsp_beat,
     core_rsp_data,
     rsp_free,
+    fill_free,
     xi_line,
     xi_hold
 );
@@ -35,7 +42,8 @@ module bl2_cif_egress #(
   `include "bl2_defs.vh"
   `include "bl2_cmd.vh"
 
-  localparam integer SRC = SLICES + 2;  // slices, answers with a credit, answers without
+  localparam integer SRC = 2 * SLICES + 2;  // slices, answers with a credit, answers without, fills
+  localparam integer FILL_SRC = SLICES + 2;
   localparam integer SLOT_W = (EGR_SLOTS > 1) ? $clog2(EGR_SLOTS) : 1;
   localparam [31:0] SLOT_LAST_WORD = EGR_SLOTS - 1;
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_WORD[SLOT_W-1:0];
@@ -49,6 +57,12 @@ module bl2_cif_egress #(
   input wire [SLICES-1:0] rsp_last;
   input wire [SLICES*BL2_BEAT_W-1:0] rsp_data;
   input wire [SLICES*BL2_LINE_W-1:0] rsp_line;
+  input wire [SLICES-1:0] fill_valid;  // fill data straight from a slice's receive path
+  input wire [SLICES*BL2_TAG_W-1:0] fill_tag;
+  input wire [SLICES*BL2_STAT_W-1:0] fill_status;
+  input wire [SLICES-1:0] fill_beat;
+  input wire [SLICES*BL2_BEAT_W-1:0] fill_data;
+  input wire [SLICES*BL2_LINE_W-1:0] fill_line;
   input wire err_valid;
   input wire [BL2_TAG_W-1:0] err_tag;
   input wire [BL2_STAT_W-1:0] err_status;
@@ -65,6 +79,7 @@ module bl2_cif_egress #(
   output wire core_rsp_beat;
   output wire [BL2_BEAT_W-1:0] core_rsp_data;
   output wire [SLICES-1:0] rsp_free;
+  output wire [SLICES-1:0] fill_free;
   input wire [SLICES*BL2_LINE_W-1:0] xi_line;
   output wire [SLICES-1:0] xi_hold;
 
@@ -88,12 +103,17 @@ module bl2_cif_egress #(
   wire first_hs;
   wire done_hs;
 
+  // A slice's line slots wait while its fill slot holds a line, so that a later grant of the
+  // same line to this core never overtakes the one in the fill slot.
+  wire [SLICES-1:0] fill_busy;
+  wire [SRC-1:0] arb_req = head_valid & ~{{(SRC - SLICES) {1'b0}}, fill_busy};
+
   bl2_rr_arb #(
       .N(SRC)
   ) u_arb (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (head_valid),
+      .req  (arb_req),
       .adv  (first_hs),
       .grant(grant)
   );
@@ -232,8 +252,63 @@ module bl2_cif_egress #(
       for (k = 0; k < EGR_SLOTS; k = k + 1) begin : gen_hold
         assign hold_match[k] = used[k] & grant_line[k] & (line[k] == probe_line);
       end
+      // FILL SLOT
+      // One line per slice, written beat by beat as the slice receives it. The second beat
+      // carries the final status, so a poisoned second beat still reaches the core as POISON.
+      // The line is shown only once both beats are in, because the port sends a line's beats
+      // back to back and keeps a shown beat stable.
+      wire fill_first = fill_valid[s] & ~fill_beat[s];
+      wire fill_second = fill_valid[s] & fill_beat[s];
+      wire [BL2_LINE_W-1:0] fill_in_line = fill_line[s*BL2_LINE_W+:BL2_LINE_W];
+      wire fill_leave = done_src[FILL_SRC+s];
+      reg fill_used;
+      reg fill_has_second;
+      reg fill_free_q;
+      reg [BL2_TAG_W-1:0] fill_slot_tag;
+      reg [BL2_STAT_W-1:0] fill_slot_status;
+      reg [BL2_LINE_W-1:0] fill_slot_line;
+      reg [BL2_BEAT_W-1:0] fill_data0;
+      reg [BL2_BEAT_W-1:0] fill_data1;
+
+      always @(posedge clk) begin
+        if (fill_first) begin
+          fill_slot_tag <= fill_tag[s*BL2_TAG_W+:BL2_TAG_W];
+          fill_slot_line <= fill_in_line;
+          fill_data0 <= fill_data[s*BL2_BEAT_W+:BL2_BEAT_W];
+        end
+        if (fill_valid[s]) fill_slot_status <= fill_status[s*BL2_STAT_W+:BL2_STAT_W];
+        if (fill_second) fill_data1 <= fill_data[s*BL2_BEAT_W+:BL2_BEAT_W];
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fill_used <= 1'b0;
+          fill_has_second <= 1'b0;
+          fill_free_q <= 1'b0;
+        end else begin
+          fill_free_q <= fill_leave;
+          if (fill_leave) begin
+            fill_used <= 1'b0;
+            fill_has_second <= 1'b0;
+          end
+          if (fill_first) fill_used <= 1'b1;
+          if (fill_second) fill_has_second <= 1'b1;
+        end
+      end
+
+      assign head_valid[FILL_SRC+s] = fill_used & fill_has_second;
+      assign head_pair[FILL_SRC+s] = 1'b1;
+      assign head_second[FILL_SRC+s] = fill_has_second;
+      assign head_tag[(FILL_SRC+s)*BL2_TAG_W+:BL2_TAG_W] = fill_slot_tag;
+      assign head_status[(FILL_SRC+s)*BL2_STAT_W+:BL2_STAT_W] = fill_slot_status;
+      assign head_data0[(FILL_SRC+s)*BL2_BEAT_W+:BL2_BEAT_W] = fill_data0;
+      assign head_data1[(FILL_SRC+s)*BL2_BEAT_W+:BL2_BEAT_W] = fill_data1;
+      assign fill_free[s] = fill_free_q;
+      assign fill_busy[s] = fill_used;
+
       assign xi_hold[s] = (hold_match != {EGR_SLOTS{1'b0}}) |
-          (in_first & in_grant & (in_line == probe_line));
+          (in_first & in_grant & (in_line == probe_line)) |
+          (fill_used & (fill_slot_line == probe_line)) | (fill_first & (fill_in_line == probe_line));
 
       assign head_valid[s] = used[rd_slot];
       assign head_pair[s] = pair[rd_slot];

@@ -36,6 +36,8 @@ module bl2_home_slice #(
     home_wr_done_valid,
     home_wr_done_trk,
     home_co_free,
+    home_co_spare,
+    pipe_co_take,
     pipe_co_alloc,
     pipe_co_release,
     pipe_co_valid,
@@ -156,6 +158,8 @@ module bl2_home_slice #(
   output reg home_wr_done_valid;
   output reg [IO_W-1:0] home_wr_done_trk;
   output wire home_co_free;
+  output wire home_co_spare;
+  input wire pipe_co_take;  // a lookup took a tracker for its changed victim, at P3
   input wire pipe_co_alloc;
   input wire pipe_co_release;
   input wire pipe_co_valid;
@@ -313,6 +317,7 @@ module bl2_home_slice #(
   wire start_local = (start_home == die_id);
 
   // CAST-OUT TRACKERS
+  localparam [CO_CNT_W:0] TWO_SPARE = 2;
   wire [CO_TRK*3-1:0] co_state;
   reg [CO_CNT_W-1:0] resv_q;
   reg [CO_CNT_W-1:0] free_cnt;
@@ -331,12 +336,17 @@ module bl2_home_slice #(
 
   assign home_co_free = free_cnt > resv_q;
 
+  // A lookup takes its tracker at P3, while a fill or a delete granted at P0 or in P1 may not yet
+  // be counted, so it leaves two trackers for them.
+  assign home_co_spare = ({1'b0, free_cnt} > ({1'b0, resv_q} + TWO_SPARE));
+
   // SNOOPER LINES
   // An incoming cast-out for memory, or the poisoned write-back of a snoop tracker that gave up,
   // takes a free cast-out tracker as a victim does, in cycles with no victim beat. Beat 0 needs
-  // two trackers beyond the reservations, because a fill may reserve one in the same cycle.
+  // three trackers beyond the reservations, because a fill and a lookup may each reserve one in
+  // the same cycle.
   reg [CO_W-1:0] cow_trk_q;
-  wire cow_room = ({1'b0, free_cnt} > ({1'b0, resv_q} + 1'b1));
+  wire cow_room = ({1'b0, free_cnt} > ({1'b0, resv_q} + TWO_SPARE));
   wire cow_start = fsnp_cow_valid && !fsnp_cow_beat && !pipe_co_valid && cow_room;
   wire cow_end = fsnp_cow_valid && fsnp_cow_beat && !pipe_co_valid;
 
@@ -349,7 +359,8 @@ module bl2_home_slice #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) resv_q <= {CO_CNT_W{1'b0}};
-    else resv_q <= resv_q + {{(CO_CNT_W - 1) {1'b0}}, pipe_co_alloc} -
+    else resv_q <= resv_q + {{(CO_CNT_W - 1) {1'b0}}, pipe_co_alloc} +
+        {{(CO_CNT_W - 1) {1'b0}}, pipe_co_take} -
         {{(CO_CNT_W - 1) {1'b0}}, co_start} - {{(CO_CNT_W - 1) {1'b0}}, pipe_co_release};
   end
 

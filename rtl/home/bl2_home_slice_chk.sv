@@ -6,6 +6,7 @@ module bl2_home_slice_chk #(
     input wire clk,
     input wire rst_n,
     input wire pipe_co_alloc,
+    input wire pipe_co_take,
     input wire pipe_co_release,
     input wire co_start,
     input wire [CO_CNT_W-1:0] resv_q,
@@ -27,7 +28,7 @@ module bl2_home_slice_chk #(
   // RESERVATIONS
   a_resv_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (co_start || pipe_co_release) |-> (resv_q != 0) || pipe_co_alloc)
+      (co_start || pipe_co_release) |-> (resv_q != 0) || pipe_co_alloc || pipe_co_take)
   else $error("bl2_home_slice: cast-out taken or released without a reservation");
 
   a_resv_covered :
@@ -76,6 +77,7 @@ bind bl2_home_slice bl2_home_slice_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .pipe_co_alloc(pipe_co_alloc),
+    .pipe_co_take(pipe_co_take),
     .pipe_co_release(pipe_co_release),
     .co_start(co_start),
     .resv_q(resv_q),

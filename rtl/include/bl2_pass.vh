@@ -42,6 +42,7 @@ localparam [3:0] RC_POISON     = 4'd9;               // data uncorrectable, pois
 localparam [3:0] RC_TAG_ERROR  = 4'd10;              // uncorrectable directory entry, way deleted
 localparam [3:0] RC_HOLD       = 4'd11;              // no egress slot or bank slot, pass again
 localparam [3:0] RC_NEW_VICTIM = 4'd12;              // fill victim taken by a snoop, another chosen
+localparam [3:0] RC_INSTALLED  = 4'd13;              // miss whose new entry the lookup wrote, data to follow
 
 // PASS DATA DESTINATIONS at P6
 localparam [1:0] PD_NONE  = 2'd0;
@@ -62,6 +63,7 @@ localparam [2:0] FK_SHARED    = 3'd1;                // RO Hit: MC_RO, or IM_CX 
 localparam [2:0] FK_MASTER    = 3'd2;                // IM Hit: IM_MC_RO, or IM_CX
 localparam [2:0] FK_MASTER_CH = 3'd3;                // IM Hit with CH: IM_MC_RO_CH, or IM_CX_CH
 localparam [2:0] FK_CEX_LC    = 3'd4;                // CEX on an LC owner: IM_CX_CH, granted exclusive
+localparam [2:0] FK_WRITE     = 3'd7;                // entry already written: bank write only
 
 // SNOOP APPLY KINDS, carried in the status field of a snoop tracker's apply pass
 localparam [2:0] AK_KEEP  = 3'd0;                    // reject or no change: only the XI effect is written

@@ -57,6 +57,15 @@ module bl2_lfc #(
     pipe_rsp_tag,
     pipe_rsp_last,
     cif_rsp_free,
+    lfc_frsp_valid,
+    lfc_frsp_core,
+    lfc_frsp_tag,
+    lfc_frsp_status,
+    lfc_frsp_beat,
+    lfc_frsp_data,
+    lfc_frsp_line,
+    cif_frsp_free,
+    lfc_fill_hold,
     pipe_tb_rd_en,
     pipe_tb_rd_class,
     pipe_tb_rd_trk,
@@ -190,6 +199,15 @@ module bl2_lfc #(
   input wire [BL2_TAG_W-1:0] pipe_rsp_tag;
   input wire pipe_rsp_last;
   input wire [CORES-1:0] cif_rsp_free;
+  output reg lfc_frsp_valid;  // fill data straight from the return bus to a core's fill slot
+  output reg [CORE_W-1:0] lfc_frsp_core;
+  output reg [BL2_TAG_W-1:0] lfc_frsp_tag;
+  output reg [BL2_STAT_W-1:0] lfc_frsp_status;
+  output wire lfc_frsp_beat;
+  output wire [BL2_BEAT_W-1:0] lfc_frsp_data;
+  output reg [BL2_LINE_W-1:0] lfc_frsp_line;
+  input wire [CORES-1:0] cif_frsp_free;
+  output wire [LFC_TRK-1:0] lfc_fill_hold;  // entry written, bank write not yet granted
   input wire pipe_tb_rd_en;
   input wire [2:0] pipe_tb_rd_class;
   input wire [BL2_TRK_ID_W-1:0] pipe_tb_rd_trk;
@@ -296,6 +314,16 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] vic_locked;
   wire [LFC_TRK-1:0] mem_block;
   wire [LFC_TRK-1:0] rd_held;
+  wire [LFC_TRK-1:0] fill_hold;
+  wire [LFC_TRK-1:0] installed;
+  wire [LFC_TRK-1:0] byp_sent;
+  wire [LFC_TRK*BL2_STAT_W-1:0] byp_status;
+  wire [LFC_TRK-1:0] retire;
+  wire [LFC_TRK-1:0] list_member;
+  wire [LFC_TRK-1:0] list_done;
+  wire [LFC_TRK-1:0] bank_go;
+  reg [LFC_TRK-1:0] byp_take;
+  reg [LFC_TRK-1:0] byp_done;
 
   // ADMISSION
   // The fetch head is taken into a free tracker at once and compared against
@@ -352,14 +380,15 @@ module bl2_lfc #(
     for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
       free_count = free_count + {{(CNT_W - 1) {1'b0}}, free_vec[scan]};
     end
+    // Trackers of one core can end in one cycle, one by its pipeline answer and others by
+    // their fill slots.
     for (core = 0; core < CORES; core = core + 1) begin
-      case ({
-        admit && (cif_fch_core == core[CORE_W-1:0]), core_done[core]
-      })
-        2'b10:   core_cnt_next[core] = core_cnt_q[core] + 1'b1;
-        2'b01:   core_cnt_next[core] = core_cnt_q[core] - 1'b1;
-        default: core_cnt_next[core] = core_cnt_q[core];
-      endcase
+      core_cnt_next[core] = core_cnt_q[core] +
+          {{(CNT_W - 1) {1'b0}}, admit && (cif_fch_core == core[CORE_W-1:0])};
+      for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+        if (retire[scan] && (trk_core[scan*CORE_W+:CORE_W] == core[CORE_W-1:0]))
+          core_cnt_next[core] = core_cnt_next[core] - 1'b1;
+      end
     end
   end
 
@@ -390,7 +419,7 @@ module bl2_lfc #(
   ) u_list (
       .clk(clk),
       .rst_n(rst_n),
-      .trk_valid(trk_valid),
+      .trk_valid(list_member),
       .trk_line(trk_line),
       .trk_done(trk_done),
       .link(link_q),
@@ -402,11 +431,17 @@ module bl2_lfc #(
       .next_trk(next_trk)
   );
 
+  // BANK WRITES IN FLIGHT
+  // A tracker does not wait for the result of its bank write and may be free by then, so that
+  // result is dropped here rather than taken by the tracker's next request.
+  reg [LFC_TRK-1:0] write_flight_q;
+  wire [LFC_TRK-1:0] write_res;
+
   // RESULTS
   wire res_mine = pipe_res_valid && ((pipe_res_class == PC_NEW) || (pipe_res_class == PC_REPASS)) &&
       ((pipe_res_trk >> TRK_W) == 0);
   wire [TRK_W-1:0] res_trk = pipe_res_trk[TRK_W-1:0];
-  wire res_miss = res_mine && (pipe_res_code == RC_MISS);
+  wire res_miss = res_mine && ((pipe_res_code == RC_MISS) || (pipe_res_code == RC_INSTALLED));
   wire go_mine = freq_go_valid && ((freq_go_trk >> TRK_W) == 0);
   wire rdat_mine = home_rdat_valid && (home_rdat_class == PC_REPASS) &&
       ((home_rdat_trk >> TRK_W) == 0);
@@ -430,6 +465,20 @@ module bl2_lfc #(
         res_tag = trk_tag[scan*BL2_TAG_W+:BL2_TAG_W];
       end
     end
+  end
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < LFC_TRK; gw = gw + 1) begin : g_write
+      localparam [TRK_W-1:0] TRK_ID = gw;
+      assign write_res[gw] = write_flight_q[gw] && res_mine && (res_trk == TRK_ID) &&
+          (pipe_res_code == RC_FILLED);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_flight_q <= {LFC_TRK{1'b0}};
+    else write_flight_q <= (write_flight_q & ~write_res) | bank_go;
   end
 
   // PASS, XI AND MEMORY PORTS
@@ -620,6 +669,10 @@ module bl2_lfc #(
   assign {xi_trk, lfc_xi_vec, lfc_xi_kind, lfc_xi_ro, lfc_xi_line} = xi_out;
   assign {rd_trk, home_rd_line} = rd_out;
 
+  // The bank write of an installed line is granted when the pipeline takes it from the port.
+  wire write_grant = pipe_rep_ready && lfc_rep_valid && (lfc_rep_type == PT_FILL) &&
+      (lfc_rep_status == FK_WRITE);
+
   assign lfc_new_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, new_trk};
   assign lfc_rep_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, rep_trk};
   assign lfc_xi_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, xi_trk};
@@ -711,7 +764,68 @@ module bl2_lfc #(
     end
   end
 
-  assign trk_done = done_c;
+  assign trk_done = list_done;
+
+  // FILL SLOTS
+  // Each core has one fill slot per slice in its egress. The first beat of an installed line
+  // takes the slot when it is free, and the second beat follows into the same slot. A line whose
+  // first beat finds the slot taken is answered from its buffer once its bank write is granted.
+  reg [CORES-1:0] fslot_busy_q;
+  reg [TRK_W-1:0] fslot_owner_q[0:CORES-1];
+  reg [CORE_W-1:0] rdat_core;
+  reg [BL2_TAG_W-1:0] rdat_tag;
+  reg [BL2_LINE_W-1:0] rdat_line;
+
+  always @(*) begin
+    rdat_core = {CORE_W{1'b0}};
+    rdat_tag = {BL2_TAG_W{1'b0}};
+    rdat_line = {BL2_LINE_W{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      if (rdat_trk == scan[TRK_W-1:0]) begin
+        rdat_core = trk_core[scan*CORE_W+:CORE_W];
+        rdat_tag = trk_tag[scan*BL2_TAG_W+:BL2_TAG_W];
+        rdat_line = trk_line[scan*BL2_LINE_W+:BL2_LINE_W];
+      end
+    end
+  end
+
+  wire rdat_installed = rdat_mine && !home_rdat_fab && installed[rdat_trk];
+  wire byp_first = rdat_installed && !home_rdat_beat && !fslot_busy_q[rdat_core];
+  wire byp_second = rdat_installed && home_rdat_beat && byp_sent[rdat_trk];
+
+  always @(*) begin
+    lfc_frsp_valid = byp_first || byp_second;
+    lfc_frsp_core = rdat_core;
+    lfc_frsp_tag = rdat_tag;
+    lfc_frsp_line = rdat_line;
+    lfc_frsp_status = byp_status[rdat_trk*BL2_STAT_W+:BL2_STAT_W];
+    byp_take = {LFC_TRK{1'b0}};
+    byp_take[rdat_trk] = byp_first;
+    byp_done = {LFC_TRK{1'b0}};
+    for (core = 0; core < CORES; core = core + 1) begin
+      if (cif_frsp_free[core] && fslot_busy_q[core]) byp_done[fslot_owner_q[core]] = 1'b1;
+    end
+  end
+
+  assign lfc_frsp_beat = home_rdat_beat;
+  assign lfc_frsp_data = home_rdat_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fslot_busy_q <= {CORES{1'b0}};
+      for (core = 0; core < CORES; core = core + 1) fslot_owner_q[core] <= {TRK_W{1'b0}};
+    end else begin
+      for (core = 0; core < CORES; core = core + 1) begin
+        if (cif_frsp_free[core]) fslot_busy_q[core] <= 1'b0;
+      end
+      if (byp_first) begin
+        fslot_busy_q[rdat_core] <= 1'b1;
+        fslot_owner_q[rdat_core] <= rdat_trk;
+      end
+    end
+  end
+
+  assign lfc_fill_hold = fill_hold;
 
   // TRACKERS
   genvar gt;
@@ -738,7 +852,7 @@ module bl2_lfc #(
           .new_pick(new_pick[gt]),
           .rep_pick(rep_pick[gt]),
           .ready_pick(rep_alt_pick && (ready_trk == TRK_ID)),
-          .res_valid(res_mine && (res_trk == TRK_ID)),
+          .res_valid(res_mine && (res_trk == TRK_ID) && !write_res[gt]),
           .res_code(pipe_res_code),
           .res_way(pipe_res_way),
           .res_state(pipe_res_state),
@@ -766,7 +880,14 @@ module bl2_lfc #(
           .fab_rej(freq_rej_valid && (freq_rej_trk == {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, TRK_ID})),
           .fab_rej_kind(freq_rej_kind),
           .rsp_seen(rsp_match[gt]),
-          .complete(trk_done[gt]),
+          .complete(done_c[gt]),
+          .byp_take(byp_take[gt]),
+          .byp_done(byp_done[gt]),
+          .write_grant(write_grant && (rep_trk == TRK_ID)),
+          .retire(retire[gt]),
+          .list_member(list_member[gt]),
+          .list_done(list_done[gt]),
+          .bank_go(bank_go[gt]),
           .trk_valid(trk_valid[gt]),
           .trk_head(trk_head[gt]),
           .trk_active(trk_active[gt]),
@@ -803,7 +924,11 @@ module bl2_lfc #(
           .fab_first(fab_first[gt]),
           .fab_done(fab_done[gt]),
           .mem_block(mem_block[gt]),
-          .rd_held(rd_held[gt])
+          .rd_held(rd_held[gt]),
+          .installed(installed[gt]),
+          .byp_sent(byp_sent[gt]),
+          .byp_status(byp_status[gt*BL2_STAT_W+:BL2_STAT_W]),
+          .fill_hold(fill_hold[gt])
       );
     end
   endgenerate

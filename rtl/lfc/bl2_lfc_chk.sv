@@ -11,7 +11,10 @@ module bl2_lfc_chk #(
     input wire [LFC_TRK-1:0] trk_head,
     input wire [LFC_TRK-1:0] trk_active,
     input wire [LFC_TRK*LINE_W-1:0] trk_line,
-    input wire [LFC_TRK-1:0] trk_done,
+    input wire [LFC_TRK-1:0] trk_done,  // leaves its list
+    input wire [LFC_TRK-1:0] retire,  // frees
+    input wire [LFC_TRK-1:0] list_member,
+    input wire [LFC_TRK-1:0] write_flight_q,  // bank write granted, its result not yet back
     input wire [LFC_TRK-1:0] rsp_emitted,
     input wire [LFC_TRK-1:0] next_valid,
     input wire [LFC_TRK*TRK_W-1:0] next_trk,
@@ -69,14 +72,14 @@ module bl2_lfc_chk #(
       if (next_valid[i]) begin
         automatic int n = int'(next_trk[i*TRK_W+:TRK_W]);
         pred_count[n]++;
-        if (!trk_valid[i] || !trk_valid[n] || trk_head[n] || (line_of(i) != line_of(n)) || (n == i))
+        if (!list_member[i] || !list_member[n] || trk_head[n] || (line_of(i) != line_of(n)) || (n == i))
           links_bad = 1'b1;
       end
     end
     for (int j = 0; j < LFC_TRK; j++) begin
       if (pred_count[j] > 1) links_bad = 1'b1;
-      if (trk_valid[j] && trk_head[j] && (pred_count[j] != 0)) links_bad = 1'b1;
-      if (trk_valid[j] && !trk_head[j] && (pred_count[j] != 1) &&
+      if (list_member[j] && trk_head[j] && (pred_count[j] != 0)) links_bad = 1'b1;
+      if (list_member[j] && !trk_head[j] && (pred_count[j] != 1) &&
           !(link_q && (int'(link_trk_q) == j)))
         links_bad = 1'b1;
     end
@@ -89,20 +92,33 @@ module bl2_lfc_chk #(
   // COMPLETION
   a_complete_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (trk_done & ~(trk_valid & trk_head & rsp_emitted)) == '0)
+      (retire & ~(trk_valid & trk_head & rsp_emitted)) == '0)
   else $error("bl2_lfc: completion of a tracker with no response outstanding");
 
   a_complete_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) (trk_done != '0) |=> ((trk_valid & $past(
-      trk_done
+  assert property (@(posedge clk) disable iff (!rst_n) (retire != '0) |=> ((trk_valid & $past(
+      retire
   )) == '0))
   else $error("bl2_lfc: completed tracker still valid");
+
+  a_leave_member :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_done & ~list_member) == '0)
+  else $error("bl2_lfc: a tracker left a list it was not in");
+
+  a_leave_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_done != '0) |=> ((list_member & $past(trk_done)) == '0))
+  else $error("bl2_lfc: a tracker stayed in the list it left");
+
+  a_left_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_active & ~list_member) == '0)
+  else $error("bl2_lfc: active tracker outside its list");
 
   // RESULTS AND CREDITS
   a_result_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pipe_res_valid && ((pipe_res_class == PC_NEW) || (pipe_res_class == PC_REPASS)))
-      |-> (int'(pipe_res_trk) < LFC_TRK) && trk_valid[pipe_res_trk])
+      |-> (int'(pipe_res_trk) < LFC_TRK) && (trk_valid[pipe_res_trk] || write_flight_q[pipe_res_trk]))
   else $error("bl2_lfc: pass result for a tracker that is not in use");
 
   a_no_free_overflow :
@@ -155,6 +171,9 @@ bind bl2_lfc bl2_lfc_chk #(
     .trk_active(trk_active),
     .trk_line(trk_line),
     .trk_done(trk_done),
+    .retire(retire),
+    .list_member(list_member),
+    .write_flight_q(write_flight_q),
     .rsp_emitted(rsp_emitted),
     .next_valid(next_valid),
     .next_trk(next_trk),

@@ -47,6 +47,13 @@ module bl2_lfc_trk #(
     fab_rej_kind,
     rsp_seen,
     complete,
+    byp_take,
+    byp_done,
+    write_grant,
+    retire,
+    list_member,
+    list_done,
+    bank_go,
     trk_valid,
     trk_head,
     trk_active,
@@ -83,7 +90,11 @@ module bl2_lfc_trk #(
     fab_first,
     fab_done,
     mem_block,
-    rd_held
+    rd_held,
+    installed,
+    byp_sent,
+    byp_status,
+    fill_hold
 );
 
   `include "bl2_defs.vh"
@@ -151,6 +162,13 @@ module bl2_lfc_trk #(
   input wire [1:0] fab_rej_kind;
   input wire rsp_seen;
   input wire complete;
+  input wire byp_take;  // the first data beat went to the core's fill slot
+  input wire byp_done;  // the core took the last beat from its fill slot
+  input wire write_grant;  // the pipeline grants this tracker's bank write now
+  output wire retire;
+  output wire list_member;  // still in its line's list
+  output wire list_done;  // leaves its list this cycle, so its successor may start
+  output wire bank_go;  // its bank write is granted now
   output wire trk_valid;
   output wire trk_head;
   output wire trk_active;
@@ -188,6 +206,10 @@ module bl2_lfc_trk #(
   output wire fab_done;
   output wire mem_block;  // a memory beat must not overwrite fabric data
   output wire rd_held;  // a memory read under this tracker's ID is still outstanding
+  output wire installed;  // the lookup wrote the entry, so data may go to the core at once
+  output wire byp_sent;
+  output wire [BL2_STAT_W-1:0] byp_status;
+  output wire fill_hold;
 
   // REQUEST FIELDS
   reg [3:0] core_q;
@@ -234,10 +256,17 @@ module bl2_lfc_trk #(
   reg [1:0] fbeats_q;  // fabric beats of this attempt
   reg src_fab_q;
   reg stale_q;  // memory read issued before a cast-out of the line reached the home
+  reg installed_q;  // the lookup wrote the new entry, the bank write is to come
+  reg written_q;  // the bank write is granted
+  reg byp_q;  // the data went to the core's fill slot
+  reg byp_done_q;
+  reg left_q;  // left its list at the grant of its bank write
 
   // RESULT DECODE
   wire res_rsp = (res_code == RC_GRANT) || (res_code == RC_DONE) || (res_code == RC_POISON) ||
       (res_code == RC_FILLED) || (res_code == RC_ILLEGAL);
+  wire res_install = (res_code == RC_INSTALLED);
+  wire [BL2_STAT_W-1:0] grant_status = (cmd_q == CMD_FETCH_EX) ? ST_GRANT_EX : ST_GRANT_RO;
   wire res_retry = (res_code == RC_NO_WAY) || (res_code == RC_CONFLICT) ||
       (res_code == RC_HOLD) || (res_code == RC_TAG_ERROR);
   wire vic_owned = (res_vic_state == DS_IM_CX) || (res_vic_state == DS_IM_CX_CH) ||
@@ -307,6 +336,11 @@ module bl2_lfc_trk #(
       fbeats_q <= 2'b00;
       src_fab_q <= 1'b0;
       stale_q <= 1'b0;
+      installed_q <= 1'b0;
+      written_q <= 1'b0;
+      byp_q <= 1'b0;
+      byp_done_q <= 1'b0;
+      left_q <= 1'b0;
     end else begin
       if (stale_mark) stale_q <= 1'b1;
       if ((state_q == S_MISS) && stale_q && src_fab_q && !fab_wait_q) stale_q <= 1'b0;
@@ -337,6 +371,11 @@ module bl2_lfc_trk #(
             fab_first_q <= 1'b1;
             rej_q <= 1'b0;
             stale_q <= 1'b0;
+            installed_q <= 1'b0;
+            written_q <= 1'b0;
+            byp_q <= 1'b0;
+            byp_done_q <= 1'b0;
+            left_q <= 1'b0;
           end
         end
         S_LINK: begin
@@ -410,6 +449,28 @@ module bl2_lfc_trk #(
               xi_kind_q <= XI_INV;
               xi_ro_q <= !vic_owned;
               xi_need_q <= vic_xi;
+            end else if (res_install) begin
+              // The lookup wrote the entry over a victim that leaves silently. The line waits
+              // only for its memory read and then its bank write.
+              state_q <= S_MISS;
+              type_q <= PT_FILL;
+              way_q <= res_way;
+              way_valid_q <= 1'b1;
+              vic_valid_q <= res_vic_valid;
+              vic_line_q <= res_vic_line;
+              vic_rd_q <= 1'b0;
+              xi_need_q <= 1'b0;
+              rd_need_q <= !rd_bypass;
+              rd_out_q <= rd_bypass;
+              beats_q <= 2'b00;
+              fbeats_q <= 2'b00;
+              src_fab_q <= 1'b0;
+              poison_q <= 1'b0;
+              status_q <= FK_WRITE;
+              fab_used_q <= 1'b0;
+              fab_wait_q <= 1'b0;
+              rej_q <= 1'b0;
+              installed_q <= 1'b1;
             end else if (res_code == RC_MISS) begin
               state_q <= S_MISS;
               type_q <= PT_FILL;
@@ -523,6 +584,7 @@ module bl2_lfc_trk #(
             xi_wait_q <= 1'b1;
           end
           if (xi_cpl) xi_wait_q <= 1'b0;
+          if (byp_take) byp_q <= 1'b1;
           if (rdat_valid && !rdat_fab && rdat_poison && !src_fab_q && (fbeats_q == 2'b00)) poison_q <= 1'b1;
           if (rdat_valid && rdat_fab && (type_q == PT_FILL)) begin
             fbeats_q <= fbeats_q | fbeats_in;
@@ -563,7 +625,7 @@ module bl2_lfc_trk #(
         // RESPONSE
         S_RSP: begin
           if (rsp_seen) emitted_q <= 1'b1;
-          if (complete) begin
+          if (retire) begin
             state_q <= S_IDLE;
             head_q <= 1'b0;
             active_q <= 1'b0;
@@ -574,6 +636,38 @@ module bl2_lfc_trk #(
 
         default: state_q <= S_IDLE;
       endcase
+
+      // BANK WRITE GRANTED
+      // The pipeline keeps every later pass on the line behind the write, so the store hold
+      // ends here, and a line whose data is in the fill slot also gives up its list and its
+      // protection. The unit drops the write's result. Data that missed the fill slot is
+      // answered from the buffer by a response pass, and its tracker keeps the line until the
+      // core takes the last beat, because no XI for the line may reach the core ahead of its
+      // grant.
+      if (bank_go) begin
+        written_q <= 1'b1;
+        if (!byp_q) begin
+          state_q <= S_REP;
+          type_q <= PT_RESPOND;
+          status_q <= poison_q ? ST_POISON : grant_status;
+        end
+      end
+      if (leave_now) begin
+        left_q <= 1'b1;
+        active_q <= 1'b0;
+        vic_valid_q <= 1'b0;
+        if (retire) begin
+          state_q <= S_IDLE;
+          head_q <= 1'b0;
+          way_valid_q <= 1'b0;
+        end else begin
+          state_q <= S_RSP;
+          emitted_q <= 1'b1;
+        end
+      end
+
+      // The core may take the fill slot's last beat before the bank write has passed.
+      if (byp_done && (state_q != S_IDLE)) byp_done_q <= 1'b1;
     end
   end
 
@@ -634,7 +728,21 @@ module bl2_lfc_trk #(
   assign fab_done = (state_q == S_PASS) && res_valid && fab_used_q &&
       (res_rsp || ((type_q == PT_FILL) && ((res_code == RC_NO_WAY) || (res_code == RC_TAG_ERROR))));
 
+  wire write_go = installed_q && !written_q && write_grant;
+  wire leave_now = write_go && byp_q;
+
+  assign bank_go = write_go;
+  assign list_member = (state_q != S_IDLE) && !left_q;
+  assign list_done = leave_now || (retire && !left_q);
+  assign installed = installed_q && (state_q == S_MISS);
+  assign byp_sent = byp_q;
+  assign byp_status = (poison_q || rdat_poison) ? ST_POISON : grant_status;
+  assign fill_hold = installed_q && !written_q;
+  assign retire = ((state_q == S_RSP) &&
+                   (installed_q && byp_q ? (byp_done || byp_done_q) : complete)) ||
+                  (leave_now && byp_q && (byp_done || byp_done_q));
+
   assign wait_rsp = (state_q == S_RSP) && !emitted_q;
-  assign rsp_emitted = (state_q == S_RSP) && emitted_q;
+  assign rsp_emitted = ((state_q == S_RSP) && emitted_q) || (leave_now && byp_q);
 
 endmodule

@@ -124,6 +124,8 @@ module bl2_pipe #(
     pipe_dat_data,
     pipe_dat_poison,
     home_co_free,
+    home_co_spare,
+    pipe_co_take,
     pipe_co_alloc,
     pipe_co_release,
     pipe_co_valid,
@@ -141,6 +143,8 @@ module bl2_pipe #(
     lfc_act_valid,
     lfc_act_line,
     lfc_act_core,
+    lfc_fill_hold,
+    freq_fab_on,
     lfc_vic_valid,
     lfc_vic_lock,
     lfc_vic_line,
@@ -297,6 +301,8 @@ module bl2_pipe #(
   output wire [255:0] pipe_dat_data;
   output wire pipe_dat_poison;
   input wire home_co_free;
+  input wire home_co_spare;  // a lookup may take a cast-out tracker at P3
+  output wire pipe_co_take;
   output wire pipe_co_alloc;
   output wire pipe_co_release;
   output wire pipe_co_valid;
@@ -314,6 +320,8 @@ module bl2_pipe #(
   input wire [LFC_TRK-1:0] lfc_act_valid;
   input wire [LFC_TRK*42-1:0] lfc_act_line;
   input wire [LFC_TRK*4-1:0] lfc_act_core;
+  input wire [LFC_TRK-1:0] lfc_fill_hold;  // store-class passes on these lines wait
+  input wire freq_fab_on;  // some die is up, so misses broadcast
   input wire [LFC_TRK-1:0] lfc_vic_valid;
   input wire [LFC_TRK-1:0] lfc_vic_lock;
   input wire [LFC_TRK*42-1:0] lfc_vic_line;
@@ -375,7 +383,8 @@ module bl2_pipe #(
       .SETS(SETS),
       .WAYS(WAYS),
       .SLICES(SLICES),
-      .EGR_SLOTS(EGR_SLOTS)
+      .EGR_SLOTS(EGR_SLOTS),
+      .LFC_TRK(LFC_TRK)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -407,6 +416,8 @@ module bl2_pipe #(
       .cif_st_tag(cif_st_tag),
       .cif_st_line(cif_st_line),
       .cif_st_half(cif_st_half),
+      .lfc_fill_hold(lfc_fill_hold),
+      .lfc_fill_line(lfc_act_line),
       .pipe_st_pop(pipe_st_pop),
       .io_pass_valid(io_pass_valid),
       .io_pass_trk(io_pass_trk),
@@ -491,7 +502,8 @@ module bl2_pipe #(
   // home_co_free updated.
   assign pipe_co_alloc = stage_valid[1] &&
       (((pass_p1[PF_TYPE+:4] == PT_FILL) &&
-        ((pass_p1[PF_CLASS+:3] == PC_REPASS) || (pass_p1[PF_CLASS+:3] == PC_IO))) ||
+        (((pass_p1[PF_CLASS+:3] == PC_REPASS) && (pass_p1[PF_STATUS+:3] != FK_WRITE)) ||
+         (pass_p1[PF_CLASS+:3] == PC_IO))) ||
        ((pass_p1[PF_TYPE+:4] == PT_DELETE) && (pass_p1[PF_CLASS+:3] == PC_MAINT)));
 
   // P1 DIRECTORY READ AND COMPARE
@@ -649,6 +661,9 @@ module bl2_pipe #(
       .cmp_snooped_p2(cmp_snooped_p2),
       .booked6(booked6),
       .booked7_p4(booked7_p4),
+      .install_ok(!freq_fab_on),
+      .co_spare(home_co_spare),
+      .co_take_p3(pipe_co_take),
       .match(match),
       .dec_way(dec_way),
       .dec_rsp_beats(dec_rsp_beats),

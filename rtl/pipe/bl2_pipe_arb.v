@@ -4,7 +4,8 @@ module bl2_pipe_arb #(
     parameter integer SETS = 4096,
     parameter integer WAYS = 16,
     parameter integer SLICES = 4,
-    parameter integer EGR_SLOTS = 2
+    parameter integer EGR_SLOTS = 2,
+    parameter integer LFC_TRK = 48
 ) (
     clk,
     rst_n,
@@ -36,6 +37,8 @@ module bl2_pipe_arb #(
     cif_st_tag,
     cif_st_line,
     cif_st_half,
+    lfc_fill_hold,
+    lfc_fill_line,
     pipe_st_pop,
     io_pass_valid,
     io_pass_trk,
@@ -136,6 +139,8 @@ module bl2_pipe_arb #(
   input wire [5:0] cif_st_tag;
   input wire [41:0] cif_st_line;
   input wire cif_st_half;
+  input wire [LFC_TRK-1:0] lfc_fill_hold;  // entry written, bank write still to come
+  input wire [LFC_TRK*42-1:0] lfc_fill_line;
   output wire pipe_st_pop;
   input wire io_pass_valid;
   input wire [2:0] io_pass_trk;
@@ -333,9 +338,12 @@ module bl2_pipe_arb #(
       end
       PT_FILL: begin
         cand[PC_REPASS][PF_BANK_MASK+:4] = lfc_rep_vic_rd ? 4'b1111 : 4'b1100;
-        cand[PC_REPASS][PF_CLAIM+:3] = 3'b011;
         cand[PC_REPASS][PF_TB] = 1'b1;
-        cand[PC_REPASS][PF_SPENT] = 1'b1;
+        // the bank write of an installed line answers no core
+        if (lfc_rep_status != FK_WRITE) begin
+          cand[PC_REPASS][PF_CLAIM+:3] = 3'b011;
+          cand[PC_REPASS][PF_SPENT] = 1'b1;
+        end
       end
       PT_RESPOND: begin
         cand[PC_REPASS][PF_CLAIM+:3] = respond_two ? 3'b011 : 3'b001;
@@ -434,7 +442,7 @@ module bl2_pipe_arb #(
     cand_port = {CANDS{1'b1}};
     cand_port[PC_NEW] = 1'b0;
     cand_fill = {CANDS{1'b0}};
-    cand_fill[PC_REPASS] = (lfc_rep_type == PT_FILL);
+    cand_fill[PC_REPASS] = (lfc_rep_type == PT_FILL) && (lfc_rep_status != FK_WRITE);
     cand_fill[PC_IO] = (io_pass_type == PT_FILL);
     cand_fill[PC_MAINT] = (ras_mnt_type == PT_DELETE);
   end
@@ -481,6 +489,27 @@ module bl2_pipe_arb #(
     end
   end
 
+  // Each of the two functions reads only a few fields of the record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function bank_write;
+    input [PASS_W-1:0] rec;
+    begin
+      bank_write = (rec[PF_CLASS+:3] == PC_REPASS) && (rec[PF_TYPE+:4] == PT_FILL) &&
+          (rec[PF_STATUS+:3] == FK_WRITE);
+    end
+  endfunction
+
+  // Core lookups, stores and tracker passes name their real line. Scrub, delete and the other
+  // classes keep the set hold against a bank write, because some of them address a way.
+  function core_pass;
+    input [PASS_W-1:0] rec;
+    begin
+      core_pass = (rec[PF_CLASS+:3] == PC_NEW) || (rec[PF_CLASS+:3] == PC_STORE) ||
+          (rec[PF_CLASS+:3] == PC_REPASS);
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Every signal the check reads comes in as an argument, so that @* sees it.
   function held;
     input [PASS_W-1:0] rec;
@@ -507,11 +536,19 @@ module bl2_pipe_arb #(
 
         // Older pass on the set. A merge writes its beat at P7, and a later pass to the set
         // reads the bank no earlier than five cycles after its own grant, so the hold through
-        // P4 also covers the merge.
-        if (live[k] && (flight_set == rec_set)) held = 1'b1;
+        // P4 also covers the merge. The bank write of an installed line touches no directory
+        // entry, so it is ordered only against passes on its own line, whose reads must come
+        // after its writes at P7 and P8.
+        if ((bank_write(rec) && core_pass(flight_rec)) || (bank_write(flight_rec) && core_pass(rec))) begin
+          if (live[k] && (k <= 3) && (flight_rec[PF_LINE+:42] == rec[PF_LINE+:42])) held = 1'b1;
+        end else if (live[k] && (flight_set == rec_set)) begin
+          held = 1'b1;
+        end
 
         // P1 read meets the P4 write of the pass now in P3
-        if ((k == 3) && live[k] && (dir_bank_of(flight_set) == dir_bank_of(rec_set))) held = 1'b1;
+        if ((k == 3) && live[k] && !bank_write(flight_rec) &&
+            (dir_bank_of(flight_set) == dir_bank_of(rec_set)))
+          held = 1'b1;
 
         // data bank slots
         same_bank  = (data_bank_of(flight_set) == data_bank_of(rec_set));
@@ -573,6 +610,20 @@ module bl2_pipe_arb #(
   assign direct_valid = fsnp_pass_valid && (fsnp_pass_type == PT_DIRECT_RD) && dir_init_done && !direct_clash;
   assign direct_pass = direct_rec;
 
+  // A store-class request waits while its line has an entry written ahead of its bank write,
+  // because the new owner may store as soon as its data is out, and the bank write would
+  // otherwise land over the merge.
+  reg store_fill_hold;
+  integer fill_scan;
+
+  always @* begin
+    store_fill_hold = 1'b0;
+    for (fill_scan = 0; fill_scan < LFC_TRK; fill_scan = fill_scan + 1) begin
+      if (lfc_fill_hold[fill_scan] && (lfc_fill_line[fill_scan*42+:42] == cif_st_line))
+        store_fill_hold = 1'b1;
+    end
+  end
+
   // The scrub has its own hold check, so that the maintenance request never waits on a mux.
   reg [CANDS-1:0] eligible;
   reg scrub_ok;
@@ -600,6 +651,7 @@ module bl2_pipe_arb #(
       end
       if (!ras_mnt_valid && (set_of(scrub_rec[PF_LINE+:42]) == direct_set)) eligible[PC_MAINT] = 1'b0;
     end
+    if (store_fill_hold) eligible[PC_STORE] = 1'b0;
   end
 
   // ROUND ROBIN OVER CLASSES
@@ -635,3 +687,4 @@ module bl2_pipe_arb #(
   assign scrub_taken = grant[PC_MAINT] && !ras_mnt_valid;
 
 endmodule
+

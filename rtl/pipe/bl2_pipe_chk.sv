@@ -30,7 +30,9 @@ module bl2_pipe_chk #(
     input wire co6,
     input wire co7,
     input wire [WAYS-1:0] match_p3,
-    input wire fill_p3
+    input wire fill_p3,
+    input wire write_p3,  // bank write of a line its lookup installed
+    input wire [3:0] write_way_p3
 );
 
   `include "bl2_pass.vh"
@@ -42,6 +44,23 @@ module bl2_pipe_chk #(
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [SET_W-1:0] set_of(input [RECORD_W-1:0] pass);
     set_of = (SETS > 1) ? pass[PF_LINE+SLICE_BITS+:SET_W] : {SET_W{1'b0}};
+  endfunction
+  function automatic bank_write(input [RECORD_W-1:0] pass);
+    bank_write = (pass[PF_CLASS+:3] == PC_REPASS) && (pass[PF_TYPE+:4] == PT_FILL) &&
+        (pass[PF_STATUS+:3] == FK_WRITE);
+  endfunction
+
+  function automatic core_pass(input [RECORD_W-1:0] pass);
+    core_pass = (pass[PF_CLASS+:3] == PC_NEW) || (pass[PF_CLASS+:3] == PC_STORE) ||
+        (pass[PF_CLASS+:3] == PC_REPASS);
+  endfunction
+
+  function automatic relaxed(input [RECORD_W-1:0] a, input [RECORD_W-1:0] b);
+    relaxed = (bank_write(a) && core_pass(b)) || (bank_write(b) && core_pass(a));
+  endfunction
+
+  function automatic same_line(input [RECORD_W-1:0] a, input [RECORD_W-1:0] b);
+    same_line = (a[PF_LINE+:42] == b[PF_LINE+:42]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -69,7 +88,7 @@ module bl2_pipe_chk #(
   // SET HOLD
   a_set_p1_p2 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (stage_valid[1] && stage_valid[2]) |-> (set_of(
+    (stage_valid[1] && stage_valid[2] && !relaxed(pass_p1, pass_p2)) |-> (set_of(
       pass_p1
   ) != set_of(
       pass_p2
@@ -78,7 +97,7 @@ module bl2_pipe_chk #(
 
   a_set_p1_p3 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (stage_valid[1] && stage_valid[3]) |-> (set_of(
+    (stage_valid[1] && stage_valid[3] && !relaxed(pass_p1, pass_p3)) |-> (set_of(
       pass_p1
   ) != set_of(
       pass_p3
@@ -87,12 +106,23 @@ module bl2_pipe_chk #(
 
   a_set_p1_p4 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (stage_valid[1] && stage_valid[4]) |-> (set_of(
+    (stage_valid[1] && stage_valid[4] && !relaxed(pass_p1, pass_p4)) |-> (set_of(
       pass_p1
   ) != set_of(
       pass_p4
   )))
   else $error("bl2_pipe: two passes to one set in P1 and P4");
+
+  // A bank write is ordered only against passes on its own line, which it keeps four grants apart.
+  a_write_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stage_valid[1] && ((stage_valid[2] && relaxed(pass_p1, pass_p2) &&
+                         same_line(pass_p1, pass_p2)) ||
+                        (stage_valid[3] && relaxed(pass_p1, pass_p3) &&
+                         same_line(pass_p1, pass_p3)) ||
+                        (stage_valid[4] && relaxed(pass_p1, pass_p4) &&
+                         same_line(pass_p1, pass_p4)))) == 1'b0)
+  else $error("bl2_pipe: a pass on a line follows its bank write by fewer than four cycles");
 
   // PORTS BOOKED ONCE
   a_rsp_once :
@@ -119,6 +149,11 @@ module bl2_pipe_chk #(
   a_fill_absent :
   assert property (@(posedge clk) disable iff (!rst_n) (stage_valid[3] && fill_p3) |-> (match_p3 == {WAYS{1'b0}}))
   else $error("bl2_pipe: fill of a line that is already present");
+
+  a_write_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stage_valid[3] && write_p3) |-> (match_p3 == ({{(WAYS - 1) {1'b0}}, 1'b1} << write_way_p3)))
+  else $error("bl2_pipe: bank write of an installed line that is not in its way");
 
   // A re-pass checked the port at P0, so only a first pass can be told to come back, and a
   // fill that finds a changed victim whose read it did not book.
@@ -171,5 +206,8 @@ bind bl2_pipe bl2_pipe_chk #(
     .co7(co7),
     .match_p3(match),
     .fill_p3(((pass_p3[PF_CLASS+:3] == PC_REPASS) || (pass_p3[PF_CLASS+:3] == PC_IO)) &&
-             (pass_p3[PF_TYPE+:4] == PT_FILL))
+             (pass_p3[PF_TYPE+:4] == PT_FILL) && (pass_p3[PF_STATUS+:3] != FK_WRITE)),
+    .write_p3((pass_p3[PF_CLASS+:3] == PC_REPASS) && (pass_p3[PF_TYPE+:4] == PT_FILL) &&
+              (pass_p3[PF_STATUS+:3] == FK_WRITE)),
+    .write_way_p3(pass_p3[PF_WAY+:4])
 );

@@ -27,6 +27,10 @@ module bl2_pipe_decide #(
     vic_found,
     vic_way,
     vic_invalid,
+    vic_state,
+    vic_vec,
+    install_ok,
+    co_spare,
     port_busy,
     dec_code,
     dec_we,
@@ -52,7 +56,8 @@ module bl2_pipe_decide #(
     dec_vic_valid,
     dec_vic_from_way,
     dec_plru_touch,
-    dec_illegal
+    dec_illegal,
+    dec_co_take
 );
 
   `include "bl2_defs.vh"
@@ -84,6 +89,10 @@ module bl2_pipe_decide #(
   input wire vic_found;
   input wire [3:0] vic_way;
   input wire vic_invalid;  // the victim choice found an empty way
+  input wire [3:0] vic_state;  // entry of the chosen victim way
+  input wire [CORES-1:0] vic_vec;
+  input wire install_ok;  // no broadcast for a miss now, so a lookup may write the new entry
+  input wire co_spare;  // a cast-out tracker is free beyond every reservation that may be in flight
   input wire [1:0] port_busy;  // response port at offsets 6 and 7 from P0
   output reg [3:0] dec_code;
   output reg dec_we;
@@ -110,6 +119,7 @@ module bl2_pipe_decide #(
   output reg dec_vic_from_way;
   output reg dec_plru_touch;
   output reg dec_illegal;
+  output reg dec_co_take;  // a lookup takes a cast-out tracker for its changed victim
 
   // STATE CLASSES
   function is_cx;
@@ -210,6 +220,10 @@ module bl2_pipe_decide #(
       ((pass_status == FK_UPGRADE) || (pass_status == FK_UPGRADE_CH));
   wire upgrade_ch = upgrade_ok && (pass_status == FK_UPGRADE_CH);
 
+  // INSTALL AT LOOKUP
+  wire lookup_install = install_ok && fetch_class && (pass_type == PT_FETCH) &&
+      (pass_cmd != CMD_PREFETCH) && ((pass_class == PC_NEW) || (pass_status == FK_ALONE));
+
   // SNOOP APPLY
   reg [3:0] apply_state;
   reg [CORES-1:0] apply_vec;
@@ -278,6 +292,7 @@ module bl2_pipe_decide #(
     dec_vic_from_way = 1'b0;
     dec_plru_touch = 1'b0;
     dec_illegal = 1'b0;
+    dec_co_take = 1'b0;
 
     if (window) begin
       // DMA buffer window: data only, in a reserved entry, with no compare and no state change.
@@ -335,6 +350,22 @@ module bl2_pipe_decide #(
             dec_code = vic_found ? RC_MISS : RC_NO_WAY;
             dec_way = vic_way;
             dec_vic_valid = vic_found;
+
+            // A miss that needs no broadcast, over a victim that no core holds, writes its new
+            // entry now. A changed victim is read into a cast-out tracker in the slots that the
+            // lookup booked for a hit. The new line follows by a bank write.
+            if (lookup_install && vic_found && (vic_vec == {CORES{1'b0}}) &&
+                (!is_changed(vic_state) || (co_spare && pass_rd_booked))) begin
+              dec_code = RC_INSTALLED;
+              dec_co_out = is_changed(vic_state);
+              dec_co_take = is_changed(vic_state);
+              dec_rd_line = is_changed(vic_state);
+              dec_we = 1'b1;
+              dec_new_tag = 1'b1;
+              dec_plru_touch = 1'b1;
+              dec_state = (pass_cmd == CMD_FETCH_EX) ? DS_IM_CX : DS_IM_RO;
+              dec_vec = me;
+            end
           end else if (eff_state == DS_IOLOCK) begin
             dec_code = RC_CONFLICT;
           end else begin
@@ -389,7 +420,11 @@ module bl2_pipe_decide #(
           dec_way   = pass_way;
           dec_state = way_state;
           dec_vec   = way_vec;
-          if (way_bad || (way_state == DS_DEL) || (way_state == DS_RSV) || (way_state == DS_IOLOCK)) begin
+          if ((pass_class == PC_REPASS) && (pass_status == FK_WRITE)) begin
+            // bank write of a line whose entry its lookup wrote
+            dec_code = RC_FILLED;
+            dec_wr_tb = 1'b1;
+          end else if (way_bad || (way_state == DS_DEL) || (way_state == DS_RSV) || (way_state == DS_IOLOCK)) begin
             dec_code = RC_NO_WAY;
             dec_co_release = 1'b1;
           end else if (way_snooped && (pass_class == PC_REPASS)) begin

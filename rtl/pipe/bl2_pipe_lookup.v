@@ -27,6 +27,9 @@ module bl2_pipe_lookup #(
     cmp_snooped_p2,
     booked6,
     booked7_p4,
+    install_ok,
+    co_spare,
+    co_take_p3,
     match,
     dec_way,
     dec_rsp_beats,
@@ -102,6 +105,9 @@ module bl2_pipe_lookup #(
   input wire [WAYS-1:0] cmp_snooped_p2;
   input wire booked6;  // response port offset 6 held by an older pass
   input wire booked7_p4;  // offset 7 held by the pass at P4
+  input wire install_ok;  // misses go to no other die now
+  input wire co_spare;
+  output wire co_take_p3;  // cast-out tracker taken by a lookup at P3
   output reg [WAYS-1:0] match;
   output wire [3:0] dec_way;
   output wire [1:0] dec_rsp_beats;
@@ -297,6 +303,7 @@ module bl2_pipe_lookup #(
   wire dec_vic_from_way;
   wire dec_plru_touch;
   wire dec_illegal;
+  wire dec_co_take;
 
   bl2_pipe_plru #(
       .WAYS(WAYS)
@@ -343,6 +350,10 @@ module bl2_pipe_lookup #(
       .vic_found(vic_found),
       .vic_way(vic_way),
       .vic_invalid((avail & invalid) != {WAYS{1'b0}}),
+      .vic_state(row_p3[vic_way*INFO_W+CORES+:4]),
+      .vic_vec(row_p3[vic_way*INFO_W+:CORES]),
+      .install_ok(install_ok),
+      .co_spare(co_spare),
       .port_busy({busy7, booked6}),
       .dec_code(dec_code),
       .dec_we(dec_we),
@@ -368,8 +379,11 @@ module bl2_pipe_lookup #(
       .dec_vic_valid(dec_vic_valid),
       .dec_vic_from_way(dec_vic_from_way),
       .dec_plru_touch(dec_plru_touch),
-      .dec_illegal(dec_illegal)
+      .dec_illegal(dec_illegal),
+      .dec_co_take(dec_co_take)
   );
+
+  assign co_take_p3 = stage_valid[3] && dec_co_take;
 
   // P3 DIRECTORY ROW
   // Uncorrectable ways are written back as DEL, and any corrected way is written back

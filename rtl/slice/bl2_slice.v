@@ -71,6 +71,14 @@ module bl2_slice #(
     pipe_rsp_data,
     pipe_rsp_line,
     cif_rsp_free,
+    lfc_frsp_valid,
+    lfc_frsp_core,
+    lfc_frsp_tag,
+    lfc_frsp_status,
+    lfc_frsp_beat,
+    lfc_frsp_data,
+    lfc_frsp_line,
+    cif_frsp_free,
     xi_out_valid,
     xi_out_slot,
     xi_out_kind,
@@ -222,6 +230,14 @@ module bl2_slice #(
   output wire [BL2_BEAT_W-1:0] pipe_rsp_data;
   output wire [BL2_LINE_W-1:0] pipe_rsp_line;
   input wire [CORES-1:0] cif_rsp_free;
+  output wire lfc_frsp_valid;
+  output wire [3:0] lfc_frsp_core;
+  output wire [BL2_TAG_W-1:0] lfc_frsp_tag;
+  output wire [BL2_STAT_W-1:0] lfc_frsp_status;
+  output wire lfc_frsp_beat;
+  output wire [BL2_BEAT_W-1:0] lfc_frsp_data;
+  output wire [BL2_LINE_W-1:0] lfc_frsp_line;
+  input wire [CORES-1:0] cif_frsp_free;
   output wire [CORES-1:0] xi_out_valid;
   output wire [BL2_XI_SLOT_W-1:0] xi_out_slot;
   output wire xi_out_kind;
@@ -365,6 +381,8 @@ module bl2_slice #(
 
   // CAST-OUT
   wire home_co_free;
+  wire home_co_spare;
+  wire pipe_co_take;
   wire pipe_co_alloc;
   wire pipe_co_release;
   wire pipe_co_valid;
@@ -377,6 +395,7 @@ module bl2_slice #(
   wire [LFC_TRK-1:0] lfc_act_valid;
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
   wire [LFC_TRK*4-1:0] lfc_act_core;
+  wire [LFC_TRK-1:0] lfc_fill_hold;
   wire [LFC_TRK-1:0] lfc_vic_valid;
   wire [LFC_TRK-1:0] lfc_vic_lock;
   wire [LFC_TRK-1:0] freq_lfc_owned;  // combined non-reject, or about to combine
@@ -806,6 +825,8 @@ module bl2_slice #(
       .pipe_dat_data(pipe_dat_data),
       .pipe_dat_poison(pipe_dat_poison),
       .home_co_free(home_co_free),
+      .home_co_spare(home_co_spare),
+      .pipe_co_take(pipe_co_take),
       .pipe_co_alloc(pipe_co_alloc),
       .pipe_co_release(pipe_co_release),
       .pipe_co_valid(pipe_co_valid),
@@ -823,6 +844,8 @@ module bl2_slice #(
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_act_core(lfc_act_core),
+      .lfc_fill_hold(lfc_fill_hold),
+      .freq_fab_on(freq_fab_on),
       .lfc_vic_valid(lfc_vic_valid),
       .lfc_vic_lock(pipe_vic_lock),
       .lfc_vic_line(lfc_vic_line),
@@ -918,6 +941,15 @@ module bl2_slice #(
       .pipe_rsp_tag(pipe_rsp_tag),
       .pipe_rsp_last(pipe_rsp_last),
       .cif_rsp_free(cif_rsp_free),
+      .lfc_frsp_valid(lfc_frsp_valid),
+      .lfc_frsp_core(lfc_frsp_core),
+      .lfc_frsp_tag(lfc_frsp_tag),
+      .lfc_frsp_status(lfc_frsp_status),
+      .lfc_frsp_beat(lfc_frsp_beat),
+      .lfc_frsp_data(lfc_frsp_data),
+      .lfc_frsp_line(lfc_frsp_line),
+      .cif_frsp_free(cif_frsp_free),
+      .lfc_fill_hold(lfc_fill_hold),
       .pipe_tb_rd_en(pipe_tb_rd_en),
       .pipe_tb_rd_class(pipe_tb_rd_class),
       .pipe_tb_rd_trk(pipe_tb_rd_trk),
@@ -1069,6 +1101,8 @@ module bl2_slice #(
       .home_wr_done_valid(home_wr_done_valid),
       .home_wr_done_trk(home_wr_done_trk),
       .home_co_free(home_co_free),
+      .home_co_spare(home_co_spare),
+      .pipe_co_take(pipe_co_take),
       .pipe_co_alloc(pipe_co_alloc),
       .pipe_co_release(pipe_co_release),
       .pipe_co_valid(pipe_co_valid),

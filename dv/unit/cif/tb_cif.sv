@@ -90,6 +90,15 @@ module tb_cif;
   logic [SLICES*256-1:0] pipe_rsp_data;
   logic [SLICES*42-1:0] pipe_rsp_line;
   wire [SLICES*CORES-1:0] cif_rsp_free;
+  // Fill slots are driven by the slices' receive paths, which this bench does not model.
+  wire [SLICES-1:0] lfc_frsp_valid = '0;
+  wire [SLICES*4-1:0] lfc_frsp_core = '0;
+  wire [SLICES*BL2_TAG_W-1:0] lfc_frsp_tag = '0;
+  wire [SLICES*BL2_STAT_W-1:0] lfc_frsp_status = '0;
+  wire [SLICES-1:0] lfc_frsp_beat = '0;
+  wire [SLICES*BL2_BEAT_W-1:0] lfc_frsp_data = '0;
+  wire [SLICES*BL2_LINE_W-1:0] lfc_frsp_line = '0;
+  wire [SLICES*CORES-1:0] cif_frsp_free;
   logic [SLICES*CORES-1:0] xi_out_valid;
   logic [SLICES*4-1:0] xi_out_slot;
   logic [SLICES-1:0] xi_out_kind;
@@ -166,6 +175,14 @@ module tb_cif;
       .pipe_rsp_data(pipe_rsp_data),
       .pipe_rsp_line(pipe_rsp_line),
       .cif_rsp_free(cif_rsp_free),
+      .lfc_frsp_valid(lfc_frsp_valid),
+      .lfc_frsp_core(lfc_frsp_core),
+      .lfc_frsp_tag(lfc_frsp_tag),
+      .lfc_frsp_status(lfc_frsp_status),
+      .lfc_frsp_beat(lfc_frsp_beat),
+      .lfc_frsp_data(lfc_frsp_data),
+      .lfc_frsp_line(lfc_frsp_line),
+      .cif_frsp_free(cif_frsp_free),
       .xi_out_valid(xi_out_valid),
       .xi_out_slot(xi_out_slot),
       .xi_out_kind(xi_out_kind),

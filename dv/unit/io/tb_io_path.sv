@@ -419,6 +419,8 @@ module tb_io_path;
           .home_wr_done_valid(home_wr_done_valid),
           .home_wr_done_trk(home_wr_done_trk),
           .home_co_free(home_co_free[gs]),
+          .home_co_spare(),
+          .pipe_co_take(1'b0),
           .pipe_co_alloc(pipe_co_alloc[gs]),
           .pipe_co_release(pipe_co_release[gs]),
           .pipe_co_valid(pipe_co_valid[gs]),

@@ -85,6 +85,16 @@ module tb_lfc;
   logic [BL2_TAG_W-1:0] pipe_rsp_tag = '0;
   logic pipe_rsp_last = 1'b0;
   logic [CORES-1:0] cif_rsp_free = '0;
+  // The scripted pipeline never writes an entry at lookup, so no line reaches a fill slot.
+  logic [CORES-1:0] cif_frsp_free = '0;
+  wire lfc_frsp_valid;
+  wire [3:0] lfc_frsp_core;
+  wire [BL2_TAG_W-1:0] lfc_frsp_tag;
+  wire [BL2_STAT_W-1:0] lfc_frsp_status;
+  wire lfc_frsp_beat;
+  wire [BL2_BEAT_W-1:0] lfc_frsp_data;
+  wire [BL2_LINE_W-1:0] lfc_frsp_line;
+  wire [LFC_TRK-1:0] lfc_fill_hold;
   logic pipe_tb_rd_en = 1'b0;
   logic [2:0] pipe_tb_rd_class = '0;
   logic [5:0] pipe_tb_rd_trk = '0;
@@ -194,6 +204,15 @@ module tb_lfc;
       .pipe_rsp_tag(pipe_rsp_tag),
       .pipe_rsp_last(pipe_rsp_last),
       .cif_rsp_free(cif_rsp_free),
+      .lfc_frsp_valid(lfc_frsp_valid),
+      .lfc_frsp_core(lfc_frsp_core),
+      .lfc_frsp_tag(lfc_frsp_tag),
+      .lfc_frsp_status(lfc_frsp_status),
+      .lfc_frsp_beat(lfc_frsp_beat),
+      .lfc_frsp_data(lfc_frsp_data),
+      .lfc_frsp_line(lfc_frsp_line),
+      .cif_frsp_free(cif_frsp_free),
+      .lfc_fill_hold(lfc_fill_hold),
       .pipe_tb_rd_en(pipe_tb_rd_en),
       .pipe_tb_rd_class(pipe_tb_rd_class),
       .pipe_tb_rd_trk(pipe_tb_rd_trk),

@@ -165,6 +165,8 @@ module tb_pipe;
   wire [255:0] pipe_dat_data;
   wire pipe_dat_poison;
   logic home_co_free = 1'b1;
+  logic home_co_spare = 1'b0;
+  wire pipe_co_take;
   wire pipe_co_alloc;
   wire pipe_co_release;
   wire pipe_co_valid;
@@ -182,6 +184,8 @@ module tb_pipe;
   logic [LFC_TRK-1:0] lfc_act_valid = '0;
   logic [LFC_TRK*42-1:0] lfc_act_line = '0;
   logic [LFC_TRK*4-1:0] lfc_act_core = '0;
+  logic [LFC_TRK-1:0] lfc_fill_hold = '0;
+  logic freq_fab_on = 1'b1;  // misses keep their directory pass, as the cases expect
   logic [LFC_TRK-1:0] lfc_vic_valid = '0;
   // Every victim here belongs to a miss that has combined, so snoops meet it as local passes do.
   logic [LFC_TRK-1:0] lfc_vic_lock = '1;
