@@ -322,6 +322,22 @@ module bl2_pipe_lookup #(
   // decided at P3 and a younger pass that booked at P0 may already hold them.
   wire busy7 = booked7_p4 || (stage_valid[2] && pass_p2[PF_CLAIM]);
 
+  // CAST-OUT PORT AT LOOKUP
+  // The cast-out port carries a victim's beats at P6 and P7, so a lookup may not take it when
+  // the pass ahead of it sends a victim, or when the pass behind it is a fill or a delete that
+  // may send one. A lookup behind it sees this one's victim here in the next cycle.
+  reg co_p4_q;
+  wire p2_may_cast_out = stage_valid[2] &&
+      (((pass_p2[PF_TYPE+:4] == PT_FILL) &&
+        !((pass_p2[PF_CLASS+:3] == PC_REPASS) && (pass_p2[PF_STATUS+:3] == FK_WRITE))) ||
+       (pass_p2[PF_TYPE+:4] == PT_DELETE));
+  wire co_port_free = !co_p4_q && !p2_may_cast_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) co_p4_q <= 1'b0;
+    else co_p4_q <= stage_valid[3] && dec_co_out;
+  end
+
   bl2_pipe_decide #(
       .CORES (CORES),
       .FABRIC(FABRIC)
@@ -353,7 +369,7 @@ module bl2_pipe_lookup #(
       .vic_state(row_p3[vic_way*INFO_W+CORES+:4]),
       .vic_vec(row_p3[vic_way*INFO_W+:CORES]),
       .install_ok(install_ok),
-      .co_spare(co_spare),
+      .co_spare(co_spare && co_port_free),
       .port_busy({busy7, booked6}),
       .dec_code(dec_code),
       .dec_we(dec_we),
