@@ -65,6 +65,8 @@ module bl2_lfc #(
     lfc_frsp_data,
     lfc_frsp_line,
     cif_frsp_free,
+    lfc_fslot_valid,
+    lfc_fslot_line,
     lfc_fill_hold,
     pipe_tb_rd_en,
     pipe_tb_rd_class,
@@ -207,6 +209,8 @@ module bl2_lfc #(
   output wire [BL2_BEAT_W-1:0] lfc_frsp_data;
   output reg [BL2_LINE_W-1:0] lfc_frsp_line;
   input wire [CORES-1:0] cif_frsp_free;
+  output wire [CORES-1:0] lfc_fslot_valid;  // a core's fill slot holds a grant not yet taken
+  output wire [CORES*BL2_LINE_W-1:0] lfc_fslot_line;
   output wire [LFC_TRK-1:0] lfc_fill_hold;  // entry written, bank write not yet granted
   input wire pipe_tb_rd_en;
   input wire [2:0] pipe_tb_rd_class;
@@ -323,7 +327,6 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] list_done;
   wire [LFC_TRK-1:0] bank_go;
   reg [LFC_TRK-1:0] byp_take;
-  reg [LFC_TRK-1:0] byp_done;
 
   // ADMISSION
   // The fetch head is taken into a free tracker at once and compared against
@@ -771,7 +774,7 @@ module bl2_lfc #(
   // takes the slot when it is free, and the second beat follows into the same slot. A line whose
   // first beat finds the slot taken is answered from its buffer once its bank write is granted.
   reg [CORES-1:0] fslot_busy_q;
-  reg [TRK_W-1:0] fslot_owner_q[0:CORES-1];
+  reg [BL2_LINE_W-1:0] fslot_line_q[0:CORES-1];
   reg [CORE_W-1:0] rdat_core;
   reg [BL2_TAG_W-1:0] rdat_tag;
   reg [BL2_LINE_W-1:0] rdat_line;
@@ -801,10 +804,6 @@ module bl2_lfc #(
     lfc_frsp_status = byp_status[rdat_trk*BL2_STAT_W+:BL2_STAT_W];
     byp_take = {LFC_TRK{1'b0}};
     byp_take[rdat_trk] = byp_first;
-    byp_done = {LFC_TRK{1'b0}};
-    for (core = 0; core < CORES; core = core + 1) begin
-      if (cif_frsp_free[core] && fslot_busy_q[core]) byp_done[fslot_owner_q[core]] = 1'b1;
-    end
   end
 
   assign lfc_frsp_beat = home_rdat_beat;
@@ -813,17 +812,27 @@ module bl2_lfc #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fslot_busy_q <= {CORES{1'b0}};
-      for (core = 0; core < CORES; core = core + 1) fslot_owner_q[core] <= {TRK_W{1'b0}};
     end else begin
       for (core = 0; core < CORES; core = core + 1) begin
         if (cif_frsp_free[core]) fslot_busy_q[core] <= 1'b0;
       end
-      if (byp_first) begin
-        fslot_busy_q[rdat_core] <= 1'b1;
-        fslot_owner_q[rdat_core] <= rdat_trk;
-      end
+      if (byp_first) fslot_busy_q[rdat_core] <= 1'b1;
     end
   end
+
+  always @(posedge clk) begin
+    if (byp_first) fslot_line_q[rdat_core] <= rdat_line;
+  end
+
+  // The tracker of a line in a fill slot is free, so the slot stands in for it in the compare
+  // that keeps an UNTOUCH from clearing the bit of its own core's grant.
+  genvar gs;
+  generate
+    for (gs = 0; gs < CORES; gs = gs + 1) begin : g_fslot
+      assign lfc_fslot_line[gs*BL2_LINE_W+:BL2_LINE_W] = fslot_line_q[gs];
+    end
+  endgenerate
+  assign lfc_fslot_valid = fslot_busy_q;
 
   assign lfc_fill_hold = fill_hold;
 
@@ -882,7 +891,6 @@ module bl2_lfc #(
           .rsp_seen(rsp_match[gt]),
           .complete(done_c[gt]),
           .byp_take(byp_take[gt]),
-          .byp_done(byp_done[gt]),
           .write_grant(write_grant && (rep_trk == TRK_ID)),
           .retire(retire[gt]),
           .list_member(list_member[gt]),

@@ -1,4 +1,4 @@
-// State of one local fetch tracker from admission until its core takes the last beat
+// State of one local fetch tracker from admission until it is freed
 module bl2_lfc_trk #(
     parameter integer CORES   = 16,
     parameter integer BACKOFF = 8,
@@ -48,7 +48,6 @@ module bl2_lfc_trk #(
     rsp_seen,
     complete,
     byp_take,
-    byp_done,
     write_grant,
     retire,
     list_member,
@@ -163,7 +162,6 @@ module bl2_lfc_trk #(
   input wire rsp_seen;
   input wire complete;
   input wire byp_take;  // the first data beat went to the core's fill slot
-  input wire byp_done;  // the core took the last beat from its fill slot
   input wire write_grant;  // the pipeline grants this tracker's bank write now
   output wire retire;
   output wire list_member;  // still in its line's list
@@ -259,8 +257,11 @@ module bl2_lfc_trk #(
   reg installed_q;  // the lookup wrote the new entry, the bank write is to come
   reg written_q;  // the bank write is granted
   reg byp_q;  // the data went to the core's fill slot
-  reg byp_done_q;
   reg left_q;  // left its list at the grant of its bank write
+
+  // BANK WRITE GRANT
+  wire write_go = installed_q && !written_q && write_grant;
+  wire leave_now = write_go && byp_q;
 
   // RESULT DECODE
   wire res_rsp = (res_code == RC_GRANT) || (res_code == RC_DONE) || (res_code == RC_POISON) ||
@@ -339,7 +340,6 @@ module bl2_lfc_trk #(
       installed_q <= 1'b0;
       written_q <= 1'b0;
       byp_q <= 1'b0;
-      byp_done_q <= 1'b0;
       left_q <= 1'b0;
     end else begin
       if (stale_mark) stale_q <= 1'b1;
@@ -374,8 +374,7 @@ module bl2_lfc_trk #(
             installed_q <= 1'b0;
             written_q <= 1'b0;
             byp_q <= 1'b0;
-            byp_done_q <= 1'b0;
-            left_q <= 1'b0;
+                  left_q <= 1'b0;
           end
         end
         S_LINK: begin
@@ -639,11 +638,11 @@ module bl2_lfc_trk #(
 
       // BANK WRITE GRANTED
       // The pipeline keeps every later pass on the line behind the write, so the store hold
-      // ends here, and a line whose data is in the fill slot also gives up its list and its
-      // protection. The unit drops the write's result. Data that missed the fill slot is
-      // answered from the buffer by a response pass, and its tracker keeps the line until the
-      // core takes the last beat, because no XI for the line may reach the core ahead of its
-      // grant.
+      // ends here. A line whose two beats are in the fill slot needs nothing more from its
+      // tracker, which is freed, because the egress holds XIs to the line until the core has
+      // taken it. The unit drops the write's result. Data that missed the fill slot is answered
+      // from the buffer by a response pass, and its tracker keeps the line until the core takes
+      // the last beat, because no XI for the line may reach the core ahead of its grant.
       if (bank_go) begin
         written_q <= 1'b1;
         if (!byp_q) begin
@@ -653,21 +652,13 @@ module bl2_lfc_trk #(
         end
       end
       if (leave_now) begin
+        state_q <= S_IDLE;
         left_q <= 1'b1;
+        head_q <= 1'b0;
         active_q <= 1'b0;
+        way_valid_q <= 1'b0;
         vic_valid_q <= 1'b0;
-        if (retire) begin
-          state_q <= S_IDLE;
-          head_q <= 1'b0;
-          way_valid_q <= 1'b0;
-        end else begin
-          state_q <= S_RSP;
-          emitted_q <= 1'b1;
-        end
       end
-
-      // The core may take the fill slot's last beat before the bank write has passed.
-      if (byp_done && (state_q != S_IDLE)) byp_done_q <= 1'b1;
     end
   end
 
@@ -728,9 +719,6 @@ module bl2_lfc_trk #(
   assign fab_done = (state_q == S_PASS) && res_valid && fab_used_q &&
       (res_rsp || ((type_q == PT_FILL) && ((res_code == RC_NO_WAY) || (res_code == RC_TAG_ERROR))));
 
-  wire write_go = installed_q && !written_q && write_grant;
-  wire leave_now = write_go && byp_q;
-
   assign bank_go = write_go;
   assign list_member = (state_q != S_IDLE) && !left_q;
   assign list_done = leave_now || (retire && !left_q);
@@ -738,9 +726,7 @@ module bl2_lfc_trk #(
   assign byp_sent = byp_q;
   assign byp_status = (poison_q || rdat_poison) ? ST_POISON : grant_status;
   assign fill_hold = installed_q && !written_q;
-  assign retire = ((state_q == S_RSP) &&
-                   (installed_q && byp_q ? (byp_done || byp_done_q) : complete)) ||
-                  (leave_now && byp_q && (byp_done || byp_done_q));
+  assign retire = ((state_q == S_RSP) && complete) || leave_now;
 
   assign wait_rsp = (state_q == S_RSP) && !emitted_q;
   assign rsp_emitted = ((state_q == S_RSP) && emitted_q) || (leave_now && byp_q);

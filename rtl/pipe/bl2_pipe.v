@@ -143,6 +143,8 @@ module bl2_pipe #(
     lfc_act_valid,
     lfc_act_line,
     lfc_act_core,
+    lfc_fslot_valid,
+    lfc_fslot_line,
     lfc_fill_hold,
     freq_fab_on,
     lfc_vic_valid,
@@ -320,6 +322,8 @@ module bl2_pipe #(
   input wire [LFC_TRK-1:0] lfc_act_valid;
   input wire [LFC_TRK*42-1:0] lfc_act_line;
   input wire [LFC_TRK*4-1:0] lfc_act_core;
+  input wire [CORES-1:0] lfc_fslot_valid;
+  input wire [CORES*42-1:0] lfc_fslot_line;
   input wire [LFC_TRK-1:0] lfc_fill_hold;  // store-class passes on these lines wait
   input wire freq_fab_on;  // some die is up, so misses broadcast
   input wire [LFC_TRK-1:0] lfc_vic_valid;
@@ -418,6 +422,7 @@ module bl2_pipe #(
       .cif_st_half(cif_st_half),
       .lfc_fill_hold(lfc_fill_hold),
       .lfc_fill_line(lfc_act_line),
+      .install_ok(!freq_fab_on),
       .pipe_st_pop(pipe_st_pop),
       .io_pass_valid(io_pass_valid),
       .io_pass_trk(io_pass_trk),
@@ -552,6 +557,7 @@ module bl2_pipe #(
   wire [WAYS-1:0] cmp_snooped_p2;
 
   bl2_pipe_cmp #(
+      .CORES(CORES),
       .SETS(SETS),
       .WAYS(WAYS),
       .SLICES(SLICES),
@@ -571,6 +577,8 @@ module bl2_pipe #(
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_act_core(lfc_act_core),
+      .lfc_fslot_valid(lfc_fslot_valid),
+      .lfc_fslot_line(lfc_fslot_line),
       .lfc_vic_valid(lfc_vic_valid),
       .lfc_vic_lock(lfc_vic_lock),
       .lfc_vic_line(lfc_vic_line),

@@ -39,6 +39,7 @@ module bl2_pipe_arb #(
     cif_st_half,
     lfc_fill_hold,
     lfc_fill_line,
+    install_ok,
     pipe_st_pop,
     io_pass_valid,
     io_pass_trk,
@@ -141,6 +142,7 @@ module bl2_pipe_arb #(
   input wire cif_st_half;
   input wire [LFC_TRK-1:0] lfc_fill_hold;  // entry written, bank write still to come
   input wire [LFC_TRK*42-1:0] lfc_fill_line;
+  input wire install_ok;  // lookups may write their entry and take a cast-out
   output wire pipe_st_pop;
   input wire io_pass_valid;
   input wire [2:0] io_pass_trk;
@@ -624,6 +626,10 @@ module bl2_pipe_arb #(
     end
   end
 
+  // Lookups that may write their entry are granted at least two cycles apart, because each may
+  // send a changed victim on the cast-out port at P6 and P7.
+  wire lookup_gap = install_ok && stage_valid[1] && (stage_pass[PF_TYPE+:4] == PT_FETCH);
+
   // The scrub has its own hold check, so that the maintenance request never waits on a mux.
   reg [CANDS-1:0] eligible;
   reg scrub_ok;
@@ -652,6 +658,10 @@ module bl2_pipe_arb #(
       if (!ras_mnt_valid && (set_of(scrub_rec[PF_LINE+:42]) == direct_set)) eligible[PC_MAINT] = 1'b0;
     end
     if (store_fill_hold) eligible[PC_STORE] = 1'b0;
+    if (lookup_gap) begin
+      eligible[PC_NEW] = 1'b0;
+      if (lfc_rep_type == PT_FETCH) eligible[PC_REPASS] = 1'b0;
+    end
   end
 
   // ROUND ROBIN OVER CLASSES

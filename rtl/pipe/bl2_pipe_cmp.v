@@ -1,5 +1,6 @@
 // P1 address compare against every tracker's line and victim, with the pinned ways of the set
 module bl2_pipe_cmp #(
+    parameter integer CORES = 16,
     parameter integer SETS = 4096,
     parameter integer WAYS = 16,
     parameter integer SLICES = 4,
@@ -19,6 +20,8 @@ module bl2_pipe_cmp #(
     lfc_act_valid,
     lfc_act_line,
     lfc_act_core,
+    lfc_fslot_valid,
+    lfc_fslot_line,
     lfc_vic_valid,
     lfc_vic_lock,
     lfc_vic_line,
@@ -75,6 +78,8 @@ module bl2_pipe_cmp #(
   input wire [LFC_TRK-1:0] lfc_act_valid;
   input wire [LFC_TRK*42-1:0] lfc_act_line;
   input wire [LFC_TRK*4-1:0] lfc_act_core;
+  input wire [CORES-1:0] lfc_fslot_valid;  // a core's grant waits in its fill slot
+  input wire [CORES*42-1:0] lfc_fslot_line;
   input wire [LFC_TRK-1:0] lfc_vic_valid;
   input wire [LFC_TRK-1:0] lfc_vic_lock;
   input wire [LFC_TRK*42-1:0] lfc_vic_line;
@@ -163,6 +168,17 @@ module bl2_pipe_cmp #(
   end
 
   wire [LFC_TRK-1:0] own_match;
+  reg own_fill;
+  integer fill_core;
+
+  always @* begin
+    own_fill = 1'b0;
+    for (fill_core = 0; fill_core < CORES; fill_core = fill_core + 1) begin
+      if (lfc_fslot_valid[fill_core] && (fill_core == {28'd0, cmp_core_p1}) &&
+          (lfc_fslot_line[fill_core*42+:42] == cmp_line_p1))
+        own_fill = 1'b1;
+    end
+  end
 
   genvar trk;
   generate
@@ -250,7 +266,7 @@ module bl2_pipe_cmp #(
       io_match_p2  <= io_match;
       co_match_p2  <= co_match;
       snp_match_p2 <= snp_match;
-      cmp_own_fetch_p2 <= |own_match;
+      cmp_own_fetch_p2 <= (|own_match) || own_fill;
       claim_match_p2 <= (|claim_match) ||
           (start_pass && mnt_claim_valid && (mnt_claim_line == cmp_line_p1));
       cin_match_p2 <= |cin_match;

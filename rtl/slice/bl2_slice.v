@@ -395,6 +395,8 @@ module bl2_slice #(
   wire [LFC_TRK-1:0] lfc_act_valid;
   wire [LFC_TRK*BL2_LINE_W-1:0] lfc_act_line;
   wire [LFC_TRK*4-1:0] lfc_act_core;
+  wire [CORES-1:0] lfc_fslot_valid;
+  wire [CORES*42-1:0] lfc_fslot_line;
   wire [LFC_TRK-1:0] lfc_fill_hold;
   wire [LFC_TRK-1:0] lfc_vic_valid;
   wire [LFC_TRK-1:0] lfc_vic_lock;
@@ -844,6 +846,8 @@ module bl2_slice #(
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_act_core(lfc_act_core),
+      .lfc_fslot_valid(lfc_fslot_valid),
+      .lfc_fslot_line(lfc_fslot_line),
       .lfc_fill_hold(lfc_fill_hold),
       .freq_fab_on(freq_fab_on),
       .lfc_vic_valid(lfc_vic_valid),
@@ -986,6 +990,8 @@ module bl2_slice #(
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_act_core(lfc_act_core),
+      .lfc_fslot_valid(lfc_fslot_valid),
+      .lfc_fslot_line(lfc_fslot_line),
       .lfc_vic_valid(lfc_vic_valid),
       .lfc_vic_lock(lfc_vic_lock),
       .lfc_vic_line(lfc_vic_line),

@@ -94,6 +94,8 @@ module tb_lfc;
   wire lfc_frsp_beat;
   wire [BL2_BEAT_W-1:0] lfc_frsp_data;
   wire [BL2_LINE_W-1:0] lfc_frsp_line;
+  wire [CORES-1:0] lfc_fslot_valid;
+  wire [CORES*42-1:0] lfc_fslot_line;
   wire [LFC_TRK-1:0] lfc_fill_hold;
   logic pipe_tb_rd_en = 1'b0;
   logic [2:0] pipe_tb_rd_class = '0;
@@ -212,6 +214,8 @@ module tb_lfc;
       .lfc_frsp_data(lfc_frsp_data),
       .lfc_frsp_line(lfc_frsp_line),
       .cif_frsp_free(cif_frsp_free),
+      .lfc_fslot_valid(lfc_fslot_valid),
+      .lfc_fslot_line(lfc_fslot_line),
       .lfc_fill_hold(lfc_fill_hold),
       .pipe_tb_rd_en(pipe_tb_rd_en),
       .pipe_tb_rd_class(pipe_tb_rd_class),

@@ -184,6 +184,8 @@ module tb_pipe;
   logic [LFC_TRK-1:0] lfc_act_valid = '0;
   logic [LFC_TRK*42-1:0] lfc_act_line = '0;
   logic [LFC_TRK*4-1:0] lfc_act_core = '0;
+  logic [CORES-1:0] lfc_fslot_valid = '0;
+  logic [CORES*42-1:0] lfc_fslot_line = '0;
   logic [LFC_TRK-1:0] lfc_fill_hold = '0;
   logic freq_fab_on = 1'b1;  // misses keep their directory pass, as the cases expect
   logic [LFC_TRK-1:0] lfc_vic_valid = '0;
