@@ -45,7 +45,8 @@ Units
        legality, and offers each slice one fetch and one store per cycle, chosen round-robin over
        cores. A fetch is not offered while an older store-class request of the same core to the
        same line is queued. On the way out it owns the response egress (two line slots per core and
-       slice) and the XI output register per core. It will not take a slice's XI for a core while a
+       slice, and one fill slot per core and slice that the slice fills from its return bus) and
+       the XI output register per core. It will not take a slice's XI for a core while a
        grant of that line to that core sits in the egress.
    * - ``bl2_pipe``
      - One pass per cycle. Arbitrates seven pass classes (new request, store, re-pass, snoop, I/O,
@@ -337,11 +338,47 @@ bank step when it can.
 A miss therefore costs its lookup pass, at most one directory pass and its direct bank accesses.
 In the UP build a streaming miss whose victim has no core copies makes its lookup pass only.
 
-As built, the slice still fills by one fill pass once the data, the combine and the victim's
-acknowledgments are all in. That pass writes the entry, reads a changed victim into a cast-out
-tracker reserved at P0, writes the new line and sends the core's data from the tracker buffer at
-P6 and P7, and the tracker holds the line until its core takes the last beat. There are no fill
-entries yet. The known-issues list names what is missing.
+As built, the path above serves a miss that needs no broadcast, that is every miss while no
+die is up for the fabric and every miss of the UP build, whose victim has no core copies:
+
+* The lookup writes the new entry (``RC_INSTALLED``). A changed victim is read at offsets 5 and 6,
+  which a first pass books for a hit anyway, into a cast-out tracker that the lookup takes at P3
+  (``pipe_co_take``). The lookup does so only while three trackers are free beyond the
+  reservations (``home_co_spare``), because a fill or a delete granted in the two cycles before
+  may not yet be counted, and only while the cast-out port is free at P6 and P7: the pass ahead
+  of it sends no victim and the pass behind it is no fill or delete. Otherwise the miss takes
+  the older path below.
+* While no die is up, the arbiter grants lookups at least two cycles apart, so that two
+  lookups with changed victims never meet on the cast-out port.
+* The core-request tracker stands in for the fill entry. It keeps the line, its way and the
+  victim protected until its bank write is granted, and store-class passes on a line whose
+  entry is written and whose bank write is not yet granted wait at P0 (``lfc_fill_hold``).
+* The bank write is a re-pass (``PT_FILL`` with status ``FK_WRITE``) that reads the tracker buffer
+  at offsets 5 and 6 and writes the way at 7 and 8. It answers no core and takes no egress slot.
+  Against core passes it drops the set hold and keeps only a line hold, so a pass on its line
+  is granted at least four cycles after it and reads the bank after the write. Scrub, delete,
+  snoop, I/O and cast-out passes keep the set hold against it.
+* Each core has one fill slot per slice in its egress. The first beat of an installed line takes
+  the slot from the return bus when it is free, and the second beat follows. The core sees the
+  line once both beats are in, so that the two leave back to back, and the slice's line slots
+  wait behind it. A line whose first beat finds the slot taken is answered from the tracker
+  buffer by a response pass after its bank write is granted.
+* The bank write needs both beats, so once it is granted the whole line is in the fill slot.
+  The tracker is freed at that grant, and its successor in the list starts then. The egress
+  holds XIs to the line while the fill slot holds it, so no XI reaches the core ahead of its
+  data, and the P1 compare treats a line in a core's fill slot (``lfc_fslot_valid``) as that
+  core's own fetch, so an ``UNTOUCH`` from the core keeps its bit. The unit drops the result of
+  the bank write, which arrives after the tracker may have been reused. A tracker whose line
+  went by a response pass is freed once its core takes the last beat.
+
+Not built yet: the directory pass after a combine or after the victim's acknowledgments, the
+separate pool of fill entries, a direct bank write outside the pass slots, and the cast-out
+tracker's own bank read. A miss that broadcasts, or whose victim has core copies, still fills by
+one fill pass once the data, the combine and the acknowledgments are all in. That pass writes the
+entry, reads a changed victim into a cast-out tracker reserved at P0, writes the new line and
+sends the core's data from the tracker buffer at P6 and P7, and its tracker holds the line until
+the core takes the last beat. Data from the fabric therefore still reaches the core through that
+pass.
 
 A line homed here that comes over the fabric (an IM die sources it) fills without waiting for the
 memory read issued with the broadcast. That read's beats are dropped at the tracker buffer, and
@@ -677,9 +714,22 @@ the combine) and a snoop one, which makes 1.05 passes per cycle. The streaming t
 holds for a slice whose neighbours only answer, and two dies streaming on one slice settle near
 two thirds of the port each.
 
-As built, without the fill entries and the direct path, a streaming miss holds its tracker about
-148 cycles, and one slice reaches 64% of its port with clean victims and 51% with changed ones
-(``make test``, test ``stream``).
+As built, a streaming miss with no broadcast holds its tracker about 139 cycles, where 48
+trackers at 70% allow 137 (test ``stream.up``, read from temporary prints in the trackers):
+
+* 10 cycles from admission to its memory read request, where the budget has 7. Most lookups
+  wait four cycles for their grant, because the sixteen cores of the test walk the 64 sets of
+  the test build in two groups of eight, so eight lookups meet on each set and the set hold
+  keeps them four cycles apart.
+* 127 cycles from the read request to the first beat back, where the budget has 121. The
+  request takes 4 cycles to AR (the slice's read register, the die's arbitration and posted
+  write buffer compare, and the read address queue), and the return 3 from R to the tracker.
+* One cycle to the second beat and one more to the grant of the bank write, where the tracker
+  is freed.
+
+One slice reaches 68% of its port with clean victims and 68% with changed ones (``make test``,
+tests ``stream`` and ``stream.up``). With the remote dies up, the misses take the older path
+(test ``stream_fabric``).
 
 Reset
 =====

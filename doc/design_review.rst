@@ -18,8 +18,8 @@ and a row without one stays open.
 * DR-27, DR-28, DR-31 and DR-32 come from the protocol models.
 * DR-29, DR-30 and DR-34 were found while the units were built and measured.
 * DR-35 to DR-40 come from the review of the fill change (Fill without holding the tracker, in
-  the architecture). The built design does not yet have that fill path, and the rows say how the
-  older path meets each case.
+  the architecture). The built design has that fill path only for misses that need no broadcast,
+  and the rows say how the built design meets each case.
 * DR-41 to DR-52 were found by the tests and proofs written for the fabric and DMA rules, or by
   reading them.
 
@@ -354,27 +354,30 @@ covered" until a test exists.
        entry at its lookup. Core 3's store then finds no V, so a store is lost and core 3 holds a
        line the L2 does not.
      - The victim stays in the directory, protected by the miss, until all its acknowledgments
-       are in. As built, the new entry is written only by the fill pass, after those
-       acknowledgments.
+       are in. As built, a lookup writes the new entry only over a victim with no core copies,
+       and a miss whose victim has cores writes it by the fill pass after the acknowledgments.
      - ``fill_victim_stores``; passes
    * - DR-36
      - high
      - Core 5 gets X exclusive from the receive path while the bank write waits for the victim
        read, then stores to X. The store merges into the way that still holds V and the fill
        overwrites it.
-     - A fill entry holds the line until its bank write. As built, the directory and data are
-       written in one fill pass before the response, and the tracker holds the line until the
-       core takes the last beat.
-     - ``fill_owner_store``; passes
+     - A fill entry holds the line until its bank write. As built, the tracker of a line whose
+       lookup wrote the entry holds it until its bank write is granted, store-class passes on the
+       line wait at P0 until then, and a later pass on the line is kept four grants behind the
+       write. A changed victim has been read at the lookup, before the data can reach the core.
+     - ``fill_owner_store`` (rounds 4 and 5 store at once after data sent ahead of the bank
+       write); passes
    * - DR-37
      - high
      - A miss homed here broadcasts and reads memory under its tracker's ID. Another die sources
        the data, the tracker is reused for a local miss, and the first read's late data is taken
        as the second line's.
      - A core-request tracker is not released while a memory read under its ID is outstanding. As
-       built, the tracker is held through its fill until the core takes the last beat, and a
-       tracker whose line came over the fabric is then kept from admission until its own memory
-       read has returned. The LFC's bound checker counts the beats owed to each tracker and
+       built, a miss that broadcasts is held through its fill until the core takes the last beat,
+       and a tracker whose line came over the fabric is then kept from admission until its own
+       memory read has returned. A miss that needs no broadcast is freed at its bank write, after
+       its memory read is back. The LFC's bound checker counts the beats owed to each tracker and
        asserts that no tracker is admitted while any are owed.
      - ``fill_home_reuse`` with the bound checker (which tracker the later misses take is not
        visible at the ports); passes
@@ -383,20 +386,25 @@ covered" until a test exists.
      - The tracker is gone by the combine's directory pass, so the old master's final response is
        discarded with its credit, and a lost combined response is never resent.
      - A tracker is released only when its broadcast owes no final response, resend or credit. As
-       built, the tracker is held through its fill pass and the requester's hold of the broadcast.
+       built, a miss that broadcasts is held through its fill pass and the requester's hold of
+       the broadcast, and only a miss that did not broadcast leaves early.
      - ``fill_interventions`` and ``sys_interventions``; pass
    * - DR-39
      - medium
      - A slice streaming while it serves a streaming neighbour's snoops needs 1.05 passes per
        cycle.
      - The budget note says the target holds for a slice whose neighbours only answer.
-     - not yet covered (``stream`` runs the MP build with its links off)
+     - ``stream_fabric``, the one-slice stream with three remote dies that answer Miss
+       (figures ``stream_fabric_one_slice`` and ``stream_fabric_changed_victims``); 64% and 51%
+       against 70%, because such misses still take the older fill pass; fails, in the known-issues
+       list
    * - DR-40
      - medium
      - A patrol scrub reads a way that the directory names before the fill has written it, and
        writes poison after the fill lands.
-     - Scrub and every direct reader skip a way held by a fill entry. As built, the fill pass
-       writes the directory entry and the data together, so no way is named before it is written.
+     - Scrub and every direct reader skip a way held by a fill entry. As built, the tracker of a
+       line whose lookup wrote the entry pins its way until its bank write is granted, and scrub,
+       delete and every class other than core passes keep the set hold against the bank write.
      - ``fill_scrub_stream``; passes
    * - DR-41
      - high
@@ -458,9 +466,11 @@ covered" until a test exists.
      - The core contract forbids an ``UNTOUCH`` of a line with a fetch of it outstanding. Because
        the slice must survive such input, an ``UNTOUCH`` whose P1 compare finds an active
        core-request tracker of the same core on the line leaves the line unchanged and answers
-       ``DONE``. An ``UNTOUCH`` whose pass comes after that tracker has left still clears the bit;
-       the specification states this window.
-     - ``untouch_own_fetch`` (fails on the earlier RTL) and ``unit.pipe``; pass. The ``opening``
+       ``DONE``. A line whose tracker was freed at its bank write while its grant waits in the
+       core's fill slot is found there by the same compare. An ``UNTOUCH`` whose pass comes after
+       the core has taken the grant still clears the bit; the specification states this window.
+     - ``untouch_own_fetch`` (fails on the earlier RTL, and on the fill path before the fill
+       slot joined the compare) and ``unit.pipe``; pass. The ``opening``
        task of ``make formal`` keeps the contract, so it no longer sends such an ``UNTOUCH``
    * - DR-49
      - high

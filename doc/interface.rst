@@ -496,15 +496,15 @@ before the acknowledgments).
      - bit ``c`` cleared
 
 ``DEMOTE`` and ``UNTOUCH`` in any other case leave the line unchanged and answer ``DONE``. A
-``DEMOTE`` or ``UNTOUCH`` whose pass finds a core-request tracker of the same core active on the
-line (that core's own fetch of the line, not yet complete) also leaves the line unchanged and
-answers ``DONE``, because it cannot refer to the copy that the fetch is about to grant. The
-tracker leaves once the core has taken the last beat of its grant, so a ``DEMOTE`` or
-``UNTOUCH`` that the core sends a few cycles before that beat, and whose pass comes after the
-tracker has left, still demotes the line or clears the bit while the core holds the line from
-the grant. The core contract rules this case out, and the slice does not detect it. A store
-into a poisoned line is merged and answered ``DONE``, and the line stays poisoned. A fetch of a
-poisoned line is answered ``POISON``.
+``DEMOTE`` or ``UNTOUCH`` whose pass finds the same core's own fetch of the line not yet complete
+(its core-request tracker active on the line, or its grant waiting in the slice's fill slot for
+that core) also leaves the line unchanged and answers ``DONE``, because it cannot refer to the
+copy that the fetch is about to grant. The fetch is seen there until the core has taken the last
+beat of its grant, so a ``DEMOTE`` or ``UNTOUCH`` that the core sends a few cycles before that
+beat, and whose pass comes after that, still demotes the line or clears the bit while the core
+holds the line from the grant. The core contract rules this case out, and the slice does not
+detect it. A store into a poisoned line is merged and answered ``DONE``, and the line stays
+poisoned. A fetch of a poisoned line is answered ``POISON``.
 
 A fetch that misses (no valid way holds the line) chooses a victim way, reads the line
 (from the fabric in the MP build, from memory in the UP build) and installs it. A victim that is
@@ -2455,12 +2455,14 @@ Where requests meet
      - the store is performed; the core acknowledges the XI only after the store's ``DONE``, so
        the waiting fetch sees the stored bytes
    * - ``UNTOUCH`` after the same core's older fetch to the same line
-     - breaks the core contract; while the fetch's tracker is active the ``UNTOUCH`` leaves the
-       line unchanged and answers ``DONE``, so the core's bit stays set after the grant (see
+     - breaks the core contract; while the fetch's tracker is active or its grant waits in a fill
+       slot the ``UNTOUCH`` leaves the line unchanged and answers ``DONE``, so the core's bit
+       stays set after the grant (see
        `Local results`_ for the window that remains)
    * - ``DEMOTE`` after the same core's older fetch to the same line
-     - breaks the core contract; while the fetch's tracker is active the ``DEMOTE`` leaves the
-       line unchanged and answers ``DONE``, so an exclusive grant stays exclusive in the
+     - breaks the core contract; while the fetch's tracker is active or its grant waits in a fill
+       slot the ``DEMOTE`` leaves the line unchanged and answers ``DONE``, so an exclusive grant
+       stays exclusive in the
        directory (see `Local results`_ for the window that remains)
    * - XI and a grant of the same line to one core
      - the grant reaches the core first; an XI the core accepted earlier applies to its older copy

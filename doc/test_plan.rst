@@ -98,13 +98,15 @@ One test per row of the Benson-L2 design review.
        and ``sys_die_reset_busy`` take a link or a die down under traffic and pass, and fills
        from memory in the partition state are answered ``POISON`` (``fab_link_reset``)
    * - DR-10
-     - ``test_perf_stream_mp``
-     - streaming measurement in the MP build (see `Measurements`_)
-     - not yet written
+     - ``stream_fabric``
+     - streaming measurement in the MP build with three remote dies answering Miss (see
+       `Measurements`_)
+     - 64% with clean victims and 51% with changed ones (``make test``,
+       ``stream_fabric``), target missed; fails, in the known-issues list
    * - DR-11
      - ``test_perf_stream_changed``
      - streaming measurement with changed, locally homed victims
-     - 51% with changed victims (``make test``, ``stream``), target missed; fails, in the
+     - 68% with changed victims (``make test``, ``stream``), target missed; fails, in the
        known-issues list
    * - DR-12
      - ``test_perf_replay``
@@ -173,7 +175,7 @@ One test per row of the Benson-L2 design review.
      - ``test_perf_intervention``, ``test_perf_stream_up``
      - the direct fill path, through the latency and streaming measurements
      - the intervention half as ``fab_intervention``, which fails, in the known-issues list. The
-       streaming half is not yet written
+       streaming half as ``stream`` and ``stream.up``, which fail, in the known-issues list
    * - DR-24
      - ``test_perf_stream_two_dies``
      - one slice streaming on two dies at once; the figure is recorded, the case is open
@@ -201,7 +203,7 @@ One test per row of the Benson-L2 design review.
    * - DR-29, DR-30
      - ``test_perf_stream_up``
      - the one-slice streaming figure; open until it reaches the target
-     - 64% on one slice (``make test``, ``stream``), target missed; fails, in the known-issues
+     - 68% on one slice (``make test``, ``stream``), target missed; fails, in the known-issues
        list
    * - DR-31
      - ``test_perf_contention_64``
@@ -914,11 +916,13 @@ Each target is the requirement's figure and is measured by the test named here u
      - unloaded, from request valid to the first beat, on every slice
      - 10 cycles (``make test``, ``hit_latency`` and ``hit_latency.full``), passes
    * - streaming misses, at least 70% of a slice's data port
-     - ``stream``
-     - 120-cycle memory, locally homed lines, MP build with idle links; one slice, four slices,
+     - ``stream``, ``stream.up``, ``stream_fabric``
+     - 120-cycle memory, locally homed lines; MP build with idle links, UP build, and MP build with
+       three remote dies answering Miss; one slice, four slices (``stream`` and ``stream.up``),
        changed victims
-     - 64% one slice, 51% changed victims, 100% four slices (``make test``, ``stream``); fails,
-       in the known-issues list. The MP case with remote dies answering is not yet written
+     - 68% one slice, 68% changed victims, 100% four slices (``make test``, ``stream``), 68% and
+       68% in the UP build (``stream.up``), 64% and 51% with remote dies answering Miss
+       (``stream_fabric``); all fail, in the known-issues list
    * - remote intervention, first beat within 80 cycles
      - ``fab_intervention``, ``sys_latency``
      - 24-cycle links, line IM on another die, with and without a core owner, and a line homed

@@ -76,6 +76,10 @@ Built and tested at the top level:
 - core ports with credits per slice and class, legality checks (a reused tag of an outstanding
   request included), exactly one answer to every request, response and XI egress
 - local hits, misses from memory with victim choice and cast-out of changed victims
+- for a miss that needs no broadcast over a victim with no core copies, the new entry written
+  by the lookup, a changed victim read into a cast-out tracker by the lookup, the core's data sent
+  from the memory return straight to a fill slot of its egress, and the tracker freed at the
+  grant of its bank write, when both beats are in the fill slot
 - FETCH_RO, FETCH_EX, FETCH_CEX, PREFETCH, STORE with byte-mask merge, DEMOTE, UNTOUCH
 - XI invalidate and demote with acknowledgment collection, the early-response flag, and a
   time-out that fences every core that has not acknowledged
@@ -133,8 +137,10 @@ Built and tested at the top level:
 
 Not built yet, among others:
 
-- the fill path of the architecture (Fill without holding the tracker): the new entry is still
-  written by the fill pass and the core's data still goes through it
+- the fill path of the architecture (Fill without holding the tracker) for misses that
+  broadcast or whose victim has core copies: their new entry is still written by the fill pass
+  and the core's data, fabric data included, still goes through it; there is no separate pool of
+  fill entries and the bank write takes a pass slot
 - `make formal` fails: the link tasks pass, the coherence cover of two transactions on a line
   takes about half an hour, and the coherence safety task finds a `DEMOTE` that takes effect
   after the grant of that core's own older fetch
@@ -150,9 +156,11 @@ the stream. The intervention figures use 24-cycle links.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | local hit, first data beat after request valid | within 14 cycles | 10 cycles | `make test`, test `hit_latency` (reduced and full size) |
-| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 64%, missed | `make test`, test `stream` |
-| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 51%, missed | `make test`, test `stream` |
+| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 68%, missed | `make test`, test `stream` |
+| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 68%, missed | `make test`, test `stream` |
 | streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
+| streaming misses, UP build, one slice, clean and changed victims | 70% of 32 B per cycle | 68% and 68%, missed | `make test`, test `stream.up` |
+| streaming misses, one slice, remote dies answering Miss, clean and changed victims | 70% of 32 B per cycle | 64% and 51%, missed | `make test`, test `stream_fabric` |
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
 | link replay of a lone message whose first resend is lost too, each loss repaired in turn | within 64 cycles per loss | missed: delivered 285 cycles after the link took it, against 192, because the ack time-out repairs the lost resend 255 cycles after the nak | `make test`, unit test `unit.link.resend_lost` (in the known-issues list) |
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
@@ -182,10 +190,11 @@ The one known-issues list is `dv/known_issues.txt`. `make test` reads it, so a l
 test is reported without failing the run. Missed targets, features not yet built and known
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
 run prints them. The largest gaps:
-the remote intervention misses its 80-cycle target and one slice streams at 64% against 70%.
+the remote intervention misses its 80-cycle target and one slice streams at 68% against 70%.
 A link replay whose own resend is dropped or spoiled is repaired only by the ack time-out,
 about 255 cycles after the nak (`unit.link.resend_lost`). The
-fill path of the architecture is not built. The
+fill path of the architecture is built only for misses that need no broadcast and whose victim
+has no core copies. The
 full-size synthesis last measured misses the clock by 669 ps (before the requester's per-tracker
 combine decision).
 `make formal` fails and `make coverage` has no top-level figures. A remote cast-out that
