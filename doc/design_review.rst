@@ -509,7 +509,10 @@ covered" until a test exists.
        has taken its ``GRANT_EX`` and writes ``IM_RO``, so core 0 holds the line exclusive while
        the directory holds it read-only, and by the specification its next store would be
        answered ``ERROR``.
-     - None yet. The core contract does not forbid such a ``DEMOTE``, and the slice does not
-       leave it without effect as it does an ``UNTOUCH`` beside the core's own fetch (DR-48). The
-       specification must say which changes.
-     - ``make formal``, task ``opening``; fails, in the known-issues list
+     - The core contract now forbids a ``DEMOTE`` of a line while a fetch of it is outstanding,
+       as it does the ``UNTOUCH`` of DR-48, and the proof harness keeps that contract. Because the
+       slice must survive such input, a ``DEMOTE`` whose pass finds the same core's fetch tracker
+       active on the line leaves the line unchanged and answers ``DONE``. A ``DEMOTE`` whose pass
+       comes after that tracker has left still demotes the line, as the specification says.
+     - ``demote_own_fetch`` and ``unit.pipe`` (a directed ``DEMOTE`` beside the core's own and
+       another core's tracker); ``make formal``, task ``opening``

@@ -979,8 +979,8 @@ the depth of each task.
      - formal build and every simulation
      - assertions ``a_single_master``, ``a_owner_in_dir``, ``a_dir_one_owner`` and
        ``a_dir_one_way`` bound into every top-level simulation, passing in the tests run; a
-       bounded search from one state (``opening`` task of ``make formal``), in which
-       ``a_owner_in_dir`` fails at step 14 (DR-52); no proof from reset
+       bounded search from one state (``opening`` task of ``make formal``), which passes at
+       depth 16 since the ``DEMOTE`` fix of DR-52; no proof from reset
    * - inclusion
      - formal build and every simulation
      - assertion ``a_inclusion`` bound into every top-level simulation, passing in the tests

@@ -141,9 +141,9 @@ Not built yet, among others:
   broadcast or whose victim has core copies: their new entry is still written by the fill pass
   and the core's data, fabric data included, still goes through it; there is no separate pool of
   fill entries and the bank write takes a pass slot
-- `make formal` fails: the link tasks pass, the coherence cover of two transactions on a line
-  takes about half an hour, and the coherence safety task finds a `DEMOTE` that takes effect
-  after the grant of that core's own older fetch
+- `make formal` fails: the link tasks and the coherence safety task pass, but the coherence
+  cover of two transactions on a line takes about half an hour and runs past its limit, and no
+  remote transaction lies inside any bound
 
 The known-issues list names each gap.
 
