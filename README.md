@@ -174,10 +174,10 @@ the stream. The intervention figures use 24-cycle links.
 | full-size synthesis at 2.78 ns | no negative slack | -668.6 ps worst setup slack, total -3,568,457 ps, 2,147,003 cells, missed (-503 ps before the requester's registered link state, FV token and data-tag queue head); measured before each requester tracker decided its own combine, whose run has not finished; the worst paths run through the requester's combine into its trackers, from the pipeline's P4 pass register into the snoop trackers, and from the link receive queues into the snooper; run on a loaded machine | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,571 cycles with the same output as the RTL, and no control output was unknown from the second clock edge of reset on | `make pnr-netlist-test` |
-| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 745,204 cells and 150 macros; the first run reached global routing with 2.8% of the die over capacity and -1,441 ps setup and -114.7 ps hold slack on global-route parasitics; the second, with a larger core, thinner placement and signals on M2 to M9, was stopped before global routing ended, with -34.7 ps setup slack on placement parasitics after 89,174 hold buffers; no detailed routing or equivalence proof yet, missed | `make pnr` |
+| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 745,204 cells and 150 macros; the first run reached global routing with 2.8% of the die over capacity and -1,441 ps setup and -114.7 ps hold slack on global-route parasitics; the second, with a larger core, thinner placement and signals on M2 to M9, left 780 tracks of overflow on 766 gcell edges after global routing, with +166 ps setup slack on global-route parasitics and two violated paths in the same report (-47.25 ps and -308.80 ps) not yet attributed to a check; its detailed routing was started and stopped for time; no equivalence proof yet, missed | `make pnr` |
 
 `make pnr` lays out the reduced build (`PARAMS_pnr` in the Makefile: `bl2_mp_top` with two slices
-of 128 KB, four cores and one link) and has reached global routing once; `tools/README.rst`
+of 128 KB, four cores and one link) and has reached global routing twice, but not yet a routed layout; `tools/README.rst`
 gives the flow and the tool versions. The mutant table of deliberate test bugs
 (`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`. CI runs every row of the
 table (`make mutants-ci`), with rows 15 and 30 waived by reasoning, and `make mutants` runs them
