@@ -165,7 +165,7 @@ pnr-synth:
 # cell models and behavioural models of the memory macros.
 PNR_NETLIST = $(PNR_DIR)/synth/$(TOP_pnr).v
 NETLIST_TIMEOUT ?= 14400
-pnr-netlist-test: export NETLIST_FILES = $(ASAP7_CELL_MODELS) dv/tb/netlist/bl2_macro_models.v $(PNR_NETLIST)
+pnr-netlist-test: export NETLIST_FILES = $(ASAP7_CELL_MODELS) dv/unit/common/asap7_macro_models.sv $(PNR_NETLIST)
 pnr-netlist-test:
 	$(PYTHON) dv/run_tests.py --tests dv/tests/tests_netlist.txt --work $(BUILD_DIR)/netlist \
 		--timeout $(NETLIST_TIMEOUT) --jobs 1

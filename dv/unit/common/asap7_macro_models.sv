@@ -1,7 +1,8 @@
-// Behavioural models of the ASAP7 fakeram and fakeregfile macros for testing the RAM wrappers
+// Behavioural models of the ASAP7 fakeram and fakeregfile macros for the RAM wrapper bench and the netlist test
 
 // Read data is unknown except in the cycle after a read, and a read that meets a write to the
-// same address in a register file returns the old word.
+// same address in a register file returns the old word. An unknown enable spoils the addressed
+// word, so that a netlist started from unknown values cannot hide an unknown control.
 module sp_macro_model #(
     parameter integer DEPTH = 64,
     parameter integer WIDTH = 32,
@@ -18,8 +19,9 @@ module sp_macro_model #(
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
   always @(posedge clk) begin
-    if (ce_in && we_in) mem[addr_in] <= wd_in;
-    if (ce_in && !we_in) rd_out <= mem[addr_in];
+    if (ce_in === 1'b1 && we_in === 1'b1) mem[addr_in] <= wd_in;
+    else if (ce_in !== 1'b0 && we_in !== 1'b0) mem[addr_in] <= {WIDTH{1'bx}};
+    if (ce_in === 1'b1 && we_in === 1'b0) rd_out <= mem[addr_in];
     else rd_out <= {WIDTH{1'bx}};
   end
 
@@ -44,11 +46,12 @@ module rf_macro_model #(
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
   always @(posedge wclk) begin
-    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    if (wen_in === 1'b1) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    else if (wen_in !== 1'b0) mem[waddr_in] <= {WIDTH{1'bx}};
   end
 
   always @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
+    if (ren_in === 1'b1) rdata_out <= mem[raddr_in];
     else rdata_out <= {WIDTH{1'bx}};
   end
 
