@@ -374,7 +374,7 @@ module bl2_lfc_trk #(
             installed_q <= 1'b0;
             written_q <= 1'b0;
             byp_q <= 1'b0;
-                  left_q <= 1'b0;
+            left_q <= 1'b0;
           end
         end
         S_LINK: begin
