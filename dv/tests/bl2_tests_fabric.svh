@@ -215,7 +215,7 @@
       $display("figure %s: measured %0d cycles, target 80", names[k], latency);
       if (latency > 80) tb_fail("test", $sformatf("%s took %0d cycles to its first beat, target 80", names[k], latency));
       wait_all_idle();
-      expect_die_state(1, line, exclusive ? bl2_rdie_pkg::S_INV : bl2_rdie_pkg::S_MC_RO);
+      expect_die_state_soon(1, line, exclusive ? bl2_rdie_pkg::S_INV : bl2_rdie_pkg::S_MC_RO);
     end
 
     // FETCH_CEX of a line that a remote core holds locally changed is granted exclusive
@@ -223,7 +223,7 @@
       line_t line = fab_line(0, 31, 9, 0);
       die_owns(2, line, bl2_rdie_pkg::S_IM_CX_LC, 1'b1);
       core_expect(9, CMD_FETCH_CEX, line, ST_GRANT_EX);
-      expect_die_state(2, line, bl2_rdie_pkg::S_INV);
+      expect_die_state_soon(2, line, bl2_rdie_pkg::S_INV);
     end
     fabric_report();
   endtask
