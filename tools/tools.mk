@@ -38,6 +38,11 @@ synth_run = mkdir -p $(3) && SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_DONT_USE="$(SYNTH_
 # PLACE AND ROUTE
 # The stock flow scripts run with this executable in place of OpenROAD.
 PNR_EXE ?= $(shell command -v laypnr)
+# Detailed routing stops after PNR_ROUTE_SECONDS of wall time with its violations left, so that a
+# layout that does not close still reaches the final reports. The flow takes these words in place
+# of its own router options.
+PNR_ROUTE_SECONDS ?= 5400
+PNR_ROUTE_ARGS ?= -droute_time_limit $(PNR_ROUTE_SECONDS) -verbose 1
 
 # EQUIVALENCE
 # $(call equiv_run,TOP,LIST,NETLIST,STAGES_DIR,WORK_DIR[,PARAMS]) proves NETLIST equal to the RTL,
