@@ -132,16 +132,21 @@ synth-unit:
 # Synthesis writes the netlist and constraints into the flow's results folder, in place of the
 # flow's own synthesis step. Make is told with -o that both are current, because otherwise each
 # call to the flow redoes every stage. The flow gets an empty MAKEFLAGS so that variables given
-# to this make do not leak into it. pnr-flow alone reruns the layout on the last netlist.
+# to this make do not leak into it. pnr-flow alone reruns the layout on the last netlist, and
+# pnr-route reruns detailed routing and the final report on the last global route.
 PNR_DIR     = $(abspath $(BUILD_DIR)/pnr)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/bl2_pnr/base
 PNR_CORES  ?= 4
 PNR_FLOW    = MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	WORK_HOME=$(PNR_DIR) BL2_ROOT=$(CURDIR) DESIGN_NAME=$(TOP_pnr) \
 	SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
-	-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+	DETAILED_ROUTE_ARGS="$(PNR_ROUTE_ARGS)" -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr-synth pnr-netlist-test pnr-flow pnr-report
+# The flow's own steps from detailed routing to the final report, run without checking the saved
+# stages before them.
+PNR_ROUTE_STEPS = do-5_2_route do-5_3_fillcell do-5_route do-5_route.sdc do-finish
+
+.PHONY: pnr-synth pnr-netlist-test pnr-flow pnr-route pnr-report
 
 # A setup miss in synthesis or a failed netlist test still goes through the layout, so that the
 # routed figures are measured, and fails make pnr at the end.
@@ -172,6 +177,9 @@ pnr-netlist-test:
 
 pnr-flow:
 	$(PNR_FLOW) 2>&1 | tee $(PNR_DIR)/flow.log
+
+pnr-route:
+	$(PNR_FLOW) $(PNR_ROUTE_STEPS) 2>&1 | tee $(PNR_DIR)/route.log
 
 pnr-report:
 	$(PYTHON) syn/pnr/check_metrics.py $(PNR_DIR)
