@@ -37,20 +37,27 @@ def section(sections, name):
     return sections[name]
 
 
-def count(lines, label):
+# Every line of a section that is read must parse, so a changed report fails here.
+def counts(lines, name, labels):
+    values = {}
     for line in lines:
-        match = re.fullmatch(rf"{label} (\d+)", line)
-        if match:
-            return int(match.group(1))
-    raise ReportError(f"no line '{label} N' in {lines}")
+        match = re.fullmatch(r"([a-z ]+?) (\d+)", line)
+        if not match or match.group(1) not in labels:
+            raise ReportError(f"section '{name}': line does not parse: {line!r}")
+        values[match.group(1)] = int(match.group(2))
+    for label in labels:
+        if label not in values:
+            raise ReportError(f"section '{name}' has no line '{label} N'")
+    return values
 
 
 def area(lines):
-    for line in lines:
-        match = re.fullmatch(rf"Design area {NUMBER} um\^2 {NUMBER}% utilization\.?", line)
-        if match:
-            return float(match.group(1)), float(match.group(2))
-    raise ReportError(f"area does not parse: {lines}")
+    if len(lines) != 1:
+        raise ReportError(f"section 'area' has {len(lines)} lines, not one")
+    match = re.fullmatch(rf"Design area {NUMBER} um\^2 {NUMBER}% utilization\.?", lines[0])
+    if not match:
+        raise ReportError(f"section 'area': line does not parse: {lines[0]!r}")
+    return float(match.group(1)), float(match.group(2))
 
 
 # A slack_only report has a header, a rule and one line per path group.
@@ -89,13 +96,13 @@ def main():
     logs = work / "logs/asap7/bl2_pnr/base"
     try:
         sections = read_sections(reports / "6_signoff.rpt")
-        routing = section(sections, "routing")
-        cells = section(sections, "cells")
+        routing = counts(section(sections, "routing"), "routing", ("signal nets", "unrouted nets"))
+        cells = counts(section(sections, "cells"), "cells", ("standard cells", "macros"))
         figures = {
-            "standard cells": count(cells, "standard cells"),
-            "macros": count(cells, "macros"),
-            "signal nets": count(routing, "signal nets"),
-            "unrouted nets": count(routing, "unrouted nets"),
+            "standard cells": cells["standard cells"],
+            "macros": cells["macros"],
+            "signal nets": routing["signal nets"],
+            "unrouted nets": routing["unrouted nets"],
             "router DRC violations": drc_errors(logs),
         }
         design_area, utilization = area(section(sections, "area"))
