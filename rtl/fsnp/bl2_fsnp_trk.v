@@ -591,9 +591,12 @@ module bl2_fsnp_trk #(
   // for its new tracker. Otherwise the beats are dropped and the tracker reads the line again
   // by a direct read. Queue passes carry only their flight slot, so the read slot follows the
   // pass from P4 to its beats at P6 and P7.
-  wire [RS_W-1:0] take_slot = free_idx[RS_W-1:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_PICK_W-1:0] take_wide = free_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RS_W-1:0] take_slot = take_wide[RS_W-1:0];
   wire take_slot_free = !slot_busy_q[take_slot] && !(rd_fire && (free_slot == take_slot)) &&
-      !(direct_grant && (tp_pick[RS_W-1:0] == take_slot));
+      !(direct_grant && (tp_slot == take_slot));
   wire take_read = take_trk && (role == ROLE_IM) && (xi_vec == {CORES{1'b0}}) &&
       (pipe_res_code == RC_DONE) && take_slot_free;
   reg [2:0] pass_read_q;  // P5, P6 and P7

@@ -194,14 +194,14 @@ module bl2_pipe_arb #(
   // SET AND BANK OF A LINE
   // Address helpers take whole lines and keep only their set or tag bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [SET_W-1:0] set_of;
+  function automatic [SET_W-1:0] set_of;
     input [41:0] line;
     begin
       set_of = (SETS > 1) ? line[SLICE_BITS+:SET_W] : {SET_W{1'b0}};
     end
   endfunction
 
-  function [2:0] data_bank_of;
+  function automatic [2:0] data_bank_of;
     input [SET_W-1:0] set;
     reg [SET_W+2:0] wide;
     begin
@@ -210,7 +210,7 @@ module bl2_pipe_arb #(
     end
   endfunction
 
-  function [1:0] dir_bank_of;
+  function automatic [1:0] dir_bank_of;
     input [SET_W-1:0] set;
     reg [SET_W+1:0] wide;
     begin
@@ -493,7 +493,7 @@ module bl2_pipe_arb #(
 
   // Each of the two functions reads only a few fields of the record.
   /* verilator lint_off UNUSEDSIGNAL */
-  function bank_write;
+  function automatic bank_write;
     input [PASS_W-1:0] rec;
     begin
       bank_write = (rec[PF_CLASS+:3] == PC_REPASS) && (rec[PF_TYPE+:4] == PT_FILL) &&
@@ -503,7 +503,7 @@ module bl2_pipe_arb #(
 
   // Core lookups, stores and tracker passes name their real line. Scrub, delete and the other
   // classes keep the set hold against a bank write, because some of them address a way.
-  function core_pass;
+  function automatic core_pass;
     input [PASS_W-1:0] rec;
     begin
       core_pass = (rec[PF_CLASS+:3] == PC_NEW) || (rec[PF_CLASS+:3] == PC_STORE) ||
@@ -513,7 +513,7 @@ module bl2_pipe_arb #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Every signal the check reads comes in as an argument, so that @* sees it.
-  function held;
+  function automatic held;
     input [PASS_W-1:0] rec;
     input port_check;  // books the response port at P0
     input full_check;  // also against the first passes in P1 and P2
