@@ -173,7 +173,7 @@ the stream. The intervention figures use 24-cycle links.
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | not measured, missed: `make coverage` now runs the top-level tests on the layout build, whose C++ compiles (2,197 s of CPU time), but every run of it stops at time 0 with a null pointer in Verilator at the wait of `test_delete_hot`, so there are no top-level figures; the unit bench runs give 95.4% of lines and 93.0% of branches of the units they build; the fabric bench and `unit.pipe` are left out, and the test plan's cover points are not counted | `make coverage` |
-| full-size synthesis at 2.78 ns | no negative slack | -668.6 ps worst setup slack, total -3,568,457 ps, 2,147,003 cells, missed (-503 ps before the requester's registered link state, FV token and data-tag queue head); measured before each requester tracker decided its own combine; no run on the present RTL has finished (the last was killed by the machine's out-of-memory guard beside a CI run); the worst paths run through the requester's combine into its trackers, from the pipeline's P4 pass register into the snoop trackers, and from the link receive queues into the snooper; run on a loaded machine | `make synth` |
+| full-size synthesis at 2.78 ns | no negative slack | -595.3 ps worst setup slack, total -2,822,666 ps, 2,382,218 cells, missed after two attempts at the fabric paths (registered link state, FV token and data-tag queue head, one-hot updates and the prefix-OR arbiter, then a combine decision in every requester tracker); the requester's combine is off the worst paths, which now run from a core's store read at the ingress into the LFC's admission block and tracker state (the fill path's store hold), from the pipeline's P4 pass register into the snoop trackers' XI vectors, from the link receive queues into the snoop trackers and the snooper's intake, and from the requester's data-tag queue head into the XI engine; run on a loaded machine (load average 50 to 67, 43 minutes); -503 ps before the two attempts, on older RTL without the fill path | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,571 cycles with the same output as the RTL, and no control output was unknown from the second clock edge of reset on | `make pnr-netlist-test` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | 745,204 cells and 150 macros; the first run reached global routing with 2.8% of the die over capacity and -1,441 ps setup and -114.7 ps hold slack on global-route parasitics; the second, with a larger core, thinner placement and signals on M2 to M9, left 780 tracks of overflow on 766 gcell edges after global routing, with +166 ps setup slack on global-route parasitics and two violated paths in the same report (-47.25 ps and -308.80 ps) not yet attributed to a check; its detailed routing was started and stopped for time; no equivalence proof yet, missed | `make pnr` |
@@ -197,8 +197,7 @@ A link replay whose own resend is dropped or spoiled is repaired only by the ack
 about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is built only for misses that need no broadcast and whose victim
 has no core copies. The
-full-size synthesis last measured misses the clock by 669 ps (before the requester's per-tracker
-combine decision).
+full-size synthesis misses the clock by 595 ps after two attempts at its fabric paths.
 `make formal` fails and `make coverage` has no top-level figures. A remote cast-out that
 reaches the home after the reader has used the older line is not discarded, which only a sender
 that breaks conflict rule 1 can cause.
