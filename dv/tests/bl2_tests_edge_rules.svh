@@ -102,7 +102,14 @@
                answered - answered_at_start);
       if (!ok) break;
     end
+`ifdef VERILATOR
+    // Poll on the clock here. In Verilator a wait's condition is evaluated among the global
+    // triggers, through the frame of this task's locals that the forked rounds share, and that
+    // frame does not exist before the task starts, so every test of the binary aborted at time 0.
+    while (running != 0) @(posedge clk);
+`else
     wait (running == 0);
+`endif
     for (int c = 1; c <= HOT_CORES; c++) core_knobs(c, 100, 100, 1);
     wait_all_idle();
     core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
