@@ -48,6 +48,7 @@ module bl2_rdie_bfm #(
   int          co_resend = 0;          // sender: sends again after to_fresp with no answer, at most this often
   int          co_first_delay = 0;     // sender: cycles the first copy of the next cast-out is held back
   int          co_data_hold = 0;       // sender: cycles the first data message trails its command and tag
+  bit          co_writeback = 0;       // sender: the next cast-out goes as a snooper's poisoned write-back
 
   // COUNTERS
   int unsigned n_sent[2];
@@ -1306,8 +1307,9 @@ module bl2_rdie_bfm #(
     int tries = 0;
     int sends = 0;
     int st = me.get_state(line);
+    bit writeback = co_writeback;
     answer = -1;
-    if (!st_ch(st) || home_of(line) != PEER) begin
+    if ((!writeback && !st_ch(st)) || home_of(line) != PEER) begin
       tb_fail(who(), $sformatf("cast-out of %s held %s, home die %0d", bl2_ref_model::lname(line), st_name(st),
                                home_of(line)));
       return;
@@ -1328,7 +1330,7 @@ module bl2_rdie_bfm #(
       b.rtag = rtag;
       b.seq = co_seq[t];
       b.cmd = FC_CASTOUT;
-      b.flags = 0;
+      b.flags = writeback ? FL_WRITEBACK : 0;
       b.line = line;
       msg.kind = T1_CO;
       msg.beat0 = pack_bcast(b);
@@ -1337,7 +1339,7 @@ module bl2_rdie_bfm #(
       if (sends > 0) while (!link_up()) @(posedge clk);
       take_credit(int'(line[1:0]), snoop_key(rtag, b.seq));
       send(0, msg, hold);
-      if (data_hold == 0) send_data(rtag, b.seq, line, 1, me.data[line], hold);
+      if (data_hold == 0) send_data(rtag, b.seq, line, 1, me.data[line], hold, writeback);
       else begin
         // the data tag goes with the command and the data message trails it
         msg_t data_msg = '{default: '0};
@@ -1374,6 +1376,7 @@ module bl2_rdie_bfm #(
     me.castout_busy.delete(line);
     co_first_delay = 0;
     co_data_hold = 0;
+    co_writeback = 0;
   endtask
 
   // Answers that reached this die for earlier sends of a cast-out, which the sender treats as
