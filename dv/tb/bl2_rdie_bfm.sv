@@ -1339,7 +1339,7 @@ module bl2_rdie_bfm #(
       if (sends > 0) while (!link_up()) @(posedge clk);
       take_credit(int'(line[1:0]), snoop_key(rtag, b.seq));
       send(0, msg, hold);
-      if (data_hold == 0) send_data(rtag, b.seq, line, 1, me.data[line], hold, writeback);
+      if (data_hold == 0) send_data(rtag, b.seq, line, 1, me.data.exists(line) ? me.data[line] : '0, hold, writeback);
       else begin
         // the data tag goes with the command and the data message trails it
         msg_t data_msg = '{default: '0};
