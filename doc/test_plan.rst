@@ -313,6 +313,21 @@ Corner cases of the requirements
        (a write-back cast-out to die 2, or local memory), a later DMA read answered ``SLVERR``, and
        eight more lookups taking 128 to 448 more cycles
      - passes
+   * - ``dma_owned_no_way_held``
+     - as ``dma_owned_no_way`` with die 1 holding the line changed when the write broadcasts, for
+       lines homed on die 2 and here: ``SLVERR`` within 3,000 cycles, I/O code 5 with the address,
+       die 1 ``INV``, the poisoned copy at the home, a later DMA read answered ``SLVERR``
+     - passes
+   * - ``dma_owned_no_way_partial``
+     - the same with a half-line write (strobe holes) of a line homed on die 2
+     - fails, in the known-issues list
+   * - ``dma_snoop_wait``
+     - die 2's read of a line homed here, with its combined response held back, keeps a snoop
+       tracker here until ``TO_SNP``; a DMA read of the line posted then waits, and die 1's read of
+       the line must be IM-rejected at least once and complete after; with no DMA waiting the same
+       snoop is answered Miss at once. The DMA read must not be answered before the snoop tracker
+       times out
+     - fails, in the known-issues list (the DMA read does not wait)
    * - ``dma_remote_multicopy``
      - a DMA partial write of a line held ``MC_RO`` here with a core copy while die 1 holds it
        ``IM_MC_RO``; ``FC_IO_WRITE``, other copies ``INV``, the line ``IM_EX_CH`` here
@@ -614,6 +629,32 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        combines as RO Hit and XI Sent before the core's XI is taken (two rounds) or acknowledged
        (two rounds), and die 1 must get the line from this die's memory
      - passes
+   * - ``castout_removed_home``
+     - this die's cast-out to die 1 whose command is lost in the wire as software clears link 0's
+       enable, a planned removal whose flush missed the line; by the time-out rules the cast-out
+       ends, and a core's read of the line that waits behind it is answered ``POISON`` (home out of
+       reach) within (``LIMITS.REJECT`` + 2) x ``TO_FRESP`` + 3,000 cycles
+     - fails, in the known-issues list
+   * - ``writeback_removed_home``
+     - the same for a snooper's poisoned write-back: die 1 never sends its combined response after
+       this die's IM data, and the enable of the link toward the line's home, die 3, is cleared
+       while the snoop tracker waits; one snooper event and the core's copy gone after ``TO_SNP``,
+       then a core's read answered ``POISON`` within the bound
+     - fails, in the known-issues list
+   * - ``giveup_writeback_late``
+     - die 1 sends a poisoned write-back of a line homed here after the line's newer value has
+       reached this die: after the home's own cast-out (``FR_CO_MEMORY``, memory poisoned, a core's
+       read answered ``POISON``), while a core here owns the line (``FR_CO_INSTALL``, the write-back
+       dropped, the stored value read back), and after die 2's cast-out into a full home set
+       (``FR_CO_MEMORY``, poisoned). The write-back comes from the BFM on request, since a BFM
+       does not time out as a snooper
+     - passes
+   * - ``query_crossing``
+     - a snoop tracker's query crossing the combined response it asks for, with ``TO_CRESP`` at 64
+       and die 1 holding its combined response back 12 to 48 cycles; die 1 sends the combined
+       response again, the snooper applies it once (owner demoted, die 1 ``IM_MC_RO_CH``) and logs
+       the second copy as snooper code 3; at least one of the four rounds must cross
+     - passes, all four rounds crossed
    * - ``log_same_cycle``
      - two undefined commands crossing two core ports in one cycle, and three stray partial
        responses reaching one requester slice over three links in one cycle; ``ERR_CNT``,

@@ -151,6 +151,7 @@
 `include "bl2_tests_dmafab.svh"
 `include "bl2_tests_edge_rules.svh"
 `include "bl2_tests_verify.svh"
+`include "bl2_tests_windows.svh"
 `include "bl2_tests_fsnp_rules.svh"
 `ifndef BL2_TB_UP
 `include "bl2_tests_layout.svh"

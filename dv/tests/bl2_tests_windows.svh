@@ -1,0 +1,446 @@
+`ifndef BL2_TB_UP
+`define BL2_WDIE(D, CALL) \
+  case (D) \
+    1: g_die[0].u_bfm.CALL; \
+    2: g_die[1].u_bfm.CALL; \
+    3: g_die[2].u_bfm.CALL; \
+    default: tb_fail("tb", $sformatf("no remote die %0d", D)); \
+  endcase
+
+`define BL2_WAIT_FLAG_W(FLAG, LIMIT, WHAT) \
+  begin \
+    longint flag_started = cycle; \
+    while (!(FLAG) && cycle - flag_started < (LIMIT)) @(posedge clk); \
+    if (!(FLAG)) tb_fail("test", $sformatf("%s not done after %0d cycles", WHAT, LIMIT)); \
+  end
+
+  // SHARED STEPS
+  // A request that is still unanswered at its bound has hung. The test is failed and ended
+  // there, because the end-of-test checks would only wait on it until the watchdog trips.
+  task automatic core_wait_bounded(int c, int ticket, longint limit, string what, output core_op_t result);
+    longint started = cycle;
+    while (!ticket_result.exists(ticket) && cycle - started < limit) @(posedge clk);
+    if (!ticket_result.exists(ticket)) begin
+      tb_fail("test", $sformatf("%s: core %0d still unanswered after %0d cycles", what, c, limit));
+      for (int k = 0; k < CORES; k++) `BL2_CORE(k, dump_state())
+      $display("TEST FAILED (%0d errors)", tb_errors);
+      $finish;
+    end
+    core_wait(c, ticket, result);
+  endtask
+
+  // The LIMITS register with its REJECT field replaced.
+  function automatic logic [31:0] limits_with_reject(int reject);
+    return (BL2_LIMITS_RESET & ~32'hFF) | 32'(reject);
+  endfunction
+
+  // CAST-OUT TOWARD A HOME WHOSE LINK IS DISABLED
+  // Core 0 changes a line homed on die 1, and misses push it out of its set. Its cast-out command
+  // is cut on the wire, and software clears link 0's enable at once, as in a planned removal whose
+  // flush missed the line. The cast-out must then end by the time-out rules, within LIMITS.REJECT
+  // further sends of TO_FRESP each, and a read of the line that waits behind it must be answered.
+  // Die 1 is out of reach, so that read is answered POISON. The cast-out's expiries and the
+  // poisoned fill are requester events, so at least one is counted.
+  localparam int REMOVED_REJECT = 2;
+  localparam int REMOVED_MARGIN = 3000;
+
+  task automatic test_castout_removed_home();
+    line_t line = fab_line(0, 40, 0, 1);
+    line_t miss;
+    longint started;
+    longint bound = (REMOVED_REJECT + 2) * TO_FRESP_TEST + REMOVED_MARGIN;
+    logic [31:0] count;
+    int ticket;
+    core_op_t op;
+    fab_clean_start();
+    fab_short_fresp();
+    u_apb.write(BL2_REG_LIMITS, limits_with_reject(REMOVED_REJECT));
+    prepare_castout(0, 40, line, miss);
+
+    ticket = core_post(9, CMD_FETCH_RO, miss);
+    started = cycle;
+    while (!(lnk_tx_r1_valid[0] && lnk_tx_r1_hdr[2:0] == bl2_rdie_pkg::T1_CO) && cycle - started < 2000) @(posedge clk);
+    if (cycle - started >= 2000) tb_fail("test", "this die sent no cast-out on link 0");
+    g_die[0].u_wire.set_cut(1'b0, 1'b1);
+    u_apb.write(BL2_REG_LINK_CTRL, 32'h6);
+    `BL2_WDIE(1, set_enable(0))
+    clear_events();
+    core_wait(9, ticket, op);
+    expect_equal("status of the miss that pushed the line out", op.status, ST_GRANT_RO);
+
+    bl2_ref_model::mark_poison(line);
+    started = cycle;
+    ticket = core_post(1, CMD_FETCH_RO, line);
+    core_wait_bounded(1, ticket, bound, "read of the line whose cast-out lost its home", op);
+    $display("tb: read of the line answered %s %0d cycles after the enable was cleared", status_name(op.status),
+             cycle - started);
+    expect_equal("status of the read of the line whose home was removed", op.status, ST_POISON);
+    u_apb.read(unit_cnt_addr(BL2_UNIT_FREQ), count);
+    if (count == 0) tb_fail("test", "no requester event counted for the cast-out with no answer or the poisoned fill");
+    core_expect(2, CMD_FETCH_RO, fab_line(0, 40, 30, 2), ST_GRANT_RO);
+  endtask
+
+  // WRITE-BACK TOWARD A HOME WHOSE LINK IS DISABLED
+  // Core 3 changes a line homed on die 3, and die 1 reads it and never sends its combined
+  // response. Software clears link 2's enable while this die's snoop tracker waits. At TO_SNP the
+  // tracker gives up after IM data, so its poisoned write-back is owed to die 3, which is out of
+  // reach. The give-up must still finish: the event is logged, core 3 loses its copy, and a later
+  // read of the line is answered POISON within the bound of the write-back's own sends.
+  task automatic test_writeback_removed_home();
+    line_t line = fab_line(1, 41, 0, 3);
+    longint started;
+    longint bound = TO_SNP_RESET + (REMOVED_REJECT + 2) * TO_FRESP_TEST + REMOVED_MARGIN;
+    int result;
+    int ticket;
+    core_op_t op;
+    fabric_start(3'b111);
+    fab_short_fresp();
+    u_apb.write(BL2_REG_LIMITS, limits_with_reject(REMOVED_REJECT));
+    core_expect(3, CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_expect(3, CMD_STORE, line, ST_DONE, 1'b1, 32'hf0f0_0f0f, {8{$urandom}});
+    clear_events();
+
+    g_die[0].u_bfm.cresp_hold = -1;
+    die_request(1, bl2_rdie_pkg::FC_READ_RO, line, result);
+    g_die[0].u_bfm.cresp_hold = 0;
+    expect_equal("answer of this die to die 1's read", result, bl2_rdie_pkg::R_IM_HIT_XI);
+    u_apb.write(BL2_REG_LINK_CTRL, 32'h3);
+    `BL2_WDIE(3, set_enable(0))
+    started = cycle;
+
+    wait_unit_count(BL2_UNIT_FSNP, 1, 2 * TO_SNP_RESET + 1000);
+    expect_reg("UNIT_CNT[fsnp] after the give-up", unit_cnt_addr(BL2_UNIT_FSNP), 32'd1);
+    expect_hold(3, line, HOLD_NONE);
+
+    bl2_ref_model::mark_poison(line);
+    ticket = core_post(5, CMD_FETCH_RO, line);
+    core_wait_bounded(5, ticket, bound, "read of the line whose write-back lost its home", op);
+    $display("tb: read of the line answered %s %0d cycles after the enable was cleared", status_name(op.status),
+             cycle - started);
+    expect_equal("status of the read of the line whose home was removed", op.status, ST_POISON);
+    core_expect(6, CMD_FETCH_RO, fab_line(1, 41, 30, 2), ST_GRANT_RO);
+  endtask
+
+  // OWNED WRITE WITH NO WAY OF A LINE ANOTHER DIE CHANGED
+  // As dma_owned_no_way, but die 1 holds the line changed when the DMA write broadcasts, so the
+  // write takes die 1's data, which is the line's only current copy. Every way of the set is
+  // deleted, so the write gives up: SLVERR within the bound of dma_owned_no_way, I/O code 5 with
+  // the line's address, die 1 invalid, and a poisoned copy at the home (die 2, or this die's
+  // memory). A later DMA read is answered as a read of a poisoned line. The first test writes
+  // whole lines, and dma_owned_no_way_partial writes half of the line, which a write that missed
+  // broadcasts all the same.
+  localparam int OWNED_HELD_BOUND = 3000;
+
+  task automatic owned_held_round(string what, line_t line, lmask_t strobe);
+    bit done = 0;
+    logic [1:0] resp;
+    ldata_t value;
+    longint started;
+    int unsigned writebacks_before = g_die[1].u_bfm.n_writebacks_in;
+    bit home_here = bl2_rdie_pkg::home_of(line) == 0;
+    die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    wait_all_idle();
+    clear_events();
+    g_dma[0].u_bfm.expect_error[line] = 1'b1;
+    fork
+      begin
+        dma_write(0, line, random_line_data(), strobe, 8'd3, resp);
+        done = 1;
+      end
+    join_none
+    started = cycle;
+    while (!done && cycle - started < OWNED_HELD_BOUND) @(posedge clk);
+    if (!done) begin
+      tb_fail("test", $sformatf("%s: the DMA write was not answered within %0d cycles", what, OWNED_HELD_BOUND));
+      `BL2_DMA(0, dump_state())
+      $display("tb: snoops received by dies 1 to 3: %0d, %0d, %0d", die_snoops(1), die_snoops(2), die_snoops(3));
+      $display("TEST FAILED (%0d errors)", tb_errors);
+      $finish;
+    end
+    expect_equal($sformatf("%s: BRESP", what), resp, 2'b10);
+    wait_unit_count(BL2_UNIT_IO, 1, 200);
+    expect_log($sformatf("%s, after the write gave up", what), BL2_UNIT_IO, 5, 1'b0);
+    expect_log_addr($sformatf("%s, after the write gave up", what), {line, 6'b0});
+    expect_die_state(1, line, bl2_rdie_pkg::S_INV);
+    bl2_ref_model::mark_poison(line);
+
+    started = cycle;
+    if (home_here) begin
+      while (!(u_mem.poisoned.exists(line) && u_mem.poisoned[line]) && cycle - started < 2000) @(posedge clk);
+      expect_equal($sformatf("%s: local memory copy marked poisoned", what),
+                   u_mem.poisoned.exists(line) && u_mem.poisoned[line], 1);
+    end else begin
+      while (g_die[1].u_bfm.n_writebacks_in == writebacks_before && cycle - started < 2000) @(posedge clk);
+      expect_equal($sformatf("%s: write-backs received by die 2", what), g_die[1].u_bfm.n_writebacks_in - writebacks_before,
+                   1);
+      expect_equal($sformatf("%s: die 2 memory copy marked poisoned", what), bl2_rdie_pkg::dies[2].memory_poisoned(line),
+                   1);
+    end
+    dma_read(0, line, 8'd4, value, resp);
+    expect_equal($sformatf("%s: RRESP of a read after the give-up", what), resp, 2'b10);
+    g_dma[0].u_bfm.expect_error.delete(line);
+  endtask
+
+  task automatic delete_set(int slice, int set, output bit ok);
+    for (int way = 0; way < WAYS; way++) begin
+      delete_entry("owned write with no way", slice, set, way, ok);
+      if (!ok) return;
+    end
+  endtask
+
+  task automatic test_dma_owned_no_way_held();
+    bit ok;
+    fabric_start(3'b111);
+    delete_set(2, 50, ok);
+    if (!ok) return;
+    u_apb.write(BL2_REG_LIMITS, limits_with_reject(4));
+    owned_held_round("line homed on die 2, changed on die 1", fab_line(2, 50, 0, 2), '1);
+    owned_held_round("line homed here, changed on die 1", fab_line(2, 50, 1, 0), '1);
+    u_apb.write(BL2_REG_LIMITS, BL2_LIMITS_RESET);
+    wait_all_idle();
+    fabric_report();
+  endtask
+
+  task automatic test_dma_owned_no_way_partial();
+    bit ok;
+    fabric_start(3'b111);
+    delete_set(2, 50, ok);
+    if (!ok) return;
+    u_apb.write(BL2_REG_LIMITS, limits_with_reject(4));
+    owned_held_round("line homed on die 2, changed on die 1, half written", fab_line(2, 50, 0, 2),
+                     64'h0000_0000_ffff_ffff);
+    u_apb.write(BL2_REG_LIMITS, BL2_LIMITS_RESET);
+    wait_all_idle();
+    fabric_report();
+  endtask
+
+  // SNOOP OF A LINE THAT A DMA OPERATION WAITS FOR
+  // Die 2 reads a line homed here and held nowhere, and holds back its combined response, so this
+  // die's snoop tracker (home, answered Miss) keeps the line until TO_SNP. In the first round die 1
+  // then reads another such line with nothing waiting, and this die answers Miss at once. In the
+  // second a DMA read of the line is posted first and waits behind the snoop tracker. A snoop of
+  // a line that a DMA operation waits for is answered IM Reject, so die 1's first answer from this
+  // die is IM Reject. The DMA read waits until the snoop tracker times out, die 1 retries until
+  // it is served, and both get the line's data.
+  // The snoop tracker times out between three quarters of TO_SNP and TO_SNP after its partial
+  // response, which left this die about 31 cycles before die 2's combine.
+  localparam int DMA_WAIT_MIN = 3 * TO_SNP_RESET / 4 - 40;
+
+  task automatic dma_snoop_round(string what, line_t line, bit with_dma);
+    int result;
+    int unsigned rejects;
+    int unsigned misses;
+    bit done = 0;
+    logic [1:0] resp;
+    ldata_t value;
+    longint combined;
+    longint dma_done = -1;
+    clear_events();
+    g_die[1].u_bfm.cresp_hold = -1;
+    die_request(2, bl2_rdie_pkg::FC_READ_RO, line, result);
+    g_die[1].u_bfm.cresp_hold = 0;
+    combined = cycle;
+    expect_equal($sformatf("%s: die 2's combine", what), result, bl2_rdie_pkg::R_MISS);
+    if (with_dma) begin
+      fork
+        begin
+          dma_read(0, line, 8'd5, value, resp);
+          done = 1;
+          dma_done = cycle;
+        end
+      join_none
+      repeat (100) @(posedge clk);
+      if (done) tb_fail("test", $sformatf("%s: the DMA read was answered while the snoop tracker held the line", what));
+    end
+    rejects = die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT);
+    misses = die_peer_code(1, bl2_rdie_pkg::R_MISS);
+    die_request(1, bl2_rdie_pkg::FC_READ_RO, line, result);
+    $display("tb: %s: die 1 saw %0d IM Rejects and %0d Misses from this die, done %0d cycles after die 2's combine",
+             what, die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT) - rejects, die_peer_code(1, bl2_rdie_pkg::R_MISS) - misses,
+             cycle - combined);
+    if (bl2_rdie_pkg::is_reject(result)) tb_fail("test", $sformatf("%s: die 1's read never completed", what));
+    if (with_dma) begin
+      if (die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT) == rejects)
+        tb_fail("test", $sformatf("%s: die 1's snoop was not IM-rejected while the DMA read waited", what));
+      `BL2_WAIT_FLAG_W(done, 4 * TO_SNP_RESET, $sformatf("%s: the DMA read", what))
+      expect_equal($sformatf("%s: RRESP", what), resp, 0);
+      $display("tb: %s: DMA read answered %0d cycles after die 2's combine", what, dma_done - combined);
+      if (dma_done - combined < DMA_WAIT_MIN)
+        tb_fail("test", $sformatf("%s: the DMA read was answered %0d cycles after die 2's combine, before the snoop tracker's TO_SNP",
+                                  what, dma_done - combined));
+    end else
+      expect_equal($sformatf("%s: IM Rejects from this die with no DMA waiting", what),
+                   die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT) - rejects, 0);
+    // die 2's snoop was tracked here and times out, released, as the snooper's only event
+    wait_unit_count(BL2_UNIT_FSNP, 1, 2 * TO_SNP_RESET);
+    expect_fab_event($sformatf("%s, after die 2's snoop timed out", what), BL2_UNIT_FSNP, FSNP_RELEASED, 2, line, 0);
+    expect_unit_count($sformatf("%s, after die 2's snoop timed out", what), BL2_UNIT_FSNP, 1);
+
+    // die 1 holds the line clean and drops it, so that the next round starts from memory
+    `BL2_WDIE(1, preload_state(line, bl2_rdie_pkg::S_INV, 1'b0))
+  endtask
+
+  task automatic test_dma_snoop_wait();
+    fabric_start(3'b111);
+    g_die[0].u_bfm.backoff = 64;
+    dma_snoop_round("no DMA waiting", fab_line(3, 42, 0, 0), 1'b0);
+    dma_snoop_round("DMA read waiting", fab_line(3, 42, 1, 0), 1'b1);
+    wait_all_idle();
+    g_die[0].u_bfm.backoff = 16;
+    core_expect(7, CMD_FETCH_RO, fab_line(3, 42, 1, 0), ST_GRANT_RO);
+    fabric_report();
+  endtask
+
+  // LATE WRITE-BACK AT THIS DIE AS HOME
+  // Die 1 held a line homed here changed and gave it to another agent, which stored to it. Die 1
+  // then sends the line back as a snooper's poisoned write-back, as a snooper that timed out on
+  // its combined response does up to TO_SNP after the snoop. The home never installs a
+  // write-back. Where the home holds the line in an IM state it answers FR_CO_INSTALL and drops
+  // it, so the newer value stays. Otherwise it answers FR_CO_MEMORY and writes the line to memory
+  // poisoned, also where the newer value had already reached memory: by the home's own cast-out,
+  // or by another die's cast-out into a full home set. Reads are then answered POISON.
+  localparam int WRITEBACK_WAIT = 4000;
+
+  task automatic late_writeback(string what, line_t line, int expected);
+    int answer = -1;
+    bit done = 0;
+    g_die[0].u_bfm.co_writeback = 1;
+    fork
+      begin
+        die_castout(1, line, answer);
+        done = 1;
+      end
+    join_none
+    `BL2_WAIT_FLAG_W(done, WRITEBACK_WAIT, $sformatf("%s: die 1's write-back", what))
+    expect_equal($sformatf("%s: answer to the late write-back", what), answer, expected);
+  endtask
+
+  task automatic test_giveup_writeback_late();
+    line_t line;
+    ldata_t value;
+    logic [1:0] resp;
+    fab_clean_start();
+
+    // the home's own copy went to memory first
+    line = fab_line(0, 43, 0, 0);
+    die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    core_expect(0, CMD_FETCH_EX, line, ST_GRANT_EX);
+    expect_die_state_soon(1, line, bl2_rdie_pkg::S_INV);
+    core_expect(0, CMD_STORE, line, ST_DONE, 1'b0, 32'h0ff0_f00f, {8{$urandom}});
+    core_expect(0, CMD_UNTOUCH, line, ST_DONE);
+    push_out_of_set(0, 43, 1);
+    `BL2_WAIT_FLAG_W(u_mem.peek(line) == bl2_ref_model::value_of(line), WRITEBACK_WAIT,
+                     "the home's cast-out of the stored line")
+    late_writeback("after the home's own cast-out", line, bl2_rdie_pkg::FR_CO_MEMORY);
+    `BL2_WAIT_FLAG_W(u_mem.poisoned.exists(line) && u_mem.poisoned[line], WRITEBACK_WAIT,
+                     "the poisoned memory write of the write-back")
+    bl2_ref_model::mark_poison(line);
+    core_expect(1, CMD_FETCH_RO, line, ST_POISON);
+
+    // the home holds the line exclusive at a core
+    line = fab_line(1, 43, 0, 0);
+    die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    core_expect(2, CMD_FETCH_EX, line, ST_GRANT_EX);
+    expect_die_state_soon(1, line, bl2_rdie_pkg::S_INV);
+    core_expect(2, CMD_STORE, line, ST_DONE, 1'b1, 32'hffff_0000, {8{$urandom}});
+    late_writeback("while a core here owns the line", line, bl2_rdie_pkg::FR_CO_INSTALL);
+    core_expect(3, CMD_FETCH_RO, line, ST_GRANT_RO);
+    dma_read(0, line, 8'd2, value, resp);
+    expect_equal("RRESP of a read after a dropped write-back", resp, 0);
+
+    // die 2's cast-out of the line into a full home set went to memory first
+    line = fab_line(2, 43, 0, 0);
+    for (int w = 0; w < WAYS; w++) core_expect(8 + w % 8, CMD_FETCH_RO, fab_line(2, 43, 1 + w, 0), ST_GRANT_RO);
+    die_owns(2, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    begin
+      int answer = -1;
+      die_castout(2, line, answer);
+      expect_equal("answer to die 2's cast-out into a full home set", answer, bl2_rdie_pkg::FR_CO_MEMORY);
+    end
+    `BL2_WAIT_FLAG_W(u_mem.peek(line) == bl2_ref_model::value_of(line), WRITEBACK_WAIT,
+                     "the memory write of die 2's cast-out")
+    late_writeback("after die 2's cast-out into a full home set", line, bl2_rdie_pkg::FR_CO_MEMORY);
+    `BL2_WAIT_FLAG_W(u_mem.poisoned.exists(line) && u_mem.poisoned[line], WRITEBACK_WAIT,
+                     "the poisoned memory write of the second write-back")
+    bl2_ref_model::mark_poison(line);
+    core_expect(4, CMD_FETCH_RO, line, ST_POISON);
+    fabric_report();
+  endtask
+
+  // QUERY CROSSING ITS COMBINED RESPONSE
+  // Core 6 holds a line changed and die 1 reads it, so this die's snoop tracker sends IM data and
+  // waits for the combined response. TO_CRESP is short, and die 1 holds its combined response
+  // back by about as long, so the tracker's query and the combined response cross on the wire.
+  // Die 1 answers the query by sending the combined response again. The snooper applies the first
+  // copy once, and the second is a repeat, discarded or answered with a final response again and
+  // logged as snooper code 3. Each round uses another hold, and at least one must cross.
+  localparam int CROSS_TO_CRESP = 64;
+  localparam int CROSS_HOLDS[4] = '{12, 24, 36, 48};
+
+  task automatic test_query_crossing();
+    int crossed = 0;
+    fabric_start(3'b111);
+    u_apb.write(BL2_REG_TO_CRESP, 32'(CROSS_TO_CRESP));
+    for (int round = 0; round < 4; round++) begin
+      line_t line = fab_line(round, 44, 0, 2);
+      int result;
+      int unsigned queries = g_die[0].u_bfm.n_queries;
+      longint query_sent = -1;
+      longint first_in = -1;
+      int copies_in = 0;
+      logic [31:0] value;
+      core_expect(6, CMD_FETCH_EX, line, ST_GRANT_EX);
+      core_expect(6, CMD_STORE, line, ST_DONE, 1'b0, 32'h00ff_ff00, {8{$urandom}});
+      wait_all_idle();
+      clear_events();
+      g_die[0].u_bfm.cresp_hold = CROSS_HOLDS[round];
+      fork
+        begin
+          longint started = cycle;
+          longint presp_out = -1;
+          while (cycle - started < 1500) begin
+            @(posedge clk);
+            if (lnk_tx_r2_valid[0] && lnk_tx_r2_hdr[2:0] == bl2_rdie_pkg::T2_PRESP && presp_out < 0) presp_out = cycle;
+            // Die 1 reads the hold when it sends, and its query answer needs the hold cleared.
+            if (presp_out >= 0 && cycle - presp_out == 40) g_die[0].u_bfm.cresp_hold = 0;
+            if (lnk_tx_r2_valid[0] && lnk_tx_r2_hdr[2:0] == bl2_rdie_pkg::T2_QUERY && query_sent < 0) query_sent = cycle;
+            if (lnk_rx_r2_valid[0] && lnk_rx_r2_hdr[2:0] == bl2_rdie_pkg::T2_CRESP) begin
+              if (first_in < 0) first_in = cycle;
+              copies_in++;
+            end
+          end
+        end
+      join_none
+      die_request(1, bl2_rdie_pkg::FC_READ_RO, line, result);
+      expect_equal($sformatf("round %0d: combined response of die 1's read", round), result, bl2_rdie_pkg::R_IM_HIT_XI);
+      repeat (1500) @(posedge clk);
+      g_die[0].u_bfm.cresp_hold = 0;
+      $display("tb: round %0d, hold %0d: query sent in cycle %0d, first combined response in cycle %0d, %0d copies",
+               round, CROSS_HOLDS[round], query_sent, first_in, copies_in);
+      expect_hold(6, line, HOLD_RO);
+      expect_die_state(1, line, bl2_rdie_pkg::S_IM_MC_CH);
+      if (query_sent >= 0 && first_in > query_sent && copies_in == 2) begin
+        crossed++;
+        expect_equal($sformatf("round %0d: queries that reached die 1", round), g_die[0].u_bfm.n_queries - queries, 1);
+        expect_fab_event($sformatf("round %0d, after the crossing", round), BL2_UNIT_FSNP, FSNP_UNTRACKED, 0, line, 0,
+                         1'b0, 1'b1);
+        expect_unit_count($sformatf("round %0d, after the crossing", round), BL2_UNIT_FSNP, 1);
+      end else if (query_sent < 0) expect_no_events($sformatf("round %0d, with no query", round));
+      core_expect(7, CMD_FETCH_RO, line, ST_GRANT_RO);
+    end
+    if (crossed == 0) tb_fail("test", "no query crossed its combined response");
+    u_apb.write(BL2_REG_TO_CRESP, 32'd256);
+    fabric_report();
+  endtask
+
+  `BL2_TEST("castout_removed_home", test_castout_removed_home())
+  `BL2_TEST("writeback_removed_home", test_writeback_removed_home())
+  `BL2_TEST("dma_owned_no_way_held", test_dma_owned_no_way_held())
+  `BL2_TEST("dma_owned_no_way_partial", test_dma_owned_no_way_partial())
+  `BL2_TEST("dma_snoop_wait", test_dma_snoop_wait())
+  `BL2_TEST("giveup_writeback_late", test_giveup_writeback_late())
+  `BL2_TEST("query_crossing", test_query_crossing())
+
+`undef BL2_WDIE
+`undef BL2_WAIT_FLAG_W
+`endif
