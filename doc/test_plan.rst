@@ -328,6 +328,12 @@ Corner cases of the requirements
        snoop is answered Miss at once. The DMA read must not be answered before the snoop tracker
        times out
      - fails, in the known-issues list (the DMA read does not wait)
+   * - ``dma_snoop_claim``
+     - a line held ``MC_RO`` here and on die 2, with a copy at core 0 that holds its XI channel; a
+       ``DEL_CTRL`` delete of the line's way waits for core 0, a DMA read of the line waits for the
+       delete, and die 1's read of the line must be answered IM Reject, not RO Hit; once core 0
+       takes the XI the DMA read and die 1's read complete
+     - passes
    * - ``dma_remote_multicopy``
      - a DMA partial write of a line held ``MC_RO`` here with a core copy while die 1 holds it
        ``IM_MC_RO``; ``FC_IO_WRITE``, other copies ``INV``, the line ``IM_EX_CH`` here

@@ -433,11 +433,113 @@
     fabric_report();
   endtask
 
+  // SNOOP OF A READ-ONLY LINE WHILE A DMA READ WAITS BEHIND A LINE DELETE
+  // This die holds a line homed on die 2 MC_RO beside die 2, with a copy at core 0, which holds
+  // its XI channel. DEL_CTRL deletes the ways of the set one at a time until the delete of the
+  // line's way offers core 0 its invalidate and holds the line. A DMA read of the line then waits
+  // for the delete, and die 1 reads the line. This die would answer that snoop RO Hit from its
+  // directory, but a snoop of a line that a DMA operation waits for is answered IM Reject. Core 0
+  // then takes the XI, the delete ends, the DMA read is served and die 1's read completes. TO_XI
+  // is raised, with TO_SNP above it, so that the held XI does not fence core 0.
+  localparam int CLAIM_TO_XI = 2000;
+  localparam int CLAIM_TO_SNP = 3000;
+
+  task automatic test_dma_snoop_claim();
+    line_t line = fab_line(1, 45, 0, 2);
+    int held_way = -1;
+    int answers;
+    int unsigned rejects;
+    int result = -1;
+    bit dma_done = 0;
+    bit die_done = 0;
+    logic [1:0] resp;
+    ldata_t value;
+    fabric_start(3'b111);
+    u_apb.write(BL2_REG_TO_SNP, 32'(CLAIM_TO_SNP));
+    u_apb.write(BL2_REG_TO_XI, 32'(CLAIM_TO_XI));
+    `BL2_WDIE(2, preload(line, bl2_rdie_pkg::S_MC_RO, 1'b0))
+    core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+    expect_die_state_soon(2, line, bl2_rdie_pkg::S_MC_RO);
+    wait_all_idle();
+
+    // the delete that meets the line
+    `BL2_CORE(0, hold_xi = 1)
+    for (int way = 0; way < WAYS && held_way < 0; way++) begin
+      logic [31:0] status;
+      logic [31:0] rdata;
+      logic slverr;
+      longint started;
+      u_apb.access(1'b1, REG_DEL_CTRL, {1'b1, 13'b0, 2'(1), 12'(45), 4'(way)}, rdata, slverr);
+      if (slverr) tb_fail("test", $sformatf("DEL_CTRL START for way %0d answered PSLVERR", way));
+      started = cycle;
+      status = '0;
+      while (!core_xi_valid[0] && (status[STATUS_DEL_BUSY_BIT] || !status[STATUS_DEL_DONE_BIT]) && cycle - started < 200)
+        u_apb.read(BL2_REG_STATUS, status);
+      if (core_xi_valid[0]) held_way = way;
+      else if (status[STATUS_DEL_BUSY_BIT] || !status[STATUS_DEL_DONE_BIT])
+        tb_fail("test", $sformatf("delete of way %0d neither done nor at core 0 after 200 cycles", way));
+    end
+    if (held_way < 0) begin
+      tb_fail("test", "no delete of the set offered core 0 an XI");
+      `BL2_CORE(0, hold_xi = 0)
+      return;
+    end
+    expect_equal("line of the XI offered to core 0", core_xi_line[BL2_LINE_W-1:0], line);
+    $display("tb: the delete of way %0d waits for core 0", held_way);
+
+    // the DMA read waits, and die 1's snoop meets it
+    fork
+      begin
+        dma_read(0, line, 8'd6, value, resp);
+        dma_done = 1;
+      end
+    join_none
+    repeat (100) @(posedge clk);
+    if (dma_done) tb_fail("test", "the DMA read was answered while the delete held the line");
+    rejects = die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT);
+    answers = 0;
+    for (int k = 0; k < 16; k++) answers += die_peer_code(1, k);
+    g_die[0].u_bfm.backoff = 64;
+    fork
+      begin
+        die_request(1, bl2_rdie_pkg::FC_READ_RO, line, result);
+        die_done = 1;
+      end
+    join_none
+    begin
+      int seen = answers;
+      longint started = cycle;
+      while (seen == answers && cycle - started < 400) begin
+        @(posedge clk);
+        seen = 0;
+        for (int k = 0; k < 16; k++) seen += die_peer_code(1, k);
+      end
+      if (seen == answers) tb_fail("test", "die 1's read got no answer from this die");
+    end
+    expect_equal("IM Rejects for die 1's snoop while the DMA read waited", die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT) - rejects,
+                 1);
+    if (dma_done) tb_fail("test", "the DMA read was answered before core 0 took its XI");
+
+    // core 0 lets the delete end
+    `BL2_CORE(0, hold_xi = 0)
+    `BL2_WAIT_FLAG_W(dma_done, 2000, "the DMA read after the delete")
+    expect_equal("RRESP of the DMA read", resp, 0);
+    `BL2_WAIT_FLAG_W(die_done, 8000, "die 1's read")
+    if (bl2_rdie_pkg::is_reject(result)) tb_fail("test", "die 1's read never completed");
+    expect_hold(0, line, HOLD_NONE);
+    g_die[0].u_bfm.backoff = 16;
+    u_apb.write(BL2_REG_TO_XI, 32'd512);
+    u_apb.write(BL2_REG_TO_SNP, 32'd1024);
+    core_expect(5, CMD_FETCH_RO, line, ST_GRANT_RO);
+    fabric_report();
+  endtask
+
   `BL2_TEST("castout_removed_home", test_castout_removed_home())
   `BL2_TEST("writeback_removed_home", test_writeback_removed_home())
   `BL2_TEST("dma_owned_no_way_held", test_dma_owned_no_way_held())
   `BL2_TEST("dma_owned_no_way_partial", test_dma_owned_no_way_partial())
   `BL2_TEST("dma_snoop_wait", test_dma_snoop_wait())
+  `BL2_TEST("dma_snoop_claim", test_dma_snoop_claim())
   `BL2_TEST("giveup_writeback_late", test_giveup_writeback_late())
   `BL2_TEST("query_crossing", test_query_crossing())
 
