@@ -661,6 +661,12 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        response again, the snooper applies it once (owner demoted, die 1 ``IM_MC_RO_CH``) and logs
        the second copy as snooper code 3; at least one of the four rounds must cross
      - passes, all four rounds crossed
+   * - ``query_crossing_requester``
+     - die 1's query for this die's broadcast, sent as its own IM Hit reaches this die (0 or 16
+       cycles later), reaching this die after the combine while the combined response is on its way;
+       this die sends the combined response again, die 1 answers both, the read is granted, and
+       the only event allowed is one stray (requester code 5) for die 1's second final response
+     - passes, both rounds crossed with one stray logged each
    * - ``log_same_cycle``
      - two undefined commands crossing two core ports in one cycle, and three stray partial
        responses reaching one requester slice over three links in one cycle; ``ERR_CNT``,

@@ -534,6 +534,76 @@
     fabric_report();
   endtask
 
+  // QUERY CROSSING THIS DIE'S COMBINED RESPONSE
+  // Core 8 reads a line that die 1 holds changed, and die 1 answers last. As soon as its IM Hit
+  // reaches this die, die 1 also sends a query for the broadcast, delayed by 0 or 16 cycles, so
+  // that the query reaches this die after the combine while the combined response is on its way
+  // to die 1. This die must send the combined response again, since it still waits for die 1's
+  // final response. Die 1 answers both copies with a final response, and the second may be logged
+  // here as a stray (requester code 5), the only event allowed. A query that arrives before the
+  // combine is dropped without a log. At least one round must cross.
+  localparam int QUERY_DELAYS[2] = '{0, 16};
+
+  task automatic test_query_crossing_requester();
+    int crossed = 0;
+    fab_clean_start();
+    for (int round = 0; round < 2; round++) begin
+      line_t line = fab_line(round, 46, 0, 2);
+      bl2_rdie_pkg::misbehave_t late = bl2_rdie_pkg::misbehave_none();
+      int unsigned repeats = g_die[0].u_bfm.n_cresp_after_final;
+      int cresps = 0;
+      logic [31:0] errors;
+      core_op_t op;
+      die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+      wait_all_idle();
+      clear_events();
+      late.delay = 20;
+      die_misbehave(1, late);
+      fork
+        begin
+          longint started = cycle;
+          bit sent = 0;
+          while (cycle - started < 600) begin
+            @(posedge clk);
+            if (lnk_tx_r2_valid[0] && lnk_tx_r2_hdr[2:0] == bl2_rdie_pkg::T2_CRESP) cresps++;
+            if (!sent && lnk_rx_r2_valid[0] && lnk_rx_r2_hdr[2:0] == bl2_rdie_pkg::T2_PRESP) begin
+              sent = 1;
+              fork
+                begin
+                  repeat (QUERY_DELAYS[round]) @(posedge clk);
+                  foreach (g_die[0].u_bfm.snoops[key])
+                    if (g_die[0].u_bfm.snoops[key].b.line == line)
+                      g_die[0].u_bfm.send_raw(bl2_rdie_pkg::T2_QUERY, g_die[0].u_bfm.snoops[key].b.rtag,
+                                              g_die[0].u_bfm.snoops[key].b.seq, line, 0);
+                end
+              join_none
+            end
+          end
+        end
+      join_none
+      core_wait(8, core_post(8, CMD_FETCH_RO, line), op);
+      expect_equal($sformatf("round %0d: status of the read", round), op.status, ST_GRANT_RO);
+      repeat (400) @(posedge clk);
+      expect_die_state(1, line, bl2_rdie_pkg::S_MC_RO);
+      u_apb.read(BL2_REG_ERR_CNT, errors);
+      $display("tb: round %0d, query %0d cycles after die 1's answer: %0d combined responses to die 1, %0d repeats at die 1, %0d events",
+               round, QUERY_DELAYS[round], cresps, g_die[0].u_bfm.n_cresp_after_final - repeats, errors);
+      if (cresps == 2) begin
+        crossed++;
+        expect_equal($sformatf("round %0d: repeated combined responses at die 1", round),
+                     g_die[0].u_bfm.n_cresp_after_final - repeats, 1);
+        if (errors > 1) tb_fail("test", $sformatf("round %0d: %0d events after the crossing, at most one allowed", round, errors));
+        if (errors == 1) expect_log($sformatf("round %0d, after the crossing", round), BL2_UNIT_FREQ, FREQ_STRAY, 1'b0);
+      end else begin
+        expect_equal($sformatf("round %0d: combined responses to die 1", round), cresps, 1);
+        expect_no_events($sformatf("round %0d, with the query dropped", round));
+      end
+      core_expect(9, CMD_FETCH_RO, line, ST_GRANT_RO);
+    end
+    if (crossed == 0) tb_fail("test", "no query crossed this die's combined response");
+    fabric_report();
+  endtask
+
   `BL2_TEST("castout_removed_home", test_castout_removed_home())
   `BL2_TEST("writeback_removed_home", test_writeback_removed_home())
   `BL2_TEST("dma_owned_no_way_held", test_dma_owned_no_way_held())
@@ -542,6 +612,7 @@
   `BL2_TEST("dma_snoop_claim", test_dma_snoop_claim())
   `BL2_TEST("giveup_writeback_late", test_giveup_writeback_late())
   `BL2_TEST("query_crossing", test_query_crossing())
+  `BL2_TEST("query_crossing_requester", test_query_crossing_requester())
 
 `undef BL2_WDIE
 `undef BL2_WAIT_FLAG_W
