@@ -46,6 +46,25 @@ UNIT_OPTIONS = COMPILE_OPTIONS
 # without it.
 TOP_LEVEL_OPTIONS = [str(COVERAGE_DIR / "coverage.vlt"), "-DBL2_TB_COV"] + COMPILE_OPTIONS
 
+# The test plan's cover points are covergroups bound into the die for the top-level builds only.
+# Each bin is one point, and the bins of every instance of a covergroup are counted together.
+COVER_POINTS = COVERAGE_DIR / "bl2_cover_points.sv"
+COVER_EXCLUSIONS = COVERAGE_DIR / "cover_exclusions.txt"
+TOP_LEVEL_OPTIONS += ["--coverage-user", str(COVER_POINTS)]
+
+# Points of the test plan that no covergroup counts yet. Each fails the target until it has a bin.
+NOT_COUNTED = {
+    "local commands": "every command against every state of the local results table",
+    "fabric responses": "every partial response rank, every combined code, every data source, NOTICE copies",
+    "conflict rules": "each of the five rules, victim answered from the directory, victim chosen again",
+    "fairness": "FV token passed, admission held (the FV entry time-out and the reject limit are log codes)",
+    "resources full": "ingress queue, egress slots, XI slots, snoop queue, snoop trackers with the reserved ones "
+                      "used, cast-out trackers, posted write buffer (DMA reads and writes in flight are counted)",
+    "link": "nak repeat used, 64 messages unacknowledged, link init from each side (the error kinds and the ack "
+            "time-out resend are log codes)",
+    "cast-out": "installed, written to memory, rejected and retried, speculative read discarded",
+}
+
 # Run-time options of single runs
 # Verilator checks a disable iff condition only at the clock edge, where the standard cancels
 # an attempt whenever the condition becomes true before the attempt ends. The bench's own reset
@@ -307,6 +326,52 @@ def summarize(data, excluded=(), missed_path=None):
     return totals, len(dropped)
 
 
+def cover_bins():
+    """The bins that the cover point file declares, as covergroup.coverpoint.bin."""
+    bins = []
+    group = point = None
+    for raw in COVER_POINTS.read_text().splitlines():
+        line = raw.strip()
+        found = re.match(r"covergroup\s+(\w+)", line)
+        if found:
+            group = found.group(1)
+        found = re.match(r"(\w+)\s*:\s*coverpoint\b", line)
+        if found:
+            point = found.group(1)
+        bins += [f"{group}.{point}.{name}" for name in re.findall(r"\bbins\s+(\w+)\s*=", line)]
+    if not bins:
+        raise ValueError(f"{COVER_POINTS}: no bins found")
+    return bins
+
+
+def read_cover_exclusions(path):
+    """Excluded bins as a map of bin to reason."""
+    excluded = {}
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = raw.split(None, 1)
+        if len(fields) < 2:
+            raise ValueError(f"{path}:{number}: expected 'bin reason'")
+        excluded[fields[0]] = fields[1]
+    return excluded
+
+
+def summarize_cover(data):
+    """Hits per bin of the cover point file over the given coverage data files."""
+    hits = {}
+    for path in data:
+        for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+            if not raw.startswith("C '") or "t\x02covergroup" not in raw:
+                continue
+            body, count = raw[3:].rsplit("' ", 1)
+            fields = dict(f.split("\x02", 1) for f in body.split("\x01")[1:])
+            if os.path.normpath(fields.get("f", "")) != str(COVER_POINTS):
+                continue
+            hits[fields["h"]] = hits.get(fields["h"], 0) + int(count)
+    return hits
+
+
 def percent(hit, found):
     return f"{100.0 * hit / found:5.1f}%" if found else "   n/a"
 
@@ -451,7 +516,27 @@ def main():
         out += lines
     elif top_level:
         out += ["", "The top-level runs left no coverage data that could be merged."]
-    out += ["", f"Target: {TARGET:.0f}% of lines and of branches over every run."]
+
+    # COVER POINTS
+    cover_short = True
+    if top_merged:
+        declared = cover_bins()
+        cover_excluded = read_cover_exclusions(COVER_EXCLUSIONS)
+        unknown = [name for name in cover_excluded if name not in declared]
+        if unknown:
+            sys.exit(f"coverage: {COVER_EXCLUSIONS.name} names bins that are not declared: {', '.join(unknown)}")
+        hits = summarize_cover(top_data)
+        counted = [name for name in declared if name not in cover_excluded]
+        missed = [name for name in counted if hits.get(name, 0) == 0]
+        absent = [name for name in declared if name not in hits]
+        out += ["", f"Cover points of the test plan (top-level runs): {len(counted) - len(missed)} of {len(counted)} bins hit, "
+                    f"{len(cover_excluded)} excluded"]
+        out += [f"  missed   {name}" for name in missed]
+        out += [f"  excluded {name}: {reason}" for name, reason in cover_excluded.items()]
+        out += [f"  not in the data: {name}" for name in absent]
+        out += ["", "Points of the test plan with no bin yet:"] + [f"  {group:16} {points}" for group, points in NOT_COUNTED.items()]
+        cover_short = bool(missed or absent or NOT_COUNTED)
+    out += ["", f"Target: {TARGET:.0f}% of lines and of branches over every run, and every cover point of the test plan hit."]
     (work / "summary.txt").write_text("\n".join(out) + "\n")
     print("\n".join(out))
 
@@ -465,7 +550,9 @@ def main():
         print(f"coverage: {len(failed)} runs did not pass: {', '.join(failed)}")
     if short:
         print(f"coverage: below the target of {TARGET:.0f}%")
-    return 1 if failed or not merged or short or (top_level and not top_merged) else 0
+    if top_level and cover_short:
+        print("coverage: cover points of the test plan missed or not counted")
+    return 1 if failed or not merged or short or (top_level and not top_merged) or (top_level and cover_short) else 0
 
 
 if __name__ == "__main__":
