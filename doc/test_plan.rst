@@ -1062,9 +1062,9 @@ has the detail.
 Cover points
 ============
 
-Coverage is to count each of these at least once over ``make test``. ``make coverage`` gives
-line and branch figures for the unit benches and the MP tests in Verilator, but no point below
-has been counted.
+Coverage is to count each of these at least once. ``make coverage`` counts the points that have
+covergroup bins over the top-level runs of the layout build in Verilator, and fails while a bin
+is missed or a point has none. "Partly counted" means that some points of the row have bins.
 
 .. list-table::
    :header-rows: 1
@@ -1084,21 +1084,21 @@ has been counted.
      - not collected
    * - fairness
      - FV token passed, FV entry time-out, admission held, reject limit reached
-     - not collected
+     - partly counted: the FV entry time-out and reject limit log codes
    * - resources full
      - ingress queue, egress slots, XI slots, snoop queue (24), snoop trackers with the reserved
        ones used, cast-out trackers, posted write buffer (48), DMA reads and writes in flight (8)
-     - not collected
+     - partly counted: DMA reads and writes in flight
    * - link
      - each error kind, nak repeat used, ack time-out resend, 64 messages unacknowledged, link
        init from each side
-     - not collected
+     - partly counted: the error kinds and the ack time-out resend by log code
    * - cast-out
      - installed, written to memory, rejected and retried, speculative read discarded
      - not collected
    * - errors
      - poison on beat 1, fence by time-out, partition state, line delete, every log code
-     - not collected
+     - counted, partly hit
    * - DMA
      - burst length classes, strobe patterns, window access, same-ID ordering hazards
-     - not collected
+     - counted, partly hit

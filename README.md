@@ -56,7 +56,7 @@ test `layout_e2e` runs it end to end.
 | `make test-long` | the longer random seeds of `dv/tests/tests_long.txt` (outside CI) |
 | `make mutants` | the mutant table of deliberate test bugs, each run on a copy (outside CI) |
 | `make mutants-ci` | every row of the mutant table, one job per processor (in CI) |
-| `make coverage` | line and branch coverage per unit in Verilator, over the unit benches and the top-level tests that run on the layout build, with constant functions excluded (outside CI; fails today, see `dv/README.rst`) |
+| `make coverage` | line and branch coverage per unit in Verilator, over the unit benches and the top-level tests that run on the layout build, with constant functions excluded, and the test plan's cover points (outside CI; fails today on the cover points, see `dv/README.rst`) |
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
@@ -172,7 +172,7 @@ the stream. The intervention figures use 24-cycle links.
 | link replay with flips and with drops and duplicates of every message, not only responses, each replay given on 24-cycle links | within 64 cycles | 57 cycles (one replay, two dies, 70 as run on wires of 31 and 30 cycles); 58 and 59 cycles on four dies (`f21` 59 of 10 replays, `f23` 59 of 8, `f41` 58 of 3, `f61` 58 of 9 on 24-cycle wires; up to 72 as run); every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21`, `f23`, `f41` and `f61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
-| line and branch coverage of the RTL | 90% each | not measured, missed: `make coverage` now runs the top-level tests on the layout build, whose C++ compiles (2,197 s of CPU time), but every run of it stops at time 0 with a null pointer in Verilator at the wait of `test_delete_hot`, so there are no top-level figures; the unit bench runs give 95.4% of lines and 93.0% of branches of the units they build; the fabric bench and `unit.pipe` are left out, and the test plan's cover points are not counted | `make coverage` |
+| line and branch coverage of the RTL | 90% each | met: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build; the fabric bench and `unit.pipe` are left out; `make coverage` still fails, because 42 of the 77 cover point bins were missed and seven groups of the test plan's cover points have no bin yet | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | -595.3 ps worst setup slack, total -2,822,666 ps, 2,382,218 cells, missed after two attempts at the fabric paths (registered link state, FV token and data-tag queue head, one-hot updates and the prefix-OR arbiter, then a combine decision in every requester tracker); the requester's combine is off the worst paths, which now run from a core's store read at the ingress into the LFC's admission block and tracker state (the fill path's store hold), from the pipeline's P4 pass register into the snoop trackers' XI vectors, from the link receive queues into the snoop trackers and the snooper's intake, and from the requester's data-tag queue head into the XI engine; run on a loaded machine (load average 50 to 67, 43 minutes); -503 ps before the two attempts, on older RTL without the fill path | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,571 cycles with the same output as the RTL, and no control output was unknown from the second clock edge of reset on | `make pnr-netlist-test` |
@@ -184,7 +184,7 @@ gives the flow and the tool versions. The mutant table of deliberate test bugs
 (`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`. CI runs every row of the
 table (`make mutants-ci`), with rows 15 and 30 waived by reasoning, and `make mutants` runs them
 outside CI. The coverage
-runs, their exclusions and why the figures stop short are described in `dv/README.rst`.
+runs, their exclusions, the per-unit figures and the cover points are described in `dv/README.rst`.
 
 ## Known issues
 
@@ -198,6 +198,7 @@ about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is built only for misses that need no broadcast and whose victim
 has no core copies. The
 full-size synthesis misses the clock by 595 ps after two attempts at its fabric paths.
-`make formal` fails and `make coverage` has no top-level figures. A remote cast-out that
+`make formal` fails, and `make coverage` meets its line and branch figures but fails on the
+cover points. A remote cast-out that
 reaches the home after the reader has used the older line is not discarded, which only a sender
 that breaks conflict rule 1 can cause.
