@@ -732,6 +732,16 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        no core copy, two writes to one line, a full write beside a partial one, and eight writes
        in flight to one set, each line read back by a core
      - passes
+   * - ``layout_dma_bursts``
+     - on the layout build: DMA bursts of two, four and eight lines in one 4 KB page, written
+       whole and in part over a line a core owns changed, read back by bursts and by a core, and
+       a write and a read across the page edge answered ``SLVERR`` and logged as I/O codes 2 and 1
+     - passes
+   * - ``layout_illegal``
+     - on the layout build: a fetch sent with no credit left while the block is disabled, and a
+       fetch with the tag of the core's outstanding fetch, each answered ``ERROR`` and logged
+       (cif codes 6 and 10) while the other requests are served
+     - passes
 
 AXI and registers
 -----------------

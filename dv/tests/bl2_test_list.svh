@@ -136,6 +136,8 @@
   `BL2_TEST("layout_local", test_layout_local())
   `BL2_TEST("layout_upgrade", test_layout_upgrade())
   `BL2_TEST("layout_dma", test_layout_dma())
+  `BL2_TEST("layout_dma_bursts", test_layout_dma_bursts())
+  `BL2_TEST("layout_illegal", test_layout_illegal())
 `endif
 
   task automatic run_test();

@@ -390,3 +390,86 @@
       for (int i = 0; i < 8; i++) core_expect(i % 4, CMD_FETCH_RO, make_line(round, 56, 1 + i), ST_GRANT_RO);
     end
   endtask
+
+  // DMA BURSTS OF SEVERAL LINES
+  // Bursts of two, four and eight lines inside one 4 KB page are written whole and in part, with
+  // one line of the page held exclusive and changed by a core, and read back by bursts, each line
+  // checked against the reference model. A burst that crosses the page edge is refused with
+  // SLVERR, logged as I/O code 2 (write) or 1 (read) with its AxID and AxLEN, and changes no line.
+  task automatic test_layout_dma_bursts();
+    line_t page_end = BASE_LINE + (line_t'(300) << 6) + line_t'(63);
+    line_t first = page_end - 7;
+    logic [1:0] resp;
+    burst_data_t data;
+
+    core_expect(1, CMD_FETCH_EX, first + 2, ST_GRANT_EX);
+    core_expect(1, CMD_STORE, first + 2, ST_DONE, 1'b0, 32'h0ff0_0ff0, {8{$urandom}});
+    io_burst_write("write of 8 lines", first, 8, 8'd1, -1, 0);
+    expect_hold(1, first + 2, HOLD_NONE);
+
+    io_wait(0, io_post_write(0, first, 4, io_random_data(), io_strobes(1), 8'd2), resp, data);
+    expect_equal("BRESP of a partial write of 4 lines", resp, 0);
+    io_wait(0, io_post_write(0, first + 6, 2, io_random_data(), io_strobes(1), 8'd2), resp, data);
+    expect_equal("BRESP of a partial write of 2 lines", resp, 0);
+    io_burst_read("read of 2 lines", first + 4, 2, 8'd3, 0);
+    io_burst_read("read of 8 lines", first, 8, 8'd3, 0);
+    wait_all_idle();
+
+    // across the page edge
+    clear_events();
+    io_burst_write("write of 2 lines across 4 KB", page_end, 2, 8'd4, -1, 1);
+    expect_io_first("after a write across 4 KB", BL2_IO_EVT_WR_SHAPE, 8'd4, 8'd3);
+    clear_events();
+    io_burst_read("read of 4 lines across 4 KB", page_end - 1, 4, 8'd5, 1);
+    expect_io_first("after a read across 4 KB", BL2_IO_EVT_RD_SHAPE, 8'd5, 8'd7);
+    wait_all_idle();
+    expect_only_unit("after a read across 4 KB", BL2_UNIT_IO, 1);
+
+    io_read_back(first, 8, 0);
+  endtask
+
+  // REQUESTS WITHOUT A CREDIT OR WITH A BUSY TAG
+  // With the block disabled, core 3 sends two fetches to one slice, which use its credits, and a
+  // third with none. The third is answered ERROR and logged as cif code 6, and the other two are
+  // served once the block is enabled. Core 0 then sends a fetch with the tag of its own
+  // outstanding fetch, which is answered ERROR and logged as cif code 10, while the first is
+  // served. Each event is counted once, and no state changes.
+  task automatic test_layout_illegal();
+    line_t line = make_line(1, 24, 1);
+    int tickets[3];
+    core_op_t result;
+    core_op_t reuse;
+    int counts[16];
+
+    clear_events();
+    foreach (counts[u]) counts[u] = 0;
+    u_apb.write(BL2_REG_CTRL, 32'h0);
+    tickets[0] = core_post(3, CMD_FETCH_RO, make_line(1, 24, 3));
+    tickets[1] = core_post(3, CMD_FETCH_RO, make_line(1, 24, 4));
+    tickets[2] = core_post(3, CMD_FETCH_RO, make_line(1, 24, 5), 1'b0, '0, '0, ILL_CREDIT);
+    repeat (20) @(posedge clk);
+    u_apb.write(BL2_REG_CTRL, 32'h1 << BL2_CTRL_ENABLE_BIT);
+    for (int i = 0; i < 3; i++) begin
+      core_wait(3, tickets[i], result);
+      expect_equal($sformatf("no-credit sequence request %0d status", i), result.status,
+                   i == 2 ? ST_ERROR : ST_GRANT_RO);
+    end
+    expect_log("after a request without a credit", BL2_UNIT_CIF, BL2_CIF_EVT_NO_CREDIT, 1'b0);
+    counts[BL2_UNIT_CIF] = 1;
+    expect_unit_counts("after a request without a credit", counts);
+
+    clear_events();
+    tickets[0] = core_post(0, CMD_FETCH_RO, line);
+    tickets[1] = core_post(0, CMD_FETCH_EX, make_line(1, 24, 2), 1'b0, '0, '0, ILL_TAG);
+    core_wait(0, tickets[1], reuse);
+    core_wait(0, tickets[0], result);
+    expect_equal("status of a fetch with a busy tag", reuse.status, ST_ERROR);
+    expect_equal("status of the outstanding fetch", result.status, ST_GRANT_RO);
+    expect_equal("busy tag is the outstanding fetch's tag", reuse.tag, result.tag);
+    expect_log("after a busy tag", BL2_UNIT_CIF, BL2_CIF_EVT_TAG_BUSY, 1'b0);
+    expect_cif_synd("after a busy tag", CMD_FETCH_EX, reuse.tag, 0, 1'b0);
+    expect_unit_counts("after a busy tag", counts);
+    expect_hold(0, line, HOLD_RO);
+    expect_hold(0, make_line(1, 24, 2), HOLD_NONE);
+    wait_all_idle();
+  endtask
