@@ -371,14 +371,35 @@ die is up for the fabric and every miss of the UP build, whose victim has no cor
   the bank write, which arrives after the tracker may have been reused. A tracker whose line
   went by a response pass is freed once its core takes the last beat.
 
-Not built yet: the directory pass after a combine or after the victim's acknowledgments, the
-separate pool of fill entries, a direct bank write outside the pass slots, and the cast-out
-tracker's own bank read. A miss that broadcasts, or whose victim has core copies, still fills by
-one fill pass once the data, the combine and the acknowledgments are all in. That pass writes the
-entry, reads a changed victim into a cast-out tracker reserved at P0, writes the new line and
-sends the core's data from the tracker buffer at P6 and P7, and its tracker holds the line until
-the core takes the last beat. Data from the fabric therefore still reaches the core through that
-pass.
+A miss whose combine names an IM die as the source (fill kinds ``FK_MASTER``, ``FK_MASTER_CH``
+and ``FK_CEX_LC``) writes its entry by a directory pass of its own, the entry pass. Such data is
+never reissued after the combine, only poisoned on a time-out, so the entry can be written before
+it arrives:
+
+* The entry pass is a ``PT_FILL`` re-pass with the record bit ``PF_ENTRY`` set. It starts in the
+  cycle the tracker hears go, or later once the victim's acknowledgments are in, and only when
+  no fabric beat of the attempt arrived before the go. It writes the entry and reads a changed
+  victim into a cast-out tracker as a fill pass does, but books neither the tracker buffer nor
+  an egress slot, and answers ``RC_INSTALLED``. The requester's hold of the line ends at that
+  result, as it ends at a fill pass.
+* Fabric beats that arrive from the go on take the core's fill slot while it is free. The slot
+  holds the line until the entry pass reports, and the egress may show it in the cycle of that
+  P4 result, so the core's first beat and the directory write share a cycle. If the pass fails
+  (no way, a new victim, a victim read not booked, a conflict), the slot drops the line, which
+  the core never saw, and the attempt fills by one fill pass with its data as below.
+* From the entry pass on, the tracker behaves as one whose lookup wrote the entry: the bank
+  write follows once both beats are in, store-class passes on the line wait for its grant, and
+  the tracker is freed at that grant when its line is in the fill slot. A tracker freed there
+  is not admitted again while the requester still holds its broadcast (final responses, resend
+  or credit) or its own memory read is outstanding.
+
+Not built yet: the directory pass after a combine with memory as the source or after the
+victim's acknowledgments, the separate pool of fill entries, a direct bank write outside the
+pass slots, and the cast-out tracker's own bank read. Every other miss that broadcasts, or whose
+victim has core copies, still fills by one fill pass once the data, the combine and the
+acknowledgments are all in. That pass writes the entry, reads a changed victim into a cast-out
+tracker reserved at P0, writes the new line and sends the core's data from the tracker buffer at
+P6 and P7, and its tracker holds the line until the core takes the last beat.
 
 A line homed here that comes over the fabric (an IM die sources it) fills without waiting for the
 memory read issued with the broadcast. That read's beats are dropped at the tracker buffer, and

@@ -67,6 +67,9 @@ module bl2_cif #(
     lfc_frsp_beat,
     lfc_frsp_data,
     lfc_frsp_line,
+    lfc_frsp_open,
+    lfc_fslot_open,
+    lfc_fslot_drop,
     cif_frsp_free,
     xi_out_valid,
     xi_out_slot,
@@ -163,6 +166,9 @@ module bl2_cif #(
   input wire [SLICES-1:0] lfc_frsp_beat;
   input wire [SLICES*BL2_BEAT_W-1:0] lfc_frsp_data;
   input wire [SLICES*BL2_LINE_W-1:0] lfc_frsp_line;
+  input wire [SLICES-1:0] lfc_frsp_open;  // the line's entry is written
+  input wire [SLICES*CORES-1:0] lfc_fslot_open;  // the held line's entry is written now
+  input wire [SLICES*CORES-1:0] lfc_fslot_drop;  // the held line is dropped
   output wire [SLICES*CORES-1:0] cif_frsp_free;
 
   // SLICE XI
@@ -221,6 +227,8 @@ module bl2_cif #(
       wire [SLICES-1:0] rsp_free;
       wire [SLICES-1:0] fill_valid;
       wire [SLICES-1:0] fill_free;
+      wire [SLICES-1:0] fill_release;
+      wire [SLICES-1:0] fill_drop;
       wire [SLICES-1:0] xi_valid;
       wire [SLICES-1:0] xi_hold;
       wire [SLICES-1:0] xi_take;
@@ -254,6 +262,8 @@ module bl2_cif #(
         assign cif_rsp_free[s*CORES+c] = rsp_free[s];
         assign fill_valid[s] = lfc_frsp_valid[s] & (lfc_frsp_core[s*CORE_W+:CORE_W] == CORE_NUM);
         assign cif_frsp_free[s*CORES+c] = fill_free[s];
+        assign fill_release[s] = lfc_fslot_open[s*CORES+c];
+        assign fill_drop[s] = lfc_fslot_drop[s*CORES+c];
         assign xi_valid[s] = xi_out_valid[s*CORES+c];
         assign cif_xi_take[s*CORES+c] = xi_take[s];
         assign cif_xi_dlv[s*CORES+c] = xi_dlv[s];
@@ -331,6 +341,9 @@ module bl2_cif #(
           .fill_beat(lfc_frsp_beat),
           .fill_data(lfc_frsp_data),
           .fill_line(lfc_frsp_line),
+          .fill_open(lfc_frsp_open),
+          .fill_release(fill_release),
+          .fill_drop(fill_drop),
           .err_valid(err_valid),
           .err_tag(err_tag),
           .err_status(err_status),

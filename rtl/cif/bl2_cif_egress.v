@@ -18,6 +18,9 @@ module bl2_cif_egress #(
     fill_beat,
     fill_data,
     fill_line,
+    fill_open,
+    fill_release,
+    fill_drop,
     err_valid,
     err_tag,
     err_status,
@@ -63,6 +66,9 @@ module bl2_cif_egress #(
   input wire [SLICES-1:0] fill_beat;
   input wire [SLICES*BL2_BEAT_W-1:0] fill_data;
   input wire [SLICES*BL2_LINE_W-1:0] fill_line;
+  input wire [SLICES-1:0] fill_open;  // with a beat: the line's entry is written
+  input wire [SLICES-1:0] fill_release;  // the entry of the held line is written now
+  input wire [SLICES-1:0] fill_drop;  // the entry pass of the held line failed
   input wire err_valid;
   input wire [BL2_TAG_W-1:0] err_tag;
   input wire [BL2_STAT_W-1:0] err_status;
@@ -256,13 +262,17 @@ module bl2_cif_egress #(
       // One line per slice, written beat by beat as the slice receives it. The second beat
       // carries the final status, so a poisoned second beat still reaches the core as POISON.
       // The line is shown only once both beats are in, because the port sends a line's beats
-      // back to back and keeps a shown beat stable.
+      // back to back and keeps a shown beat stable. Fabric data can arrive before its entry is
+      // written. It is then held until the slice releases it, which may happen in the cycle the
+      // entry pass writes the directory, so the core's first beat and that write share a cycle.
+      // A held line that the slice drops was never shown, and frees the slot as if taken.
       wire fill_first = fill_valid[s] & ~fill_beat[s];
       wire fill_second = fill_valid[s] & fill_beat[s];
       wire [BL2_LINE_W-1:0] fill_in_line = fill_line[s*BL2_LINE_W+:BL2_LINE_W];
       wire fill_leave = done_src[FILL_SRC+s];
       reg fill_used;
       reg fill_has_second;
+      reg fill_opened;
       reg fill_free_q;
       reg [BL2_TAG_W-1:0] fill_slot_tag;
       reg [BL2_STAT_W-1:0] fill_slot_status;
@@ -284,19 +294,22 @@ module bl2_cif_egress #(
         if (!rst_n) begin
           fill_used <= 1'b0;
           fill_has_second <= 1'b0;
+          fill_opened <= 1'b0;
           fill_free_q <= 1'b0;
         end else begin
-          fill_free_q <= fill_leave;
-          if (fill_leave) begin
-            fill_used <= 1'b0;
-            fill_has_second <= 1'b0;
-          end
+          fill_free_q <= fill_leave | fill_drop[s];
           if (fill_first) fill_used <= 1'b1;
           if (fill_second) fill_has_second <= 1'b1;
+          if ((fill_valid[s] & fill_open[s]) | fill_release[s]) fill_opened <= 1'b1;
+          if (fill_leave | fill_drop[s]) begin
+            fill_used <= 1'b0;
+            fill_has_second <= 1'b0;
+            fill_opened <= 1'b0;
+          end
         end
       end
 
-      assign head_valid[FILL_SRC+s] = fill_used & fill_has_second;
+      assign head_valid[FILL_SRC+s] = fill_used & fill_has_second & (fill_opened | fill_release[s]);
       assign head_pair[FILL_SRC+s] = 1'b1;
       assign head_second[FILL_SRC+s] = fill_has_second;
       assign head_tag[(FILL_SRC+s)*BL2_TAG_W+:BL2_TAG_W] = fill_slot_tag;
@@ -304,7 +317,10 @@ module bl2_cif_egress #(
       assign head_data0[(FILL_SRC+s)*BL2_BEAT_W+:BL2_BEAT_W] = fill_data0;
       assign head_data1[(FILL_SRC+s)*BL2_BEAT_W+:BL2_BEAT_W] = fill_data1;
       assign fill_free[s] = fill_free_q;
-      assign fill_busy[s] = fill_used;
+      // A line held for its entry pass does not hold the line slots back. That pass may wait in
+      // the slice behind a response pass that needs a line slot of this core, and the line is
+      // not yet granted, so no later grant of it can be in those slots.
+      assign fill_busy[s] = fill_used & (fill_opened | fill_release[s]);
 
       assign xi_hold[s] = (hold_match != {EGR_SLOTS{1'b0}}) |
           (in_first & in_grant & (in_line == probe_line)) |

@@ -457,6 +457,9 @@ module bl2_die #(
   wire [SLICES-1:0]                lfc_frsp_beat;
   wire [SLICES*BL2_BEAT_W-1:0]     lfc_frsp_data;
   wire [SLICES*BL2_LINE_W-1:0]     lfc_frsp_line;
+  wire [SLICES-1:0]                lfc_frsp_open;
+  wire [SLICES*CORES-1:0]          lfc_fslot_open;
+  wire [SLICES*CORES-1:0]          lfc_fslot_drop;
   wire [SLICES*CORES-1:0]          cif_frsp_free;
   wire [SLICES*CORES-1:0]          xi_out_valid;
   wire [SLICES*BL2_XI_SLOT_W-1:0]  xi_out_slot;
@@ -657,6 +660,9 @@ module bl2_die #(
       .lfc_frsp_beat(lfc_frsp_beat),
       .lfc_frsp_data(lfc_frsp_data),
       .lfc_frsp_line(lfc_frsp_line),
+      .lfc_frsp_open(lfc_frsp_open),
+      .lfc_fslot_open(lfc_fslot_open),
+      .lfc_fslot_drop(lfc_fslot_drop),
       .cif_frsp_free(cif_frsp_free),
       .xi_out_valid(xi_out_valid),
       .xi_out_slot(xi_out_slot),
@@ -767,6 +773,9 @@ module bl2_die #(
           .lfc_frsp_beat(lfc_frsp_beat[s]),
           .lfc_frsp_data(lfc_frsp_data[s*BL2_BEAT_W+:BL2_BEAT_W]),
           .lfc_frsp_line(lfc_frsp_line[s*BL2_LINE_W+:BL2_LINE_W]),
+          .lfc_frsp_open(lfc_frsp_open[s]),
+          .lfc_fslot_open(lfc_fslot_open[s*CORES+:CORES]),
+          .lfc_fslot_drop(lfc_fslot_drop[s*CORES+:CORES]),
           .cif_frsp_free(cif_frsp_free[s*CORES+:CORES]),
           .xi_out_valid(xi_out_valid[s*CORES+:CORES]),
           .xi_out_slot(xi_out_slot[s*BL2_XI_SLOT_W+:BL2_XI_SLOT_W]),

@@ -19,5 +19,6 @@ localparam integer PF_NEW_POT = 86;                  // first pass, may take off
 localparam integer PF_TB     = 87;                   // tracker buffer read at offsets 5 and 6
 localparam integer PF_DAT    = 88;                   // tracker data port at offsets 6 and 7
 localparam integer PF_SPENT  = 89;                   // egress slot spent at P0
-localparam integer PF_XI_VEC = 90;                   // CORES
+localparam integer PF_ENTRY  = 90;                   // fill writes the entry only, a bank write follows
+localparam integer PF_XI_VEC = 91;                   // CORES
 localparam integer PASS_W    = PF_XI_VEC + CORES;

@@ -38,6 +38,7 @@ module bl2_lfc #(
     lfc_rep_poison,
     lfc_rep_status,
     lfc_rep_vic_rd,
+    lfc_rep_entry,
     pipe_rep_ready,
     pipe_res_valid,
     pipe_res_class,
@@ -64,6 +65,9 @@ module bl2_lfc #(
     lfc_frsp_beat,
     lfc_frsp_data,
     lfc_frsp_line,
+    lfc_frsp_open,
+    lfc_fslot_open,
+    lfc_fslot_drop,
     cif_frsp_free,
     lfc_fslot_valid,
     lfc_fslot_line,
@@ -182,6 +186,7 @@ module bl2_lfc #(
   output wire lfc_rep_poison;
   output wire [BL2_STAT_W-1:0] lfc_rep_status;
   output wire lfc_rep_vic_rd;
+  output wire lfc_rep_entry;
   input wire pipe_rep_ready;
   input wire pipe_res_valid;
   input wire [2:0] pipe_res_class;
@@ -208,6 +213,9 @@ module bl2_lfc #(
   output wire lfc_frsp_beat;
   output wire [BL2_BEAT_W-1:0] lfc_frsp_data;
   output reg [BL2_LINE_W-1:0] lfc_frsp_line;
+  output reg lfc_frsp_open;  // the line's entry is written, so it may leave once both beats are in
+  output reg [CORES-1:0] lfc_fslot_open;  // the entry of the line held in a core's fill slot is written now
+  output reg [CORES-1:0] lfc_fslot_drop;  // its entry pass failed, so the held line is dropped
   input wire [CORES-1:0] cif_frsp_free;
   output wire [CORES-1:0] lfc_fslot_valid;  // a core's fill slot holds a grant not yet taken
   output wire [CORES*BL2_LINE_W-1:0] lfc_fslot_line;
@@ -301,7 +309,9 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] rep_poison;
   wire [LFC_TRK*BL2_STAT_W-1:0] rep_status;
   wire [LFC_TRK-1:0] rep_vic_rd;
+  wire [LFC_TRK-1:0] rep_entry;
   wire [LFC_TRK-1:0] ready_now;
+  wire [LFC_TRK-1:0] ready_entry;
   wire [LFC_TRK-1:0] ready_poison;
   wire [LFC_TRK*BL2_STAT_W-1:0] ready_status;
   wire [LFC_TRK-1:0] want_xi;
@@ -319,9 +329,13 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] mem_block;
   wire [LFC_TRK-1:0] rd_held;
   wire [LFC_TRK-1:0] fill_hold;
-  wire [LFC_TRK-1:0] installed;
   wire [LFC_TRK-1:0] byp_sent;
   wire [LFC_TRK*BL2_STAT_W-1:0] byp_status;
+  wire [LFC_TRK-1:0] byp_mem_ok;
+  wire [LFC_TRK-1:0] byp_fab_ok;
+  wire [LFC_TRK-1:0] byp_open;
+  wire [LFC_TRK-1:0] slot_open;
+  wire [LFC_TRK-1:0] slot_drop;
   wire [LFC_TRK-1:0] retire;
   wire [LFC_TRK-1:0] list_member;
   wire [LFC_TRK-1:0] list_done;
@@ -444,7 +458,8 @@ module bl2_lfc #(
   wire res_mine = pipe_res_valid && ((pipe_res_class == PC_NEW) || (pipe_res_class == PC_REPASS)) &&
       ((pipe_res_trk >> TRK_W) == 0);
   wire [TRK_W-1:0] res_trk = pipe_res_trk[TRK_W-1:0];
-  wire res_miss = res_mine && ((pipe_res_code == RC_MISS) || (pipe_res_code == RC_INSTALLED));
+  wire res_miss = res_mine && ((pipe_res_code == RC_MISS) ||
+      ((pipe_res_code == RC_INSTALLED) && !rep_entry[pipe_res_trk[TRK_W-1:0]]));
   wire go_mine = freq_go_valid && ((freq_go_trk >> TRK_W) == 0);
   wire rdat_mine = home_rdat_valid && (home_rdat_class == PC_REPASS) &&
       ((home_rdat_trk >> TRK_W) == 0);
@@ -490,7 +505,7 @@ module bl2_lfc #(
   // a miss result goes straight to the memory read port in the same way.
   localparam integer NEW_W = TRK_W + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W;
   localparam integer REP_W = TRK_W + 4 + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W + WAY_W +
-      CORES + 3 + BL2_STAT_W;
+      CORES + 4 + BL2_STAT_W;
   localparam integer XI_W = TRK_W + CORES + 2 + BL2_LINE_W;
   localparam integer RD_W = TRK_W + BL2_LINE_W;
 
@@ -521,7 +536,8 @@ module bl2_lfc #(
         rep_xi_kind[gf],
         rep_poison[gf],
         rep_status[gf*BL2_STAT_W+:BL2_STAT_W],
-        rep_vic_rd[gf]
+        rep_vic_rd[gf],
+        rep_entry[gf]
       };
       assign xi_fields[gf*XI_W+:XI_W] = {
         TRK_ID, xi_vec[gf*CORES+:CORES], xi_kind[gf], xi_ro[gf], xi_line[gf*BL2_LINE_W+:BL2_LINE_W]
@@ -559,8 +575,9 @@ module bl2_lfc #(
     for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
       if (ready_trk == scan[TRK_W-1:0]) ready_fields = rep_fields[scan*REP_W+:REP_W];
     end
-    ready_fields[BL2_STAT_W+1] = ready_poison[ready_trk];
-    ready_fields[1+:BL2_STAT_W] = ready_status[ready_trk*BL2_STAT_W+:BL2_STAT_W];
+    ready_fields[BL2_STAT_W+2] = ready_poison[ready_trk];
+    ready_fields[2+:BL2_STAT_W] = ready_status[ready_trk*BL2_STAT_W+:BL2_STAT_W];
+    ready_fields[0] = ready_entry[ready_trk];
   end
 
   wire [NEW_W-1:0] new_out;
@@ -667,7 +684,8 @@ module bl2_lfc #(
     lfc_rep_xi_kind,
     lfc_rep_poison,
     lfc_rep_status,
-    lfc_rep_vic_rd
+    lfc_rep_vic_rd,
+    lfc_rep_entry
   } = rep_out;
   assign {xi_trk, lfc_xi_vec, lfc_xi_kind, lfc_xi_ro, lfc_xi_line} = xi_out;
   assign {rd_trk, home_rd_line} = rd_out;
@@ -773,6 +791,8 @@ module bl2_lfc #(
   // Each core has one fill slot per slice in its egress. The first beat of an installed line
   // takes the slot when it is free, and the second beat follows into the same slot. A line whose
   // first beat finds the slot taken is answered from its buffer once its bank write is granted.
+  // Fabric data may take the slot while its entry pass is still on its way. The slot then holds
+  // the line until that pass has written the entry, or drops it if the pass fails.
   reg [CORES-1:0] fslot_busy_q;
   reg [BL2_LINE_W-1:0] fslot_line_q[0:CORES-1];
   reg [CORE_W-1:0] rdat_core;
@@ -792,9 +812,9 @@ module bl2_lfc #(
     end
   end
 
-  wire rdat_installed = rdat_mine && !home_rdat_fab && installed[rdat_trk];
-  wire byp_first = rdat_installed && !home_rdat_beat && !fslot_busy_q[rdat_core];
-  wire byp_second = rdat_installed && home_rdat_beat && byp_sent[rdat_trk];
+  wire rdat_slot = rdat_mine && (home_rdat_fab ? byp_fab_ok[rdat_trk] : byp_mem_ok[rdat_trk]);
+  wire byp_first = rdat_slot && !home_rdat_beat && !fslot_busy_q[rdat_core];
+  wire byp_second = rdat_slot && home_rdat_beat && byp_sent[rdat_trk];
 
   always @(*) begin
     lfc_frsp_valid = byp_first || byp_second;
@@ -802,8 +822,17 @@ module bl2_lfc #(
     lfc_frsp_tag = rdat_tag;
     lfc_frsp_line = rdat_line;
     lfc_frsp_status = byp_status[rdat_trk*BL2_STAT_W+:BL2_STAT_W];
+    lfc_frsp_open = byp_open[rdat_trk];
     byp_take = {LFC_TRK{1'b0}};
     byp_take[rdat_trk] = byp_first;
+  end
+
+  // Only the tracker of a pass result opens or drops its line, so the result's core names the slot.
+  always @(*) begin
+    lfc_fslot_open = {CORES{1'b0}};
+    lfc_fslot_drop = {CORES{1'b0}};
+    lfc_fslot_open[res_core] = res_mine && slot_open[res_trk];
+    lfc_fslot_drop[res_core] = res_mine && slot_drop[res_trk];
   end
 
   assign lfc_frsp_beat = home_rdat_beat;
@@ -912,9 +941,11 @@ module bl2_lfc #(
           .rep_poison(rep_poison[gt]),
           .rep_status(rep_status[gt*BL2_STAT_W+:BL2_STAT_W]),
           .rep_vic_rd(rep_vic_rd[gt]),
+          .rep_entry(rep_entry[gt]),
           .ready_now(ready_now[gt]),
           .ready_poison(ready_poison[gt]),
           .ready_status(ready_status[gt*BL2_STAT_W+:BL2_STAT_W]),
+          .ready_entry(ready_entry[gt]),
           .want_xi(want_xi[gt]),
           .xi_vec(xi_vec[gt*CORES+:CORES]),
           .xi_kind(xi_kind[gt]),
@@ -933,9 +964,13 @@ module bl2_lfc #(
           .fab_done(fab_done[gt]),
           .mem_block(mem_block[gt]),
           .rd_held(rd_held[gt]),
-          .installed(installed[gt]),
           .byp_sent(byp_sent[gt]),
           .byp_status(byp_status[gt*BL2_STAT_W+:BL2_STAT_W]),
+          .byp_mem_ok(byp_mem_ok[gt]),
+          .byp_fab_ok(byp_fab_ok[gt]),
+          .byp_open(byp_open[gt]),
+          .slot_open(slot_open[gt]),
+          .slot_drop(slot_drop[gt]),
           .fill_hold(fill_hold[gt])
       );
     end

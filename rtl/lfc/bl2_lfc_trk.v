@@ -69,9 +69,11 @@ module bl2_lfc_trk #(
     rep_poison,
     rep_status,
     rep_vic_rd,
+    rep_entry,
     ready_now,
     ready_poison,
     ready_status,
+    ready_entry,
     want_xi,
     xi_vec,
     xi_kind,
@@ -90,9 +92,13 @@ module bl2_lfc_trk #(
     fab_done,
     mem_block,
     rd_held,
-    installed,
     byp_sent,
     byp_status,
+    byp_mem_ok,
+    byp_fab_ok,
+    byp_open,
+    slot_open,
+    slot_drop,
     fill_hold
 );
 
@@ -183,9 +189,11 @@ module bl2_lfc_trk #(
   output wire rep_poison;
   output wire [BL2_STAT_W-1:0] rep_status;
   output wire rep_vic_rd;
+  output wire rep_entry;  // fill writes the entry only, its data follows by a bank write
   output wire ready_now;
   output wire ready_poison;
   output wire [BL2_STAT_W-1:0] ready_status;
+  output wire ready_entry;
   output wire want_xi;
   output wire [CORES-1:0] xi_vec;
   output wire xi_kind;
@@ -204,9 +212,13 @@ module bl2_lfc_trk #(
   output wire fab_done;
   output wire mem_block;  // a memory beat must not overwrite fabric data
   output wire rd_held;  // a memory read under this tracker's ID is still outstanding
-  output wire installed;  // the lookup wrote the entry, so data may go to the core at once
   output wire byp_sent;
   output wire [BL2_STAT_W-1:0] byp_status;
+  output wire byp_mem_ok;  // a memory beat now may go to the core's fill slot
+  output wire byp_fab_ok;  // a fabric beat now may go to the core's fill slot
+  output wire byp_open;  // the entry is written, so the line in the fill slot may leave
+  output wire slot_open;  // the entry of the line held in the fill slot is written now
+  output wire slot_drop;  // the entry pass failed, the line held in the fill slot is dropped
   output wire fill_hold;
 
   // REQUEST FIELDS
@@ -258,6 +270,8 @@ module bl2_lfc_trk #(
   reg written_q;  // the bank write is granted
   reg byp_q;  // the data went to the core's fill slot
   reg left_q;  // left its list at the grant of its bank write
+  reg entry_q;  // the fill pass writes the entry only, ahead of the fabric data
+  reg entry_off_q;  // this attempt fills by one pass with its data
 
   // BANK WRITE GRANT
   wire write_go = installed_q && !written_q && write_grant;
@@ -267,7 +281,8 @@ module bl2_lfc_trk #(
   wire res_rsp = (res_code == RC_GRANT) || (res_code == RC_DONE) || (res_code == RC_POISON) ||
       (res_code == RC_FILLED) || (res_code == RC_ILLEGAL);
   wire res_install = (res_code == RC_INSTALLED);
-  wire [BL2_STAT_W-1:0] grant_status = (cmd_q == CMD_FETCH_EX) ? ST_GRANT_EX : ST_GRANT_RO;
+  reg cex_ex_q;  // FETCH_CEX granted exclusive on an LC owner's line
+  wire [BL2_STAT_W-1:0] grant_status = ((cmd_q == CMD_FETCH_EX) || cex_ex_q) ? ST_GRANT_EX : ST_GRANT_RO;
   wire res_retry = (res_code == RC_NO_WAY) || (res_code == RC_CONFLICT) ||
       (res_code == RC_HOLD) || (res_code == RC_TAG_ERROR);
   wire vic_owned = (res_vic_state == DS_IM_CX) || (res_vic_state == DS_IM_CX_CH) ||
@@ -291,6 +306,20 @@ module bl2_lfc_trk #(
   wire go_now = fab_go && fab_go_data && src_fab_q;
   wire fill_ready = data_done && !rd_need_q && !xi_need_q && !xi_wait_q &&
       (!fab_wait_q || go_now) && !rej_q && !fab_rej && !stale_q && !co_meet;
+  // ENTRY PASS
+  // Data that an IM die sources after a non-reject combine is never reissued, only poisoned.
+  // Such a fill writes its entry by a pass of its own once the combine and the victim's
+  // acknowledgments are in, and the data goes from the receive path to the core's fill slot.
+  // A line whose data arrived before the combine fills by one pass with it.
+  wire [2:0] go_kind = fab_wait_q ? fab_go_fill : status_q;
+  wire entry_kind = (go_kind == FK_MASTER) || (go_kind == FK_MASTER_CH) || (go_kind == FK_CEX_LC);
+  wire entry_src = fab_wait_q ? (fab_go && fab_go_data) : src_fab_q;
+  wire entry_ready = (state_q == S_MISS) && (type_q == PT_FILL) && fab_used_q && !installed_q &&
+      !entry_off_q && entry_src && entry_kind && (fbeats_q == 2'b00) && (cmd_q != CMD_PREFETCH) &&
+      !rd_need_q && !xi_need_q && !xi_wait_q && !rej_q && !fab_rej && !stale_q && !co_meet;
+  wire entry_done = entry_q && (state_q == S_PASS) && res_valid && res_install;
+  wire entry_fail = entry_q && (state_q == S_PASS) && res_valid && !res_install;
+
   // A rejected attempt waits for a memory read it already issued, so that no beat of it lands
   // in the buffer of the next attempt.
   wire rej_ready = rej_q && !rd_need_q && mem_done && !xi_need_q && !xi_wait_q;
@@ -341,11 +370,23 @@ module bl2_lfc_trk #(
       written_q <= 1'b0;
       byp_q <= 1'b0;
       left_q <= 1'b0;
+      entry_q <= 1'b0;
+      entry_off_q <= 1'b0;
+      cex_ex_q <= 1'b0;
     end else begin
       if (stale_mark) stale_q <= 1'b1;
       if ((state_q == S_MISS) && stale_q && src_fab_q && !fab_wait_q) stale_q <= 1'b0;
       // Memory beats are counted in every state, because a read can outlast the fill.
       if (rdat_valid && !rdat_fab) beats_q <= beats_q | beats_in;
+
+      // Fabric beats keep coming while the entry pass waits for its result.
+      if (entry_q) begin
+        if (rdat_valid && rdat_fab) begin
+          fbeats_q <= fbeats_q | fbeats_in;
+          poison_q <= (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
+        end
+        if (byp_take) byp_q <= 1'b1;
+      end
 
       case (state_q)
 
@@ -375,6 +416,9 @@ module bl2_lfc_trk #(
             written_q <= 1'b0;
             byp_q <= 1'b0;
             left_q <= 1'b0;
+            entry_q <= 1'b0;
+            entry_off_q <= 1'b0;
+            cex_ex_q <= 1'b0;
           end
         end
         S_LINK: begin
@@ -411,7 +455,30 @@ module bl2_lfc_trk #(
 
         // PASS RESULT
         S_PASS: begin
-          if (res_valid) begin
+          if (res_valid && entry_q) begin
+            // An entry pass that fails gives the line in the fill slot up, and the attempt
+            // fills by one pass with its data as before.
+            entry_q <= 1'b0;
+            state_q <= S_MISS;
+            if (res_install) begin
+              status_q <= FK_WRITE;
+              installed_q <= 1'b1;
+            end else begin
+              entry_off_q <= 1'b1;
+              byp_q <= 1'b0;
+              if (res_code == RC_HOLD) vic_rd_q <= 1'b1;
+              if (res_code == RC_NEW_VICTIM) begin
+                way_q <= res_vic_valid ? res_vic_way : res_way;
+                vic_valid_q <= res_vic_valid;
+                vic_line_q <= res_vic_line;
+                vic_rd_q <= res_vic_valid && vic_changed;
+                xi_vec_q <= res_vic_vec;
+                xi_kind_q <= XI_INV;
+                xi_ro_q <= !vic_owned;
+                xi_need_q <= vic_xi;
+              end
+            end
+          end else if (res_valid) begin
             // A filled victim stays protected until completion, because the cast-out
             // tracker covers it only from its first beat, a few cycles after the result.
             if (res_rsp) begin
@@ -496,6 +563,7 @@ module bl2_lfc_trk #(
               fab_used_q <= fab_on;
               fab_wait_q <= fab_on;
               rej_q <= 1'b0;
+              entry_off_q <= 1'b0;
               if (fab_on) fab_first_q <= 1'b0;
             end else if (res_retry) begin
               state_q <= S_BACKOFF;
@@ -592,6 +660,11 @@ module bl2_lfc_trk #(
             poison_q <= (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
           end
           if (fill_ready) state_q <= ready_pick ? S_PASS : S_REP;
+          if (entry_ready) begin
+            state_q <= ready_pick ? S_PASS : S_REP;
+            entry_q <= 1'b1;
+            cex_ex_q <= (cmd_q == CMD_FETCH_CEX) && (go_kind == FK_CEX_LC);
+          end
 
           if (reread) begin
             stale_q <= 1'b0;
@@ -680,6 +753,7 @@ module bl2_lfc_trk #(
   assign rep_poison = poison_q;
   assign rep_status = status_q;
   assign rep_vic_rd = vic_rd_q;
+  assign rep_entry = entry_q;
 
   // PORT BYPASS
   // The fields of a re-pass that becomes ready now, as the registers will hold them next cycle.
@@ -693,7 +767,8 @@ module bl2_lfc_trk #(
       poison_next = (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
   end
 
-  assign ready_now = (state_q == S_MISS) && fill_ready;
+  assign ready_now = (state_q == S_MISS) && (fill_ready || entry_ready);
+  assign ready_entry = entry_ready;
   assign ready_poison = poison_next;
   assign ready_status = fab_go ? fab_go_fill : status_q;
 
@@ -717,14 +792,20 @@ module bl2_lfc_trk #(
   // The requester keeps the line until the fill has written the directory, or until a fill
   // that lost its victim way goes back to a lookup.
   assign fab_done = (state_q == S_PASS) && res_valid && fab_used_q &&
-      (res_rsp || ((type_q == PT_FILL) && ((res_code == RC_NO_WAY) || (res_code == RC_TAG_ERROR))));
+      (entry_q ? res_install : (!installed_q && (res_rsp || ((type_q == PT_FILL) &&
+      ((res_code == RC_NO_WAY) || (res_code == RC_TAG_ERROR))))));
 
   assign bank_go = write_go;
   assign list_member = (state_q != S_IDLE) && !left_q;
   assign list_done = leave_now || (retire && !left_q);
-  assign installed = installed_q && (state_q == S_MISS);
   assign byp_sent = byp_q;
   assign byp_status = (poison_q || rdat_poison) ? ST_POISON : grant_status;
+  assign byp_mem_ok = installed_q && (state_q == S_MISS) && !src_fab_q && (fbeats_q == 2'b00);
+  assign byp_fab_ok = (installed_q && (state_q == S_MISS) && src_fab_q) || (entry_q && !entry_fail) ||
+      entry_ready;
+  assign byp_open = installed_q || entry_done;
+  assign slot_open = entry_done && byp_q;
+  assign slot_drop = entry_fail && byp_q;
   assign fill_hold = installed_q && !written_q;
   assign retire = ((state_q == S_RSP) && complete) || leave_now;
 

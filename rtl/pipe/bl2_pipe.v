@@ -39,6 +39,7 @@ module bl2_pipe #(
     lfc_rep_poison,
     lfc_rep_status,
     lfc_rep_vic_rd,
+    lfc_rep_entry,
     pipe_rep_ready,
     cif_st_valid,
     cif_st_core,
@@ -218,6 +219,7 @@ module bl2_pipe #(
   input wire lfc_rep_poison;
   input wire [2:0] lfc_rep_status;
   input wire lfc_rep_vic_rd;
+  input wire lfc_rep_entry;
   output wire pipe_rep_ready;
   input wire cif_st_valid;
   input wire [3:0] cif_st_core;
@@ -413,6 +415,7 @@ module bl2_pipe #(
       .lfc_rep_poison(lfc_rep_poison),
       .lfc_rep_status(lfc_rep_status),
       .lfc_rep_vic_rd(lfc_rep_vic_rd),
+      .lfc_rep_entry(lfc_rep_entry),
       .pipe_rep_ready(pipe_rep_ready),
       .cif_st_valid(cif_st_valid),
       .cif_st_core(cif_st_core),

@@ -30,6 +30,7 @@ module bl2_pipe_arb #(
     lfc_rep_poison,
     lfc_rep_status,
     lfc_rep_vic_rd,
+    lfc_rep_entry,
     pipe_rep_ready,
     cif_st_valid,
     cif_st_core,
@@ -133,6 +134,7 @@ module bl2_pipe_arb #(
   input wire lfc_rep_poison;
   input wire [2:0] lfc_rep_status;
   input wire lfc_rep_vic_rd;  // fill books the victim read
+  input wire lfc_rep_entry;  // fill writes the entry only, its data follows by a bank write
   output wire pipe_rep_ready;
   input wire cif_st_valid;
   input wire [3:0] cif_st_core;
@@ -345,6 +347,14 @@ module bl2_pipe_arb #(
         if (lfc_rep_status != FK_WRITE) begin
           cand[PC_REPASS][PF_CLAIM+:3] = 3'b011;
           cand[PC_REPASS][PF_SPENT] = 1'b1;
+        end
+        // An entry pass reads at most its victim. The core's data goes from the receive path.
+        if (lfc_rep_entry) begin
+          cand[PC_REPASS][PF_BANK_MASK+:4] = lfc_rep_vic_rd ? 4'b0011 : 4'b0000;
+          cand[PC_REPASS][PF_TB] = 1'b0;
+          cand[PC_REPASS][PF_CLAIM+:3] = 3'b000;
+          cand[PC_REPASS][PF_SPENT] = 1'b0;
+          cand[PC_REPASS][PF_ENTRY] = 1'b1;
         end
       end
       PT_RESPOND: begin

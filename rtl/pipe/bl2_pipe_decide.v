@@ -13,6 +13,7 @@ module bl2_pipe_decide #(
     pass_status,
     pass_poison,
     pass_rd_booked,
+    pass_entry,
     conflict,
     own_fetch,
     hit,
@@ -75,6 +76,7 @@ module bl2_pipe_decide #(
   input wire [2:0] pass_status;
   input wire pass_poison;
   input wire pass_rd_booked;  // bank booked at P0 for the reads at offsets 5 and 6
+  input wire pass_entry;  // fill writes the entry only, its data follows by a bank write
   input wire conflict;
   input wire own_fetch;  // a fetch of the pass's own core is active on the line
   input wire hit;
@@ -485,6 +487,15 @@ module bl2_pipe_decide #(
               dec_rsp_tb = 1'b0;
             end
             if (pass_poison && (dec_rsp_beats == 2'd2)) dec_rsp_status = ST_POISON;
+
+            // An entry pass writes the new entry and reads a changed victim. The line's data goes
+            // to the core from the receive path, and to the bank by a later bank write.
+            if (pass_entry) begin
+              dec_code = RC_INSTALLED;
+              dec_wr_tb = 1'b0;
+              dec_rsp_tb = 1'b0;
+              dec_rsp_beats = 2'd0;
+            end
 
             // A changed victim whose read was not booked at P0 makes the fill pass again with
             // the read booked, because the bank may be taken at the read offsets.

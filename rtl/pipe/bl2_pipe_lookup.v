@@ -352,6 +352,7 @@ module bl2_pipe_lookup #(
       .pass_status(pass_p3[PF_STATUS+:3]),
       .pass_poison(pass_p3[PF_POISON]),
       .pass_rd_booked(pass_p3[PF_BANK_MASK]),
+      .pass_entry(pass_p3[PF_ENTRY]),
       .conflict(conflict_p3),
       .own_fetch(own_fetch_p3),
       .hit(hit),

@@ -78,6 +78,9 @@ module bl2_slice #(
     lfc_frsp_beat,
     lfc_frsp_data,
     lfc_frsp_line,
+    lfc_frsp_open,
+    lfc_fslot_open,
+    lfc_fslot_drop,
     cif_frsp_free,
     xi_out_valid,
     xi_out_slot,
@@ -237,6 +240,9 @@ module bl2_slice #(
   output wire lfc_frsp_beat;
   output wire [BL2_BEAT_W-1:0] lfc_frsp_data;
   output wire [BL2_LINE_W-1:0] lfc_frsp_line;
+  output wire lfc_frsp_open;
+  output wire [CORES-1:0] lfc_fslot_open;
+  output wire [CORES-1:0] lfc_fslot_drop;
   input wire [CORES-1:0] cif_frsp_free;
   output wire [CORES-1:0] xi_out_valid;
   output wire [BL2_XI_SLOT_W-1:0] xi_out_slot;
@@ -331,6 +337,7 @@ module bl2_slice #(
   wire lfc_rep_poison;
   wire [BL2_STAT_W-1:0] lfc_rep_status;
   wire lfc_rep_vic_rd;
+  wire lfc_rep_entry;
   wire pipe_rep_ready;
   wire io_pass_valid;
   wire [IO_W-1:0] io_pass_trk;
@@ -742,6 +749,7 @@ module bl2_slice #(
       .lfc_rep_poison(lfc_rep_poison),
       .lfc_rep_status(lfc_rep_status),
       .lfc_rep_vic_rd(lfc_rep_vic_rd),
+      .lfc_rep_entry(lfc_rep_entry),
       .pipe_rep_ready(pipe_rep_ready),
       .cif_st_valid(cif_st_valid),
       .cif_st_core(cif_st_core),
@@ -926,6 +934,7 @@ module bl2_slice #(
       .lfc_rep_poison(lfc_rep_poison),
       .lfc_rep_status(lfc_rep_status),
       .lfc_rep_vic_rd(lfc_rep_vic_rd),
+      .lfc_rep_entry(lfc_rep_entry),
       .pipe_rep_ready(pipe_rep_ready),
       .pipe_res_valid(pipe_res_valid),
       .pipe_res_class(pipe_res_class),
@@ -952,6 +961,9 @@ module bl2_slice #(
       .lfc_frsp_beat(lfc_frsp_beat),
       .lfc_frsp_data(lfc_frsp_data),
       .lfc_frsp_line(lfc_frsp_line),
+      .lfc_frsp_open(lfc_frsp_open),
+      .lfc_fslot_open(lfc_fslot_open),
+      .lfc_fslot_drop(lfc_fslot_drop),
       .cif_frsp_free(cif_frsp_free),
       .lfc_fill_hold(lfc_fill_hold),
       .pipe_tb_rd_en(pipe_tb_rd_en),

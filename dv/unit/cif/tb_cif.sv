@@ -98,6 +98,9 @@ module tb_cif;
   wire [SLICES-1:0] lfc_frsp_beat = '0;
   wire [SLICES*BL2_BEAT_W-1:0] lfc_frsp_data = '0;
   wire [SLICES*BL2_LINE_W-1:0] lfc_frsp_line = '0;
+  wire [SLICES-1:0] lfc_frsp_open = '0;
+  wire [SLICES*CORES-1:0] lfc_fslot_open = '0;
+  wire [SLICES*CORES-1:0] lfc_fslot_drop = '0;
   wire [SLICES*CORES-1:0] cif_frsp_free;
   logic [SLICES*CORES-1:0] xi_out_valid;
   logic [SLICES*4-1:0] xi_out_slot;
@@ -182,6 +185,9 @@ module tb_cif;
       .lfc_frsp_beat(lfc_frsp_beat),
       .lfc_frsp_data(lfc_frsp_data),
       .lfc_frsp_line(lfc_frsp_line),
+      .lfc_frsp_open(lfc_frsp_open),
+      .lfc_fslot_open(lfc_fslot_open),
+      .lfc_fslot_drop(lfc_fslot_drop),
       .cif_frsp_free(cif_frsp_free),
       .xi_out_valid(xi_out_valid),
       .xi_out_slot(xi_out_slot),

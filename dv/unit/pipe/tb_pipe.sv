@@ -54,6 +54,7 @@ module tb_pipe;
   logic lfc_rep_poison = 1'b0;
   logic [2:0] lfc_rep_status = '0;
   logic lfc_rep_vic_rd = 1'b1;
+  logic lfc_rep_entry = 1'b0;
   wire pipe_rep_ready;
   logic cif_st_valid = 1'b0;
   logic [3:0] cif_st_core = '0;
