@@ -355,7 +355,8 @@ covered" until a test exists.
        line the L2 does not.
      - The victim stays in the directory, protected by the miss, until all its acknowledgments
        are in. As built, a lookup writes the new entry only over a victim with no core copies,
-       and a miss whose victim has cores writes it by the fill pass after the acknowledgments.
+       and a miss whose victim has cores writes it by the fill pass or the entry pass after the
+       acknowledgments.
      - ``fill_victim_stores``; passes
    * - DR-36
      - high
@@ -363,9 +364,11 @@ covered" until a test exists.
        read, then stores to X. The store merges into the way that still holds V and the fill
        overwrites it.
      - A fill entry holds the line until its bank write. As built, the tracker of a line whose
-       lookup wrote the entry holds it until its bank write is granted, store-class passes on the
-       line wait at P0 until then, and a later pass on the line is kept four grants behind the
-       write. A changed victim has been read at the lookup, before the data can reach the core.
+       lookup or entry pass wrote the entry holds it until its bank write is granted, store-class
+       passes on the line wait at P0 until then, and a later pass on the line is kept four grants
+       behind the write. A lookup reads a changed victim before the data can reach the core. An
+       entry pass reads it at offsets 5 and 6, a cycle or two after the core may have the line,
+       but the core's stores wait for the bank write, which is granted after that read.
      - ``fill_owner_store`` (rounds 4 and 5 store at once after data sent ahead of the bank
        write); passes
    * - DR-37
@@ -374,10 +377,10 @@ covered" until a test exists.
        the data, the tracker is reused for a local miss, and the first read's late data is taken
        as the second line's.
      - A core-request tracker is not released while a memory read under its ID is outstanding. As
-       built, a miss that broadcasts is held through its fill until the core takes the last beat,
-       and a tracker whose line came over the fabric is then kept from admission until its own
-       memory read has returned. A miss that needs no broadcast is freed at its bank write, after
-       its memory read is back. The LFC's bound checker counts the beats owed to each tracker and
+       built, a miss that fills by a fill pass is held until the core takes the last beat, and a
+       miss that needs no broadcast or wrote its entry by an entry pass is freed at the grant of
+       its bank write. A tracker whose line came over the fabric is kept from admission until its
+       own memory read has returned. The LFC's bound checker counts the beats owed to each tracker and
        asserts that no tracker is admitted while any are owed.
      - ``fill_home_reuse`` with the bound checker (which tracker the later misses take is not
        visible at the ports); passes
@@ -386,8 +389,9 @@ covered" until a test exists.
      - The tracker is gone by the combine's directory pass, so the old master's final response is
        discarded with its credit, and a lost combined response is never resent.
      - A tracker is released only when its broadcast owes no final response, resend or credit. As
-       built, a miss that broadcasts is held through its fill pass and the requester's hold of
-       the broadcast, and only a miss that did not broadcast leaves early.
+       built, a miss that fills by a fill pass is held through it, and a miss that wrote its entry
+       by an entry pass may leave at its bank write, but no tracker is admitted again while the
+       requester still holds its broadcast.
      - ``fill_interventions`` and ``sys_interventions``; pass
    * - DR-39
      - medium

@@ -82,6 +82,9 @@ Built and tested at the top level:
   by the lookup, a changed victim read into a cast-out tracker by the lookup, the core's data sent
   from the memory return straight to a fill slot of its egress, and the tracker freed at the
   grant of its bank write, when both beats are in the fill slot
+- for a miss whose combine names an IM die as the source, the new entry written by an entry pass
+  in the cycle after the go, and the fabric data sent from the receive path to the core's fill
+  slot, which holds it until that pass has written the entry
 - FETCH_RO, FETCH_EX, FETCH_CEX, PREFETCH, STORE with byte-mask merge, DEMOTE, UNTOUCH
 - XI invalidate and demote with acknowledgment collection, the early-response flag, and a
   time-out that fences every core that has not acknowledged
@@ -166,8 +169,8 @@ the stream. The intervention figures use 24-cycle links.
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
 | link replay of a lone message whose first resend is lost too, each loss repaired in turn | within 64 cycles per loss | missed: delivered 285 cycles after the link took it, against 192, because the ack time-out repairs the lost resend 255 cycles after the nak | `make test`, unit test `unit.link.resend_lost` (in the known-issues list) |
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
-| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 84 cycles with remote-die BFMs, 85 between two real dies, missed after four attempts; the same 84 and 85 for a line homed on the requesting die | `make test`, tests `fab_intervention` and `sys_latency` |
-| remote intervention, first beat, remote core owns the line | within 80 cycles | 90 cycles with remote-die BFMs, 96 between two real dies, missed after four attempts | `make test`, tests `fab_intervention` and `sys_latency` |
+| remote intervention, first beat, remote L2 holds the line | within 80 cycles | 80 cycles with remote-die BFMs, 78 between two real dies; the same 80 and 78 for a line homed on the requesting die | `make test`, tests `fab_intervention` and `sys_latency` |
+| remote intervention, first beat, remote core owns the line | within 80 cycles | 86 cycles with remote-die BFMs, 89 between two real dies, missed after five attempts | `make test`, tests `fab_intervention` and `sys_latency` |
 | link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies on 24-cycle links | within 64 cycles, every transaction completes | 58 cycles, the longer of two replays; every transaction completed | `make test`, test `sys_random.rate61` |
 | link replay with flips and with drops and duplicates of every message, not only responses, each replay given on 24-cycle links | within 64 cycles | 57 cycles (one replay, two dies, 70 as run on wires of 31 and 30 cycles); 58 and 59 cycles on four dies (`f21` 59 of 10 replays, `f23` 59 of 8, `f41` 58 of 3, `f61` 58 of 9 on 24-cycle wires; up to 72 as run); every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21`, `f23`, `f41` and `f61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
@@ -192,11 +195,12 @@ The one known-issues list is `dv/known_issues.txt`. `make test` reads it, so a l
 test is reported without failing the run. Missed targets, features not yet built and known
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
 run prints them. The largest gaps:
-the remote intervention misses its 80-cycle target and one slice streams at 68% against 70%.
+the remote intervention from a remote core owner misses its 80-cycle target and one slice
+streams at 68% against 70%.
 A link replay whose own resend is dropped or spoiled is repaired only by the ack time-out,
 about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is built only for misses that need no broadcast and whose victim
-has no core copies. The
+has no core copies, and for misses whose data an IM die sources. The
 full-size synthesis misses the clock by 595 ps after two attempts at its fabric paths.
 `make formal` fails, and `make coverage` meets its line and branch figures but fails on the
 cover points. A remote cast-out that
