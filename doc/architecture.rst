@@ -417,6 +417,11 @@ The tracker then makes its next pass at once and writes the final state. A core'
 is cleared only by that pass. A job that is not complete within ``TO_XI`` reports the cores still
 missing to the RAS unit, which fences them, and the job completes.
 
+A job that arrives while no other job is offered or waiting goes to the offer register in its
+intake cycle, a snoop or I/O job ahead of an LFC job that arrives with it. A job completes on the
+state its slot takes at the next edge, so the last acknowledgment is reported to the tracker in
+the cycle after it reaches the engine.
+
 Fabric requester and snooper
 ============================
 
@@ -496,7 +501,8 @@ As built, the two units carry the main path:
   response. A snoop pass books the data bank as a core lookup does, and an IM hit reads both beats
   at P4 to P6. When the answer needs no XI and the new tracker's read slot is free, the tracker
   keeps those beats. Otherwise they are dropped, and the tracker reads the line by a direct read,
-  as a tracker does after its acknowledgments. A direct read skips P0 to P3 and enters at P4 in
+  as a tracker does after its acknowledgments, which it offers in the cycle its XI job reports
+  completion. A direct read skips P0 to P3 and enters at P4 in
   the cycle after it is offered, when P3 is empty, its bank is free at P4 and P5 and the tracker
   data port is free at P6 and P7. No pass to its set is granted in that cycle. Otherwise it
   takes its turn at P0 and passes through P1 to P3 unused. The data tag is queued in the cycle

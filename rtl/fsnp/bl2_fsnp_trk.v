@@ -500,6 +500,9 @@ module bl2_fsnp_trk #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RS_W-1:0] free_slot = rd_wide[RS_W-1:0];
 
+  wire xi_done_mine = xi_done_valid && (xi_done_class == PC_IO) && xi_done_trk[4];
+  wire [ST_W-1:0] xi_done_idx = xi_done_trk[ST_W-1:0];
+
   // TRACKER PASSES
   // A direct read takes its slot like a memory read, in a cycle with no memory read issued.
   reg [ST_W-1:0] tp_pick;
@@ -509,11 +512,17 @@ module bl2_fsnp_trk #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RS_W-1:0] tp_slot = tp_wide[RS_W-1:0];
 
+  // An IM tracker whose XI job completes now offers its direct read in the same cycle.
+  reg [SNP_TRK-1:0] direct_now;
+
   always @* begin
     tp_pick = {ST_W{1'b0}};
     tp_any = 1'b0;
     for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
-      if (((tst_q[i] == T_DIRECT) && !slot_busy_q[i%READS] && !rd_any) || (tst_q[i] == T_APPLY)) begin
+      direct_now[i] = xi_done_mine && (xi_done_idx == i[ST_W-1:0]) && (tst_q[i] == T_XI_WAIT) &&
+          !t_flush_q[i] && (t_role_q[i] == ROLE_IM);
+      if ((((tst_q[i] == T_DIRECT) || direct_now[i]) && !slot_busy_q[i%READS] && !rd_any) ||
+          (tst_q[i] == T_APPLY)) begin
         tp_pick = i[ST_W-1:0];
         tp_any = 1'b1;
       end
@@ -552,8 +561,6 @@ module bl2_fsnp_trk #(
   assign fsnp_xi_kind = t_xi_kind_q[xi_pick];
   assign fsnp_xi_line = t_line_q[xi_pick];
   wire xi_fire = xi_any && xi_job_ready_snp;
-  wire xi_done_mine = xi_done_valid && (xi_done_class == PC_IO) && xi_done_trk[4];
-  wire [ST_W-1:0] xi_done_idx = xi_done_trk[ST_W-1:0];
 
   // TRACKER LINES FOR THE PIPELINE COMPARE
   genvar gt;

@@ -230,6 +230,20 @@ module bl2_xi #(
   reg offer_kind;
   reg [BL2_LINE_W-1:0] offer_line;
 
+  // A job that arrives while nothing else is offered or waiting is offered in its intake cycle.
+  // A snoop job goes ahead of an LFC job that arrives with it.
+  wire [SLOTS-1:0] load_oh = io_load ? io_slot_oh : lfc_slot_oh;
+  wire [CORES-1:0] load_vec = (io_load ? io_xi_vec : lfc_xi_vec) & ~fence_q;
+  wire load_offer = (io_load || lfc_load) && (cur_vec == {CORES{1'b0}}) && (load_vec != {CORES{1'b0}});
+  reg [SLOT_W-1:0] load_slot;
+
+  always @(*) begin
+    load_slot = {SLOT_W{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (load_oh[s]) load_slot = load_slot | s[SLOT_W-1:0];
+    end
+  end
+
   always @(*) begin
     offer_slot = {SLOT_W{1'b0}};
     offer_vec = {CORES{1'b0}};
@@ -248,16 +262,24 @@ module bl2_xi #(
       offer_vec = cur_vec;
       offer_kind = off_kind_q;
       offer_line = off_line_q;
+      if (load_offer) begin
+        offer_slot = load_slot;
+        offer_vec = load_vec;
+        offer_kind = io_load ? io_xi_kind : lfc_xi_kind;
+        offer_line = io_load ? io_xi_line : lfc_xi_line;
+      end
     end
   end
 
   // COMPLETION
+  // A job completes on the state it takes at the next edge, so the ack that arrives now is
+  // reported in the next cycle.
   reg [SLOTS-1:0] cpl;
   reg [SLOTS-1:0] elig;
 
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      cpl[s] = busy_q[s] && (pend_q[s] == {CORES{1'b0}}) && (out_q[s] == {CORES{1'b0}});
+      cpl[s] = busy_q[s] && (pend_next[s] == {CORES{1'b0}}) && (out_next[s] == {CORES{1'b0}});
       elig[s] = busy_q[s] && !cpl[s] && !early_q[s] && (kind_q[s] == XI_INV) && ro_q[s] &&
           (undlv_q[s] == {CORES{1'b0}});
     end
