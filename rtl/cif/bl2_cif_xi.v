@@ -65,6 +65,7 @@ module bl2_cif_xi #(
   reg [BL2_LINE_W-1:0] out_line;
 
   wire deliver = core_xi_valid & core_xi_ready;
+  wire take_any = (xi_take != {SLICES{1'b0}});
   wire room = ~fence & (~out_valid | core_xi_ready);
   wire [SLICES-1:0] offer = xi_valid & ~xi_hold;
   wire [SLICES-1:0] grant;
@@ -101,6 +102,18 @@ module bl2_cif_xi #(
     end
   end
 
+  // BYPASS
+  // An XI taken while the output register is empty is shown at the port in the same cycle. The
+  // register keeps it only when the core does not take it at once, so the port stays stable.
+  wire bypass = ~out_valid & take_any;
+  wire [SLICE_W-1:0] port_slice = out_valid ? out_slice : take_slice;
+  wire [SLICE_FIELD_W-1:0] out_slice_field = {{(SLICE_FIELD_W - SLICE_W) {1'b0}}, out_slice};
+  wire [SLICE_FIELD_W-1:0] take_slice_field = {{(SLICE_FIELD_W - SLICE_W) {1'b0}}, take_slice};
+  assign core_xi_valid = (out_valid | bypass) & ~fence;
+  assign core_xi_id = out_valid ? {out_slice_field, out_slot} : {take_slice_field, take_slot};
+  assign core_xi_kind = out_valid ? out_kind : take_kind;
+  assign core_xi_line = out_valid ? out_line : take_line;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -110,7 +123,7 @@ module bl2_cif_xi #(
       out_line  <= {BL2_LINE_W{1'b0}};
     end else if (fence) begin
       out_valid <= 1'b0;
-    end else if (xi_take != {SLICES{1'b0}}) begin
+    end else if (take_any & ~(bypass & core_xi_ready)) begin
       out_valid <= 1'b1;
       out_slice <= take_slice;
       out_slot  <= take_slot;
@@ -120,12 +133,6 @@ module bl2_cif_xi #(
       out_valid <= 1'b0;
     end
   end
-
-  wire [SLICE_FIELD_W-1:0] out_slice_field = {{(SLICE_FIELD_W - SLICE_W) {1'b0}}, out_slice};
-  assign core_xi_valid = out_valid & ~fence;
-  assign core_xi_id = {out_slice_field, out_slot};
-  assign core_xi_kind = out_kind;
-  assign core_xi_line = out_line;
 
   // OUTSTANDING XI IDS
   reg [IDS-1:0] pending;
@@ -155,7 +162,7 @@ module bl2_cif_xi #(
   integer j;
   always @(*) begin
     for (j = 0; j < SLICES; j = j + 1) begin
-      deliver_from[j] = deliver & (out_slice == j[SLICE_W-1:0]);
+      deliver_from[j] = deliver & (port_slice == j[SLICE_W-1:0]);
       ack_to[j] = ack_ok & (ack_slice == j[SLICE_FIELD_W-1:0]);
     end
   end
