@@ -47,7 +47,9 @@ Units
        same line is queued. On the way out it owns the response egress (two line slots per core and
        slice, and one fill slot per core and slice that the slice fills from its return bus) and
        the XI output register per core. It will not take a slice's XI for a core while a
-       grant of that line to that core sits in the egress.
+       grant of that line to that core sits in the egress. An XI taken while that register is
+       empty is shown at the core port in the same cycle, and the register keeps it only if
+       the core does not accept it at once.
    * - ``bl2_pipe``
      - One pass per cycle. Arbitrates seven pass classes (new request, store, re-pass, snoop, I/O,
        cast-out install, maintenance), compares the pass's line and victim against every active

@@ -116,7 +116,7 @@ One test per row of the Benson-L2 design review.
      - ``test_perf_intervention``
      - intervention latency for an IM line with no core owner and for a core-owned line, with
        ``FETCH_RO`` and ``FETCH_EX``
-     - 80 cycles, 86 with a core owner (``make test``, ``fab_intervention``), and 78 and 89
+     - 80 cycles, 86 with a core owner (``make test``, ``fab_intervention``), and 78 and 85
        between two real dies (``make test``, ``sys_latency``), with 80 and 78 for a line homed
        on the requesting die; both fail on the core-owner figure, in the known-issues list
    * - DR-14
