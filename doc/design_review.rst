@@ -153,9 +153,9 @@ covered" until a test exists.
        the bound measured from detection to the good copy.
      - ``make test``, ``unit.link``, figure ``link_replay`` (57 cycles at full load with the
        error injector); passes. ``make test``, ``sys_random.rate61`` (four real dies on 24-cycle
-       links with flips and dropped and duplicated responses), figure ``replay_cycles`` 58 cycles;
+       links with flips and dropped and duplicated responses), figure ``replay_cycles`` 57 cycles;
        passes. With drops and duplicates of every message on skewed wires, each replay given on
-       24-cycle links, ``sys_random.err23`` measured 57 cycles and the ``make test-long`` seeds
+       24-cycle links, ``sys_random.err23`` measured 58 cycles and the ``make test-long`` seeds
        ``sys_random.f21`` to ``f61`` up to 59; pass. A resend that is itself lost still falls back
        to the ack timer, 255 cycles after the nak in ``unit.link.resend_lost``, which fails and
        is in the known-issues list (weakness:replay-second-fault)

@@ -171,8 +171,8 @@ the stream. The intervention figures use 24-cycle links.
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
 | remote intervention, first beat, remote L2 holds the line | within 80 cycles | 80 cycles with remote-die BFMs, 78 between two real dies; the same 80 and 78 for a line homed on the requesting die | `make test`, tests `fab_intervention` and `sys_latency` |
 | remote intervention, first beat, remote core owns the line | within 80 cycles | 86 cycles with remote-die BFMs, 85 between two real dies, missed after five attempts | `make test`, tests `fab_intervention` and `sys_latency` |
-| link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies on 24-cycle links | within 64 cycles, every transaction completes | 58 cycles, the longer of two replays; every transaction completed | `make test`, test `sys_random.rate61` |
-| link replay with flips and with drops and duplicates of every message, not only responses, each replay given on 24-cycle links | within 64 cycles | 57 cycles (one replay, two dies, 70 as run on wires of 31 and 30 cycles); 58 and 59 cycles on four dies (`f21` 59 of 10 replays, `f23` 59 of 8, `f41` 58 of 3, `f61` 58 of 9 on 24-cycle wires; up to 72 as run); every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21`, `f23`, `f41` and `f61` |
+| link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies on 24-cycle links | within 64 cycles, every transaction completes | 57 cycles, the longer of two replays; every transaction completed | `make test`, test `sys_random.rate61` |
+| link replay with flips and with drops and duplicates of every message, not only responses, each replay given on 24-cycle links | within 64 cycles | 58 cycles (the longer of two replays, two dies, 71 as run on wires of 30 and 31 cycles); 58 and 59 cycles on four dies (`f21` 59 of 10 replays, `f23` 59 of 8, `f41` 58 of 3, `f61` 58 of 9 on 24-cycle wires; up to 72 as run); every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21`, `f23`, `f41` and `f61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | met: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build; the fabric bench and `unit.pipe` are left out; `make coverage` still fails, because 42 of the 77 cover point bins were missed and seven groups of the test plan's cover points have no bin yet | `make coverage` |
