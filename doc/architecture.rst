@@ -388,7 +388,10 @@ it arrives:
   holds the line until the entry pass reports, and the egress may show it in the cycle of that
   P4 result, so the core's first beat and the directory write share a cycle. If the pass fails
   (no way, a new victim, a victim read not booked, a conflict), the slot drops the line, which
-  the core never saw, and the attempt fills by one fill pass with its data as below.
+  the core never saw, and the attempt fills by one fill pass with its data as below. A held
+  line does not hold the slice's line slots for that core back, because the entry pass may wait
+  in the re-pass port behind a response pass that needs one of them. A build that held them
+  hung in ``sys_random.err23``.
 * From the entry pass on, the tracker behaves as one whose lookup wrote the entry: the bank
   write follows once both beats are in, store-class passes on the line wait for its grant, and
   the tracker is freed at that grant when its line is in the fill slot. A tracker freed there
