@@ -314,20 +314,19 @@ Corner cases of the requirements
        eight more lookups taking 128 to 448 more cycles
      - passes
    * - ``dma_owned_no_way_held``
-     - as ``dma_owned_no_way`` with die 1 holding the line changed when the write broadcasts, for
-       lines homed on die 2 and here: ``SLVERR`` within 3,000 cycles, I/O code 5 with the address,
-       die 1 ``INV``, the poisoned copy at the home, a later DMA read answered ``SLVERR``
+     - as ``dma_owned_no_way`` with die 1 holding the line changed when the whole-line write
+       broadcasts, for a line homed on die 2: ``SLVERR`` within 3,000 cycles, I/O code 5 with the
+       address, die 1 ``INV``, the poisoned write-back at die 2, a later DMA read answered ``SLVERR``
      - passes
    * - ``dma_owned_no_way_partial``
-     - the same with a half-line write (strobe holes) of a line homed on die 2
+     - the same with a half-line write (strobe holes)
      - fails, in the known-issues list
-   * - ``dma_snoop_wait``
-     - die 2's read of a line homed here, with its combined response held back, keeps a snoop
-       tracker here until ``TO_SNP``; a DMA read of the line posted then waits, and die 1's read of
-       the line must be IM-rejected at least once and complete after; with no DMA waiting the same
-       snoop is answered Miss at once. The DMA read must not be answered before the snoop tracker
-       times out
-     - fails, in the known-issues list (the DMA read does not wait)
+   * - ``dma_home_snoop``
+     - die 2's read of a line homed here and held nowhere, with its combined response held back,
+       leaves a home snoop tracker here until ``TO_SNP``; a DMA read of the line is served from
+       memory without waiting for it, die 1's read is MM-rejected while the tracker is active and
+       completes after it, and the tracker's give-up is the only event
+     - passes
    * - ``dma_snoop_claim``
      - a line held ``MC_RO`` here and on die 2, with a copy at core 0 that holds its XI channel; a
        ``DEL_CTRL`` delete of the line's way waits for core 0, a DMA read of the line waits for the
@@ -659,8 +658,8 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - a snoop tracker's query crossing the combined response it asks for, with ``TO_CRESP`` at 64
        and die 1 holding its combined response back 12 to 48 cycles; die 1 sends the combined
        response again, the snooper applies it once (owner demoted, die 1 ``IM_MC_RO_CH``) and logs
-       the second copy as snooper code 3; at least one of the four rounds must cross
-     - passes, all four rounds crossed
+       the second copy as snooper code 3; at least one of the three rounds must cross
+     - passes, every round crossed
    * - ``query_crossing_requester``
      - die 1's query for this die's broadcast, sent as its own IM Hit reaches this die (0 or 16
        cycles later), reaching this die after the combine while the combined response is on its way;

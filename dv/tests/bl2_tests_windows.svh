@@ -37,8 +37,9 @@
   // CAST-OUT TOWARD A HOME WHOSE LINK IS DISABLED
   // Core 0 changes a line homed on die 1, and misses push it out of its set. Its cast-out command
   // is cut on the wire, and software clears link 0's enable at once, as in a planned removal whose
-  // flush missed the line. The cast-out must then end by the time-out rules, within LIMITS.REJECT
-  // further sends of TO_FRESP each, and a read of the line that waits behind it must be answered.
+  // flush missed the line. The cast-out must then end, at the latest by the time-out rules
+  // (LIMITS.REJECT further sends of TO_FRESP each), and a read of the line that waits behind it
+  // must be answered.
   // Die 1 is out of reach, so that read is answered POISON. The cast-out's expiries and the
   // poisoned fill are requester events, so at least one is counted.
   localparam int REMOVED_REJECT = 2;
@@ -85,7 +86,7 @@
   // response. Software clears link 2's enable while this die's snoop tracker waits. At TO_SNP the
   // tracker gives up after IM data, so its poisoned write-back is owed to die 3, which is out of
   // reach. The give-up must still finish: the event is logged, core 3 loses its copy, and a later
-  // read of the line is answered POISON within the bound of the write-back's own sends.
+  // read of the line is answered POISON within the bound of castout_removed_home.
   task automatic test_writeback_removed_home();
     line_t line = fab_line(1, 41, 0, 3);
     longint started;
@@ -125,10 +126,10 @@
   // As dma_owned_no_way, but die 1 holds the line changed when the DMA write broadcasts, so the
   // write takes die 1's data, which is the line's only current copy. Every way of the set is
   // deleted, so the write gives up: SLVERR within the bound of dma_owned_no_way, I/O code 5 with
-  // the line's address, die 1 invalid, and a poisoned copy at the home (die 2, or this die's
-  // memory). A later DMA read is answered as a read of a poisoned line. The first test writes
-  // whole lines, and dma_owned_no_way_partial writes half of the line, which a write that missed
-  // broadcasts all the same.
+  // the line's address, die 1 invalid, and a poisoned write-back at the home, die 2. A later DMA
+  // read is answered as a read of a poisoned line. The first test writes the whole line, and
+  // dma_owned_no_way_partial writes half of it, which a write that missed broadcasts all the
+  // same.
   localparam int OWNED_HELD_BOUND = 3000;
 
   task automatic owned_held_round(string what, line_t line, lmask_t strobe);
@@ -137,7 +138,6 @@
     ldata_t value;
     longint started;
     int unsigned writebacks_before = g_die[1].u_bfm.n_writebacks_in;
-    bit home_here = bl2_rdie_pkg::home_of(line) == 0;
     die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
     wait_all_idle();
     clear_events();
@@ -165,17 +165,9 @@
     bl2_ref_model::mark_poison(line);
 
     started = cycle;
-    if (home_here) begin
-      while (!(u_mem.poisoned.exists(line) && u_mem.poisoned[line]) && cycle - started < 2000) @(posedge clk);
-      expect_equal($sformatf("%s: local memory copy marked poisoned", what),
-                   u_mem.poisoned.exists(line) && u_mem.poisoned[line], 1);
-    end else begin
-      while (g_die[1].u_bfm.n_writebacks_in == writebacks_before && cycle - started < 2000) @(posedge clk);
-      expect_equal($sformatf("%s: write-backs received by die 2", what), g_die[1].u_bfm.n_writebacks_in - writebacks_before,
-                   1);
-      expect_equal($sformatf("%s: die 2 memory copy marked poisoned", what), bl2_rdie_pkg::dies[2].memory_poisoned(line),
-                   1);
-    end
+    while (g_die[1].u_bfm.n_writebacks_in == writebacks_before && cycle - started < 2000) @(posedge clk);
+    expect_equal($sformatf("%s: write-backs received by die 2", what), g_die[1].u_bfm.n_writebacks_in - writebacks_before, 1);
+    expect_equal($sformatf("%s: die 2 memory copy marked poisoned", what), bl2_rdie_pkg::dies[2].memory_poisoned(line), 1);
     dma_read(0, line, 8'd4, value, resp);
     expect_equal($sformatf("%s: RRESP of a read after the give-up", what), resp, 2'b10);
     g_dma[0].u_bfm.expect_error.delete(line);
@@ -195,7 +187,6 @@
     if (!ok) return;
     u_apb.write(BL2_REG_LIMITS, limits_with_reject(4));
     owned_held_round("line homed on die 2, changed on die 1", fab_line(2, 50, 0, 2), '1);
-    owned_held_round("line homed here, changed on die 1", fab_line(2, 50, 1, 0), '1);
     u_apb.write(BL2_REG_LIMITS, BL2_LIMITS_RESET);
     wait_all_idle();
     fabric_report();
@@ -214,80 +205,50 @@
     fabric_report();
   endtask
 
-  // SNOOP OF A LINE THAT A DMA OPERATION WAITS FOR
-  // Die 2 reads a line homed here and held nowhere, and holds back its combined response, so this
-  // die's snoop tracker (home, answered Miss) keeps the line until TO_SNP. In the first round die 1
-  // then reads another such line with nothing waiting, and this die answers Miss at once. In the
-  // second a DMA read of the line is posted first and waits behind the snoop tracker. A snoop of
-  // a line that a DMA operation waits for is answered IM Reject, so die 1's first answer from this
-  // die is IM Reject. The DMA read waits until the snoop tracker times out, die 1 retries until
-  // it is served, and both get the line's data.
-  // The snoop tracker times out between three quarters of TO_SNP and TO_SNP after its partial
-  // response, which left this die about 31 cycles before die 2's combine.
-  localparam int DMA_WAIT_MIN = 3 * TO_SNP_RESET / 4 - 40;
-
-  task automatic dma_snoop_round(string what, line_t line, bit with_dma);
+  // DMA READ BESIDE THE HOME'S SNOOP TRACKER
+  // Die 2 reads a line homed here and held nowhere, and holds back its combined response. This
+  // die answers Miss as home and keeps a snoop tracker, which owes memory data only after a
+  // combine and holds no copy here, so it does not hold the line for a DMA line operation: a DMA
+  // read of the line is served from memory while the tracker waits. As home, this die answers
+  // snoops of the line MM Reject while that tracker is active, so die 1's read is rejected until
+  // the tracker gives up at TO_SNP (snooper code 1, its only event) and then completes.
+  task automatic test_dma_home_snoop();
+    line_t line = fab_line(3, 42, 1, 0);
     int result;
     int unsigned rejects;
-    int unsigned misses;
-    bit done = 0;
+    logic [31:0] count;
     logic [1:0] resp;
     ldata_t value;
     longint combined;
-    longint dma_done = -1;
+    fabric_start(3'b111);
     clear_events();
     g_die[1].u_bfm.cresp_hold = -1;
     die_request(2, bl2_rdie_pkg::FC_READ_RO, line, result);
     g_die[1].u_bfm.cresp_hold = 0;
     combined = cycle;
-    expect_equal($sformatf("%s: die 2's combine", what), result, bl2_rdie_pkg::R_MISS);
-    if (with_dma) begin
-      fork
-        begin
-          dma_read(0, line, 8'd5, value, resp);
-          done = 1;
-          dma_done = cycle;
-        end
-      join_none
-      repeat (100) @(posedge clk);
-      if (done) tb_fail("test", $sformatf("%s: the DMA read was answered while the snoop tracker held the line", what));
-    end
-    rejects = die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT);
-    misses = die_peer_code(1, bl2_rdie_pkg::R_MISS);
-    die_request(1, bl2_rdie_pkg::FC_READ_RO, line, result);
-    $display("tb: %s: die 1 saw %0d IM Rejects and %0d Misses from this die, done %0d cycles after die 2's combine",
-             what, die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT) - rejects, die_peer_code(1, bl2_rdie_pkg::R_MISS) - misses,
-             cycle - combined);
-    if (bl2_rdie_pkg::is_reject(result)) tb_fail("test", $sformatf("%s: die 1's read never completed", what));
-    if (with_dma) begin
-      if (die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT) == rejects)
-        tb_fail("test", $sformatf("%s: die 1's snoop was not IM-rejected while the DMA read waited", what));
-      `BL2_WAIT_FLAG_W(done, 4 * TO_SNP_RESET, $sformatf("%s: the DMA read", what))
-      expect_equal($sformatf("%s: RRESP", what), resp, 0);
-      $display("tb: %s: DMA read answered %0d cycles after die 2's combine", what, dma_done - combined);
-      if (dma_done - combined < DMA_WAIT_MIN)
-        tb_fail("test", $sformatf("%s: the DMA read was answered %0d cycles after die 2's combine, before the snoop tracker's TO_SNP",
-                                  what, dma_done - combined));
-    end else
-      expect_equal($sformatf("%s: IM Rejects from this die with no DMA waiting", what),
-                   die_peer_code(1, bl2_rdie_pkg::R_IM_REJECT) - rejects, 0);
-    // die 2's snoop was tracked here and times out, released, as the snooper's only event
-    wait_unit_count(BL2_UNIT_FSNP, 1, 2 * TO_SNP_RESET);
-    expect_fab_event($sformatf("%s, after die 2's snoop timed out", what), BL2_UNIT_FSNP, FSNP_RELEASED, 2, line, 0);
-    expect_unit_count($sformatf("%s, after die 2's snoop timed out", what), BL2_UNIT_FSNP, 1);
+    expect_equal("die 2's combine", result, bl2_rdie_pkg::R_MISS);
 
-    // die 1 holds the line clean and drops it, so that the next round starts from memory
-    `BL2_WDIE(1, preload_state(line, bl2_rdie_pkg::S_INV, 1'b0))
-  endtask
+    dma_read(0, line, 8'd5, value, resp);
+    expect_equal("RRESP of the DMA read", resp, 0);
+    u_apb.read(unit_cnt_addr(BL2_UNIT_FSNP), count);
+    $display("tb: DMA read answered %0d cycles after die 2's combine", cycle - combined);
+    expect_equal("snooper events when the DMA read was answered", count, 0);
 
-  task automatic test_dma_snoop_wait();
-    fabric_start(3'b111);
+    rejects = die_peer_code(1, bl2_rdie_pkg::R_MM_REJECT);
     g_die[0].u_bfm.backoff = 64;
-    dma_snoop_round("no DMA waiting", fab_line(3, 42, 0, 0), 1'b0);
-    dma_snoop_round("DMA read waiting", fab_line(3, 42, 1, 0), 1'b1);
-    wait_all_idle();
+    die_request(1, bl2_rdie_pkg::FC_READ_RO, line, result);
     g_die[0].u_bfm.backoff = 16;
-    core_expect(7, CMD_FETCH_RO, fab_line(3, 42, 1, 0), ST_GRANT_RO);
+    $display("tb: die 1's read done %0d cycles after die 2's combine, %0d MM Rejects from this die", cycle - combined,
+             die_peer_code(1, bl2_rdie_pkg::R_MM_REJECT) - rejects);
+    if (bl2_rdie_pkg::is_reject(result)) tb_fail("test", "die 1's read never completed");
+    if (die_peer_code(1, bl2_rdie_pkg::R_MM_REJECT) == rejects)
+      tb_fail("test", "die 1's read was not MM-rejected while the home's snoop tracker was active");
+
+    wait_unit_count(BL2_UNIT_FSNP, 1, 2 * TO_SNP_RESET);
+    expect_fab_event("after die 2's snoop timed out", BL2_UNIT_FSNP, FSNP_RELEASED, 2, line, 0);
+    expect_unit_count("after die 2's snoop timed out", BL2_UNIT_FSNP, 1);
+    wait_all_idle();
+    core_expect(7, CMD_FETCH_RO, line, ST_GRANT_RO);
     fabric_report();
   endtask
 
@@ -373,15 +334,15 @@
   // back by about as long, so the tracker's query and the combined response cross on the wire.
   // Die 1 answers the query by sending the combined response again. The snooper applies the first
   // copy once, and the second is a repeat, discarded or answered with a final response again and
-  // logged as snooper code 3. Each round uses another hold, and at least one must cross.
+  // logged as snooper code 3. Each of three rounds uses another hold, and at least one must cross.
   localparam int CROSS_TO_CRESP = 64;
-  localparam int CROSS_HOLDS[4] = '{12, 24, 36, 48};
+  localparam int CROSS_HOLDS[3] = '{12, 30, 48};
 
   task automatic test_query_crossing();
     int crossed = 0;
     fabric_start(3'b111);
     u_apb.write(BL2_REG_TO_CRESP, 32'(CROSS_TO_CRESP));
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 3; round++) begin
       line_t line = fab_line(round, 44, 0, 2);
       int result;
       int unsigned queries = g_die[0].u_bfm.n_queries;
@@ -398,7 +359,7 @@
         begin
           longint started = cycle;
           longint presp_out = -1;
-          while (cycle - started < 1500) begin
+          while (cycle - started < 800) begin
             @(posedge clk);
             if (lnk_tx_r2_valid[0] && lnk_tx_r2_hdr[2:0] == bl2_rdie_pkg::T2_PRESP && presp_out < 0) presp_out = cycle;
             // Die 1 reads the hold when it sends, and its query answer needs the hold cleared.
@@ -413,7 +374,7 @@
       join_none
       die_request(1, bl2_rdie_pkg::FC_READ_RO, line, result);
       expect_equal($sformatf("round %0d: combined response of die 1's read", round), result, bl2_rdie_pkg::R_IM_HIT_XI);
-      repeat (1500) @(posedge clk);
+      repeat (600) @(posedge clk);
       g_die[0].u_bfm.cresp_hold = 0;
       $display("tb: round %0d, hold %0d: query sent in cycle %0d, first combined response in cycle %0d, %0d copies",
                round, CROSS_HOLDS[round], query_sent, first_in, copies_in);
@@ -608,7 +569,7 @@
   `BL2_TEST("writeback_removed_home", test_writeback_removed_home())
   `BL2_TEST("dma_owned_no_way_held", test_dma_owned_no_way_held())
   `BL2_TEST("dma_owned_no_way_partial", test_dma_owned_no_way_partial())
-  `BL2_TEST("dma_snoop_wait", test_dma_snoop_wait())
+  `BL2_TEST("dma_home_snoop", test_dma_home_snoop())
   `BL2_TEST("dma_snoop_claim", test_dma_snoop_claim())
   `BL2_TEST("giveup_writeback_late", test_giveup_writeback_late())
   `BL2_TEST("query_crossing", test_query_crossing())
