@@ -142,9 +142,8 @@ PNR_FLOW    = MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspat
 	SYNTH_NETLIST_FILES=$(PNR_RESULTS)/1_2_yosys.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	DETAILED_ROUTE_ARGS="$(PNR_ROUTE_ARGS)" -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-# The flow's own steps from detailed routing to the final report, run without checking the saved
-# stages before them.
-PNR_ROUTE_STEPS = do-5_2_route do-5_3_fillcell do-5_route do-5_route.sdc do-finish
+# The flow's own steps after detailed routing, run without checking the saved stages before them.
+PNR_FINISH_STEPS = do-5_3_fillcell do-5_route do-5_route.sdc do-finish
 
 .PHONY: pnr-synth pnr-netlist-test pnr-flow pnr-route pnr-report
 
@@ -178,8 +177,13 @@ pnr-netlist-test:
 pnr-flow:
 	$(PNR_FLOW) 2>&1 | tee $(PNR_DIR)/flow.log
 
+# A route that leaves a net open fails the routing step, but its design is saved and still goes
+# through the final report, so that its figures are measured.
 pnr-route:
-	$(PNR_FLOW) $(PNR_ROUTE_STEPS) 2>&1 | tee $(PNR_DIR)/route.log
+	status=0; $(PNR_FLOW) do-5_2_route 2>&1 | tee $(PNR_DIR)/route.log || status=1; \
+	if [ -f $(PNR_RESULTS)/5_2_route.odb ]; then \
+		$(PNR_FLOW) $(PNR_FINISH_STEPS) 2>&1 | tee -a $(PNR_DIR)/route.log || status=1; \
+	fi; exit $$status
 
 pnr-report:
 	$(PYTHON) syn/pnr/check_metrics.py $(PNR_DIR)

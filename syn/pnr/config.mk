@@ -46,5 +46,8 @@ export SKIP_INCREMENTAL_REPAIR = 1
 export PRE_FLOORPLAN_TCL    = $(BL2_ROOT)/syn/pnr/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(BL2_ROOT)/syn/pnr/data_pins_only.tcl
 
+# ROUTING
+export POST_DETAIL_ROUTE_TCL = $(BL2_ROOT)/syn/pnr/save_route.tcl
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(BL2_ROOT)/syn/pnr/signoff.tcl
