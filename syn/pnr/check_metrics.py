@@ -96,13 +96,16 @@ def main():
     logs = work / "logs/asap7/bl2_pnr/base"
     try:
         sections = read_sections(reports / "6_signoff.rpt")
-        routing = counts(section(sections, "routing"), "routing", ("signal nets", "unrouted nets"))
+        routing = counts(
+            section(sections, "routing"), "routing", ("signal nets", "unrouted nets", "failed routing checks")
+        )
         cells = counts(section(sections, "cells"), "cells", ("standard cells", "macros"))
         figures = {
             "standard cells": cells["standard cells"],
             "macros": cells["macros"],
             "signal nets": routing["signal nets"],
             "unrouted nets": routing["unrouted nets"],
+            "failed routing checks": routing["failed routing checks"],
             "router DRC violations": drc_errors(logs),
         }
         design_area, utilization = area(section(sections, "area"))
@@ -124,6 +127,8 @@ def main():
     failures = []
     if figures["unrouted nets"]:
         failures.append("unrouted nets")
+    if figures["failed routing checks"]:
+        failures.append("routing check")
     if figures["router DRC violations"]:
         failures.append("router DRC violations")
     failures += [f"{name} slack" for name, value in slacks.items() if value < 0]

@@ -27,6 +27,8 @@ foreach net [[ord::get_db_block] getNets] {
 puts $signoff "== routing"
 puts $signoff "signal nets $signal_nets"
 puts $signoff "unrouted nets $unrouted_nets"
+# The flow's own check also fails on a net whose wire is left open.
+puts $signoff "failed routing checks [expr {[design_is_routed] ? 0 : 1}]"
 
 # CELLS AND MACROS
 # Fillers and taps are left out of the cell count.
