@@ -535,8 +535,8 @@ As built, the two units carry the main path:
   ``ERR_CNT``, the unit counter and ``LOG_OVF_CNT``.
 * Snooper containment (``bl2_fsnp_to``, ``bl2_fsnp_wb``): a tracker with no combined response
   queries the requester each ``TO_CRESP`` up to ``LIMITS.QUERY``, then gives up, invalidates and,
-  when it had sent IM data, hands a poisoned copy of the line to a cast-out tracker of its slice
-  on the intake that incoming cast-outs for memory use. On that intake a write-back waits for at
+  when it had sent IM data with CH in its answer (``t_ch_q``), hands a poisoned copy of the line
+  to a cast-out tracker of its slice on the intake that incoming cast-outs for memory use. On that intake a write-back waits for at
   most three other lines to start, because a write-back that has waited through the end of a
   cast-out line goes next, and the snoopers' and DMA write-backs take turns. The tracker writes a
   line homed here to the posted write buffer under its own ID, and hands a line homed elsewhere to
@@ -627,6 +627,9 @@ As built, the two units carry the main path:
   sends, and one that would go past ``LIMITS.REJECT`` resends is dropped instead, logged as code
   11, and its link taken down as an unplanned loss through a request of its own (``freq_co_loss``),
   which the link keeps apart from the held re-init after lost credits.
+  An entry whose home link has its enable cleared is given up in any state but on the wire
+  (``co_removed``), logged as code 12 through the same event register, and its link is left
+  alone.
 * The home end of remote cast-outs (``bl2_fsnp_co``) frees the buffers of a link that goes down
   before their install pass, drains that link's data tags and refusals, and sends no answer for a
   buffer whose pass had started. The install pass drops a copy that finds the home's own entry

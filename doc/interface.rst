@@ -1394,6 +1394,13 @@ takes the link down as an unplanned loss, without the held re-init that follows 
 credits. Both dies therefore enter the fabric partition state, and a fill of the line from the home's memory is
 answered ``POISON`` until software clears the state.
 
+A cast-out whose home has its link enable cleared (a planned removal of that die) has no link
+init to wait for. It is given up at once, whether it waits to be sent, waits for its backoff or
+waits for the home's answer: the sender logs requester code 12 with the line address, drops the
+line and frees its tracker, and the link is left as it is. This matches a request whose home is
+unreachable, whose fill is answered ``POISON``. Software flushes changed lines before a planned
+removal, so only a line changed after the flush, or a snooper's poisoned write-back, is dropped.
+
 The home takes the command into one of four cast-out buffers of the line's slice. The data tag
 may arrive before the command, since the regions are not ordered, but the data message always
 follows the command on region 1. It is taken into the buffer of the command with the same link,
@@ -1441,7 +1448,7 @@ Once handed to the cast-out path, the line is protected and written like a local
 and memory reads of it take the buffered data (see `AXI master`_). Poison travels with the line.
 A cast-out whose data tag has poison set is installed poisoned, or written with ``WUSER`` = 1.
 
-A snooper that gives up after IM data (see `Time-outs`_), or a DMA write that gives up a line it
+A snooper that gives up after IM data of a changed line (see `Time-outs`_), or a DMA write that gives up a line it
 took over the fabric (see `AXI slave`_), sends its poisoned copy of a line homed on another die
 as a write-back cast-out. The command has flag bit 0 set and its data tag has poison set. It is
 sent, resent, answered and given up like any other cast-out, and the sender protects the line
@@ -1548,8 +1555,10 @@ The requester handles its own waits as follows:
 
 A snooper that gives up does so in a state that is safe whatever the requester decided:
 
-* If it sent IM data, it invalidates its copy, writes a CH copy to memory marked poisoned, and
-  logs. It never returns to its old state. Cores of its die that still hold the line (a read
+* If it sent IM data, it invalidates its copy and logs. When its answer carried CH (the line
+  was changed, or held ``IM_CX*``, whose owner may have stored), it also writes a CH copy to
+  memory marked poisoned. A clean line needs no write-back, because memory holds its data. It
+  never returns to its old state. Cores of its die that still hold the line (a read
   request left them their copies, or the owner was only demoted) are sent an invalidating XI
   first, and the copy is invalidated once they have acknowledged, because an invalid line must
   not stay in a core. The poisoned copy goes to a cast-out tracker of the slice, which writes a
@@ -2255,12 +2264,16 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - freq
      - 11
      - cast-out given up past ``LIMITS.REJECT`` sends, line dropped, link down as an unplanned loss
+   * - freq
+     - 12
+     - cast-out given up because its home's link enable is cleared, line dropped
    * - fsnp (7)
      - 1
      - combined response time-out, released
    * - fsnp
      - 2
-     - combined response time-out after IM data, poisoned write-back
+     - combined response time-out after IM data, copy invalidated, poisoned write-back of a
+       changed line
    * - fsnp
      - 3
      - combined response for a snoop not tracked

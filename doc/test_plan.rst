@@ -505,6 +505,18 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        one write-back cast-out with a poisoned data tag reaches die 2 and none the other dies, die 2
        writes it to memory, and a later read here is answered ``POISON``
      - passes
+   * - ``fab_giveup_clean_line``
+     - a combined response that never comes after IM data of a line held here ``IM_RO``, homed on
+       die 2 and read by die 1; the core copy and the line are invalidated and snooper code 2
+       logged, no write-back reaches die 2, its memory stays unpoisoned, and a later read here is
+       granted with that memory's data
+     - passes
+   * - ``fab_castout_removed_home``
+     - a changed line homed on a die whose link enable is cleared, cast out after the removal (die
+       2) and while the home's answer is held back (die 1): requester code 12 with the line
+       address and the die in the syndrome, one requester event and no ``TO_FRESP`` resend
+       afterwards, and a later read of each line answered ``POISON`` instead of waiting
+     - passes
    * - ``fab_no_live_die``
      - a line installed here ``IM_MC_RO_CH`` by die 1's cast-out and read by core 0; link 0, the
        only enabled link, reset with its enable set; ``FETCH_EX`` from core 1 granted with the data
@@ -639,13 +651,13 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        enable, a planned removal whose flush missed the line; by the time-out rules the cast-out
        ends, and a core's read of the line that waits behind it is answered ``POISON`` (home out of
        reach) within (``LIMITS.REJECT`` + 2) x ``TO_FRESP`` + 3,000 cycles
-     - fails, in the known-issues list
+     - passes
    * - ``writeback_removed_home``
      - the same for a snooper's poisoned write-back: die 1 never sends its combined response after
        this die's IM data, and the enable of the link toward the line's home, die 3, is cleared
        while the snoop tracker waits; one snooper event and the core's copy gone after ``TO_SNP``,
        then a core's read answered ``POISON`` within the bound
-     - fails, in the known-issues list
+     - passes
    * - ``giveup_writeback_late``
      - die 1 sends a poisoned write-back of a line homed here after the line's newer value has
        reached this die: after the home's own cast-out (``FR_CO_MEMORY``, memory poisoned, a core's

@@ -7,6 +7,7 @@
   localparam int FREQ_DATA_TIMEOUT  = 4;
   localparam int FREQ_STRAY         = 5;
   localparam int FREQ_REJECT_LIMIT  = 6;
+  localparam int FREQ_CO_REMOVED    = 12;
   localparam int FSNP_RELEASED      = 1;
   localparam int FSNP_POISONED      = 2;
   localparam int FSNP_UNTRACKED     = 3;
@@ -455,6 +456,38 @@
     fabric_report();
   endtask
 
+  // GIVE-UP AFTER IM DATA OF A CLEAN LINE
+  // This die holds a line homed on die 2 IM_RO, equal to die 2's memory, with a core copy. Die 1
+  // reads it and never sends its combined response, so this die gives up after its IM data,
+  // invalidates its core and its copy, and logs the give-up. Memory already holds the line, so
+  // no write-back goes to die 2, and a later read here gets die 2's memory data unpoisoned.
+  task automatic test_fab_giveup_clean_line();
+    line_t line;
+    int result;
+    int unsigned writebacks_before;
+    fabric_start(3'b111);
+
+    line = fab_line(2, 57, 0, 2);
+    core_expect(3, CMD_FETCH_RO, line, ST_GRANT_RO);
+    clear_events();
+    writebacks_before = g_die[1].u_bfm.n_writebacks_in;
+    `BL2_DIE(1, cresp_hold = -1)
+    die_request(1, bl2_rdie_pkg::FC_READ_RO, line, result);
+    `BL2_DIE(1, cresp_hold = 0)
+    expect_equal("partial response of this die for a clean remote line", result, bl2_rdie_pkg::R_IM_HIT);
+    wait_unit_count(BL2_UNIT_FSNP, 1, 2 * TO_SNP_RESET + 1000);
+    expect_fab_event("after a missing combined response and IM data of a clean line", BL2_UNIT_FSNP, FSNP_POISONED, 1,
+                     line, 0);
+    expect_unit_count("after a missing combined response and IM data of a clean line", BL2_UNIT_FSNP, 1);
+    expect_hold(3, line, HOLD_NONE);
+
+    repeat (2000) @(posedge clk);
+    expect_equal("write-back cast-outs received by the home, die 2", g_die[1].u_bfm.n_writebacks_in - writebacks_before, 0);
+    expect_equal("die 2 memory copy marked poisoned", bl2_rdie_pkg::dies[2].memory_poisoned(line), 0);
+    core_expect(5, CMD_FETCH_RO, line, ST_GRANT_RO);
+    fabric_report();
+  endtask
+
   // BAD DATA BEAT
   // A data message whose beat 1 carries a double-bit error is discarded by the link and
   // resent, once from the BFM and once from the wire's injector.
@@ -824,6 +857,70 @@
     u_apb.write(BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
     u_apb.write(BL2_REG_LINK_CTRL, 32'h1);
     wait_links_up(3'b001, taken);
+    fabric_report();
+  endtask
+
+  // CAST-OUT TOWARD A REMOVED HOME
+  // A changed line whose home die has been removed (its link enable cleared) cannot reach it.
+  // The cast-out is given up and logged as requester code 12, and a later read of the line, with
+  // its home unreachable, is answered POISON instead of waiting behind the cast-out. Die 2 is
+  // removed before the line is evicted, and die 1 while its answer to the cast-out is held back.
+  task automatic changed_no_core(line_t line);
+    core_expect(0, CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_expect(0, CMD_STORE, line, ST_DONE, 1'b0, 32'hf0f0_f0f0, {8{$urandom}});
+    core_expect(0, CMD_UNTOUCH, line, ST_DONE);
+  endtask
+
+  task automatic evict_set(int slice, int set);
+    int ids[32];
+    core_op_t op;
+    for (int i = 0; i < 2 * WAYS; i++) ids[i] = core_post(1 + i % 8, CMD_FETCH_RO, fab_line(slice, set, 1 + i, 0));
+    for (int i = 0; i < 2 * WAYS; i++) core_wait(1 + i % 8, ids[i], op);
+  endtask
+
+  task automatic test_fab_castout_removed_home();
+    line_t line = fab_line(0, 56, 0, 2);
+    int unsigned castouts;
+    longint started;
+    logic [31:0] value;
+    fabric_start(3'b111);
+
+    // home removed before the eviction
+    changed_no_core(line);
+    u_apb.write(BL2_REG_LINK_CTRL, 32'h5);
+    repeat (100) @(posedge clk);
+    clear_events();
+    evict_set(0, 56);
+    wait_unit_count(BL2_UNIT_FREQ, 1, 2000);
+    expect_fab_event("after a cast-out toward die 2 with its link disabled", BL2_UNIT_FREQ, FREQ_CO_REMOVED, 0, line, 0);
+    expect_reg("LOG_SYND after a cast-out toward die 2 with its link disabled", BL2_REG_LOG_SYND, fab_synd(2), 32'h0000_00ff);
+    expect_unit_count("after a cast-out toward die 2 with its link disabled", BL2_UNIT_FREQ, 1);
+    bl2_ref_model::mark_poison(line);
+    core_expect(12, CMD_FETCH_RO, line, ST_POISON);
+
+    // home removed while its answer is held back
+    line = fab_line(1, 56, 0, 1);
+    castouts = g_die[0].u_bfm.n_castouts_in;
+    g_die[0].u_bfm.co_answer_delay = 1 << 20;
+    changed_no_core(line);
+    fork
+      evict_set(1, 56);
+    join_none
+    started = cycle;
+    while (g_die[0].u_bfm.n_castouts_in == castouts && cycle - started < 20000) @(posedge clk);
+    if (g_die[0].u_bfm.n_castouts_in == castouts) tb_fail("test", "no cast-out reached die 1");
+    wait fork;
+    clear_events();
+    u_apb.write(BL2_REG_LINK_CTRL, 32'h4);
+    wait_unit_count(BL2_UNIT_FREQ, 1, 1000);
+    u_apb.read(unit_cnt_addr(BL2_UNIT_FREQ), value);
+    if (value != 1) tb_fail("test", $sformatf("UNIT_CNT of the requester is %0d after die 1 was removed during a cast-out, expected 1", value));
+    repeat (TO_FRESP_RESET + 200) @(posedge clk);
+    u_apb.read(unit_cnt_addr(BL2_UNIT_FREQ), value);
+    if (value != 1) tb_fail("test", $sformatf("UNIT_CNT of the requester is %0d a TO_FRESP after the give-up, expected 1", value));
+    bl2_ref_model::mark_poison(line);
+    core_expect(13, CMD_FETCH_RO, line, ST_POISON);
+    g_die[0].u_bfm.co_answer_delay = 2;
     fabric_report();
   endtask
 

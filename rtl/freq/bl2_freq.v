@@ -401,6 +401,7 @@ module bl2_freq #(
   wire co_to_take;
   wire [CO_W-1:0] co_gu_pick;
   wire co_gu_take;
+  wire co_gu_removed;
   wire [LW-1:0] co_reinit;
   wire [LW-1:0] trk_reinit;
   wire fv_exp_take;
@@ -805,6 +806,7 @@ module bl2_freq #(
       .ras_reject_limit(ras_reject_limit),
       .ras_to_fresp(ras_to_fresp),
       .lnk_up(link_up_q),
+      .link_en(link_en_q),
       .home_fco_valid(home_fco_valid),
       .home_fco_trk(home_fco_trk),
       .home_fco_line(home_fco_line),
@@ -846,6 +848,7 @@ module bl2_freq #(
       .co_to_take(co_to_take),
       .co_gu_pick(co_gu_pick),
       .co_gu_take(co_gu_take),
+      .co_gu_removed(co_gu_removed),
       .co_reinit(co_reinit)
   );
 
@@ -902,6 +905,7 @@ module bl2_freq #(
       .co_to_take(co_to_take),
       .co_gu_pick(co_gu_pick),
       .co_gu_take(co_gu_take),
+      .co_gu_removed(co_gu_removed),
       .crd_evt_valid(crd_evt_valid),
       .crd_evt_link(crd_evt_link),
       .freq_evt_valid(freq_evt_valid),

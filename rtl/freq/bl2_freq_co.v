@@ -15,6 +15,7 @@ module bl2_freq_co #(
     ras_reject_limit,
     ras_to_fresp,
     lnk_up,
+    link_en,
     home_fco_valid,
     home_fco_trk,
     home_fco_line,
@@ -56,6 +57,7 @@ module bl2_freq_co #(
     co_to_take,
     co_gu_pick,
     co_gu_take,
+    co_gu_removed,
     co_reinit
 );
 
@@ -74,6 +76,7 @@ module bl2_freq_co #(
   input wire [LIM_W-1:0] ras_reject_limit;
   input wire [BL2_TO_W-1:0] ras_to_fresp;  // counted in quarters, so bits [1:0] are not used
   input wire [LW-1:0] lnk_up;
+  input wire [LW-1:0] link_en;
   input wire home_fco_valid;
   input wire [CO_W-1:0] home_fco_trk;
   input wire [BL2_LINE_W-1:0] home_fco_line;
@@ -117,6 +120,7 @@ module bl2_freq_co #(
   output wire co_to_take;
   output reg [CO_W-1:0] co_gu_pick;
   output wire co_gu_take;
+  output reg co_gu_removed;  // the give-up is for a home whose link enable is cleared
   output reg [LW-1:0] co_reinit;
 
   integer t;
@@ -162,21 +166,11 @@ module bl2_freq_co #(
   // again. Its link is taken through init, so both dies enter the partition state and the older
   // copy in the home's memory is served poisoned.
   reg [CO_TRK-1:0] co_over;
-  reg gu_any;
 
   always @* begin
-    co_gu_pick = {CO_W{1'b0}};
-    gu_any = 1'b0;
-    for (t = CO_TRK - 1; t >= 0; t = t - 1) begin
+    for (t = 0; t < CO_TRK; t = t + 1)
       co_over[t] = (co_st_q[t] == C_SEND) && (co_sends_q[t] > {1'b0, ras_reject_limit});
-      if (co_over[t] && (co_link_q[t] < LW[1:0]) && live[co_link_q[t]]) begin
-        co_gu_pick = t[CO_W-1:0];
-        gu_any = 1'b1;
-      end
-    end
   end
-
-  assign co_gu_take = gu_any && !log_held[10];
 
   // Entry choice, lowest first, among those whose home link is up and has a credit
   reg co_pick_any;
@@ -265,6 +259,32 @@ module bl2_freq_co #(
 
   assign co_to_take = co_to_due && !log_held[9] && !co_answered[co_to_pick];
 
+  // GIVE-UP
+  // An entry whose home has no enabled link (a planned removal of that die) is given up at
+  // once, whether it waits to be sent, for its backoff or for an answer, because no link init
+  // will come to send it again. Its line is dropped and logged, and the link is left alone. An
+  // entry on the wire is first put back to be sent by the engine.
+  reg [CO_TRK-1:0] co_removed;
+  reg gu_any;
+
+  always @* begin
+    co_gu_pick = {CO_W{1'b0}};
+    co_gu_removed = 1'b0;
+    gu_any = 1'b0;
+    for (t = CO_TRK - 1; t >= 0; t = t - 1) begin
+      co_removed[t] = ((co_st_q[t] == C_SEND) || (co_st_q[t] == C_BACKOFF) ||
+                       (co_waiting[t] && !co_answered[t] && !(co_to_due && (co_to_pick == t[CO_W-1:0])))) &&
+          !((co_link_q[t] < LW[1:0]) && link_en[co_link_q[t]]);
+      if ((co_over[t] && (co_link_q[t] < LW[1:0]) && live[co_link_q[t]]) || co_removed[t]) begin
+        co_gu_pick = t[CO_W-1:0];
+        co_gu_removed = co_removed[t];
+        gu_any = 1'b1;
+      end
+    end
+  end
+
+  assign co_gu_take = gu_any && !log_held[10];
+
   bl2_freq_co_to #(
       .CO_TRK(CO_TRK),
       .CO_W  (CO_W)
@@ -330,13 +350,6 @@ module bl2_freq_co #(
         co_sends_q[home_fco_trk] <= {(LIM_W + 1) {1'b0}};
       end
 
-      // given up past the send limit, the line dropped
-      for (l = 0; l < LW; l = l + 1) co_reinit[l] <= co_gu_take && (co_link_q[co_gu_pick] == l[1:0]);
-      if (co_gu_take) begin
-        co_st_q[co_gu_pick] <= C_IDLE;
-        co_done_q[co_gu_pick] <= 1'b1;
-      end
-
       // backoff after a reject, and resend after link init
       for (t = 0; t < CO_TRK; t = t + 1) begin
         if (co_st_q[t] == C_BACKOFF) begin
@@ -362,6 +375,14 @@ module bl2_freq_co #(
             co_done_q[rx_co_trk[l]] <= 1'b1;
           end
         end
+      end
+
+      // given up, the line dropped
+      for (l = 0; l < LW; l = l + 1)
+        co_reinit[l] <= co_gu_take && !co_gu_removed && (co_link_q[co_gu_pick] == l[1:0]);
+      if (co_gu_take) begin
+        co_st_q[co_gu_pick] <= C_IDLE;
+        co_done_q[co_gu_pick] <= 1'b1;
       end
 
       // tracker told, one per cycle

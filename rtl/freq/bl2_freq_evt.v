@@ -52,6 +52,7 @@ module bl2_freq_evt #(
     co_to_take,
     co_gu_pick,
     co_gu_take,
+    co_gu_removed,
     crd_evt_valid,
     crd_evt_link,
     freq_evt_valid,
@@ -115,6 +116,7 @@ module bl2_freq_evt #(
   input wire co_to_take;
   input wire [CO_W-1:0] co_gu_pick;
   input wire co_gu_take;
+  input wire co_gu_removed;
   input wire crd_evt_valid;
   input wire [1:0] crd_evt_link;
   output wire freq_evt_valid;
@@ -248,7 +250,7 @@ module bl2_freq_evt #(
     ev_seq[EV_CO] = co_seq_q[co_to_pick];
 
     ev_set[EV_CO_LIMIT] = co_gu_take;
-    ev_code[EV_CO_LIMIT*8+:8] = FQ_EVT_CO_LIMIT;
+    ev_code[EV_CO_LIMIT*8+:8] = co_gu_removed ? FQ_EVT_CO_REMOVED : FQ_EVT_CO_LIMIT;
     ev_addr[EV_CO_LIMIT*BL2_PA_W+:BL2_PA_W] = {co_line_q[co_gu_pick], {BL2_LINE_OFF_W{1'b0}}};
     ev_link[EV_CO_LIMIT] = co_link_q[co_gu_pick];
     ev_seq[EV_CO_LIMIT] = co_seq_q[co_gu_pick];

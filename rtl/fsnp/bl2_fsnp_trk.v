@@ -330,6 +330,7 @@ module bl2_fsnp_trk #(
   reg [CORES-1:0] t_xi_vec_q[0:SNP_TRK-1];
   reg t_xi_kind_q[0:SNP_TRK-1];
   reg t_lc_q[0:SNP_TRK-1];  // CEX took the line from an LC owner
+  reg [SNP_TRK-1:0] t_ch_q;  // the answer carried CH, so memory may be older than the line
   reg t_cr_q[0:SNP_TRK-1];  // combined response received
   reg [2:0] t_apply_q[0:SNP_TRK-1];
   reg [1:0] t_link_q[0:SNP_TRK-1];
@@ -728,6 +729,7 @@ module bl2_fsnp_trk #(
       stray_link_q <= 2'd0;
       stray_q_payload <= {R2_PAY_W{1'b0}};
       t_gu_q <= {SNP_TRK{1'b0}};
+      t_ch_q <= {SNP_TRK{1'b0}};
       t_dead_q <= {SNP_TRK{1'b0}};
       t_flush_q <= {SNP_TRK{1'b0}};
       t_mem_q <= {SNP_TRK{1'b0}};
@@ -749,6 +751,7 @@ module bl2_fsnp_trk #(
         t_xi_vec_q[free_idx] <= xi_vec;
         t_xi_kind_q[free_idx] <= xi_kind;
         t_lc_q[free_idx] <= answer_flags[RF_LC];
+        t_ch_q[free_idx] <= answer_flags[RF_CH];
         t_cr_q[free_idx] <= 1'b0;
         t_apply_q[free_idx] <= AK_KEEP;
         t_vec_q[free_idx] <= pipe_res_vec;
@@ -796,7 +799,7 @@ module bl2_fsnp_trk #(
       if (apply_grant) tst_q[tp_pick] <= T_APPLY_WAIT;
       if (res_trk && (tst_q[res_idx] == T_APPLY_WAIT)) begin
         if (!t_gu_q[res_idx]) tst_q[res_idx] <= T_FRESP;
-        else if (t_role_q[res_idx] == ROLE_IM) tst_q[res_idx] <= T_WBACK;
+        else if ((t_role_q[res_idx] == ROLE_IM) && t_ch_q[res_idx]) tst_q[res_idx] <= T_WBACK;
         else tst_q[res_idx] <= T_FREE;
       end
       if (wb_any && fsnp_wb_ready) tst_q[wb_idx] <= T_FREE;

@@ -171,3 +171,4 @@ localparam integer LK_INIT_CREDIT  = 3;              // INIT payload: re-init af
 // CAST-OUT ANSWER TIME-OUT
 localparam [7:0] FQ_EVT_CO_TIMEOUT    = 8'd10;       // no answer from the home to a cast-out, sent again
 localparam [7:0] FQ_EVT_CO_LIMIT      = 8'd11;       // cast-out given up past the send limit
+localparam [7:0] FQ_EVT_CO_REMOVED    = 8'd12;       // cast-out given up, its home's link enable cleared
