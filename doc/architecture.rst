@@ -586,8 +586,11 @@ As built, the two units carry the main path:
   lookup that chooses a victim, then a fill pass installs the merged line ``IM_EX_CH`` and casts
   a changed victim out as a core miss does. From its combine until that fill the tracker keeps
   the line and does not count meetings. Its lookups that find no way do count, and the one past
-  ``LIMITS.REJECT`` gives the line up: the tracker hands a poisoned copy to the slice's cast-out
-  intake (``bl2_fsnp_wb``) as a snooper that gives up does, and answers ``SLVERR``. A write
+  ``LIMITS.REJECT`` gives the line up. A line homed here goes to memory through the tracker's
+  own memory write (``T_MEMWR``), after a memory read for its strobe holes when it has no data
+  yet, and is answered ``OKAY``. For a line homed elsewhere the tracker hands a poisoned copy to
+  the slice's cast-out intake (``bl2_fsnp_wb``) as a snooper that gives up does, and answers
+  ``SLVERR``. A write
   whose lookup hits a multicopy (``MC_RO``, ``IM_MC_RO*``) is answered ``RC_FABRIC`` and
   broadcasts in the same way. The tracker keeps whether that result found the line ``IM_MC_RO`` or
   ``IM_MC_RO_CH`` and offers the flag with its request, so the requester's own entry is Local IM

@@ -1722,7 +1722,7 @@ them.
   ``WSTRB`` bit is set, and leaves it ``IM_EX_CH``. Local cores holding the line are invalidated
   first. While no link is live, a write of all 64 bytes of a line that misses is written to
   memory without allocating. With a live link every write that misses broadcasts
-  ``FC_IO_WRITE``, takes the line with the data its combined response names, merges, and
+  ``FC_IO_WRITE`` (also a write with strobe holes whose lookup finds no way in the set), takes the line with the data its combined response names, merges, and
   allocates the line, whatever its home. A write of a line held here as ``MC_RO``,
   ``IM_MC_RO`` or ``IM_MC_RO_CH`` also broadcasts ``FC_IO_WRITE``. After a non-reject combine
   the other dies have invalidated their copies, and the write then takes the local copy as it
@@ -1757,10 +1757,14 @@ them.
   deleted, reserved, locked or chosen by another miss) also passes again 16 cycles later. These
   lookups count toward ``LIMITS.REJECT`` as rejects do, on a count of their own, so the lookup
   that finds no way for the (``LIMITS.REJECT`` + 1)-th time gives the line up, as a request
-  rejected more than ``LIMITS.REJECT`` times fails. The write's data is dropped, the line is answered as failed (below), and a poisoned copy of the
-  line goes to its home as after a snooper's give-up (see `Time-outs`_), so the home's memory
-  never keeps its older value unpoisoned. The line stays protected until the copy has left for
-  the home. A line operation that needs the fabric gives up its start hold when it broadcasts, and
+  rejected more than ``LIMITS.REJECT`` times fails. A line homed on this die is then written to
+  memory with its merged data, reading memory first for the bytes its strobes leave out when its
+  combined response named memory, and the write is answered ``OKAY`` once memory has taken it
+  (``SLVERR`` if the merged line is poisoned). For a line homed on another die the write's data is
+  dropped, the line is answered as failed (below), and a poisoned copy of the line goes to its
+  home as after a snooper's give-up (see `Time-outs`_), so the home's memory never keeps its
+  older value unpoisoned. The line stays protected until its memory write is answered or the
+  copy has left for the home. A line operation that needs the fabric gives up its start hold when it broadcasts, and
   is then rejected and retried as a core request is. At the reject limit its line fails as in the
   error table below.
 
@@ -1791,7 +1795,7 @@ below) as an I/O job with ``io_job_win`` set and ``n`` in its line field.
      - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats, logged as I/O code 5
    * - line failed by the reject limit, a memory error, a partial write into a poisoned line, a
        window entry that is not ``RSV``, a write of a multicopy line while no link is live, or a
-       write given up after its lookups found no way for the line
+       write of a line homed on another die given up after its lookups found no way for the line
      - ``SLVERR`` on its beats with ``RUSER`` = 1 (read) or on B (write), logged as I/O code 5;
        the reject limit is logged first by the requester (code 6)
 

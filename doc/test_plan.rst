@@ -307,11 +307,13 @@ Corner cases of the requirements
        store order, the owner left in place
      - passes
    * - ``dma_owned_no_way``
-     - whole-line DMA writes that take their line over the fabric into a set whose 16 ways are
-       deleted; with ``LIMITS.REJECT`` at 4 and 12 (lines homed on die 2) and at 4 (homed here),
-       ``SLVERR`` within the bound, I/O code 5 with the burst address, a poisoned copy at the home
-       (a write-back cast-out to die 2, or local memory), a later DMA read answered ``SLVERR``, and
-       eight more lookups taking 128 to 448 more cycles
+     - DMA writes that take their line over the fabric into a set whose 16 ways are deleted;
+       whole lines homed on die 2, with ``LIMITS.REJECT`` at 4 and 12: ``SLVERR`` within the bound, I/O
+       code 5 with the burst address, a write-back cast-out poisoned at die 2, a later DMA read
+       answered ``SLVERR``, and eight more lookups taking 128 to 448 more cycles; lines homed here,
+       whole, partial, and partial over a copy that die 1 held changed: ``OKAY``, no event, local
+       memory unpoisoned, and a later DMA read returning the merged line; a partial write of a line
+       homed on die 2 that die 1 held changed: ``SLVERR`` and a poisoned write-back at die 2
      - passes
    * - ``dma_owned_no_way_held``
      - as ``dma_owned_no_way`` with die 1 holding the line changed when the whole-line write
@@ -320,7 +322,7 @@ Corner cases of the requirements
      - passes
    * - ``dma_owned_no_way_partial``
      - the same with a half-line write (strobe holes)
-     - fails, in the known-issues list
+     - passes
    * - ``dma_home_snoop``
      - die 2's read of a line homed here and held nowhere, with its combined response held back,
        leaves a home snoop tracker here until ``TO_SNP``; a DMA read of the line is served from

@@ -246,15 +246,18 @@
   // Every way of one set is deleted, and whole-line DMA writes to lines of that set take their
   // line over the fabric and then find no way to install it. Each such lookup is 16 cycles after
   // the last, and the lookup that finds no way for the (LIMITS.REJECT + 1)-th time gives the
-  // line up: the burst is answered SLVERR, I/O code 5 is logged with its address, and a poisoned
-  // copy goes to the line's home, a write-back cast-out to die 2 or the posted write buffer here.
-  // A DMA read of the line is then answered SLVERR with poison. Two lines homed on die 2 run
-  // with LIMITS.REJECT at 4 and 12, so the second takes eight more lookups than the first.
+  // line up. A line homed on die 2 is answered SLVERR, I/O code 5 is logged with its address, a
+  // poisoned copy goes to die 2 as a write-back cast-out, and a DMA read of the line is then
+  // answered SLVERR with poison. A line homed here is written to memory with its merged data and
+  // answered OKAY, whole or partial, also when die 1 held it changed. Two lines homed on die 2 run
+  // with LIMITS.REJECT at 4 and 12, so the second takes eight more lookups than the first. A
+  // partial write finds no way at its first lookup too, and broadcasts as a miss.
   localparam int NO_WAY_BACKOFF = 16;
   localparam int NO_WAY_PASS_MAX = 40;  // one lookup through the pipeline, with its arbitration
   localparam int NO_WAY_FABRIC_MAX = 800;  // broadcast, combine and memory data from die 2
 
-  task automatic owned_no_way_round(string what, line_t line, int limit, output longint taken);
+  task automatic owned_no_way_round(string what, line_t line, int limit, output longint taken,
+                                    input lmask_t strb = '1);
     logic [1:0] resp;
     ldata_t value;
     longint started;
@@ -262,33 +265,39 @@
     bit home_here = (bl2_rdie_pkg::home_of(line) == 0);
     u_apb.write(BL2_REG_LIMITS, (BL2_LIMITS_RESET & ~32'hFF) | 32'(limit));
     clear_events();
-    g_dma[0].u_bfm.expect_error[line] = 1'b1;
+    if (!home_here) g_dma[0].u_bfm.expect_error[line] = 1'b1;
     started = cycle;
-    dma_write(0, line, random_line_data(), '1, 8'd3, resp);
+    dma_write(0, line, random_line_data(), strb, 8'd3, resp);
     taken = cycle - started;
+    if (taken > (limit + 1) * (NO_WAY_BACKOFF + NO_WAY_PASS_MAX) + NO_WAY_FABRIC_MAX)
+      tb_fail("test", $sformatf("%s: the write was answered %0d cycles after it was posted, over the bound of %0d lookups",
+                                what, taken, limit + 1));
+    if (home_here) begin
+      expect_equal($sformatf("%s: BRESP", what), resp, 2'b00);
+      repeat (200) @(posedge clk);
+      expect_reg($sformatf("UNIT_CNT of the I/O unit %s", what), unit_cnt_addr(BL2_UNIT_IO), 32'd0);
+      expect_equal($sformatf("%s: local memory copy marked poisoned", what),
+                   u_mem.poisoned.exists(line) && u_mem.poisoned[line], 0);
+      dma_read(0, line, 8'd4, value, resp);
+      expect_equal($sformatf("%s: RRESP of a read after the write", what), resp, 2'b00);
+      expect_equal($sformatf("%s: read after the write equals the newest value", what),
+                   value == bl2_ref_model::value_of(line), 1);
+      return;
+    end
     expect_equal($sformatf("%s: BRESP", what), resp, 2'b10);
     // The event is logged once the B response has left the port.
     wait_unit_count(BL2_UNIT_IO, 1, 200);
     expect_unit_count($sformatf("%s, after the write gave up", what), BL2_UNIT_IO, 1);
     expect_log($sformatf("%s, after the write gave up", what), BL2_UNIT_IO, 5, 1'b0);
     expect_log_addr($sformatf("%s, after the write gave up", what), {line, 6'b0});
-    if (taken > (limit + 1) * (NO_WAY_BACKOFF + NO_WAY_PASS_MAX) + NO_WAY_FABRIC_MAX)
-      tb_fail("test", $sformatf("%s: the write was answered %0d cycles after it was posted, over the bound of %0d lookups",
-                                what, taken, limit + 1));
     bl2_ref_model::mark_poison(line);
 
     started = cycle;
-    if (home_here) begin
-      while (!(u_mem.poisoned.exists(line) && u_mem.poisoned[line]) && cycle - started < 2000) @(posedge clk);
-      expect_equal($sformatf("%s: local memory copy marked poisoned", what),
-                   u_mem.poisoned.exists(line) && u_mem.poisoned[line], 1);
-    end else begin
-      while (g_die[1].u_bfm.n_writebacks_in == writebacks_before && cycle - started < 2000) @(posedge clk);
-      expect_equal($sformatf("%s: write-backs received by die 2", what),
-                   g_die[1].u_bfm.n_writebacks_in - writebacks_before, 1);
-      expect_equal($sformatf("%s: die 2 memory copy marked poisoned", what),
-                   bl2_rdie_pkg::dies[2].memory_poisoned(line), 1);
-    end
+    while (g_die[1].u_bfm.n_writebacks_in == writebacks_before && cycle - started < 2000) @(posedge clk);
+    expect_equal($sformatf("%s: write-backs received by die 2", what),
+                 g_die[1].u_bfm.n_writebacks_in - writebacks_before, 1);
+    expect_equal($sformatf("%s: die 2 memory copy marked poisoned", what),
+                 bl2_rdie_pkg::dies[2].memory_poisoned(line), 1);
     dma_read(0, line, 8'd4, value, resp);
     expect_equal($sformatf("%s: RRESP of a read after the give-up", what), resp, 2'b10);
     g_dma[0].u_bfm.expect_error.delete(line);
@@ -297,8 +306,9 @@
   task automatic test_dma_owned_no_way();
     int slice = 1;
     int set = 50;
-    longint taken[3];
+    longint taken[6];
     bit ok;
+    line_t held = fab_line(slice, set, 3, 0);
     fabric_start(3'b111);
     for (int way = 0; way < WAYS; way++) begin
       delete_entry("owned write with no way", slice, set, way, ok);
@@ -307,7 +317,19 @@
     owned_no_way_round("line homed on die 2, LIMITS.REJECT 4", fab_line(slice, set, 0, 2), 4, taken[0]);
     owned_no_way_round("line homed on die 2, LIMITS.REJECT 12", fab_line(slice, set, 1, 2), 12, taken[1]);
     owned_no_way_round("line homed here, LIMITS.REJECT 4", fab_line(slice, set, 2, 0), 4, taken[2]);
-    $display("tb: owned writes with no way answered after %0d, %0d and %0d cycles", taken[0], taken[1], taken[2]);
+    owned_no_way_round("partial write of a line homed here", fab_line(slice, set, 4, 0), 4, taken[4],
+                       64'h0000_ffff_0000_00ff);
+    die_owns(1, held, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    owned_no_way_round("partial write of a line homed here held changed by die 1", held, 4, taken[3],
+                       64'hff00_0000_ffff_0000);
+    expect_die_state_soon(1, held, bl2_rdie_pkg::S_INV);
+    held = fab_line(slice, set, 5, 2);
+    die_owns(1, held, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    owned_no_way_round("partial write of a line homed on die 2 held changed by die 1", held, 4, taken[5],
+                       64'h0000_0000_ffff_ffff);
+    expect_die_state_soon(1, held, bl2_rdie_pkg::S_INV);
+    $display("tb: owned writes with no way answered after %0d, %0d, %0d, %0d, %0d and %0d cycles", taken[0], taken[1],
+             taken[2], taken[3], taken[4], taken[5]);
     if (taken[1] - taken[0] < 8 * NO_WAY_BACKOFF || taken[1] - taken[0] > 8 * (NO_WAY_BACKOFF + NO_WAY_PASS_MAX))
       tb_fail("test", $sformatf("eight more lookups with no way took %0d cycles, expected %0d to %0d",
                                 taken[1] - taken[0], 8 * NO_WAY_BACKOFF, 8 * (NO_WAY_BACKOFF + NO_WAY_PASS_MAX)));

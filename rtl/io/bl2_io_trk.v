@@ -110,7 +110,10 @@ module bl2_io_trk #(
     ras_reject_limit,
     io_wb_valid,
     io_wb_ready,
-    io_wb_line
+    io_wb_line,
+    die_id,
+    ras_home_shift,
+    ras_home_map
 );
 
 `include "bl2_defs.vh"
@@ -232,6 +235,9 @@ module bl2_io_trk #(
   output wire io_wb_valid;  // poisoned write-back of an owned write given up
   input wire io_wb_ready;
   output wire [LINE_W-1:0] io_wb_line;
+  input wire [BL2_DIE_W-1:0] die_id;
+  input wire [BL2_HOME_SHIFT_W-1:0] ras_home_shift;
+  input wire [BL2_HOME_MAP_W-1:0] ras_home_map;
 
   integer i;
   genvar gi;
@@ -598,6 +604,19 @@ module bl2_io_trk #(
     end
   end
 
+  // HOME OF EACH LINE
+  reg [IO_TRK-1:0] trk_home_local;
+  reg [BL2_PA_W+17:0] home_pa;  // any shift stays inside
+  reg [1:0] home_idx;
+
+  always @* begin
+    for (i = 0; i < IO_TRK; i = i + 1) begin
+      home_pa = {18'd0, trk_line[i*LINE_W+:LINE_W], {BL2_LINE_OFF_W{1'b0}}};
+      home_idx = home_pa[{1'b0, ras_home_shift}+:2];
+      trk_home_local[i] = (ras_home_map[home_idx*BL2_DIE_W+:BL2_DIE_W] == die_id);
+    end
+  end
+
   assign io_wb_valid = (trk_want_giveup != {IO_TRK{1'b0}});
   assign io_wb_line = trk_line[giveup_idx*LINE_W+:LINE_W];
 
@@ -685,7 +704,8 @@ module bl2_io_trk #(
           .owned(trk_owned[gi]),
           .ras_reject_limit(ras_reject_limit),
           .want_giveup(trk_want_giveup[gi]),
-          .giveup_me(io_wb_ready && (giveup_idx == gi))
+          .giveup_me(io_wb_ready && (giveup_idx == gi)),
+          .home_local(trk_home_local[gi])
       );
 
       assign io_act_line[gi*LINE_W+:LINE_W] = trk_line[gi*LINE_W+:LINE_W];

@@ -80,7 +80,8 @@ module bl2_io_trk_entry #(
     owned,
     ras_reject_limit,
     want_giveup,
-    giveup_me
+    giveup_me,
+    home_local
 );
 
 `include "bl2_defs.vh"
@@ -186,6 +187,7 @@ module bl2_io_trk_entry #(
   input wire [BL2_LIMITS_FIELD_W-1:0] ras_reject_limit;
   output wire want_giveup;
   input wire giveup_me;  // the write-back intake took the line
+  input wire home_local;  // the line is homed on this die
 
   reg [3:0] state_q;
   reg write_q;
@@ -208,6 +210,7 @@ module bl2_io_trk_entry #(
   reg [3:0] way_q;
   reg [4:0] wait_q;
   reg [BL2_LIMITS_FIELD_W:0] noway_q;  // lookups of an owned write that found no way
+  reg gu_mem_q;  // owned write given up, its merged line on its way to this die's memory
 
   wire [1:0] beats_next = beats_q | ({1'b0, dat_me && !dat_beat} | {dat_me && dat_beat, 1'b0}) |
       ({1'b0, hq_me && !hq_beat} | {hq_me && hq_beat, 1'b0});
@@ -237,7 +240,8 @@ module bl2_io_trk_entry #(
   wire hq_fab = hq_me && (fab_q != F_IDLE);
   wire [1:0] fab_beats_next = fab_beats_q | {hq_fab && hq_beat, hq_fab && !hq_beat};
   wire fab_start = (state_q == T_RESULT) && res_me && fab_on && !owned_q &&
-      ((res_code == RC_MISS) || ((res_code == RC_FABRIC) && write_q));
+      ((res_code == RC_MISS) || ((res_code == RC_FABRIC) && write_q) ||
+       ((res_code == RC_NO_WAY) && write_q && (ptype_q != PT_FILL)));
   wire go_local = go_me && !go_data;
 
   // Fabric data poisons a write only where it fills strobe holes, and never a write that keeps
@@ -332,6 +336,7 @@ module bl2_io_trk_entry #(
       way_q <= 4'd0;
       wait_q <= 5'd0;
       noway_q <= {(BL2_LIMITS_FIELD_W + 1) {1'b0}};
+      gu_mem_q <= 1'b0;
     end else begin
       dep_q <= dep_q & trk_busy;
       beats_q <= beats_next;
@@ -357,6 +362,7 @@ module bl2_io_trk_entry #(
             act_q <= 1'b0;
             pin_q <= 1'b0;
             noway_q <= {(BL2_LIMITS_FIELD_W + 1) {1'b0}};
+            gu_mem_q <= 1'b0;
           end
         end
         T_ORDER: begin
@@ -458,11 +464,19 @@ module bl2_io_trk_entry #(
                   vic_q <= 1'b0;
                   state_q <= T_PASS;
                 end else if (owned_q && (noway_q >= {1'b0, ras_reject_limit})) begin
-                  state_q <= T_GIVEUP;
+                  // A line homed here is merged and written to memory as a write that missed
+                  // with no link live, so its data is kept.
+                  gu_mem_q <= home_local;
+                  state_q  <= !home_local ? T_GIVEUP : (have_data_q ? T_MEMWR : T_MEMRD);
                 end else if (owned_q) begin
                   noway_q <= noway_q + 1'b1;
                   wait_q <= MEET_BACKOFF - 5'd1;
                   state_q <= T_WAIT;
+                end else if (fab_on && write_q && (res_code == RC_NO_WAY)) begin
+                  // A write with strobe holes books a way at its first lookup. Finding none,
+                  // it broadcasts as a miss, and its owned lookups then count toward the limit.
+                  pin_q <= 1'b0;
+                  state_q <= T_FAB;
                 end else begin
                   state_q <= T_PASS;
                 end
@@ -502,7 +516,8 @@ module bl2_io_trk_entry #(
           if (mrd_me) state_q <= T_DATA;
         end
         T_DATA: begin
-          if (beats_next == 2'b11) state_q <= (write_q && (ptype_q == PT_FILL)) ? T_PASS : T_RET;
+          if (beats_next == 2'b11)
+            state_q <= gu_mem_q ? T_MEMWR : ((write_q && (ptype_q == PT_FILL)) ? T_PASS : T_RET);
         end
         T_MEMWR, T_RET: begin
           if (drain_me) state_q <= T_DRAIN;
@@ -521,8 +536,8 @@ module bl2_io_trk_entry #(
           if (wr_done_me) state_q <= T_RET;
         end
         T_GIVEUP: begin
-          // The merged line is dropped and the write answered SLVERR. A poisoned copy goes to
-          // the line's home, so the home's memory never keeps its older value unpoisoned.
+          // A line homed on another die is dropped and the write answered SLVERR. A poisoned
+          // copy goes to the home, so the home's memory never keeps its older value unpoisoned.
           if (giveup_me) begin
             err_q <= 1'b1;
             state_q <= T_RET;

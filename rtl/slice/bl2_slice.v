@@ -1318,7 +1318,10 @@ module bl2_slice #(
       .ras_reject_limit(ras_reject_limit),
       .io_wb_valid(io_wb_valid),
       .io_wb_ready(io_wb_ready),
-      .io_wb_line(io_wb_line)
+      .io_wb_line(io_wb_line),
+      .die_id(die_id),
+      .ras_home_shift(ras_home_shift),
+      .ras_home_map(ras_home_map)
   );
 
   // TRACKER BUFFER READ DATA

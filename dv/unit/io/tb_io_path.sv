@@ -380,7 +380,10 @@ module tb_io_path;
           .ras_reject_limit(8'd64),
           .io_wb_valid(io_wb_valid),
           .io_wb_ready(io_wb_valid),
-          .io_wb_line()
+          .io_wb_line(),
+          .die_id(2'd0),
+          .ras_home_shift(6'd14),
+          .ras_home_map(8'b11_10_01_00)
       );
 
       bl2_home_slice #(
