@@ -1309,7 +1309,8 @@ A snooper answers a snoop of line X from request R by the first rule that applie
    answers IM Reject. Otherwise it answers from the directory state and marks its own attempt
    lost, so it will combine as a reject and retry.
 4. This die is X's home and owes memory data for X after a combined response, or holds an
-   incoming cast-out of X: MM Reject.
+   incoming cast-out of X: MM Reject. A home snoop tracker counts as owing from its answer until
+   it ends, because only the combined response tells it whether it does.
 5. Otherwise it answers from the directory state.
 
 Priority is the FV flag first, then the lower die id. Under rule 3 the local requester ranks by
@@ -1751,6 +1752,11 @@ them.
   within its reject limit and time-outs), and never fails for waiting. A miss in the same set may
   still choose the line as its victim meanwhile, and the operation then also waits for that fill
   and the cast-out. The line has then left the cache, so this happens at most once.
+  A snoop holds the line here only when its tracker acts on this die's copy (an IM or RO Hit
+  answer with XIs, data or an invalidation to apply). A snoop tracker of the home that answered
+  Miss or a plain RO Hit only owes memory data, holds no copy, and is not met by line operations
+  or core requests. They go on, and meet the snooping request through the conflict rules on the
+  fabric.
 * A write that has taken the line over the fabric is not failed by meetings, because the other
   dies have already given up their copies. It passes again every 16 cycles until it has installed
   the line. A lookup of such a write that finds no way for the line (every way of the set
