@@ -259,6 +259,8 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated test names")
     parser.add_argument("--order", default=str(DV_DIR / "tests" / "order.txt"),
                         help="tests that start first, longest first")
+    parser.add_argument("--results", default="",
+                        help="table of each test's status, wall and CPU time (default results.tsv in the work folder)")
     args = parser.parse_args()
 
     tests = read_tests(Path(args.tests))
@@ -282,6 +284,12 @@ def main():
     rank = {name: index for index, name in enumerate(order)}
     tests.sort(key=lambda t: rank.get(t["name"], len(order)))
 
+    # RESULTS TABLE
+    # One row per test as it ends, so that a run stopped part way still leaves its times.
+    results_path = Path(args.results) if args.results else work_dir / "results.tsv"
+    results_file = results_path.open("w")
+    results_file.write("test\tbuild\tseed\tstatus\twall_s\tcpu_s\n")
+
     started = time.time()
     cpu_before = os.times()
     results = []
@@ -298,7 +306,11 @@ def main():
             print(f"{tag:5} {test['name']} [{test['build']}, seed {test['seed']}] "
                   f"{result['seconds']:.1f} s, {result['cpu']:.1f} s CPU{detail}", flush=True)
             results.append(result)
+            results_file.write(f"{test['name']}\t{test['build']}\t{test['seed']}\t{tag}\t"
+                               f"{result['seconds']:.1f}\t{result['cpu']:.1f}\n")
+            results_file.flush()
 
+    results_file.close()
     cpu_after = os.times()
     wall = time.time() - started
     cpu = (cpu_after.children_user - cpu_before.children_user) + (cpu_after.children_system - cpu_before.children_system)
@@ -331,6 +343,7 @@ def main():
         for name, reason in open_items.items():
             print(f"  {name}: {reason}")
     print(f"{len(results)} tests in {wall:.0f} s of wall time and {cpu:.0f} s of CPU time, {args.jobs} at a time")
+    print(f"times of each test in {results_path}")
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed or not_run or not results else 0)
 
