@@ -187,8 +187,8 @@
   task automatic test_stream_fabric();
     int percent;
     fabric_start(3'b111);
-    stream_rate(2, 100, "stream_fabric_one_slice", percent);
-    stream_changed(2, "stream_fabric_changed_victims", percent);
+    if (stream_half("clean")) stream_rate(2, 100, "stream_fabric_one_slice", percent);
+    if (stream_half("changed")) stream_changed(2, "stream_fabric_changed_victims", percent);
     fabric_report();
   endtask
 

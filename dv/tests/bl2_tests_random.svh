@@ -187,9 +187,21 @@
     stream_rate(mode, 400, figure, percent);
   endtask
 
+  // The plusarg victims=clean or victims=changed runs one half of a stream test, so that CI can
+  // leave the long changed-victim fill to make test-long.
+  function automatic bit stream_half(string half);
+    string chosen;
+    if (!$value$plusargs("victims=%s", chosen)) return 1'b1;
+    if (chosen != "clean" && chosen != "changed")
+      tb_fail("test", $sformatf("victims=%s names neither half of the stream test", chosen));
+    return chosen == half;
+  endfunction
+
   task automatic test_stream();
     int percent;
-    stream_rate(0, 100, "stream_one_slice", percent);
-    stream_rate(1, 120, "stream_four_slices", percent);
-    stream_changed(0, "stream_changed_victims", percent);
+    if (stream_half("clean")) begin
+      stream_rate(0, 100, "stream_one_slice", percent);
+      stream_rate(1, 120, "stream_four_slices", percent);
+    end
+    if (stream_half("changed")) stream_changed(0, "stream_changed_victims", percent);
   endtask
