@@ -2,7 +2,7 @@ if ($test$plusargs("fsnpco")) begin : fsnpco_cases
   // MEMORY AFTER A FULL HOME SET
   // Round 1 of each cast-out case above went to memory, so the home's memory holds the stored
   // line.
-  for (int sender = 0; sender < DIES; sender++) begin
+  if (race_part == 0) for (int sender = 0; sender < DIES; sender++) begin
     automatic int home = 1 - sender;
     automatic line_t line = line_in_set(home, (2 * sender + 1) % SLICES, 5 + 2 * sender, 200);
     automatic ldata_t in_memory = (home == 0) ? g_die[0].u_mem.peek(line) : g_die[1].u_mem.peek(line);
@@ -21,7 +21,9 @@ if ($test$plusargs("fsnpco")) begin : fsnpco_cases
   // the same into a full home set, and cases 4 and 5 cast out a poisoned line. Whatever the
   // order, both dies must then read one value, the home's memory must hold it when the line
   // went there, and no cast-out may be left open at either end. Every case runs in slice 2.
-  for (int k = 0; k < 6; k++) begin
+  // With race_part set, part 1 runs cases 0 to 2 and part 2 cases 3 to 5, without the cast-out
+  // cases above.
+  for (int k = 0; k < 6; k++) if (race_part == 0 || race_part == k / 3 + 1) begin
     automatic int sender = k % 2;
     automatic int home = 1 - sender;
     automatic int set = 8 + k;

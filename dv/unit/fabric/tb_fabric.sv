@@ -552,10 +552,12 @@ module tb_fabric;
   int unsigned seed = 1;
   int rounds = 12;
   bit castout_only;
+  int race_part;  // 1 or 2 runs half of the cast-out races alone
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("race_part=%d", race_part));
     castout_only = $test$plusargs("castout");
   end
 
@@ -663,10 +665,11 @@ module tb_fabric;
 `include "cases_freq_rules.svh"
 
     if (castout_only) begin
-      for (int sender = 0; sender < DIES; sender++) begin
-        castout_case(sender, 0);
-        castout_case(sender, 1);
-      end
+      if (race_part == 0)
+        for (int sender = 0; sender < DIES; sender++) begin
+          castout_case(sender, 0);
+          castout_case(sender, 1);
+        end
 `include "cases_fsnpco.svh"
       if (failures == 0 && checks > 0) $display("tb_fabric: PASS (%0d requests checked)", checks);
       else $display("tb_fabric: FAIL (%0d of %0d requests)", failures, checks);
