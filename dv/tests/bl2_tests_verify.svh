@@ -658,9 +658,13 @@
   // line of the set exclusive and stores to it as soon as it is granted, while the victim's
   // acknowledgment is still out. The new line, the victim and, after both leave, memory must
   // hold every store. In rounds 4 and 5 core 1 has given the changed lines up, so the lookup
-  // writes the new entry and the data reaches core 5 ahead of its bank write.
+  // writes the new entry and the data reaches core 5 ahead of its bank write. The plusarg
+  // round_step=4 runs rounds 0 and 4 alone, one of each kind.
   task automatic test_fill_owner_store();
-    for (int round = 0; round < 6; round++) begin
+    int round_step = 1;
+    void'($value$plusargs("round_step=%d", round_step));
+    if (round_step < 1) tb_fail("test", $sformatf("round_step=%0d runs no round", round_step));
+    for (int round = 0; round < 6; round += (round_step < 1) ? 6 : round_step) begin
       int slice = round % SLICES;
       int set = 24 + round;
       line_t fresh = make_line(slice, set, 500 + round);
