@@ -455,10 +455,10 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        at once by the other, more than the holder has snoop trackers, so that each IM Hit sources
        the data its own snoop pass read
      - passes
-   * - ``unit.fabric``, ``unit.fabric.rounds``
+   * - ``unit.fabric``, ``unit.fabric.rounds`` (``make test-long``)
      - two dies on one link: every fetch command and both homes, interventions, upgrades, a
-       same-cycle contention, random rounds on a small pool, and a miss homed on an unreachable
-       die answered ``POISON``
+       same-cycle contention, random rounds on a small pool (12 in ``unit.fabric``, 60 in
+       ``unit.fabric.rounds``), and a miss homed on an unreachable die answered ``POISON``
      - passes
    * - ``unit.fabric.creq``, ``unit.fabric.creq2``, ``unit.fabric.csnp``
      - the requester's containment on two real dies (lost, late, duplicated and changed partial
@@ -471,9 +471,11 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        that clears only by ``TO_FV`` while it holds admission, and the reject limit at
        ``LIMITS.REJECT`` 0
      - passes
-   * - ``unit.fabric.castout``, ``unit.fabric.castout_race``, ``unit.fabric.sysdebug``
+   * - ``unit.fabric.castout``, ``unit.fabric.castout_race.part1`` and ``part2``,
+       ``unit.fabric.sysdebug``
      - remote cast-outs into an empty and a full home set, cast-outs meeting the home's read at
-       three offsets and poisoned cast-outs, and home data returned out of tag order
+       three offsets and poisoned cast-outs, and home data returned out of tag order; the whole
+       ``unit.fabric.castout_race`` runs the cast-out cases before the races (``make test-long``)
      - passes
    * - ``test_cex_promotion``
      - ``FETCH_CEX`` of a line held ``IM_CX_LC`` on another die
@@ -941,7 +943,8 @@ the readies the testbench drives.
      - MP build with idle links, sixteen cores with evictions, DMA in most seeds
      - passes
    * - ``sys_random.s21``, ``sys_random.s22``, ``sys_random.s41``
-     - two and four dies, every home, skewed wires, no errors
+     - two and four dies, every home, skewed wires, no errors (``s41`` at 20 operations per core,
+       and at 60 as ``sys_random.s41.long`` in ``make test-long``)
      - pass. ``s21`` found an exclusive upgrade granted before the memory data it named had
        arrived, since fixed, but the seed no longer reaches that schedule, so no test makes the
        early grant (known-issues list, as a weakness)
@@ -966,8 +969,8 @@ the readies the testbench drives.
      - ``err23`` passes. ``lerr53`` is not in ``make test`` and was not in the last run
    * - ``random.hot31``, ``random.hot32``, ``random.hot46``
      - a small pool of lines (``+tags=4``) shared by every core of one die
-     - ``hot32`` and ``hot46`` pass. ``hot31`` is in ``make test-long`` only and was not in the
-       last run
+     - ``hot32`` and ``hot46`` pass. ``hot31`` and ``random.hot46.long`` (400 operations per core
+       against 150 in CI) are in ``make test-long`` only and were not in the last run
    * - ``random.s13``, ``random.hot32``
      - illegal core commands and stray acknowledgments; random data, tag and memory errors are
        not yet in the mix

@@ -53,7 +53,7 @@ test `layout_e2e` runs it end to end.
 | command | what it does |
 |---|---|
 | `make test` | unit and top-level simulation tests, with measured figures; the test command |
-| `make test-long` | the longer random seeds of `dv/tests/tests_long.txt` (outside CI) |
+| `make test-long` | the longer random seeds and long halves of CI tests in `dv/tests/tests_long.txt` (outside CI) |
 | `make mutants` | the mutant table of deliberate test bugs, each run on a copy (outside CI) |
 | `make mutants-ci` | every row of the mutant table, one job per processor (in CI) |
 | `make coverage` | line and branch coverage per unit in Verilator, over the unit benches and the top-level tests that run on the layout build, with constant functions excluded, and the test plan's cover points (outside CI; fails today on the cover points, see `dv/README.rst`) |
@@ -162,10 +162,10 @@ the stream. The intervention figures use 24-cycle links.
 |---|---|---|---|
 | local hit, first data beat after request valid | within 14 cycles | 10 cycles | `make test`, test `hit_latency` (reduced and full size) |
 | streaming misses, one slice, clean victims | 70% of 32 B per cycle | 68%, missed | `make test`, test `stream` |
-| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 68%, missed | `make test`, test `stream` |
+| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 68%, missed | `make test-long`, test `stream.changed` |
 | streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
-| streaming misses, UP build, one slice, clean and changed victims | 70% of 32 B per cycle | 68% and 68%, missed | `make test`, test `stream.up` |
-| streaming misses, one slice, remote dies answering Miss, clean and changed victims | 70% of 32 B per cycle | 64% and 51%, missed | `make test`, test `stream_fabric` |
+| streaming misses, UP build, one slice, clean and changed victims | 70% of 32 B per cycle | 68% and 68%, missed | `make test`, test `stream.up` (clean); `make test-long`, test `stream.up.changed` (changed) |
+| streaming misses, one slice, remote dies answering Miss, clean and changed victims | 70% of 32 B per cycle | 64% and 51%, missed | `make test`, test `stream_fabric` (clean); `make test-long`, test `stream_fabric.changed` (changed) |
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
 | link replay of a lone message whose first resend is lost too, each loss repaired in turn | within 64 cycles per loss | missed: delivered 285 cycles after the link took it, against 192, because the ack time-out repairs the lost resend 255 cycles after the nak | `make test`, unit test `unit.link.resend_lost` (in the known-issues list) |
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
