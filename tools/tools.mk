@@ -14,7 +14,12 @@ SIM_RANDINIT   ?= --two-state=random:{seed} --two-state-module {dut}
 SIM_CACHE_OPT  ?= --cache
 # A synthesized netlist runs with the cells' functional models, their timing left out.
 SIM_NETLIST_OPT ?= -nospecify
-export SIM SIM_TOP_OPT SIM_SEED_OPT SIM_LIST_OPT SIM_DEFINE_OPT SIM_RANDINIT SIM_CACHE_OPT SIM_NETLIST_OPT
+# Caps the threads that compile a design in the background of its run. Without it every run
+# starts one per processor, however many runs share the machine; the runner follows it with
+# its share of the processors.
+SIM_BUILD_THREADS_OPT ?= --build-threads
+export SIM SIM_TOP_OPT SIM_SEED_OPT SIM_LIST_OPT SIM_DEFINE_OPT SIM_RANDINIT SIM_CACHE_OPT SIM_NETLIST_OPT \
+	SIM_BUILD_THREADS_OPT
 
 # ELABORATION CHECK
 # Refuses latches, combinational loops, undriven and multiply driven nets. The macro port
