@@ -123,6 +123,15 @@ def cache_words(work_dir):
     return shlex.split(option) + [str(work_dir / "cache")] if option else []
 
 
+# Processors for each simulation's own build threads, set from the job count in main().
+BUILD_THREADS = 1
+
+
+def build_thread_words():
+    option = os.environ.get("SIM_BUILD_THREADS_OPT", "").strip()
+    return shlex.split(option) + [str(BUILD_THREADS)] if option else []
+
+
 def command(test, work_dir):
     """Build the simulator command from the words that the make include exports."""
     kind = test["build"].split(":")
@@ -137,13 +146,14 @@ def command(test, work_dir):
             raise FileNotFoundError(f"file list {kind[1]} is missing")
         return (shlex.split(sim_words("SIM")) +
                 [sim_words("SIM_LIST_OPT"), str(unit_list), sim_words("SIM_TOP_OPT"), kind[2],
-                 sim_words("SIM_SEED_OPT"), str(test["seed"])] + cache_words(work_dir) + test["plusargs"])
+                 sim_words("SIM_SEED_OPT"), str(test["seed"])] + cache_words(work_dir) + build_thread_words() +
+                test["plusargs"])
     build = BUILDS[test["build"]]
     argv = shlex.split(sim_words("SIM"))
     argv += [sim_words("SIM_TOP_OPT"), build["top"], sim_words("SIM_SEED_OPT"), str(test["seed"])]
     define = sim_words("SIM_DEFINE_OPT")
     argv += [define + name for name in build["defines"]]
-    argv += cache_words(work_dir)
+    argv += cache_words(work_dir) + build_thread_words()
     lists = []
     if build.get("netlist"):
         # The synthesized netlist with its cell and macro models stands in for the RTL, and the
@@ -262,6 +272,12 @@ def main():
     parser.add_argument("--results", default="",
                         help="table of each test's status, wall and CPU time (default results.tsv in the work folder)")
     args = parser.parse_args()
+
+    # BUILD THREADS
+    # Each simulation gets its share of the processors for its background builds, so that a run
+    # of one job per processor does not start one build thread per processor in every job.
+    global BUILD_THREADS
+    BUILD_THREADS = max(1, len(os.sched_getaffinity(0)) // max(1, args.jobs))
 
     tests = read_tests(Path(args.tests))
     known, open_items = read_known(Path(args.known))
