@@ -181,7 +181,7 @@ the stream. The intervention figures use 24-cycle links.
 | full-size synthesis at 2.78 ns | no negative slack | -595.3 ps worst setup slack, total -2,822,666 ps, 2,382,218 cells, missed after two attempts at the fabric paths (registered link state, FV token and data-tag queue head, one-hot updates and the prefix-OR arbiter, then a combine decision in every requester tracker); the requester's combine is off the worst paths, which now run from a core's store read at the ingress into the LFC's admission block and tracker state (the fill path's store hold), from the pipeline's P4 pass register into the snoop trackers' XI vectors, from the link receive queues into the snoop trackers and the snooper's intake, and from the requester's data-tag queue head into the XI engine; run on a loaded machine (load average 50 to 67, 43 minutes); -503 ps before the two attempts, on older RTL without the fill path | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,571 cycles with the same output as the RTL, and no control output was unknown from the second clock edge of reset on | `make pnr-netlist-test` |
-| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed: on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros; the RTL has changed since), detailed routing from the saved global route stopped at 2,258 router DRC violations, most of them spacing and shorts on M4, with one net open on M1 (the same count in two runs); parasitic extraction refuses the layout for its 334 shorts, so the final report and the report reader fail; extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC (port paths) and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC; after global routing the worst setup slack was +166 ps and the worst hold slack -308.8 ps over both corners; no equivalence proof | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
+| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed: on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros; the RTL has changed since), detailed routing from the saved global route stopped at 2,258 router DRC violations, most of them spacing and shorts on M4, with one net open on M1 (the same count in two runs); parasitic extraction refuses the layout for its 334 connection faults, so the final report and the report reader fail; extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC (port paths) and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC; after global routing the worst setup slack was +166 ps and the worst hold slack -308.8 ps over both corners; no equivalence proof | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
 
 `make pnr` lays out the reduced build (`PARAMS_pnr` in the Makefile: `bl2_mp_top` with two slices
 of 128 KB, four cores and one link). It routes the design, but the route does not close and its
