@@ -269,6 +269,8 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated test names")
     parser.add_argument("--order", default=str(DV_DIR / "tests" / "order.txt"),
                         help="tests that start first, longest first")
+    parser.add_argument("--build-threads", type=int, default=0,
+                        help="build threads of each simulation (default the processors divided by --jobs)")
     parser.add_argument("--results", default="",
                         help="table of each test's status, wall and CPU time (default results.tsv in the work folder)")
     args = parser.parse_args()
@@ -277,7 +279,7 @@ def main():
     # Each simulation gets its share of the processors for its background builds, so that a run
     # of one job per processor does not start one build thread per processor in every job.
     global BUILD_THREADS
-    BUILD_THREADS = max(1, len(os.sched_getaffinity(0)) // max(1, args.jobs))
+    BUILD_THREADS = args.build_threads or max(1, len(os.sched_getaffinity(0)) // max(1, args.jobs))
 
     tests = read_tests(Path(args.tests))
     known, open_items = read_known(Path(args.known))

@@ -89,7 +89,8 @@ def run_row(row, work, timeout):
     if not apply(row, copy):
         return row, "line gone", "", 0.0
     argv = [sys.executable, "dv/run_tests.py", "--only", row["test"], "--known", os.devnull,
-            "--work", str(copy / "build" / "dv"), "--jobs", "1", "--timeout", str(timeout)]
+            "--work", str(copy / "build" / "dv"), "--jobs", "1", "--timeout", str(timeout),
+            "--build-threads", str(BUILD_THREADS)]
     _, output, cpu = run_child(argv, copy)
     log_path = copy / "build" / "dv" / f"{row['test']}.log"
     log = log_path.read_text(errors="replace") if log_path.exists() else output
@@ -105,6 +106,10 @@ def run_row(row, work, timeout):
     return row, "unparsed", output[-400:], cpu
 
 
+# Each row's simulation compiles with its share of the processors, set from the job count.
+BUILD_THREADS = 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", default=str(REPO_DIR / "build" / "mutants"))
@@ -113,6 +118,8 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     parser.add_argument("--units", default="", help="comma-separated units, every row of each")
     args = parser.parse_args()
+    global BUILD_THREADS
+    BUILD_THREADS = max(1, len(os.sched_getaffinity(0)) // max(1, args.jobs))
 
     # Without the make include no simulator is defined, and every test would fail and count as
     # a kill, so the runner refuses to start.
