@@ -617,11 +617,15 @@
   // FILL PATH: CHANGED VICTIMS WITH STORES IN FLIGHT
   // Cores 0 to 7 hold every way of a set changed, with slow XI acknowledgments. Cores 8 to 15
   // miss into the set while each owner sends more stores to its lines. Every line is read back.
+  // A store still queued in its core when the XI for its line arrives is withdrawn by the core,
+  // as the core contract allows, so the round only needs some stores to have been performed.
   task automatic test_fill_victim_stores();
     int ids[$];
     int owners[$];
     core_op_t op;
     for (int round = 0; round < 2; round++) begin
+      int performed = 0;
+      int withdrawn = 0;
       int slice = round;
       int set = 20 + round;
       for (int w = 0; w < WAYS; w++) begin
@@ -639,7 +643,16 @@
           owners.push_back(i % 8);
         end
       end
-      foreach (ids[i]) core_wait(owners[i], ids[i], op);
+      foreach (ids[i]) begin
+        while (!ticket_result.exists(ids[i])) @(posedge clk);
+        op = ticket_result[ids[i]];
+        ticket_result.delete(ids[i]);
+        if (op.aborted && op.cmd == CMD_STORE) withdrawn++;
+        else if (op.aborted) tb_fail("tb", $sformatf("core %0d %s aborted", owners[i], cmd_name(op.cmd)));
+        else if (op.cmd == CMD_STORE) performed++;
+      end
+      $display("tb: round %0d: %0d stores performed, %0d withdrawn at an XI", round, performed, withdrawn);
+      if (performed == 0) tb_fail("test", $sformatf("round %0d: every store was withdrawn", round));
       ids.delete();
       owners.delete();
       wait_all_idle();
