@@ -161,7 +161,9 @@ held at P0 while:
 
 * an older pass to the same set is in P1 to P4, so there is no directory bypass (a store's merge
   write at P7 needs no longer hold, because a later pass to the set reaches the bank three cycles
-  after it at the earliest),
+  after it at the earliest). A lookup behind an older lookup is held only while that one is in
+  P1 to P3, because its P1 then comes after the older pass's P4, whose directory and PLRU writes
+  and tracker updates are all it must see,
 * the pass in P3 uses the same directory bank, since its P4 write would meet the P1 read,
 * an older pass has booked the same data bank, response port or buffer port at an overlapping
   offset,
@@ -752,22 +754,29 @@ the combine) and a snoop one, which makes 1.05 passes per cycle. The streaming t
 holds for a slice whose neighbours only answer, and two dies streaming on one slice settle near
 two thirds of the port each.
 
-As built, a streaming miss with no broadcast holds its tracker about 139 cycles, where 48
-trackers at 70% allow 137 (test ``stream.up``, read from temporary prints in the trackers):
+As built, a streaming miss with no broadcast holds its tracker 133 cycles, and the tracker is
+admitted again one cycle after it is freed, so each of the 48 trackers takes a line every 134
+cycles, where 70% allows 137 (test ``stream.up``, read from temporary prints in the trackers and
+at the memory port):
 
-* 10 cycles from admission to its memory read request, where the budget has 7. Most lookups
-  wait four cycles for their grant, because the sixteen cores of the test walk the 64 sets of
-  the test build in two groups of eight, so eight lookups meet on each set and the set hold
-  keeps them four cycles apart.
-* 127 cycles from the read request to the first beat back, where the budget has 121. The
-  request takes 4 cycles to AR (the slice's read register, the die's arbitration and posted
-  write buffer compare, and the read address queue), and the return 3 from R to the tracker.
+* 6 cycles from admission to the lookup result, as in the budget. A lookup behind another on its
+  set now waits only while that one is in P1 to P3, and the stream's lookups no longer wait.
+* 125 cycles from the lookup result to the first beat at the tracker, where the budget has 121.
+  The read passes the LFC's read port and reaches the slice's read register in the cycle after
+  the result, then takes the die's arbitration register and its posted write buffer compare
+  register, and is offered on AR from the latter while the read address queue is empty. AR is
+  therefore accepted 3 cycles after the result. Memory takes 120, and the return takes 2 (the
+  master's R capture and its per-slice return register, which drives the trackers with no
+  register in the slice).
 * One cycle to the second beat and one more to the grant of the bank write, where the tracker
   is freed.
 
-One slice reaches 68% of its port with clean victims and 68% with changed ones (``make test``,
-tests ``stream`` and ``stream.up``). With the remote dies up, the misses take the older path
-(test ``stream_fabric``).
+The 48 trackers sustain about 71.5% of the port (cycles 300 to 1500 of the one-slice stream),
+but they run in step, so the stream comes in bursts. Every 134 cycles the 96 beats of the 48
+lines arrive back to back and the port then idles for 38 cycles. The test measures over the
+middle half of the beats, which spans 5.5 such periods, and reads 69% with clean victims and 69%
+with changed ones (``make test``, tests ``stream`` and ``stream.up``). With the remote dies up,
+the misses take the older path (test ``stream_fabric``).
 
 Reset
 =====

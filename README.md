@@ -163,11 +163,11 @@ the stream. The intervention figures use 24-cycle links.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | local hit, first data beat after request valid | within 14 cycles | 10 cycles | `make test`, test `hit_latency` (reduced and full size) |
-| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 68%, missed | `make test`, test `stream` |
-| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 68%, missed | `make test-long`, test `stream.changed` |
+| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 69%, missed | `make test`, test `stream` |
+| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 69%, missed | `make test`, test `stream`, before its changed-victim half moved to `make test-long`, test `stream.changed` |
 | streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
-| streaming misses, UP build, one slice, clean and changed victims | 70% of 32 B per cycle | 68% and 68%, missed | `make test`, test `stream.up` (clean); `make test-long`, test `stream.up.changed` (changed) |
-| streaming misses, one slice, remote dies answering Miss, clean and changed victims | 70% of 32 B per cycle | 64% and 51%, missed | `make test`, test `stream_fabric` (clean); `make test-long`, test `stream_fabric.changed` (changed) |
+| streaming misses, UP build, one slice, clean and changed victims | 70% of 32 B per cycle | 69% and 69%, missed (the changed figure measured before the split) | `make test`, test `stream.up` (clean); `make test-long`, test `stream.up.changed` (changed) |
+| streaming misses, one slice, remote dies answering Miss, clean and changed victims | 70% of 32 B per cycle | 66% and 51%, missed (the changed figure measured before the split) | `make test`, test `stream_fabric` (clean); `make test-long`, test `stream_fabric.changed` (changed) |
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
 | link replay of a lone message whose first resend is lost too, each loss repaired in turn | within 64 cycles per loss | missed: delivered 285 cycles after the link took it, against 192, because the ack time-out repairs the lost resend 255 cycles after the nak | `make test`, unit test `unit.link.resend_lost` (in the known-issues list) |
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
@@ -202,7 +202,7 @@ test is reported without failing the run. Missed targets, features not yet built
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
 run prints them. The largest gaps:
 the remote intervention from a remote core owner misses its 80-cycle target and one slice
-streams at 68% against 70%.
+streams at 69% against 70%.
 A link replay whose own resend is dropped or spoiled is repaired only by the ack time-out,
 about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is built only for misses that need no broadcast and whose victim
