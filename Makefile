@@ -41,7 +41,7 @@ SYNTH_TIE_HIGH    = $(ASAP7_TIE_HIGH)
 SYNTH_TIE_LOW     = $(ASAP7_TIE_LOW)
 SYNTH_PORT_BUFFER = $(ASAP7_PORT_BUFFER)
 
-.PHONY: all lint test test-long elab model mutants mutants-ci coverage formal synth synth-unit pnr clean
+.PHONY: all lint test test-long elab model mutants mutants-ci coverage formal formal-long synth synth-unit pnr clean
 
 all: lint test elab
 
@@ -93,14 +93,17 @@ coverage:
 # FORMAL
 # The coherence harness in dv/formal has the parameters of PARAMS_formal as its defaults. Each
 # task has its own depth and time limit in bl2_formal.sby, and a task that fails, times out or is
-# undecided fails the target. The tasks run side by side, one solver per processor.
-FORMAL_TASKS ?= link_reach link_order reach opening
-FORMAL_JOBS  ?= $(shell nproc)
+# undecided fails the target. The tasks run side by side, one solver per processor. formal runs
+# the tasks that fit in CI, and formal-long, outside CI, those that take up to two hours.
+FORMAL_TASKS      ?= link_reach link_order opening
+FORMAL_LONG_TASKS ?= link_prove reach remote_reach remote_safety
+FORMAL_JOBS       ?= $(shell nproc)
 
-formal:
-	rm -rf $(BUILD_DIR)/formal
-	mkdir -p $(BUILD_DIR)/formal
-	cd dv/formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(BUILD_DIR))/formal/bl2 bl2_formal.sby $(FORMAL_TASKS)
+formal formal-long: formal%:
+	rm -rf $(BUILD_DIR)/formal$*
+	mkdir -p $(BUILD_DIR)/formal$*
+	cd dv/formal && sby -f -j $(FORMAL_JOBS) --prefix $(abspath $(BUILD_DIR))/formal$*/bl2 bl2_formal.sby \
+		$(if $*,$(FORMAL_LONG_TASKS),$(FORMAL_TASKS))
 
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS))

@@ -1,42 +1,78 @@
 [tasks]
 link_reach link
 link_order link
-reach coherence
-opening coherence
+link_prove link
+opening die local
+reach die local
+remote_reach die remote
+remote_safety die remote
 
 [options]
 link_reach: mode cover
 link_reach: depth 12
-link_reach: timeout 2700
+link_reach: timeout 600
 link_order: mode bmc
 link_order: depth 12
-link_order: timeout 2700
-reach: mode cover
-reach: depth 16
-reach: timeout 2700
+link_order: timeout 900
+link_prove: mode prove
+link_prove: timeout 3600
 opening: mode bmc
 opening: depth 16
-opening: timeout 2700
+opening: timeout 1200
+reach: mode cover
+reach: depth 16
+reach: timeout 3600
+remote_reach: mode cover
+remote_reach: depth 32
+remote_reach: timeout 7200
+remote_safety: mode bmc
+remote_safety: depth 16
+remote_safety: timeout 3600
 multiclock off
 
 [engines]
 link_reach: smtbmc yices
 link_order: abc bmc3
-coherence: smtbmc yices
+link_prove: abc pdr
+die: smtbmc yices
 
 [script]
 link: read_slang -U SYNTHESIS -D FORMAL -F rtl/link/bl2_link.f formal/bl2_link_order_chk.sv formal/bl2_link_formal.sv --top bl2_link_formal -G OPENING=24
-coherence: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=40
+local: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=40
+remote: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=40 -G REMOTE=1
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_up
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_up remote_up_q
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r1_ready
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r1_ready remote_r1_ready
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r2_ready
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r2_ready remote_r2_ready
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r1_dlv_valid
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r1_dlv_valid 1'b0
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r2_dlv_valid
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r2_dlv_valid remote_r2_dlv_valid
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r2_dlv_type
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r2_dlv_type remote_r2_dlv_type
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r2_dlv_data
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r2_dlv_data remote_r2_dlv_data
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_evt_valid
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_evt_valid 4'b0000
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_credit_hold
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_credit_hold 1'b0
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_credit_fail
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_credit_fail 1'b0
 link: prep -top bl2_link_formal
-coherence: prep -top bl2_formal_top
-coherence: chformal -remove c:*.a_answer_bound
+die: prep -top bl2_formal_top
+check -assert
+die: chformal -remove c:*.a_answer_bound
+reach: chformal -remove c:c_remote_bcast c:c_remote_grant
+remote_reach: chformal -remove c:c_two_with_grant
 link: chformal -remove c:*a_r1_delivered c:*a_r2_delivered
 link: memory_map bl2_link_formal/u_order.r*_queue
 link: opt -fast
 async2sync
 chformal -lower
 link: sim -clock clk -n 24 -w
-coherence: sim -clock clk -n 40 -w
+die: sim -clock clk -n 40 -w
 
 [files]
 rtl ../../rtl

@@ -15,7 +15,8 @@ module bl2_formal_top #(
     parameter integer ACK_WAIT  = 4,   // cycles an acknowledgment that is due may wait
     parameter integer MEM_WAIT  = 4,   // cycles the memory may wait before its read data
     parameter integer RSP_BOUND = 256,  // cycles from a request to its last response beat
-    parameter integer OPENING   = 0     // cycles of the fixed opening below, 0 for none
+    parameter integer OPENING   = 0,    // cycles of the fixed opening below, 0 for none
+    parameter integer REMOTE    = 0     // 1: link 0 is cut and joined to the die 1 model below
 ) (
     input wire clk,
     input wire [CORES-1:0] any_req_valid,
@@ -28,7 +29,9 @@ module bl2_formal_top #(
     input wire [CORES-1:0] any_ack_valid,
     input wire [CORES*4-1:0] any_ack_slot,
     input wire any_mem_go,
-    input wire any_mem_bgo
+    input wire any_mem_bgo,
+    input wire any_remote_go,
+    input wire any_remote_ready
 );
 
   `include "bl2_defs.vh"
@@ -101,6 +104,7 @@ module bl2_formal_top #(
 
   wire [CORES-1:0] fresh_done;  // last beat of a counted request of line 1
   wire [CORES-1:0] fresh_grant;
+  wire [CORES-1:0] fresh_other;  // grant of a request of line 2 or 3
 
   genvar c;
   generate
@@ -179,6 +183,8 @@ module bl2_formal_top #(
       assign fresh_done[c] = rsp_last && tag_fresh_q[rsp_tag] && (rsp_line == 2'd0) &&
           (status != ST_DROPPED) && (status != ST_ERROR);
       assign fresh_grant[c] = fresh_done[c] && ((status == ST_GRANT_RO) || (status == ST_GRANT_EX));
+      assign fresh_other[c] = rsp_last && tag_fresh_q[rsp_tag] && (rsp_line != 2'd0) &&
+          ((status == ST_GRANT_RO) || (status == ST_GRANT_EX));
 
       // XI AND ACKNOWLEDGMENT
       wire xi_take = core_xi_valid[c] && core_xi_ready[c];
@@ -392,13 +398,66 @@ module bl2_formal_top #(
   end
 
   // REGISTERS
-  // The block leaves reset disabled, so the harness writes CTRL.ENABLE once.
-  reg [1:0] apb_step_q;
+  // The block leaves reset disabled, so the harness writes CTRL.ENABLE once, and with REMOTE
+  // LINK_CTRL first to enable link 0.
+  localparam integer WRITES = (REMOTE != 0) ? 2 : 1;
+
+  reg [2:0] apb_step_q;
   wire apb_pready;
+  wire apb_busy = (apb_step_q < 2 * WRITES);
+  wire apb_access = apb_step_q[0];
+  wire [11:0] apb_addr = ((REMOTE != 0) && (apb_step_q < 3'd2)) ? BL2_REG_LINK_CTRL : BL2_REG_CTRL;
 
   always @(posedge clk) begin
-    if (!rst_n) apb_step_q <= 2'd0;
-    else if ((apb_step_q == 2'd0) || ((apb_step_q == 2'd1) && apb_pready)) apb_step_q <= apb_step_q + 1'b1;
+    if (!rst_n) apb_step_q <= 3'd0;
+    else if (apb_busy && (!apb_access || apb_pready)) apb_step_q <= apb_step_q + 1'b1;
+  end
+
+  // REMOTE DIE
+  // Die 1 holds no line and homes none, as every line is homed on die 0 after reset. It answers
+  // each broadcast on link 0 with a final Miss, in order, when the solver lets it, and sends
+  // nothing else. The proof script disconnects the outputs of link 0 at the fabric multiplexer
+  // and ties them to the wires below, so the link layer itself is not part of this task.
+  localparam integer PEND = LFC_TRK + IO_TRK;  // broadcasts that can be open at once
+
+  wire remote_bcast;
+  wire [66:0] remote_bcast_fields;
+  reg remote_up_q;
+  reg [R2_PAY_W-1:0] pend_q[0:PEND-1];
+  reg [3:0] pend_count_q;
+  reg [3:0] pend_head_q;
+  reg [3:0] pend_tail_q;
+  wire remote_r2_dlv_valid = (pend_count_q != 4'd0) && (opening || any_remote_go);
+  wire remote_r2_take;
+  wire remote_r1_ready = remote_up_q && (pend_count_q != PEND[3:0]) && (opening || any_remote_ready);
+  wire [R2_PAY_W-1:0] remote_answer;
+  wire remote_r2_ready = remote_up_q;
+  wire [2:0] remote_r2_dlv_type = R2_PRESP;
+  wire [R2_PAY_W-1:0] remote_r2_dlv_data = pend_q[pend_head_q];
+
+  assign remote_answer[B2_RTAG_LSB+:FB_RTAG_W] = remote_bcast_fields[B1_RTAG_LSB+:FB_RTAG_W];
+  assign remote_answer[B2_SEQ_LSB+:FB_SEQ_W] = remote_bcast_fields[B1_SEQ_LSB+:FB_SEQ_W];
+  assign remote_answer[B2_ADR_LSB+:FB_LOW_ADR_W] = remote_bcast_fields[B1_LINE_LSB+:FB_LOW_ADR_W];
+  assign remote_answer[B2_SRC_LSB+:2] = 2'd1;
+  assign remote_answer[B2_CODE_LSB+:4] = {1'b0, PR_MISS};
+  assign remote_answer[B2_FLAG_LSB+:4] = 4'b1000;  // FINAL
+  assign remote_answer[R2_PAY_W-1:B2_DSRC_LSB] = {(R2_PAY_W - B2_DSRC_LSB) {1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      remote_up_q <= 1'b0;
+      pend_count_q <= 4'd0;
+      pend_head_q <= 4'd0;
+      pend_tail_q <= 4'd0;
+    end else begin
+      if ((REMOTE != 0) && !apb_busy) remote_up_q <= 1'b1;
+      if (remote_bcast) begin
+        pend_q[pend_tail_q] <= remote_answer;
+        pend_tail_q <= (pend_tail_q == PEND - 1) ? 4'd0 : pend_tail_q + 1'b1;
+      end
+      if (remote_r2_take) pend_head_q <= (pend_head_q == PEND - 1) ? 4'd0 : pend_head_q + 1'b1;
+      pend_count_q <= pend_count_q + remote_bcast - remote_r2_take;
+    end
   end
 
   // DESIGN
@@ -539,10 +598,10 @@ module bl2_formal_top #(
       .s_axi_rresp(),
       .s_axi_rlast(),
       .s_axi_ruser(),
-      .apb_psel(apb_step_q != 2'd2),
-      .apb_penable(apb_step_q == 2'd1),
+      .apb_psel(apb_busy),
+      .apb_penable(apb_access),
       .apb_pwrite(1'b1),
-      .apb_paddr(BL2_REG_CTRL),
+      .apb_paddr(apb_addr),
       .apb_pwdata(32'd1),
       .apb_pstrb(4'hf),
       .apb_pprot(3'd0),
@@ -552,6 +611,28 @@ module bl2_formal_top #(
       .irq_error(),
       .irq_fatal()
   );
+
+`ifndef BL2_FORMAL_UP
+  // Link 0 as the slices drive it, read across the hierarchy.
+  wire link_r1_valid = u_dut.u_die.g_fabric.g_link[0].u_link.fab_r1_valid[0];
+  wire [2:0] link_r1_type = u_dut.u_die.g_fabric.g_link[0].u_link.fab_r1_type[2:0];
+  wire [255:0] link_r1_data = u_dut.u_die.g_fabric.g_link[0].u_link.fab_r1_data[255:0];
+  wire link_r2_dlv_ready = u_dut.u_die.g_fabric.g_link[0].u_link.fab_r2_dlv_ready[0];
+
+  assign remote_bcast = remote_r1_ready && link_r1_valid && (link_r1_type == R1_BCAST);
+  assign remote_bcast_fields = link_r1_data[66:0];
+  assign remote_r2_take = remote_r2_dlv_valid && link_r2_dlv_ready;
+
+  // Die 0 sends die 1 nothing but broadcasts on region 1, because die 1 homes no line and asks
+  // for none.
+  a_remote_bcast_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(remote_r1_ready && link_r1_valid) || (link_r1_type == R1_BCAST));
+`else
+  assign remote_bcast = 1'b0;
+  assign remote_bcast_fields = 67'd0;
+  assign remote_r2_take = 1'b0;
+`endif
 
   // REACH
   // Requests of line 1 sent after the opening and answered within the depth. A dropped prefetch
@@ -582,6 +663,21 @@ module bl2_formal_top #(
 
   c_two_with_grant :
   cover property (@(posedge clk) rst_n && two_with_grant);
+
+  // A grant of a line that no core fetched in the opening is a miss, which with link 0 up is
+  // broadcast to die 1 and answered by its partial response before memory is read.
+  reg answered_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) answered_q <= 1'b0;
+    else if (!opening && remote_r2_take) answered_q <= 1'b1;
+  end
+
+  c_remote_bcast :
+  cover property (@(posedge clk) rst_n && !opening && remote_bcast);
+
+  c_remote_grant :
+  cover property (@(posedge clk) rst_n && answered_q && (fresh_other != {CORES{1'b0}}));
 
   // PROGRESS
   bl2_rsp_chk #(
