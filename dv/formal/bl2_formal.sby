@@ -34,7 +34,7 @@ multiclock off
 link_reach: smtbmc yices
 link_order: abc bmc3
 link_prove: abc pdr
-die: smtbmc yices
+die: smtbmc bitwuzla
 
 [script]
 link: read_slang -U SYNTHESIS -D FORMAL -F rtl/link/bl2_link.f formal/bl2_link_order_chk.sv formal/bl2_link_formal.sv --top bl2_link_formal -G OPENING=24
