@@ -1045,7 +1045,8 @@ Protocol model and formal
 three dies with a limit) and of the slice pipeline, and checks that each rule put back as first
 written is caught. Each counterexample they found is a directed test above, named after its case
 file in ``dv/tests/cases/`` (``test_model_*``). ``make formal`` runs bounded searches on the
-formal build (one set of two ways, two cores, the links idle) and on a link pair, and the same
+formal build (one set of two ways, two cores, the links idle) and on a link pair, ``make
+formal-long`` adds the same build with link 0 joined to a model of a second die, and the same
 assertions are bound into every top-level simulation (``dv/formal/bl2_coh_mon.sv`` and
 ``dv/formal/bl2_rsp_chk.sv``). The testbench notes describe the harness, what it leaves out and
 the depth of each task.
@@ -1071,12 +1072,12 @@ the depth of each task.
    * - bounded retry
      - formal build, with its depth stated
      - assertion ``a_answer_bound``, 256 cycles in the harness and a 65,536-cycle starvation
-       bound in simulation, passing in the tests run; no task reaches its depth, and no
-       broadcast is sent in the coherence harness, so nothing is proved
+       bound in simulation, passing in the tests run; no task reaches its depth, and the
+       model die of ``make formal-long`` never rejects, so nothing is proved
    * - link order, nothing lost or duplicated
      - link pair and every simulation with links
      - ``link_order`` task, bounded at 12 cycles after link init with up to two faults, passes;
-       the delivery bounds are not proved
+       PDR (``link_prove``) did not start within its limit; the delivery bounds are not proved
 
 Mutants
 =======

@@ -60,7 +60,8 @@ test `layout_e2e` runs it end to end.
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
-| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state (outside CI; fails today) |
+| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (outside CI; 8 min 28 s on 8 processors, see `dv/README.rst`) |
+| `make formal-long` | the link PDR proof, the cover of two transactions on a line, and the tasks with a model of a second die at the fabric multiplexer's ports (outside CI) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
 | `make pnr` | the reduced build through synthesis, the netlist test, place and route |
 | `make pnr-route` | detailed routing and the final report again, on the saved global route (outside CI) |
@@ -148,9 +149,9 @@ Not built yet, among others:
   broadcast or whose victim has core copies: their new entry is still written by the fill pass
   and the core's data, fabric data included, still goes through it; there is no separate pool of
   fill entries and the bank write takes a pass slot
-- `make formal` fails: the link tasks and the coherence safety task pass, but the coherence
-  cover of two transactions on a line takes about half an hour and runs past its limit, and no
-  remote transaction lies inside any bound
+- `make formal` in CI: it passes on a clean clone but is not yet in `.ci/run`; the cover of
+  two transactions on a line and the remote-die tasks run only in `make formal-long`, no
+  remote transaction is shown inside a bound, and no property is proved without a bound
 
 The known-issues list names each gap.
 
@@ -208,7 +209,7 @@ about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is built only for misses that need no broadcast and whose victim
 has no core copies, and for misses whose data an IM die sources. The
 full-size synthesis misses the clock by 595 ps after two attempts at its fabric paths.
-`make formal` fails, and `make coverage` meets its line and branch figures but fails on the
-cover points. A remote cast-out that
+`make formal` passes but is not in CI and proves nothing about a remote transaction, and `make
+coverage` meets its line and branch figures but fails on the cover points. A remote cast-out that
 reaches the home after the reader has used the older line is not discarded, which only a sender
 that breaks conflict rule 1 can cause.
