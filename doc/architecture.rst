@@ -161,9 +161,7 @@ held at P0 while:
 
 * an older pass to the same set is in P1 to P4, so there is no directory bypass (a store's merge
   write at P7 needs no longer hold, because a later pass to the set reaches the bank three cycles
-  after it at the earliest). A lookup behind an older lookup is held only while that one is in
-  P1 to P3, because its P1 then comes after the older pass's P4, whose directory and PLRU writes
-  and tracker updates are all it must see,
+  after it at the earliest),
 * the pass in P3 uses the same directory bank, since its P4 write would meet the P1 read,
 * an older pass has booked the same data bank, response port or buffer port at an overlapping
   offset,
@@ -759,8 +757,12 @@ admitted again one cycle after it is freed, so each of the 48 trackers takes a l
 cycles, where 70% allows 137 (test ``stream.up``, read from temporary prints in the trackers and
 at the memory port):
 
-* 6 cycles from admission to the lookup result, as in the budget. A lookup behind another on its
-  set now waits only while that one is in P1 to P3, and the stream's lookups no longer wait.
+* 6 cycles from admission to the lookup result, as in the budget, for a lookup that finds its
+  set free. A lookup behind another on its set waits while that one is in P1 to P4. Letting it
+  enter while the older one is in P4 made the pipe bench (``unit.pipe``) choose a victim way
+  that was not available and lose lines before their finish pass, so that hold was kept. The
+  cycle counts below were read with the shorter hold. Without it the test again reads 69% with
+  clean victims, and the changed-victim half has not been rerun.
 * 125 cycles from the lookup result to the first beat at the tracker, where the budget has 121.
   The read passes the LFC's read port and reaches the slice's read register in the cycle after
   the result, then takes the die's arbitration register and its posted write buffer compare

@@ -520,14 +520,6 @@ module bl2_pipe_arb #(
           (rec[PF_CLASS+:3] == PC_REPASS);
     end
   endfunction
-
-  function automatic lookup_pass;
-    input [PASS_W-1:0] rec;
-    begin
-      lookup_pass = (rec[PF_CLASS+:3] == PC_NEW) ||
-          ((rec[PF_CLASS+:3] == PC_REPASS) && (rec[PF_TYPE+:4] == PT_FETCH));
-    end
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Every signal the check reads comes in as an argument, so that @* sees it.
@@ -558,12 +550,10 @@ module bl2_pipe_arb #(
         // reads the bank no earlier than five cycles after its own grant, so the hold through
         // P4 also covers the merge. The bank write of an installed line touches no directory
         // entry, so it is ordered only against passes on its own line, whose reads must come
-        // after its writes at P7 and P8. A lookup behind a lookup waits only through P3, because
-        // it reads the directory, the PLRU and the trackers after the older one's P4 updates.
+        // after its writes at P7 and P8.
         if ((bank_write(rec) && core_pass(flight_rec)) || (bank_write(flight_rec) && core_pass(rec))) begin
           if (live[k] && (k <= 3) && (flight_rec[PF_LINE+:42] == rec[PF_LINE+:42])) held = 1'b1;
-        end else if (live[k] && (flight_set == rec_set) &&
-                     !((k == STAGES) && lookup_pass(rec) && lookup_pass(flight_rec))) begin
+        end else if (live[k] && (flight_set == rec_set)) begin
           held = 1'b1;
         end
 
