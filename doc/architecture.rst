@@ -752,33 +752,22 @@ the combine) and a snoop one, which makes 1.05 passes per cycle. The streaming t
 holds for a slice whose neighbours only answer, and two dies streaming on one slice settle near
 two thirds of the port each.
 
-As built, a streaming miss with no broadcast holds its tracker 133 cycles, and the tracker is
-admitted again one cycle after it is freed, so each of the 48 trackers takes a line every 134
-cycles, where 70% allows 137 (test ``stream.up``, read from temporary prints in the trackers and
-at the memory port):
+As built, a streaming miss with no broadcast holds its tracker about 139 cycles, where 48
+trackers at 70% allow 137 (test ``stream.up``, read from temporary prints in the trackers):
 
-* 6 cycles from admission to the lookup result, as in the budget, for a lookup that finds its
-  set free. A lookup behind another on its set waits while that one is in P1 to P4. Letting it
-  enter while the older one is in P4 made the pipe bench (``unit.pipe``) choose a victim way
-  that was not available and lose lines before their finish pass, so that hold was kept. The
-  cycle counts below were read with the shorter hold. Without it the test again reads 69% with
-  clean victims, and the changed-victim half has not been rerun.
-* 125 cycles from the lookup result to the first beat at the tracker, where the budget has 121.
-  The read passes the LFC's read port and reaches the slice's read register in the cycle after
-  the result, then takes the die's arbitration register and its posted write buffer compare
-  register, and is offered on AR from the latter while the read address queue is empty. AR is
-  therefore accepted 3 cycles after the result. Memory takes 120, and the return takes 2 (the
-  master's R capture and its per-slice return register, which drives the trackers with no
-  register in the slice).
+* 10 cycles from admission to its memory read request, where the budget has 7. Most lookups
+  wait four cycles for their grant, because the sixteen cores of the test walk the 64 sets of
+  the test build in two groups of eight, so eight lookups meet on each set and the set hold
+  keeps them four cycles apart.
+* 127 cycles from the read request to the first beat back, where the budget has 121. The
+  request takes 4 cycles to AR (the slice's read register, the die's arbitration and posted
+  write buffer compare, and the read address queue), and the return 3 from R to the tracker.
 * One cycle to the second beat and one more to the grant of the bank write, where the tracker
   is freed.
 
-The 48 trackers sustain about 71.5% of the port (cycles 300 to 1500 of the one-slice stream),
-but they run in step, so the stream comes in bursts. Every 134 cycles the 96 beats of the 48
-lines arrive back to back and the port then idles for 38 cycles. The test measures over the
-middle half of the beats, which spans 5.5 such periods, and reads 69% with clean victims and 69%
-with changed ones (``make test``, tests ``stream`` and ``stream.up``). With the remote dies up,
-the misses take the older path (test ``stream_fabric``).
+One slice reaches 68% of its port with clean victims and 68% with changed ones (``make test``,
+tests ``stream`` and ``stream.up``). With the remote dies up, the misses take the older path
+(test ``stream_fabric``).
 
 Reset
 =====

@@ -399,7 +399,7 @@ covered" until a test exists.
        cycle.
      - The budget note says the target holds for a slice whose neighbours only answer.
      - ``stream_fabric``, the one-slice stream with three remote dies that answer Miss
-       (figures ``stream_fabric_one_slice`` and ``stream_fabric_changed_victims``); 66% and 51%
+       (figures ``stream_fabric_one_slice`` and ``stream_fabric_changed_victims``); 64% and 51%
        against 70%, because such misses still take the older fill pass; fails, in the known-issues
        list
    * - DR-40

@@ -101,13 +101,13 @@ One test per row of the Benson-L2 design review.
      - ``stream_fabric``
      - streaming measurement in the MP build with three remote dies answering Miss (see
        `Measurements`_)
-     - 66% with clean victims and 51% with changed ones (``make test``,
+     - 64% with clean victims and 51% with changed ones (``make test``,
        ``stream_fabric``), target missed; fails, in the known-issues list
    * - DR-11
      - ``test_perf_stream_changed``
      - streaming measurement with changed, locally homed victims
-     - 69% with changed victims (``make test``, ``stream``), target missed; fails, in the
-       known-issues list
+     - 68% with changed victims (``make test-long``, ``stream.changed``), target missed; fails,
+       in the known-issues list
    * - DR-12
      - ``test_perf_replay``
      - replay latency under full link load with the error injector
@@ -203,7 +203,7 @@ One test per row of the Benson-L2 design review.
    * - DR-29, DR-30
      - ``test_perf_stream_up``
      - the one-slice streaming figure; open until it reaches the target
-     - 69% on one slice (``make test``, ``stream``), target missed; fails, in the known-issues
+     - 68% on one slice (``make test``, ``stream``), target missed; fails, in the known-issues
        list
    * - DR-31
      - ``test_perf_contention_64``
@@ -1002,8 +1002,8 @@ Each target is the requirement's figure and is measured by the test named here u
      - 120-cycle memory, locally homed lines; MP build with idle links, UP build, and MP build with
        three remote dies answering Miss; one slice, four slices (``stream`` and ``stream.up``),
        changed victims
-     - 69% one slice, 69% changed victims, 100% four slices (``make test``, ``stream``), 69% and
-       69% in the UP build (``stream.up``), 66% and 51% with remote dies answering Miss
+     - 68% one slice, 68% changed victims, 100% four slices (``make test``, ``stream``), 68% and
+       68% in the UP build (``stream.up``), 64% and 51% with remote dies answering Miss
        (``stream_fabric``); all fail, in the known-issues list
    * - remote intervention, first beat within 80 cycles
      - ``fab_intervention``, ``sys_latency``

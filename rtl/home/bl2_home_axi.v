@@ -338,12 +338,7 @@ module bl2_home_axi #(
   end
 
   // READ ADDRESS QUEUE
-  // A read that finds the queue empty is offered on AR straight from the dispatch register, and
-  // enters the queue only if AR does not take it in that cycle.
   wire [AQ_W-1:0] arq_head;
-  wire [AQ_W-1:0] b_entry = {b_poison_q, axi_id(b_sel_q, b_lid_q), b_line_q};
-  wire ar_direct = arq_empty && b_valid_q && !b_hit_q;
-  wire [AQ_W-1:0] ar_head = arq_empty ? b_entry : arq_head;
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire [TID_W-1:0] ar_tid = m_axi_arid[TID_W-1:0];
 
@@ -358,18 +353,18 @@ module bl2_home_axi #(
   ) u_arq (
       .clk(clk),
       .rst_n(rst_n),
-      .push(b_move && !b_hit_q && !(ar_direct && m_axi_arready)),
-      .wdata(b_entry),
-      .pop(ar_fire && !arq_empty),
+      .push(b_move && !b_hit_q),
+      .wdata({b_poison_q, axi_id(b_sel_q, b_lid_q), b_line_q}),
+      .pop(ar_fire),
       .rdata(arq_head),
       .full(arq_full),
       .empty(arq_empty),
       .count(arq_count_unused)
   );
 
-  assign m_axi_arvalid = !arq_empty || ar_direct;
-  assign m_axi_arid = ar_head[LINE_W+:ID_W];
-  assign m_axi_araddr = {ar_head[LINE_W-1:0], {BL2_LINE_OFF_W{1'b0}}};
+  assign m_axi_arvalid = !arq_empty;
+  assign m_axi_arid = arq_head[LINE_W+:ID_W];
+  assign m_axi_araddr = {arq_head[LINE_W-1:0], {BL2_LINE_OFF_W{1'b0}}};
   assign m_axi_arlen = AXI_LEN_2;
   assign m_axi_arsize = AXI_SIZE_32;
   assign m_axi_arburst = AXI_INCR;
@@ -549,7 +544,7 @@ module bl2_home_axi #(
           err_q <= 1'b0;
           exp_q <= 1'b0;
           gone_q <= 1'b0;
-          poison_q <= ar_head[AQ_W-1];
+          poison_q <= arq_head[AQ_W-1];
           lost_q <= 1'b0;
         end else begin
           if (tick && ((state_q == ID_OUT) || (state_q == ID_ORPH)) && !exp_q && !lost_q) begin
@@ -614,7 +609,7 @@ module bl2_home_axi #(
       .rdata(log_line),
       .we(ar_fire),
       .waddr(ar_tid),
-      .wdata(ar_head[LINE_W-1:0])
+      .wdata(arq_head[LINE_W-1:0])
   );
 
   // FORWARD FROM THE BUFFER

@@ -280,21 +280,32 @@ module bl2_home_slice #(
   assign home_mrd_line = rd_q_line;
 
   // READ RETURNS
-  // The die's return register drives the trackers through this decode with no register of the
-  // slice's own, which keeps a cycle off every miss.
   wire ret_is_snp = home_mret_id >= SNP_ID_BASE;
   wire ret_is_io = (home_mret_id >= IO_ID_BASE) && !ret_is_snp;
 
-  always @* begin
-    home_rdat_valid = home_mret_valid;
-    home_rdat_class = ret_is_snp ? PC_SNOOP : (ret_is_io ? PC_IO : PC_REPASS);
-    home_rdat_trk = ret_is_snp ? (home_mret_id - SNP_ID_BASE) :
-        (ret_is_io ? (home_mret_id - IO_ID_BASE) : home_mret_id);
-    home_rdat_beat = home_mret_beat;
-    home_rdat_data = home_mret_data;
-    // Fills and DMA reads from memory in the fabric partition state are poisoned, because a
-    // lost die may have held the line changed.
-    home_rdat_poison = home_mret_poison || (ras_partition && !ret_is_snp);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      home_rdat_valid <= 1'b0;
+      home_rdat_class <= PC_REPASS;
+      home_rdat_trk <= {BL2_TRK_ID_W{1'b0}};
+      home_rdat_beat <= 1'b0;
+      home_rdat_poison <= 1'b0;
+    end else begin
+      home_rdat_valid <= home_mret_valid;
+      if (home_mret_valid) begin
+        home_rdat_class <= ret_is_snp ? PC_SNOOP : (ret_is_io ? PC_IO : PC_REPASS);
+        home_rdat_trk <= ret_is_snp ? (home_mret_id - SNP_ID_BASE) :
+            (ret_is_io ? (home_mret_id - IO_ID_BASE) : home_mret_id);
+        home_rdat_beat <= home_mret_beat;
+        // Fills and DMA reads from memory in the fabric partition state are poisoned, because a
+        // lost die may have held the line changed.
+        home_rdat_poison <= home_mret_poison || (ras_partition && !ret_is_snp);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (home_mret_valid) home_rdat_data <= home_mret_data;
   end
 
   // HOME OF A VICTIM

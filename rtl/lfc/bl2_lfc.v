@@ -648,11 +648,9 @@ module bl2_lfc #(
       .alt_pick(xi_alt_pick)
   );
 
-  // A miss result's memory read passes the port register when the register is empty.
   bl2_lfc_pick #(
       .N(LFC_TRK),
-      .W(RD_W),
-      .ALT_THROUGH(1)
+      .W(RD_W)
   ) u_rd_port (
       .clk(clk),
       .rst_n(rst_n),

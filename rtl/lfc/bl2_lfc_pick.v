@@ -1,8 +1,7 @@
 // Round-robin pick of one tracker's request into an output register held until taken
 module bl2_lfc_pick #(
     parameter integer N = 48,
-    parameter integer W = 8,
-    parameter integer ALT_THROUGH = 0  // an alternate may pass the empty register in its cycle
+    parameter integer W = 8
 ) (
     clk,
     rst_n,
@@ -111,16 +110,11 @@ module bl2_lfc_pick #(
   end
 
   // OUTPUT REGISTER
-  // With ALT_THROUGH an alternate that finds the register empty and no tracker requesting is
-  // offered in its own cycle, and is registered only when the consumer does not take it then.
   assign alt_pick = alt_valid && load && !any_req;
-
-  wire through = (ALT_THROUGH != 0) && alt_valid && !valid_q && !any_req;
-  wire through_taken = through && ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_q <= 1'b0;
-    else if (load) valid_q <= adv || (alt_pick && !through_taken);
+    else if (load) valid_q <= adv || alt_pick;
   end
 
   always @(posedge clk) begin
@@ -128,7 +122,7 @@ module bl2_lfc_pick #(
     else if (alt_pick) fields_q <= alt_fields;
   end
 
-  assign out_valid  = valid_q || through;
-  assign out_fields = valid_q ? fields_q : alt_fields;
+  assign out_valid  = valid_q;
+  assign out_fields = fields_q;
 
 endmodule

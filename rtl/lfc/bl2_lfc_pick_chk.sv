@@ -8,8 +8,6 @@ module bl2_lfc_pick_chk #(
     input wire alt_valid,
     input wire ready,
     input wire out_valid,
-    input wire valid_q,
-    input wire through_taken,
     input wire [N-1:0] pick,
     input wire alt_pick
 );
@@ -18,7 +16,7 @@ module bl2_lfc_pick_chk #(
   localparam integer GROUPS = (N + 7) / 8;
   localparam integer BOUND = GROUPS * ((N + GROUPS - 1) / GROUPS);
 
-  wire load = !valid_q || ready;
+  wire load = !out_valid || ready;
 
   // PICK SHAPE
   a_pick_onehot :
@@ -46,16 +44,8 @@ module bl2_lfc_pick_chk #(
   else $error("bl2_lfc_pick: free output register and an alternate but no pick");
 
   a_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) (pick != '0 || (alt_pick && !through_taken)) |=> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) (pick != '0 || alt_pick) |=> out_valid)
   else $error("bl2_lfc_pick: pick without an output");
-
-  a_through_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) through_taken |-> (alt_pick && out_valid && ready))
-  else $error("bl2_lfc_pick: alternate passed through without being offered and taken");
-
-  a_through_once :
-  assert property (@(posedge clk) disable iff (!rst_n) through_taken |=> !valid_q)
-  else $error("bl2_lfc_pick: alternate taken through the register and also held in it");
 
   a_no_x :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({req, alt_valid, ready}))
@@ -95,8 +85,6 @@ bind bl2_lfc_pick bl2_lfc_pick_chk #(
     .alt_valid(alt_valid),
     .ready(ready),
     .out_valid(out_valid),
-    .valid_q(valid_q),
-    .through_taken(through_taken),
     .pick(pick),
     .alt_pick(alt_pick)
 );

@@ -164,11 +164,11 @@ the stream. The intervention figures use 24-cycle links.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | local hit, first data beat after request valid | within 14 cycles | 10 cycles | `make test`, test `hit_latency` (reduced and full size) |
-| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 69%, missed | `make test`, test `stream` |
-| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 69%, missed | `make test`, test `stream`, before its changed-victim half moved to `make test-long`, test `stream.changed` |
+| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 68%, missed | `make test`, test `stream` |
+| streaming misses, one slice, changed victims | 70% of 32 B per cycle | 68%, missed | `make test-long`, test `stream.changed` |
 | streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
-| streaming misses, UP build, one slice, clean and changed victims | 70% of 32 B per cycle | 69% and 69%, missed (the changed figure measured before the split) | `make test`, test `stream.up` (clean); `make test-long`, test `stream.up.changed` (changed) |
-| streaming misses, one slice, remote dies answering Miss, clean and changed victims | 70% of 32 B per cycle | 66% and 51%, missed (the changed figure measured before the split) | `make test`, test `stream_fabric` (clean); `make test-long`, test `stream_fabric.changed` (changed) |
+| streaming misses, UP build, one slice, clean and changed victims | 70% of 32 B per cycle | 68% and 68%, missed | `make test`, test `stream.up` (clean); `make test-long`, test `stream.up.changed` (changed) |
+| streaming misses, one slice, remote dies answering Miss, clean and changed victims | 70% of 32 B per cycle | 64% and 51%, missed | `make test`, test `stream_fabric` (clean); `make test-long`, test `stream_fabric.changed` (changed) |
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
 | link replay of a lone message whose first resend is lost too, each loss repaired in turn | within 64 cycles per loss | missed: delivered 285 cycles after the link took it, against 192, because the ack time-out repairs the lost resend 255 cycles after the nak | `make test`, unit test `unit.link.resend_lost` (in the known-issues list) |
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
@@ -179,7 +179,7 @@ the stream. The intervention figures use 24-cycle links.
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | met: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build; the fabric bench and `unit.pipe` are left out; `make coverage` still fails, because 42 of the 77 cover point bins were missed and seven groups of the test plan's cover points have no bin yet | `make coverage` |
-| full-size synthesis at 2.78 ns | no negative slack | -909.8 ps worst setup slack, total -8,839,469 ps, 2,441,124 cells on the present RTL but for one hold compare of the arbiter since restored (quiet machine), missed; the best figure, -595.3 ps (total -2,822,666 ps, 2,382,218 cells), came after two attempts at the fabric paths and before the entry pass, the XI engine's same-cycle offer and the shorter memory read, which lead the worst paths now: from the requester's data-tag queue head through the fill slot and the core egress into the LFC's admission block, and from the same register to the core XI ports | `make synth` |
+| full-size synthesis at 2.78 ns | no negative slack | -909.8 ps worst setup slack, total -8,839,469 ps, 2,441,124 cells on the present RTL plus a shorter memory read path and set hold since taken out (quiet machine), missed; the best figure, -595.3 ps (total -2,822,666 ps, 2,382,218 cells), came after two attempts at the fabric paths and before the entry pass, the XI engine's same-cycle offer and the shorter memory read, which lead the worst paths now: from the requester's data-tag queue head through the fill slot and the core egress into the LFC's admission block, and from the same register to the core XI ports | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,571 cycles with the same output as the RTL, and no control output was unknown from the second clock edge of reset on | `make pnr-netlist-test` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed: on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros; the RTL has changed since), detailed routing from the saved global route stopped at 2,258 router DRC violations, most of them spacing and shorts on M4, with one net open on M1 (the same count in two runs); parasitic extraction refuses the layout for its 334 connection faults, so the final report and the report reader fail; extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC (port paths) and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC; after global routing the worst setup slack was +166 ps and the worst hold slack -308.8 ps over both corners; no equivalence proof | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
@@ -203,7 +203,7 @@ test is reported without failing the run. Missed targets, features not yet built
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
 run prints them. The largest gaps:
 the remote intervention from a remote core owner misses its 80-cycle target and one slice
-streams at 69% against 70%.
+streams at 68% against 70%.
 A link replay whose own resend is dropped or spoiled is repaired only by the ack time-out,
 about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is built only for misses that need no broadcast and whose victim
