@@ -60,7 +60,7 @@ test `layout_e2e` runs it end to end.
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
-| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (outside CI; 8 min 28 s on 8 processors, see `dv/README.rst`) |
+| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (in CI; 8 min 28 s on 8 processors on a clean clone, see `dv/README.rst`) |
 | `make formal-long` | the link PDR proof, the cover of two transactions on a line, and the tasks with a model of a second die at the fabric multiplexer's ports (outside CI) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
 | `make pnr` | the reduced build through synthesis, the netlist test, place and route |
@@ -68,11 +68,12 @@ test `layout_e2e` runs it end to end.
 | `make pnr-report` | the layout figures from the sign-off report; fails on a missing section or an unparsed line |
 | `make pnr-netlist-test` | `layout_e2e` on the reduced build's synthesized netlist, started from unknown values (outside CI) |
 
-`.ci/run` installs what it needs and runs `make lint`, `make test`, `make mutants-ci` and `make elab`,
-and prints the wall time of each. The test and mutant runners start one job per processor
-(`nproc`). One run on a clean clone took 45 min 54 s on 8 processors, against the half hour that CI
-aims at, and by its CPU time would take about 2 h 10 min on two, past CI's two-hour limit (in the
-known-issues list). The times of each target are in `dv/README.rst`.
+`.ci/run` installs what it needs and runs `make lint`, `make test`, `make mutants-ci`, `make elab`
+and `make formal`, and prints the wall time of each. The test and mutant runners start one job per
+processor (`nproc`). One run on a clean clone took about 34 minutes on 8 processors (lint 379 s,
+test 1,103 s with 8,477 s of simulator CPU time, mutants-ci 153 s, elab 12 s, formal 388 s),
+against the half hour that CI aims at; on two processors its CPU time gives an estimate near the
+two-hour limit, which was not measured (in the known-issues list). The times of each target are in `dv/README.rst`.
 
 ## Features
 
@@ -149,9 +150,9 @@ Not built yet, among others:
   broadcast or whose victim has core copies: their new entry is still written by the fill pass
   and the core's data, fabric data included, still goes through it; there is no separate pool of
   fill entries and the bank write takes a pass slot
-- `make formal` in CI: it passes on a clean clone but is not yet in `.ci/run`; the cover of
-  two transactions on a line and the remote-die tasks run only in `make formal-long`, no
-  remote transaction is shown inside a bound, and no property is proved without a bound
+- formal proofs beyond the CI tasks: the cover of two transactions on a line and the remote-die
+  tasks run only in `make formal-long`, no remote transaction is shown inside a bound, and no
+  property is proved without a bound
 
 The known-issues list names each gap.
 
@@ -209,7 +210,7 @@ about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is built only for misses that need no broadcast and whose victim
 has no core copies, and for misses whose data an IM die sources. The
 full-size synthesis misses the clock by 910 ps (595 ps at best, before the last latency changes).
-`make formal` passes but is not in CI and proves nothing about a remote transaction, and `make
+`make formal` passes in CI but proves nothing about a remote transaction, and `make
 coverage` meets its line and branch figures but fails on the cover points. A remote cast-out that
 reaches the home after the reader has used the older line is not discarded, which only a sender
 that breaks conflict rule 1 can cause.
