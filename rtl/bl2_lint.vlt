@@ -15,19 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_replay_limit
 lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_link_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_to_link*"
 
-// The fabric requester and snooper are not in the die yet, so their settings from the register
-// block have no reader.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_to_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_reject_limit*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_backoff*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_query_limit*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_snp_credits*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_partition_clr*"
-
-// Reserved-way compartments for DMA are not built yet, so the window size and way mask have no reader.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_rsv_size*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/die/bl2_die.v" -match "*ras_rsv_ways*"
-
 // An output with no reader is left open in the instance, which is the house style for unused
 // outputs, so empty pin connections are allowed.
 lint_off -rule PINCONNECTEMPTY

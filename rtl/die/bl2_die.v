@@ -299,7 +299,6 @@ module bl2_die #(
   wire [LINK_PORTS-1:0]         ras_link_en;
   wire [LINK_PORTS-1:0]         ras_link_rst;
   wire [CORES-1:0]              ras_core_fence;
-  wire                          ras_partition_clr;
   wire                          ras_partition;
   wire [15:0]                   ras_scrub_gap;
   wire                          ras_del_start;
@@ -579,7 +578,7 @@ module bl2_die #(
       .ras_link_en(ras_link_en),
       .ras_link_rst(ras_link_rst),
       .ras_core_fence(ras_core_fence),
-      .ras_partition_clr(ras_partition_clr),
+      .ras_partition_clr(),
       .ras_scrub_gap(ras_scrub_gap),
       .ras_del_start(ras_del_start),
       .ras_del_slice(ras_del_slice),
