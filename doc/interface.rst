@@ -58,9 +58,21 @@ Reduced builds (formal, layout) change only these.
    * - ``LFC_TRK``
      - 48
      - core-request trackers per slice
+   * - ``SNP_TRK``
+     - 16
+     - snoop trackers per slice
+   * - ``CO_TRK``
+     - 16
+     - cast-out trackers per slice
+   * - ``IO_TRK``
+     - 8
+     - I/O trackers per slice
+   * - ``PWB_LINES``
+     - 48
+     - lines of the posted write buffer in front of the AXI master
 
-Each slice has ``LFC_TRK`` core-request trackers, 16 snoop trackers, 16 cast-out trackers,
-8 I/O trackers and a snoop queue of 24 entries.
+Each slice has ``LFC_TRK`` core-request trackers, ``SNP_TRK`` snoop trackers, ``CO_TRK``
+cast-out trackers, ``IO_TRK`` I/O trackers and a snoop queue of 24 entries.
 
 Vector ports carry one field per core, link or AXI slave port. Field ``i`` of a port of width
 ``W`` per instance is bits ``[i*W +: W]``. The credit returns are indexed by core and slice,
@@ -327,9 +339,10 @@ either way.
 
 Responses carry no ordering between requests except these:
 
-* Store-class requests of one core to one slice are answered in request order.
+* Store-class requests of one core to one slice are answered in request order, except the
+  ingress's own ``ERROR`` answers.
 * A fetch is answered after every older store-class request of the same core to the same line
-  (see `Where requests meet`_).
+  (see `Where requests meet`_). A ``PREFETCH`` answered ``DROPPED`` may be answered ahead of them.
 
 A request is outstanding from its transfer until the core takes the last beat of its response.
 Slices find a request's tracker by core and tag, so the tags of a core's outstanding requests
@@ -551,6 +564,8 @@ A core must follow this contract (the core BFMs implement it):
 * It stores only to a line it holds exclusive, and sends no new store to a line once it has
   accepted an invalidate or demote for it. Otherwise the acknowledgment, which waits for the
   stores, could be held back for good.
+* From its own ``FETCH_RO`` or ``DEMOTE`` of a line on, a core holds the line read-only until it
+  is granted a ``FETCH_EX`` or ``FETCH_CEX`` sent after that.
 * It sends ``UNTOUCH`` only for a line it holds, and sends neither ``UNTOUCH`` nor ``DEMOTE``
   of a line while a fetch of that line is outstanding.
 
@@ -947,7 +962,7 @@ in the same cycle as the clear keeps it. A block reset clears it.
 
 The rule covers every fill of this die's own core requests with memory as the data source,
 whether the home is this die or another die, and also a local fill made with no link up. Such a fill is answered ``POISON`` and the line is
-installed poisoned, so it stays poisoned after the clear until it is written whole. Memory data
+installed poisoned, so it stays poisoned after the clear until it is written whole or leaves the cache. Memory data
 read for a DMA line operation is poisoned in the same way, whether it comes from this die's
 memory or another home, so a DMA read is answered as a read of a poisoned line and a partial
 write merged into it leaves the line poisoned. The poison is
@@ -1270,7 +1285,8 @@ When a core request's requester is itself the home, it starts the memory read wi
 broadcast. It holds the data until the combined response names memory, and discards it when the
 result is a reject or names another source. A DMA request whose requester is the home reads
 memory only after its combined response names memory. When the home is not reachable (link
-down) the fill is answered ``POISON`` and logged.
+down) the fill is answered ``POISON`` and logged, except in the partition state, where the fatal
+event stands for it.
 
 The data that the home sends or fills must be newer than every cast-out of the line that reached
 the home before it. A remote cast-out whose command reaches the home changes the home's reads of
@@ -1342,7 +1358,8 @@ each such broadcast. It is cleared by a non-reject combined response of that req
 NOTICE copy of that tag whatever its code, or after ``TO_FV`` cycles. The
 expiry is logged as requester code 7 with the line address, and the syndrome names the link and
 the die of the entry. A reject combined response leaves the entry valid, since the request will
-rebroadcast with FV.
+rebroadcast with FV. A request whose FV attempt was rejected and that a later pass completes on
+its own entry sends no NOTICE, so the other dies' entries expire under ``TO_FV`` (requester code 7).
 
 While any entry is valid, or a request of the slice holds the FV token, the slice admits no new
 core request to its trackers. Admitted requests continue. A tracker whose line matches a valid
@@ -1410,7 +1427,7 @@ A core request of the home for the line waits from the command until the home's 
 in that time would start its memory read with its lookup, ahead of a cast-out still on its way
 to memory, and the sender, once answered, no longer rejects the miss's broadcast.
 
-While one of the home's own requests on the line has broadcast and not completed, or one of its
+While one of the home's own requests on the line has broadcast and is neither rejected nor completed, or one of its
 snoop trackers holds the line (a snoop of the line that it has answered is not yet combined or
 not yet finished), the home holds the line without installing or writing it. It then makes one
 install pass through the slice pipeline. The pass finds the home's own copy, or else an ``INV``
@@ -1722,7 +1739,8 @@ them.
 * A DMA write takes the line exclusive, holds it ``IOLOCK`` while it merges the bytes whose
   ``WSTRB`` bit is set, and leaves it ``IM_EX_CH``. Local cores holding the line are invalidated
   first. While no link is live, a write of all 64 bytes of a line that misses is written to
-  memory without allocating. With a live link every write that misses broadcasts
+  memory without allocating. A partial write that misses allocates the line and reads the other
+  bytes from memory. With a live link every write that misses broadcasts
   ``FC_IO_WRITE`` (also a write with strobe holes whose lookup finds no way in the set), takes the line with the data its combined response names, merges, and
   allocates the line, whatever its home. A write of a line held here as ``MC_RO``,
   ``IM_MC_RO`` or ``IM_MC_RO_CH`` also broadcasts ``FC_IO_WRITE``. After a non-reject combine
@@ -1843,7 +1861,7 @@ state. The one exception follows reset: ``PREADY`` rises at the third rising edg
 ``rst_n`` rises, because the reset is released through a two-stage synchronizer, so an access in
 those cycles waits. ``PSTRB`` selects the bytes written and ``PPROT`` is ignored. An access to an undefined
 address is answered ``PSLVERR``, and a read of one returns 0. Writes to read-only registers and
-fields are ignored. The register headers (``include/bl2_regs.h`` for
+fields are ignored. Bits not listed read 0, and writes to them are ignored. The register headers (``include/bl2_regs.h`` for
 software, ``rtl/include/bl2_regs.vh`` for the RTL) hold the same offsets, fields and reset
 values.
 
@@ -1857,6 +1875,7 @@ Configuration
 The block leaves reset disabled. Registers marked "disabled" can be written only while
 ``CTRL.ENABLE`` is 0. A write to one of them while it is 1 is answered ``PSLVERR`` and ignored.
 While ``CTRL.ENABLE`` is 0 no new core request or DMA line operation is admitted.
+The ingress still answers illegal requests with ``ERROR``.
 Requests wait in the ingress queues and their credits are not returned. Snoops from other dies
 are still answered. Software may program the block during the init sweep.
 
@@ -2210,7 +2229,7 @@ headers in the same form when those units land. The RAS unit (11) logs no events
      - acknowledgment without an outstanding XI
    * - cif
      - 9
-     - acknowledgment from a fenced core
+     - acknowledgment from a fenced core, whether or not its XI is outstanding
    * - cif
      - 10
      - request with the tag of an outstanding request
@@ -2304,7 +2323,8 @@ headers in the same form when those units land. The RAS unit (11) logs no events
      - timed-out read still unanswered after a second ``TO_MEM``, its ID kept blocked
    * - home
      - 4
-     - read data for an ID with no read outstanding, or the late data of a code 3 read
+     - read data for an ID with no read outstanding (one event per beat), or the late data of a
+       code 3 read
    * - home
      - 5
      - ``SLVERR`` or ``DECERR`` on a memory write
@@ -2370,7 +2390,7 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
      - [3:0] command, [9:4] tag, [13:10] core, [15] set when no ``ERROR`` response was sent
    * - cif
      - 8, 9
-     - [5:0] XI id, [13:10] core, [15] as above
+     - [5:0] XI id, [13:10] core, [15] set
    * - pipe
      - 0x12
      - 0
@@ -2432,9 +2452,11 @@ A pipeline pass logs at most one event of the pipe and directory units. An uncor
 goes first, then a store from a core that is not the owner, then a corrected entry, and a
 directory event names the lowest failing way. The pipe, directory, local fetch (code 1) and XI
 (code 1) events carry the line address with offset 0. Data events carry the line address with
-``PA[5]`` set for beat 1. Local fetch code 2, XI code 2 and link events carry address 0.
+``PA[5]`` set for beat 1. Data events of a DMA buffer window access carry the window line
+number ``n``. Local fetch code 2, XI code 2 and link events carry address 0.
 Requester events carry the line address with offset 0, except strays (code 5) and lost
-credits (code 9), which carry address 0.
+credits (code 9), which carry address 0. Cif events carry the request's address as sent, and
+codes 8 and 9 carry address 0.
 
 Reset and init
 ==============
@@ -2444,7 +2466,8 @@ other dies see this die's links go through link init, and their transactions wit
 out. While ``rst_n`` is low all output valids and readies are low, and the APB port answers nothing.
 
 After ``rst_n`` rises, the block sweeps its directory, writing each entry ``INV`` with good ECC
-and clearing the replacement state. The sweep takes at most 2 x ``SETS`` cycles. Until it ends,
+and clearing the replacement state. ``STATUS.INIT_DONE`` rises at most
+2 x ``SETS`` + 8 cycles after ``rst_n`` rises. Until the sweep ends,
 ``core_req_ready``, ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` stay low, no XI, AXI
 master or link flit is sent, and link receive inputs are ignored. The APB port works during the
 sweep. ``STATUS.INIT_DONE`` rises in the cycle the ports open. A request presented in that cycle
