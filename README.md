@@ -165,11 +165,11 @@ the stream. The intervention figures use 24-cycle links.
 | figure | target | measured | measured by |
 |---|---|---|---|
 | local hit, first data beat after request valid | within 14 cycles | 10 cycles | `make test`, test `hit_latency` (reduced and full size) |
-| streaming misses, one slice, clean victims | 70% of 32 B per cycle | 68%, missed | `make test`, test `stream` |
+| streaming misses, one slice, clean victims that no core holds | 70% of 32 B per cycle | 68%, missed | `make test`, test `stream` |
 | streaming misses, one slice, changed victims | 70% of 32 B per cycle | 68%, missed | `make test-long`, test `stream.changed` |
-| streaming misses, four slices | 70% of 32 B per cycle | 100% | `make test`, test `stream` |
-| streaming misses, UP build, one slice, clean and changed victims | 70% of 32 B per cycle | 68% and 68%, missed | `make test`, test `stream.up` (clean); `make test-long`, test `stream.up.changed` (changed) |
-| streaming misses, one slice, remote dies answering Miss, clean and changed victims | 70% of 32 B per cycle | 64% and 51%, missed | `make test`, test `stream_fabric` (clean); `make test-long`, test `stream_fabric.changed` (changed) |
+| streaming misses, four slices, clean victims that no core holds | 70% of 32 B per cycle | 100% of one 32-byte port for the four slices together, which is 25% of each slice's port (the die's memory port returns one 32-byte beat per cycle) | `make test`, test `stream` |
+| streaming misses, UP build, one slice, clean victims that no core holds and changed victims | 70% of 32 B per cycle | 68% and 68%, missed | `make test`, test `stream.up` (clean); `make test-long`, test `stream.up.changed` (changed) |
+| streaming misses, one slice, 512 lines, three remote dies on 24-cycle links answering Miss, clean victims that no core holds and changed victims | 70% of 32 B per cycle | 64% and 51%, missed | `make test`, test `stream_fabric` (clean); `make test-long`, test `stream_fabric.changed` (changed) |
 | link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
 | link replay of a lone message whose first resend is lost too, each loss repaired in turn | within 64 cycles per loss | missed: delivered 285 cycles after the link took it, against 192, because the ack time-out repairs the lost resend 255 cycles after the nak | `make test`, unit test `unit.link.resend_lost` (in the known-issues list) |
 | link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
