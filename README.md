@@ -182,7 +182,7 @@ the stream. The intervention figures use 24-cycle links.
 | line and branch coverage of the RTL | 90% each | met: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build; the fabric bench and `unit.pipe` are left out; `make coverage` still fails, because 42 of the 77 cover point bins were missed and seven groups of the test plan's cover points have no bin yet | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | -909.8 ps worst setup slack, total -8,839,469 ps, 2,441,124 cells on the present RTL plus a shorter memory read path and set hold since taken out (quiet machine), missed; the best figure, -595.3 ps (total -2,822,666 ps, 2,382,218 cells), came after two attempts at the fabric paths and before the entry pass, the XI engine's same-cycle offer and the shorter memory read, which lead the worst paths now: from the requester's data-tag queue head through the fill slot and the core egress into the LFC's admission block, and from the same register to the core XI ports | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
-| synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,571 cycles with the same output as the RTL, and no control output was unknown from the second clock edge of reset on | `make pnr-netlist-test` |
+| synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,571 cycles with the same output as the RTL, and no control output was unknown from the second clock edge of reset on; run at commit 26f2686, older than the present RTL, on the netlist that synthesis had last written then, whose source commit the run did not record | `make pnr-netlist-test` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed: on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros; the RTL has changed since), detailed routing from the saved global route stopped at 2,258 router DRC violations, most of them spacing and shorts on M4, with one net open on M1 (the same count in two runs); parasitic extraction refuses the layout for its 334 connection faults, so the final report and the report reader fail; extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC (port paths) and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC; after global routing the worst setup slack was +166 ps and the worst hold slack -308.8 ps over both corners; no equivalence proof | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
 
 `make pnr` lays out the reduced build (`PARAMS_pnr` in the Makefile: `bl2_mp_top` with two slices
