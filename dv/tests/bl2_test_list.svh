@@ -157,6 +157,7 @@
 `include "bl2_tests_verify.svh"
 `include "bl2_tests_windows.svh"
 `include "bl2_tests_fsnp_rules.svh"
+`include "bl2_tests_portfix_a.svh"
 `ifndef BL2_TB_UP
 `include "bl2_tests_layout.svh"
 `endif
