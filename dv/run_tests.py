@@ -19,6 +19,7 @@ BUILDS = {
     "mp": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": []},
     "up": {"top": "tb_top", "dut": "bl2_up_top", "rtl": "rtl/bl2_up.f", "defines": ["BL2_TB_UP"]},
     "mp_full": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_TB_FULL"]},
+    "mp_small": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_TB_SMALL_POOLS"]},
     "layout": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_TB_LAYOUT"]},
     "netlist": {"top": "tb_top", "dut": "bl2_mp_top", "rtl": None, "netlist": True,
                 "defines": ["BL2_TB_LAYOUT", "BL2_TB_NETLIST"]},

@@ -9,6 +9,8 @@ module tb_top;
   // set-conflict tests stay short. BL2_TB_FULL runs the full 4096 sets. BL2_TB_COV, the
   // coverage build, has 16 core-request trackers per slice to shorten Verilator's C++ compile.
   // BL2_TB_LAYOUT is the layout build: two slices of 128 KB, four cores and one link.
+  // BL2_TB_SMALL_POOLS keeps the MP build but takes the proof build's smallest pools: two ways,
+  // one cast-out tracker per slice and two posted-write-buffer lines.
 `ifdef BL2_TB_FULL
   localparam int SETS = 4096;
 `elsif BL2_TB_LAYOUT
@@ -23,7 +25,15 @@ module tb_top;
   localparam int CORES = 16;
   localparam int SLICES = 4;
 `endif
+`ifdef BL2_TB_SMALL_POOLS
+  localparam int WAYS = 2;
+  localparam int CO_TRK = 1;
+  localparam int PWB_LINES = 2;
+`else
   localparam int WAYS = 16;
+  localparam int CO_TRK = 16;
+  localparam int PWB_LINES = 48;
+`endif
 `ifdef BL2_TB_COV
   localparam int LFC_TRK = 16;
 `else
@@ -301,7 +311,9 @@ module tb_top;
       .WAYS(WAYS),
       .LINKS(LINKS),
       .AXIS_PORTS(AXIS_PORTS),
-      .LFC_TRK(LFC_TRK)
+      .LFC_TRK(LFC_TRK),
+      .CO_TRK(CO_TRK),
+      .PWB_LINES(PWB_LINES)
   )
 `endif
   u_dut (

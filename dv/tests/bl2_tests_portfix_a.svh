@@ -295,6 +295,85 @@
     core_expect(2, CMD_FETCH_RO, fab_line(0, 47, 30, 2), ST_GRANT_RO);
     u_apb.write(BL2_REG_LINK_CTRL, 32'h7);
   endtask
+  // REMOTE CAST-OUT INTO A FULL HOME SET WITH THE SMALLEST POOLS
+  // Run in the build with two ways, one cast-out tracker and two posted-write-buffer lines. Cores
+  // read two lines homed here, filling both ways of a set. Die 1 takes a third line of that set
+  // by FC_READ_EX, stores to it and casts it out. The home has no copy and no INV way, so it must
+  // answer FR_CO_MEMORY and write the line to memory. Die 1 fails itself when no answer comes
+  // within its TO_FRESP of 4,000 cycles.
+  // With +castout_race, both ways of a set hold other lines homed here, die 1 holds a changed
+  // line of that set homed here and casts it out 20 cycles after core 0's FETCH_EX of the line
+  // has broadcast. The cast-out must be answered, and the FETCH_EX and a later FETCH_RO must
+  // complete.
+  localparam int SMALL_HOME_BOUND = 6000;
+
+  task automatic small_home_full_set();
+    line_t line = fab_line(1, 12, 2, 0);
+    int unsigned writes = u_mem.n_writes;
+    int result;
+    int answer;
+    longint started;
+    core_expect(0, CMD_FETCH_RO, fab_line(1, 12, 0, 0), ST_GRANT_RO);
+    core_expect(1, CMD_FETCH_RO, fab_line(1, 12, 1, 0), ST_GRANT_RO);
+
+    die_request(1, bl2_rdie_pkg::FC_READ_EX, line, result);
+    expect_equal("die 1's FC_READ_EX of the third line", result, bl2_rdie_pkg::R_MISS);
+    g_die[0].u_bfm.store(line, 64'hffff_0000_ffff_0000, random_line_data());
+    started = cycle;
+    die_castout(1, line, answer);
+    $display("tb: cast-out into the full set answered %0d after %0d cycles", answer, cycle - started);
+    expect_equal("answer to the cast-out into the full home set", answer, bl2_rdie_pkg::FR_CO_MEMORY);
+
+    started = cycle;
+    while (u_mem.n_writes == writes && cycle - started < 2000) @(posedge clk);
+    expect_equal("memory writes after FR_CO_MEMORY", u_mem.n_writes - writes, 1);
+    if (u_mem.peek(line) != bl2_ref_model::value_of(line))
+      tb_fail("test", "memory does not hold die 1's stores after FR_CO_MEMORY");
+    portfix_expect(2, CMD_FETCH_RO, line, ST_GRANT_RO, SMALL_HOME_BOUND, "read of the line cast out to memory");
+  endtask
+
+  task automatic small_home_race();
+    line_t line = fab_line(2, 13, 0, 0);
+    int ticket;
+    int answer = -1;
+    bit done = 0;
+    longint started;
+    core_op_t op;
+    core_expect(2, CMD_FETCH_RO, fab_line(2, 13, 1, 0), ST_GRANT_RO);
+    core_expect(3, CMD_FETCH_RO, fab_line(2, 13, 2, 0), ST_GRANT_RO);
+    die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    ticket = core_post(0, CMD_FETCH_EX, line);
+    started = cycle;
+    while (!(lnk_tx_r1_valid[0] && lnk_tx_r1_hdr[2:0] == bl2_rdie_pkg::T1_BCAST) && cycle - started < 2000) @(posedge clk);
+    if (cycle - started >= 2000) tb_fail("test", "core 0's FETCH_EX did not broadcast");
+    repeat (20) @(posedge clk);
+    fork
+      begin
+        die_castout(1, line, answer);
+        done = 1;
+      end
+    join_none
+    portfix_wait(0, ticket, SMALL_HOME_BOUND, "FETCH_EX met by die 1's cast-out", op);
+    $display("tb: FETCH_EX answered %s %0d cycles after its broadcast", status_name(op.status), cycle - started);
+    expect_equal("status of the FETCH_EX met by the cast-out", op.status, ST_GRANT_EX);
+    started = cycle;
+    while (!done && cycle - started < SMALL_HOME_BOUND) @(posedge clk);
+    if (!done) tb_fail("test", "die 1's cast-out not finished");
+    else if (!castout_answered(answer)) tb_fail("test", $sformatf("die 1's cast-out answered %0d", answer));
+    portfix_expect(1, CMD_FETCH_RO, line, ST_GRANT_RO, SMALL_HOME_BOUND, "FETCH_RO after the race");
+  endtask
+
+  task automatic test_castout_small_home();
+    if (WAYS != 2) begin
+      tb_fail("test", "castout_small_home needs the build with two ways");
+      return;
+    end
+    fabric_start(3'b001);
+    g_die[0].u_bfm.to_fresp = 4000;
+    if ($test$plusargs("castout_race")) small_home_race();
+    else small_home_full_set();
+    fabric_report();
+  endtask
 `endif
 
   `BL2_TEST("mem_read_lost_id", test_mem_read_lost_id())
@@ -303,4 +382,5 @@
   `BL2_TEST("removed_home_miss", test_removed_home_miss())
   `BL2_TEST("snoop_cresp_at_xi_done", test_snoop_cresp_at_xi_done())
   `BL2_TEST("castout_link_reset", test_castout_link_reset())
+  `BL2_TEST("castout_small_home", test_castout_small_home())
 `endif
