@@ -160,3 +160,4 @@
 `ifndef BL2_TB_UP
 `include "bl2_tests_layout.svh"
 `endif
+`include "bl2_tests_portfix_b.svh"
