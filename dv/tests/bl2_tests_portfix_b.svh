@@ -55,28 +55,76 @@
 
   // DMA FILL AFTER A LINE DELETE UNDER CORE CONTENTION
   // Every core and both DMA ports hit 20 lines of one set of slice 2 while the patrol scrub
-  // runs every few cycles, and ways of that set are deleted in the middle of the traffic. Every
-  // request must be answered, and the traffic must drain within DRAIN_BOUND cycles of its end.
+  // runs every few cycles, and ways of that set are deleted in the middle of the traffic. DMA
+  // reads take the cores' lines, and the two ports write six more lines of the set, three
+  // each, that no core stores to, so that the reference model orders every write. Every
+  // request must be answered within REQUEST_BOUND cycles of being sent, and the traffic must
+  // drain within DRAIN_BOUND cycles of the last delete.
   localparam int STARVE_SLICE = 2;
   localparam int STARVE_SET = 3;
   localparam int STARVE_LINES = 20;
+  localparam int STARVE_DMA_LINES = 6;
   localparam int STARVE_OPS = 120;
   localparam int STARVE_DMA_OPS = 60;
   localparam longint DRAIN_BOUND = 30000;
+  localparam longint REQUEST_BOUND = 10000;
+
+  // AGE OF EVERY OUTSTANDING REQUEST
+  // Checked every 256 cycles while age_watch is set. The first request found older than
+  // REQUEST_BOUND fails the test and stops the watch.
+  bit age_watch;
+  bit age_tripped;
+
+  for (genvar c = 0; c < CORES; c++) begin : g_core_age
+    always @(posedge clk)
+      if (age_watch && !age_tripped && cycle % 256 == 0)
+        foreach (g_core[c].u_bfm.tag_busy[t])
+          if (!age_tripped && g_core[c].u_bfm.tag_busy[t] &&
+              cycle - g_core[c].u_bfm.outst[t].t_sent > REQUEST_BOUND) begin
+            age_tripped = 1;
+            tb_fail("test", $sformatf("core %0d %s %s sent at cycle %0d still unanswered at cycle %0d, bound %0d", c,
+                                      cmd_name(g_core[c].u_bfm.outst[t].cmd),
+                                      bl2_ref_model::lname(g_core[c].u_bfm.outst[t].line),
+                                      g_core[c].u_bfm.outst[t].t_sent, cycle, REQUEST_BOUND));
+          end
+  end
+
+  for (genvar p = 0; p < AXIS_PORTS; p++) begin : g_dma_age
+    always @(posedge clk)
+      if (age_watch && !age_tripped && cycle % 256 == 0) begin
+        foreach (g_dma[p].u_bfm.rd_out[i])
+          if (!age_tripped && cycle - g_dma[p].u_bfm.rd_out[i].t_issue > REQUEST_BOUND) begin
+            age_tripped = 1;
+            tb_fail("test", $sformatf("DMA port %0d read of %s issued at cycle %0d still unanswered at cycle %0d, bound %0d",
+                                      p, bl2_ref_model::lname(g_dma[p].u_bfm.rd_out[i].line),
+                                      g_dma[p].u_bfm.rd_out[i].t_issue, cycle, REQUEST_BOUND));
+          end
+        foreach (g_dma[p].u_bfm.wr_out[i])
+          if (!age_tripped && cycle - g_dma[p].u_bfm.wr_out[i].t_issue > REQUEST_BOUND) begin
+            age_tripped = 1;
+            tb_fail("test", $sformatf("DMA port %0d write of %s issued at cycle %0d still unanswered at cycle %0d, bound %0d",
+                                      p, bl2_ref_model::lname(g_dma[p].u_bfm.wr_out[i].line),
+                                      g_dma[p].u_bfm.wr_out[i].t_issue, cycle, REQUEST_BOUND));
+          end
+      end
+  end
 
   task automatic test_io_fill_starve_delete();
     line_t pool[$];
+    line_t writes[$];
     int deletes = 4;
     longint started;
     bit ok;
     void'($value$plusargs("deletes=%d", deletes));
     for (int t = 0; t < STARVE_LINES; t++) pool.push_back(make_line(STARVE_SLICE, STARVE_SET, t));
+    for (int t = 0; t < STARVE_DMA_LINES; t++) writes.push_back(make_line(STARVE_SLICE, STARVE_SET, STARVE_LINES + t));
     u_apb.write(BL2_REG_SCRUB, 32'd2);
+    age_watch = 1;
     all_knobs(100, 100, 1, 4);
     for (int c = 0; c < CORES; c++) core_random(c, pool, STARVE_OPS, 0, 60);
     for (int p = 0; p < AXIS_PORTS; p++) begin
       line_t own[$];
-      foreach (pool[i]) if (i % AXIS_PORTS == p) own.push_back(pool[i]);
+      foreach (writes[i]) if (i % AXIS_PORTS == p) own.push_back(writes[i]);
       `BL2_DMA(p, rand_ids = 4)
       dma_random(p, pool, own, STARVE_DMA_OPS);
     end
@@ -88,14 +136,17 @@
     end
 
     started = cycle;
-    while (!(all_cores_idle() && all_dma_idle()) && cycle - started < DRAIN_BOUND) @(posedge clk);
+    while (!(all_cores_idle() && all_dma_idle()) && !age_tripped && cycle - started < DRAIN_BOUND) @(posedge clk);
     if (!(all_cores_idle() && all_dma_idle())) begin
-      for (int c = 0; c < CORES; c++)
-        if (!core_idle(c)) $display("tb: core %0d still has requests outstanding", c);
-      tb_fail("test", $sformatf("requests still outstanding %0d cycles after the last delete", DRAIN_BOUND));
+      for (int c = 0; c < CORES; c++) `BL2_CORE(c, dump_state())
+      for (int p = 0; p < AXIS_PORTS; p++) `BL2_DMA(p, dump_state())
+      if (!age_tripped)
+        tb_fail("test", $sformatf("requests still outstanding %0d cycles after the last delete", DRAIN_BOUND));
       return;
     end
+    age_watch = 0;
     u_apb.write(BL2_REG_SCRUB, BL2_SCRUB_RESET);
+    foreach (writes[i]) pool.push_back(writes[i]);
     foreach (pool[i]) begin
       core_expect(CORES - 1, CMD_FETCH_RO, pool[i], ST_GRANT_RO);
       core_expect(CORES - 1, CMD_UNTOUCH, pool[i], ST_DONE);
