@@ -1085,8 +1085,8 @@ Mutants
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the
 test that the row names. The 30 rows are deliberate test bugs, drawn across the units with half
 in control logic. In the last run of each row, every row was killed, proved equivalent (4
-and 20) or waived by reasoning without a proof (15 and 30). Rows 5, 19, 25 and 26 are killed by
-cases added for them. ``make mutants-ci`` runs every row in CI, and ``dv/mutants/README.rst``
+and 20) or waived by reasoning without a proof (15). Rows 5, 19, 25 and 26 are killed by
+cases added for them, and row 30 by the directed upgrade test upgrade_clean_master_evict. ``make mutants-ci`` runs every row in CI, and ``dv/mutants/README.rst``
 has the detail.
 
 Cover points

@@ -193,7 +193,7 @@ final report stops at parasitic extraction, so its routed timing figures come fr
 parse, a DRC violation, an unrouted net or a negative slack. `tools/README.rst` gives the flow and
 the tool versions. The mutant table of deliberate test bugs
 (`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`. CI runs every row of the
-table (`make mutants-ci`), with rows 15 and 30 waived by reasoning, and `make mutants` runs them
+table (`make mutants-ci`), with row 15 waived by reasoning, and `make mutants` runs them
 outside CI. The coverage
 runs, their exclusions, the per-unit figures and the cover points are described in `dv/README.rst`.
 
