@@ -113,12 +113,14 @@
     line_t pool[$];
     line_t writes[$];
     int deletes = 4;
+    int scrub = 2;
     longint started;
     bit ok;
     void'($value$plusargs("deletes=%d", deletes));
+    void'($value$plusargs("scrub=%d", scrub));
     for (int t = 0; t < STARVE_LINES; t++) pool.push_back(make_line(STARVE_SLICE, STARVE_SET, t));
     for (int t = 0; t < STARVE_DMA_LINES; t++) writes.push_back(make_line(STARVE_SLICE, STARVE_SET, STARVE_LINES + t));
-    u_apb.write(BL2_REG_SCRUB, 32'd2);
+    u_apb.write(BL2_REG_SCRUB, 32'(scrub));
     age_watch = 1;
     all_knobs(100, 100, 1, 4);
     for (int c = 0; c < CORES; c++) core_random(c, pool, STARVE_OPS, 0, 60);
@@ -133,6 +135,7 @@
       repeat (300 + 100 * d) @(posedge clk);
       delete_entry($sformatf("delete %0d under contention", d), STARVE_SLICE, STARVE_SET, 10 + d % 6, ok);
       if (!ok) break;
+      $display("tb: way %0d of slice %0d set %0d deleted at cycle %0d", 10 + d % 6, STARVE_SLICE, STARVE_SET, cycle);
     end
 
     started = cycle;
