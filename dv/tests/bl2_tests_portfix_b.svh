@@ -59,7 +59,8 @@
   // reads take the cores' lines, and the two ports write six more lines of the set, three
   // each, that no core stores to, so that the reference model orders every write. Every
   // request must be answered within REQUEST_BOUND cycles of being sent, and the traffic must
-  // drain within DRAIN_BOUND cycles of the last delete.
+  // drain within DRAIN_BOUND cycles of the last delete. Plusargs: deletes (ways deleted, 4)
+  // and scrub (the SCRUB value, 2).
   localparam int STARVE_SLICE = 2;
   localparam int STARVE_SET = 3;
   localparam int STARVE_LINES = 20;
