@@ -2166,8 +2166,9 @@ otherwise together with the next event the log keeps. No event is lost without b
 Interrupts
 ----------
 
-``irq_error`` is high while ``INT_STATUS.ERROR`` and ``INT_ENABLE.ERROR`` are both set, and
-``irq_fatal`` likewise for FATAL. Both are level outputs from flops.
+``irq_error`` is high in each cycle that follows one in which ``INT_STATUS.ERROR`` and
+``INT_ENABLE.ERROR`` are both set, and ``irq_fatal`` likewise for FATAL. Both are level outputs
+from flops, one cycle behind the register bits.
 
 Error codes
 -----------

@@ -161,8 +161,8 @@ module bl2_ras #(
   output reg [3:0] ras_del_way;
   output reg ras_rsv_start;
   output reg [WAYS_W-1:0] ras_rsv_old;  // mask before the write that started the walk
-  output wire irq_error;
-  output wire irq_fatal;
+  output reg irq_error;
+  output reg irq_fatal;
 
   // WRITE MASKS
   localparam [31:0] M_CTRL = 32'h00000001;
@@ -687,8 +687,15 @@ module bl2_ras #(
   );
 
   // INTERRUPTS
-  assign irq_error = int_status[BL2_INT_ERROR_BIT] & r_int_enable[BL2_INT_ERROR_BIT];
-  assign irq_fatal = int_status[BL2_INT_FATAL_BIT] & r_int_enable[BL2_INT_FATAL_BIT];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_error <= 1'b0;
+      irq_fatal <= 1'b0;
+    end else begin
+      irq_error <= int_status[BL2_INT_ERROR_BIT] & r_int_enable[BL2_INT_ERROR_BIT];
+      irq_fatal <= int_status[BL2_INT_FATAL_BIT] & r_int_enable[BL2_INT_FATAL_BIT];
+    end
+  end
 
   // OUTPUTS
   assign ras_enable = r_ctrl[BL2_CTRL_ENABLE_BIT];

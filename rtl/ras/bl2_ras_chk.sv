@@ -57,12 +57,16 @@ module bl2_ras_chk #(
 
   // INTERRUPTS
   a_irq_error :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_error == (int_status[0] & int_enable[0]))
-  else $error("bl2_ras: irq_error does not follow status and enable");
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> irq_error == $past(
+      int_status[0] & int_enable[0]
+  ))
+  else $error("bl2_ras: irq_error does not follow status and enable one cycle later");
 
   a_irq_fatal :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_fatal == (int_status[1] & int_enable[1]))
-  else $error("bl2_ras: irq_fatal does not follow status and enable");
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> irq_fatal == $past(
+      int_status[1] & int_enable[1]
+  ))
+  else $error("bl2_ras: irq_fatal does not follow status and enable one cycle later");
 
   // LOG AND COUNTERS
   a_log_kept :

@@ -470,6 +470,39 @@ module tb_ras;
     check_outputs();
   endtask
 
+  function automatic longint saturate(longint count);
+    return (count < 64'hFFFF_FFFF) ? count + 1 : count;
+  endfunction
+
+  // Applies the event driven on port p to the model, with counters saturating at 32 bits.
+  function automatic void model_event(int p);
+    if (unit_count[evt_unit[p*4+:4]] != -1) unit_count[evt_unit[p*4+:4]]++;
+    if ((evt_unit[p*4+:4] == BL2_UNIT_DIR && evt_code[p*8+:8] == BL2_DIR_EVT_CE) ||
+        (evt_unit[p*4+:4] == BL2_UNIT_DATA && evt_code[p*8+:8] == BL2_DATA_EVT_CE) ||
+        (evt_unit[p*4+:4] == BL2_UNIT_LINK && evt_code[p*8+:8] == BL2_LINK_EVT_CORRECTED))
+      ce_count = saturate(ce_count);
+    err_count = saturate(err_count);
+    if (evt_fatal[p]) begin
+      fatal_count = saturate(fatal_count);
+      int_fatal = 1;
+    end else begin
+      int_err = 1;
+    end
+    if (!log_valid) begin
+      log_valid = 1;
+      log_fatal = evt_fatal[p];
+      log_overflow = lost_pend;
+      lost_pend = 0;
+      log_unit = evt_unit[p*4+:4];
+      log_code = evt_code[p*8+:8];
+      log_addr = evt_addr[p*48+:48];
+      log_synd = evt_syndrome[p*16+:16];
+    end else begin
+      log_overflow = 1;
+      ovf_count = saturate(ovf_count);
+    end
+  endfunction
+
   // EVENT SOURCES
   // One burst of random events, driven for one cycle each, applied to the model as it goes.
   task automatic event_burst(int cycles, int density);
@@ -490,34 +523,7 @@ module tb_ras;
           default: ;
         endcase
       end
-      for (int p = 0; p < EVT_PORTS; p++) begin
-        if (!evt_valid[p]) continue;
-        unit_count[evt_unit[p*4+:4]]++;
-        if ((evt_unit[p*4+:4] == BL2_UNIT_DIR && evt_code[p*8+:8] == BL2_DIR_EVT_CE) ||
-            (evt_unit[p*4+:4] == BL2_UNIT_DATA && evt_code[p*8+:8] == BL2_DATA_EVT_CE) ||
-            (evt_unit[p*4+:4] == BL2_UNIT_LINK && evt_code[p*8+:8] == BL2_LINK_EVT_CORRECTED))
-          ce_count++;
-        err_count++;
-        if (evt_fatal[p]) begin
-          fatal_count++;
-          int_fatal = 1;
-        end else begin
-          int_err = 1;
-        end
-        if (!log_valid) begin
-          log_valid = 1;
-          log_fatal = evt_fatal[p];
-          log_overflow = lost_pend;
-          lost_pend = 0;
-          log_unit = evt_unit[p*4+:4];
-          log_code = evt_code[p*8+:8];
-          log_addr = evt_addr[p*48+:48];
-          log_synd = evt_syndrome[p*16+:16];
-        end else begin
-          log_overflow = 1;
-          ovf_count++;
-        end
-      end
+      for (int p = 0; p < EVT_PORTS; p++) if (evt_valid[p]) model_event(p);
     end
     @(negedge clk);
     evt_valid = '0;
@@ -559,6 +565,47 @@ module tb_ras;
   always @(posedge clk) if (ras_partition_clr) clr_pulses++;
 
   // MAIN SEQUENCE
+  // INTERRUPT OUTPUT TIMING
+  // Each output must take, at every rising edge, the AND of its INT_STATUS and INT_ENABLE bits as
+  // they stood before that edge, and change at no other time. The two bits are read from the
+  // unit's own flops, which the register reads check against the model.
+  wire [1:0] int_status_bits = u_dut.int_status;
+  wire [1:0] int_enable_bits = u_dut.r_int_enable[1:0];
+  logic [1:0] irq_due;
+  bit irq_armed;
+  realtime last_edge;
+
+  always @(posedge clk) begin
+    last_edge = $realtime;
+    if (rst_n && irq_armed && {irq_fatal, irq_error} !== irq_due) begin
+      fail($sformatf("irq fatal %b error %b, expected %b %b one cycle after status and enable",
+                     irq_fatal, irq_error, irq_due[1], irq_due[0]));
+    end
+    irq_due <= int_status_bits & int_enable_bits;
+    irq_armed <= rst_n;
+  end
+
+  always @(irq_error or irq_fatal) begin
+    if (rst_n && $realtime != last_edge) begin
+      fail("interrupt output changed between clock edges");
+    end
+  end
+
+  // Records whether the error enable fell at the edge at which the error status rose, and any
+  // rise of irq_error, for the same-edge case below.
+  bit same_edge_seen;
+  int same_edge_count;
+  int irq_error_rises;
+  always @(posedge clk) begin
+    if (rst_n && int_enable_bits[0] && !int_status_bits[0]) begin
+      #1;
+      if (!int_enable_bits[0] && int_status_bits[0]) same_edge_seen = 1;
+    end
+  end
+  int irq_fatal_rises;
+  always @(posedge irq_error) if (rst_n) irq_error_rises++;
+  always @(posedge irq_fatal) if (rst_n) irq_fatal_rises++;
+
   initial begin
     int seed;
     int del_before;
@@ -913,6 +960,47 @@ module tb_ras;
     write_reg(BL2_REG_FENCE, 32'h1);
     fence_model = 1;
     check_all_registers("after fence write");
+
+    // INT_ENABLE.ERROR cleared at the edge at which an event sets INT_STATUS.ERROR
+    // The write and the event are started at a range of offsets, so that at least one pair meets
+    // at one edge whatever the two paths take.
+    same_edge_count = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      int rises_before;
+      same_edge_seen = 0;
+      write_reg(BL2_REG_INT_CLEAR, 32'h3);
+      int_err = 0;
+      int_fatal = 0;
+      model_write(BL2_REG_INT_ENABLE, 32'h1, 4'hF);
+      repeat (3) @(negedge clk);
+      if (irq_error !== 1'b0) fail("irq_error high with INT_STATUS.ERROR clear");
+      rises_before = irq_error_rises;
+      fork
+        model_write(BL2_REG_INT_ENABLE, 32'h0, 4'hF);
+        begin
+          repeat (offset) @(negedge clk);
+          evt_valid[0] = 1'b1;
+          evt_fatal[0] = 1'b0;
+          evt_unit[3:0] = BL2_UNIT_HOME;
+          evt_code[7:0] = 8'h02;
+          evt_addr[47:0] = 48'h0000_1234_5680;
+          evt_syndrome[15:0] = 16'h00A5;
+          model_event(0);
+          @(negedge clk);
+          evt_valid = '0;
+        end
+      join
+      repeat (6) @(negedge clk);
+      if (same_edge_seen) begin
+        same_edge_count++;
+        if (irq_error_rises != rises_before)
+          fail($sformatf("irq_error pulsed with the enable cleared, event offset %0d", offset));
+      end
+    end
+    if (same_edge_count == 0)
+      fail("no event set INT_STATUS.ERROR at the edge that cleared INT_ENABLE.ERROR");
+    check_all_registers("after enable clears beside events");
+    if (irq_error_rises == 0 || irq_fatal_rises == 0) fail("an interrupt output never rose in the run");
 
     // reset in the middle of a register write
     // The held transfer completes once the reset ends, so its value is the only one changed.
