@@ -688,6 +688,25 @@ module bl2_fsnp_trk #(
       .expire_idx(to_idx)
   );
 
+  // SAME-CYCLE COMBINED RESPONSE
+  // A combined response taken in the cycle in which the tracker leaves its XIs or data send
+  // counts as kept for that move, because the register that keeps it is written only at the end
+  // of the cycle.
+  reg [SNP_TRK-1:0] cr_kept;
+  reg [SNP_TRK-1:0] cr_kept_reads;
+
+  always @* begin
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      if (cr_hit && !cr_notice && (cr_idx == i[ST_W-1:0])) begin
+        cr_kept[i] = 1'b1;
+        cr_kept_reads[i] = cr_reads;
+      end else begin
+        cr_kept[i] = t_cr_q[i];
+        cr_kept_reads[i] = t_mem_q[i];
+      end
+    end
+  end
+
   // GIVE-UP FLUSH
   // Cores left holding the line once the tracker's own XIs are done.
   reg [SNP_TRK*CORES-1:0] flush_vec;
@@ -776,8 +795,8 @@ module bl2_fsnp_trk #(
       if (xi_done_mine && (tst_q[xi_done_idx] == T_XI_WAIT)) begin
         if (t_flush_q[xi_done_idx]) tst_q[xi_done_idx] <= T_APPLY;
         else if (t_role_q[xi_done_idx] == ROLE_IM) tst_q[xi_done_idx] <= T_DIRECT;
-        else if (!t_cr_q[xi_done_idx]) tst_q[xi_done_idx] <= T_WAIT;
-        else if (t_mem_q[xi_done_idx]) tst_q[xi_done_idx] <= T_READ;
+        else if (!cr_kept[xi_done_idx]) tst_q[xi_done_idx] <= T_WAIT;
+        else if (cr_kept_reads[xi_done_idx]) tst_q[xi_done_idx] <= T_READ;
         else tst_q[xi_done_idx] <= T_APPLY;
       end
 
@@ -850,8 +869,7 @@ module bl2_fsnp_trk #(
       for (l = 0; l < LW; l = l + 1) begin
         if (tx_last[l]) begin
           if (t_role_q[tx_trk_q[l]] == ROLE_HOME) tst_q[tx_trk_q[l]] <= T_FRESP;
-          else if (t_cr_q[tx_trk_q[l]] || (cr_hit && !cr_notice && (cr_idx == tx_trk_q[l])))
-            tst_q[tx_trk_q[l]] <= T_APPLY;
+          else if (cr_kept[tx_trk_q[l]]) tst_q[tx_trk_q[l]] <= T_APPLY;
           else tst_q[tx_trk_q[l]] <= T_WAIT;
           slot_busy_q[t_slot_q[tx_trk_q[l]]] <= 1'b0;
         end
@@ -867,7 +885,7 @@ module bl2_fsnp_trk #(
         if ((tst_q[i] != T_FREE) && dead_now[i]) t_dead_q[i] <= 1'b1;
         if ((tst_q[i] == T_DATA) && dead_now[i] && !tx_owns[i]) begin
           if (t_role_q[i] == ROLE_HOME) tst_q[i] <= T_FRESP;
-          else if (t_cr_q[i]) tst_q[i] <= T_APPLY;
+          else if (cr_kept[i]) tst_q[i] <= T_APPLY;
           else tst_q[i] <= T_WAIT;
           slot_busy_q[t_slot_q[i]] <= 1'b0;
         end

@@ -106,6 +106,15 @@ module tb_fabric;
     end
   end
 
+  // XI ACK DELAY
+  // Extra cycles before each core of each die acknowledges an XI, 0 unless a case sets it.
+  int xi_ack_delay[DIES][CORES];
+
+  initial begin
+    for (int d = 0; d < DIES; d++)
+      for (int c = 0; c < CORES; c++) xi_ack_delay[d][c] = 0;
+  end
+
   // DIES
   for (genvar d = 0; d < DIES; d++) begin : g_die
     logic m_awvalid, m_awready, m_wvalid, m_wready, m_wlast, m_bvalid, m_bready;
@@ -306,10 +315,32 @@ module tb_fabric;
         .pslverr(pslverr)
     );
 
-    // XI answered at once, as a core with nothing to drain
+    // XI answered at once, as a core with nothing to drain, or xi_ack_delay cycles later
+    longint ack_due[CORES][$];
+    logic [BL2_XI_ID_W-1:0] ack_id[CORES][$];
+    longint ack_now;
+
     always @(posedge clk) begin
-      xia_valid[d] <= rst_n ? xi_valid[d] : '0;
-      xia_id[d] <= xi_id[d];
+      ack_now = ack_now + 1;
+      for (int c = 0; c < CORES; c++) begin
+        xia_valid[d][c] <= 1'b0;
+        if (!rst_n) begin
+          xia_id[d][c*BL2_XI_ID_W+:BL2_XI_ID_W] <= '0;
+          ack_due[c].delete();
+          ack_id[c].delete();
+        end else begin
+          if (xi_valid[d][c]) begin
+            ack_due[c].push_back(ack_now + xi_ack_delay[d][c]);
+            ack_id[c].push_back(xi_id[d][c*BL2_XI_ID_W+:BL2_XI_ID_W]);
+          end
+          if (ack_due[c].size() != 0 && ack_due[c][0] <= ack_now) begin
+            xia_valid[d][c] <= 1'b1;
+            xia_id[d][c*BL2_XI_ID_W+:BL2_XI_ID_W] <= ack_id[c][0];
+            void'(ack_due[c].pop_front());
+            void'(ack_id[c].pop_front());
+          end
+        end
+      end
     end
   end
 
@@ -663,6 +694,7 @@ module tb_fabric;
 `include "cases_castout_rules.svh"
 `include "cases_fsnp_rules.svh"
 `include "cases_freq_rules.svh"
+`include "cases_cresp_xi.svh"
 
     if (castout_only) begin
       if (race_part == 0)
