@@ -44,7 +44,9 @@ module bl2_coh_chk #(
   // earlier copy, which the core gives up before it applies the grant.
   // An owner that sends DEMOTE, or FETCH_RO of the line it owns, counts as read-only from the
   // request on, because its pass writes IM_RO before the answer reaches the core. An invalidate
-  // accepted before that request still ends the copy at its acknowledgment.
+  // accepted before that request still ends the copy at its acknowledgment. A GRANT_EX of a
+  // FETCH_EX or FETCH_CEX sent before such a request gives a read-only copy, as the core
+  // contract has it, because the later request's pass may already have written IM_RO.
   wire [CORES-1:0] hold_ex;
   wire [CORES-1:0] hold_ro;
 
@@ -55,6 +57,7 @@ module bl2_coh_chk #(
       reg [63:0] watch_q;  // request is for the watched line, by tag
       reg [63:0] xi_q;  // XI for the line accepted during this copy, by id
       reg [63:0] demote_q;  // kind of that XI
+      reg [63:0] before_ro_q;  // request sent before a later FETCH_RO or DEMOTE, by tag
       reg ex_q;
       reg ro_q;
 
@@ -72,13 +75,15 @@ module bl2_coh_chk #(
       wire two_beat = (status == ST_GRANT_RO) || (status == ST_GRANT_EX) || (status == ST_POISON);
       wire rsp_last = core_rsp_valid[c] && core_rsp_ready[c] && (two_beat == core_rsp_beat[c]);
       wire rsp_watch = rsp_last && out_q[rsp_tag] && watch_q[rsp_tag];
-      wire grant_ex = rsp_watch && (status == ST_GRANT_EX);
-      wire grant_ro = rsp_watch && (status == ST_GRANT_RO);
+      wire demote;
+      wire ex_superseded = before_ro_q[rsp_tag] || demote;
+      wire grant_ex = rsp_watch && (status == ST_GRANT_EX) && !ex_superseded;
+      wire grant_ro = rsp_watch && ((status == ST_GRANT_RO) || ((status == ST_GRANT_EX) && ex_superseded));
       wire xi_take = watch_valid && core_xi_valid[c] && core_xi_ready[c] &&
           (core_xi_line[c*42+:42] == watch_line);
       wire ack = core_xia_valid[c] && xi_q[ack_id];
       wire give_up = req_fire && req_watch && (cmd == CMD_UNTOUCH);
-      wire demote = req_fire && req_watch && ((cmd == CMD_DEMOTE) || (cmd == CMD_FETCH_RO));
+      assign demote = req_fire && req_watch && ((cmd == CMD_DEMOTE) || (cmd == CMD_FETCH_RO));
       wire ack_inv = ack && !demote_q[ack_id];
 
       assign hold_ex[c] = ex_q;
@@ -89,11 +94,14 @@ module bl2_coh_chk #(
         if (!rst_n) begin
           out_q <= 64'd0;
           watch_q <= 64'd0;
+          before_ro_q <= 64'd0;
         end else begin
           if (rsp_last) out_q[rsp_tag] <= 1'b0;
+          if (demote) before_ro_q <= before_ro_q | out_q;
           if (req_fire) begin
             out_q[tag] <= 1'b1;
             watch_q[tag] <= req_watch;
+            before_ro_q[tag] <= 1'b0;
           end
         end
       end

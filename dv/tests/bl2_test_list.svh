@@ -113,6 +113,7 @@
   `BL2_TEST("regs_map", test_regs_map())
   `BL2_TEST("regs_offset", test_regs_offset())
   `BL2_TEST("counters", test_counters())
+  `BL2_TEST("fetch_ex_then_ro", test_fetch_ex_then_ro())
   `BL2_TEST("ack_log", test_ack_log())
   `BL2_TEST("tag_reuse", test_tag_reuse())
   `BL2_TEST("xi_blame", test_xi_blame())
@@ -157,6 +158,7 @@
 `include "bl2_tests_verify.svh"
 `include "bl2_tests_windows.svh"
 `include "bl2_tests_fsnp_rules.svh"
+`include "bl2_tests_miscfix.svh"
 `ifndef BL2_TB_UP
 `include "bl2_tests_layout.svh"
 `endif
