@@ -25,8 +25,10 @@ module bl2_io_trk_chk #(
     input wire [IO_TRK-1:0] trk_busy
 );
 
+  localparam [3:0] T_PASS = 4'd2;
   localparam [3:0] T_RESULT = 4'd3;
   localparam [3:0] T_DATA = 4'd4;
+  localparam [3:0] T_WAIT = 4'd12;
 
   // ONE ACTIVE TRACKER PER LINE
   // Same-line operations wait in arrival order, so at most one of them protects the line.
@@ -45,9 +47,14 @@ module bl2_io_trk_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) io_claim_valid[gi] |-> trk_busy[gi] && !trk_win[gi])
       else $error("bl2_io_trk: tracker %0d claims a line while free or on a window job", gi);
 
-      a_pin_active :
-      assert property (@(posedge clk) disable iff (!rst_n) io_pin_valid[gi] |-> io_act_valid[gi])
-      else $error("bl2_io_trk: tracker %0d pins a way without protecting its line", gi);
+      // A pin only keeps its way from victim choice, scrubs and deletes, so a pin kept while the
+      // line is unprotected cannot let the way be taken. It is kept across a rejected fabric
+      // attempt until the next pass, which looks the line up again.
+      a_pin_held :
+      assert property (@(posedge clk) disable iff (!rst_n) io_pin_valid[gi] |-> trk_busy[gi] &&
+          (io_act_valid[gi] || trk_win[gi] || (trk_state[gi*4+:4] == T_PASS) ||
+           (trk_state[gi*4+:4] == T_RESULT) || (trk_state[gi*4+:4] == T_WAIT)))
+      else $error("bl2_io_trk: tracker %0d pins a way unprotected outside its wait to pass again", gi);
     end
   endgenerate
 
