@@ -817,6 +817,7 @@ module bl2_freq #(
       .mux_frq_r2_ready(mux_frq_r2_ready),
       .live(live),
       .up_q(up_q),
+      .credit_held(credit_held),
       .credit_ok(credit_ok),
       .bc_pend_q(bc_pend_q),
       .cr_out_valid_q(cr_out_valid_q),

@@ -26,6 +26,7 @@ module bl2_freq_co #(
     mux_frq_r2_ready,
     live,
     up_q,
+    credit_held,
     credit_ok,
     bc_pend_q,
     cr_out_valid_q,
@@ -87,6 +88,7 @@ module bl2_freq_co #(
   input wire [LW-1:0] mux_frq_r2_ready;
   input wire [LW-1:0] live;
   input wire [LW-1:0] up_q;
+  input wire [LW-1:0] credit_held;  // re-init after lost credits, not a loss
   input wire [LW-1:0] credit_ok;
   input wire [LW-1:0] bc_pend_q;
   input wire [LW-1:0] cr_out_valid_q;
@@ -164,12 +166,20 @@ module bl2_freq_co #(
   // SEND LIMIT
   // An entry already sent LIMITS.REJECT times after its first send is given up rather than sent
   // again. Its link is taken through init, so both dies enter the partition state and the older
-  // copy in the home's memory is served poisoned.
+  // copy in the home's memory is served poisoned. A link that is down with its enable set and no
+  // credit re-init under way has already been lost, and the die is in the partition state, so an
+  // entry on it is given up at once and the link is left as it is.
   reg [CO_TRK-1:0] co_over;
+  reg [CO_TRK-1:0] co_lost;  // its link is down with its enable set, outside a credit re-init
+  reg [CO_TRK-1:0] co_stalled;  // waits to be sent on a lost link
 
   always @* begin
-    for (t = 0; t < CO_TRK; t = t + 1)
+    for (t = 0; t < CO_TRK; t = t + 1) begin
       co_over[t] = (co_st_q[t] == C_SEND) && (co_sends_q[t] > {1'b0, ras_reject_limit});
+      co_lost[t] = (co_link_q[t] < LW[1:0]) && link_en[co_link_q[t]] && !live[co_link_q[t]] &&
+          !credit_held[co_link_q[t]];
+      co_stalled[t] = (co_st_q[t] == C_SEND) && !co_over[t] && co_lost[t];
+    end
   end
 
   // Entry choice, lowest first, among those whose home link is up and has a credit
@@ -243,7 +253,8 @@ module bl2_freq_co #(
   // CAST-OUT ANSWER TIME-OUT
   // A cast-out whose answer has not come within TO_FRESP of its send is sent again with the next
   // sequence number. The line stays protected meanwhile, and an answer to the earlier send is a
-  // stray.
+  // stray. An entry held back by a lost link keeps its timer, and each expiry counts as a send.
+  // A link held in reset would otherwise keep it, and requests of its line, waiting for good.
   reg [CO_TRK-1:0] co_waiting;
   reg [CO_TRK-1:0] co_answered;
   wire co_to_due;
@@ -254,7 +265,8 @@ module bl2_freq_co #(
       if (rx_co[l]) co_answered[rx_co_trk[l]] = 1'b1;
     end
     for (t = 0; t < CO_TRK; t = t + 1)
-      co_waiting[t] = (co_st_q[t] == C_WAIT) && !((eng_q != E_IDLE) && (eng_trk_q == t[CO_W-1:0]));
+      co_waiting[t] = ((co_st_q[t] == C_WAIT) && !((eng_q != E_IDLE) && (eng_trk_q == t[CO_W-1:0]))) ||
+          co_stalled[t];
   end
 
   assign co_to_take = co_to_due && !log_held[9] && !co_answered[co_to_pick];
@@ -275,7 +287,8 @@ module bl2_freq_co #(
       co_removed[t] = ((co_st_q[t] == C_SEND) || (co_st_q[t] == C_BACKOFF) ||
                        (co_waiting[t] && !co_answered[t] && !(co_to_due && (co_to_pick == t[CO_W-1:0])))) &&
           !((co_link_q[t] < LW[1:0]) && link_en[co_link_q[t]]);
-      if ((co_over[t] && (co_link_q[t] < LW[1:0]) && live[co_link_q[t]]) || co_removed[t]) begin
+      if ((co_over[t] && (((co_link_q[t] < LW[1:0]) && live[co_link_q[t]]) || co_lost[t])) ||
+          co_removed[t]) begin
         co_gu_pick = t[CO_W-1:0];
         co_gu_removed = co_removed[t];
         gu_any = 1'b1;
@@ -363,6 +376,7 @@ module bl2_freq_co #(
       end
 
       if (co_to_take) co_st_q[co_to_pick] <= C_SEND;
+      if (co_to_take && co_stalled[co_to_pick]) co_sends_q[co_to_pick] <= co_sends_q[co_to_pick] + 1'b1;
 
       // answers from the home
       for (l = 0; l < LW; l = l + 1) begin
