@@ -338,6 +338,8 @@ module bl2_freq #(
   wire [LW-1:0] rx_fr;
   wire [LW-1:0] rx_stray;
   wire [LW-1:0] rx_late;
+  wire [LW-1:0] rx_pr_cb;
+  wire [LW-1:0] rx_stray_any = rx_stray | rx_pr_cb;
   wire [LW-1:0] rx_tag_stray;
   wire [LW-1:0] rx_co;
   wire [LW*CO_W-1:0] rx_co_trk_all;
@@ -459,6 +461,7 @@ module bl2_freq #(
       .rx_pr(rx_pr),
       .rx_fr(rx_fr),
       .rx_late(rx_late),
+      .rx_pr_cb(rx_pr_cb),
       .rx_co(rx_co),
       .rx_trk_all(rx_trk_all),
       .rx_code_all(rx_code_all),
@@ -876,7 +879,7 @@ module bl2_freq #(
       .co_line_all(co_line_all),
       .co_seq_all(co_seq_all),
       .co_link_all(co_link_all),
-      .rx_stray(rx_stray),
+      .rx_stray(rx_stray_any),
       .rx_tag_stray(rx_tag_stray),
       .rx_seq_of_all(rx_seq_of_all),
       .dat_sel(dat_sel),

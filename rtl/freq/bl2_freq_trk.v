@@ -45,6 +45,7 @@ module bl2_freq_trk #(
     rx_pr,
     rx_fr,
     rx_late,
+    rx_pr_cb,
     rx_co,
     rx_trk_all,
     rx_code_all,
@@ -183,6 +184,7 @@ module bl2_freq_trk #(
   input wire [LW-1:0] rx_pr;
   input wire [LW-1:0] rx_fr;
   input wire [LW-1:0] rx_late;
+  output reg [LW-1:0] rx_pr_cb;  // partial response in the cycle its set combines, logged as a stray
   input wire [LW-1:0] rx_co;
   input wire [LW*TRK_W-1:0] rx_trk_all;
   input wire [LW*4-1:0] rx_code_all;
@@ -459,6 +461,14 @@ module bl2_freq_trk #(
       .data_pick(data_pick)
   );
 
+  // PARTIAL RESPONSE IN THE COMBINE CYCLE
+  // The combine decides on the set as it stood before this cycle, so a copy that arrives with it
+  // would be swallowed by the finished set. It is taken as one that came after the combine: not
+  // recorded, logged as a stray, and its FINAL returns a credit still owed.
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) rx_pr_cb[l] = rx_pr[l] && cb_fire && cb_grant[rx_trk[l]];
+  end
+
   // TRACKER UPDATE
   reg [LW-1:0] give;
 
@@ -590,7 +600,7 @@ module bl2_freq_trk #(
 
       // partial and final responses
       for (l = 0; l < LW; l = l + 1) begin
-        if (rx_pr[l]) begin
+        if (rx_pr[l] && !rx_pr_cb[l]) begin
           // The first repeat names its link, and the latest IM Hit wins, the higher link in a tie.
           if (pr_valid_q[rx_trk[l]][l] && !abort_q[rx_trk[l]]) dup_link_q[rx_trk[l]] <= l[1:0];
           if ((rx_code[l][2:0] == PR_IM_HIT_XI) || (rx_code[l][2:0] == PR_IM_HIT)) im_link_q[rx_trk[l]] <= l[1:0];
