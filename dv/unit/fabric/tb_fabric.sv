@@ -663,6 +663,7 @@ module tb_fabric;
 `include "cases_castout_rules.svh"
 `include "cases_fsnp_rules.svh"
 `include "cases_freq_rules.svh"
+`include "cases_freqco.svh"
 
     if (castout_only) begin
       if (race_part == 0)
