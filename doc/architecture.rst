@@ -500,6 +500,9 @@ As built, the two units carry the main path:
   combined response goes into the send register of each link that owes no older one, and a
   non-reject combine that waits for no final response tells the LFC go when no other go is due.
   Otherwise the response waits in the tracker for its link, and go for its turn.
+  The combine decides on the set as it stood before that cycle. A partial response for the same
+  tracker that arrives in the combine cycle (a second copy) is not recorded, and the tracker
+  reports it to the event register as a stray (``rx_pr_cb``), as if it had come after the combine.
 * The snooper answers Miss and RO Hit in its pass. A hit that needs XIs or data takes a snoop
   tracker, which posts its XI job on the XI engine's I/O job port (job numbers 16 and up), sends
   the data tag and line, applies the combined response in a second pass and sends the final
@@ -630,6 +633,10 @@ As built, the two units carry the main path:
   sends, and one that would go past ``LIMITS.REJECT`` resends is dropped instead, logged as code
   11, and its link taken down as an unplanned loss through a request of its own (``freq_co_loss``),
   which the link keeps apart from the held re-init after lost credits.
+  An entry that waits to be sent on a link that is down with its enable set, outside a re-init
+  after lost credits, keeps its timer running (``co_stalled``), and each expiry counts as a send,
+  so a link held in reset ends the entry at the send limit. The loss request then finds the link
+  down and has no effect.
   An entry whose home link has its enable cleared is given up in any state but on the wire
   (``co_removed``), logged as code 12 through the same event register, and its link is left
   alone.

@@ -1395,6 +1395,17 @@ takes the link down as an unplanned loss, without the held re-init that follows 
 credits. Both dies therefore enter the fabric partition state, and a fill of the line from the home's memory is
 answered ``POISON`` until software clears the state.
 
+A cast-out whose home link is down while its enable bit is set (a per-link reset, or a loss that
+link init has not yet mended) is sent again only after link init, and its ``TO_FRESP`` timer
+keeps running meanwhile. A re-init after lost snoop credits is not such a loss, and a cast-out waits for it as
+requests do. Every expiry in that wait is logged as requester code 10 and counts toward
+``LIMITS.REJECT`` as a send would. If the link comes up first, the cast-out is sent again with
+the count it has reached. If the link stays down, the cast-out is given up at the expiry that
+reaches the limit: the sender logs requester code 11 with the line address, drops the line and
+frees its tracker. The link is already down and the die already in the fabric partition state,
+so the give-up takes nothing further down. A snooper's poisoned write-back (below) ends the same
+way.
+
 A cast-out whose home has its link enable cleared (a planned removal of that die) has no link
 init to wait for. It is given up at once, whether it waits to be sent, waits for its backoff or
 waits for the home's answer: the sender logs requester code 12 with the line address, drops the
@@ -1509,8 +1520,10 @@ slow but legal core or memory is still producing:
      - combined response resent, at most twice, then complete and log; the credit waits for the
        final response or link init
    * - ``TO_FRESP``
-     - the home's answer to a cast-out, from its send
-     - cast-out sent again with the next sequence number, and logged
+     - the home's answer to a cast-out, from its send; its link, while the link is down with its
+       enable set
+     - cast-out sent again with the next sequence number, and logged; an expiry while the link is
+       down counts as a send (see `Cast-out`_)
    * - ``TO_CRESP``
      - the combined response, at a snooper, from its partial response or its last query
      - ``R2_QUERY`` sent, at most ``LIMITS.QUERY`` times; one more expiry after the last query
@@ -1546,7 +1559,8 @@ The requester handles its own waits as follows:
   the line poisoned. A memory source still holds the line, so the request is reissued.
 * A partial response that arrives after its set has combined is discarded and logged. If it
   has FINAL set and the combined response is still waiting for that die's final response, it
-  stands for that final response and returns the credit.
+  stands for that final response and returns the credit. One that arrives in the cycle in which
+  its set combines counts as arriving after it.
 * Every reissue (after ``TO_PRESP``, an inconsistent set or a data time-out) counts toward
   ``LIMITS.REJECT`` like a reject, and past the limit the request completes with ``ERROR``.
 * A time-out is logged when it expires. A requester offers at most one event per cycle to the
@@ -2274,6 +2288,7 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - freq
      - 11
      - cast-out given up past ``LIMITS.REJECT`` sends, line dropped, link down as an unplanned loss
+       (a link already down stays down)
    * - freq
      - 12
      - cast-out given up because its home's link enable is cleared, line dropped
