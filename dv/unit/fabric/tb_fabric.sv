@@ -695,6 +695,7 @@ module tb_fabric;
 `include "cases_fsnp_rules.svh"
 `include "cases_freq_rules.svh"
 `include "cases_cresp_xi.svh"
+`include "cases_freqco.svh"
 
     if (castout_only) begin
       if (race_part == 0)
