@@ -166,7 +166,9 @@ held at P0 while:
 * an older pass has booked the same data bank, response port or buffer port at an overlapping
   offset,
 * the core has no egress slot left, for a pass that can answer a core,
-* no cast-out tracker is free, for a fill.
+* no cast-out tracker is free, for a fill,
+* for a fill or a delete, the pass in P1 is also a fill or a delete, because both may send a
+  victim on the cast-out port.
 
 The classes are served round-robin among the candidates that are not held, so a class waits for
 at most six other grants once its holds clear. A first pass does not book the response port at

@@ -511,6 +511,14 @@ module bl2_pipe_arb #(
     end
   endfunction
 
+  // Fills other than a bank write, and deletes, may send a victim on the cast-out port.
+  function automatic may_cast_out;
+    input [PASS_W-1:0] rec;
+    begin
+      may_cast_out = ((rec[PF_TYPE+:4] == PT_FILL) && !bank_write(rec)) || (rec[PF_TYPE+:4] == PT_DELETE);
+    end
+  endfunction
+
   // Core lookups, stores and tracker passes name their real line. Scrub, delete and the other
   // classes keep the set hold against a bank write, because some of them address a way.
   function automatic core_pass;
@@ -576,6 +584,10 @@ module bl2_pipe_arb #(
         // tracker buffer read port and tracker data port
         if ((k == 1) && live[k] && rec[PF_TB] && flight_rec[PF_TB]) held = 1'b1;
         if ((k == 1) && live[k] && rec[PF_DAT] && flight_rec[PF_DAT]) held = 1'b1;
+
+        // An entry pass has no tracker buffer read, so the buffer port no longer keeps two fills
+        // a cycle apart, and both would drive the cast-out port at P6 and P7.
+        if ((k == 1) && live[k] && fill && may_cast_out(flight_rec)) held = 1'b1;
       end
 
       // egress slot and cast-out tracker
