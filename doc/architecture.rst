@@ -170,11 +170,15 @@ held at P0 while:
 * for a fill or a delete, the pass in P1 is also a fill or a delete, because both may send a
   victim on the cast-out port.
 
-The classes are served round-robin among the candidates that are not held, so a class waits for
-at most six other grants once its holds clear. A first pass does not book the response port at
-P0, because most first passes of a stream miss. If it hits and finds the port taken, it returns
-``RC_HOLD`` with no state change and the tracker comes back as a re-pass, which books the port
-and is never held at P3.
+The classes are served round-robin among the candidates that are not held. A class that is not
+held but loses the grant is marked as waiting until it is granted or stops requesting, and
+waiting classes are served ahead of the round robin, oldest first. Counted from its last grant,
+or from a cycle in which it did not request, a class is therefore passed over in at most six
+cycles in which it is not held, however its holds come and go. The bound does not cover a class
+whose holds never clear while other classes are granted. A first pass does not book the response
+port at P0, because most first passes of a stream miss. If it hits and finds the port taken, it
+returns ``RC_HOLD`` with no state change and the tracker comes back as a re-pass, which books the
+port and is never held at P3.
 
 A local hit sends its first beat out at P6, and the egress register drives it to the core one
 cycle later. A tracker that already holds its line protected and knows the way skips the

@@ -686,17 +686,64 @@ module bl2_pipe_arb #(
     end
   end
 
+  // WAITING CLASSES
+  // A class that is not held but loses the grant waits until granted or no longer requesting,
+  // and waiting classes go oldest first ahead of the round robin. Only classes that waited before
+  // it can then pass it, once each, so no pattern of holds can starve it.
+  wire [CANDS-1:0] class_req = cand_valid | ({{(CANDS - 1) {1'b0}}, scrub_due} << PC_MAINT);
+  wire [CANDS-1:0] direct_served = {{(CANDS - 1) {1'b0}}, direct_valid} << PC_SNOOP;
+  wire [CANDS-1:0] rr_grant;
+  reg [CANDS-1:0] wait_q;
+  reg [CANDS*CANDS-1:0] ahead_q;  // bit x*CANDS+y: class y waits ahead of class x
+  reg [CANDS-1:0] wait_ready;
+  reg [CANDS-1:0] older_ready;
+  reg [CANDS-1:0] wait_grant;
+  reg [CANDS-1:0] wait_next;
+  reg [CANDS-1:0] wait_enter;
+  integer row;
+  integer order_row;
+  integer order_col;
+
+  always @* begin
+    wait_ready = eligible & wait_q;
+    for (row = 0; row < CANDS; row = row + 1) begin
+      older_ready[row] = |(wait_ready & ahead_q[row*CANDS+:CANDS]);
+    end
+    wait_grant = wait_ready & ~older_ready;
+    wait_next  = (wait_q | (eligible & ~grant)) & class_req & ~grant & ~direct_served;
+    wait_enter = wait_next & ~wait_q;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q  <= {CANDS{1'b0}};
+      ahead_q <= {(CANDS * CANDS) {1'b0}};
+    end else begin
+      wait_q <= wait_next;
+      for (order_row = 0; order_row < CANDS; order_row = order_row + 1) begin
+        for (order_col = 0; order_col < CANDS; order_col = order_col + 1) begin
+          if (wait_enter[order_row])
+            ahead_q[order_row*CANDS+order_col] <= (wait_q[order_col] && wait_next[order_col]) ||
+                (wait_enter[order_col] && (order_col < order_row));
+          else if (wait_enter[order_col]) ahead_q[order_row*CANDS+order_col] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ROUND ROBIN OVER CLASSES
-  // Each class waits for at most the other six, so no class starves while its holds clear.
+  // The pointer moves only when the round robin's own grant is taken.
   bl2_rr_arb #(
       .N(CANDS)
   ) u_rr (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (eligible),
-      .adv  (|eligible),
-      .grant(grant)
+      .adv  ((|eligible) && !(|wait_ready)),
+      .grant(rr_grant)
   );
+
+  assign grant = (|wait_ready) ? wait_grant : rr_grant;
 
   integer pick;
 

@@ -1,7 +1,8 @@
 // Assertions on the egress slot counts, bound to every bl2_pipe_arb
 module bl2_pipe_arb_chk #(
     parameter integer CORES = 16,
-    parameter integer EGR_SLOTS = 2
+    parameter integer EGR_SLOTS = 2,
+    parameter integer CLASSES = 7
 ) (
     input wire clk,
     input wire rst_n,
@@ -10,7 +11,11 @@ module bl2_pipe_arb_chk #(
     input wire refund_valid,
     input wire [3:0] refund_core,
     input wire [CORES-1:0] cif_rsp_free,
-    input wire [CORES*4-1:0] slots
+    input wire [CORES*4-1:0] slots,
+    input wire [CLASSES-1:0] class_req,
+    input wire [CLASSES-1:0] eligible,
+    input wire [CLASSES-1:0] grant,
+    input wire [CLASSES-1:0] direct_served
 );
 
   genvar core;
@@ -35,11 +40,37 @@ module bl2_pipe_arb_chk #(
     end
   endgenerate
 
+  // CLASS FAIRNESS
+  // A class that is not held in a cycle but is not granted is passed over. Counted from its last
+  // grant, or from a cycle in which it did not request, a class is passed over at most
+  // CLASSES-1 times.
+  genvar class_index;
+  generate
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_class
+      integer passed;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          passed <= 0;
+        end else if (!class_req[class_index] || grant[class_index] || direct_served[class_index]) begin
+          passed <= 0;
+        end else if (eligible[class_index]) begin
+          passed <= passed + 1;
+        end
+      end
+
+      a_passed_over_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) passed < CLASSES)
+      else $error("bl2_pipe_arb: class %0d passed over %0d times while requesting", class_index, passed);
+    end
+  endgenerate
+
 endmodule
 
 bind bl2_pipe_arb bl2_pipe_arb_chk #(
     .CORES(CORES),
-    .EGR_SLOTS(EGR_SLOTS)
+    .EGR_SLOTS(EGR_SLOTS),
+    .CLASSES(CANDS)
 ) u_arb_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -48,5 +79,9 @@ bind bl2_pipe_arb bl2_pipe_arb_chk #(
     .refund_valid(refund_valid),
     .refund_core(refund_core),
     .cif_rsp_free(cif_rsp_free),
-    .slots(slot_counts)
+    .slots(slot_counts),
+    .class_req(class_req),
+    .eligible(eligible),
+    .grant(grant),
+    .direct_served(direct_served)
 );
