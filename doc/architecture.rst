@@ -359,8 +359,10 @@ die is up for the fabric and every miss of the UP build, whose victim has no cor
 * While no die is up, the arbiter grants lookups at least two cycles apart, so that two
   lookups with changed victims never meet on the cast-out port.
 * The core-request tracker stands in for the fill entry. It keeps the line, its way and the
-  victim protected until its bank write is granted, and store-class passes on a line whose
-  entry is written and whose bank write is not yet granted wait at P0 (``lfc_fill_hold``).
+  victim protected until its bank write is granted, and a ``STORE`` to a line whose entry is
+  written and whose bank write is not yet granted waits at P0 (``lfc_fill_hold``). A ``DEMOTE``
+  or ``UNTOUCH`` touches no bank and passes in its turn, so that one sent beside the core's own
+  fetch of the line still finds that fetch's tracker.
 * The bank write is a re-pass (``PT_FILL`` with status ``FK_WRITE``) that reads the tracker buffer
   at offsets 5 and 6 and writes the way at 7 and 8. It answers no core and takes no egress slot.
   Against core passes it drops the set hold and keeps only a line hold, so a pass on its line

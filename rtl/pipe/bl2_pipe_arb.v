@@ -634,9 +634,10 @@ module bl2_pipe_arb #(
   assign direct_valid = fsnp_pass_valid && (fsnp_pass_type == PT_DIRECT_RD) && dir_init_done && !direct_clash;
   assign direct_pass = direct_rec;
 
-  // A store-class request waits while its line has an entry written ahead of its bank write,
-  // because the new owner may store as soon as its data is out, and the bank write would
-  // otherwise land over the merge.
+  // A STORE waits while its line has an entry written ahead of its bank write, because the new
+  // owner may store as soon as its data is out, and the bank write would otherwise land over the
+  // merge. DEMOTE and UNTOUCH touch no bank and pass in their turn, so that one sent beside the
+  // core's own fetch still finds that fetch's tracker.
   reg store_fill_hold;
   integer fill_scan;
 
@@ -679,7 +680,7 @@ module bl2_pipe_arb #(
       end
       if (!ras_mnt_valid && (set_of(scrub_rec[PF_LINE+:42]) == direct_set)) eligible[PC_MAINT] = 1'b0;
     end
-    if (store_fill_hold) eligible[PC_STORE] = 1'b0;
+    if (store_fill_hold && (store_type == PT_STORE)) eligible[PC_STORE] = 1'b0;
     if (lookup_gap) begin
       eligible[PC_NEW] = 1'b0;
       if (lfc_rep_type == PT_FETCH) eligible[PC_REPASS] = 1'b0;
