@@ -2326,6 +2326,7 @@ module tb_pipe;
 `include "cases_claim.svh"
 `include "cases_dmamc.svh"
 `include "cases_comem.svh"
+`include "cases_arb.svh"
 
   // MAIN
   initial begin
@@ -2350,6 +2351,7 @@ module tb_pipe;
     claim_case();
     multicopy_write_case();
     writeback_case();
+    own_fetch_fill_case();
 
     // line delete, poison write-back, scrub rate and reserved ways
     rst_n = 1'b0;
@@ -2440,6 +2442,23 @@ module tb_pipe;
     end
     op_fetch(0, 1, CMD_FETCH_RO, make_line(400, 5), 0);
     op_store(1, PT_STORE, make_line(400, 5), 1'b0, 32'hffff_ffff, '1);
+
+    // class fairness against a pattern of holds
+    rst_n = 1'b0;
+    model_reset();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    wait (dir_init_done);
+    class_fairness_case();
+
+    // two fills that may cast out, offered together
+    rst_n = 1'b0;
+    model_reset();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    wait (dir_init_done);
+    strict_victim = 1;
+    fill_pair_case();
 
     if (errors == 0) begin
       $display("tb_pipe: PASS, %0d checks, %0d cycles", checks, cycle);
