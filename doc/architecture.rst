@@ -166,13 +166,19 @@ held at P0 while:
 * an older pass has booked the same data bank, response port or buffer port at an overlapping
   offset,
 * the core has no egress slot left, for a pass that can answer a core,
-* no cast-out tracker is free, for a fill.
+* no cast-out tracker is free, for a fill,
+* for a fill or a delete, the pass in P1 is also a fill or a delete, because both may send a
+  victim on the cast-out port.
 
-The classes are served round-robin among the candidates that are not held, so a class waits for
-at most six other grants once its holds clear. A first pass does not book the response port at
-P0, because most first passes of a stream miss. If it hits and finds the port taken, it returns
-``RC_HOLD`` with no state change and the tracker comes back as a re-pass, which books the port
-and is never held at P3.
+The classes are served round-robin among the candidates that are not held. A class that is not
+held but loses the grant is marked as waiting until it is granted or stops requesting, and
+waiting classes are served ahead of the round robin, oldest first. Counted from its last grant,
+or from a cycle in which it did not request, a class is therefore passed over in at most six
+cycles in which it is not held, however its holds come and go. The bound does not cover a class
+whose holds never clear while other classes are granted. A first pass does not book the response
+port at P0, because most first passes of a stream miss. If it hits and finds the port taken, it
+returns ``RC_HOLD`` with no state change and the tracker comes back as a re-pass, which books the
+port and is never held at P3.
 
 A local hit sends its first beat out at P6, and the egress register drives it to the core one
 cycle later. A tracker that already holds its line protected and knows the way skips the
@@ -353,8 +359,10 @@ die is up for the fabric and every miss of the UP build, whose victim has no cor
 * While no die is up, the arbiter grants lookups at least two cycles apart, so that two
   lookups with changed victims never meet on the cast-out port.
 * The core-request tracker stands in for the fill entry. It keeps the line, its way and the
-  victim protected until its bank write is granted, and store-class passes on a line whose
-  entry is written and whose bank write is not yet granted wait at P0 (``lfc_fill_hold``).
+  victim protected until its bank write is granted, and a ``STORE`` to a line whose entry is
+  written and whose bank write is not yet granted waits at P0 (``lfc_fill_hold``). A ``DEMOTE``
+  or ``UNTOUCH`` touches no bank and passes in its turn, so that one sent beside the core's own
+  fetch of the line still finds that fetch's tracker.
 * The bank write is a re-pass (``PT_FILL`` with status ``FK_WRITE``) that reads the tracker buffer
   at offsets 5 and 6 and writes the way at 7 and 8. It answers no core and takes no egress slot.
   Against core passes it drops the set hold and keeps only a line hold, so a pass on its line

@@ -511,6 +511,14 @@ module bl2_pipe_arb #(
     end
   endfunction
 
+  // Fills other than a bank write, and deletes, may send a victim on the cast-out port.
+  function automatic may_cast_out;
+    input [PASS_W-1:0] rec;
+    begin
+      may_cast_out = ((rec[PF_TYPE+:4] == PT_FILL) && !bank_write(rec)) || (rec[PF_TYPE+:4] == PT_DELETE);
+    end
+  endfunction
+
   // Core lookups, stores and tracker passes name their real line. Scrub, delete and the other
   // classes keep the set hold against a bank write, because some of them address a way.
   function automatic core_pass;
@@ -576,6 +584,10 @@ module bl2_pipe_arb #(
         // tracker buffer read port and tracker data port
         if ((k == 1) && live[k] && rec[PF_TB] && flight_rec[PF_TB]) held = 1'b1;
         if ((k == 1) && live[k] && rec[PF_DAT] && flight_rec[PF_DAT]) held = 1'b1;
+
+        // An entry pass has no tracker buffer read, so the buffer port no longer keeps two fills
+        // a cycle apart, and both would drive the cast-out port at P6 and P7.
+        if ((k == 1) && live[k] && fill && may_cast_out(flight_rec)) held = 1'b1;
       end
 
       // egress slot and cast-out tracker
@@ -622,9 +634,10 @@ module bl2_pipe_arb #(
   assign direct_valid = fsnp_pass_valid && (fsnp_pass_type == PT_DIRECT_RD) && dir_init_done && !direct_clash;
   assign direct_pass = direct_rec;
 
-  // A store-class request waits while its line has an entry written ahead of its bank write,
-  // because the new owner may store as soon as its data is out, and the bank write would
-  // otherwise land over the merge.
+  // A STORE waits while its line has an entry written ahead of its bank write, because the new
+  // owner may store as soon as its data is out, and the bank write would otherwise land over the
+  // merge. DEMOTE and UNTOUCH touch no bank and pass in their turn, so that one sent beside the
+  // core's own fetch still finds that fetch's tracker.
   reg store_fill_hold;
   integer fill_scan;
 
@@ -667,24 +680,71 @@ module bl2_pipe_arb #(
       end
       if (!ras_mnt_valid && (set_of(scrub_rec[PF_LINE+:42]) == direct_set)) eligible[PC_MAINT] = 1'b0;
     end
-    if (store_fill_hold) eligible[PC_STORE] = 1'b0;
+    if (store_fill_hold && (store_type == PT_STORE)) eligible[PC_STORE] = 1'b0;
     if (lookup_gap) begin
       eligible[PC_NEW] = 1'b0;
       if (lfc_rep_type == PT_FETCH) eligible[PC_REPASS] = 1'b0;
     end
   end
 
+  // WAITING CLASSES
+  // A class that is not held but loses the grant waits until granted or no longer requesting,
+  // and waiting classes go oldest first ahead of the round robin. Only classes that waited before
+  // it can then pass it, once each, so no pattern of holds can starve it.
+  wire [CANDS-1:0] class_req = cand_valid | ({{(CANDS - 1) {1'b0}}, scrub_due} << PC_MAINT);
+  wire [CANDS-1:0] direct_served = {{(CANDS - 1) {1'b0}}, direct_valid} << PC_SNOOP;
+  wire [CANDS-1:0] rr_grant;
+  reg [CANDS-1:0] wait_q;
+  reg [CANDS*CANDS-1:0] ahead_q;  // bit x*CANDS+y: class y waits ahead of class x
+  reg [CANDS-1:0] wait_ready;
+  reg [CANDS-1:0] older_ready;
+  reg [CANDS-1:0] wait_grant;
+  reg [CANDS-1:0] wait_next;
+  reg [CANDS-1:0] wait_enter;
+  integer row;
+  integer order_row;
+  integer order_col;
+
+  always @* begin
+    wait_ready = eligible & wait_q;
+    for (row = 0; row < CANDS; row = row + 1) begin
+      older_ready[row] = |(wait_ready & ahead_q[row*CANDS+:CANDS]);
+    end
+    wait_grant = wait_ready & ~older_ready;
+    wait_next  = (wait_q | (eligible & ~grant)) & class_req & ~grant & ~direct_served;
+    wait_enter = wait_next & ~wait_q;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q  <= {CANDS{1'b0}};
+      ahead_q <= {(CANDS * CANDS) {1'b0}};
+    end else begin
+      wait_q <= wait_next;
+      for (order_row = 0; order_row < CANDS; order_row = order_row + 1) begin
+        for (order_col = 0; order_col < CANDS; order_col = order_col + 1) begin
+          if (wait_enter[order_row])
+            ahead_q[order_row*CANDS+order_col] <= (wait_q[order_col] && wait_next[order_col]) ||
+                (wait_enter[order_col] && (order_col < order_row));
+          else if (wait_enter[order_col]) ahead_q[order_row*CANDS+order_col] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ROUND ROBIN OVER CLASSES
-  // Each class waits for at most the other six, so no class starves while its holds clear.
+  // The pointer moves only when the round robin's own grant is taken.
   bl2_rr_arb #(
       .N(CANDS)
   ) u_rr (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (eligible),
-      .adv  (|eligible),
-      .grant(grant)
+      .adv  ((|eligible) && !(|wait_ready)),
+      .grant(rr_grant)
   );
+
+  assign grant = (|wait_ready) ? wait_grant : rr_grant;
 
   integer pick;
 
