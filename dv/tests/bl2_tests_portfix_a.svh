@@ -291,7 +291,8 @@
     u_apb.read(BL2_REG_ERR_CNT, value);
     $display("tb: ERR_CNT %0d after the give-up", value);
 
-    // the slice goes on
+    // the slice goes on once software has left the partition state
+    u_apb.write(BL2_REG_CTRL, (32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT));
     core_expect(2, CMD_FETCH_RO, fab_line(0, 47, 30, 2), ST_GRANT_RO);
     u_apb.write(BL2_REG_LINK_CTRL, 32'h7);
   endtask
