@@ -24,6 +24,8 @@ BUILDS = {
                 "defines": ["BL2_TB_LAYOUT", "BL2_TB_NETLIST"]},
     "selftest": {"top": "tb_bfm_selftest", "dut": None, "rtl": None, "defines": []},
     "sys2": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": [], "tb": "sys.f"},
+    "sys2small": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_SYS_SMALL"],
+                  "tb": "sys.f"},
     "sys4": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_SYS4"], "tb": "sys.f"},
     "sys4c16": {"top": "tb_sys", "dut": "bl2_mp_top", "rtl": "rtl/bl2_mp.f", "defines": ["BL2_SYS4", "BL2_SYS_CORES16"],
                 "tb": "sys.f"},

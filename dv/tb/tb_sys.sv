@@ -20,7 +20,15 @@ module tb_sys;
   localparam int SYS_CORES = DIES * CORES;
   localparam int SLICES = 4;
   localparam int SETS = 64;
+`ifdef BL2_SYS_SMALL
+  localparam int WAYS = 2;
+  localparam int CO_TRK = 3;
+  localparam int PWB_LINES = 2;
+`else
   localparam int WAYS = 16;
+  localparam int CO_TRK = 16;
+  localparam int PWB_LINES = 48;
+`endif
   localparam int LINKS = 3;
   localparam int AXIS_PORTS = 1;
   localparam int LFC_TRK = 48;
@@ -192,7 +200,9 @@ module tb_sys;
         .WAYS(WAYS),
         .LINKS(LINKS),
         .AXIS_PORTS(AXIS_PORTS),
-        .LFC_TRK(LFC_TRK)
+        .LFC_TRK(LFC_TRK),
+        .CO_TRK(CO_TRK),
+        .PWB_LINES(PWB_LINES)
     ) u_dut (
         .clk(clk),
         .rst_n(rst_n[d]),
