@@ -1685,6 +1685,11 @@ these rules toward memory:
   next cycle. Freeing the ID earlier would let the late beats complete a later read with the
   same ID. A memory that never answers keeps the ID, and the tracker that owns it, blocked until
   reset.
+* From the first ``TO_MEM`` expiry of a read until its ID is free, the tracker that owns the ID
+  is given no new work: a core-request tracker takes no new request, an I/O tracker no new DMA
+  line operation, and the snoop trackers that share the ID (numbers n and n + 8) no new snoop. A
+  snoop tracker on that ID that already needs a memory read waits for the ID or for its own
+  ``TO_SNP``. No other memory read of the slice waits behind a blocked ID.
 * The block may hold ``m_axi_rready`` and ``m_axi_bready`` low.
 
 A write that memory refuses must not leave the old data readable as good. We handle it as

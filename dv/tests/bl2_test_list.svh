@@ -122,6 +122,7 @@
   `BL2_TEST("dma_same_id", test_dma_same_id())
   `BL2_TEST("mem_write_error", test_mem_write_error())
   `BL2_TEST("mem_late_read", test_mem_late_read())
+  `BL2_TEST("mem_lost_read_trackers", test_mem_lost_read_trackers())
   `BL2_TEST("dma_window", test_dma_window())
   `BL2_TEST("dma_poison", test_dma_poison())
   `BL2_TEST("dma_range", test_dma_range())
@@ -157,6 +158,7 @@
 `include "bl2_tests_verify.svh"
 `include "bl2_tests_windows.svh"
 `include "bl2_tests_fsnp_rules.svh"
+`include "bl2_tests_homefix.svh"
 `ifndef BL2_TB_UP
 `include "bl2_tests_layout.svh"
 `endif

@@ -481,6 +481,7 @@ module bl2_die #(
   wire [SLICES-1:0]             home_mrd_ready;
   wire [SLICES*LID_W-1:0]       home_mrd_id;
   wire [SLICES*BL2_LINE_W-1:0]  home_mrd_line;
+  wire [SLICES*(1<<LID_W)-1:0]  home_mrd_blocked;
   wire [SLICES-1:0]             home_mwr_valid;
   wire [SLICES-1:0]             home_mwr_ready;
   wire [SLICES*LID_W-1:0]       home_mwr_id;
@@ -791,6 +792,7 @@ module bl2_die #(
           .home_mrd_ready(home_mrd_ready[s]),
           .home_mrd_id(home_mrd_id[s*LID_W+:LID_W]),
           .home_mrd_line(home_mrd_line[s*BL2_LINE_W+:BL2_LINE_W]),
+          .home_mrd_blocked(home_mrd_blocked[s*(1<<LID_W)+:(1<<LID_W)]),
           .home_mwr_valid(home_mwr_valid[s]),
           .home_mwr_ready(home_mwr_ready[s]),
           .home_mwr_id(home_mwr_id[s*LID_W+:LID_W]),
@@ -864,6 +866,7 @@ module bl2_die #(
       .home_mrd_ready(home_mrd_ready),
       .home_mrd_id(home_mrd_id),
       .home_mrd_line(home_mrd_line),
+      .home_mrd_blocked(home_mrd_blocked),
       .home_mwr_valid(home_mwr_valid),
       .home_mwr_ready(home_mwr_ready),
       .home_mwr_id(home_mwr_id),

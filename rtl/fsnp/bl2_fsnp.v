@@ -70,6 +70,7 @@ module bl2_fsnp #(
     home_fsnp_rd_ready,
     fsnp_rd_slot,
     fsnp_rd_line,
+    home_mrd_blocked,
     home_rdat_valid,
     home_rdat_class,
     home_rdat_trk,
@@ -201,6 +202,7 @@ module bl2_fsnp #(
   input wire home_fsnp_rd_ready;
   output wire [RS_W-1:0] fsnp_rd_slot;
   output wire [BL2_LINE_W-1:0] fsnp_rd_line;
+  input wire [READS-1:0] home_mrd_blocked;  // per read slot
   input wire home_rdat_valid;
   input wire [2:0] home_rdat_class;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -457,6 +459,7 @@ module bl2_fsnp #(
       .freq_hold_reads(freq_hold_reads),
       .freq_hold_line(freq_hold_line),
       .home_fsnp_rd_ready(home_fsnp_rd_ready),
+      .home_mrd_blocked(home_mrd_blocked),
       .home_rdat_valid(home_rdat_valid),
       .home_rdat_class(home_rdat_class),
       .home_rdat_trk(home_rdat_trk),

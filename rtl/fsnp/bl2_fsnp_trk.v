@@ -30,6 +30,7 @@ module bl2_fsnp_trk #(
     freq_hold_reads,
     freq_hold_line,
     home_fsnp_rd_ready,
+    home_mrd_blocked,
     home_rdat_valid,
     home_rdat_class,
     home_rdat_trk,
@@ -187,6 +188,7 @@ module bl2_fsnp_trk #(
   input wire [NREQ-1:0] freq_hold_reads;
   input wire [NREQ*BL2_LINE_W-1:0] freq_hold_line;
   input wire home_fsnp_rd_ready;
+  input wire [READS-1:0] home_mrd_blocked;  // per read slot
   input wire home_rdat_valid;
   input wire [2:0] home_rdat_class;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -362,7 +364,7 @@ module bl2_fsnp_trk #(
     free_read_idx = {ST_W{1'b0}};
     free_read_any = 1'b0;
     for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
-      t_free[i] = (tst_q[i] == T_FREE);
+      t_free[i] = (tst_q[i] == T_FREE) && !home_mrd_blocked[i%READS];
       if (t_free[i] && t_allowed[i]) free_idx = i[ST_W-1:0];
       if (t_free[i] && t_allowed[i] && !slot_busy_q[i%READS]) begin
         free_read_idx = i[ST_W-1:0];
@@ -481,12 +483,14 @@ module bl2_fsnp_trk #(
   reg [ST_W-1:0] rd_idx;
   reg rd_any;
 
-  // A tracker reads with the slot of its number modulo 8, once that slot is free.
+  // A tracker reads with the slot of its number modulo 8, once that slot is free. A slot whose
+  // ID is blocked behind a timed-out read is not offered, so that it cannot stop the slice's
+  // other memory reads, and trackers on that slot are given no new snoop.
   always @* begin
     rd_idx = {ST_W{1'b0}};
     rd_any = 1'b0;
     for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
-      if ((tst_q[i] == T_READ) && !slot_busy_q[i%READS]) begin
+      if ((tst_q[i] == T_READ) && !slot_busy_q[i%READS] && !home_mrd_blocked[i%READS]) begin
         rd_idx = i[ST_W-1:0];
         rd_any = 1'b1;
       end

@@ -10,6 +10,7 @@ module bl2_home_axi #(
     home_mrd_ready,
     home_mrd_id,
     home_mrd_line,
+    home_mrd_blocked,
     home_mwr_valid,
     home_mwr_ready,
     home_mwr_id,
@@ -99,6 +100,7 @@ module bl2_home_axi #(
   output wire [SLICES-1:0] home_mrd_ready;
   input wire [SLICES*LID_W-1:0] home_mrd_id;
   input wire [SLICES*LINE_W-1:0] home_mrd_line;
+  output wire [SLICES*(1<<LID_W)-1:0] home_mrd_blocked;  // per slice and ID, timed out and not yet answered
   input wire [SLICES-1:0] home_mwr_valid;
   output wire [SLICES-1:0] home_mwr_ready;
   input wire [SLICES*LID_W-1:0] home_mwr_id;
@@ -194,7 +196,8 @@ module bl2_home_axi #(
 
   // READ ACCEPT
   // A slice whose request reuses an ID still waiting on late memory data is held back, so the
-  // late beats can never land in the new read.
+  // late beats can never land in the new read. The slices keep the owners of blocked IDs out of
+  // use, so this hold is a backstop and never stops other reads of the slice.
   reg [SLICES-1:0] rd_req;
   wire [SLICES-1:0] rd_grant;
   reg a_valid_q;
@@ -589,6 +592,9 @@ module bl2_home_axi #(
       assign id_poison[gi] = poison_q;
       assign id_lost[gi] = lost_q;
       assign id_exp[gi] = expired;
+      if (gi < SLICES * (1 << LID_W)) begin : g_blocked
+        assign home_mrd_blocked[gi] = (state_q == ID_TOUT) || (state_q == ID_ORPH);
+      end
       assign pick_now[gi] = (ts_q == TS_IDLE) && pick_onehot_q[gi] && expired &&
           !(r1_valid_q && !r1_outside && (r1_tid == gi));
     end

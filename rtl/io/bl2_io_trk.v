@@ -56,6 +56,7 @@ module bl2_io_trk #(
     home_io_rd_ready,
     io_rd_trk,
     io_rd_line,
+    home_mrd_blocked,
     home_rdat_valid,
     home_rdat_class,
     home_rdat_trk,
@@ -180,6 +181,7 @@ module bl2_io_trk #(
   input wire home_io_rd_ready;
   output wire [TRK_W-1:0] io_rd_trk;
   output wire [LINE_W-1:0] io_rd_line;
+  input wire [IO_TRK-1:0] home_mrd_blocked;  // the tracker's read ID still owes late data
   input wire home_rdat_valid;
   input wire [2:0] home_rdat_class;
   input wire [BL2_TRK_ID_W-1:0] home_rdat_trk;
@@ -295,7 +297,7 @@ module bl2_io_trk #(
     free_any = 1'b0;
     free_idx = {TRK_W{1'b0}};
     for (i = IO_TRK - 1; i >= 0; i = i - 1) begin
-      if (!trk_busy[i]) begin
+      if (!trk_busy[i] && !home_mrd_blocked[i]) begin
         free_any = 1'b1;
         free_idx = i[TRK_W-1:0];
       end

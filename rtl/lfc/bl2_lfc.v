@@ -96,6 +96,7 @@ module bl2_lfc #(
     home_rd_trk,
     home_rd_line,
     home_rd_ready,
+    home_mrd_blocked,
     home_rdat_valid,
     home_rdat_class,
     home_rdat_trk,
@@ -244,6 +245,7 @@ module bl2_lfc #(
   output wire [BL2_TRK_ID_W-1:0] home_rd_trk;
   output wire [BL2_LINE_W-1:0] home_rd_line;
   input wire home_rd_ready;
+  input wire [LFC_TRK-1:0] home_mrd_blocked;  // the tracker's read ID still owes late data
   input wire home_rdat_valid;
   input wire [2:0] home_rdat_class;
   input wire [BL2_TRK_ID_W-1:0] home_rdat_trk;
@@ -345,7 +347,9 @@ module bl2_lfc #(
   // ADMISSION
   // The fetch head is taken into a free tracker at once and compared against
   // the lists in the next cycle, when the entry is visible to every compare.
-  wire [LFC_TRK-1:0] free_vec = ~trk_valid & ~freq_busy & ~rd_held;
+  // A tracker whose read ID is blocked behind a timed-out read is not taken, because its next
+  // miss could not issue a read and would hold every later read of the slice behind it.
+  wire [LFC_TRK-1:0] free_vec = ~trk_valid & ~freq_busy & ~rd_held & ~home_mrd_blocked;
   wire [LFC_TRK-1:0] alloc_onehot = free_vec & (~free_vec + 1'b1);
   wire have_free = (free_vec != {LFC_TRK{1'b0}});
   wire admit = cif_fch_valid && have_free;

@@ -96,6 +96,7 @@ module bl2_slice #(
     home_mrd_ready,
     home_mrd_id,
     home_mrd_line,
+    home_mrd_blocked,
     home_mwr_valid,
     home_mwr_ready,
     home_mwr_id,
@@ -258,6 +259,9 @@ module bl2_slice #(
   input wire home_mrd_ready;
   output wire [LID_W-1:0] home_mrd_id;
   output wire [BL2_LINE_W-1:0] home_mrd_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [(1<<LID_W)-1:0] home_mrd_blocked;  // per ID of the slice, some IDs have no tracker
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire home_mwr_valid;
   input wire home_mwr_ready;
   output wire [LID_W-1:0] home_mwr_id;
@@ -992,6 +996,7 @@ module bl2_slice #(
       .home_rd_ready(home_rd_ready_shared && !fsnp_rd_valid),
       .fsnp_co_arrive_valid(fsnp_co_arrive_valid),
       .fsnp_co_arrive_line(fsnp_co_arrive_line),
+      .home_mrd_blocked(home_mrd_blocked[LFC_TRK-1:0]),
       .home_rdat_valid(lfc_rdat_valid),
       .home_rdat_class(lfc_rdat_class),
       .home_rdat_trk(lfc_rdat_trk),
@@ -1264,6 +1269,7 @@ module bl2_slice #(
       .home_io_rd_ready(home_io_rd_ready),
       .io_rd_trk(io_rd_trk),
       .io_rd_line(io_rd_line),
+      .home_mrd_blocked(home_mrd_blocked[BL2_IO_TRK_BASE+:IO_TRK]),
       .home_rdat_valid(io_rdat_valid),
       .home_rdat_class(io_rdat_class),
       .home_rdat_trk(io_rdat_trk),
@@ -1597,6 +1603,7 @@ module bl2_slice #(
           .home_fsnp_rd_ready(home_fsnp_rd_ready),
           .fsnp_rd_slot(fsnp_rd_slot),
           .fsnp_rd_line(fsnp_rd_line),
+          .home_mrd_blocked(home_mrd_blocked[SNP_RD_ID_BASE+:8]),
           .home_rdat_valid(home_rdat_valid),
           .home_rdat_class(home_rdat_class),
           .home_rdat_trk(home_rdat_trk),

@@ -135,6 +135,7 @@ module tb_io_path;
   wire [SLICES-1:0] home_mrd_ready;
   wire [SLICES*6-1:0] home_mrd_id;
   wire [SLICES*LINE_W-1:0] home_mrd_line;
+  wire [SLICES*64-1:0] home_mrd_blocked;
   wire [SLICES-1:0] home_mwr_valid;
   wire [SLICES-1:0] home_mwr_ready;
   wire [SLICES*6-1:0] home_mwr_id;
@@ -327,6 +328,7 @@ module tb_io_path;
           .home_io_rd_ready(home_io_rd_ready),
           .io_rd_trk(io_rd_trk),
           .io_rd_line(io_rd_line),
+          .home_mrd_blocked(home_mrd_blocked[gs*64+48+:8]),
           .home_rdat_valid(home_rdat_valid),
           .home_rdat_class(home_rdat_class),
           .home_rdat_trk(home_rdat_trk),
@@ -493,6 +495,7 @@ module tb_io_path;
       .home_mrd_ready(home_mrd_ready),
       .home_mrd_id(home_mrd_id),
       .home_mrd_line(home_mrd_line),
+      .home_mrd_blocked(home_mrd_blocked),
       .home_mwr_valid(home_mwr_valid),
       .home_mwr_ready(home_mwr_ready),
       .home_mwr_id(home_mwr_id),

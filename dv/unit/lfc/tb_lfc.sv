@@ -241,6 +241,7 @@ module tb_lfc;
       .home_rd_trk(home_rd_trk),
       .home_rd_line(home_rd_line),
       .home_rd_ready(home_rd_ready),
+      .home_mrd_blocked({LFC_TRK{1'b0}}),
       .home_rdat_valid(home_rdat_valid),
       .home_rdat_class(home_rdat_class),
       .home_rdat_trk(home_rdat_trk),
