@@ -1521,7 +1521,7 @@ slow but legal core or memory is still producing:
      - the snooper gives up (below)
    * - ``TO_MEM``
      - an AXI read or write response
-     - read: fill poisoned; write: logged
+     - read: fill poisoned; write: logged (home code 10), the write still outstanding
    * - ``TO_FV``
      - clearing of an FV entry
      - entry cleared, logged
@@ -1690,6 +1690,12 @@ these rules toward memory:
   line operation, and the snoop trackers that share the ID (numbers n and n + 8) no new snoop. A
   snoop tracker on that ID that already needs a memory read waits for the ID or for its own
   ``TO_SNP``. No other memory read of the slice waits behind a blocked ID.
+* A write whose response has not arrived ``TO_MEM`` after its AW handshake is logged once
+  (home code 10), as a read is, between three quarters of ``TO_MEM`` and the whole of it. The
+  write stays outstanding: its buffer entry keeps the line, reads of the line take the buffered
+  data, and no newer write of the line is issued. A response that arrives after the expiry is
+  handled as one that came in time (``OKAY`` frees the entry, an error as below) and logs nothing
+  more for the expiry. A memory that never answers a write keeps its buffer entry until reset.
 * The block may hold ``m_axi_rready`` and ``m_axi_bready`` low.
 
 A write that memory refuses must not leave the old data readable as good. We handle it as
@@ -2325,6 +2331,9 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - home
      - 9
      - as 8 with the poison list full, line left stale (fatal)
+   * - home
+     - 10
+     - memory write response not back within ``TO_MEM``, write kept outstanding
    * - io (9)
      - 1
      - illegal DMA read burst
@@ -2396,7 +2405,7 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
      - 1, 2
      - [3:0] XI slot, [15:12] core
    * - home
-     - 1 to 6, 8, 9
+     - 1 to 6, 8 to 10
      - [7:0] AXI ID, [9:8] AXI response (0 for a time-out)
    * - home
      - 7

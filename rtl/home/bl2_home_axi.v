@@ -782,6 +782,7 @@ module bl2_home_axi #(
       .pwb_done_ok(pwb_done_ok),
       .pwb_done_fail(pwb_done_fail),
       .pwb_done_line(pwb_done_line),
+      .pwb_tick(tick),
       .pwb_evt_block(ev_ram_q),
       .pwb_evt_valid(pwb_evt_valid),
       .pwb_evt_code(pwb_evt_code),

@@ -43,6 +43,7 @@ module bl2_home_pwb #(
     pwb_done_ok,
     pwb_done_fail,
     pwb_done_line,
+    pwb_tick,
     pwb_evt_block,
     pwb_evt_valid,
     pwb_evt_code,
@@ -109,6 +110,7 @@ module bl2_home_pwb #(
   output wire pwb_done_ok;  // memory took a buffered line
   output wire pwb_done_fail;  // memory refused the newest copy of a line twice
   output wire [LINE_W-1:0] pwb_done_line;
+  input wire pwb_tick;  // one step of TO_MEM, a quarter of it
   input wire pwb_evt_block;
   output wire pwb_evt_valid;
   output wire [7:0] pwb_evt_code;
@@ -128,6 +130,7 @@ module bl2_home_pwb #(
   wire [PWB_IDX-1:0] pwb_retried;
   wire [PWB_IDX*PWB_W-1:0] pwb_blk_idx;
   wire [PWB_IDX*LINE_W-1:0] pwb_line;
+  wire [PWB-1:0] pwb_late;  // sent, TO_MEM expired, event not yet logged
 
   generate
     if (PWB_IDX > PWB) begin : g_pad
@@ -355,6 +358,25 @@ module bl2_home_pwb #(
       .grant(pick_grant)
   );
 
+  // WRITE TIMEOUT
+  // A write is timed from its AW handshake. The expiry is logged once and changes nothing
+  // else: the entry keeps the line and serves reads until the response arrives, which is then
+  // handled as if it had come in time.
+  wire [PWB_W+LINE_W-1:0] awq_head;
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire [PWB_W-1:0] aw_idx = awq_head[LINE_W+:PWB_W];
+  wire b_evt_wait = b_q_valid && (b_bad || b_q_resp[1]);
+  wire late_any = (pwb_late != {PWB{1'b0}});
+  wire late_take = late_any && !pwb_evt_block && !b_evt_wait;
+  reg [PWB_W-1:0] late_idx;
+
+  always @* begin
+    late_idx = {PWB_W{1'b0}};
+    for (i = PWB - 1; i >= 0; i = i - 1) begin
+      if (pwb_late[i]) late_idx = i[PWB_W-1:0];
+    end
+  end
+
   generate
     for (gi = 0; gi < PWB; gi = gi + 1) begin : g_pwb
       reg alloc_q;
@@ -366,6 +388,9 @@ module bl2_home_pwb #(
       reg [2:0] fwd_cnt_q;
       reg rel_q;  // released, freed once no forward reads it
       reg [LINE_W-1:0] line_q;
+      reg timed_q;  // response owed and not yet expired
+      reg [1:0] age_q;
+      reg late_q;
       wire fwd_inc = pwb_fwd_take && (pwb_cmp_idx == gi);
       wire fwd_dec = pwb_fwd_done && (pwb_fwd_idx == gi);
 
@@ -380,7 +405,28 @@ module bl2_home_pwb #(
           fwd_cnt_q <= 3'd0;
           rel_q <= 1'b0;
           line_q <= {LINE_W{1'b0}};
+          timed_q <= 1'b0;
+          age_q <= 2'd0;
+          late_q <= 1'b0;
         end else begin
+          // timer
+          if (aw_fire && (aw_idx == gi)) begin
+            timed_q <= 1'b1;
+            age_q <= 2'd0;
+            late_q <= 1'b0;
+          end else begin
+            if ((b_retry || b_free_entry) && (b_idx == gi)) timed_q <= 1'b0;
+            else if (pwb_tick && timed_q) begin
+              if (age_q == 2'd3) begin
+                timed_q <= 1'b0;
+                late_q <= 1'b1;
+              end else begin
+                age_q <= age_q + 1'b1;
+              end
+            end
+            if (late_take && (late_idx == gi)) late_q <= 1'b0;
+          end
+
           if (fwd_inc && !fwd_dec) fwd_cnt_q <= fwd_cnt_q + 1'b1;
           else if (fwd_dec && !fwd_inc) fwd_cnt_q <= fwd_cnt_q - 1'b1;
 
@@ -434,12 +480,11 @@ module bl2_home_pwb #(
       assign pwb_retried[gi] = retried_q;
       assign pwb_blk_idx[gi*PWB_W+:PWB_W] = blk_idx_q;
       assign pwb_line[gi*LINE_W+:LINE_W] = line_q;
+      assign pwb_late[gi] = late_q;
     end
   endgenerate
 
   // WRITE ADDRESS
-  wire [PWB_W+LINE_W-1:0] awq_head;
-
   // Queue status that nothing here needs
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0] awq_count_unused;
@@ -568,9 +613,13 @@ module bl2_home_pwb #(
   end
 
   // EVENTS
-  assign pwb_evt_valid = b_proc && b_needs_evt;
-  assign pwb_evt_code = b_bad ? BL2_HOME_EVT_WR_STRAY : BL2_HOME_EVT_WR_RESP;
-  assign pwb_evt_addr = b_bad ? {BL2_PA_W{1'b0}} : {pwb_line[b_idx*LINE_W+:LINE_W], {BL2_LINE_OFF_W{1'b0}}};
-  assign pwb_evt_syndrome = {6'd0, b_q_resp, b_q_id};
+  // A response event goes first, and an expired write waits for a free cycle.
+  wire [LINE_W-1:0] evt_line = late_take ? pwb_line[late_idx*LINE_W+:LINE_W] : pwb_line[b_idx*LINE_W+:LINE_W];
+
+  assign pwb_evt_valid = (b_proc && b_needs_evt) || late_take;
+  assign pwb_evt_code = late_take ? BL2_HOME_EVT_WR_TIMEOUT :
+      (b_bad ? BL2_HOME_EVT_WR_STRAY : BL2_HOME_EVT_WR_RESP);
+  assign pwb_evt_addr = (b_bad && !late_take) ? {BL2_PA_W{1'b0}} : {evt_line, {BL2_LINE_OFF_W{1'b0}}};
+  assign pwb_evt_syndrome = late_take ? {8'd0, {(ID_W - PWB_W) {1'b0}}, late_idx} : {6'd0, b_q_resp, b_q_id};
 
 endmodule

@@ -174,6 +174,7 @@ localparam [7:0] BL2_HOME_EVT_WR_STRAY      = 8'd6;  // write response for no bu
 localparam [7:0] BL2_HOME_EVT_CO_REMOTE     = 8'd7;  // remote-homed cast-out in a build with no fabric, line dropped
 localparam [7:0] BL2_HOME_EVT_WR_POISON     = 8'd8;  // memory write refused again after its retry, line listed poisoned
 localparam [7:0] BL2_HOME_EVT_WR_LIST_FULL  = 8'd9;  // as code 8 with the poison list full, line left stale (fatal)
+localparam [7:0] BL2_HOME_EVT_WR_TIMEOUT    = 8'd10; // memory write response not back within TO_MEM, write kept
 
 // HOME EVENT SYNDROME
 localparam integer BL2_HOME_SYN_ID_LSB      = 0;   // 8 bits, AXI ID

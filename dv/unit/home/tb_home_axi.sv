@@ -21,6 +21,7 @@ module tb_home_axi;
   localparam bit [7:0] EV_WR_RESP = 8'd5;
   localparam bit [7:0] EV_WR_POISON = 8'd8;
   localparam bit [7:0] EV_WR_LIST_FULL = 8'd9;
+  localparam bit [7:0] EV_WR_TIMEOUT = 8'd10;
 
   reg clk = 1'b0;
   reg rst_n;
@@ -156,6 +157,7 @@ module tb_home_axi;
   int mode_lat_min;
   int mode_lat_max;
   int mode_b_lat_max;
+  int mode_b_hold_pct;  // write responses held for three times TO_MEM
   bit mode_stream;  // fresh lines, no writes
   bit mode_low_id;  // slices take their lowest free read ID, so that IDs are reused at once
   bit [SLICES-1:0] mode_slices;
@@ -207,6 +209,7 @@ module tb_home_axi;
     bit [255:0] b1;
     bit poison;
     longint ready_at;
+    longint aw_at;
     bit [1:0] resp;
   } wr_burst_t;
   wr_burst_t aw_pend[$];
@@ -265,6 +268,10 @@ module tb_home_axi;
   int ev_late = 0;
   int ev_wr_resp = 0;
   int ev_other = 0;
+  int exp_ev_wr_to_min = 0;  // responses sent after TO_MEM
+  int exp_ev_wr_to_max = 0;  // and those sent inside the expiry window
+  int ev_wr_to = 0;
+  bit wr_held[bit [41:0]];
   longint beats_window[SLICES];
   bit measuring = 0;
 
@@ -388,6 +395,11 @@ module tb_home_axi;
         EV_WR_RESP: ev_wr_resp = ev_wr_resp + 1;
         EV_WR_POISON: ev_wr_poison = ev_wr_poison + 1;
         EV_WR_LIST_FULL: ev_list_full = ev_list_full + 1;
+        EV_WR_TIMEOUT: begin
+          ev_wr_to = ev_wr_to + 1;
+          if (!wr_held.exists(home_evt_addr[47:6]))
+            fail($sformatf("write timeout event for line %0h, whose response was not held", home_evt_addr[47:6]));
+        end
         default: begin
           ev_other = ev_other + 1;
           fail($sformatf("unexpected event code %0d", home_evt_code));
@@ -512,6 +524,7 @@ module tb_home_axi;
       w.id = m_axi_awid;
       w.line = m_axi_awaddr[47:6];
       w.beats = 0;
+      w.aw_at = cycle;
       foreach (aw_pend[i]) if (aw_pend[i].line == w.line) fail($sformatf("two writes of line %0h in flight", w.line));
       foreach (b_pend[i]) if (b_pend[i].line == w.line) fail($sformatf("two writes of line %0h in flight", w.line));
       aw_pend.push_back(w);
@@ -538,6 +551,10 @@ module tb_home_axi;
       w.b1 = d.b1;
       w.poison = d.poison;
       w.ready_at = cycle + 2 + $urandom_range(mode_b_lat_max);
+      if ($urandom_range(99) < mode_b_hold_pct) begin
+        w.ready_at = w.ready_at + 3 * ras_to_mem;
+        wr_held[w.line] = 1;
+      end
       w.resp = ($urandom_range(99) < mode_wr_err_pct) ? 2'b10 : 2'b00;
       b_pend.push_back(w);
     end
@@ -557,6 +574,13 @@ module tb_home_axi;
         m_axi_bvalid <= 1'b1;
         m_axi_bid <= w.id;
         m_axi_bresp <= w.resp;
+        // A write expires between three quarters of TO_MEM and the whole of it after its AW.
+        if (cycle - w.aw_at > longint'(ras_to_mem) + 4) begin
+          exp_ev_wr_to_min = exp_ev_wr_to_min + 1;
+          exp_ev_wr_to_max = exp_ev_wr_to_max + 1;
+        end else if (cycle - w.aw_at >= (3 * longint'(ras_to_mem)) / 4 - 4) begin
+          exp_ev_wr_to_max = exp_ev_wr_to_max + 1;
+        end
         if (w.resp == 2'b00) begin
           mem_b0[w.line] = w.b0;
           mem_b1[w.line] = w.b1;
@@ -728,6 +752,7 @@ module tb_home_axi;
     mode_lat_min = 10;
     mode_lat_max = 60;
     mode_b_lat_max = 80;
+    mode_b_hold_pct = 0;
     mode_stream = 0;
     mode_low_id = 0;
     mode_slices = '1;
@@ -901,6 +926,19 @@ module tb_home_axi;
     if (n_reuse_late == 0) fail("no read ID was asked for again after its second timeout");
     $display("tb_home_axi: %0d requests on an ID whose data came after its second timeout", n_reuse_late);
 
+    // write responses held past TO_MEM, each logged once and then taken as if in time
+    defaults();
+    ras_to_mem = 16'd400;
+    mode_rd_rate = 10;
+    mode_wr_rate = 2;
+    mode_b_hold_pct = 20;
+    repeat (6000) @(posedge clk);
+    drain(40000);
+    ras_to_mem = 16'd2048;
+    final_memory_check();
+    if (exp_ev_wr_to_min == 0) fail("no write response was held past TO_MEM");
+    $display("tb_home_axi: %0d write responses held past TO_MEM, %0d write timeout events", exp_ev_wr_to_min, ev_wr_to);
+
     // write errors
     defaults();
     mode_wr_err_pct = 10;
@@ -946,6 +984,8 @@ module tb_home_axi;
     if (exp_ev_late == 0) fail("no read was answered after its second timeout");
     if (exp_ev_wr_resp != ev_wr_resp) fail($sformatf("%0d write error events, expected %0d", ev_wr_resp, exp_ev_wr_resp));
     if (exp_ev_wr_poison != ev_wr_poison) fail($sformatf("%0d line-listed events, expected %0d", ev_wr_poison, exp_ev_wr_poison));
+    if (ev_wr_to < exp_ev_wr_to_min || ev_wr_to > exp_ev_wr_to_max)
+      fail($sformatf("%0d write timeout events, expected %0d to %0d", ev_wr_to, exp_ev_wr_to_min, exp_ev_wr_to_max));
     if (exp_ev_list_full != ev_list_full) fail($sformatf("%0d list-full events, expected %0d", ev_list_full, exp_ev_list_full));
     $display("tb_home_axi: %0d reads, %0d writes, %0d poisoned beats, events: %0d read, %0d timeout, %0d lost, %0d late, %0d write, %0d listed, %0d list full",
              n_reads, n_writes, n_poison_seen, ev_rd_resp, ev_timeout, ev_lost, ev_late, ev_wr_resp, ev_wr_poison, ev_list_full);
