@@ -58,6 +58,9 @@ Reduced builds (formal, layout) change only these.
    * - ``LFC_TRK``
      - 48
      - core-request trackers per slice
+   * - ``CO_TRK``
+     - 16
+     - cast-out trackers per slice, at least 3
 
 Each slice has ``LFC_TRK`` core-request trackers, 16 snoop trackers, 16 cast-out trackers,
 8 I/O trackers and a snoop queue of 24 entries.

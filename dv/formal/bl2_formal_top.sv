@@ -7,7 +7,7 @@ module bl2_formal_top #(
     parameter integer LINKS     = 1,
     parameter integer LFC_TRK   = 2,
     parameter integer IO_TRK    = 1,
-    parameter integer CO_TRK    = 1,
+    parameter integer CO_TRK    = 3,
     parameter integer SNP_TRK   = 2,
     parameter integer PWB_LINES = 2,
     parameter integer LINES     = 3,   // lines the cores use, one more than the ways

@@ -344,7 +344,7 @@ module bl2_home_slice #(
   // An incoming cast-out for memory, or the poisoned write-back of a snoop tracker that gave up,
   // takes a free cast-out tracker as a victim does, in cycles with no victim beat. Beat 0 needs
   // three trackers beyond the reservations, because a fill and a lookup may each reserve one in
-  // the same cycle.
+  // the same cycle. The pool therefore has at least three trackers.
   reg [CO_W-1:0] cow_trk_q;
   wire cow_room = ({1'b0, free_cnt} > ({1'b0, resv_q} + TWO_SPARE));
   wire cow_start = fsnp_cow_valid && !fsnp_cow_beat && !pipe_co_valid && cow_room;

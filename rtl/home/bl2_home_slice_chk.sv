@@ -35,6 +35,13 @@ module bl2_home_slice_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) resv_q <= free_cnt)
   else $error("bl2_home_slice: more reservations than free cast-out trackers");
 
+  // POOL SIZE
+  generate
+    if (CO_TRK < 3) begin : g_pool_small
+      $error("bl2_home_slice: CO_TRK is %0d, and an incoming cast-out needs three free trackers", CO_TRK);
+    end
+  endgenerate
+
   // ONE TRACKER PER LINE
   genvar gi;
   genvar gj;
