@@ -60,16 +60,16 @@ Reduced builds (formal, layout) change only these.
      - core-request trackers per slice
    * - ``SNP_TRK``
      - 16
-     - snoop trackers per slice
+     - snoop trackers per slice, at least 2
    * - ``CO_TRK``
      - 16
-     - cast-out trackers per slice
+     - cast-out trackers per slice, at least 3
    * - ``IO_TRK``
      - 8
-     - I/O trackers per slice
+     - I/O trackers per slice, at least 1
    * - ``PWB_LINES``
      - 48
-     - lines of the posted write buffer in front of the AXI master
+     - lines of the posted write buffer in front of the AXI master, at least 2
 
 Each slice has ``LFC_TRK`` core-request trackers, ``SNP_TRK`` snoop trackers, ``CO_TRK``
 cast-out trackers, ``IO_TRK`` I/O trackers and a snoop queue of 24 entries.
@@ -1551,7 +1551,7 @@ slow but legal core or memory is still producing:
      - the snooper gives up (below)
    * - ``TO_MEM``
      - an AXI read or write response
-     - read: fill poisoned; write: logged
+     - read: fill poisoned; write: logged (home code 10), the write still outstanding
    * - ``TO_FV``
      - clearing of an FV entry
      - entry cleared, logged
@@ -1716,6 +1716,17 @@ these rules toward memory:
   next cycle. Freeing the ID earlier would let the late beats complete a later read with the
   same ID. A memory that never answers keeps the ID, and the tracker that owns it, blocked until
   reset.
+* From the first ``TO_MEM`` expiry of a read until its ID is free, the tracker that owns the ID
+  is given no new work: a core-request tracker takes no new request, an I/O tracker no new DMA
+  line operation, and the snoop trackers that share the ID (numbers n and n + 8) no new snoop. A
+  snoop tracker on that ID that already needs a memory read waits for the ID or for its own
+  ``TO_SNP``. No other memory read of the slice waits behind a blocked ID.
+* A write whose response has not arrived ``TO_MEM`` after its AW handshake is logged once
+  (home code 10), as a read is, between three quarters of ``TO_MEM`` and the whole of it. The
+  write stays outstanding: its buffer entry keeps the line, reads of the line take the buffered
+  data, and no newer write of the line is issued. A response that arrives after the expiry is
+  handled as one that came in time (``OKAY`` frees the entry, an error as below) and logs nothing
+  more for the expiry. A memory that never answers a write keeps its buffer entry until reset.
 * The block may hold ``m_axi_rready`` and ``m_axi_bready`` low.
 
 A write that memory refuses must not leave the old data readable as good. We handle it as
@@ -2356,6 +2367,9 @@ headers in the same form when those units land. The RAS unit (11) logs no events
    * - home
      - 9
      - as 8 with the poison list full, line left stale (fatal)
+   * - home
+     - 10
+     - memory write response not back within ``TO_MEM``, write kept outstanding
    * - io (9)
      - 1
      - illegal DMA read burst
@@ -2427,7 +2441,7 @@ The syndrome layout depends on the unit and code. Bits not listed read 0.
      - 1, 2
      - [3:0] XI slot, [15:12] core
    * - home
-     - 1 to 6, 8, 9
+     - 1 to 6, 8 to 10
      - [7:0] AXI ID, [9:8] AXI response (0 for a time-out)
    * - home
      - 7

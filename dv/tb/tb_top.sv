@@ -10,7 +10,7 @@ module tb_top;
   // coverage build, has 16 core-request trackers per slice to shorten Verilator's C++ compile.
   // BL2_TB_LAYOUT is the layout build: two slices of 128 KB, four cores and one link.
   // BL2_TB_SMALL_POOLS keeps the MP build but takes the proof build's smallest pools: two ways,
-  // one cast-out tracker per slice and two posted-write-buffer lines.
+  // three cast-out trackers per slice (the smallest legal pool) and two posted-write-buffer lines.
 `ifdef BL2_TB_FULL
   localparam int SETS = 4096;
 `elsif BL2_TB_LAYOUT
@@ -27,7 +27,7 @@ module tb_top;
 `endif
 `ifdef BL2_TB_SMALL_POOLS
   localparam int WAYS = 2;
-  localparam int CO_TRK = 1;
+  localparam int CO_TRK = 3;
   localparam int PWB_LINES = 2;
 `else
   localparam int WAYS = 16;

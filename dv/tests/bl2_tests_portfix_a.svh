@@ -297,7 +297,7 @@
     u_apb.write(BL2_REG_LINK_CTRL, 32'h7);
   endtask
   // REMOTE CAST-OUT INTO A FULL HOME SET WITH THE SMALLEST POOLS
-  // Run in the build with two ways, one cast-out tracker and two posted-write-buffer lines. Cores
+  // Run in the build with two ways, three cast-out trackers and two posted-write-buffer lines. Cores
   // read two lines homed here, filling both ways of a set. Die 1 takes a third line of that set
   // by FC_READ_EX, stores to it and casts it out. The home has no copy and no INV way, so it must
   // answer FR_CO_MEMORY and write the line to memory. Die 1 fails itself when no answer comes
