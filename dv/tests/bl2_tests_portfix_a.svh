@@ -1,6 +1,7 @@
   // ERROR CODES
   // Taken from the error code table of the interface specification.
   localparam int PORTFIX_HOME_RD_TIMEOUT = 2;
+  localparam int PORTFIX_HOME_WR_TIMEOUT = 10;
   localparam int PORTFIX_HOME_RD_LOST    = 3;
   localparam int PORTFIX_FREQ_POISON     = 8;
   localparam int PORTFIX_FREQ_CO_LIMIT   = 11;
@@ -42,6 +43,9 @@
     longint started;
     logic [31:0] count;
     core_op_t op;
+    // Memory answers in 40 cycles here, well inside TO_MEM, because its usual 120 cycles would
+    // time out every read.
+    u_mem.read_latency = 40;
     u_apb.write(BL2_REG_TO_MEM, 32'd100);
     clear_events();
 
@@ -117,7 +121,7 @@
     $display("tb: home events %0d, %0d cycles after the write", count, cycle - written);
     expect_equal("home events within 2 x TO_MEM of the write without B", count, 1);
     if (count != 0) begin
-      expect_log("after the write without B", BL2_UNIT_HOME, -1, 1'b0);
+      expect_log("after the write without B", BL2_UNIT_HOME, PORTFIX_HOME_WR_TIMEOUT, 1'b0);
       expect_log_addr("after the write without B", {line, 6'b0});
       u_apb.read(BL2_REG_INT_STATUS, status);
       if (!status[0]) tb_fail("test", "INT_STATUS.ERROR clear after the write without B");
