@@ -738,9 +738,16 @@ module bl2_rdie_bfm #(
     if (code != R_NONE) begin
       int delay = snoop_latency + (xi ? xi_cycles : 0) + how.delay;
       r2_t m = reply(T2_PRESP, b.rtag, b.seq, line, code, flags);
-      send_r2(m, delay);
-      if (how.duplicate) send_r2(m, delay + how.dup_delay);
-      if ((code == R_IM_HIT || code == R_IM_HIT_XI) && !how.no_data) begin
+      int presp_delay = how.data_first ? delay + 4 : delay;
+      if ((code == R_IM_HIT || code == R_IM_HIT_XI) && !how.no_data && how.data_first) begin
+        ldata_t value = st_valid(st) ? me.data[line] : bl2_ref_model::value_of(line);
+        bad_ecc_next = how.bad_ecc;
+        send_data(b.rtag, b.seq, line, 0, value, delay);
+        im_pending[line] = 1;
+      end
+      send_r2(m, presp_delay);
+      if (how.duplicate) send_r2(m, presp_delay + how.dup_delay);
+      if ((code == R_IM_HIT || code == R_IM_HIT_XI) && !how.no_data && !how.data_first) begin
         ldata_t value = st_valid(st) ? me.data[line] : bl2_ref_model::value_of(line);
         bad_ecc_next = how.bad_ecc;
         send_data(b.rtag, b.seq, line, 0, value, delay);

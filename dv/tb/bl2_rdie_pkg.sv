@@ -297,6 +297,7 @@ package bl2_rdie_pkg;
     int     dup_delay;     // cycles from the partial response to its duplicate
     bit     mute;          // no final response to the combined response nor to its resends
     int     fresp_copy;    // cycles to a second copy of the final response, 0 for none
+    bit     data_first;    // IM data tag and message sent four cycles ahead of the partial response
   } misbehave_t;
 
   function automatic misbehave_t misbehave_none();
@@ -311,6 +312,7 @@ package bl2_rdie_pkg;
     m.dup_delay = 1;
     m.mute = 0;
     m.fresp_copy = 0;
+    m.data_first = 0;
     return m;
   endfunction
 

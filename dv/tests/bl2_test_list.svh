@@ -130,6 +130,7 @@
   `BL2_TEST("line_delete_miss", test_line_delete_miss())
 `ifndef BL2_TB_UP
   `BL2_TEST("dma_remote_home", test_dma_remote_home())
+  `BL2_TEST("pair_early_im_data", test_pair_early_im_data())
   `BL2_TEST("dma_remote_held", test_dma_remote_held())
   `BL2_TEST("dma_remote_partial", test_dma_remote_partial())
   `BL2_TEST("layout_e2e", test_layout_e2e())
@@ -157,6 +158,7 @@
 `include "bl2_tests_verify.svh"
 `include "bl2_tests_windows.svh"
 `include "bl2_tests_fsnp_rules.svh"
+`include "bl2_tests_pairing.svh"
 `ifndef BL2_TB_UP
 `include "bl2_tests_layout.svh"
 `endif

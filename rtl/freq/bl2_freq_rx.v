@@ -265,8 +265,9 @@ module bl2_freq_rx #(
 
   // DATA TAGS AND DATA
   // Every code-0 data tag delivered on a link is queued, matched or not, so that the k-th data
-  // message still pairs with the k-th tag. A data tag that matches is taken by its tracker only
-  // while the combined response named a data source that sends one.
+  // message still pairs with the k-th tag. Whether the tracker takes the data is decided when the
+  // data message arrives, because an IM die may send its tag and data ahead of its own partial
+  // response.
   wire [LW-1:0] dq_empty;
   localparam integer DQ_W = TRK_W + 2 + FB_SEQ_W;
   wire [LW*DQ_W-1:0] dq_head;
@@ -278,12 +279,6 @@ module bl2_freq_rx #(
       wire dq_full;
       wire [$clog2(DQ_DEPTH+1)-1:0] dq_count;
       /* verilator lint_on UNUSEDSIGNAL */
-      // An IM die sends its data ahead of the combined response, after its partial response on
-      // the same link.
-      wire [2:0] pr_here = pr_code_q[rx_trk[gl]][gl*3+:3];
-      wire early_ok = (state_q[rx_trk[gl]] == Q_PRESP) && pr_valid_q[rx_trk[gl]][gl] &&
-          ((pr_here == PR_IM_HIT_XI) || (pr_here == PR_IM_HIT));
-      wire tag_ok = rx_match[gl] && (data_wait_q[rx_trk[gl]] || early_ok);
 
       bl2_fifo #(
           .DEPTH(DQ_DEPTH),
@@ -293,7 +288,7 @@ module bl2_freq_rx #(
           .clk(clk),
           .rst_n(rst_n),
           .push(rx_tag[gl]),
-          .wdata({rx_seq_of[gl], tag_ok, rx_poison[gl], rx_trk[gl]}),
+          .wdata({rx_seq_of[gl], rx_match[gl], rx_poison[gl], rx_trk[gl]}),
           .pop(((dat_take[gl] && mux_r1_dlv_beat[gl]) || !lnk_up[gl]) && !dq_empty[gl]),
           .rdata(dq_head[gl*DQ_W+:DQ_W]),
           .full(dq_full),
@@ -306,9 +301,13 @@ module bl2_freq_rx #(
   // One link writes the LFC buffer per cycle, and the other links hold their beat. A beat whose
   // tag did not match is dropped without waiting for the buffer, and so is one whose request has
   // moved on since its tag (a reject, or the tracker's next attempt), because region 1 may bring
-  // the data after the final responses on region 2.
+  // the data after the final responses on region 2. Before the combine, the data of a link is
+  // taken only after that link's IM Hit partial response, and waits for it while none has come.
   reg [LW-1:0] dat_live;
+  reg [LW-1:0] dat_hold;
   reg [TRK_W-1:0] dq_trk;
+  reg dq_current;
+  reg [2:0] dq_pr;
 
   always @* begin
     dat_sel = {LW{1'b0}};
@@ -317,14 +316,19 @@ module bl2_freq_rx #(
     dat_busy = 1'b0;
     for (l = 0; l < LW; l = l + 1) begin
       dq_trk = dq_head[l*DQ_W+:TRK_W];
-      dat_live[l] = dq_head[l*DQ_W+TRK_W+1] &&
-          (seq_q[dq_trk] == dq_head[l*DQ_W+TRK_W+2+:FB_SEQ_W]) && !poison_fill_q[dq_trk] &&
-          ((state_q[dq_trk] == Q_PRESP) || ((state_q[dq_trk] == Q_OWNED) && data_wait_q[dq_trk]));
+      dq_pr = pr_code_q[dq_trk][l*3+:3];
+      dq_current = dq_head[l*DQ_W+TRK_W+1] && (seq_q[dq_trk] == dq_head[l*DQ_W+TRK_W+2+:FB_SEQ_W]) &&
+          !poison_fill_q[dq_trk];
+      dat_hold[l] = dq_current && (state_q[dq_trk] == Q_PRESP) && !pr_valid_q[dq_trk][l];
+      dat_live[l] = dq_current &&
+          (((state_q[dq_trk] == Q_PRESP) && pr_valid_q[dq_trk][l] &&
+            ((dq_pr == PR_IM_HIT_XI) || (dq_pr == PR_IM_HIT))) ||
+           ((state_q[dq_trk] == Q_OWNED) && data_wait_q[dq_trk]));
       if (mux_frq_r1_dlv_valid[l] && dq_empty[l]) begin
         dat_take[l] = 1'b1;
         dat_stray[l] = 1'b1;
       end
-      if (mux_frq_r1_dlv_valid[l] && !dq_empty[l]) begin
+      if (mux_frq_r1_dlv_valid[l] && !dq_empty[l] && !dat_hold[l]) begin
         if (!dat_live[l]) begin
           dat_take[l] = 1'b1;
         end else if (!dat_busy && freq_dat_ready) begin

@@ -1,0 +1,31 @@
+`ifndef BL2_TB_UP
+  // IM DATA AHEAD OF THE PARTIAL RESPONSE
+  // Die 1 holds a line homed here as IM and sends its data tag and data message four cycles
+  // before its IM Hit partial response. The fetch must be granted with die 1's data, which the
+  // reference model checks at the grant, and nothing is logged.
+  task automatic early_im_round(string what, int c, logic [3:0] cmd, line_t line, int st, bit core_owner,
+                                logic [2:0] expected, int after);
+    bl2_rdie_pkg::misbehave_t how = bl2_rdie_pkg::misbehave_none();
+    die_owns(1, line, st, core_owner);
+    wait_all_idle();
+    clear_events();
+    how.data_first = 1;
+    die_misbehave(1, how);
+    core_expect(c, cmd, line, expected);
+    expect_die_state_soon(1, line, after);
+    expect_unit_count(what, BL2_UNIT_FREQ, 0);
+  endtask
+
+  task automatic test_pair_early_im_data();
+    fabric_start(3'b111);
+    early_im_round("FETCH_EX, IM_CX_LC with a core owner", 0, CMD_FETCH_EX, fab_line(0, 54, 0, 0),
+                   bl2_rdie_pkg::S_IM_CX_LC, 1'b1, ST_GRANT_EX, bl2_rdie_pkg::S_INV);
+    early_im_round("FETCH_EX, IM_EX_CH", 1, CMD_FETCH_EX, fab_line(1, 54, 1, 0), bl2_rdie_pkg::S_IM_EX_CH, 1'b0,
+                   ST_GRANT_EX, bl2_rdie_pkg::S_INV);
+    early_im_round("FETCH_RO, IM_EX_CH homed on die 1", 2, CMD_FETCH_RO, fab_line(2, 54, 2, 1),
+                   bl2_rdie_pkg::S_IM_EX_CH, 1'b0, ST_GRANT_RO, bl2_rdie_pkg::S_MC_RO);
+    core_expect(0, CMD_STORE, fab_line(0, 54, 0, 0), ST_DONE, 1'b0, 32'h0000_ffff, {8{$urandom}});
+    core_expect(3, CMD_FETCH_RO, fab_line(0, 54, 0, 0), ST_GRANT_RO);
+    fabric_report();
+  endtask
+`endif
