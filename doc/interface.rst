@@ -891,8 +891,8 @@ any case, because the units sink every response and snoops are held by snoop-que
 
 A slice that stops taking deliveries for good is caught by the stall limit ``TO_LINK.STALL``.
 When the next delivery of either region has waited untaken for that many cycles in a row, the
-link goes down with cause 5 (delivery stall). A data message that waits for its data tag counts
-as waiting. This is an unplanned loss (see
+link goes down with cause 5 (delivery stall). A data message that waits for its data tag, or
+for the partial response of the die that sent it, counts as waiting. This is an unplanned loss (see
 below), so it logs the fatal down event and puts the die in the fabric partition state. The
 other end sees an ``INIT`` with bit 2 clear and goes down with cause 2. The end that stalled
 then sends ``INIT`` flits with bit 2 clear but does not complete link init until software clears

@@ -1424,6 +1424,15 @@ module bl2_rdie_bfm #(
     send_r2(m);
   endfunction
 
+  // A data message with no data tag sent ahead of it or after it.
+  function automatic void send_stray_data(ldata_t value);
+    msg_t msg = '{default: '0};
+    msg.kind = T1_DATA;
+    msg.beat0 = value[255:0];
+    msg.beat1 = value[511:256];
+    send(0, msg);
+  endfunction
+
   // SEQUENCE NUMBERS SEEN
   // The index-th broadcast of a line received here, counted from 0, or from the newest with a
   // negative index. -1 when there is no such broadcast.

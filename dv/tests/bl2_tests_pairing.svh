@@ -29,3 +29,26 @@
     fabric_report();
   endtask
 `endif
+
+`ifndef BL2_TB_UP
+  // DATA MESSAGE WITH NO DATA TAG
+  // Die 1 sends one data message with no data tag. It must be dropped and logged as a stray
+  // (requester code 5, sequence number 0), and the two reads of lines homed on die 1 that
+  // follow must each be granted their own data, which the reference model checks at the grant.
+  task automatic test_pair_stray_data();
+    line_t first = fab_line(0, 55, 0, 1);
+    line_t second = fab_line(1, 55, 1, 1);
+    ldata_t stray;
+    fab_clean_start();
+    for (int word = 0; word < 16; word++) stray[word*32+:32] = 32'hdead_0000 | 32'(word);
+    g_die[0].u_bfm.send_stray_data(stray);
+    repeat (200) @(posedge clk);
+    core_expect(0, CMD_FETCH_RO, first, ST_GRANT_RO);
+    core_expect(1, CMD_FETCH_RO, second, ST_GRANT_RO);
+    core_expect(2, CMD_FETCH_RO, fab_line(2, 55, 2, 1), ST_GRANT_RO);
+    wait_all_idle();
+    expect_fab_event("after a stray data message", BL2_UNIT_FREQ, FREQ_STRAY, 1, first, 0, 1'b0, 1'b1);
+    expect_unit_count("after a stray data message", BL2_UNIT_FREQ, 1);
+    fabric_report();
+  endtask
+`endif
