@@ -110,6 +110,7 @@ module bl2_rdie_bfm #(
   bit          second_bad;
   int          bad_beat_mseq = -1;     // message number of the last data message sent with a bad beat
   logic [255:0] part_tx_beat0;
+  hdr_t        part_tx_hdr0;
 
   int          rx_expected[2];
   msg_t        held[2][int];
@@ -256,7 +257,7 @@ module bl2_rdie_bfm #(
       out.hdr = add_acks(0, second_hdr);
       out.data = second_data;
       out.bad = second_bad;
-      out.hdr[46:31] = crc_of(0, header(T1_DATA, out.hdr[10:3], 1'b0), part_tx_beat0, 1, out.hdr, out.data);
+      out.hdr[46:31] = crc_of(0, part_tx_hdr0, part_tx_beat0, 1, out.hdr, out.data);
       return out;
     end
 
@@ -292,8 +293,10 @@ module bl2_rdie_bfm #(
     out.valid = 1;
     if (r == 0 && msg.kind == T1_DATA) begin
       out.hdr = header(T1_DATA, number, 1'b0);
+      out.hdr[30:12] = msg.dref;
       out.data = msg.beat0;
       part_tx_beat0 = msg.beat0;
+      part_tx_hdr0 = out.hdr;
       second_flit_due = 1;
       second_hdr = header(T1_DATA, number, 1'b1);
       second_data = msg.beat1;
@@ -530,16 +533,17 @@ module bl2_rdie_bfm #(
   bit bad_ecc_next = 0;
 
   function automatic void send_data(int rtag, int seq, line_t line, int code, ldata_t value, int delay = 0,
-                                    bit poison = 0);
+                                    bit poison = 0, int tag_delay = 0);
     r2_t tag = reply(T2_DTAG, rtag, seq, line, code);
     msg_t msg = '{default: '0};
     tag.poison = poison;
     msg.kind = T1_DATA;
+    msg.dref = data_ref(rtag, seq, code);
     msg.beat0 = value[255:0];
     msg.beat1 = value[511:256];
     msg.bad_ecc = bad_ecc_next;
     bad_ecc_next = 0;
-    send_r2(tag, delay);
+    send_r2(tag, delay + tag_delay);
     send(0, msg, delay);
   endfunction
 
@@ -742,7 +746,7 @@ module bl2_rdie_bfm #(
       if ((code == R_IM_HIT || code == R_IM_HIT_XI) && !how.no_data && how.data_first) begin
         ldata_t value = st_valid(st) ? me.data[line] : bl2_ref_model::value_of(line);
         bad_ecc_next = how.bad_ecc;
-        send_data(b.rtag, b.seq, line, 0, value, delay);
+        send_data(b.rtag, b.seq, line, 0, value, delay, 0, how.tag_delay);
         im_pending[line] = 1;
       end
       send_r2(m, presp_delay);
@@ -750,7 +754,7 @@ module bl2_rdie_bfm #(
       if ((code == R_IM_HIT || code == R_IM_HIT_XI) && !how.no_data && !how.data_first) begin
         ldata_t value = st_valid(st) ? me.data[line] : bl2_ref_model::value_of(line);
         bad_ecc_next = how.bad_ecc;
-        send_data(b.rtag, b.seq, line, 0, value, delay);
+        send_data(b.rtag, b.seq, line, 0, value, delay, 0, how.tag_delay);
         im_pending[line] = 1;
       end
     end
@@ -1352,6 +1356,7 @@ module bl2_rdie_bfm #(
         msg_t data_msg = '{default: '0};
         send_r2(reply(T2_DTAG, rtag, b.seq, line, 1), hold);
         data_msg.kind = T1_DATA;
+        data_msg.dref = data_ref(rtag, b.seq, 1);
         data_msg.beat0 = me.data[line][255:0];
         data_msg.beat1 = me.data[line][511:256];
         send(0, data_msg, hold + data_hold);
@@ -1424,10 +1429,12 @@ module bl2_rdie_bfm #(
     send_r2(m);
   endfunction
 
-  // A data message with no data tag sent ahead of it or after it.
-  function automatic void send_stray_data(ldata_t value);
+  // A data message with no data tag sent ahead of it or after it. By default it names tracker 63
+  // of the far end's slice 0, which no request uses.
+  function automatic void send_stray_data(ldata_t value, logic [18:0] dref = data_ref((PEER << 8) | 10'h3f, 0, 0));
     msg_t msg = '{default: '0};
     msg.kind = T1_DATA;
+    msg.dref = dref;
     msg.beat0 = value[255:0];
     msg.beat1 = value[511:256];
     send(0, msg);

@@ -213,7 +213,13 @@ package bl2_rdie_pkg;
     logic [255:0] beat0;
     logic [255:0] beat1;
     bit           bad_ecc;     // send the first copy of beat 1 with a double-bit error
+    logic [18:0]  dref;        // data message: the tag it names, in header bits [30:12] of beat 0
   } msg_t;
+
+  // The reference that a data message carries: rtag, sequence number and code bit 0 of its tag.
+  function automatic logic [18:0] data_ref(int rtag, int seq, int code);
+    return {1'(code), 8'(seq), 10'(rtag)};
+  endfunction
 
   typedef struct {
     int          rtag;
@@ -298,6 +304,7 @@ package bl2_rdie_pkg;
     bit     mute;          // no final response to the combined response nor to its resends
     int     fresp_copy;    // cycles to a second copy of the final response, 0 for none
     bit     data_first;    // IM data tag and message sent four cycles ahead of the partial response
+    int     tag_delay;     // cycles from the IM data message to its data tag
   } misbehave_t;
 
   function automatic misbehave_t misbehave_none();
@@ -313,6 +320,7 @@ package bl2_rdie_pkg;
     m.mute = 0;
     m.fresp_copy = 0;
     m.data_first = 0;
+    m.tag_delay = 0;
     return m;
   endfunction
 

@@ -33,8 +33,9 @@
 `ifndef BL2_TB_UP
   // DATA MESSAGE WITH NO DATA TAG
   // Die 1 sends one data message with no data tag. It must be dropped and logged as a stray
-  // (requester code 5, sequence number 0), and the two reads of lines homed on die 1 that
+  // (requester code 5, sequence number 0), and the three reads of lines homed on die 1 that
   // follow must each be granted their own data, which the reference model checks at the grant.
+  // Then an IM die sends its data tag well after its data message, which must wait for it.
   task automatic test_pair_stray_data();
     line_t first = fab_line(0, 55, 0, 1);
     line_t second = fab_line(1, 55, 1, 1);
@@ -49,6 +50,20 @@
     wait_all_idle();
     expect_fab_event("after a stray data message", BL2_UNIT_FREQ, FREQ_STRAY, 1, first, 0, 1'b0, 1'b1);
     expect_unit_count("after a stray data message", BL2_UNIT_FREQ, 1);
+
+    // IM data whose tag comes 40 cycles after the data message still finds it
+    begin
+      line_t line = fab_line(3, 55, 3, 0);
+      bl2_rdie_pkg::misbehave_t how = bl2_rdie_pkg::misbehave_none();
+      die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+      wait_all_idle();
+      clear_events();
+      how.tag_delay = 40;
+      die_misbehave(1, how);
+      core_expect(3, CMD_FETCH_EX, line, ST_GRANT_EX);
+      expect_die_state_soon(1, line, bl2_rdie_pkg::S_INV);
+      expect_unit_count("after a late data tag", BL2_UNIT_FREQ, 0);
+    end
     fabric_report();
   endtask
 `endif

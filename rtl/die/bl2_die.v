@@ -256,7 +256,7 @@ module bl2_die #(
   localparam integer EVT_SLICE_BASE = CIF_EVTS;
   localparam integer EVT_HOME = EVT_SLICE_BASE + SLICES * SLICE_EVTS;
   localparam integer EVT_IO_BASE = EVT_HOME + 1;
-  localparam integer LINK_EVTS = 4;
+  localparam integer LINK_EVTS = 5;
   localparam integer EVT_LINK_BASE = EVT_IO_BASE + AXIS_PORTS;
   localparam integer EVT_PORTS = EVT_LINK_BASE + LINKS * LINK_EVTS;
   localparam integer LOST_PORTS = 2 * SLICES;  // per slice: requester, then snooper

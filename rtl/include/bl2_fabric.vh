@@ -168,6 +168,14 @@ localparam [7:0]   LK_DOWN_CREDIT_PEER = 8'd6;       // the other die's snoop cr
 localparam [7:0]   LK_DOWN_REINIT_FAIL = 8'd7;       // re-init after lost credits not completed
 localparam integer LK_INIT_CREDIT  = 3;              // INIT payload: re-init after lost credits
 
+// DATA MESSAGE REFERENCE
+// Beat 0 of R1_DATA carries no ack, nak or held field, and names its data tag in those bits.
+localparam integer FH_DREF_LSB  = 12;                // 19, on beat 0 of R1_DATA only
+localparam integer FB_DREF_W    = 19;
+localparam integer DREF_RTAG_LSB = 0;                // 10, rtag of the data tag
+localparam integer DREF_SEQ_LSB = 10;                // 8, its sequence number
+localparam integer DREF_CODE    = 18;                // bit 0 of its code
+
 // CAST-OUT ANSWER TIME-OUT
 localparam [7:0] FQ_EVT_CO_TIMEOUT    = 8'd10;       // no answer from the home to a cast-out, sent again
 localparam [7:0] FQ_EVT_CO_LIMIT      = 8'd11;       // cast-out given up past the send limit

@@ -61,7 +61,7 @@ module bl2_link #(
 `include "bl2_regs.vh"
 
   localparam integer SL_W = (SLICES > 1) ? $clog2(SLICES) : 1;
-  localparam integer EVT_PORTS = 4;
+  localparam integer EVT_PORTS = 5;
   localparam integer ORDER_DEPTH = 16;
   localparam integer RTAG_SLICE_LSB = 6;  // rtag is {die, slice, tracker}
   localparam [1:0] LINK_NUM = LINK_ID[1:0];
@@ -282,13 +282,26 @@ module bl2_link #(
     end
   endfunction
 
+  // The reference that a data message carries: rtag, sequence number and code bit 0 of its tag.
+  function [FB_DREF_W-1:0] data_ref;
+    input [R2_PAY_W-1:0] tag;
+    begin
+      data_ref = {FB_DREF_W{1'b0}};
+      data_ref[DREF_RTAG_LSB+:FB_RTAG_W] = tag[B2_RTAG_LSB+:FB_RTAG_W];
+      data_ref[DREF_SEQ_LSB+:FB_SEQ_W] = tag[B2_SEQ_LSB+:FB_SEQ_W];
+      data_ref[DREF_CODE] = tag[B2_CODE_LSB];
+    end
+  endfunction
+
   // DATA ORDER ON TRANSMIT
-  // Data messages leave in the slice order of their data tags, so that the receiver can pair
-  // the k-th tag with the k-th data message.
+  // Data messages leave in the slice order of their data tags, and each carries the reference of
+  // its own tag in the header of beat 0.
   wire order_push;
   wire order_pop;
   wire [SL_W-1:0] order_push_slice;
+  wire [FB_DREF_W-1:0] order_push_ref;
   wire [SL_W-1:0] order_head;
+  wire [FB_DREF_W-1:0] order_head_ref;
   wire order_full;
   wire order_empty;
 
@@ -299,14 +312,14 @@ module bl2_link #(
 
   bl2_fifo #(
       .DEPTH(ORDER_DEPTH),
-      .WIDTH(SL_W)
+      .WIDTH(SL_W + FB_DREF_W)
   ) u_tx_order (
       .clk(clk),
       .rst_n(rst_n),
       .push(order_push),
-      .wdata(order_push_slice),
+      .wdata({order_push_ref, order_push_slice}),
       .pop(order_pop),
-      .rdata(order_head),
+      .rdata({order_head_ref, order_head}),
       .full(order_full),
       .empty(order_empty),
       .count(order_count)
@@ -389,6 +402,7 @@ module bl2_link #(
   assign lnk_r2_ready = r2_grant;
   assign order_push = r2_take & (r2_sel_type == R2_DTAG);
   assign order_push_slice = r2_sel;
+  assign order_push_ref = data_ref(r2_sel_data);
 
   // REGION 1
   wire [FB_MSEQ_W-1:0] r1_ack_value;
@@ -408,6 +422,7 @@ module bl2_link #(
   wire [2:0] r1_dlv_type;
   wire r1_dlv_beat;
   wire r1_dlv_last;
+  wire [FB_DREF_W-1:0] r1_dlv_ref;
   wire r1_dlv_ready;
   wire r1_evt_valid;
   wire [7:0] r1_evt_code;
@@ -433,6 +448,7 @@ module bl2_link #(
       .msg_valid(r1_first_take),
       .msg_type(r1_sel_type),
       .msg_data(r1_sel_data),
+      .msg_ref(order_head_ref),
       .msg_ready(r1_msg_ready),
       .msg_second(r1_msg_second),
       .ack_value(r1_ack_value),
@@ -500,6 +516,7 @@ module bl2_link #(
       .dlv_beat(r1_dlv_beat),
       .dlv_last(r1_dlv_last),
       .dlv_data(lnk_r1_dlv_data),
+      .dlv_ref(r1_dlv_ref),
       .dlv_ready(r1_dlv_ready),
       .evt_msg_valid(r1_evt_valid),
       .evt_msg_code(r1_evt_code),
@@ -532,6 +549,7 @@ module bl2_link #(
   wire [7:0] r2_tx_ecc;
   wire r2_dlv_beat;
   wire r2_dlv_last;
+  wire [FB_DREF_W-1:0] r2_dlv_ref;
   wire r2_evt_corrected;
   wire r2_msg_second;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -555,6 +573,7 @@ module bl2_link #(
       .msg_valid(r2_take),
       .msg_type(r2_sel_type),
       .msg_data(r2_sel_data),
+      .msg_ref({FB_DREF_W{1'b0}}),
       .msg_ready(r2_msg_ready),
       .msg_second(r2_msg_second),
       .ack_value(r2_ack_value),
@@ -622,6 +641,7 @@ module bl2_link #(
       .dlv_beat(r2_dlv_beat),
       .dlv_last(r2_dlv_last),
       .dlv_data(lnk_r2_dlv_data),
+      .dlv_ref(r2_dlv_ref),
       .dlv_ready(r2_dlv_ready),
       .evt_msg_valid(r2_evt_valid),
       .evt_msg_code(r2_evt_code),
@@ -630,9 +650,14 @@ module bl2_link #(
   );
 
   // DATA TAG PAIRING ON RECEIVE
+  // A data message goes to the slice of the data tag at the head of the queue when it names that
+  // tag, and waits while no tag is queued, because its tag may still be on its way. Tags and data
+  // messages leave the sender in the same order, so one that names another tag while a tag is
+  // queued is a stray. Both its beats are dropped here and it is logged for the requester.
   wire dtag_push;
   wire dtag_pop;
   wire [SL_W-1:0] dtag_head;
+  wire [FB_DREF_W-1:0] dtag_head_ref;
   wire dtag_full;
   wire dtag_empty;
 
@@ -643,34 +668,53 @@ module bl2_link #(
 
   bl2_fifo #(
       .DEPTH(ORDER_DEPTH),
-      .WIDTH(SL_W)
+      .WIDTH(SL_W + FB_DREF_W)
   ) u_rx_tags (
       .clk(clk),
       .rst_n(rst_n),
       .push(dtag_push),
-      .wdata(r2_slice),
+      .wdata({data_ref(lnk_r2_dlv_data), r2_slice}),
       .pop(dtag_pop),
-      .rdata(dtag_head),
+      .rdata({dtag_head_ref, dtag_head}),
       .full(dtag_full),
       .empty(dtag_empty),
       .count(dtag_count)
   );
 
+  reg stray_beat_q;  // beat 1 of a stray data message is still to be dropped
+
+  wire r1_data_first = r1_dlv_valid & r1_is_data & ~r1_dlv_beat;
+  wire r1_stray_first = r1_data_first & ~dtag_empty & (r1_dlv_ref != dtag_head_ref);
+  wire r1_stray = r1_stray_first | (r1_dlv_valid & r1_is_data & r1_dlv_beat & stray_beat_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stray_beat_q <= 1'b0;
+    else if (!link_up) stray_beat_q <= 1'b0;
+    else if (r1_stray_first) stray_beat_q <= 1'b1;
+    else if (r1_stray) stray_beat_q <= 1'b0;
+  end
+
   // RECEIVE DEMUX
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_demux
       assign lnk_r2_dlv_valid[slice] = r2_dlv_valid & (r2_slice == slice[SL_W-1:0]) & (~r2_is_tag | ~dtag_full);
-      assign lnk_r1_dlv_valid[slice] = r1_dlv_valid & (r1_slice == slice[SL_W-1:0]) & (~r1_is_data | ~dtag_empty);
+      assign lnk_r1_dlv_valid[slice] = r1_dlv_valid & (r1_slice == slice[SL_W-1:0]) & (~r1_is_data | ~dtag_empty) &
+          ~r1_stray;
     end
   endgenerate
 
   assign r2_dlv_ready = |(lnk_r2_dlv_valid & fab_r2_dlv_ready);
-  assign r1_dlv_ready = |(lnk_r1_dlv_valid & fab_r1_dlv_ready);
+  assign r1_dlv_ready = |(lnk_r1_dlv_valid & fab_r1_dlv_ready) | r1_stray;
   assign lnk_r1_dlv_type = r1_dlv_type;
   assign lnk_r1_dlv_beat = r1_dlv_beat;
 
   assign dtag_push = r2_dlv_ready & r2_is_tag;
-  assign dtag_pop = (r1_dlv_ready & r1_is_data & r1_dlv_last) | (~link_up & ~dtag_empty);
+  assign dtag_pop = (r1_dlv_ready & r1_is_data & r1_dlv_last & ~r1_stray) | (~link_up & ~dtag_empty);
+
+  // The region-2 side never carries a reference.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FB_DREF_W-1:0] r2_ref_unused = r2_dlv_ref;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // DELIVERY STALL
   // Each region counts the cycles in a row in which its delivery waits untaken, including a data
@@ -704,12 +748,14 @@ module bl2_link #(
   reg down_fatal_q;
   reg time_q;
   reg time_region_q;
+  reg stray_q;
   reg wrong_q;  // an INIT from the wrong die was seen since the link was last up or off
   reg wrong_event_q;
   reg [1:0] wrong_die_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      stray_q <= 1'b0;
       down_q <= 1'b0;
       down_cause_q <= 8'd0;
       down_fatal_q <= 1'b0;
@@ -719,6 +765,7 @@ module bl2_link #(
       wrong_event_q <= 1'b0;
       wrong_die_q <= 2'd0;
     end else begin
+      stray_q <= r1_stray_first;
       down_q <= (link_up & (~go | restart)) | hold_fail;
       down_cause_q <= hold_fail ? LK_DOWN_REINIT_FAIL : ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY :
                       peer_restart_plain ? LK_DOWN_INIT : peer_restart_credit ? LK_DOWN_CREDIT_PEER :
@@ -748,12 +795,13 @@ module bl2_link #(
                          wrong_send ? {6'd0, wrong_die_q, syn_base} :
                          {8'd0, syn_base | ({7'd0, time_region_q} << LK_SYN_REGION)};
 
-  assign lnk_evt_valid = {down_q | wrong_send | time_q, r1_evt_corrected, r2_evt_valid, r1_evt_valid};
-  assign lnk_evt_unit = {EVT_PORTS{BL2_UNIT_LINK}};
-  assign lnk_evt_code = {down_q ? LK_EVT_DOWN : wrong_send ? LK_EVT_INIT_ID : LK_EVT_TIMEOUT, LK_EVT_CORRECTED,
-                         r2_evt_code, r1_evt_code};
+  // A stray data message is a requester event, with sequence number 0 in its syndrome.
+  assign lnk_evt_valid = {stray_q, down_q | wrong_send | time_q, r1_evt_corrected, r2_evt_valid, r1_evt_valid};
+  assign lnk_evt_unit = {BL2_UNIT_FREQ, {(EVT_PORTS - 1) {BL2_UNIT_LINK}}};
+  assign lnk_evt_code = {FQ_EVT_STRAY, down_q ? LK_EVT_DOWN : wrong_send ? LK_EVT_INIT_ID : LK_EVT_TIMEOUT,
+                         LK_EVT_CORRECTED, r2_evt_code, r1_evt_code};
   assign lnk_evt_addr = {EVT_PORTS * BL2_PA_W{1'b0}};
-  assign lnk_evt_syndrome = {link_syn, corr_syn, r2_syn, r1_syn};
-  assign lnk_evt_fatal = {down_q & down_fatal_q, 3'b000};
+  assign lnk_evt_syndrome = {corr_syn, link_syn, corr_syn, r2_syn, r1_syn};
+  assign lnk_evt_fatal = {1'b0, down_q & down_fatal_q, 3'b000};
 
 endmodule

@@ -42,6 +42,7 @@ module bl2_link_rx #(
     dlv_beat,
     dlv_last,
     dlv_data,
+    dlv_ref,
     dlv_ready,
     evt_msg_valid,
     evt_msg_code,
@@ -55,7 +56,7 @@ module bl2_link_rx #(
   localparam integer FLITS = (MULTI_EN != 0) ? 2 : 1;
   localparam integer BUF_AW = (MULTI_EN != 0) ? LK_SLOT_W + 1 : LK_SLOT_W;
   localparam integer WORDS = PAY_W / 64;
-  localparam integer OUT_W = PAY_W + 3 + 2;
+  localparam integer OUT_W = FB_DREF_W + PAY_W + 3 + 2;
   localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
   input wire clk;
@@ -90,6 +91,7 @@ module bl2_link_rx #(
   output wire dlv_beat;
   output wire dlv_last;
   output wire [PAY_W-1:0] dlv_data;
+  output wire [FB_DREF_W-1:0] dlv_ref;  // beat 0 of a two-flit message: its tag reference
   input wire dlv_ready;
   output reg evt_msg_valid;
   output reg [7:0] evt_msg_code;
@@ -234,6 +236,7 @@ module bl2_link_rx #(
   reg w_valid_q;
   reg [FB_MSEQ_W-1:0] w_seq_q;
   reg [PAY_W-1:0] w_data_q;
+  reg [FB_DREF_W-1:0] w_ref_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,6 +272,7 @@ module bl2_link_rx #(
 
   always @(posedge clk) begin
     w_data_q <= fixed_data;
+    w_ref_q <= in_hdr_q[FH_DREF_LSB+:FB_DREF_W];
   end
 
   // WINDOW STATE
@@ -312,7 +316,7 @@ module bl2_link_rx #(
   wire [BUF_AW-1:0] buf_waddr;
   wire [BUF_AW-1:0] buf_raddr;
   wire buf_re;
-  wire [PAY_W-1:0] buf_rdata;
+  wire [PAY_W+FB_DREF_W-1:0] buf_rdata;
   reg rd_beat_q;
 
   generate
@@ -327,7 +331,7 @@ module bl2_link_rx #(
 
   bl2_ram_1r1w #(
       .DEPTH(SLOTS * FLITS),
-      .WIDTH(PAY_W)
+      .WIDTH(PAY_W + FB_DREF_W)
   ) u_recv_buf (
       .clk(clk),
       .re(buf_re),
@@ -335,7 +339,7 @@ module bl2_link_rx #(
       .rdata(buf_rdata),
       .we(w_write),
       .waddr(buf_waddr),
-      .wdata(w_data_q)
+      .wdata({w_ref_q, w_data_q})
   );
 
   // DELIVERY READ
@@ -380,6 +384,7 @@ module bl2_link_rx #(
   reg [2:0] pass_type_q[0:1];
   reg [PAY_W-1:0] pass0_data_q[0:1];
   reg [PAY_W-1:0] pass1_data_q[0:1];
+  reg [FB_DREF_W-1:0] pass_ref_q[0:1];
   reg pass_wr_q;
   reg pass_rd_q;
 
@@ -424,6 +429,7 @@ module bl2_link_rx #(
       if (pass_free[pass_slot]) begin
         pass_type_q[pass_slot] <= flit_type;
         pass0_data_q[pass_slot] <= in_msg_q ? w_data_q : fixed_data;
+        pass_ref_q[pass_slot] <= w_ref_q;
         pass1_data_q[pass_slot] <= fixed_data;
       end
     end
@@ -441,7 +447,7 @@ module bl2_link_rx #(
       .clk(clk),
       .rst_n(rst_n),
       .push(rd_pending_q & up),
-      .wdata({rd_type_q, rd_beat_out_q, rd_last_q, buf_rdata}),
+      .wdata({buf_rdata[PAY_W+:FB_DREF_W], rd_type_q, rd_beat_out_q, rd_last_q, buf_rdata[PAY_W-1:0]}),
       .pop(out_pop),
       .rdata(out_head),
       .full(out_full),
@@ -450,11 +456,12 @@ module bl2_link_rx #(
   );
 
   assign dlv_valid = (pass_busy | ~out_empty) & up & dlv_en;
-  assign dlv_type = pass_busy ? pass_type_q[pass_rd_q] : out_head[OUT_W-1-:3];
+  assign dlv_type = pass_busy ? pass_type_q[pass_rd_q] : out_head[PAY_W+2+:3];
   assign dlv_beat = pass_busy ? ~pass_head0 : out_head[PAY_W+1];
   assign dlv_last = pass_busy ? ~(pass_head0 & pass_head1) : out_head[PAY_W];
   assign dlv_data = ~pass_busy ? out_head[PAY_W-1:0] :
                     pass_head0 ? pass0_data_q[pass_rd_q] : pass1_data_q[pass_rd_q];
+  assign dlv_ref = pass_busy ? pass_ref_q[pass_rd_q] : out_head[OUT_W-1-:FB_DREF_W];
 
   assign ack_value = expect_q - 1'b1;
   assign ack_held = up & held_q[expect_slot];

@@ -19,6 +19,7 @@ module bl2_link_tx #(
     msg_valid,
     msg_type,
     msg_data,
+    msg_ref,
     msg_ready,
     msg_second,
     ack_value,
@@ -63,6 +64,7 @@ module bl2_link_tx #(
   input wire msg_valid;
   input wire [2:0] msg_type;
   input wire [PAY_W-1:0] msg_data;
+  input wire [FB_DREF_W-1:0] msg_ref;  // header of beat 0 of a two-flit message
   output wire msg_ready;
   output wire msg_second;
   input wire [FB_MSEQ_W-1:0] ack_value;
@@ -151,6 +153,7 @@ module bl2_link_tx #(
   reg t1_init_ack_q;
   reg t1_init_credit_q;
   reg [PAY_W-1:0] t1_data_q;
+  reg [FB_DREF_W-1:0] t1_ref_q;
   reg [FB_MSEQ_W-1:0] ack_last_q;
 
   wire head_offset_ok = ((resend_head - seq_base_q) < unacked);
@@ -189,7 +192,7 @@ module bl2_link_tx #(
   wire [BUF_AW-1:0] buf_waddr;
   wire buf_re = issue_resend | (issue_second & second_resend_q);
   wire [BUF_AW-1:0] buf_raddr;
-  wire [PAY_W-1:0] buf_rdata;
+  wire [PAY_W+FB_DREF_W-1:0] buf_rdata;
 
   generate
     if (MULTI_EN != 0) begin : g_two_beats
@@ -203,7 +206,7 @@ module bl2_link_tx #(
 
   bl2_ram_1r1w #(
       .DEPTH(SLOTS * FLITS),
-      .WIDTH(PAY_W)
+      .WIDTH(PAY_W + FB_DREF_W)
   ) u_resend_buf (
       .clk(clk),
       .re(buf_re),
@@ -211,7 +214,7 @@ module bl2_link_tx #(
       .rdata(buf_rdata),
       .we(buf_we),
       .waddr(buf_waddr),
-      .wdata(msg_data)
+      .wdata({msg_ref, msg_data})
   );
 
   // ISSUE REGISTERS
@@ -282,6 +285,8 @@ module bl2_link_tx #(
   always @(posedge clk) begin
     if (take_new) t1_data_q <= msg_data;
     else t1_data_q <= {PAY_W{1'b0}};
+    if (take_new) t1_ref_q <= msg_ref;
+    else t1_ref_q <= {FB_DREF_W{1'b0}};
   end
 
   // FLIT BUILD
@@ -293,21 +298,29 @@ module bl2_link_tx #(
   assign init_payload[LK_INIT_CREDIT] = t1_init_credit_q;
   assign init_payload[PAY_W-1:LK_INIT_CREDIT+1] = {(PAY_W - LK_INIT_CREDIT - 1) {1'b0}};
 
-  wire [PAY_W-1:0] flit_payload = (t1_kind_q == KIND_RESEND) ? buf_rdata :
+  wire [PAY_W-1:0] flit_payload = (t1_kind_q == KIND_RESEND) ? buf_rdata[PAY_W-1:0] :
                                   (t1_kind_q == KIND_INIT) ? init_payload : t1_data_q;
+  wire [FB_DREF_W-1:0] flit_ref = (t1_kind_q == KIND_RESEND) ? buf_rdata[PAY_W+:FB_DREF_W] : t1_ref_q;
+  wire ref_flit = (MULTI_EN != 0) && !t1_last_q && (t1_kind_q != KIND_INIT) && (t1_kind_q != KIND_IDLE);
 
   assign nak_taken = t1_carries_ack & nak_valid;
   assign ack_sent = t1_carries_ack;
+
+  // The ack fields ride on the last flit, so beat 0 of a data message carries its tag reference
+  // in the same bits.
+  wire [FB_DREF_W-1:0] ack_fields = {
+    t1_carries_ack & ack_held,
+    nak_taken ? nak_seq : {FB_MSEQ_W{1'b0}},
+    nak_taken,
+    t1_carries_ack ? ack_value : {FB_MSEQ_W{1'b0}},
+    t1_carries_ack
+  };
 
   wire [FH_W-1:0] flit_hdr_body;
   assign flit_hdr_body[FH_TYPE_LSB+:3] = t1_type_q;
   assign flit_hdr_body[FH_MSEQ_LSB+:FB_MSEQ_W] = t1_seq_q;
   assign flit_hdr_body[FH_LAST] = t1_last_q;
-  assign flit_hdr_body[FH_ACKV] = t1_carries_ack;
-  assign flit_hdr_body[FH_ACK_LSB+:FB_MSEQ_W] = t1_carries_ack ? ack_value : {FB_MSEQ_W{1'b0}};
-  assign flit_hdr_body[FH_NAKV] = nak_taken;
-  assign flit_hdr_body[FH_NAK_LSB+:FB_MSEQ_W] = nak_taken ? nak_seq : {FB_MSEQ_W{1'b0}};
-  assign flit_hdr_body[FH_HELD] = t1_carries_ack & ack_held;
+  assign flit_hdr_body[FH_DREF_LSB+:FB_DREF_W] = ref_flit ? flit_ref : ack_fields;
   assign flit_hdr_body[FH_CRC_LSB+:FB_CRC_W] = {FB_CRC_W{1'b0}};
 
   wire [15:0] crc_in = t1_beat_q ? crc_run_q : LK_CRC_INIT;

@@ -80,12 +80,12 @@ module tb_link #(
   wire [2:0] lnk_r2_dlv_type[2];
   wire [R2_PAY_W-1:0] lnk_r2_dlv_data[2];
   logic [SLICES-1:0] fab_r2_dlv_ready[2];
-  wire [3:0] lnk_evt_valid[2];
-  wire [15:0] lnk_evt_unit[2];
-  wire [31:0] lnk_evt_code[2];
-  wire [4*BL2_PA_W-1:0] lnk_evt_addr[2];
-  wire [63:0] lnk_evt_syndrome[2];
-  wire [3:0] lnk_evt_fatal[2];
+  wire [4:0] lnk_evt_valid[2];
+  wire [19:0] lnk_evt_unit[2];
+  wire [39:0] lnk_evt_code[2];
+  wire [5*BL2_PA_W-1:0] lnk_evt_addr[2];
+  wire [79:0] lnk_evt_syndrome[2];
+  wire [4:0] lnk_evt_fatal[2];
 
   // LINKS AND WIRES
   tb_link_pair #(
@@ -536,7 +536,7 @@ module tb_link #(
 
   always @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
-      for (int port = 0; port < 4; port++) begin
+      for (int port = 0; port < 5; port++) begin
         if (lnk_evt_valid[side][port]) begin
           if (lnk_evt_unit[side][port*4+:4] != 4'd10) fail("event with a unit other than the link");
           if (lnk_evt_code[side][port*8+:8] < 8) events[side][lnk_evt_code[side][port*8+:8]]++;

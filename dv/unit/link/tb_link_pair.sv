@@ -75,12 +75,12 @@ module tb_link_pair #(
   output wire [2:0] lnk_r2_dlv_type[2];
   output wire [R2_PAY_W-1:0] lnk_r2_dlv_data[2];
   input logic [SLICES-1:0] fab_r2_dlv_ready[2];
-  output wire [3:0] lnk_evt_valid[2];
-  output wire [15:0] lnk_evt_unit[2];
-  output wire [31:0] lnk_evt_code[2];
-  output wire [4*BL2_PA_W-1:0] lnk_evt_addr[2];
-  output wire [63:0] lnk_evt_syndrome[2];
-  output wire [3:0] lnk_evt_fatal[2];
+  output wire [4:0] lnk_evt_valid[2];
+  output wire [19:0] lnk_evt_unit[2];
+  output wire [39:0] lnk_evt_code[2];
+  output wire [5*BL2_PA_W-1:0] lnk_evt_addr[2];
+  output wire [79:0] lnk_evt_syndrome[2];
+  output wire [4:0] lnk_evt_fatal[2];
 
   // FLITS ON THE WIRES
   wire tx_r1_valid[2];
