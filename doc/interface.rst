@@ -684,12 +684,16 @@ Header sideband
      - [30]
      - with ackv, 1 when the message after the acknowledged one is in the receive window and
        waits only for delivery to a slice
+   * - dref
+     - [30:12]
+     - beat 0 of ``R1_DATA`` only: the data tag that the message belongs to, layout below
    * - crc
      - [46:31]
      - CRC of the message, on the last flit; 0 on other flits
 
-The ack, nak and held fields are meaningful on the last flit of a message only, and are 0 on
-its other flits. A receiver acts on them only after the message's CRC has checked.
+The ack, nak and held fields are meaningful on the last flit of a message only. Beat 0 of an
+``R1_DATA`` message carries dref in the same bits instead. A receiver acts on any of them only
+after the message's CRC has checked.
 
 .. list-table::
    :header-rows: 1
@@ -751,9 +755,8 @@ its other flits. A receiver acts on them only after the message's CRC has checke
 
 Every region-2 message is one flit. The flits of one message are sent in consecutive cycles.
 Idle and init flits have last set. Init flits have mseq 0, and an idle flit carries in mseq
-the number that the sender's next new message will take. Data tags and data messages are paired
-in order: the ``k``-th data tag delivered on a link and direction describes the ``k``-th
-``R1_DATA`` message delivered there.
+the number that the sender's next new message will take. Each ``R1_DATA`` message names its data
+tag in dref, and is paired with it as described under `Identity and snoop credits`_.
 Types 4 to 6 on region 1 and 6 on region 2 are undefined, and a flit carrying one is treated as a
 CRC failure.
 
@@ -823,6 +826,27 @@ Fields are listed from bit 0. Unused bits are sent as 0 and ignored.
    * - poison
      - [40]
      - data tag only: the line is poisoned
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - dref field
+     - bits
+     - header bits
+     - meaning
+   * - rtag
+     - [9:0]
+     - [21:12]
+     - rtag of the data tag
+   * - seq
+     - [17:10]
+     - [29:22]
+     - its sequence number
+   * - code
+     - [18]
+     - [30]
+     - bit 0 of its code (0 data for a request, 1 cast-out data for the home)
 
 In messages about a cast-out (``R1_CO``, a data tag with code 1, a final response with an
 ``FR_CO_*`` code) the tracker field of rtag names a cast-out tracker (0 to 15). In all other
@@ -1038,9 +1062,26 @@ Every broadcast carries the requester tag and an 8-bit sequence number. The sequ
 advances on each broadcast of that tracker, including reissues, and is not reset when the
 tracker is reused. Every region-2 message quotes the tag, the sequence number and ``PA[13:6]``.
 A response that matches no outstanding broadcast, or matches a broadcast but not its line bits,
-is discarded and logged. A discarded data tag keeps its place in the pairing, so its data message
-is dropped with it. A data message that reaches the requester with no data tag ahead of it is
-dropped and logged as well.
+is discarded and logged.
+
+A die sends its data tags and data messages on each link in the same order, and each data message
+names its own tag in dref. The receiving link keeps the data tags in arrival order and pairs
+each data message with the oldest tag not yet paired, before either reaches a slice:
+
+* A data message that names that tag is delivered with it, to the requester for code 0 and to
+  the home's cast-out intake for code 1.
+* A data message that arrives while no tag waits is held until a tag arrives, because its own tag
+  may still be on its way on region 2. It counts toward the stall limit (see `Link layer`_).
+* A data message that names another tag while a tag waits is a stray. Both beats are dropped,
+  it is logged as requester code 5 with sequence number 0 and address 0, and the tag keeps its
+  place.
+
+A discarded data tag keeps its place in the pairing, so its data message is dropped with it. A
+data tag that no data message follows therefore makes every later data message on its link a
+stray until link init. At the requester, a paired data message that arrives before the partial
+response of the die that sent it waits for that response. It is used if that die answered IM Hit
+or the combined response still waits for data, and is dropped without an event once the request
+has been rejected or has moved on to a new sequence number.
 
 The requester holds snoop credits per target die and slice, ``SNP_CRD`` of each after link
 init. It broadcasts only with a credit at every enabled die, so region 1 never blocks. A cast-out
@@ -1404,8 +1445,9 @@ removal, so only a line changed after the flush, or a snooper's poisoned write-b
 
 The home takes the command into one of four cast-out buffers of the line's slice. The data tag
 may arrive before the command, since the regions are not ordered, but the data message always
-follows the command on region 1. It is taken into the buffer of the command with the same link,
-rtag and sequence number. From the command on, the home MM-rejects snoops of the line (rule 4).
+follows the command on region 1. The link pairs the data message with its tag as for any data
+message (see `Identity and snoop credits`_), and the home takes it into the buffer of the command
+with the same link, rtag and sequence number. From the command on, the home MM-rejects snoops of the line (rule 4).
 A core request of the home for the line waits from the command until the home's answer. A miss
 in that time would start its memory read with its lookup, ahead of a cast-out still on its way
 to memory, and the sender, once answered, no longer rejects the miss's broadcast.
