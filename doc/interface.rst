@@ -1447,7 +1447,8 @@ The home takes the command into one of four cast-out buffers of the line's slice
 may arrive before the command, since the regions are not ordered, but the data message always
 follows the command on region 1. The link pairs the data message with its tag as for any data
 message (see `Identity and snoop credits`_), and the home takes it into the buffer of the command
-with the same link, rtag and sequence number. From the command on, the home MM-rejects snoops of the line (rule 4).
+with the same link, rtag and sequence number. From the command on, the home MM-rejects snoops of
+the line (rule 4).
 A core request of the home for the line waits from the command until the home's answer. A miss
 in that time would start its memory read with its lookup, ahead of a cast-out still on its way
 to memory, and the sender, once answered, no longer rejects the miss's broadcast.

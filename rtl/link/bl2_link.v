@@ -711,11 +711,6 @@ module bl2_link #(
   assign dtag_push = r2_dlv_ready & r2_is_tag;
   assign dtag_pop = (r1_dlv_ready & r1_is_data & r1_dlv_last & ~r1_stray) | (~link_up & ~dtag_empty);
 
-  // The region-2 side never carries a reference.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [FB_DREF_W-1:0] r2_ref_unused = r2_dlv_ref;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // DELIVERY STALL
   // Each region counts the cycles in a row in which its delivery waits untaken, including a data
   // message that waits for its tag.

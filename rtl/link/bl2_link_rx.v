@@ -272,7 +272,7 @@ module bl2_link_rx #(
 
   always @(posedge clk) begin
     w_data_q <= fixed_data;
-    w_ref_q <= in_hdr_q[FH_DREF_LSB+:FB_DREF_W];
+    w_ref_q <= (MULTI_EN != 0) ? in_hdr_q[FH_DREF_LSB+:FB_DREF_W] : {FB_DREF_W{1'b0}};
   end
 
   // WINDOW STATE
