@@ -210,8 +210,8 @@ module bl2_sys_checker #(
       a_r1_second_beat: assert property (@(posedge clk) disable iff (settling) r1_valid && !r1_last |=> r1_valid && r1_last && r1_type == R1_DATA)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d R1_DATA second flit missing in the next cycle", d, l));
 
-      a_r1_first_flit_fields: assert property (@(posedge clk) disable iff (settling) r1_valid && !r1_last |-> r1_hdr[46:12] == '0)
-      else tb_fail("sys_chk", $sformatf("die %0d link %0d first flit of R1_DATA carries ack, nak or CRC fields", d, l));
+      a_r1_first_flit_fields: assert property (@(posedge clk) disable iff (settling) r1_valid && !r1_last |-> r1_hdr[46:31] == '0)
+      else tb_fail("sys_chk", $sformatf("die %0d link %0d first flit of R1_DATA carries a CRC field", d, l));
 
       // Init flits carry message number 0. The number of an idle flit is checked against the
       // sender's next new number with the message tracking below.
@@ -222,8 +222,8 @@ module bl2_sys_checker #(
       a_r2_idle_init_seq: assert property (@(posedge clk) disable iff (settling) r2_valid && r2_type == R2_INIT |-> r2_hdr[10:3] == '0)
       else tb_fail("sys_chk", $sformatf("die %0d link %0d region 2 init flit with a message number (header %h)", d, l, $sampled(r2_hdr)));
 
-      // The held bit is meaningful only beside an ack.
-      a_held_with_ack: assert property (@(posedge clk) disable iff (settling) (r1_valid && r1_hdr[30] |-> r1_hdr[12]) and (r2_valid && r2_hdr[30] |-> r2_hdr[12]))
+      // The held bit is meaningful only beside an ack, and beat 0 of a data message carries dref there.
+      a_held_with_ack: assert property (@(posedge clk) disable iff (settling) (r1_valid && r1_last && r1_hdr[30] |-> r1_hdr[12]) and (r2_valid && r2_hdr[30] |-> r2_hdr[12]))
       else tb_fail("sys_chk", $sformatf("die %0d link %0d sends held without ackv (region 1 %0d header %h, region 2 %0d header %h)", d, l,
                                         $sampled(r1_valid), $sampled(r1_hdr), $sampled(r2_valid), $sampled(r2_hdr)));
 
@@ -277,6 +277,7 @@ module bl2_sys_checker #(
 
   int        next_mseq[DIES*LINKS][2];
   logic [255:0] first_beat[DIES*LINKS];
+  logic [18:0] first_dref[DIES*LINKS];   // the data tag that beat 0 names
   data_tag_t data_tags[DIES*LINKS][$];
   line_t     request_line[int];        // broadcast key to line
   line_t     castout_line[int];        // cast-out key to line
@@ -381,6 +382,9 @@ module bl2_sys_checker #(
           return;
         end
         tag = data_tags[f].pop_front();
+        if (first_dref[f] != {tag.code[0], tag.key})
+          tb_fail("sys_chk", $sformatf("die %0d data message to die %0d names tag %h (code %0d), but its tag is %h (code %0d)",
+                                       d, e, first_dref[f][17:0], first_dref[f][18], tag.key, tag.code));
         if (tag.code == 4'd0) begin
           known = request_line.exists(int'(tag.key)) && tag.key[9:8] == 2'(e);
           if (known) line = request_line[int'(tag.key)];
@@ -490,6 +494,7 @@ module bl2_sys_checker #(
         end else begin
           if (!hdr[11]) begin
             first_beat[f] = lnk_tx_r1_data[f*256 +: 256];
+            first_dref[f] = hdr[30:12];
           end else if (int'(hdr[10:3]) == next_mseq[f][0]) begin
             next_mseq[f][0] = (next_mseq[f][0] + 1) % 256;
             region1_message(f, d, e, hdr[2:0], lnk_tx_r1_data[f*256 +: 256]);
