@@ -132,6 +132,7 @@
   `BL2_TEST("dma_remote_home", test_dma_remote_home())
   `BL2_TEST("pair_early_im_data", test_pair_early_im_data())
   `BL2_TEST("pair_stray_data", test_pair_stray_data())
+  `BL2_TEST("pair_stray_castout_data", test_pair_stray_castout_data())
   `BL2_TEST("dma_remote_held", test_dma_remote_held())
   `BL2_TEST("dma_remote_partial", test_dma_remote_partial())
   `BL2_TEST("layout_e2e", test_layout_e2e())

@@ -67,3 +67,29 @@
     fabric_report();
   endtask
 `endif
+
+`ifndef BL2_TB_UP
+  // CAST-OUT DATA AFTER A STRAY
+  // Die 1 sends a data message that names a cast-out tracker of its own with code 1 but has no
+  // data tag, and then casts out a changed line homed here. The home must install the cast-out's
+  // own data, and the stray must be logged as for the requester.
+  task automatic test_pair_stray_castout_data();
+    line_t line = fab_line(1, 56, 0, 0);
+    ldata_t stray;
+    int answer;
+    fab_clean_start();
+    die_owns(1, line, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    wait_all_idle();
+    clear_events();
+    for (int word = 0; word < 16; word++) stray[word*32+:32] = 32'hbad0_0000 | 32'(word);
+    g_die[0].u_bfm.send_stray_data(stray, bl2_rdie_pkg::data_ref((1 << 8) | 10'h00f, 200, 1));
+    repeat (100) @(posedge clk);
+    die_castout(1, line, answer);
+    expect_equal("home's answer to the cast-out", answer, 1);
+    core_expect(0, CMD_FETCH_RO, line, ST_GRANT_RO);
+    wait_all_idle();
+    expect_fab_event("after a stray cast-out data message", BL2_UNIT_FREQ, FREQ_STRAY, 1, line, 0, 1'b0, 1'b1);
+    expect_unit_count("after a stray cast-out data message", BL2_UNIT_FREQ, 1);
+    fabric_report();
+  endtask
+`endif
