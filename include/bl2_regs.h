@@ -175,6 +175,7 @@
 #define BL2_HOME_EVT_CO_REMOTE       7 /* remote-homed cast-out in a build with no fabric, line dropped */
 #define BL2_HOME_EVT_WR_POISON       8 /* memory write refused again after its retry, line listed poisoned */
 #define BL2_HOME_EVT_WR_LIST_FULL    9 /* as code 8 with the poison list full, line left stale (fatal) */
+#define BL2_HOME_EVT_WR_TIMEOUT      10 /* memory write response not back within TO_MEM, write kept outstanding */
 
 /* HOME EVENT SYNDROME */
 #define BL2_HOME_SYN_ID_LSB          0 /* 8 bits, AXI ID */

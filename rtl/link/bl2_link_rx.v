@@ -236,7 +236,7 @@ module bl2_link_rx #(
   reg w_valid_q;
   reg [FB_MSEQ_W-1:0] w_seq_q;
   reg [PAY_W-1:0] w_data_q;
-  reg [FB_DREF_W-1:0] w_ref_q;
+  wire [FB_DREF_W-1:0] w_ref;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,8 +272,22 @@ module bl2_link_rx #(
 
   always @(posedge clk) begin
     w_data_q <= fixed_data;
-    w_ref_q <= (MULTI_EN != 0) ? in_hdr_q[FH_DREF_LSB+:FB_DREF_W] : {FB_DREF_W{1'b0}};
   end
+
+  // A region without data messages keeps no data tag reference, so no register holds a constant.
+  generate
+    if (MULTI_EN != 0) begin : g_w_ref
+      reg [FB_DREF_W-1:0] ref_q;
+
+      always @(posedge clk) begin
+        ref_q <= in_hdr_q[FH_DREF_LSB+:FB_DREF_W];
+      end
+
+      assign w_ref = ref_q;
+    end else begin : g_w_no_ref
+      assign w_ref = {FB_DREF_W{1'b0}};
+    end
+  endgenerate
 
   // WINDOW STATE
   reg [FB_MSEQ_W-1:0] expect_q;  // next message to deliver
@@ -339,7 +353,7 @@ module bl2_link_rx #(
       .rdata(buf_rdata),
       .we(w_write),
       .waddr(buf_waddr),
-      .wdata({w_ref_q, w_data_q})
+      .wdata({w_ref, w_data_q})
   );
 
   // DELIVERY READ
@@ -384,7 +398,6 @@ module bl2_link_rx #(
   reg [2:0] pass_type_q[0:1];
   reg [PAY_W-1:0] pass0_data_q[0:1];
   reg [PAY_W-1:0] pass1_data_q[0:1];
-  reg [FB_DREF_W-1:0] pass_ref_q[0:1];
   reg pass_wr_q;
   reg pass_rd_q;
 
@@ -429,7 +442,6 @@ module bl2_link_rx #(
       if (pass_free[pass_slot]) begin
         pass_type_q[pass_slot] <= flit_type;
         pass0_data_q[pass_slot] <= in_msg_q ? w_data_q : fixed_data;
-        pass_ref_q[pass_slot] <= w_ref_q;
         pass1_data_q[pass_slot] <= fixed_data;
       end
     end
@@ -461,7 +473,26 @@ module bl2_link_rx #(
   assign dlv_last = pass_busy ? ~(pass_head0 & pass_head1) : out_head[PAY_W];
   assign dlv_data = ~pass_busy ? out_head[PAY_W-1:0] :
                     pass_head0 ? pass0_data_q[pass_rd_q] : pass1_data_q[pass_rd_q];
-  assign dlv_ref = pass_busy ? pass_ref_q[pass_rd_q] : out_head[OUT_W-1-:FB_DREF_W];
+  wire [FB_DREF_W-1:0] pass_ref;
+
+  generate
+    if (MULTI_EN != 0) begin : g_pass_ref
+      reg [FB_DREF_W-1:0] ref_q[0:1];
+      integer ref_slot;
+
+      always @(posedge clk) begin
+        for (ref_slot = 0; ref_slot < 2; ref_slot = ref_slot + 1) begin
+          if (pass_free[ref_slot]) ref_q[ref_slot] <= w_ref;
+        end
+      end
+
+      assign pass_ref = ref_q[pass_rd_q];
+    end else begin : g_no_pass_ref
+      assign pass_ref = {FB_DREF_W{1'b0}};
+    end
+  endgenerate
+
+  assign dlv_ref = pass_busy ? pass_ref : out_head[OUT_W-1-:FB_DREF_W];
 
   assign ack_value = expect_q - 1'b1;
   assign ack_held = up & held_q[expect_slot];
