@@ -44,6 +44,8 @@ module bl2_freq #(
     lfc_fab_first,
     lfc_fab_done_valid,
     lfc_fab_done_trk,
+    lfc_nohome_valid,
+    lfc_nohome_line,
     freq_go_valid,
     freq_go_trk,
     freq_go_fill,
@@ -167,6 +169,8 @@ module bl2_freq #(
   input wire lfc_fab_first;  // first attempt of this request, the reject count starts again
   input wire lfc_fab_done_valid;
   input wire [TRK_W-1:0] lfc_fab_done_trk;
+  input wire lfc_nohome_valid;  // a miss poisoned because no die is live to reach its home
+  input wire [BL2_LINE_W-1:0] lfc_nohome_line;
   output wire freq_go_valid;
   output wire [TRK_W-1:0] freq_go_trk;
   output wire [2:0] freq_go_fill;
@@ -908,6 +912,10 @@ module bl2_freq #(
       .co_gu_removed(co_gu_removed),
       .crd_evt_valid(crd_evt_valid),
       .crd_evt_link(crd_evt_link),
+      .lfc_nohome_valid(lfc_nohome_valid && !ras_partition),
+      .lfc_nohome_line(lfc_nohome_line),
+      .ras_home_shift(ras_home_shift),
+      .ras_home_map(ras_home_map),
       .freq_evt_valid(freq_evt_valid),
       .freq_evt_code(freq_evt_code),
       .freq_evt_addr(freq_evt_addr),

@@ -55,6 +55,10 @@ module bl2_freq_evt #(
     co_gu_removed,
     crd_evt_valid,
     crd_evt_link,
+    lfc_nohome_valid,
+    lfc_nohome_line,
+    ras_home_shift,
+    ras_home_map,
     freq_evt_valid,
     freq_evt_code,
     freq_evt_addr,
@@ -119,6 +123,10 @@ module bl2_freq_evt #(
   input wire co_gu_removed;
   input wire crd_evt_valid;
   input wire [1:0] crd_evt_link;
+  input wire lfc_nohome_valid;
+  input wire [BL2_LINE_W-1:0] lfc_nohome_line;
+  input wire [BL2_HOME_SHIFT_W-1:0] ras_home_shift;
+  input wire [BL2_HOME_MAP_W-1:0] ras_home_map;
   output wire freq_evt_valid;
   output wire [7:0] freq_evt_code;
   output wire [BL2_PA_W-1:0] freq_evt_addr;
@@ -171,6 +179,8 @@ module bl2_freq_evt #(
   reg [KINDS*BL2_PA_W-1:0] ev_addr;
   reg [KINDS*16-1:0] ev_syndrome;
   reg [1:0] pz_home_link;
+  wire pz_set = (dat_busy || pz_fire) && dat_poison && !dat_beat && !poison_fill_q[dat_trk];
+  wire [1:0] nohome_link = home_of(lfc_nohome_line, ras_home_shift, ras_home_map) - die_id - 2'd1;
 
   always @* begin
     stray_seen = rx_stray | rx_tag_stray | dat_stray;
@@ -202,14 +212,22 @@ module bl2_freq_evt #(
     ev_addr[EV_FV*BL2_PA_W+:BL2_PA_W] = {fv_exp_line, {BL2_LINE_OFF_W{1'b0}}};
     ev_link[EV_FV] = fv_exp_link;
 
-    // A poisoned fill made after a data time-out was logged by the time-out.
-    ev_set[EV_POISON] = (dat_busy || pz_fire) && dat_poison && !dat_beat && !poison_fill_q[dat_trk];
+    // A poisoned fill made after a data time-out was logged by the time-out. A miss that the
+    // LFC poisoned with no die live shares the kind, and is counted as lost when a fabric
+    // fill is logged in the same cycle.
+    ev_set[EV_POISON] = pz_set || lfc_nohome_valid;
     ev_code[EV_POISON*8+:8] = FQ_EVT_POISON;
-    ev_addr[EV_POISON*BL2_PA_W+:BL2_PA_W] = {line_q[dat_trk], {BL2_LINE_OFF_W{1'b0}}};
-    ev_link[EV_POISON] = pz_home_link;
-    ev_seq[EV_POISON] = seq_q[dat_trk];
-    for (l = 0; l < LW; l = l + 1) begin
-      if (dat_sel[l]) ev_link[EV_POISON] = l[1:0];
+    if (pz_set) begin
+      ev_addr[EV_POISON*BL2_PA_W+:BL2_PA_W] = {line_q[dat_trk], {BL2_LINE_OFF_W{1'b0}}};
+      ev_link[EV_POISON] = pz_home_link;
+      ev_seq[EV_POISON] = seq_q[dat_trk];
+      for (l = 0; l < LW; l = l + 1) begin
+        if (dat_sel[l]) ev_link[EV_POISON] = l[1:0];
+      end
+      if (lfc_nohome_valid) ev_extra[EV_POISON*3+:3] = 3'd1;
+    end else begin
+      ev_addr[EV_POISON*BL2_PA_W+:BL2_PA_W] = {lfc_nohome_line, {BL2_LINE_OFF_W{1'b0}}};
+      ev_link[EV_POISON] = nohome_link;
     end
 
     ev_set[EV_COMBINE] = cb_fire && (cb_bad || (cb_gone && !presp_out_q[cb]));

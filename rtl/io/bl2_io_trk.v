@@ -3,7 +3,8 @@ module bl2_io_trk #(
     parameter integer SLICE_ID = 0,
     parameter integer CORES = 16,
     parameter integer IO_TRK = 8,
-    parameter integer AXIS_PORTS = 1
+    parameter integer AXIS_PORTS = 1,
+    parameter integer FABRIC = 1
 ) (
     clk,
     rst_n,
@@ -613,7 +614,7 @@ module bl2_io_trk #(
     for (i = 0; i < IO_TRK; i = i + 1) begin
       home_pa = {18'd0, trk_line[i*LINE_W+:LINE_W], {BL2_LINE_OFF_W{1'b0}}};
       home_idx = home_pa[{1'b0, ras_home_shift}+:2];
-      trk_home_local[i] = (ras_home_map[home_idx*BL2_DIE_W+:BL2_DIE_W] == die_id);
+      trk_home_local[i] = (FABRIC == 0) || (ras_home_map[home_idx*BL2_DIE_W+:BL2_DIE_W] == die_id);
     end
   end
 

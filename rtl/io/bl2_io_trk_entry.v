@@ -393,6 +393,10 @@ module bl2_io_trk_entry #(
                   // The copy left before the owned pass, which booked no read slots and so
                   // chose no victim. The next pass allocates as a write that missed.
                   state_q <= T_PASS;
+                end else if (!owned_q && !home_local) begin
+                  // no die live to reach the home
+                  err_q <= 1'b1;
+                  state_q <= T_RET;
                 end else if (!write_q) begin
                   state_q <= T_MEMRD;
                 end else if (!merge_q && !owned_q) begin

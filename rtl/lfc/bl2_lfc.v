@@ -136,7 +136,9 @@ module bl2_lfc #(
     lfc_evt_valid,
     lfc_evt_code,
     lfc_evt_addr,
-    lfc_evt_syndrome
+    lfc_evt_syndrome,
+    lfc_nohome_valid,
+    lfc_nohome_line
 );
 
   `include "bl2_defs.vh"
@@ -285,6 +287,8 @@ module bl2_lfc #(
   output wire [7:0] lfc_evt_code;
   output wire [BL2_PA_W-1:0] lfc_evt_addr;
   output wire [15:0] lfc_evt_syndrome;
+  output reg lfc_nohome_valid;  // a miss whose home is out of reach with no die live
+  output reg [BL2_LINE_W-1:0] lfc_nohome_line;
 
   // TRACKER OUTPUTS
   wire [LFC_TRK-1:0] trk_valid;
@@ -656,7 +660,7 @@ module bl2_lfc #(
       .rst_n(rst_n),
       .req(want_rd),
       .fields(rd_fields),
-      .alt_valid(res_miss && (!freq_fab_on || pipe_res_home_local)),
+      .alt_valid(res_miss && pipe_res_home_local),
       .alt_fields({res_trk, res_line}),
       .ready(home_rd_ready),
       .out_valid(home_rd_valid),
@@ -1071,6 +1075,19 @@ module bl2_lfc #(
         evt_addr_q <= {BL2_PA_W{1'b0}};
         evt_syndrome_q <= stray_syndrome;
       end
+    end
+  end
+
+  // HOME OUT OF REACH
+  // With no die live a miss of a line homed on another die reads no memory and fills POISON.
+  // The requester logs it with its own poisoned fills.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfc_nohome_valid <= 1'b0;
+      lfc_nohome_line <= {BL2_LINE_W{1'b0}};
+    end else begin
+      lfc_nohome_valid <= res_miss && !freq_fab_on && !pipe_res_home_local;
+      if (res_miss) lfc_nohome_line <= res_line;
     end
   end
 

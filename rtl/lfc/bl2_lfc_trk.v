@@ -324,6 +324,9 @@ module bl2_lfc_trk #(
   // in the buffer of the next attempt.
   wire rej_ready = rej_q && !rd_need_q && mem_done && !xi_need_q && !xi_wait_q;
   wire miss_fab = ((res_code == RC_MISS) || (res_code == RC_FABRIC)) && fab_on;
+  // With no die live, a line homed on another die has no source, so its fill is poisoned
+  // with no beats to wait for.
+  wire home_gone = !fab_on && !res_home_local;
 
   // STALE MEMORY READ
   // A read issued before a remote cast-out of the line reached the home returns the older
@@ -526,12 +529,12 @@ module bl2_lfc_trk #(
               vic_line_q <= res_vic_line;
               vic_rd_q <= 1'b0;
               xi_need_q <= 1'b0;
-              rd_need_q <= !rd_bypass;
+              rd_need_q <= !rd_bypass && !home_gone;
               rd_out_q <= rd_bypass;
-              beats_q <= 2'b00;
+              beats_q <= home_gone ? 2'b11 : 2'b00;
               fbeats_q <= 2'b00;
               src_fab_q <= 1'b0;
-              poison_q <= 1'b0;
+              poison_q <= home_gone;
               status_q <= FK_WRITE;
               fab_used_q <= 1'b0;
               fab_wait_q <= 1'b0;
@@ -553,12 +556,12 @@ module bl2_lfc_trk #(
               xi_need_q <= vic_xi;
               // Only a line homed here is read from local memory, and its read starts with the
               // broadcast. Fabric data for a remote home arrives on the same return bus.
-              rd_need_q <= !rd_bypass && (!fab_on || res_home_local);
+              rd_need_q <= !rd_bypass && res_home_local;
               rd_out_q <= rd_bypass;
-              beats_q <= 2'b00;
+              beats_q <= home_gone ? 2'b11 : 2'b00;
               fbeats_q <= 2'b00;
               src_fab_q <= fab_on && !res_home_local;
-              poison_q <= 1'b0;
+              poison_q <= home_gone;
               status_q <= FK_ALONE;
               fab_used_q <= fab_on;
               fab_wait_q <= fab_on;

@@ -514,6 +514,8 @@ module bl2_slice #(
   wire lfc_fab_first;
   wire lfc_fab_done_valid;
   wire [BL2_TRK_ID_W-1:0] lfc_fab_done_trk;
+  wire lfc_nohome_valid;
+  wire [BL2_LINE_W-1:0] lfc_nohome_line;
   wire freq_go_valid;
   wire [BL2_TRK_ID_W-1:0] freq_go_trk;
   wire [2:0] freq_go_fill;
@@ -1032,7 +1034,9 @@ module bl2_slice #(
       .lfc_evt_valid(lfc_evt_valid),
       .lfc_evt_code(lfc_evt_code),
       .lfc_evt_addr(lfc_evt_addr),
-      .lfc_evt_syndrome(lfc_evt_syndrome)
+      .lfc_evt_syndrome(lfc_evt_syndrome),
+      .lfc_nohome_valid(lfc_nohome_valid),
+      .lfc_nohome_line(lfc_nohome_line)
   );
 
   // XI ENGINE
@@ -1211,7 +1215,8 @@ module bl2_slice #(
       .SLICE_ID(SLICE_ID),
       .CORES(CORES),
       .IO_TRK(IO_TRK),
-      .AXIS_PORTS(AXIS_PORTS)
+      .AXIS_PORTS(AXIS_PORTS),
+      .FABRIC(FABRIC)
   ) u_io (
       .clk(clk),
       .rst_n(rst_n),
@@ -1451,6 +1456,8 @@ module bl2_slice #(
           .lfc_fab_first(lfc_fab_first),
           .lfc_fab_done_valid(lfc_fab_done_valid),
           .lfc_fab_done_trk(lfc_fab_done_trk),
+          .lfc_nohome_valid(lfc_nohome_valid),
+          .lfc_nohome_line(lfc_nohome_line),
           .freq_go_valid(freq_go_valid),
           .freq_go_trk(freq_go_trk),
           .freq_go_fill(freq_go_fill),
@@ -1720,6 +1727,8 @@ module bl2_slice #(
         lfc_fab_first,
         lfc_fab_done_valid,
         lfc_fab_done_trk,
+        lfc_nohome_valid,
+        lfc_nohome_line,
         pipe_snp_ready,
         pipe_res_home_local,
         pipe_res_vec,
