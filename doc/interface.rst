@@ -1000,8 +1000,9 @@ data messages. A data tag with poison set makes the fill poisoned, and the core 
 
 With no live die (no link that is both enabled and up) a request that needs the fabric is not
 broadcast. It combines on its own entry at once, as in the UP build, whether the links were
-disabled or lost. A miss is then filled from memory, under the partition rules of `Link init and
-link down`_ when a link was lost. An exclusive request on a line held here ``MC_RO`` or
+disabled or lost. A miss of a line homed on this die is then filled from memory, under the
+partition rules of `Link init and link down`_ when a link was lost. A miss of a line homed on
+another die is answered ``POISON`` (requester code 8). An exclusive request on a line held here ``MC_RO`` or
 ``IM_MC_RO*`` keeps its line and data, as after a Local IM Hit or a Miss from every die, and is
 granted ``IM_CX`` (``IM_CX_CH`` from a CH state) once its own cores are invalidated. It is not
 answered ``ERROR`` and logs nothing. The exception is the re-init after lost snoop credits, in
@@ -1818,8 +1819,10 @@ below) as an I/O job with ``io_job_win`` set and ``n`` in its line field.
    * - poisoned line read
      - ``RRESP`` = ``SLVERR`` and ``RUSER`` = 1 on its beats, logged as I/O code 5
    * - line failed by the reject limit, a memory error, a partial write into a poisoned line, a
-       window entry that is not ``RSV``, a write of a multicopy line while no link is live, or a
-       write of a line homed on another die given up after its lookups found no way for the line
+       window entry that is not ``RSV``, a write of a multicopy line while no link is live, a
+       read or write that misses a line homed on another die while no link is live (no access to
+       this die's memory), or a write of a line homed on another die given up after its lookups
+       found no way for the line
      - ``SLVERR`` on its beats with ``RUSER`` = 1 (read) or on B (write), logged as I/O code 5;
        the reject limit is logged first by the requester (code 6)
 
