@@ -164,3 +164,4 @@
 `include "bl2_tests_layout.svh"
 `endif
 `include "bl2_tests_portfix_b.svh"
+`include "bl2_tests_remhome.svh"
