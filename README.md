@@ -60,7 +60,7 @@ test `layout_e2e` runs it end to end.
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
-| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (in CI; 8 min 28 s on 8 processors on a clean clone, see `dv/README.rst`) |
+| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (in CI; 4 min 18 s on 8 processors in the last clean-clone run, see `dv/README.rst`) |
 | `make formal-long` | the link PDR proof, the cover of two transactions on a line, and the tasks with a model of a second die at the fabric multiplexer's ports (outside CI) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
 | `make pnr` | the reduced build through synthesis, the netlist test, place and route |
@@ -70,10 +70,10 @@ test `layout_e2e` runs it end to end.
 
 `.ci/run` installs what it needs and runs `make lint`, `make test`, `make mutants-ci`, `make elab`
 and `make formal`, and prints the wall time of each. The test and mutant runners start one job per
-processor (`nproc`). One run on a clean clone took about 34 minutes on 8 processors (lint 379 s,
-test 1,103 s with 8,477 s of simulator CPU time, mutants-ci 153 s, elab 12 s, formal 388 s),
-against the half hour that CI aims at; on two processors its CPU time gives an estimate near the
-two-hour limit, which was not measured (in the known-issues list). The times of each target are in `dv/README.rst`.
+processor (`nproc`). The last run on a clean clone of commit f7060a6 took 20 minutes on 8 processors
+(lint 230 s, test 607 s with 4,560 s of simulator CPU time, mutants-ci 104 s, elab 8 s, formal
+258 s), with a synthesis run beside its last minutes; a run on two processors was not measured (in
+the known-issues list). The times of each target are in `dv/README.rst`.
 
 ## Features
 
@@ -105,7 +105,9 @@ Built and tested at the top level:
   retry after a reject and SLVERR at the reject limit, and a write that has taken its line but
   finds no way for it given up after `LIMITS.REJECT` lookups, answered SLVERR, with a poisoned
   copy sent to the line's home
-- a memory read that times out twice keeps its AXI ID blocked until its late data has been dropped
+- a memory read that times out twice keeps its AXI ID blocked until its late data has been dropped,
+  and the trackers that own that ID take no new work meanwhile; a memory write whose response is
+  late is logged once
 - the fabric requester and snooper: misses broadcast to every enabled die with snoop credits and
   per-tracker sequence numbers, partial responses combined by rank with an explicit data source,
   remote intervention with XIs at the snooper, exclusive upgrade (combined on its own entry and
@@ -135,7 +137,8 @@ Built and tested at the top level:
   as a write-back cast-out that the home never installs when the home is another die) and the
   flush of a downed die's snoops
 - the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
-  neighbour check at link init, a check that every delivered data message is whole, a delivery
+  neighbour check at link init, a check that every delivered data message is whole, data
+  messages that name their data tag, with a stray one dropped and logged, a delivery
   stall limit (`TO_LINK.STALL`) that takes a link with a stuck slice down once, and the fabric
   partition state, in which fills and DMA reads from memory are answered POISON until software
   clears it
@@ -180,10 +183,10 @@ the stream. The intervention figures use 24-cycle links.
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | met: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build; the fabric bench and `unit.pipe` are left out; `make coverage` still fails, because 42 of the 77 cover point bins were missed and seven groups of the test plan's cover points have no bin yet | `make coverage` |
-| full-size synthesis at 2.78 ns | no negative slack | -909.8 ps worst setup slack, total -8,839,469 ps, 2,441,124 cells on the present RTL plus a shorter memory read path and set hold since taken out (quiet machine), missed; the best figure, -595.3 ps (total -2,822,666 ps, 2,382,218 cells), came after two attempts at the fabric paths and before the entry pass, the XI engine's same-cycle offer and the shorter memory read, which lead the worst paths now: from the requester's data-tag queue head through the fill slot and the core egress into the LFC's admission block, and from the same register to the core XI ports | `make synth` |
-| the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | 11 ps worst setup slack, 69,031 cells; the pass slots' paths from the CRC check to the delivery pointer have 355 ps (read with extra path reports in a copy of the synthesis script); -205 ps before the send window's count was taken off the slices' ready | `make synth-unit UNIT=link` |
-| synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,571 cycles with the same output as the RTL, and no control output was unknown from the second clock edge of reset on; run at commit 26f2686, older than the present RTL, on the netlist that synthesis had last written then, whose source commit the run did not record | `make pnr-netlist-test` |
-| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed: on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros; the RTL has changed since), detailed routing from the saved global route stopped at 2,258 router DRC violations, most of them spacing and shorts on M4, with one net open on M1 (the same count in two runs); parasitic extraction refuses the layout for its 334 connection faults, so the final report and the report reader fail; extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC (port paths) and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC; after global routing the worst setup slack was +166 ps and the worst hold slack -308.8 ps over both corners; no equivalence proof | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
+| full-size synthesis at 2.78 ns | no negative slack | missed: -1,157.7 ps worst setup slack, total -8,419,879 ps, 2,382,992 cells on commit f7060a6; the worst paths run from the head of the requester's data-tag queue to the core XI ports, as in the run before this round's mends, where they passed the fill slot, the XI engine's same-cycle offer and the XI bypass; -988.1 ps on commit c4d1fcb, before the data tag reference and the home's changes, and -909.8 ps before this round's mends; the best figure, -595.3 ps (total -2,822,666 ps, 2,382,218 cells), came before the entry pass, the XI engine's same-cycle offer and the shorter memory read | `make synth` |
+| the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | -184.5 ps worst setup slack, 42,340 cells, missed, with the data tag reference in the link (commit f7060a6), from the region-1 transmit sequence counter through the send window into the slots' resend counts; an earlier run, before that reference, gave 11 ps and 69,031 cells | `make synth-unit UNIT=link` |
+| synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit f7060a6 (808,230 cells), and the known-output checker found no control output unknown from the second clock edge of reset on | `make pnr-netlist-test` |
+| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, and not rerun on the present RTL: on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros), detailed routing from the saved global route stopped at 2,258 router DRC violations, most of them spacing and shorts on M4, with one net open on M1 (the same count in two runs); parasitic extraction refuses the layout for its 334 connection faults, so the final report and the report reader fail; extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC (port paths) and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC; after global routing the worst setup slack was +166 ps and the worst hold slack -308.8 ps over both corners; no equivalence proof | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
 
 `make pnr` lays out the reduced build (`PARAMS_pnr` in the Makefile: `bl2_mp_top` with two slices
 of 128 KB, four cores and one link). It routes the design, but the route does not close and its
