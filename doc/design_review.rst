@@ -22,6 +22,8 @@ and a row without one stays open.
   and the rows say how the built design meets each case.
 * DR-41 to DR-52 were found by the tests and proofs written for the fabric and DMA rules, or by
   reading them.
+* DR-53 to DR-65 were found at the ports by a later review of the built block. Each has a test
+  that failed before its fix.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
@@ -520,3 +522,90 @@ covered" until a test exists.
        comes after that tracker has left still demotes the line, as the specification says.
      - ``demote_own_fetch`` and ``unit.pipe`` (a directed ``DEMOTE`` beside the core's own and
        another core's tracker); ``make formal``, task ``opening``
+   * - DR-53
+     - high
+     - A memory read that is never answered keeps its ID blocked. Its core-request tracker is
+       freed after the poisoned fill and takes the next miss, whose read carries the blocked ID,
+       and every later read of the slice waits behind it.
+     - A tracker that owns a blocked ID takes no new work (core-request, I/O and the snoop
+       trackers that share the ID), and no other read of the slice waits behind it.
+     - ``mem_read_lost_id`` (MP and UP), ``mem_lost_read_trackers``; pass
+   * - DR-54
+     - high
+     - An IM die sends its data tag and data ahead of its own partial response. The requester
+       queued the tag as not taken and dropped the data with no event, so the grant was
+       poisoned after ``TO_FRESP`` and the die's stores were lost.
+     - The requester decides at the data message's arrival, and early data waits for that die's
+       partial response.
+     - ``fab_early_im_data``, ``pair_early_im_data``; pass
+   * - DR-55
+     - high
+     - A data message with no data tag ahead of it was paired with the next tag on its link, so
+       every later fill over the link took the previous message's data.
+     - Each data message names its data tag (``dref``). The link delivers one that names the
+       oldest unpaired tag, holds one while no tag waits, and drops and logs any other.
+     - ``fab_stray_data``, ``pair_stray_data``, ``pair_stray_castout_data``; pass
+   * - DR-56
+     - high
+     - With every link disabled, a miss of a line homed on the removed die read this die's memory
+       and was granted as good data, and a DMA access did the same.
+     - Such a miss is answered ``POISON`` (requester code 8) with no memory read, and such a DMA
+       access fails with ``SLVERR``.
+     - ``removed_home_miss``, ``removed_home_dma``; pass
+   * - DR-57
+     - high
+     - A combined response that reaches a snoop tracker in the cycle its XI job completes was
+       recorded but never acted on, so no data or final response was sent and the line hung.
+     - The completion takes a combined response of the same cycle into account.
+     - ``snoop_cresp_at_xi_done`` (both forms), ``unit.fabric.cresp_xi_done``; pass
+   * - DR-58
+     - high
+     - A cast-out toward a link held in per-link reset with its enable set was never sent and
+       never given up, so requests of its line hung.
+     - Its ``TO_FRESP`` timer keeps running while the link is down, each expiry counts as a send,
+       and it is given up at the send limit (code 11).
+     - ``castout_link_reset``, ``unit.fabric.castout_link_reset``; pass
+   * - DR-59
+     - high
+     - The pipeline arbiter's pointer moved on every grant, so a class eligible only in cycles
+       where another class was eligible too (a DMA fill pass behind core re-passes, with scrub
+       grants between) was never granted.
+     - A class passed over while not held waits, and waiting classes go oldest first ahead of the
+       round robin, so a class is passed over at most six times while not held.
+     - ``io_fill_starve_delete.up``, ``unit.pipe`` (class fairness case); pass
+   * - DR-60
+     - high
+     - With one cast-out tracker per slice the home's intake for remote cast-outs and give-up
+       write-backs never started.
+     - The smallest legal pool is three cast-out trackers, and the proof build uses three.
+     - ``castout_small_home`` (both forms), ``sys_castout.small``; pass
+   * - DR-61
+     - medium
+     - An ``UNTOUCH`` or ``DEMOTE`` sent beside the same core's own fetch waited for the fill's
+       bank write, passed after the fetch's tracker had left and cleared the core's bit.
+     - Only a ``STORE`` waits for the fill's bank write.
+     - ``untouch_own_fetch_slow`` and ``demote_own_fetch_slow`` (MP and UP), ``unit.pipe``; pass
+   * - DR-62
+     - medium
+     - A partial response repeated in the cycle its set combines was taken into the finished
+       set and not logged.
+     - A partial response that arrives in the combine cycle counts as arriving after it (code 5).
+     - ``fab_dup_presp_combine``, ``unit.fabric.dup_presp_b2b`` and ``dup_presp_b2b_final``; pass
+   * - DR-63
+     - medium
+     - A memory write whose response never came was not logged.
+     - Each write is timed from its AW handshake and its expiry logged once (home code 10).
+     - ``mem_write_lost_b`` (UP and MP), ``unit.home_axi``; pass
+   * - DR-64
+     - low
+     - ``irq_error`` and ``irq_fatal`` were the AND of two flops, so a write that clears the
+       enable at the edge an event sets the status could pulse the output.
+     - Both outputs are flops, one cycle behind the register bits.
+     - ``unit.ras``; passes (the pulse itself cannot be shown in a zero-delay simulation)
+   * - DR-65
+     - low
+     - The coherence checker took a ``GRANT_EX`` answering a fetch sent before the same core's
+       ``FETCH_RO`` as making the core exclusive, and fired on legal input.
+     - The checker follows the core contract: from its own ``FETCH_RO`` or ``DEMOTE`` on, a core
+       holds the line read-only until granted a fetch sent after it.
+     - ``fetch_ex_then_ro`` (MP and UP); ``make formal``, task ``opening``
