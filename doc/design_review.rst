@@ -24,6 +24,8 @@ and a row without one stays open.
   reading them.
 * DR-53 to DR-65 were found at the ports by a later review of the built block. Each has a test
   that failed before its fix.
+* DR-66 to DR-69 come from a review of the data tag pairing (each data message names its tag) by
+  a reviewer who had no part in it.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
@@ -609,3 +611,35 @@ covered" until a test exists.
      - The checker follows the core contract: from its own ``FETCH_RO`` or ``DEMOTE`` on, a core
        holds the line read-only until granted a fetch sent after it.
      - ``fetch_ex_then_ro`` (MP and UP); ``make formal``, task ``opening``
+   * - DR-66
+     - high
+     - A misbehaving die sends one data tag twice under new link numbers. The copy stays at the
+       head of the receiving link's tag queue, every later data message from that die is a
+       stray, its IM fills are poisoned after it gave the lines up, and once the strays fill the
+       queue the stall limit takes the link down as a fatal loss.
+     - None yet. Everything is logged and nothing is delivered to the wrong request, but the
+       link is lost. A data message that names a tag further back in the queue would let the
+       link drop the older tags and pair it with its own.
+     - not yet covered (``weakness:stray-data-tag``)
+   * - DR-67
+     - medium
+     - One stray data message on a link that then carries no data is held for a tag that never
+       comes, blocks region 1 and takes the link down at the stall limit.
+     - None yet. A shorter bound of its own, past which a late tag must have been replayed,
+       would let the link drop it as a stray instead.
+     - not yet covered (``weakness:stray-data-idle``)
+   * - DR-68
+     - medium
+     - Early IM data waits for its die's partial response while that die sends 16 more data tags;
+       the tag queue fills, region 2 stops with the partial response behind it, and the request
+       aborts at ``TO_PRESP``.
+     - None yet. Requiring the snooper to send its partial response no later than its data tag
+       would remove the wait.
+     - not yet covered (``weakness:pairing-tag-queue-full``)
+   * - DR-69
+     - low
+     - The specification let early data wait after its attempt had aborted, and did not require
+       ``TO_PRESP`` below the stall limit, under which a late partial response takes the link down.
+     - The specification now drops such data without an event once its attempt has combined,
+       as the design does, and lists ``TO_PRESP`` < ``TO_LINK.STALL`` among the timer orders.
+     - ``pair_early_im_data`` (the early data case); the aborted attempt is not run

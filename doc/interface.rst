@@ -949,8 +949,8 @@ per-link reset bit is cleared. Each region runs it alone:
    credits (see `Identity and snoop credits`_), and is 0 otherwise.
 2. An end that receives a good ``INIT`` flit from its neighbour sends ``INIT`` flits with
    bit ``[2]`` = 1. The neighbour of link ``l`` of die ``d`` is die ``(d + l + 1) mod 4``.
-3. An end that has sent bit 1 and receives a good ``INIT`` flit with bit 1 from its neighbour is
-   up.
+3. An end that has sent bit ``[2]`` = 1 and receives a good ``INIT`` flit with bit ``[2]`` = 1
+   from its neighbour is up.
 
 An ``INIT`` flit that carries any other die id is ignored, so the link stays down while the wiring
 or the die ids are wrong. The first such flit after the enable is set, or after the link was last
@@ -1094,10 +1094,11 @@ each data message with the oldest tag not yet paired, before either reaches a sl
 
 A discarded data tag keeps its place in the pairing, so its data message is dropped with it. A
 data tag that no data message follows therefore makes every later data message on its link a
-stray until link init. At the requester, a paired data message that arrives before the partial
-response of the die that sent it waits for that response. It is used if that die answered IM Hit
-or the combined response still waits for data, and is dropped without an event once the request
-has been rejected or has moved on to a new sequence number.
+stray until link init. At the requester, a paired data message that arrives while its attempt
+(the sequence number in dref) still collects partial responses, and before the partial response
+of the die that sent it, waits for that response and is used if that die answered IM Hit. Once
+the attempt has combined, the data is used only while the request waits for its data. Otherwise
+it is dropped without an event (a reject, an ``ABORT``, a completion or a newer attempt).
 
 The requester holds snoop credits per target die and slice, ``SNP_CRD`` of each after link
 init. It broadcasts only with a credit at every enabled die, so region 1 never blocks. A cast-out
@@ -1557,6 +1558,7 @@ slow but legal core or memory is still producing:
 * ``TO_PRESP`` < ``TO_SNP``
 * ``TO_CRESP`` x ``LIMITS.QUERY`` <= ``TO_SNP``
 * ``TO_MEM`` < ``TO_FRESP``
+* ``TO_PRESP`` < ``TO_LINK.STALL``
 
 .. list-table::
    :header-rows: 1
