@@ -200,7 +200,7 @@ module bl2_freq_co #(
   assign co_start = (eng_q == E_IDLE) && co_pick_any;
 
   wire [1:0] fco_home = home_of(home_fco_line, ras_home_shift, ras_home_map);
-  wire [1:0] fco_link = fco_home - die_id - 2'd1;
+  wire [1:0] fco_link = link_of_die(fco_home, die_id);
   wire eng_link_live = live[eng_link_q];
 
   assign freq_fco_ready = 1'b1;

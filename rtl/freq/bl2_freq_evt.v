@@ -180,7 +180,7 @@ module bl2_freq_evt #(
   reg [KINDS*16-1:0] ev_syndrome;
   reg [1:0] pz_home_link;
   wire pz_set = (dat_busy || pz_fire) && dat_poison && !dat_beat && !poison_fill_q[dat_trk];
-  wire [1:0] nohome_link = home_of(lfc_nohome_line, ras_home_shift, ras_home_map) - die_id - 2'd1;
+  wire [1:0] nohome_link = link_of_die(home_of(lfc_nohome_line, ras_home_shift, ras_home_map), die_id);
 
   always @* begin
     stray_seen = rx_stray | rx_tag_stray | dat_stray;
@@ -188,7 +188,7 @@ module bl2_freq_evt #(
     for (l = LW - 1; l >= 0; l = l - 1) begin
       if (stray_seen[l]) stray_link = l[1:0];
     end
-    pz_home_link = cr_ddie_q[dat_trk] - die_id - 2'd1;
+    pz_home_link = link_of_die(cr_ddie_q[dat_trk], die_id);
 
     ev_set = {KINDS{1'b0}};
     ev_extra = {KINDS * 3{1'b0}};
@@ -276,7 +276,7 @@ module bl2_freq_evt #(
     ev_set[EV_DATA] = data_take;
     ev_code[EV_DATA*8+:8] = FQ_EVT_DATA_TIMEOUT;
     ev_addr[EV_DATA*BL2_PA_W+:BL2_PA_W] = {line_q[data_pick], {BL2_LINE_OFF_W{1'b0}}};
-    ev_link[EV_DATA] = cr_ddie_q[data_pick] - die_id - 2'd1;
+    ev_link[EV_DATA] = link_of_die(cr_ddie_q[data_pick], die_id);
     ev_seq[EV_DATA] = seq_q[data_pick];
 
     for (l = 0; l < KINDS; l = l + 1) begin

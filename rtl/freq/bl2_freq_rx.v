@@ -359,7 +359,7 @@ module bl2_freq_rx #(
     pz_first = {TRK_W{1'b0}};
     pz_first_any = 1'b0;
     for (t = NTRK - 1; t >= 0; t = t - 1) begin
-      pz_link = cr_ddie_q[t] - die_id - 2'd1;
+      pz_link = link_of_die(cr_ddie_q[t], die_id);
       want_poison[t] = (state_q[t] == Q_OWNED) && data_wait_q[t] && (poison_fill_q[t] ||
           ((cr_dsrc_q[t] == DSRC_MEMORY) && ((pz_link >= LW[1:0]) || (!live[pz_link] && !credit_held[pz_link]))));
       if (want_poison[t]) begin

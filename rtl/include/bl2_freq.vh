@@ -64,6 +64,14 @@ function [1:0] die_of_link;
   end
 endfunction
 
+function [1:0] link_of_die;
+  input [1:0] other;
+  input [1:0] die;
+  begin
+    link_of_die = other - die - 2'd1;
+  end
+endfunction
+
 function is_exclusive;
   input [2:0] cmd;
   begin
