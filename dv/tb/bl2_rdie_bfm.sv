@@ -531,6 +531,8 @@ module bl2_rdie_bfm #(
 
   // A data tag and its data message leave together, so tag order equals data order.
   bit bad_ecc_next = 0;
+  bit tag_only_next = 0;
+  r2_t dtag_sent[line_t];              // newest data tag sent for each line
 
   function automatic void send_data(int rtag, int seq, line_t line, int code, ldata_t value, int delay = 0,
                                     bit poison = 0, int tag_delay = 0);
@@ -543,8 +545,18 @@ module bl2_rdie_bfm #(
     msg.beat1 = value[511:256];
     msg.bad_ecc = bad_ecc_next;
     bad_ecc_next = 0;
+    dtag_sent[line] = tag;
     send_r2(tag, delay + tag_delay);
-    send(0, msg, delay);
+    if (!tag_only_next) send(0, msg, delay);
+    tag_only_next = 0;
+  endfunction
+
+  // A copy of the newest data tag sent for a line, as a new region-2 message. Returns the copy's
+  // sequence number, or -1 when no data tag was sent for the line.
+  function automatic int send_tag_copy(line_t line, int delay = 0);
+    if (!dtag_sent.exists(line)) return -1;
+    send_r2(dtag_sent[line], delay);
+    return dtag_sent[line].seq;
   endfunction
 
   function automatic void protocol_step();
@@ -746,6 +758,7 @@ module bl2_rdie_bfm #(
       if ((code == R_IM_HIT || code == R_IM_HIT_XI) && !how.no_data && how.data_first) begin
         ldata_t value = st_valid(st) ? me.data[line] : bl2_ref_model::value_of(line);
         bad_ecc_next = how.bad_ecc;
+        tag_only_next = how.tag_only;
         send_data(b.rtag, b.seq, line, 0, value, delay, 0, how.tag_delay);
         im_pending[line] = 1;
       end
@@ -754,6 +767,7 @@ module bl2_rdie_bfm #(
       if ((code == R_IM_HIT || code == R_IM_HIT_XI) && !how.no_data && !how.data_first) begin
         ldata_t value = st_valid(st) ? me.data[line] : bl2_ref_model::value_of(line);
         bad_ecc_next = how.bad_ecc;
+        tag_only_next = how.tag_only;
         send_data(b.rtag, b.seq, line, 0, value, delay, 0, how.tag_delay);
         im_pending[line] = 1;
       end
@@ -815,8 +829,10 @@ module bl2_rdie_bfm #(
         if (!s.home) tb_fail(who(), $sformatf("combined response names die %0d memory for %s, which it does not home",
                                               DIE, bl2_ref_model::lname(line)));
         home_busy[line] = 1;
-        if (!s.how.no_data)
+        if (!s.how.no_data) begin
+          tag_only_next = s.how.tag_only;
           send_data(s.b.rtag, s.b.seq, line, 0, me.read_memory(line), mem_latency, me.memory_poisoned(line));
+        end
         delay = mem_latency + 1;
         fork_home_release(line, mem_latency);
       end

@@ -305,6 +305,7 @@ package bl2_rdie_pkg;
     int     fresp_copy;    // cycles to a second copy of the final response, 0 for none
     bit     data_first;    // IM data tag and message sent four cycles ahead of the partial response
     int     tag_delay;     // cycles from the IM data message to its data tag
+    bit     tag_only;      // IM data or home memory data sent as a data tag alone, never its data message
   } misbehave_t;
 
   function automatic misbehave_t misbehave_none();
@@ -321,6 +322,7 @@ package bl2_rdie_pkg;
     m.fresp_copy = 0;
     m.data_first = 0;
     m.tag_delay = 0;
+    m.tag_only = 0;
     return m;
   endfunction
 
