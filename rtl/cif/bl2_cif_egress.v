@@ -114,14 +114,33 @@ module bl2_cif_egress #(
   wire [SLICES-1:0] fill_busy;
   wire [SRC-1:0] arb_req = head_valid & ~{{(SRC - SLICES) {1'b0}}, fill_busy};
 
+  // The round robin sees each slice's fill slot just ahead of that slice's line slots. The line
+  // slots are held while the fill slot has a line, and this order puts them first in turn once
+  // that line has gone, so that a stream of fills cannot keep them waiting.
+  wire [SRC-1:0] turn_req;
+  wire [SRC-1:0] turn_grant;
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < SLICES; pair = pair + 1) begin : gen_turn
+      assign turn_req[2*pair] = arb_req[FILL_SRC+pair];
+      assign turn_req[2*pair+1] = arb_req[pair];
+      assign grant[FILL_SRC+pair] = turn_grant[2*pair];
+      assign grant[pair] = turn_grant[2*pair+1];
+    end
+  endgenerate
+
+  assign turn_req[2*SLICES+:2] = arb_req[SLICES+:2];
+  assign grant[SLICES+:2] = turn_grant[2*SLICES+:2];
+
   bl2_rr_arb #(
       .N(SRC)
   ) u_arb (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (arb_req),
+      .req  (turn_req),
       .adv  (first_hs),
-      .grant(grant)
+      .grant(turn_grant)
   );
 
   reg port_valid;
