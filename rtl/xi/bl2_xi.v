@@ -140,20 +140,23 @@ module bl2_xi #(
   wire have_one = (free_first != {SLOTS{1'b0}});
   wire have_two = (free_second != {SLOTS{1'b0}});
 
-  // With one slot left the two sources take turns, and neither ready depends on
-  // the other source's valid.
+  // With one slot left only the source that has the turn may load, and neither ready depends on
+  // the other source's valid. The turn stays with a source that waits and passes once it has
+  // loaded or stops asking, so that slots freed in step with the other source's turns cannot
+  // keep a waiting job out.
   reg io_turn_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) io_turn_q <= 1'b0;
-    else io_turn_q <= !io_turn_q;
-  end
 
   assign xi_job_ready_lfc = have_two || (have_one && !io_turn_q);
   assign xi_job_ready_io = have_two || (have_one && io_turn_q);
 
   wire lfc_load = lfc_xi_valid && xi_job_ready_lfc;
   wire io_load = io_xi_valid && xi_job_ready_io;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) io_turn_q <= 1'b0;
+    else if (io_turn_q) io_turn_q <= io_xi_valid && !io_load;
+    else io_turn_q <= !(lfc_xi_valid && !lfc_load);
+  end
   wire [SLOTS-1:0] lfc_slot_oh = lfc_load ? free_first : {SLOTS{1'b0}};
   wire [SLOTS-1:0] io_slot_oh = io_load ? (lfc_load ? free_second : free_first) : {SLOTS{1'b0}};
 

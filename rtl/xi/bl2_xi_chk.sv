@@ -17,7 +17,11 @@ module bl2_xi_chk #(
     input wire [SLOTS-1:0] lfc_slot_oh,
     input wire [SLOTS-1:0] io_slot_oh,
     input wire [SLOTS-1:0] done_oh,
-    input wire [SLOTS-1:0] early_oh
+    input wire [SLOTS-1:0] early_oh,
+    input wire lfc_xi_valid,
+    input wire io_xi_valid,
+    input wire lfc_load,
+    input wire io_load
 );
 
   // ACKS
@@ -56,6 +60,27 @@ module bl2_xi_chk #(
       (done_oh & early_q) == '0 && (early_oh & early_q) == '0 && ((done_oh | early_oh) & ~busy_q) == '0)
   else $error("bl2_xi: job reported twice");
 
+  // JOB INTAKE
+  // A source that waits while the other loads is passed over, at most once before it loads.
+  integer lfc_passed;
+  integer io_passed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfc_passed <= 0;
+      io_passed  <= 0;
+    end else begin
+      if (!lfc_xi_valid || lfc_load) lfc_passed <= 0;
+      else if (io_load) lfc_passed <= lfc_passed + 1;
+      if (!io_xi_valid || io_load) io_passed <= 0;
+      else if (lfc_load) io_passed <= io_passed + 1;
+    end
+  end
+
+  a_intake_passed_over :
+  assert property (@(posedge clk) disable iff (!rst_n) lfc_passed <= 1 && io_passed <= 1)
+  else $error("bl2_xi: job source passed over %0d (LFC) and %0d (I/O) times", lfc_passed, io_passed);
+
 endmodule
 
 bind bl2_xi bl2_xi_chk #(
@@ -76,5 +101,9 @@ bind bl2_xi bl2_xi_chk #(
     .lfc_slot_oh(lfc_slot_oh),
     .io_slot_oh(io_slot_oh),
     .done_oh(done_oh),
-    .early_oh(early_oh)
+    .early_oh(early_oh),
+    .lfc_xi_valid(lfc_xi_valid),
+    .io_xi_valid(io_xi_valid),
+    .lfc_load(lfc_load),
+    .io_load(io_load)
 );
