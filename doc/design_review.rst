@@ -26,6 +26,8 @@ and a row without one stays open.
   that failed before its fix.
 * DR-66 to DR-69 come from a review of the data tag pairing (each data message names its tag) by
   a reviewer who had no part in it.
+* DR-70 to DR-73 were found when the round-robin arbiters outside the pipeline were traced for the
+  fault of DR-59, a requester whose eligibility comes and goes in step with the grants of others.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
@@ -643,3 +645,41 @@ covered" until a test exists.
      - The specification now drops such data without an event once its attempt has combined,
        as the design does, and lists ``TO_PRESP`` < ``TO_LINK.STALL`` among the timer orders.
      - ``pair_early_im_data`` (the early data case); the aborted attempt is not run
+   * - DR-70
+     - medium
+     - A core's XI port takes from the slices by round robin, but a slice offers a given core only
+       in the cycles its XI engine shows a job for that core. With the engine turning between two
+       jobs in step with the takes of two other slices, the slice was never taken, and its XI
+       would have ended at ``TO_XI`` with the core fenced.
+     - A slice that offers and is not taken waits. The waiting slices form a batch, and only batch
+       members are taken until each has been taken once, so a slice is passed over at most
+       2 x (SLICES - 1) times. The batch mask is a flop and enters the grant as one more AND
+       input, so no cycle is added.
+     - ``unit.cif_fair`` (XI port case), ``a_passed_over_bound`` in ``bl2_cif_xi_chk``; pass
+   * - DR-71
+     - medium
+     - A slice's line slots wait while its fill slot holds a line. When that slice refilled the
+       fill slot as soon as it emptied, the round robin met another slice's line slots first in
+       the one or two cycles the line slots were free, and a DONE answer in them never reached
+       the core.
+     - The round robin sees each slice's fill slot just ahead of that slice's line slots, so they
+       come first once the fill line has gone. A line slot is passed over fewer than
+       2 x SLICES + 2 times. The change is in wiring only.
+     - ``unit.cif_fair`` (response port case), ``a_passed_over_bound`` in ``bl2_cif_egress_chk``;
+       pass
+   * - DR-72
+     - medium
+     - With one XI job slot left, the turn between the LFC and I/O job ports flipped every cycle.
+       Slots that freed in step with the I/O turns were always taken by a waiting I/O job, and an
+       LFC job waited for as long as the I/O side had jobs.
+     - The turn stays with a source that waits and passes once it has loaded or stops asking, so
+       a waiting source is passed over at most once. The readies still come from flops only.
+     - ``unit.xi_fair``, ``a_intake_passed_over`` in ``bl2_xi_chk``; pass
+   * - DR-73
+     - medium
+     - A link's region-2 round robin over the slices lets a data tag go only while the link's tag
+       order queue has room. When one slice sends a tag into every freed entry and another sends
+       responses in the cycles the queue is full, a third slice's tag is never sent.
+     - None yet in this design. A slice whose tag is turned away would wait, and only a batch of
+       waiting slices would send tags until each has sent once, as in DR-70.
+     - not yet covered (``weakness:link-tag-turn``)
