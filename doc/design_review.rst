@@ -655,7 +655,7 @@ covered" until a test exists.
        members are taken until each has been taken once, so a slice is passed over at most
        2 x (SLICES - 1) times. The batch mask is a flop and enters the grant as one more AND
        input, so no cycle is added.
-     - ``unit.cif_fair`` (XI port case), ``a_passed_over_bound`` in ``bl2_cif_xi_chk``; pass
+     - ``unit.cif_fair`` (XI port case), ``a_xi_passed_over`` in ``bl2_cif_chk``; pass
    * - DR-71
      - medium
      - A slice's line slots wait while its fill slot holds a line. When that slice refilled the
@@ -665,8 +665,7 @@ covered" until a test exists.
      - The round robin sees each slice's fill slot just ahead of that slice's line slots, so they
        come first once the fill line has gone. A line slot is passed over fewer than
        2 x SLICES + 2 times. The change is in wiring only.
-     - ``unit.cif_fair`` (response port case), ``a_passed_over_bound`` in ``bl2_cif_egress_chk``;
-       pass
+     - ``unit.cif_fair`` (response port case), ``a_line_passed_over`` in ``bl2_cif_chk``; pass
    * - DR-72
      - medium
      - With one XI job slot left, the turn between the LFC and I/O job ports flipped every cycle.

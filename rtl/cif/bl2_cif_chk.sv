@@ -290,6 +290,48 @@ module bl2_cif_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           gen_core[gc].u_ingress.spare_push |-> !gen_core[gc].u_ingress.spare_full)
       else $error("bl2_cif: core %0d answer to a request without a credit has no room", gc);
+
+      // XI PORT PASS-OVER BOUND
+      // An XI once offered stays pending at its slice until this port takes it or the core is
+      // fenced, so the count runs from a take or fence to the next take, across cycles in which
+      // the slice does not offer. A slice is passed over when it offers and another is taken.
+      wire xi_room = gen_core[gc].u_xi.room;
+      wire [SLICES-1:0] xi_offer = gen_core[gc].u_xi.offer;
+      wire [SLICES-1:0] xi_take = gen_core[gc].u_xi.xi_take;
+
+      // RESPONSE PORT PASS-OVER BOUND
+      // A line slot is passed over when the port chooses another source while the slot is not
+      // held by its fill slot. The count runs until the slot is chosen, across held cycles.
+      wire egr_choose = !gen_core[gc].u_egress.held_q && gen_core[gc].u_egress.port_valid;
+      wire [SLICES-1:0] egr_head = gen_core[gc].u_egress.head_valid[SLICES-1:0];
+      wire [SLICES-1:0] egr_req = gen_core[gc].u_egress.arb_req[SLICES-1:0];
+      wire [SLICES-1:0] egr_grant = gen_core[gc].u_egress.grant[SLICES-1:0];
+
+      for (gs = 0; gs < SLICES; gs = gs + 1) begin : g_pass
+        integer xi_passed;
+        integer line_passed;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            xi_passed   <= 0;
+            line_passed <= 0;
+          end else begin
+            if (ras_core_fence[gc] || xi_take[gs]) xi_passed <= 0;
+            else if (xi_room && xi_offer[gs] && (xi_take != '0)) xi_passed <= xi_passed + 1;
+            if (!egr_head[gs] || (egr_choose && egr_grant[gs])) line_passed <= 0;
+            else if (egr_choose && egr_req[gs]) line_passed <= line_passed + 1;
+          end
+        end
+
+        a_xi_passed_over :
+        assert property (@(posedge clk) disable iff (!rst_n) xi_passed <= 2 * (SLICES - 1))
+        else $error("bl2_cif: core %0d XI port passed slice %0d over %0d times", gc, gs, xi_passed);
+
+        a_line_passed_over :
+        assert property (@(posedge clk) disable iff (!rst_n) line_passed < 2 * SLICES + 2)
+        else $error("bl2_cif: core %0d response port passed slice %0d's line slot over %0d times", gc, gs,
+                    line_passed);
+      end
     end
   endgenerate
 
@@ -338,107 +380,3 @@ bind bl2_cif bl2_cif_chk #(
     .cif_st_valid(cif_st_valid)
 );
 
-// Pass-over bound of the XI port of one core, bound to every bl2_cif_xi
-module bl2_cif_xi_chk #(
-    parameter integer SLICES = 4
-) (
-    input wire clk,
-    input wire rst_n,
-    input wire fence,
-    input wire room,
-    input wire [SLICES-1:0] offer,
-    input wire [SLICES-1:0] xi_take
-);
-
-  // An XI once offered stays pending at its slice until this port takes it or the core is
-  // fenced, so the count runs from a take or fence to the next take, across cycles in which
-  // the slice does not offer. A slice is passed over when it offers and another is taken.
-  localparam integer BOUND = 2 * (SLICES - 1);
-
-  genvar slice;
-  generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-      integer passed;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          passed <= 0;
-        end else if (fence || xi_take[slice]) begin
-          passed <= 0;
-        end else if (room && offer[slice] && (xi_take != '0)) begin
-          passed <= passed + 1;
-        end
-      end
-
-      a_passed_over_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) passed <= BOUND)
-      else $error("bl2_cif_xi: slice %0d passed over %0d times", slice, passed);
-    end
-  endgenerate
-
-endmodule
-
-bind bl2_cif_xi bl2_cif_xi_chk #(
-    .SLICES(SLICES)
-) u_bl2_cif_xi_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .fence(fence),
-    .room(room),
-    .offer(offer),
-    .xi_take(xi_take)
-);
-
-// Pass-over bound of the line slots at the response port, bound to every bl2_cif_egress
-module bl2_cif_egress_chk #(
-    parameter integer SLICES = 4
-) (
-    input wire clk,
-    input wire rst_n,
-    input wire held_q,
-    input wire port_valid,
-    input wire [2*SLICES+1:0] head_valid,
-    input wire [2*SLICES+1:0] arb_req,
-    input wire [2*SLICES+1:0] grant
-);
-
-  // A line slot is passed over when the port chooses another source while the slot is not held
-  // by its fill slot. The count runs until the slot is chosen, across cycles in which it is held.
-  localparam integer SRC = 2 * SLICES + 2;
-
-  wire choose = !held_q && port_valid;
-
-  genvar slice;
-  generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-      integer passed;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          passed <= 0;
-        end else if (!head_valid[slice] || (choose && grant[slice])) begin
-          passed <= 0;
-        end else if (choose && arb_req[slice]) begin
-          passed <= passed + 1;
-        end
-      end
-
-      a_passed_over_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) passed < SRC)
-      else $error("bl2_cif_egress: line slot of slice %0d passed over %0d times", slice, passed);
-    end
-  endgenerate
-
-endmodule
-
-bind bl2_cif_egress bl2_cif_egress_chk #(
-    .SLICES(SLICES)
-) u_bl2_cif_egress_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .held_q(held_q),
-    .port_valid(port_valid),
-    .head_valid(head_valid),
-    .arb_req(arb_req),
-    .grant(grant)
-);

@@ -120,13 +120,13 @@ module bl2_cif_egress #(
   wire [SRC-1:0] turn_req;
   wire [SRC-1:0] turn_grant;
 
-  genvar pair;
+  genvar turn;
   generate
-    for (pair = 0; pair < SLICES; pair = pair + 1) begin : gen_turn
-      assign turn_req[2*pair] = arb_req[FILL_SRC+pair];
-      assign turn_req[2*pair+1] = arb_req[pair];
-      assign grant[FILL_SRC+pair] = turn_grant[2*pair];
-      assign grant[pair] = turn_grant[2*pair+1];
+    for (turn = 0; turn < SLICES; turn = turn + 1) begin : gen_turn
+      assign turn_req[2*turn] = arb_req[FILL_SRC+turn];
+      assign turn_req[2*turn+1] = arb_req[turn];
+      assign grant[FILL_SRC+turn] = turn_grant[2*turn];
+      assign grant[turn] = turn_grant[2*turn+1];
     end
   endgenerate
 
