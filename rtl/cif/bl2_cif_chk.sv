@@ -290,6 +290,48 @@ module bl2_cif_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           gen_core[gc].u_ingress.spare_push |-> !gen_core[gc].u_ingress.spare_full)
       else $error("bl2_cif: core %0d answer to a request without a credit has no room", gc);
+
+      // XI PORT PASS-OVER BOUND
+      // An XI once offered stays pending at its slice until this port takes it or the core is
+      // fenced, so the count runs from a take or fence to the next take, across cycles in which
+      // the slice does not offer. A slice is passed over when it offers and another is taken.
+      wire xi_room = gen_core[gc].u_xi.room;
+      wire [SLICES-1:0] xi_offer = gen_core[gc].u_xi.offer;
+      wire [SLICES-1:0] xi_take = gen_core[gc].u_xi.xi_take;
+
+      // RESPONSE PORT PASS-OVER BOUND
+      // A line slot is passed over when the port chooses another source while the slot is not
+      // held by its fill slot. The count runs until the slot is chosen, across held cycles.
+      wire egr_choose = !gen_core[gc].u_egress.held_q && gen_core[gc].u_egress.port_valid;
+      wire [SLICES-1:0] egr_head = gen_core[gc].u_egress.head_valid[SLICES-1:0];
+      wire [SLICES-1:0] egr_req = gen_core[gc].u_egress.arb_req[SLICES-1:0];
+      wire [SLICES-1:0] egr_grant = gen_core[gc].u_egress.grant[SLICES-1:0];
+
+      for (gs = 0; gs < SLICES; gs = gs + 1) begin : g_pass
+        integer xi_passed;
+        integer line_passed;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            xi_passed   <= 0;
+            line_passed <= 0;
+          end else begin
+            if (ras_core_fence[gc] || xi_take[gs]) xi_passed <= 0;
+            else if (xi_room && xi_offer[gs] && (xi_take != '0)) xi_passed <= xi_passed + 1;
+            if (!egr_head[gs] || (egr_choose && egr_grant[gs])) line_passed <= 0;
+            else if (egr_choose && egr_req[gs]) line_passed <= line_passed + 1;
+          end
+        end
+
+        a_xi_passed_over :
+        assert property (@(posedge clk) disable iff (!rst_n) xi_passed <= 2 * (SLICES - 1))
+        else $error("bl2_cif: core %0d XI port passed slice %0d over %0d times", gc, gs, xi_passed);
+
+        a_line_passed_over :
+        assert property (@(posedge clk) disable iff (!rst_n) line_passed < 2 * SLICES + 2)
+        else $error("bl2_cif: core %0d response port passed slice %0d's line slot over %0d times", gc, gs,
+                    line_passed);
+      end
     end
   endgenerate
 
@@ -337,3 +379,4 @@ bind bl2_cif bl2_cif_chk #(
     .cif_fch_valid(cif_fch_valid),
     .cif_st_valid(cif_st_valid)
 );
+
