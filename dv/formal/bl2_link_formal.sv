@@ -139,6 +139,7 @@ module bl2_link_formal #(
           .lnk_r2_dlv_type(dlv_r2_type[die]),
           .lnk_r2_dlv_data(dlv_r2_data[die]),
           .fab_r2_dlv_ready((die == 1) ? fab_r2_dlv_ready : 1'b1),
+          .lnk_tag_drop(),
           .lnk_evt_valid(),
           .lnk_evt_unit(),
           .lnk_evt_code(),

@@ -345,6 +345,7 @@ module bl2_die #(
   wire [SLICES*LINK_PORTS-1:0]            sl_r1_dlv_ready;
   wire [SLICES*LINK_PORTS-1:0]            sl_r2_dlv_valid;
   wire [SLICES*LINK_PORTS-1:0]            sl_r2_dlv_ready;
+  wire [SLICES*LINK_PORTS-1:0]            sl_tag_drop;
   wire [LINK_PORTS*SLICES-1:0]            lk_r1_valid;
   wire [LINK_PORTS*SLICES*3-1:0]          lk_r1_type;
   wire [LINK_PORTS*SLICES*BL2_BEAT_W-1:0] lk_r1_data;
@@ -357,6 +358,7 @@ module bl2_die #(
   wire [LINK_PORTS*SLICES-1:0]            lk_r1_dlv_ready;
   wire [LINK_PORTS*SLICES-1:0]            lk_r2_dlv_valid;
   wire [LINK_PORTS*SLICES-1:0]            lk_r2_dlv_ready;
+  wire [LINK_PORTS*SLICES-1:0]            lk_tag_drop;
   wire [LINK_PORTS*3-1:0]                 lk_r1_dlv_type;
   wire [LINK_PORTS-1:0]                   lk_r1_dlv_beat;
   wire [LINK_PORTS*BL2_BEAT_W-1:0]        lk_r1_dlv_data;
@@ -388,6 +390,7 @@ module bl2_die #(
         assign lk_r1_dlv_ready[LI] = sl_r1_dlv_ready[SI];
         assign sl_r2_dlv_valid[SI] = lk_r2_dlv_valid[LI];
         assign lk_r2_dlv_ready[LI] = sl_r2_dlv_ready[SI];
+        assign sl_tag_drop[SI] = lk_tag_drop[LI];
       end
     end
   endgenerate
@@ -837,6 +840,7 @@ module bl2_die #(
           .lnk_r2_dlv_type(sl_r2_dlv_type),
           .lnk_r2_dlv_data(lk_r2_dlv_data),
           .fab_r2_dlv_ready(sl_r2_dlv_ready[s*LINK_PORTS+:LINK_PORTS]),
+          .lnk_tag_drop(sl_tag_drop[s*LINK_PORTS+:LINK_PORTS]),
           .lnk_up(lnk_up),
           .lnk_credit_hold(lnk_credit_hold),
           .slice_evt_valid(evt_valid[(EVT_SLICE_BASE+s*SLICE_EVTS)+:SLICE_EVTS]),
@@ -1045,6 +1049,7 @@ module bl2_die #(
             .lnk_r2_dlv_type(lk_r2_dlv_type[l*3+:3]),
             .lnk_r2_dlv_data(lk_r2_dlv_data[l*R2_PAY_W+:R2_PAY_W]),
             .fab_r2_dlv_ready(lk_r2_dlv_ready[l*SLICES+:SLICES]),
+            .lnk_tag_drop(lk_tag_drop[l*SLICES+:SLICES]),
             .lnk_evt_valid(evt_valid[(EVT_LINK_BASE+l*LINK_EVTS)+:LINK_EVTS]),
             .lnk_evt_unit(evt_unit[(EVT_LINK_BASE+l*LINK_EVTS)*4+:LINK_EVTS*4]),
             .lnk_evt_code(evt_code[(EVT_LINK_BASE+l*LINK_EVTS)*8+:LINK_EVTS*8]),
@@ -1070,6 +1075,7 @@ module bl2_die #(
       assign lk_r2_ready = {SLICES{1'b0}};
       assign lk_r1_dlv_valid = {SLICES{1'b0}};
       assign lk_r2_dlv_valid = {SLICES{1'b0}};
+      assign lk_tag_drop = {SLICES{1'b0}};
       assign lk_r1_dlv_type = 3'd0;
       assign lk_r1_dlv_beat = 1'b0;
       assign lk_r1_dlv_data = {BL2_BEAT_W{1'b0}};

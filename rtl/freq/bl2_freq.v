@@ -88,6 +88,7 @@ module bl2_freq #(
     mux_r1_dlv_data,
     mux_frq_r1_dlv_valid,
     frq_r1_dlv_ready,
+    mux_frq_tag_drop,
     mux_r2_dlv_type,
     mux_r2_dlv_data,
     mux_frq_r2_dlv_valid,
@@ -215,6 +216,7 @@ module bl2_freq #(
   input wire [LW*BL2_BEAT_W-1:0] mux_r1_dlv_data;
   input wire [LW-1:0] mux_frq_r1_dlv_valid;
   output wire [LW-1:0] frq_r1_dlv_ready;
+  input wire [LW-1:0] mux_frq_tag_drop;  // data tag whose data message was lost
   input wire [LW*3-1:0] mux_r2_dlv_type;
   input wire [LW*R2_PAY_W-1:0] mux_r2_dlv_data;
   input wire [LW-1:0] mux_frq_r2_dlv_valid;
@@ -658,6 +660,7 @@ module bl2_freq #(
       .mux_r1_dlv_beat(mux_r1_dlv_beat),
       .mux_r1_dlv_data(mux_r1_dlv_data),
       .mux_frq_r1_dlv_valid(mux_frq_r1_dlv_valid),
+      .mux_frq_tag_drop(mux_frq_tag_drop),
       .mux_r2_dlv_type(mux_r2_dlv_type),
       .mux_r2_dlv_data(mux_r2_dlv_data),
       .mux_frq_r2_dlv_valid(mux_frq_r2_dlv_valid),

@@ -14,6 +14,7 @@ module bl2_freq_rx #(
     mux_r1_dlv_beat,
     mux_r1_dlv_data,
     mux_frq_r1_dlv_valid,
+    mux_frq_tag_drop,
     mux_r2_dlv_type,
     mux_r2_dlv_data,
     mux_frq_r2_dlv_valid,
@@ -83,6 +84,7 @@ module bl2_freq_rx #(
   input wire [LW-1:0] mux_r1_dlv_beat;
   input wire [LW*BL2_BEAT_W-1:0] mux_r1_dlv_data;
   input wire [LW-1:0] mux_frq_r1_dlv_valid;
+  input wire [LW-1:0] mux_frq_tag_drop;
   input wire [LW*3-1:0] mux_r2_dlv_type;
   input wire [LW*R2_PAY_W-1:0] mux_r2_dlv_data;
   input wire [LW-1:0] mux_frq_r2_dlv_valid;
@@ -289,7 +291,7 @@ module bl2_freq_rx #(
           .rst_n(rst_n),
           .push(rx_tag[gl]),
           .wdata({rx_seq_of[gl], rx_match[gl], rx_poison[gl], rx_trk[gl]}),
-          .pop(((dat_take[gl] && mux_r1_dlv_beat[gl]) || !lnk_up[gl]) && !dq_empty[gl]),
+          .pop(((dat_take[gl] && mux_r1_dlv_beat[gl]) || mux_frq_tag_drop[gl] || !lnk_up[gl]) && !dq_empty[gl]),
           .rdata(dq_head[gl*DQ_W+:DQ_W]),
           .full(dq_full),
           .empty(dq_empty[gl]),

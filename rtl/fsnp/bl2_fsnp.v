@@ -89,6 +89,7 @@ module bl2_fsnp #(
     mux_r1_dlv_beat,
     mux_r1_dlv_data,
     mux_snp_r1_dlv_valid,
+    mux_snp_tag_drop,
     snp_r1_dlv_ready,
     mux_r2_dlv_type,
     mux_r2_dlv_data,
@@ -223,6 +224,7 @@ module bl2_fsnp #(
   input wire [LW-1:0] mux_r1_dlv_beat;
   input wire [LW*BL2_BEAT_W-1:0] mux_r1_dlv_data;
   input wire [LW-1:0] mux_snp_r1_dlv_valid;
+  input wire [LW-1:0] mux_snp_tag_drop;  // cast-out data tag whose data message was lost
   output wire [LW-1:0] snp_r1_dlv_ready;
   input wire [LW*3-1:0] mux_r2_dlv_type;
   input wire [LW*R2_PAY_W-1:0] mux_r2_dlv_data;
@@ -469,6 +471,7 @@ module bl2_fsnp #(
       .mux_r1_dlv_beat(mux_r1_dlv_beat),
       .mux_r1_dlv_data(mux_r1_dlv_data),
       .mux_snp_r1_dlv_valid(mux_snp_r1_dlv_valid),
+      .mux_snp_tag_drop(mux_snp_tag_drop),
       .mux_r2_dlv_type(mux_r2_dlv_type),
       .mux_r2_dlv_data(mux_r2_dlv_data),
       .mux_snp_r2_dlv_valid(mux_snp_r2_dlv_valid),

@@ -18,6 +18,7 @@ module bl2_fsnp_co #(
     co_r2_valid,
     mux_r2_dlv_data,
     co_r2_ready,
+    co_tag_drop,
     snp_busy_valid,
     snp_busy_line,
     snp_read_valid,
@@ -99,6 +100,7 @@ module bl2_fsnp_co #(
   input wire [LW-1:0] co_r2_valid;  // code-1 data tags, per link
   input wire [LW*R2_PAY_W-1:0] mux_r2_dlv_data;
   output wire [LW-1:0] co_r2_ready;
+  input wire [LW-1:0] co_tag_drop;  // the link dropped this link's oldest code-1 data tag
   input wire [SNP_TRK-1:0] snp_busy_valid;
   input wire [SNP_TRK*BL2_LINE_W-1:0] snp_busy_line;
   input wire [SNP_TRK-1:0] snp_read_valid;  // combine named this home's memory
@@ -212,7 +214,7 @@ module bl2_fsnp_co #(
           .rst_n(rst_n),
           .push(co_r2_valid[gl] && !tag_full[gl]),
           .wdata({msg[B2_RTAG_LSB+:FB_RTAG_W], msg[B2_SEQ_LSB+:FB_SEQ_W], msg[B2_POISON]}),
-          .pop(tag_pop[gl] || (!lnk_up[gl] && !tag_empty[gl])),
+          .pop(tag_pop[gl] || co_tag_drop[gl] || (!lnk_up[gl] && !tag_empty[gl])),
           .rdata(tag_head[gl*TAG_W+:TAG_W]),
           .full(tag_full[gl]),
           .empty(tag_empty[gl]),

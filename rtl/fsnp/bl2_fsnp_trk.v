@@ -40,6 +40,7 @@ module bl2_fsnp_trk #(
     mux_r1_dlv_beat,
     mux_r1_dlv_data,
     mux_snp_r1_dlv_valid,
+    mux_snp_tag_drop,
     mux_r2_dlv_type,
     mux_r2_dlv_data,
     mux_snp_r2_dlv_valid,
@@ -200,6 +201,7 @@ module bl2_fsnp_trk #(
   input wire [LW-1:0] mux_r1_dlv_beat;
   input wire [LW*BL2_BEAT_W-1:0] mux_r1_dlv_data;
   input wire [LW-1:0] mux_snp_r1_dlv_valid;
+  input wire [LW-1:0] mux_snp_tag_drop;
   input wire [LW*3-1:0] mux_r2_dlv_type;
   input wire [LW*R2_PAY_W-1:0] mux_r2_dlv_data;
   input wire [LW-1:0] mux_snp_r2_dlv_valid;
@@ -956,6 +958,7 @@ module bl2_fsnp_trk #(
       .co_r2_valid(r2_dtag),
       .mux_r2_dlv_data(mux_r2_dlv_data),
       .co_r2_ready(co_r2_ready),
+      .co_tag_drop(mux_snp_tag_drop),
       .snp_busy_valid(snp_busy_valid),
       .snp_busy_line(snp_busy_line),
       .snp_read_valid(snp_read_valid),

@@ -20,6 +20,7 @@ module bl2_fab_mux (
     lnk_r2_dlv_type,
     lnk_r2_dlv_data,
     fab_r2_dlv_ready,
+    lnk_tag_drop,
     frq_r1_valid,
     frq_r1_type,
     frq_r1_data,
@@ -48,7 +49,9 @@ module bl2_fab_mux (
     mux_frq_r2_dlv_valid,
     frq_r2_dlv_ready,
     mux_snp_r2_dlv_valid,
-    snp_r2_dlv_ready
+    snp_r2_dlv_ready,
+    mux_frq_tag_drop,
+    mux_snp_tag_drop
 );
 
 `include "bl2_defs.vh"
@@ -80,6 +83,7 @@ module bl2_fab_mux (
   input wire [2:0] lnk_r2_dlv_type;
   input wire [R2_PAY_W-1:0] lnk_r2_dlv_data;
   output wire fab_r2_dlv_ready;
+  input wire lnk_tag_drop;
 
   // UNIT SIDE, TRANSMIT
   input wire frq_r1_valid;
@@ -113,6 +117,8 @@ module bl2_fab_mux (
   input wire frq_r2_dlv_ready;
   output wire mux_snp_r2_dlv_valid;
   input wire snp_r2_dlv_ready;
+  output wire mux_frq_tag_drop;  // the requester drops its oldest data tag of this link
+  output wire mux_snp_tag_drop;  // and the cast-out intake its oldest
 
   // TRANSMIT TAG ORDER
   // One entry per data tag taken by the link, naming the unit that owes the data message.
@@ -273,7 +279,12 @@ module bl2_fab_mux (
   assign mux_snp_r1_dlv_valid = lnk_r1_dlv_valid & ~r1_hold & r1_to_snp;
   assign fab_r1_dlv_ready = lnk_r1_dlv_valid & ~r1_hold & (r1_to_snp ? snp_r1_dlv_ready : frq_r1_dlv_ready);
 
-  assign code_pop = (fab_r1_dlv_ready & r1_is_data & lnk_r1_dlv_beat) |
+  // TAG DROP
+  // The link drops a data tag whose data message was lost, and the unit that queued it drops it too.
+  assign mux_frq_tag_drop = lnk_tag_drop & ~code_head;
+  assign mux_snp_tag_drop = lnk_tag_drop & code_head;
+
+  assign code_pop = (fab_r1_dlv_ready & r1_is_data & lnk_r1_dlv_beat) | lnk_tag_drop |
                     (~lnk_up & ~code_empty);
 
 endmodule

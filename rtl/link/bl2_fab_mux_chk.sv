@@ -34,7 +34,11 @@ module bl2_fab_mux_chk (
     input wire mux_frq_r2_dlv_valid,
     input wire frq_r2_dlv_ready,
     input wire mux_snp_r2_dlv_valid,
-    input wire snp_r2_dlv_ready
+    input wire snp_r2_dlv_ready,
+    input wire lnk_tag_drop,
+    input wire mux_frq_tag_drop,
+    input wire mux_snp_tag_drop,
+    input wire code_empty
 );
 
   localparam [2:0] TYPE_R1_DATA = 3'd3;
@@ -168,6 +172,16 @@ module bl2_fab_mux_chk (
                    mux_frq_r1_dlv_valid || mux_snp_r1_dlv_valid)
   else $error("bl2_fab_mux: data message from the link with no data tag before it");
 
+  // TAG DROP
+  a_tag_drop_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) lnk_tag_drop && lnk_up |-> !code_empty)
+  else $error("bl2_fab_mux: data tag dropped by the link with none queued here");
+
+  a_tag_drop_one_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (mux_frq_tag_drop || mux_snp_tag_drop) == lnk_tag_drop && !(mux_frq_tag_drop && mux_snp_tag_drop))
+  else $error("bl2_fab_mux: data tag drop not passed to exactly one unit");
+
   a_no_x_ctrl :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !$isunknown({fab_r1_valid, fab_r2_valid, fab_r1_dlv_ready, fab_r2_dlv_ready,
@@ -212,5 +226,9 @@ bind bl2_fab_mux bl2_fab_mux_chk u_bl2_fab_mux_chk (
     .mux_frq_r2_dlv_valid(mux_frq_r2_dlv_valid),
     .frq_r2_dlv_ready(frq_r2_dlv_ready),
     .mux_snp_r2_dlv_valid(mux_snp_r2_dlv_valid),
-    .snp_r2_dlv_ready(snp_r2_dlv_ready)
+    .snp_r2_dlv_ready(snp_r2_dlv_ready),
+    .lnk_tag_drop(lnk_tag_drop),
+    .mux_frq_tag_drop(mux_frq_tag_drop),
+    .mux_snp_tag_drop(mux_snp_tag_drop),
+    .code_empty(code_empty)
 );

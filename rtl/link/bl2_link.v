@@ -44,6 +44,7 @@ module bl2_link #(
     lnk_r2_dlv_type,
     lnk_r2_dlv_data,
     fab_r2_dlv_ready,
+    lnk_tag_drop,
     lnk_evt_valid,
     lnk_evt_unit,
     lnk_evt_code,
@@ -63,6 +64,7 @@ module bl2_link #(
   localparam integer SL_W = (SLICES > 1) ? $clog2(SLICES) : 1;
   localparam integer EVT_PORTS = 5;
   localparam integer ORDER_DEPTH = 16;
+  localparam integer TAG_PTR_W = $clog2(ORDER_DEPTH);
   localparam integer RTAG_SLICE_LSB = 6;  // rtag is {die, slice, tracker}
   localparam [1:0] LINK_NUM = LINK_ID[1:0];
 
@@ -110,6 +112,7 @@ module bl2_link #(
   output wire [2:0] lnk_r2_dlv_type;
   output wire [R2_PAY_W-1:0] lnk_r2_dlv_data;
   input wire [SLICES-1:0] fab_r2_dlv_ready;
+  output wire [SLICES-1:0] lnk_tag_drop;  // the slice drops its oldest data tag of this link
 
   output wire [EVT_PORTS-1:0] lnk_evt_valid;
   output wire [EVT_PORTS*4-1:0] lnk_evt_unit;
@@ -140,6 +143,22 @@ module bl2_link #(
       replay_limit_q <= ras_replay_limit;
       stall_limit_q <= ras_stall_limit;
     end
+  end
+
+  // PAIRING BOUND
+  // Four ack time-outs, or half the stall limit when that is shorter, so that a data message
+  // outlasts a time-out resend of its tag and is still dropped before the stall limit fires.
+  // A zero register leaves its term out, and with both zero the wait has no bound.
+  reg [15:0] pair_bound_q;
+  wire [17:0] ack_four = {to_link_q, 2'b00};
+  wire [15:0] stall_half = {1'b0, stall_limit_q[15:1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pair_bound_q <= 16'd0;
+    else if ((to_link_q == 16'd0) || ((stall_limit_q != 16'd0) && ({2'b00, stall_half} < ack_four)))
+      pair_bound_q <= stall_half;
+    else if (ack_four[17:16] != 2'b00) pair_bound_q <= 16'hFFFF;
+    else pair_bound_q <= ack_four[15:0];
   end
 
   wire r1_up;
@@ -307,7 +326,6 @@ module bl2_link #(
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(ORDER_DEPTH+1)-1:0] order_count;
-  wire [$clog2(ORDER_DEPTH+1)-1:0] dtag_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bl2_fifo #(
@@ -649,68 +667,6 @@ module bl2_link #(
       .evt_corrected(r2_evt_corrected)
   );
 
-  // DATA TAG PAIRING ON RECEIVE
-  // A data message goes to the slice of the data tag at the head of the queue when it names that
-  // tag, and waits while no tag is queued, because its tag may still be on its way. Tags and data
-  // messages leave the sender in the same order, so one that names another tag while a tag is
-  // queued is a stray. Both its beats are dropped here and it is logged for the requester.
-  wire dtag_push;
-  wire dtag_pop;
-  wire [SL_W-1:0] dtag_head;
-  wire [FB_DREF_W-1:0] dtag_head_ref;
-  wire dtag_full;
-  wire dtag_empty;
-
-  wire r2_is_tag = (lnk_r2_dlv_type == R2_DTAG);
-  wire [SL_W-1:0] r2_slice = tag_slice(lnk_r2_dlv_data[B2_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
-  wire r1_is_data = (r1_dlv_type == R1_DATA);
-  wire [SL_W-1:0] r1_slice = r1_is_data ? dtag_head : tag_slice(lnk_r1_dlv_data[B1_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
-
-  bl2_fifo #(
-      .DEPTH(ORDER_DEPTH),
-      .WIDTH(SL_W + FB_DREF_W)
-  ) u_rx_tags (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(dtag_push),
-      .wdata({data_ref(lnk_r2_dlv_data), r2_slice}),
-      .pop(dtag_pop),
-      .rdata({dtag_head_ref, dtag_head}),
-      .full(dtag_full),
-      .empty(dtag_empty),
-      .count(dtag_count)
-  );
-
-  reg stray_beat_q;  // beat 1 of a stray data message is still to be dropped
-
-  wire r1_data_first = r1_dlv_valid & r1_is_data & ~r1_dlv_beat;
-  wire r1_stray_first = r1_data_first & ~dtag_empty & (r1_dlv_ref != dtag_head_ref);
-  wire r1_stray = r1_stray_first | (r1_dlv_valid & r1_is_data & r1_dlv_beat & stray_beat_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stray_beat_q <= 1'b0;
-    else if (!link_up) stray_beat_q <= 1'b0;
-    else if (r1_stray_first) stray_beat_q <= 1'b1;
-    else if (r1_stray) stray_beat_q <= 1'b0;
-  end
-
-  // RECEIVE DEMUX
-  generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_demux
-      assign lnk_r2_dlv_valid[slice] = r2_dlv_valid & (r2_slice == slice[SL_W-1:0]) & (~r2_is_tag | ~dtag_full);
-      assign lnk_r1_dlv_valid[slice] = r1_dlv_valid & (r1_slice == slice[SL_W-1:0]) & (~r1_is_data | ~dtag_empty) &
-          ~r1_stray;
-    end
-  endgenerate
-
-  assign r2_dlv_ready = |(lnk_r2_dlv_valid & fab_r2_dlv_ready);
-  assign r1_dlv_ready = |(lnk_r1_dlv_valid & fab_r1_dlv_ready) | r1_stray;
-  assign lnk_r1_dlv_type = r1_dlv_type;
-  assign lnk_r1_dlv_beat = r1_dlv_beat;
-
-  assign dtag_push = r2_dlv_ready & r2_is_tag;
-  assign dtag_pop = (r1_dlv_ready & r1_is_data & r1_dlv_last & ~r1_stray) | (~link_up & ~dtag_empty);
-
   // DELIVERY STALL
   // Each region counts the cycles in a row in which its delivery waits untaken, including a data
   // message that waits for its tag.
@@ -732,6 +688,126 @@ module bl2_link #(
   assign stall_over = link_up & (stall_limit_q != 16'd0) &
                       ((r1_stall_q >= stall_limit_q) | (r2_stall_q >= stall_limit_q));
 
+  // DATA TAG PAIRING ON RECEIVE
+  // Data tags wait here in arrival order, and a data message goes to the slice of the oldest tag
+  // when it names that tag. Tags and data messages leave the sender in the same order, so a data
+  // message that names a younger tag, or the tag waiting on region 2, shows that the older tags
+  // lost their data. Those are dropped one every other cycle, each with a notice to its slice.
+  // A data message that names no tag waits for its own, which may be late after a resend, and is
+  // dropped as a stray at the pairing bound.
+  reg [FB_DREF_W-1:0] tag_ref_q[0:ORDER_DEPTH-1];
+  reg [SL_W-1:0] tag_slice_q[0:ORDER_DEPTH-1];
+  reg [ORDER_DEPTH-1:0] tag_live_q;
+  reg [TAG_PTR_W-1:0] tag_wr_q;
+  reg [TAG_PTR_W-1:0] tag_rd_q;
+
+  wire dtag_push;
+  wire dtag_pop;
+  wire dtag_full = tag_live_q[tag_wr_q];
+  wire dtag_empty = ~tag_live_q[tag_rd_q];
+  wire [SL_W-1:0] dtag_head = tag_slice_q[tag_rd_q];
+  wire [FB_DREF_W-1:0] dtag_head_ref = tag_ref_q[tag_rd_q];
+
+  wire r2_is_tag = (lnk_r2_dlv_type == R2_DTAG);
+  wire [SL_W-1:0] r2_slice = tag_slice(lnk_r2_dlv_data[B2_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
+  wire r1_is_data = (r1_dlv_type == R1_DATA);
+  wire [SL_W-1:0] r1_slice = r1_is_data ? dtag_head : tag_slice(lnk_r1_dlv_data[B1_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
+
+  always @(posedge clk) begin
+    if (dtag_push) begin
+      tag_ref_q[tag_wr_q] <= data_ref(lnk_r2_dlv_data);
+      tag_slice_q[tag_wr_q] <= r2_slice;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_live_q <= {ORDER_DEPTH{1'b0}};
+      tag_wr_q <= {TAG_PTR_W{1'b0}};
+      tag_rd_q <= {TAG_PTR_W{1'b0}};
+    end else if (!link_up) begin
+      tag_live_q <= {ORDER_DEPTH{1'b0}};
+      tag_wr_q <= {TAG_PTR_W{1'b0}};
+      tag_rd_q <= {TAG_PTR_W{1'b0}};
+    end else begin
+      if (dtag_push) begin
+        tag_live_q[tag_wr_q] <= 1'b1;
+        tag_wr_q <= tag_wr_q + 1'b1;
+      end
+      if (dtag_pop) begin
+        tag_live_q[tag_rd_q] <= 1'b0;
+        tag_rd_q <= tag_rd_q + 1'b1;
+      end
+    end
+  end
+
+  // Search of every queued tag and of the tag on region 2, registered. Its result holds for the
+  // same data message in the next cycle, because tags leave the queue only by the drops below,
+  // which never take a named one.
+  reg [ORDER_DEPTH-1:0] tag_named;
+  reg later_named_q;
+  reg pair_wait_q;
+  reg skip_seen_q;
+  reg drop_q;
+  reg stray_beat_q;  // beat 1 of a stray data message is still to be dropped
+
+  integer index;
+
+  always @* begin
+    for (index = 0; index < ORDER_DEPTH; index = index + 1)
+      tag_named[index] = tag_live_q[index] & (tag_ref_q[index] == r1_dlv_ref);
+  end
+
+  wire r2_tag_named = r2_dlv_valid & r2_is_tag & (data_ref(lnk_r2_dlv_data) == r1_dlv_ref);
+  wire r1_data_first = r1_dlv_valid & r1_is_data & ~r1_dlv_beat;
+  wire head_named = ~dtag_empty & (r1_dlv_ref == dtag_head_ref);
+  wire pair_first = r1_data_first & head_named & ~drop_q;
+  wire pair_miss = link_up & r1_data_first & ~head_named;
+  wire pair_over = (pair_bound_q != 16'd0) & (r1_stall_q >= pair_bound_q);
+  wire drop_want = pair_miss & later_named_q & ~dtag_empty & ~drop_q;
+  wire r1_stray_first = pair_miss & pair_wait_q & ~later_named_q & pair_over;
+  wire r1_stray = r1_stray_first | (r1_dlv_valid & r1_is_data & r1_dlv_beat & stray_beat_q);
+  wire pair_wait = link_up & r1_data_first & ~r1_dlv_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      later_named_q <= 1'b0;
+      pair_wait_q <= 1'b0;
+      skip_seen_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else begin
+      later_named_q <= pair_wait & ((|tag_named) | r2_tag_named);
+      pair_wait_q <= pair_wait;
+      skip_seen_q <= pair_wait & (skip_seen_q | drop_want);
+      drop_q <= drop_want;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stray_beat_q <= 1'b0;
+    else if (!link_up) stray_beat_q <= 1'b0;
+    else if (r1_stray_first) stray_beat_q <= 1'b1;
+    else if (r1_stray) stray_beat_q <= 1'b0;
+  end
+
+  // RECEIVE DEMUX
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_demux
+      assign lnk_r2_dlv_valid[slice] = r2_dlv_valid & (r2_slice == slice[SL_W-1:0]) & (~r2_is_tag | ~dtag_full);
+      assign lnk_r1_dlv_valid[slice] = r1_dlv_valid & (r1_slice == slice[SL_W-1:0]) &
+          (~r1_is_data | (r1_dlv_beat ? (~dtag_empty & ~stray_beat_q) : pair_first));
+      assign lnk_tag_drop[slice] = drop_q & (dtag_head == slice[SL_W-1:0]);
+    end
+  endgenerate
+
+  assign r2_dlv_ready = |(lnk_r2_dlv_valid & fab_r2_dlv_ready);
+  assign r1_dlv_ready = |(lnk_r1_dlv_valid & fab_r1_dlv_ready) | r1_stray;
+  assign lnk_r1_dlv_type = r1_dlv_type;
+  assign lnk_r1_dlv_beat = r1_dlv_beat;
+
+  assign dtag_push = r2_dlv_ready & r2_is_tag;
+  assign dtag_pop = (r1_dlv_ready & r1_is_data & r1_dlv_last & ~r1_stray) | drop_q;
+
   // EVENTS
   // Region 1 and region 2 message events and corrected region-1 beats each have a port of their
   // own. Link down, an INIT from the wrong die and the time-out resends of both regions share the
@@ -744,6 +820,8 @@ module bl2_link #(
   reg time_q;
   reg time_region_q;
   reg stray_q;
+  reg skip_q;
+  reg [FB_SEQ_W-1:0] skip_seq_q;
   reg wrong_q;  // an INIT from the wrong die was seen since the link was last up or off
   reg wrong_event_q;
   reg [1:0] wrong_die_q;
@@ -751,6 +829,8 @@ module bl2_link #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stray_q <= 1'b0;
+      skip_q <= 1'b0;
+      skip_seq_q <= {FB_SEQ_W{1'b0}};
       down_q <= 1'b0;
       down_cause_q <= 8'd0;
       down_fatal_q <= 1'b0;
@@ -761,6 +841,8 @@ module bl2_link #(
       wrong_die_q <= 2'd0;
     end else begin
       stray_q <= r1_stray_first;
+      skip_q <= drop_want & ~skip_seen_q;
+      if (drop_want) skip_seq_q <= dtag_head_ref[DREF_SEQ_LSB+:FB_SEQ_W];
       down_q <= (link_up & (~go | restart)) | hold_fail;
       down_cause_q <= hold_fail ? LK_DOWN_REINIT_FAIL : ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY :
                       peer_restart_plain ? LK_DOWN_INIT : peer_restart_credit ? LK_DOWN_CREDIT_PEER :
@@ -786,17 +868,19 @@ module bl2_link #(
   wire [15:0] r1_syn = {r1_evt_seq, syn_base};
   wire [15:0] r2_syn = {r2_evt_seq, syn_base | (8'd1 << LK_SYN_REGION)};
   wire [15:0] corr_syn = {8'd0, syn_base};
+  wire [15:0] pair_syn = {skip_q ? skip_seq_q : 8'd0, syn_base};
   wire [15:0] link_syn = down_q ? {down_cause_q, syn_base} :
                          wrong_send ? {6'd0, wrong_die_q, syn_base} :
                          {8'd0, syn_base | ({7'd0, time_region_q} << LK_SYN_REGION)};
 
-  // A stray data message is a requester event, with sequence number 0 in its syndrome.
-  assign lnk_evt_valid = {stray_q, down_q | wrong_send | time_q, r1_evt_corrected, r2_evt_valid, r1_evt_valid};
+  // A stray data message is a requester event, with sequence number 0 in its syndrome, and so is
+  // each data message's first dropped tag, with the tag's sequence number.
+  assign lnk_evt_valid = {stray_q | skip_q, down_q | wrong_send | time_q, r1_evt_corrected, r2_evt_valid, r1_evt_valid};
   assign lnk_evt_unit = {BL2_UNIT_FREQ, {(EVT_PORTS - 1) {BL2_UNIT_LINK}}};
   assign lnk_evt_code = {FQ_EVT_STRAY, down_q ? LK_EVT_DOWN : wrong_send ? LK_EVT_INIT_ID : LK_EVT_TIMEOUT,
                          LK_EVT_CORRECTED, r2_evt_code, r1_evt_code};
   assign lnk_evt_addr = {EVT_PORTS * BL2_PA_W{1'b0}};
-  assign lnk_evt_syndrome = {corr_syn, link_syn, corr_syn, r2_syn, r1_syn};
+  assign lnk_evt_syndrome = {pair_syn, link_syn, corr_syn, r2_syn, r1_syn};
   assign lnk_evt_fatal = {1'b0, down_q & down_fatal_q, 3'b000};
 
 endmodule

@@ -20,6 +20,13 @@ module bl2_link_chk #(
     input wire [SLICES-1:0] lnk_r2_dlv_valid,
     input wire [63:0] lnk_r2_dlv_data,
     input wire [SLICES-1:0] fab_r2_dlv_ready,
+    input wire [SLICES-1:0] lnk_tag_drop,
+    // data tag pairing
+    input wire r1_dlv_valid,
+    input wire [2:0] r1_dlv_type,
+    input wire r1_dlv_beat,
+    input wire [15:0] r1_stall,
+    input wire [15:0] pair_bound,
     // region 1 window
     input wire r1_up,
     input wire [7:0] r1_tx_next,
@@ -240,6 +247,27 @@ module bl2_link_chk #(
                    r1_beat1_due_q && r1_taken_data)
   else $error("bl2_link: a data beat 1 delivered without its beat 0");
 
+  // DATA TAG PAIRING
+  // A data message is offered to a slice or dropped as a stray within the pairing bound, plus
+  // two cycles for each tag that it drops on the way.
+  localparam int TAG_DEPTH = 16;
+
+  a_tag_drop_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lnk_tag_drop))
+  else $error("bl2_link: a data tag dropped at two slices in one cycle");
+
+  a_tag_drop_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n) (lnk_tag_drop != '0) |->
+                   !((lnk_r1_dlv_valid != '0) && (lnk_r1_dlv_type == TYPE_DATA)))
+  else $error("bl2_link: a data tag dropped while a data message is offered");
+
+  a_pair_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lnk_up && r1_dlv_valid && (r1_dlv_type == TYPE_DATA) && !r1_dlv_beat && (lnk_r1_dlv_valid == '0) &&
+                   (pair_bound != 16'd0) |-> 32'(r1_stall) <= 32'(pair_bound) + 2 * TAG_DEPTH + 8)
+  else $error("bl2_link: a data message waited %0d cycles for its tag, past the pairing bound of %0d", r1_stall,
+              pair_bound);
+
   // DATA BEATS FROM THE SLICES
   genvar slice;
   generate
@@ -283,6 +311,12 @@ bind bl2_link bl2_link_chk #(
     .lnk_r2_dlv_valid(lnk_r2_dlv_valid),
     .lnk_r2_dlv_data(lnk_r2_dlv_data),
     .fab_r2_dlv_ready(fab_r2_dlv_ready),
+    .lnk_tag_drop(lnk_tag_drop),
+    .r1_dlv_valid(r1_dlv_valid),
+    .r1_dlv_type(r1_dlv_type),
+    .r1_dlv_beat(r1_dlv_beat),
+    .r1_stall(r1_stall_q),
+    .pair_bound(pair_bound_q),
     .r1_up(r1_up),
     .r1_tx_next(u_tx_r1.seq_next_q),
     .r1_tx_base(u_tx_r1.seq_base_q),

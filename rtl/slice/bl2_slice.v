@@ -142,6 +142,7 @@ module bl2_slice #(
     lnk_r2_dlv_type,
     lnk_r2_dlv_data,
     fab_r2_dlv_ready,
+    lnk_tag_drop,
     lnk_up,
     lnk_credit_hold,
     slice_evt_valid,
@@ -307,6 +308,7 @@ module bl2_slice #(
   input wire [LINKS_W*3-1:0] lnk_r2_dlv_type;
   input wire [LINKS_W*R2_PAY_W-1:0] lnk_r2_dlv_data;
   output wire [LINKS_W-1:0] fab_r2_dlv_ready;
+  input wire [LINKS_W-1:0] lnk_tag_drop;  // oldest data tag of the link dropped
   input wire [LINKS_W-1:0] lnk_up;
   input wire [LINKS_W-1:0] lnk_credit_hold;  // re-init after lost credits, broadcasts held
   output wire [EVT_PORTS-1:0] slice_evt_valid;
@@ -1400,6 +1402,8 @@ module bl2_slice #(
       wire [LINKS-1:0] frq_r1_dlv_ready;
       wire [LINKS-1:0] mux_snp_r1_dlv_valid;
       wire [LINKS-1:0] snp_r1_dlv_ready;
+      wire [LINKS-1:0] mux_frq_tag_drop;
+      wire [LINKS-1:0] mux_snp_tag_drop;
       wire [LINKS*3-1:0] mux_r2_dlv_type;
       wire [LINKS*R2_PAY_W-1:0] mux_r2_dlv_data;
       wire [LINKS-1:0] mux_frq_r2_dlv_valid;
@@ -1505,6 +1509,7 @@ module bl2_slice #(
           .mux_r1_dlv_data(mux_r1_dlv_data),
           .mux_frq_r1_dlv_valid(mux_frq_r1_dlv_valid),
           .frq_r1_dlv_ready(frq_r1_dlv_ready),
+          .mux_frq_tag_drop(mux_frq_tag_drop),
           .mux_r2_dlv_type(mux_r2_dlv_type),
           .mux_r2_dlv_data(mux_r2_dlv_data),
           .mux_frq_r2_dlv_valid(mux_frq_r2_dlv_valid),
@@ -1629,6 +1634,7 @@ module bl2_slice #(
           .mux_r1_dlv_beat(mux_r1_dlv_beat),
           .mux_r1_dlv_data(mux_r1_dlv_data),
           .mux_snp_r1_dlv_valid(mux_snp_r1_dlv_valid),
+          .mux_snp_tag_drop(mux_snp_tag_drop),
           .snp_r1_dlv_ready(snp_r1_dlv_ready),
           .mux_r2_dlv_type(mux_r2_dlv_type),
           .mux_r2_dlv_data(mux_r2_dlv_data),
@@ -1690,6 +1696,7 @@ module bl2_slice #(
             .lnk_r2_dlv_type(lnk_r2_dlv_type[l*3+:3]),
             .lnk_r2_dlv_data(lnk_r2_dlv_data[l*R2_PAY_W+:R2_PAY_W]),
             .fab_r2_dlv_ready(fab_r2_dlv_ready[l]),
+            .lnk_tag_drop(lnk_tag_drop[l]),
             .frq_r1_valid(frq_r1_valid[l]),
             .frq_r1_type(frq_r1_type[l*3+:3]),
             .frq_r1_data(frq_r1_data[l*BL2_BEAT_W+:BL2_BEAT_W]),
@@ -1718,7 +1725,9 @@ module bl2_slice #(
             .mux_frq_r2_dlv_valid(mux_frq_r2_dlv_valid[l]),
             .frq_r2_dlv_ready(frq_r2_dlv_ready[l]),
             .mux_snp_r2_dlv_valid(mux_snp_r2_dlv_valid[l]),
-            .snp_r2_dlv_ready(snp_r2_dlv_ready[l])
+            .snp_r2_dlv_ready(snp_r2_dlv_ready[l]),
+            .mux_frq_tag_drop(mux_frq_tag_drop[l]),
+            .mux_snp_tag_drop(mux_snp_tag_drop[l])
         );
       end
     end else begin : g_no_fabric
@@ -1752,6 +1761,7 @@ module bl2_slice #(
         lnk_r2_dlv_valid,
         lnk_r2_dlv_type,
         lnk_r2_dlv_data,
+        lnk_tag_drop,
         lnk_up,
         lnk_credit_hold,
         fsnp_wb_ready,

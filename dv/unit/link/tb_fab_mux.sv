@@ -80,6 +80,7 @@ module tb_fab_mux;
       .lnk_r2_dlv_type(lnk_r2_dlv_type),
       .lnk_r2_dlv_data(lnk_r2_dlv_data),
       .fab_r2_dlv_ready(fab_r2_dlv_ready),
+      .lnk_tag_drop(1'b0),
       .frq_r1_valid(unit_r1_valid[FRQ]),
       .frq_r1_type(unit_r1_type[FRQ]),
       .frq_r1_data(unit_r1_data[FRQ]),

@@ -49,6 +49,7 @@ module tb_fab_pair;
   wire [2:0] lnk_r2_dlv_type[2];
   wire [R2_PAY_W-1:0] lnk_r2_dlv_data[2];
   wire fab_r2_dlv_ready[2];
+  wire lnk_tag_drop[2];
 
   // UNIT SIGNALS, indexed by die and unit
   logic unit_r1_valid[2][2];
@@ -116,6 +117,7 @@ module tb_fab_pair;
           .lnk_r2_dlv_type(lnk_r2_dlv_type[die]),
           .lnk_r2_dlv_data(lnk_r2_dlv_data[die]),
           .fab_r2_dlv_ready(fab_r2_dlv_ready[die]),
+          .lnk_tag_drop(lnk_tag_drop[die]),
           .frq_r1_valid(unit_r1_valid[die][FRQ]),
           .frq_r1_type(unit_r1_type[die][FRQ]),
           .frq_r1_data(unit_r1_data[die][FRQ]),
@@ -336,6 +338,7 @@ module tb_fab_pair;
     if (rst_n) begin
       for (int side = 0; side < 2; side++) begin
         source = 1 - side;
+        if (lnk_tag_drop[side]) fail($sformatf("die %0d: a data tag was dropped although its data message was sent", side));
         for (int unit = 0; unit < 2; unit++) begin
           // region 2
           if (unit_r2_dlv_valid[side][unit] && unit_r2_dlv_ready[side][unit]) begin

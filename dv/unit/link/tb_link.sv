@@ -80,6 +80,7 @@ module tb_link #(
   wire [2:0] lnk_r2_dlv_type[2];
   wire [R2_PAY_W-1:0] lnk_r2_dlv_data[2];
   logic [SLICES-1:0] fab_r2_dlv_ready[2];
+  wire [SLICES-1:0] lnk_tag_drop[2];
   wire [4:0] lnk_evt_valid[2];
   wire [19:0] lnk_evt_unit[2];
   wire [39:0] lnk_evt_code[2];
@@ -1022,6 +1023,11 @@ module tb_link #(
   a_no_down_from_backpressure :
   assert property (@(posedge clk) disable iff (!rst_n || faults_on) !($fell(die0_up) || $fell(die1_up)))
   else fail("a link went down with no wire fault and no reset");
+
+  // Every data tag here has its data message, so no tag is ever dropped.
+  a_no_tag_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) lnk_tag_drop[0] == '0 && lnk_tag_drop[1] == '0)
+  else fail("a data tag was dropped although its data message was sent");
 
   // WATCHDOG
   always @(posedge clk) begin

@@ -33,6 +33,7 @@ module tb_link_pair #(
     lnk_r2_dlv_type,
     lnk_r2_dlv_data,
     fab_r2_dlv_ready,
+    lnk_tag_drop,
     lnk_evt_valid,
     lnk_evt_unit,
     lnk_evt_code,
@@ -75,6 +76,7 @@ module tb_link_pair #(
   output wire [2:0] lnk_r2_dlv_type[2];
   output wire [R2_PAY_W-1:0] lnk_r2_dlv_data[2];
   input logic [SLICES-1:0] fab_r2_dlv_ready[2];
+  output wire [SLICES-1:0] lnk_tag_drop[2];
   output wire [4:0] lnk_evt_valid[2];
   output wire [19:0] lnk_evt_unit[2];
   output wire [39:0] lnk_evt_code[2];
@@ -144,6 +146,7 @@ module tb_link_pair #(
           .lnk_r2_dlv_type(lnk_r2_dlv_type[die]),
           .lnk_r2_dlv_data(lnk_r2_dlv_data[die]),
           .fab_r2_dlv_ready(fab_r2_dlv_ready[die]),
+          .lnk_tag_drop(lnk_tag_drop[die]),
           .lnk_evt_valid(lnk_evt_valid[die]),
           .lnk_evt_unit(lnk_evt_unit[die]),
           .lnk_evt_code(lnk_evt_code[die]),
