@@ -751,11 +751,11 @@ module bl2_link #(
   reg drop_q;
   reg stray_beat_q;  // beat 1 of a stray data message is still to be dropped
 
-  integer index;
+  integer tag_index;
 
   always @* begin
-    for (index = 0; index < ORDER_DEPTH; index = index + 1)
-      tag_named[index] = tag_live_q[index] & (tag_ref_q[index] == r1_dlv_ref);
+    for (tag_index = 0; tag_index < ORDER_DEPTH; tag_index = tag_index + 1)
+      tag_named[tag_index] = tag_live_q[tag_index] & (tag_ref_q[tag_index] == r1_dlv_ref);
   end
 
   wire r2_tag_named = r2_dlv_valid & r2_is_tag & (data_ref(lnk_r2_dlv_data) == r1_dlv_ref);
