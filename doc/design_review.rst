@@ -544,8 +544,8 @@ covered" until a test exists.
      - high
      - A data message with no data tag ahead of it was paired with the next tag on its link, so
        every later fill over the link took the previous message's data.
-     - Each data message names its data tag (``dref``). The link delivers one that names the
-       oldest unpaired tag, holds one while no tag waits, and drops and logs any other.
+     - Each data message names its data tag (``dref``), and the link pairs it by that name
+       (DR-66 and DR-67 give the present rules).
      - ``fab_stray_data``, ``pair_stray_data``, ``pair_stray_castout_data``; pass
    * - DR-56
      - high
@@ -617,17 +617,20 @@ covered" until a test exists.
        head of the receiving link's tag queue, every later data message from that die is a
        stray, its IM fills are poisoned after it gave the lines up, and once the strays fill the
        queue the stall limit takes the link down as a fatal loss.
-     - None yet. Everything is logged and nothing is delivered to the wrong request, but the
-       link is lost. A data message that names a tag further back in the queue would let the
-       link drop the older tags and pair it with its own.
-     - not yet covered (``weakness:stray-data-tag``)
+     - A data message that names a younger tag, or the tag next in line on region 2, makes the
+       link drop the older tags (logged once) with a notice to each tag's slice, whose requester
+       or cast-out intake drops it too, and then pairs with its own tag. What it leaves is in
+       ``weakness:pairing-skip-limits``.
+     - ``unit.link_tags``, ``pair_skip_dup_tag``, ``pair_skip_lost_data``,
+       ``pair_skip_castout_tag``; pass
    * - DR-67
      - medium
      - One stray data message on a link that then carries no data is held for a tag that never
        comes, blocks region 1 and takes the link down at the stall limit.
-     - None yet. A shorter bound of its own, past which a late tag must have been replayed,
-       would let the link drop it as a stray instead.
-     - not yet covered (``weakness:stray-data-idle``)
+     - A data message that names no waiting tag is held for its tag up to the pairing bound
+       (four ack time-outs, or half the stall limit when shorter), then dropped and logged as a
+       stray, whether or not a tag waits.
+     - ``unit.link_tags``, ``unit.link_tags.stall``; pass
    * - DR-68
      - medium
      - Early IM data waits for its die's partial response while that die sends 16 more data tags;

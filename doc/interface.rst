@@ -930,8 +930,9 @@ any case, because the units sink every response and snoops are held by snoop-que
 
 A slice that stops taking deliveries for good is caught by the stall limit ``TO_LINK.STALL``.
 When the next delivery of either region has waited untaken for that many cycles in a row, the
-link goes down with cause 5 (delivery stall). A data message that waits for its data tag, or
-for the partial response of the die that sent it, counts as waiting. This is an unplanned loss (see
+link goes down with cause 5 (delivery stall). A data message that waits for its data tag (at
+most the pairing bound of `Identity and snoop credits`_), or for the partial response of the die
+that sent it, counts as waiting. This is an unplanned loss (see
 below), so it logs the fatal down event and puts the die in the fabric partition state. The
 other end sees an ``INIT`` with bit 2 clear and goes down with cause 2. The end that stalled
 then sends ``INIT`` flits with bit 2 clear but does not complete link init until software clears
@@ -1081,24 +1082,42 @@ A response that matches no outstanding broadcast, or matches a broadcast but not
 is discarded and logged.
 
 A die sends its data tags and data messages on each link in the same order, and each data message
-names its own tag in dref. The receiving link keeps the data tags in arrival order and pairs
+names its own tag in dref. The receiving link keeps up to 16 data tags in arrival order and pairs
 each data message with the oldest tag not yet paired, before either reaches a slice:
 
-* A data message that names that tag is delivered with it, to the requester for code 0 and to
-  the home's cast-out intake for code 1.
-* A data message that arrives while no tag waits is held until a tag arrives, because its own tag
-  may still be on its way on region 2. It counts toward the stall limit (see `Link layer`_).
-* A data message that names another tag while a tag waits is a stray. Both beats are dropped,
-  it is logged as requester code 5 with sequence number 0 and address 0, and the tag keeps its
-  place.
+* A data message that names the oldest tag is delivered with it, to the requester for code 0 and
+  to the home's cast-out intake for code 1.
+* A data message that names a younger waiting tag, or the data tag next in line on region 2,
+  shows that the tags ahead of it lost their data. The link drops those tags, oldest first, one
+  every second cycle, and then delivers the data message with its own tag. The first tag dropped
+  for a data message is logged as requester code 5 with that tag's sequence number and address 0,
+  and the others are not logged. The request or cast-out of a dropped tag is left to its
+  time-outs.
+* A data message that names no waiting tag is held, because its own tag may still be on its way
+  on region 2, after a resend for example. When that tag arrives the data message is paired as
+  above. A data message still held when it has waited for the pairing bound is a stray. Both its
+  beats are dropped, and it is logged as requester code 5 with sequence number 0 and address 0.
 
-A discarded data tag keeps its place in the pairing, so its data message is dropped with it. A
-data tag that no data message follows therefore makes every later data message on its link a
-stray until link init. At the requester, a paired data message that arrives while its attempt
-(the sequence number in dref) still collects partial responses, and before the partial response
-of the die that sent it, waits for that response and is used if that die answered IM Hit. Once
-the attempt has combined, the data is used only while the request waits for its data. Otherwise
-it is dropped without an event (a reject, an ``ABORT``, a completion or a newer attempt).
+The pairing bound is four times the ack time-out ``TO_LINK``, or half of ``TO_LINK.STALL`` when
+that is shorter. It counts the cycles in a row in which the data message waits at the head of
+region 1, as the stall limit does. A register at 0 leaves its term out, and with both at 0 a data
+message waits for its tag without bound. The bound is below the stall limit for every setting,
+and at the reset values (1,024 cycles) it outlasts several ack time-out resends of a lost tag.
+
+A tag waits on region 2 while the link holds 16 tags, or while the home's cast-out intake holds 4
+code-1 tags of that link for the tag's slice. A data message whose tag waits behind another data
+tag on region 2 in that state names no tag that the link can see, and is dropped as a stray at the
+pairing bound.
+
+A data tag that the requester discards on arrival, because it matches no outstanding request,
+keeps its place in the pairing, so its data message is dropped with it. Such a tag is logged on
+arrival and again if a later data message drops it.
+
+At the requester, a paired data message that arrives while its attempt (the sequence number in
+dref) still collects partial responses, and before the partial response of the die that sent it,
+waits for that response and is used if that die answered IM Hit. Once the attempt has combined,
+the data is used only while the request waits for its data. Otherwise it is dropped without an
+event (a reject, an ``ABORT``, a completion or a newer attempt).
 
 The requester holds snoop credits per target die and slice, ``SNP_CRD`` of each after link
 init. It broadcasts only with a credit at every enabled die, so region 1 never blocks. A cast-out
