@@ -95,11 +95,12 @@
     tagloss_note("after the repeated data tag");
   endtask
 
-  // The one requester event: the repeated tag, a stray with its sequence number and address 0.
-  task automatic tagloss_one_stray(string what, line_t line, int seq);
-    expect_fab_event(what, BL2_UNIT_FREQ, FREQ_STRAY, 1, line, seq, 1'b0, 1'b1);
+  // The copy is logged on arrival, and again when the next data message drops it from the
+  // pairing, both as code 5 with the copy's sequence number and address 0.
+  task automatic tagloss_copy_logged(string what, line_t line, int seq);
+    expect_fab_event(what, BL2_UNIT_FREQ, FREQ_STRAY, 1, line, seq, 1'b1, 1'b1);
     expect_log_addr(what, 48'h0);
-    expect_unit_count(what, BL2_UNIT_FREQ, 1);
+    expect_unit_count(what, BL2_UNIT_FREQ, 2);
   endtask
 
   // REPEATED DATA TAG, THEN IM DATA
@@ -143,7 +144,7 @@
     tagloss_remote_read(2, later, "FETCH_RO after the FETCH_EX");
     wait_all_idle();
     repeat (200) @(posedge clk);
-    tagloss_one_stray("after a repeated data tag", remote, seq);
+    tagloss_copy_logged("after a repeated data tag", remote, seq);
     tagloss_link_kept("after a repeated data tag", inits, ack_timeouts);
     fabric_report();
   endtask
@@ -153,16 +154,14 @@
   // Memory is the data source, so the fill is reissued at the data time-out and the reissue is
   // granted die 1's line. Three later fills from die 1 must each be granted their own line in the
   // time of a fill without a time-out.
-  // The data time-out is the event of this case. The specification does not say whether the
-  // tag that its data message never followed is logged again when it is given up, so one more
-  // event is allowed, a stray (code 5) with address 0 naming that tag.
+  // The data time-out is logged, and the reissue's data message then drops the first tag from the
+  // pairing, which is logged as code 5 with that tag's sequence number and address 0.
   task automatic test_missing_data_msg();
     line_t first = fab_line(0, 62, 0, 1);
     bl2_rdie_pkg::misbehave_t how = bl2_rdie_pkg::misbehave_none();
     int unsigned snoops;
     int first_seq = -1;
     int ticket;
-    int count_limit = 1;
     bit seen = 0;
     longint started;
     logic [31:0] value;
@@ -210,14 +209,10 @@
     wait_all_idle();
     repeat (200) @(posedge clk);
 
-    // at most the given-up tag after the time-out
-    u_apb.read(BL2_REG_LOG_STATUS, value);
-    if (value[BL2_LOG_VALID_BIT]) begin
-      expect_fab_event("after the data time-out", BL2_UNIT_FREQ, FREQ_STRAY, 1, first, first_seq, 1'b0, 1'b1);
-      expect_log_addr("after the data time-out", 48'h0);
-      count_limit = 2;
-    end
-    expect_unit_count("after a missing data message", BL2_UNIT_FREQ, count_limit);
+    // the tag dropped by the reissue's data message
+    expect_fab_event("after the data time-out", BL2_UNIT_FREQ, FREQ_STRAY, 1, first, first_seq, 1'b0, 1'b1);
+    expect_log_addr("after the data time-out", 48'h0);
+    expect_unit_count("after a missing data message", BL2_UNIT_FREQ, 2);
     tagloss_link_kept("after a missing data message", inits, ack_timeouts);
     fabric_report();
   endtask
@@ -252,24 +247,22 @@
       expect_equal("FETCH_RO of the cast-out line: data equals die 1's line", result.rdata == value, 1);
     wait_all_idle();
     repeat (200) @(posedge clk);
-    tagloss_one_stray("after a repeated data tag and a cast-out", remote, seq);
+    tagloss_copy_logged("after a repeated data tag and a cast-out", remote, seq);
     tagloss_link_kept("after a repeated data tag and a cast-out", inits, ack_timeouts);
     fabric_report();
   endtask
 
   // REPEATED DATA TAG, THEN DATA AHEAD OF ITS OWN TAG
   // The stale copy waits when die 1's IM data message arrives 40 cycles ahead of its own tag.
-  // The specification makes that data message a stray (Identity and snoop credits), so the
-  // FETCH_EX is answered POISON at the IM data time-out. Every later fill from die 1 must still
-  // be granted its own line in the time of a fill without a time-out.
-  // The stale tag, the stray data message and the data time-out are each logged. Whether a tag
-  // given up later is logged again is not specified, so at least these three are required.
+  // The data message names no waiting tag, so it is held for its tag well within the pairing
+  // bound, and when the tag arrives the copy ahead of it is dropped (Identity and snoop credits).
+  // The FETCH_EX must be granted die 1's line, and later fills from die 1 their own lines.
   task automatic test_early_data_stale_tag();
     line_t remote = fab_line(0, 60, 0, 1);
     line_t held = fab_line(1, 60, 0, 0);
     bl2_rdie_pkg::misbehave_t how = bl2_rdie_pkg::misbehave_none();
     core_op_t result;
-    logic [31:0] value;
+    ldata_t value;
     int seq;
     int unsigned inits;
     int unsigned ack_timeouts;
@@ -277,26 +270,23 @@
     inits = g_die[0].u_bfm.n_inits;
     ack_timeouts = g_die[0].u_bfm.n_ack_timeouts;
     die_owns(1, held, bl2_rdie_pkg::S_IM_EX_CH, 1'b0);
+    value = bl2_rdie_pkg::dies[1].data[held];
     tagloss_repeat_tag(remote, seq);
 
     how.tag_delay = 40;
     die_misbehave(1, how);
-    bl2_ref_model::mark_poison(held);
-    tagloss_fetch(1, CMD_FETCH_EX, held, ST_POISON, TAGLOSS_TO_FRESP + TAGLOSS_FILL_BOUND,
-                  "FETCH_EX with IM data ahead of its tag", result);
+    tagloss_fetch(1, CMD_FETCH_EX, held, ST_GRANT_EX, TAGLOSS_FILL_BOUND, "FETCH_EX with IM data ahead of its tag",
+                  result);
+    if (result.status == ST_GRANT_EX)
+      expect_equal("FETCH_EX grant data equals die 1's line", result.rdata == value, 1);
     expect_die_state_soon(1, held, bl2_rdie_pkg::S_INV);
     tagloss_note("after the FETCH_EX");
 
-    tagloss_remote_read(2, fab_line(2, 60, 1, 1), "first FETCH_RO after the stray data message");
-    tagloss_remote_read(3, fab_line(3, 60, 1, 1), "second FETCH_RO after the stray data message");
+    tagloss_remote_read(2, fab_line(2, 60, 1, 1), "first FETCH_RO after the early data message");
+    tagloss_remote_read(3, fab_line(3, 60, 1, 1), "second FETCH_RO after the early data message");
     wait_all_idle();
     repeat (200) @(posedge clk);
-    expect_log("after a stale tag and early data", BL2_UNIT_FREQ, FREQ_STRAY, 1'b1);
-    expect_log_addr("after a stale tag and early data", 48'h0);
-    u_apb.read(unit_cnt_addr(BL2_UNIT_FREQ), value);
-    $display("tb: %0d requester events after a stale tag and early data", value);
-    if (value < 3)
-      tb_fail("test", $sformatf("%0d requester events after a stale tag and early data, expected at least 3", value));
+    tagloss_copy_logged("after a stale tag and early data", remote, seq);
     tagloss_link_kept("after a stale tag and early data", inits, ack_timeouts);
     fabric_report();
   endtask
