@@ -503,12 +503,22 @@ module bl2_link_tx #(
 
   // SLOT RECORDS
   always @(posedge clk) begin
-    if (issue_new) begin
-      slot_type_q[seq_next_q[LK_SLOT_W-1:0]] <= msg_type;
-      slot_resends_q[seq_next_q[LK_SLOT_W-1:0]] <= 8'd0;
-    end
-    if (replay_taken & ~timeout_held) slot_resends_q[replay_slot] <= slot_resends_q[replay_slot] + 8'd1;
+    if (issue_new) slot_type_q[seq_next_q[LK_SLOT_W-1:0]] <= msg_type;
     if (replay_taken) slot_stamp_q[replay_slot] <= now_q;
+  end
+
+  // Each slot adds one to its own resend count, so that no 64-way read of the replayed slot's
+  // count follows the nak window compare.
+  integer slot;
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (replay_taken & ~timeout_held & (replay_slot == slot[LK_SLOT_W-1:0])) begin
+        slot_resends_q[slot] <= slot_resends_q[slot] + 8'd1;
+      end else if (issue_new & (seq_next_q[LK_SLOT_W-1:0] == slot[LK_SLOT_W-1:0])) begin
+        slot_resends_q[slot] <= 8'd0;
+      end
+    end
   end
 
 endmodule
