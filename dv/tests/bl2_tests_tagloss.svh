@@ -290,6 +290,60 @@
     tagloss_link_kept("after a stale tag and early data", inits, ack_timeouts);
     fabric_report();
   endtask
+
+  // SECOND COPY OF A DATA MESSAGE, THEN IM DATA
+  // Die 1 sends the data message of a fill it served once more, as a new region-1 message, and
+  // at once gives up a line it stored to, answering core 1's FETCH_EX with IM Hit and its data.
+  // The copy names no tag and must be dropped as a stray without holding up the IM data behind
+  // it, so the grant carries die 1's store and only the stray is logged.
+  task automatic test_dup_data_im_fill();
+    line_t remote = fab_line(0, 53, 0, 1);
+    line_t owned = fab_line(1, 53, 0, 0);
+    lmask_t mask = 64'h00ff_0000_0000_00ff;
+    bit earlier[longint];
+    bit later[longint];
+    ldata_t stored;
+    core_op_t result;
+    int rtag;
+    int seq;
+    int answer;
+    int unsigned inits;
+    int unsigned ack_timeouts;
+    tagloss_start();
+    inits = g_die[0].u_bfm.n_inits;
+    ack_timeouts = g_die[0].u_bfm.n_ack_timeouts;
+
+    // a fill served by die 1, and die 1 holding a stored line homed here
+    earlier = g_die[0].u_bfm.answered;
+    tagloss_remote_read(0, remote, "FETCH_RO before the repeated data message");
+    wait_all_idle();
+    later = g_die[0].u_bfm.answered;
+    new_answer(earlier, later, rtag, seq);
+    die_request(1, bl2_rdie_pkg::FC_READ_EX, owned, answer);
+    if (bl2_rdie_pkg::is_reject(answer))
+      tb_fail("test", $sformatf("die 1's FC_READ_EX combined as %s", bl2_rdie_pkg::resp_name(answer)));
+    g_die[0].u_bfm.store(owned, mask, random_line_data());
+    stored = bl2_rdie_pkg::dies[1].data[owned];
+    wait_all_idle();
+    clear_events();
+
+    // the copy, then the FETCH_EX
+    g_die[0].u_bfm.send_stray_data(bl2_rdie_pkg::dies[1].read_memory(remote), bl2_rdie_pkg::data_ref(rtag, seq, 0));
+    tagloss_fetch(1, CMD_FETCH_EX, owned, ST_GRANT_EX, TAGLOSS_FILL_BOUND, "FETCH_EX behind a repeated data message",
+                  result);
+    if (result.status == ST_GRANT_EX)
+      expect_equal("FETCH_EX grant data equals die 1's stored line", result.rdata == stored, 1);
+    expect_die_state_soon(1, owned, bl2_rdie_pkg::S_INV);
+    tagloss_note("after the FETCH_EX");
+
+    tagloss_remote_read(2, fab_line(2, 53, 1, 1), "FETCH_RO after the repeated data message");
+    wait_all_idle();
+    repeat (200) @(posedge clk);
+    expect_fab_event("after a repeated data message", BL2_UNIT_FREQ, FREQ_STRAY, 1, remote, 0, 1'b0, 1'b1);
+    expect_unit_count("after a repeated data message", BL2_UNIT_FREQ, 1);
+    tagloss_link_kept("after a repeated data message", inits, ack_timeouts);
+    fabric_report();
+  endtask
 `endif
 
 `ifndef BL2_TB_UP
@@ -297,4 +351,5 @@
   `BL2_TEST("missing_data_msg", test_missing_data_msg())
   `BL2_TEST("dup_tag_castout", test_dup_tag_castout())
   `BL2_TEST("early_data_stale_tag", test_early_data_stale_tag())
+  `BL2_TEST("dup_data_im_fill", test_dup_data_im_fill())
 `endif

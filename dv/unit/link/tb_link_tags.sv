@@ -327,7 +327,8 @@ module tb_link_tags;
             mid_data[s][u] = 0;
           end
 
-          if (unit_tag_drop[s][u]) begin
+          // A drop notice in the cycle the link goes down is one of the pops that empty the queues.
+          if (unit_tag_drop[s][u] && lnk_up) begin
             drops[s][u]++;
             if (held_tags[s][u].size() == 0) fail($sformatf("slice %0d unit %0d: tag drop with no tag held", s, u));
             else void'(held_tags[s][u].pop_front());
@@ -596,6 +597,45 @@ module tb_link_tags;
     expect_up("plain run");
   endtask
 
+  // Sixteen tags whose data never came fill the queue, and the next data message waits for its own
+  // tag, which comes inside the pairing bound. The data message drops the sixteen and pairs, and
+  // the link stays up, because the bound is below the stall limit.
+  task automatic case_drops_at_bound(int bound);
+    logic [18:0] stale;
+    logic [18:0] good = ref_of(0, 50, 150, 0);
+    int number;
+    int lead = (bound > 16) ? 14 : bound - 2;
+    longint pushed = -1;
+    int waited = -1;
+    clear_marks();
+    for (int k = 0; k < DEPTH; k++) begin
+      stale = ref_of(k % 2, 34 + k, 120 + k, k % 2);
+      send_tag(stale);
+    end
+    quiet();
+    number = send_message(good);
+    while (!(u_link.r1_dlv_valid && u_link.r1_dlv_type == R1_DATA && u_link.r1_stall_q >= 16'(bound - lead)) &&
+           lnk_up)
+      @(posedge clk);
+    send_tag(good);
+    while (pushed < 0 && lnk_up && !evt_valid[STRAY_PORT]) begin
+      @(posedge clk);
+      if (u_link.r2_tag_named) begin
+        pushed = cycle;
+        waited = int'(u_link.r1_stall_q);
+      end
+    end
+    $display("tb_link_tags: drops at the bound: tag seen on region 2 after the data message waited %0d cycles, bound %0d",
+             waited, bound);
+    if (waited < 0 || waited >= bound) fail("drops at the bound: the tag did not come inside the pairing bound");
+    quiet();
+    expect_taken("drops at the bound", 0, FRQ, '{number});
+    expect_drops("drops at the bound", 0, FRQ, DEPTH / 2);
+    expect_drops("drops at the bound", 1, SNP, DEPTH / 2);
+    expect_events("drops at the bound", '{120});
+    expect_up("drops at the bound");
+  endtask
+
   // SEQUENCE
   initial begin
     longint start;
@@ -622,14 +662,19 @@ module tb_link_tags;
     if (!lnk_up) fail("link not up 3000 cycles after reset");
     settle(100);
 
-    case_plain_run();
-    case_duplicate_tag();
-    case_missing_data();
-    case_early_data();
-    case_lone_stray(bound);
-    case_stray_behind_tag(bound);
-    case_full_queue();
-    case_plain_run();
+    if ($test$plusargs("drops_only")) begin
+      case_drops_at_bound(bound);
+    end else begin
+      case_plain_run();
+      case_duplicate_tag();
+      case_missing_data();
+      case_early_data();
+      case_lone_stray(bound);
+      case_stray_behind_tag(bound);
+      case_full_queue();
+      case_plain_run();
+      case_drops_at_bound(bound);
+    end
 
     if (tb_errors != 0) fail($sformatf("%0d remote-die model errors", tb_errors));
     if (errors == 0) $display("tb_link_tags: PASS, %0d cycles", cycle);
