@@ -171,3 +171,4 @@
 `endif
 `include "bl2_tests_portfix_b.svh"
 `include "bl2_tests_remhome.svh"
+`include "bl2_tests_answer.svh"
