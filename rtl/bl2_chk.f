@@ -27,3 +27,4 @@ ras/bl2_ras_chk.sv
 ../dv/formal/bl2_coh_chk.sv
 ../dv/formal/bl2_coh_mon.sv
 ../dv/formal/bl2_rsp_chk.sv
+../dv/formal/bl2_rsp_die_chk.sv

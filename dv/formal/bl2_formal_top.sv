@@ -680,10 +680,13 @@ module bl2_formal_top #(
   cover property (@(posedge clk) rst_n && answered_q && (fresh_other != {CORES{1'b0}}));
 
   // PROGRESS
+  localparam integer RSP_AGE_W = $clog2(RSP_BOUND + 1);
+  localparam [RSP_AGE_W-1:0] RSP_LIMIT = RSP_BOUND;
+
   bl2_rsp_chk #(
       .CORES(CORES),
       .TAGS (4),
-      .BOUND(RSP_BOUND)
+      .AGE_W(RSP_AGE_W)
   ) u_rsp_chk (
       .clk(clk),
       .rst_n(rst_n),
@@ -695,6 +698,7 @@ module bl2_formal_top #(
       .core_rsp_tag(core_rsp_tag),
       .core_rsp_status(core_rsp_status),
       .core_rsp_beat(core_rsp_beat),
+      .bound(RSP_LIMIT),
       .pause(1'b0)
   );
 

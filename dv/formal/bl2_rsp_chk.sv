@@ -2,7 +2,7 @@
 module bl2_rsp_chk #(
     parameter integer CORES = 16,
     parameter integer TAGS  = 64,  // tags checked, from 0
-    parameter integer BOUND = 256  // cycles from the transfer to the last response beat
+    parameter integer AGE_W = 9    // width of the bound and of each age count
 ) (
     input wire clk,
     input wire rst_n,
@@ -14,15 +14,26 @@ module bl2_rsp_chk #(
     input wire [CORES*6-1:0] core_rsp_tag,
     input wire [CORES*3-1:0] core_rsp_status,
     input wire [CORES-1:0] core_rsp_beat,
+    input wire [AGE_W-1:0] bound,  // cycles from the transfer to the last response beat
     input wire pause  // cycles in which no request ages
 );
 
   `include "bl2_cmd.vh"
 
-  localparam integer AGE_W = $clog2(BOUND + 1);
-  localparam [AGE_W-1:0] LIMIT = BOUND[AGE_W-1:0];
-
   wire [CORES-1:0] late;
+  wire [CORES-1:0] busy;
+
+  // BOUND IN FORCE
+  // A request may have started under a larger bound than the one now set, so the largest bound
+  // seen is kept until no request is outstanding.
+  reg [AGE_W-1:0] held_q;
+  wire [AGE_W-1:0] limit = (bound > held_q) ? bound : held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= {AGE_W{1'b0}};
+    else if (busy != {CORES{1'b0}}) held_q <= limit;
+    else held_q <= bound;
+  end
 
   genvar c;
   genvar t;
@@ -34,6 +45,7 @@ module bl2_rsp_chk #(
       wire two_beat = (status == ST_GRANT_RO) || (status == ST_GRANT_EX) || (status == ST_POISON);
       wire rsp_last = core_rsp_valid[c] && core_rsp_ready[c] && (two_beat == core_rsp_beat[c]);
       wire [TAGS-1:0] over;
+      wire [TAGS-1:0] pending;
 
       for (t = 0; t < TAGS; t = t + 1) begin : g_tag
         reg out_q;
@@ -50,42 +62,22 @@ module bl2_rsp_chk #(
           end else if (core_req_valid[c] && core_req_ready[c] && (tag == t) && !out_q) begin
             out_q <= 1'b1;
             age_q <= {AGE_W{1'b0}};
-          end else if (out_q && !pause && (age_q != LIMIT)) begin
+          end else if (out_q && !pause && (age_q < limit)) begin
             age_q <= age_q + 1'b1;
           end
         end
 
-        assign over[t] = out_q && (age_q == LIMIT);
+        assign over[t] = out_q && (age_q >= limit);
+        assign pending[t] = out_q;
       end
 
       assign late[c] = (over != {TAGS{1'b0}});
+      assign busy[c] = (pending != {TAGS{1'b0}});
     end
   endgenerate
 
   a_answer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) late == {CORES{1'b0}})
-  else $error("bl2_rsp: request outstanding for %0d cycles", BOUND);
+  else $error("bl2_rsp: request outstanding for %0d cycles", limit);
 
 endmodule
-
-// Simulation counts only enabled cycles, because requests wait in the ingress while the block is
-// disabled, and checks for starvation rather than latency: every wait of a legal request ends by
-// a time-out or the reject limit long before the bound.
-`ifndef FORMAL
-bind bl2_die bl2_rsp_chk #(
-    .CORES(CORES),
-    .BOUND(65536)
-) u_bl2_rsp_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .core_req_valid(core_req_valid),
-    .core_req_ready(core_req_ready),
-    .core_req_tag(core_req_tag),
-    .core_rsp_valid(core_rsp_valid),
-    .core_rsp_ready(core_rsp_ready),
-    .core_rsp_tag(core_rsp_tag),
-    .core_rsp_status(core_rsp_status),
-    .core_rsp_beat(core_rsp_beat),
-    .pause(!ras_enable)
-);
-`endif
