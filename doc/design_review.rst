@@ -26,6 +26,7 @@ and a row without one stays open.
   that failed before its fix.
 * DR-66 to DR-69 come from a review of the data tag pairing (each data message names its tag) by
   a reviewer who had no part in it.
+* DR-70 was found by a test that ran a documented wait longer than the answer checker allowed.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
@@ -643,3 +644,13 @@ covered" until a test exists.
      - The specification now drops such data without an event once its attempt has combined,
        as the design does, and lists ``TO_PRESP`` < ``TO_LINK.STALL`` among the timer orders.
      - ``pair_early_im_data`` (the early data case); the aborted attempt is not run
+   * - DR-70
+     - medium
+     - The answer checker bound into every simulation counted a fixed 65,536 enabled cycles, but a
+       read that waits behind a cast-out toward a link held in reset waits up to
+       ``LIMITS.REJECT`` x ``TO_FRESP`` (262,144 cycles at the reset values), so the checker
+       stopped a legal run.
+     - The specification gives the answer bound as a function of the time-out registers,
+       ``LIMITS`` and the tracker counts, and the checker takes its bound from the die's live
+       registers.
+     - ``castout_wait_past_bound``; pass

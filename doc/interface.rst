@@ -1673,6 +1673,49 @@ When a link goes down, the snooper drops that die's queued snoops and the region
 still queued for it. Snoop trackers of that die send nothing more on the link, even after it
 comes back up, skip their data messages, and give up by ``TO_SNP``.
 
+Every core request that the ingress has taken is answered within the answer bound below, counted
+in cycles in which ``CTRL.ENABLE`` is 1. Software can rely on it while the time-outs keep the
+order above and none of ``TO_XI``, ``TO_MEM``, ``TO_PRESP``, ``TO_FRESP``, ``TO_LINK`` and
+``TO_FV`` is 0. The bound is built in three steps, with ``TO_LINK`` meaning its ack time-out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - term
+     - cycles
+     - what it covers
+   * - attempt
+     - ``TO_FV`` + ``TO_XI`` + ``TO_PRESP`` + 4 x ``TO_FRESP`` + 4 x ``TO_LINK`` +
+       ``LIMITS.BACKOFF``
+     - one broadcast of the request and what it waits for
+   * - request
+     - (``LIMITS.REJECT`` + 1) x (attempt + ``TO_FRESP`` + ``LIMITS.BACKOFF``)
+     - every attempt, and a cast-out of its line ahead of them
+   * - answer bound
+     - (``LFC_TRK`` + ``IO_TRK``) x request
+     - the requests ahead of it in its slice
+
+The terms come from the rules above:
+
+* An attempt waits for an FV entry of its line, its XIs, the partial responses, and its data
+  within one ``TO_FRESP``, which by the order covers ``TO_MEM`` and a snooper's ``TO_SNP``. The
+  final responses of an exclusive grant or a rejected attempt take up to three ``TO_FRESP``
+  waits, one for each send of the combined response. A re-init after lost snoop credits holds
+  the broadcast for up to four ack time-outs, and a reject adds its backoff.
+* A request makes at most ``LIMITS.REJECT`` + 1 attempts. Before them it may wait for a cast-out
+  of its line, which ends at the latest with its send or expiry number ``LIMITS.REJECT`` + 1,
+  each within ``TO_FRESP`` or a refusal and its backoff. This is the longest single wait that a
+  core sees: a cast-out whose home link is held in reset with its enable set holds its line for
+  ``LIMITS.REJECT`` x ``TO_FRESP`` cycles (262,144 at the reset values).
+* A request may wait for a tracker of its slice, and then on its line behind the core and DMA
+  requests that hold it, each of which ends within its own request term. The bound allows one
+  for every core-request and I/O tracker of the slice.
+
+At the reset values, with 48 core-request and 8 I/O trackers, the answer bound is 97,027,840
+cycles. It does not cover waits that these rules leave open: a miss to a set with no usable way,
+a core that holds ``core_rsp_ready`` low, and a timer at 0.
+
 Protocol model results
 ----------------------
 

@@ -633,6 +633,13 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        follows the first case
      - passes. ``sys_castout_link_down`` resets the link between two real dies as soon as the
        cast-out command leaves, from the sender's end and from the home's, and passes
+   * - ``castout_wait_past_bound``
+     - in the build with two ways, a ``FETCH_RO`` of a line that waits behind its cast-out toward
+       link 0 held in reset with its enable set, with ``TO_FRESP`` at 1,400 and ``LIMITS`` at
+       reset; the read must be answered ``POISON`` after the give-up at the 64th expiry, no
+       earlier than 64 x 1,050 cycles after the send and no later than one attempt of the answer
+       bound after 64 x 1,400, and must have waited more than 65,536 cycles
+     - passes
    * - ``snoop_link_down``
      - link 0 down while a snoop tracker waits for its combined response after IM data, while it
        is querying, and after a Miss as home; a poisoned write-back and one snooper event after IM
@@ -1071,9 +1078,11 @@ the depth of each task.
        bounded search from one state as above
    * - bounded retry
      - formal build, with its depth stated
-     - assertion ``a_answer_bound``, 256 cycles in the harness and a 65,536-cycle starvation
-       bound in simulation, passing in the tests run; no task reaches its depth, and the
-       model die of ``make formal-long`` never rejects, so nothing is proved
+     - assertion ``a_answer_bound``, 256 cycles in the harness, and in simulation the answer
+       bound of the time-out rules computed from the die's live registers, passing in the tests
+       run; ``castout_wait_past_bound`` waits behind a cast-out past 65,536 enabled cycles
+       within it, and a planted never-answering tracker trips it; no task reaches its depth,
+       and the model die of ``make formal-long`` never rejects, so nothing is proved
    * - link order, nothing lost or duplicated
      - link pair and every simulation with links
      - ``link_order`` task, bounded at 12 cycles after link init with up to two faults, passes;
