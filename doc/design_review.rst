@@ -28,6 +28,7 @@ and a row without one stays open.
   a reviewer who had no part in it.
 * DR-70 to DR-73 were found when the round-robin arbiters outside the pipeline were traced for the
   fault of DR-59, a requester whose eligibility comes and goes in step with the grants of others.
+* DR-74 was found by a test that ran a documented wait longer than the answer checker allowed.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
@@ -685,3 +686,13 @@ covered" until a test exists.
      - None yet in this design. A slice whose tag is turned away would wait, and only a batch of
        waiting slices would send tags until each has sent once, as in DR-70.
      - not yet covered (``weakness:link-tag-turn``)
+   * - DR-74
+     - medium
+     - The answer checker bound into every simulation counted a fixed 65,536 enabled cycles, but a
+       read that waits behind a cast-out toward a link held in reset waits up to
+       ``LIMITS.REJECT`` x ``TO_FRESP`` (262,144 cycles at the reset values), so the checker
+       stopped a legal run.
+     - The specification gives the answer bound as a function of the time-out registers,
+       ``LIMITS`` and the tracker counts, and the checker takes its bound from the die's live
+       registers.
+     - ``castout_wait_past_bound``; pass

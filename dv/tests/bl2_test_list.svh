@@ -175,3 +175,4 @@
 `include "bl2_tests_portfix_b.svh"
 `include "bl2_tests_remhome.svh"
 `include "bl2_tests_tagloss.svh"
+`include "bl2_tests_answer.svh"
