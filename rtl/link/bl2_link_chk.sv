@@ -11,6 +11,8 @@ module bl2_link_chk #(
     input wire [SLICES-1:0] fab_r1_valid,
     input wire [SLICES*3-1:0] fab_r1_type,
     input wire [SLICES-1:0] lnk_r1_ready,
+    input wire [SLICES-1:0] fab_r2_valid,
+    input wire [SLICES*3-1:0] fab_r2_type,
     input wire [SLICES-1:0] lnk_r2_ready,
     input wire [SLICES-1:0] lnk_r1_dlv_valid,
     input wire [2:0] lnk_r1_dlv_type,
@@ -59,6 +61,7 @@ module bl2_link_chk #(
 
   localparam [7:0] WINDOW = 8'd64;
   localparam [2:0] TYPE_DATA = 3'd3;
+  localparam [2:0] TYPE_DTAG = 3'd4;
 
   // RECEIVE MODEL
   // Each region's accepted numbers are tracked apart from the design, so that a number is taken
@@ -288,6 +291,45 @@ module bl2_link_chk #(
     end
   endgenerate
 
+  // DATA TAG PASS-OVER BOUND
+  // A slice starts to wait in a cycle in which it offers a data tag and another slice is taken,
+  // and waits until it is taken or stops offering, whatever it offers meanwhile. Each data tag of
+  // another slice taken while it waits counts as one pass.
+  wire [SLICES-1:0] r2_tag_taken;
+
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_tag_pass
+      assign r2_tag_taken[slice] = fab_r2_valid[slice] & lnk_r2_ready[slice] &
+          (fab_r2_type[slice*3+:3] == TYPE_DTAG);
+    end
+
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_tag_wait
+      wire offer_tag = fab_r2_valid[slice] & (fab_r2_type[slice*3+:3] == TYPE_DTAG);
+      wire [SLICES-1:0] others = ~(SLICES'(1) << slice);
+      wire other_taken = (lnk_r2_ready & others) != '0;
+      wire other_tag = (r2_tag_taken & others) != '0;
+      logic waiting_q;
+      int passed_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          waiting_q <= 1'b0;
+          passed_q <= 0;
+        end else if (!lnk_up || !fab_r2_valid[slice] || lnk_r2_ready[slice]) begin
+          waiting_q <= 1'b0;
+          passed_q <= 0;
+        end else begin
+          if (offer_tag && other_taken) waiting_q <= 1'b1;
+          if ((waiting_q || offer_tag) && other_tag) passed_q <= passed_q + 1;
+        end
+      end
+
+      a_tag_passed_over :
+      assert property (@(posedge clk) disable iff (!rst_n) passed_q <= 2 * (SLICES - 1))
+      else $error("bl2_link: slice %0d's data tag passed over by %0d other tags", slice, passed_q);
+    end
+  endgenerate
+
 endmodule
 
 bind bl2_link bl2_link_chk #(
@@ -302,6 +344,8 @@ bind bl2_link bl2_link_chk #(
     .fab_r1_valid(fab_r1_valid),
     .fab_r1_type(fab_r1_type),
     .lnk_r1_ready(lnk_r1_ready),
+    .fab_r2_valid(fab_r2_valid),
+    .fab_r2_type(fab_r2_type),
     .lnk_r2_ready(lnk_r2_ready),
     .lnk_r1_dlv_valid(lnk_r1_dlv_valid),
     .lnk_r1_dlv_type(lnk_r1_dlv_type),
