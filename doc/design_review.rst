@@ -682,6 +682,8 @@ covered" until a test exists.
      - A link's region-2 round robin over the slices lets a data tag go only while the link's tag
        order queue has room. When one slice sends a tag into every freed entry and another sends
        responses in the cycles the queue is full, a third slice's tag is never sent.
-     - None yet in this design. A slice whose tag is turned away would wait, and only a batch of
-       waiting slices would send tags until each has sent once, as in DR-70.
-     - not yet covered (``weakness:link-tag-turn``)
+     - A slice whose tag is offered and not taken waits until it is taken or stops offering. The
+       waiting slices form a batch, and only batch members send tags until each has been taken
+       once, so a tag is passed over by at most 2 x (SLICES - 1) tags of other slices. The batch
+       mask is a flop and enters the tag's eligibility as one more AND input.
+     - ``unit.link_fair``, ``a_tag_passed_over`` in ``bl2_link_chk``; pass
