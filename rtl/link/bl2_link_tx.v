@@ -99,8 +99,8 @@ module bl2_link_tx #(
   // WINDOW
   reg [FB_MSEQ_W-1:0] seq_next_q;  // number of the next new message
   reg [FB_MSEQ_W-1:0] seq_base_q;  // oldest unacknowledged message
-  wire [FB_MSEQ_W-1:0] unacked = seq_next_q - seq_base_q;
-  wire window_room = (unacked < SLOTS[FB_MSEQ_W-1:0]);
+  reg [FB_MSEQ_W-1:0] unacked_q;  // seq_next_q - seq_base_q
+  wire window_room = (unacked_q < SLOTS[FB_MSEQ_W-1:0]);
 
   reg [2:0] slot_type_q[0:SLOTS-1];
   reg [7:0] slot_resends_q[0:SLOTS-1];
@@ -156,7 +156,7 @@ module bl2_link_tx #(
   reg [FB_DREF_W-1:0] t1_ref_q;
   reg [FB_MSEQ_W-1:0] ack_last_q;
 
-  wire head_offset_ok = ((resend_head - seq_base_q) < unacked);
+  wire head_offset_ok = ((resend_head - seq_base_q) < unacked_q);
   wire t1_carries_ack = t1_valid_q & t1_last_q & (t1_kind_q != KIND_INIT);
   wire ack_due = (ack_value != ack_last_q) | ack_req | nak_valid;
 
@@ -172,7 +172,7 @@ module bl2_link_tx #(
   wire issue_new = new_ok & msg_valid;
   // Idle flits also go out while messages are unacknowledged, because each names the next new
   // number and so shows the receiver a message lost just before the region went quiet.
-  wire tail_due = (unacked != {FB_MSEQ_W{1'b0}});
+  wire tail_due = (unacked_q != {FB_MSEQ_W{1'b0}});
   wire issue_idle = up & ~second_q & resend_empty & ~direct_resend & ~issue_new & (ack_due | tail_due) &
                     ~t1_carries_ack;
 
@@ -379,8 +379,9 @@ module bl2_link_tx #(
   end
 
   // ACKS
-  wire [FB_MSEQ_W-1:0] ack_advance = peer_ack + 1'b1 - seq_base_q;
-  wire ack_moves = up & peer_ack_valid & (ack_advance != {FB_MSEQ_W{1'b0}}) & (ack_advance <= unacked);
+  wire [FB_MSEQ_W-1:0] ack_base = peer_ack + 1'b1;
+  wire [FB_MSEQ_W-1:0] ack_advance = ack_base - seq_base_q;
+  wire ack_moves = up & peer_ack_valid & (ack_advance != {FB_MSEQ_W{1'b0}}) & (ack_advance <= unacked_q);
 
   // NAKS AND TIME-OUTS
   // A nak names a message still in the window unless it was resent within the last TO_LINK
@@ -404,7 +405,7 @@ module bl2_link_tx #(
   wire nak_renewed = last_new_q & (last_new_slot_q == nak_slot);
   wire nak_recent = (early_recent_q & ~nak_renewed) | nak_replayed;
   wire nak_limit_hit = nak_renewed ? (replay_limit == 8'd0) : nak_replayed ? early_hit_next_q : early_hit_q;
-  wire nak_in_window = ((peer_nak - seq_base_q) < unacked);
+  wire nak_in_window = ((peer_nak - seq_base_q) < unacked_q);
   wire nak_wants = up & peer_nak_valid & nak_in_window & ~nak_recent;
 
   // The receiver reports with each ack whether the message after it is held and only waits for
@@ -426,7 +427,7 @@ module bl2_link_tx #(
     end
   end
 
-  wire timer_fire = up & (unacked != {FB_MSEQ_W{1'b0}}) & (to_link != 16'd0) & (timer_q >= to_link) &
+  wire timer_fire = up & (unacked_q != {FB_MSEQ_W{1'b0}}) & (to_link != 16'd0) & (timer_q >= to_link) &
                     ~ack_moves;
   wire timeout_wants = timer_fire & ~nak_wants;
 
@@ -470,10 +471,19 @@ module bl2_link_tx #(
   end
 
   // WINDOW REGISTERS
+  // The unacknowledged count is registered and updated from the next base and the message step,
+  // because a subtract and the window compare do not fit in front of msg_ready and the slice
+  // arbiter behind it. The step comes late from the arbiter, so it only selects between two sums.
+  wire seq_step = take_new & (~new_multi | issue_second);
+  wire [FB_MSEQ_W-1:0] unacked_acked = seq_next_q - ack_base;
+  wire [FB_MSEQ_W-1:0] unacked_kept = ack_moves ? unacked_acked : unacked_q;
+  wire [FB_MSEQ_W-1:0] unacked_stepped = unacked_kept + 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_next_q <= {FB_MSEQ_W{1'b0}};
       seq_base_q <= {FB_MSEQ_W{1'b0}};
+      unacked_q <= {FB_MSEQ_W{1'b0}};
       timer_q <= 16'd0;
       now_q <= 16'd0;
       slot_stamped_q <= {SLOTS{1'b0}};
@@ -486,13 +496,15 @@ module bl2_link_tx #(
       if (!up) begin
         seq_next_q <= {FB_MSEQ_W{1'b0}};
         seq_base_q <= {FB_MSEQ_W{1'b0}};
+        unacked_q <= {FB_MSEQ_W{1'b0}};
         timer_q <= 16'd0;
         slot_stamped_q <= {SLOTS{1'b0}};
       end else begin
-        if (take_new & (~new_multi | issue_second)) seq_next_q <= seq_next_q + 1'b1;
-        if (ack_moves) seq_base_q <= peer_ack + 1'b1;
+        if (seq_step) seq_next_q <= seq_next_q + 1'b1;
+        if (ack_moves) seq_base_q <= ack_base;
+        unacked_q <= seq_step ? unacked_stepped : unacked_kept;
 
-        if (ack_moves | timer_done | (unacked == {FB_MSEQ_W{1'b0}})) timer_q <= 16'd0;
+        if (ack_moves | timer_done | (unacked_q == {FB_MSEQ_W{1'b0}})) timer_q <= 16'd0;
         else if (timer_q != 16'hFFFF) timer_q <= timer_q + 16'd1;
 
         if (issue_new) slot_stamped_q[seq_next_q[LK_SLOT_W-1:0]] <= 1'b0;
