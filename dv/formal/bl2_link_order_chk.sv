@@ -106,6 +106,46 @@ module bl2_link_order_chk #(
     if (live && r2_take && !r2_full) r2_queue[r2_wr_q[PTR_W-1:0]] <= r2_sent;
   end
 
+  // PARKED DATA MESSAGE
+  // The receiving link may set one data message aside until its tag comes, and deliver the
+  // messages behind it meanwhile. It is delivered later, or dropped as a stray once a later data
+  // message is delivered. The model moves the message aside when the delivery is the one after it.
+  reg park_q;
+  reg park_due_q;  // beat 0 of the parked message was delivered
+  reg [R1_W-1:0] park_beat0_q;
+  reg [R1_W-1:0] park_beat1_q;
+
+  wire [PTR_W:0] r1_held = r1_wr_q - r1_rd_q;
+  wire [R1_W-1:0] r1_second = r1_queue[r1_rd_q[PTR_W-1:0]+1'b1];
+  wire [R1_W-1:0] r1_third = r1_queue[r1_rd_q[PTR_W-1:0]+2'd2];
+  wire r1_head_data = (r1_head[R1_W-1-:3] == R1_DATA) && !r1_head[256];
+  wire r1_from_park = park_due_q ? (r1_got == park_beat1_q) : (park_q && (r1_got == park_beat0_q));
+  wire r1_from_head = !r1_from_park && !r1_empty && (r1_got == r1_head);
+  wire r1_passing = !r1_from_park && !r1_from_head && !park_q && r1_head_data && (r1_held >= 3) &&
+      (r1_got == r1_third) && (lnk_r1_dlv_type != R1_DATA);
+  wire r1_got_first_data = (lnk_r1_dlv_type == R1_DATA) && !lnk_r1_dlv_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_q <= 1'b0;
+      park_due_q <= 1'b0;
+    end else if (!live) begin
+      park_q <= 1'b0;
+      park_due_q <= 1'b0;
+    end else if (r1_dlv) begin
+      if (r1_passing) begin
+        park_q <= 1'b1;
+        park_beat0_q <= r1_head;
+        park_beat1_q <= r1_second;
+      end else if (r1_from_park) begin
+        park_due_q <= !park_due_q;
+        if (park_due_q) park_q <= 1'b0;
+      end else if (r1_from_head && r1_got_first_data) begin
+        park_q <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_wr_q <= {(PTR_W + 1) {1'b0}};
@@ -126,7 +166,8 @@ module bl2_link_order_chk #(
     end else begin
       if (r1_take && !r1_full) r1_wr_q <= r1_wr_q + 1'b1;
       if (r2_take && !r2_full) r2_wr_q <= r2_wr_q + 1'b1;
-      if (r1_dlv && !r1_empty) r1_rd_q <= r1_rd_q + 1'b1;
+      if (r1_dlv && r1_from_head) r1_rd_q <= r1_rd_q + 1'b1;
+      else if (r1_dlv && r1_passing) r1_rd_q <= r1_rd_q + 2'd3;
       if (r2_dlv && !r2_empty) r2_rd_q <= r2_rd_q + 1'b1;
       tags_q <= tags_q + (r2_dlv && r2_got_tag) - (r1_dlv && r1_got_data_last);
 
@@ -139,7 +180,7 @@ module bl2_link_order_chk #(
 
   // ORDER
   a_r1_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !(live && r1_dlv) || (!r1_empty && (r1_got == r1_head)))
+  assert property (@(posedge clk) disable iff (!rst_n) !(live && r1_dlv) || r1_from_park || r1_from_head || r1_passing)
   else $error("bl2_link_order: region 1 delivered a beat that is not the next one accepted");
 
   a_r2_in_order :

@@ -146,12 +146,13 @@ module bl2_link #(
   end
 
   // PAIRING BOUND
-  // Four ack time-outs, or half the stall limit when that is shorter, so that a data message
-  // outlasts a time-out resend of its tag and is still dropped before the stall limit fires.
-  // A zero register leaves its term out, and with both zero the wait has no bound.
+  // Four ack time-outs, or half the stall limit rounded up when that is shorter, so that a data
+  // message outlasts a time-out resend of its tag and is still dropped before the stall limit
+  // fires. Four time-outs saturate at 65,535. A zero register leaves its term out, and with both
+  // zero the wait has no bound.
   reg [15:0] pair_bound_q;
   wire [17:0] ack_four = {to_link_q, 2'b00};
-  wire [15:0] stall_half = {1'b0, stall_limit_q[15:1]};
+  wire [15:0] stall_half = {1'b0, stall_limit_q[15:1]} + {15'd0, stall_limit_q[0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pair_bound_q <= 16'd0;
@@ -252,12 +253,26 @@ module bl2_link #(
   assign lnk_credit_hold = hold_q;
   assign lnk_credit_fail = fail_q;
 
+  // DOWN TIME
+  // The slices' tag and code queues drop one entry a cycle while the link is down, and none holds
+  // more than ORDER_DEPTH, so init does not finish until the link has been down that long.
+  localparam [31:0] DRAIN_WORD = ORDER_DEPTH;
+  localparam [TAG_PTR_W:0] DRAIN_TIME = DRAIN_WORD[TAG_PTR_W:0];
+  reg [TAG_PTR_W:0] down_time_q;
+  wire down_drained = (down_time_q == DRAIN_TIME);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) down_time_q <= {(TAG_PTR_W + 1) {1'b0}};
+    else if (link_up) down_time_q <= {(TAG_PTR_W + 1) {1'b0}};
+    else if (!down_drained) down_time_q <= down_time_q + 1'b1;
+  end
+
   bl2_link_init u_init_r1 (
       .clk(clk),
       .rst_n(rst_n),
       .go(go),
       .restart(restart),
-      .clear_done(r1_tx_clear & r1_rx_clear),
+      .clear_done(r1_tx_clear & r1_rx_clear & down_drained),
       .init_seen(r1_init_ok & ~stall_hold_q),
       .init_ack_in(r1_init_ack_in),
       .init1_sent(r1_init1_sent),
@@ -271,7 +286,7 @@ module bl2_link #(
       .rst_n(rst_n),
       .go(go),
       .restart(restart),
-      .clear_done(r2_tx_clear & r2_rx_clear),
+      .clear_done(r2_tx_clear & r2_rx_clear & down_drained),
       .init_seen(r2_init_ok & ~stall_hold_q),
       .init_ack_in(r2_init_ack_in),
       .init1_sent(r2_init1_sent),
@@ -441,6 +456,7 @@ module bl2_link #(
   wire r1_dlv_beat;
   wire r1_dlv_last;
   wire [FB_DREF_W-1:0] r1_dlv_ref;
+  wire [BL2_BEAT_W-1:0] r1_dlv_data;
   wire r1_dlv_ready;
   wire r1_evt_valid;
   wire [7:0] r1_evt_code;
@@ -533,7 +549,7 @@ module bl2_link #(
       .dlv_type(r1_dlv_type),
       .dlv_beat(r1_dlv_beat),
       .dlv_last(r1_dlv_last),
-      .dlv_data(lnk_r1_dlv_data),
+      .dlv_data(r1_dlv_data),
       .dlv_ref(r1_dlv_ref),
       .dlv_ready(r1_dlv_ready),
       .evt_msg_valid(r1_evt_valid),
@@ -667,34 +683,14 @@ module bl2_link #(
       .evt_corrected(r2_evt_corrected)
   );
 
-  // DELIVERY STALL
-  // Each region counts the cycles in a row in which its delivery waits untaken, including a data
-  // message that waits for its tag.
-  reg [15:0] r1_stall_q;
-  reg [15:0] r2_stall_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r1_stall_q <= 16'd0;
-      r2_stall_q <= 16'd0;
-    end else begin
-      if (!link_up || !r1_dlv_valid || r1_dlv_ready) r1_stall_q <= 16'd0;
-      else if (r1_stall_q != 16'hFFFF) r1_stall_q <= r1_stall_q + 16'd1;
-      if (!link_up || !r2_dlv_valid || r2_dlv_ready) r2_stall_q <= 16'd0;
-      else if (r2_stall_q != 16'hFFFF) r2_stall_q <= r2_stall_q + 16'd1;
-    end
-  end
-
-  assign stall_over = link_up & (stall_limit_q != 16'd0) &
-                      ((r1_stall_q >= stall_limit_q) | (r2_stall_q >= stall_limit_q));
-
   // DATA TAG PAIRING ON RECEIVE
   // Data tags wait here in arrival order, and a data message goes to the slice of the oldest tag
   // when it names that tag. Tags and data messages leave the sender in the same order, so a data
   // message that names a younger tag, or the tag waiting on region 2, shows that the older tags
   // lost their data. Those are dropped one every other cycle, each with a notice to its slice.
-  // A data message that names no tag waits for its own, which may be late after a resend, and is
-  // dropped as a stray at the pairing bound.
+  // A data message that names no tag is parked beside the queue so that region 1 keeps moving.
+  // It is delivered when its own tag comes, and dropped as a stray when a later data message
+  // pairs first or at the pairing bound. A copy of the parked message is dropped at the head.
   reg [FB_DREF_W-1:0] tag_ref_q[0:ORDER_DEPTH-1];
   reg [SL_W-1:0] tag_slice_q[0:ORDER_DEPTH-1];
   reg [ORDER_DEPTH-1:0] tag_live_q;
@@ -711,7 +707,7 @@ module bl2_link #(
   wire r2_is_tag = (lnk_r2_dlv_type == R2_DTAG);
   wire [SL_W-1:0] r2_slice = tag_slice(lnk_r2_dlv_data[B2_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
   wire r1_is_data = (r1_dlv_type == R1_DATA);
-  wire [SL_W-1:0] r1_slice = r1_is_data ? dtag_head : tag_slice(lnk_r1_dlv_data[B1_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
+  wire [SL_W-1:0] r1_slice = r1_is_data ? dtag_head : tag_slice(r1_dlv_data[B1_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
 
   always @(posedge clk) begin
     if (dtag_push) begin
@@ -742,14 +738,30 @@ module bl2_link #(
   end
 
   // Search of every queued tag and of the tag on region 2, registered. Its result holds for the
-  // same data message in the next cycle, because tags leave the queue only by the drops below,
-  // which never take a named one.
+  // same data message in the next cycle, because the head's own drops never take a named tag.
+  // A pop for the parked message can, so it makes the search run again.
   reg [ORDER_DEPTH-1:0] tag_named;
   reg later_named_q;
-  reg pair_wait_q;
+  reg copy_q;  // the data message at the head has the same reference as the parked one
+  reg search_q;
   reg skip_seen_q;
   reg drop_q;
   reg stray_beat_q;  // beat 1 of a stray data message is still to be dropped
+  reg data_mid_q;  // a slice took beat 0 from the head and beat 1 is due
+  reg head_held_q;  // the head was offered and not taken
+
+  // Parked data message
+  reg park_valid_q;
+  reg park_fill_q;  // beat 1 still to come from the head
+  reg park_tagged_q;  // its tag is queued or next in line on region 2
+  reg park_beat_q;
+  reg park_first_q;  // its tag is the oldest
+  reg park_skip_q;  // an older tag is ahead of its own
+  reg park_skip_seen_q;
+  reg [FB_DREF_W-1:0] park_ref_q;
+  reg [BL2_BEAT_W-1:0] park_beat0_q;
+  reg [BL2_BEAT_W-1:0] park_beat1_q;
+  reg [15:0] park_time_q;
 
   integer tag_index;
 
@@ -758,55 +770,176 @@ module bl2_link #(
       tag_named[tag_index] = tag_live_q[tag_index] & (tag_ref_q[tag_index] == r1_dlv_ref);
   end
 
-  wire r2_tag_named = r2_dlv_valid & r2_is_tag & (data_ref(lnk_r2_dlv_data) == r1_dlv_ref);
+  wire [FB_DREF_W-1:0] r2_ref = data_ref(lnk_r2_dlv_data);
+  wire r2_tag_named = r2_dlv_valid & r2_is_tag & (r2_ref == r1_dlv_ref);
+  wire r2_tag_parked = r2_dlv_valid & r2_is_tag & (r2_ref == park_ref_q);
   wire r1_data_first = r1_dlv_valid & r1_is_data & ~r1_dlv_beat;
+  wire r1_data_second = r1_dlv_valid & r1_is_data & r1_dlv_beat;
   wire head_named = ~dtag_empty & (r1_dlv_ref == dtag_head_ref);
-  wire pair_first = r1_data_first & head_named & ~drop_q;
+  wire park_owned = park_valid_q & park_tagged_q;
+
+  // Head decisions
+  wire pair_first = r1_data_first & head_named & ~drop_q & ~park_owned;
   wire pair_miss = link_up & r1_data_first & ~head_named;
-  wire pair_over = (pair_bound_q != 16'd0) & (r1_stall_q >= pair_bound_q);
-  wire drop_want = pair_miss & later_named_q & ~dtag_empty & ~drop_q;
-  wire r1_stray_first = pair_miss & pair_wait_q & ~later_named_q & pair_over;
-  wire r1_stray = r1_stray_first | (r1_dlv_valid & r1_is_data & r1_dlv_beat & stray_beat_q);
+  wire head_copy = link_up & r1_data_first & search_q & copy_q;
+  wire drop_want = pair_miss & search_q & later_named_q & ~copy_q & ~park_valid_q & ~dtag_empty & ~drop_q;
+  wire park_enter = pair_miss & search_q & ~later_named_q & ~copy_q & ~park_valid_q;
+  wire park_load = park_fill_q & r1_data_second;
+
+  // Parked message decisions
+  wire park_send = link_up & park_first_q & ~head_held_q;
+  wire park_take = park_send & fab_r1_dlv_ready[dtag_head];
+  wire park_drop_want = park_skip_q & ~drop_q;
+  wire park_pair_stray = park_valid_q & ~park_tagged_q & link_up & r1_data_first &
+      (head_named | (search_q & later_named_q & ~copy_q));
+  wire park_over = link_up & park_valid_q & ~park_tagged_q & ~park_fill_q & (pair_bound_q != 16'd0) &
+      (park_time_q >= pair_bound_q);
+  wire park_stray = park_pair_stray | park_over;
+  wire park_leave = park_stray | (park_take & park_beat_q);
+
+  wire r1_stray_first = head_copy & ~park_stray & ~park_drop_want;
+  wire r1_stray = r1_stray_first | (r1_data_second & stray_beat_q);
   wire pair_wait = link_up & r1_data_first & ~r1_dlv_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       later_named_q <= 1'b0;
-      pair_wait_q <= 1'b0;
+      copy_q <= 1'b0;
+      search_q <= 1'b0;
       skip_seen_q <= 1'b0;
       drop_q <= 1'b0;
     end else begin
       later_named_q <= pair_wait & ((|tag_named) | r2_tag_named);
-      pair_wait_q <= pair_wait;
+      copy_q <= pair_wait & park_valid_q & (r1_dlv_ref == park_ref_q);
+      search_q <= pair_wait & ~(park_valid_q & dtag_pop);
       skip_seen_q <= pair_wait & (skip_seen_q | drop_want);
-      drop_q <= drop_want;
+      drop_q <= drop_want | park_drop_want;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stray_beat_q <= 1'b0;
-    else if (!link_up) stray_beat_q <= 1'b0;
-    else if (r1_stray_first) stray_beat_q <= 1'b1;
-    else if (r1_stray) stray_beat_q <= 1'b0;
+    if (!rst_n) begin
+      stray_beat_q <= 1'b0;
+      data_mid_q <= 1'b0;
+    end else if (!link_up) begin
+      stray_beat_q <= 1'b0;
+      data_mid_q <= 1'b0;
+    end else begin
+      if (r1_stray_first) stray_beat_q <= 1'b1;
+      else if (r1_stray) stray_beat_q <= 1'b0;
+      if (r1_dlv_ready & r1_data_first & pair_first) data_mid_q <= 1'b1;
+      else if (r1_dlv_ready & r1_data_second & data_mid_q) data_mid_q <= 1'b0;
+    end
   end
 
+  // PARK
+  always @(posedge clk) begin
+    if (park_enter) begin
+      park_ref_q <= r1_dlv_ref;
+      park_beat0_q <= r1_dlv_data;
+    end
+    if (park_load) park_beat1_q <= r1_dlv_data;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_q <= 1'b0;
+      park_fill_q <= 1'b0;
+      park_tagged_q <= 1'b0;
+      park_beat_q <= 1'b0;
+      park_skip_seen_q <= 1'b0;
+      park_time_q <= 16'd0;
+    end else if (!link_up) begin
+      park_valid_q <= 1'b0;
+      park_fill_q <= 1'b0;
+      park_tagged_q <= 1'b0;
+    end else if (park_enter) begin
+      park_valid_q <= 1'b1;
+      park_fill_q <= 1'b1;
+      park_tagged_q <= r2_tag_named;
+      park_beat_q <= 1'b0;
+      park_skip_seen_q <= 1'b0;
+      park_time_q <= 16'd0;
+    end else begin
+      if (park_leave) park_valid_q <= 1'b0;
+      if (park_load) park_fill_q <= 1'b0;
+      if (park_valid_q & r2_tag_parked) park_tagged_q <= 1'b1;
+      if (park_take) park_beat_q <= ~park_beat_q;
+      if (park_drop_want) park_skip_seen_q <= 1'b1;
+      if (park_valid_q && !park_fill_q && (park_time_q != 16'hFFFF)) park_time_q <= park_time_q + 16'd1;
+    end
+  end
+
+  // Where its own tag stands, registered off the delivery path. In the cycle of a drop the tag
+  // after the head is compared, so that drops come every other cycle as for the head.
+  wire [TAG_PTR_W-1:0] tag_rd_next = tag_rd_q + 1'b1;
+  wire park_cmp_live = drop_q ? tag_live_q[tag_rd_next] : ~dtag_empty;
+  wire [FB_DREF_W-1:0] park_cmp_ref = drop_q ? tag_ref_q[tag_rd_next] : dtag_head_ref;
+  wire park_compare = link_up & park_owned & ~park_fill_q & ~park_leave & park_cmp_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_first_q <= 1'b0;
+      park_skip_q <= 1'b0;
+    end else begin
+      park_first_q <= park_compare & (park_cmp_ref == park_ref_q);
+      park_skip_q <= park_compare & (park_cmp_ref != park_ref_q) & ~park_drop_want;
+    end
+  end
+
+  // DELIVERY STALL
+  // Each region counts the cycles in a row in which its delivery waits untaken, including a data
+  // message that waits for its tag. A dropped tag restarts the region 1 count, because dropping
+  // is progress and takes at most two cycles for each tag the queue holds.
+  reg [15:0] r1_stall_q;
+  reg [15:0] r2_stall_q;
+  wire r1_moved = r1_dlv_ready | park_take | drop_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_stall_q <= 16'd0;
+      r2_stall_q <= 16'd0;
+    end else begin
+      if (!link_up || !(r1_dlv_valid || park_send) || r1_moved) r1_stall_q <= 16'd0;
+      else if (r1_stall_q != 16'hFFFF) r1_stall_q <= r1_stall_q + 16'd1;
+      if (!link_up || !r2_dlv_valid || r2_dlv_ready) r2_stall_q <= 16'd0;
+      else if (r2_stall_q != 16'hFFFF) r2_stall_q <= r2_stall_q + 16'd1;
+    end
+  end
+
+  assign stall_over = link_up & (stall_limit_q != 16'd0) &
+                      ((r1_stall_q >= stall_limit_q) | (r2_stall_q >= stall_limit_q));
+
   // RECEIVE DEMUX
+  // The parked message takes the region 1 port when its tag is the oldest, unless the head was
+  // offered and not taken in the cycle before.
+  wire [SLICES-1:0] r1_head_valid;
+
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_demux
       assign lnk_r2_dlv_valid[slice] = r2_dlv_valid & (r2_slice == slice[SL_W-1:0]) & (~r2_is_tag | ~dtag_full);
-      assign lnk_r1_dlv_valid[slice] = r1_dlv_valid & (r1_slice == slice[SL_W-1:0]) &
-          (~r1_is_data | (r1_dlv_beat ? (~dtag_empty & ~stray_beat_q) : pair_first));
+      assign r1_head_valid[slice] = r1_dlv_valid & (r1_slice == slice[SL_W-1:0]) &
+          (~r1_is_data | (r1_dlv_beat ? data_mid_q : pair_first));
+      assign lnk_r1_dlv_valid[slice] = park_send ? (dtag_head == slice[SL_W-1:0]) : r1_head_valid[slice];
       assign lnk_tag_drop[slice] = drop_q & (dtag_head == slice[SL_W-1:0]);
     end
   endgenerate
 
+  wire head_take = ~park_send & (|(r1_head_valid & fab_r1_dlv_ready));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_held_q <= 1'b0;
+    else head_held_q <= link_up & ~park_send & (|r1_head_valid) & ~head_take;
+  end
+
   assign r2_dlv_ready = |(lnk_r2_dlv_valid & fab_r2_dlv_ready);
-  assign r1_dlv_ready = |(lnk_r1_dlv_valid & fab_r1_dlv_ready) | r1_stray;
-  assign lnk_r1_dlv_type = r1_dlv_type;
-  assign lnk_r1_dlv_beat = r1_dlv_beat;
+  assign r1_dlv_ready = head_take | r1_stray | park_enter | park_load;
+  assign lnk_r1_dlv_type = park_send ? R1_DATA : r1_dlv_type;
+  assign lnk_r1_dlv_beat = park_send ? park_beat_q : r1_dlv_beat;
+  assign lnk_r1_dlv_data = ~park_send ? r1_dlv_data : park_beat_q ? park_beat1_q : park_beat0_q;
 
   assign dtag_push = r2_dlv_ready & r2_is_tag;
-  assign dtag_pop = (r1_dlv_ready & r1_is_data & r1_dlv_last & ~r1_stray) | drop_q;
+  assign dtag_pop = (head_take & r1_is_data & r1_dlv_last) | drop_q | (park_take & park_beat_q);
 
   // EVENTS
   // Region 1 and region 2 message events and corrected region-1 beats each have a port of their
@@ -840,9 +973,9 @@ module bl2_link #(
       wrong_event_q <= 1'b0;
       wrong_die_q <= 2'd0;
     end else begin
-      stray_q <= r1_stray_first;
-      skip_q <= drop_want & ~skip_seen_q;
-      if (drop_want) skip_seq_q <= dtag_head_ref[DREF_SEQ_LSB+:FB_SEQ_W];
+      stray_q <= r1_stray_first | park_stray;
+      skip_q <= (drop_want & ~skip_seen_q) | (park_drop_want & ~park_skip_seen_q);
+      if (drop_want | park_drop_want) skip_seq_q <= dtag_head_ref[DREF_SEQ_LSB+:FB_SEQ_W];
       down_q <= (link_up & (~go | restart)) | hold_fail;
       down_cause_q <= hold_fail ? LK_DOWN_REINIT_FAIL : ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY :
                       peer_restart_plain ? LK_DOWN_INIT : peer_restart_credit ? LK_DOWN_CREDIT_PEER :

@@ -54,7 +54,15 @@ module bl2_link_chk #(
     input wire [7:0] r2_rx_expect,
     input wire [7:0] r2_rx_newest,
     input wire r2_timeout_held,
-    input wire r2_replay_over
+    input wire r2_replay_over,
+    // parked data message
+    input wire park_valid,
+    input wire park_tagged,
+    input wire park_fill,
+    input wire park_send,
+    input wire park_leave,
+    input wire [15:0] park_time,
+    input wire r2_tag_held
 );
 
   localparam [7:0] WINDOW = 8'd64;
@@ -261,12 +269,52 @@ module bl2_link_chk #(
                    !((lnk_r1_dlv_valid != '0) && (lnk_r1_dlv_type == TYPE_DATA)))
   else $error("bl2_link: a data tag dropped while a data message is offered");
 
+  // A data message at the head waits for a parked one at most until the parked one is dropped at
+  // the pairing bound, and a dropped tag restarts the stall count. Waiting for a tag that region 2
+  // holds for its slice is a region 2 stall and is left out.
+  localparam int PAIR_SLACK = 4;
+
   a_pair_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    lnk_up && r1_dlv_valid && (r1_dlv_type == TYPE_DATA) && !r1_dlv_beat && (lnk_r1_dlv_valid == '0) &&
-                   (pair_bound != 16'd0) |-> 32'(r1_stall) <= 32'(pair_bound) + 2 * TAG_DEPTH + 8)
+                   !r2_tag_held && (pair_bound != 16'd0) |-> 32'(r1_stall) <= 32'(pair_bound) + PAIR_SLACK)
   else $error("bl2_link: a data message waited %0d cycles for its tag, past the pairing bound of %0d", r1_stall,
               pair_bound);
+
+  // PARKED DATA MESSAGE
+  // A parked message without its tag is dropped at the pairing bound, and it is gone once a later
+  // data message from the head is offered, because the slices pair data with tags by order.
+  a_park_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lnk_up && park_valid && !park_tagged && !park_fill && (pair_bound != 16'd0) |->
+                   park_time <= pair_bound)
+  else $error("bl2_link: a parked data message waited %0d cycles, past the pairing bound of %0d", park_time,
+              pair_bound);
+
+  a_park_before_later :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lnk_up && !park_send && (lnk_r1_dlv_valid != '0) && (lnk_r1_dlv_type == TYPE_DATA) && !lnk_r1_dlv_beat |->
+                   !park_valid || park_leave)
+  else $error("bl2_link: a later data message offered while a data message is parked");
+
+  a_park_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) park_send |-> park_valid && !park_fill && park_tagged)
+  else $error("bl2_link: a parked data message offered before both beats and its tag were in");
+
+  // The slices drop one queued tag or code a cycle while the link is down, and hold at most
+  // TAG_DEPTH, so the link must stay down that long before it is up again.
+  int down_cycles_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) down_cycles_q <= 0;
+    else if (lnk_up) down_cycles_q <= 0;
+    else if (down_cycles_q < TAG_DEPTH) down_cycles_q <= down_cycles_q + 1;
+  end
+
+  a_down_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lnk_up) |-> down_cycles_q >= TAG_DEPTH)
+  else $error("bl2_link: up again %0d cycles after it went down, before the slices' tag queues emptied",
+              down_cycles_q);
 
   // DATA BEATS FROM THE SLICES
   genvar slice;
@@ -342,5 +390,12 @@ bind bl2_link bl2_link_chk #(
     .r2_rx_expect(u_rx_r2.expect_q),
     .r2_rx_newest(u_rx_r2.newest_q),
     .r2_timeout_held(u_tx_r2.timeout_held),
-    .r2_replay_over(u_tx_r2.replay_over)
+    .r2_replay_over(u_tx_r2.replay_over),
+    .park_valid(park_valid_q),
+    .park_tagged(park_tagged_q),
+    .park_fill(park_fill_q),
+    .park_send(park_send),
+    .park_leave(park_leave),
+    .park_time(park_time_q),
+    .r2_tag_held(r2_tag_named & ~dtag_push)
 );

@@ -379,7 +379,15 @@ module tb_fab_pair;
               if (sent_r1[source][from_unit].size() == 0) begin
                 fail($sformatf("die %0d unit %0d: region 1 delivery that was never sent", side, unit));
               end else begin
-                head = sent_r1[source][from_unit].pop_front();
+                // A data message parked for its tag may be passed by the message behind it.
+                if (mux_r1_dlv_type[side] != R1_DATA && sent_r1[source][from_unit][0].kind == R1_DATA &&
+                    sent_r1[source][from_unit].size() > 1 && sent_r1[source][from_unit][1].kind === mux_r1_dlv_type[side] &&
+                    sent_r1[source][from_unit][1].beat0 === mux_r1_dlv_data[side]) begin
+                  head = sent_r1[source][from_unit][1];
+                  sent_r1[source][from_unit].delete(1);
+                end else begin
+                  head = sent_r1[source][from_unit].pop_front();
+                end
                 if (head.kind !== mux_r1_dlv_type[side] || head.beat0 !== mux_r1_dlv_data[side]) begin
                   fail($sformatf("die %0d unit %0d: region 1 delivery is not the next one sent by unit %0d", side, unit, from_unit));
                 end

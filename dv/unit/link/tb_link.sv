@@ -144,6 +144,7 @@ module tb_link #(
 
   int downs = 0;
   int errors = 0;
+  int parked_passed = 0;  // deliveries that passed a data message parked for its tag
   int sent_r1[2];
   int sent_r2[2];
   int got_r1[2];
@@ -181,10 +182,23 @@ module tb_link #(
     return entry.kind == kind && ((entry.beat0 ^ beat0) & mask) == 0;
   endfunction
 
+  // A data message parked for its tag may be passed by the message behind it, which is then moved
+  // to the head.
   function automatic bit match_r1(int source, int slice, logic [2:0] kind, logic [255:0] beat0);
+    expect_t passed;
     while (exp_r1[source][slice].size() > 0) begin
       if (head_matches(exp_r1[source][slice][0], kind, beat0, 256)) return 1'b1;
-      if (exp_r1[source][slice][0].downs >= downs) return 1'b0;
+      if (exp_r1[source][slice][0].downs >= downs) begin
+        if (kind != R1_DATA && exp_r1[source][slice][0].kind == R1_DATA && exp_r1[source][slice].size() > 1 &&
+            head_matches(exp_r1[source][slice][1], kind, beat0, 256)) begin
+          passed = exp_r1[source][slice][1];
+          exp_r1[source][slice].delete(1);
+          exp_r1[source][slice].push_front(passed);
+          parked_passed++;
+          return 1'b1;
+        end
+        return 1'b0;
+      end
       void'(exp_r1[source][slice].pop_front());
       lost++;
     end
@@ -973,6 +987,7 @@ module tb_link #(
     if (stall_at > 0 && !faults_on && downs != 0) fail("delivery backpressure alone took the link down");
 
     $display("tb_link: transfers taken in the first cycle of link up %0d", first_cycle_takes);
+    $display("tb_link: deliveries that passed a parked data message %0d", parked_passed);
     $display("tb_link: sent r1 %0d/%0d r2 %0d/%0d, delivered r1 %0d/%0d r2 %0d/%0d, lost at link down %0d, link downs %0d",
              sent_r1[0], sent_r1[1], sent_r2[0], sent_r2[1], got_r1[1], got_r1[0], got_r2[1], got_r2[0], lost, downs);
     $display("tb_link: wire faults r1 flips %0d/%0d doubles %0d/%0d drops %0d/%0d dups %0d/%0d flit dups %0d/%0d, r2 flips %0d/%0d drops %0d/%0d dups %0d/%0d flit dups %0d/%0d",

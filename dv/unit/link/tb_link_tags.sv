@@ -297,6 +297,32 @@ module tb_link_tags;
     return message_serial;
   endfunction
 
+  function automatic void send_broadcast(int slice, int tracker);
+    msg_t msg = '{default: '0};
+    bcast_t b = '{default: 0};
+    b.rtag = (slice << 6) | tracker;
+    b.seq = 1;
+    b.cmd = FC_READ_RO;
+    b.line = line_t'(tracker);
+    msg.kind = T1_BCAST;
+    msg.beat0 = pack_bcast(b);
+    u_die.send(0, msg);
+  endfunction
+
+  // Waits for a unit to take the data message numbered, and gives the cycle, or -1 past the limit.
+  task automatic wait_taken(int s, int u, int number, int limit, output longint at);
+    longint start = cycle;
+    at = -1;
+    while (cycle - start < limit) begin
+      @(posedge clk);
+      foreach (taken[s][u][k])
+        if (taken[s][u][k] == number) begin
+          at = cycle;
+          return;
+        end
+    end
+  endtask
+
   // UNIT SCOREBOARD
   // Per unit: the references of the tags it holds, and the data messages it took, by number.
   logic [18:0] held_tags[SLICES][2][$];
@@ -304,6 +330,7 @@ module tb_link_tags;
   bit mid_data[SLICES][2];
   int mid_number[SLICES][2];
   int drops[SLICES][2];
+  longint bcasts_taken[SLICES][$];  // cycles at which the snooper took a broadcast
 
   typedef struct {
     longint at;
@@ -343,7 +370,9 @@ module tb_link_tags;
           end
 
           if (unit_r1_dlv_valid[s][u] && unit_r1_ready[s][u]) begin
-            if (mux_r1_dlv_type[s] != R1_DATA) begin
+            if (mux_r1_dlv_type[s] == R1_BCAST && u == SNP) begin
+              bcasts_taken[s].push_back(cycle);
+            end else if (mux_r1_dlv_type[s] != R1_DATA) begin
               fail($sformatf("slice %0d unit %0d: region 1 type %0d delivered", s, u, mux_r1_dlv_type[s]));
             end else if (!mux_r1_dlv_beat[s]) begin
               if (mid_data[s][u]) fail($sformatf("slice %0d unit %0d: beat 0 before the last beat 1", s, u));
@@ -398,6 +427,7 @@ module tb_link_tags;
       for (int u = 0; u < 2; u++) begin
         taken[s][u].delete();
         drops[s][u] = 0;
+        bcasts_taken[s].delete();
       end
     stray_events.delete();
   endfunction
@@ -528,8 +558,8 @@ module tb_link_tags;
     expect_up("lone stray");
   endtask
 
-  // A stray data message while a tag waits: it waits for its own tag up to the pairing bound and
-  // is then dropped, and the tag keeps its place for the data message behind it.
+  // A stray data message while a tag waits: it is parked, the data message behind it pairs with
+  // the waiting tag, and that drops the parked one at once, well inside the pairing bound.
   task automatic case_stray_behind_tag(int bound);
     logic [18:0] tag = ref_of(0, 14, 77, 1);
     logic [18:0] stray = ref_of(0, 15, 78, 1);
@@ -542,7 +572,8 @@ module tb_link_tags;
     void'(send_message(stray));
     number = send_message(tag);
     while (stray_events.size() == 0 && cycle - start < 3 * bound + 2000) @(posedge clk);
-    if (cycle - start < bound) fail($sformatf("stray while a tag waits: dropped %0d cycles after it was sent", cycle - start));
+    if (cycle - start > 4 * WIRE_DELAY + 40)
+      fail($sformatf("stray while a tag waits: dropped %0d cycles after it was sent", cycle - start));
     quiet();
     expect_taken("stray while a tag waits", 0, SNP, '{number});
     expect_drops("stray while a tag waits", 0, SNP, 0);
@@ -597,14 +628,16 @@ module tb_link_tags;
     expect_up("plain run");
   endtask
 
-  // Sixteen tags whose data never came fill the queue, and the next data message waits for its own
-  // tag, which comes inside the pairing bound. The data message drops the sixteen and pairs, and
-  // the link stays up, because the bound is below the stall limit.
+  // Sixteen tags whose data never came fill the queue, a stray data message is parked, and the
+  // next data message waits behind it for its own tag, which comes inside the pairing bound. The
+  // data message drops the parked one and the sixteen tags and pairs, and the link stays up,
+  // because each dropped tag restarts the stall count.
   task automatic case_drops_at_bound(int bound);
     logic [18:0] stale;
+    logic [18:0] stray = ref_of(1, 60, 210, 0);
     logic [18:0] good = ref_of(0, 50, 150, 0);
     int number;
-    int lead = (bound > 16) ? 14 : bound - 2;
+    int lead = (bound > 24) ? bound - 22 : 2;
     longint pushed = -1;
     int waited = -1;
     clear_marks();
@@ -613,12 +646,14 @@ module tb_link_tags;
       send_tag(stale);
     end
     quiet();
+    void'(send_message(stray));
     number = send_message(good);
-    while (!(u_link.r1_dlv_valid && u_link.r1_dlv_type == R1_DATA && u_link.r1_stall_q >= 16'(bound - lead)) &&
+    while (!(u_link.r1_dlv_valid && u_link.r1_dlv_type == R1_DATA && !u_link.r1_dlv_beat && u_link.r1_dlv_ref == good) &&
            lnk_up)
       @(posedge clk);
+    settle(lead);
     send_tag(good);
-    while (pushed < 0 && lnk_up && !evt_valid[STRAY_PORT]) begin
+    while (pushed < 0 && lnk_up && stray_events.size() < 2) begin
       @(posedge clk);
       if (u_link.r2_tag_named) begin
         pushed = cycle;
@@ -632,8 +667,64 @@ module tb_link_tags;
     expect_taken("drops at the bound", 0, FRQ, '{number});
     expect_drops("drops at the bound", 0, FRQ, DEPTH / 2);
     expect_drops("drops at the bound", 1, SNP, DEPTH / 2);
-    expect_events("drops at the bound", '{120});
+    expect_events("drops at the bound", '{0, 120});
     expect_up("drops at the bound");
+  endtask
+
+  // A data message comes well ahead of its tag, with a broadcast behind it: the broadcast is
+  // delivered at once, and the data message pairs when its tag comes, with nothing dropped.
+  task automatic case_early_data_passed(int bound);
+    logic [18:0] early = ref_of(0, 33, 9, 0);
+    longint start;
+    longint at;
+    int number;
+    int none[$];
+    clear_marks();
+    start = cycle;
+    number = send_message(early);
+    send_broadcast(1, 7);
+    send_tag(early, bound / 2);
+    while (bcasts_taken[1].size() == 0 && cycle - start < bound + 2000) @(posedge clk);
+    if (bcasts_taken[1].size() == 0 || bcasts_taken[1][0] - start > 4 * WIRE_DELAY + 30)
+      fail($sformatf("early data: the broadcast behind it waited until cycle %0d, sent at %0d",
+                     (bcasts_taken[1].size() != 0) ? bcasts_taken[1][0] : cycle, start));
+    wait_taken(0, FRQ, number, bound + 2000, at);
+    if (at < 0) fail("early data: never delivered");
+    else if (at - start < bound / 2) fail($sformatf("early data: delivered %0d cycles after it was sent, before its tag", at - start));
+    quiet();
+    expect_taken("early data", 0, FRQ, '{number});
+    expect_drops("early data", 0, FRQ, 0);
+    expect_events("early data", none);
+    expect_up("early data");
+  endtask
+
+  // Two copies in a row of a data message already taken, then a tag and its data message: the
+  // second copy is dropped at once as a copy of the parked one, the parked one when the data
+  // message behind pairs, and that data message is delivered without waiting for the bound.
+  task automatic case_two_copies();
+    logic [18:0] first = ref_of(1, 22, 40, 0);
+    logic [18:0] next = ref_of(0, 23, 41, 1);
+    longint start;
+    longint at;
+    int number[2];
+    clear_marks();
+    send_tag(first);
+    number[0] = send_message(first);
+    quiet();
+    start = cycle;
+    void'(send_message(first));
+    void'(send_message(first));
+    send_tag(next);
+    number[1] = send_message(next);
+    wait_taken(0, SNP, number[1], 4000, at);
+    if (at < 0 || at - start > 4 * WIRE_DELAY + 40)
+      fail($sformatf("two copies: the data message behind them was delivered at cycle %0d, sent at %0d", at, start));
+    quiet();
+    expect_taken("two copies", 1, FRQ, '{number[0]});
+    expect_taken("two copies", 0, SNP, '{number[1]});
+    expect_drops("two copies", 0, SNP, 0);
+    expect_events("two copies", '{0, 0});
+    expect_up("two copies");
   endtask
 
   // SEQUENCE
@@ -648,7 +739,7 @@ module tb_link_tags;
     void'($urandom(seed));
     u_die.to_link = to_link;
     bound = 4 * to_link;
-    if (stall_limit != 0 && stall_limit / 2 < bound) bound = stall_limit / 2;
+    if (stall_limit != 0 && (stall_limit + 1) / 2 < bound) bound = (stall_limit + 1) / 2;
     $display("tb_link_tags: seed %0d, TO_LINK %0d, TO_LINK.STALL %0d, pairing bound %0d", seed, to_link, stall_limit, bound);
 
     repeat (4) @(posedge clk);
@@ -664,6 +755,10 @@ module tb_link_tags;
 
     if ($test$plusargs("drops_only")) begin
       case_drops_at_bound(bound);
+    end else if ($test$plusargs("early_only")) begin
+      case_early_data_passed(bound);
+    end else if ($test$plusargs("copies_only")) begin
+      case_two_copies();
     end else begin
       case_plain_run();
       case_duplicate_tag();
@@ -672,6 +767,8 @@ module tb_link_tags;
       case_lone_stray(bound);
       case_stray_behind_tag(bound);
       case_full_queue();
+      case_early_data_passed(bound);
+      case_two_copies();
       case_plain_run();
       case_drops_at_bound(bound);
     end
