@@ -182,6 +182,11 @@ module bl2_fab_mux_chk (
                    (mux_frq_tag_drop || mux_snp_tag_drop) == lnk_tag_drop && !(mux_frq_tag_drop && mux_snp_tag_drop))
   else $error("bl2_fab_mux: data tag drop not passed to exactly one unit");
 
+  // A code left from before link down would route the first data message after init.
+  a_codes_empty_up :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lnk_up) |-> code_empty)
+  else $error("bl2_fab_mux: link up again with tag codes left from before it went down");
+
   a_no_x_ctrl :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !$isunknown({fab_r1_valid, fab_r2_valid, fab_r1_dlv_ready, fab_r2_dlv_ready,
