@@ -28,6 +28,7 @@ and a row without one stays open.
   a reviewer who had no part in it.
 * DR-70 to DR-73 were found when the round-robin arbiters outside the pipeline were traced for the
   fault of DR-59, a requester whose eligibility comes and goes in step with the grants of others.
+* DR-74 and DR-75 come from a second review of the data tag pairing.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
@@ -620,18 +621,22 @@ covered" until a test exists.
        stray, its IM fills are poisoned after it gave the lines up, and once the strays fill the
        queue the stall limit takes the link down as a fatal loss.
      - A data message that names a younger tag, or the tag next in line on region 2, makes the
-       link drop the older tags (logged once) with a notice to each tag's slice, whose requester
-       or cast-out intake drops it too, and then pairs with its own tag. What it leaves is in
-       ``weakness:pairing-skip-limits``.
+       link drop the older tags (the first one logged) with a notice to each tag's slice, whose
+       requester or cast-out intake drops it too, and then pairs with its own tag. A normal pairing
+       costs no cycle and each dropped tag two. The link clears its tag queue at once on link
+       down, and init waits until the link has been down 16 cycles, so the slices' queues, which
+       drain one entry a cycle, are empty by then (``a_down_drained``, ``a_codes_empty_up``). What
+       it leaves is in ``weakness:pairing-skip-limits``.
      - ``unit.link_tags``, ``pair_skip_dup_tag``, ``pair_skip_lost_data``,
        ``pair_skip_castout_tag``; pass
    * - DR-67
      - medium
      - One stray data message on a link that then carries no data is held for a tag that never
        comes, blocks region 1 and takes the link down at the stall limit.
-     - A data message that names no waiting tag is held for its tag up to the pairing bound
-       (four ack time-outs, or half the stall limit when shorter), then dropped and logged as a
-       stray, whether or not a tag waits.
+     - A data message that names no waiting tag is parked (DR-74) and dropped as a stray at the
+       pairing bound (four ack time-outs saturated at 65,535, or half the stall limit rounded up
+       when shorter, so at least 1 whenever the stall limit is set), or earlier when a later data
+       message pairs.
      - ``unit.link_tags``, ``unit.link_tags.stall``; pass
    * - DR-68
      - medium
@@ -685,3 +690,25 @@ covered" until a test exists.
      - None yet in this design. A slice whose tag is turned away would wait, and only a batch of
        waiting slices would send tags until each has sent once, as in DR-70.
      - not yet covered (``weakness:link-tag-turn``)
+   * - DR-74
+     - high
+     - A second copy of an earlier data message, with no copy of its tag, names no waiting tag and
+       was held at the head of region 1 for the pairing bound (1,024 cycles at reset). The IM data
+       of a later ``FETCH_EX`` waited behind it past ``TO_FRESP`` and the fill was answered
+       ``POISON``, so the stores of the die that gave the line up were lost.
+     - Such a data message is parked beside the tag queue, both beats, and region 1 goes on. It is
+       delivered when its tag comes, and dropped as a stray as soon as a later data message pairs
+       (its tag was sent first and would have arrived), when a copy of it reaches the head, or at
+       the pairing bound. The park costs two beat registers, its reference and a 16-bit timer
+       (46,452 cells for the link alone, ``make synth-unit UNIT=link``, clock met), and no cycle
+       on a normal pairing. A second unpaired data message while the park is taken waits at the
+       head, at most the pairing bound (``weakness:pairing-skip-limits``).
+     - ``dup_data_im_fill``, ``unit.link_tags.early``, ``unit.link_tags.copies``; pass
+   * - DR-75
+     - medium
+     - After a data message waited for its tag, the two cycles of each tag it dropped were counted
+       by the region 1 stall count, so with ``TO_LINK.STALL`` at 48 the link went down with cause
+       5 although the pairing bound was below the stall limit.
+     - Each dropped tag restarts the stall count of region 1. A wait for a tag is then bounded by
+       the pairing bound, and ``a_pair_wait_bound`` allows that bound plus 4 cycles.
+     - ``unit.link_tags.drops``; pass

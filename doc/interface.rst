@@ -930,9 +930,10 @@ any case, because the units sink every response and snoops are held by snoop-que
 
 A slice that stops taking deliveries for good is caught by the stall limit ``TO_LINK.STALL``.
 When the next delivery of either region has waited untaken for that many cycles in a row, the
-link goes down with cause 5 (delivery stall). A data message that waits for its data tag (at
-most the pairing bound of `Identity and snoop credits`_), or for the partial response of the die
-that sent it, counts as waiting. This is an unplanned loss (see
+link goes down with cause 5 (delivery stall). A data message that waits at the head of region 1
+for a parked one to leave (at most the pairing bound of `Identity and snoop credits`_), or for
+the partial response of the die that sent it, counts as waiting. A data tag dropped by the
+pairing restarts the count of region 1. This is an unplanned loss (see
 below), so it logs the fatal down event and puts the die in the fabric partition state. The
 other end sees an ``INIT`` with bit 2 clear and goes down with cause 2. The end that stalled
 then sends ``INIT`` flits with bit 2 clear but does not complete link init until software clears
@@ -969,7 +970,9 @@ a cleared enable bit, a requester's lost snoop credits (see `Identity and snoop 
 delivery stall.
 Every unit drops what it owes on a link that goes down. A data message whose data tag was sent
 before the loss is not sent afterwards, and data tags received before the loss are discarded, so
-after link init the first data tag on the link pairs with the first data message. While down, its die is not snooped, broadcasts that still wait for its
+after link init the first data tag on the link pairs with the first data message. The slices'
+tag queues of the link (at most 16 entries) drop one entry a cycle while it is down, so link init
+does not complete until the link has been down for 16 cycles. While down, its die is not snooped, broadcasts that still wait for its
 partial response combine as ``ABORT`` at once and are reissued to the remaining dies, and its
 snoop trackers time out under the rules of `Time-outs`_.
 
@@ -1089,20 +1092,36 @@ each data message with the oldest tag not yet paired, before either reaches a sl
   to the home's cast-out intake for code 1.
 * A data message that names a younger waiting tag, or the data tag next in line on region 2,
   shows that the tags ahead of it lost their data. The link drops those tags, oldest first, one
-  every second cycle, and then delivers the data message with its own tag. The first tag dropped
-  for a data message is logged as requester code 5 with that tag's sequence number and address 0,
-  and the others are not logged. The request or cast-out of a dropped tag is left to its
-  time-outs.
-* A data message that names no waiting tag is held, because its own tag may still be on its way
-  on region 2, after a resend for example. When that tag arrives the data message is paired as
-  above. A data message still held when it has waited for the pairing bound is a stray. Both its
-  beats are dropped, and it is logged as requester code 5 with sequence number 0 and address 0.
+  every second cycle, and then delivers the data message with its own tag. The request or
+  cast-out of a dropped tag is left to its time-outs.
+* A data message that names no waiting tag, and not the tag next in line, is parked beside the
+  tag queue, both beats, and the region 1 messages behind it are delivered meanwhile. Its own tag
+  may still be on its way on region 2, after a resend for example. When that tag arrives, the
+  parked message is paired as above, and it is delivered ahead of every later data message.
+* A parked message is a stray once a later data message names a waiting tag, because its own tag
+  was sent before that one and would have arrived. It is also a stray when it has been parked for
+  the pairing bound without its tag. A stray is dropped, both beats.
+* A data message that names the same tag as the parked one is a copy and is dropped at once.
+* Only one message is parked. A second data message that names no waiting tag while the park is
+  taken waits at the head of region 1 until the parked one leaves, and is then parked in turn.
+  Every region 1 message behind it waits with it, for at most the pairing bound.
 
-The pairing bound is four times the ack time-out ``TO_LINK``, or half of ``TO_LINK.STALL`` when
-that is shorter. It counts the cycles in a row in which the data message waits at the head of
-region 1, as the stall limit does. A register at 0 leaves its term out, and with both at 0 a data
-message waits for its tag without bound. The bound is below the stall limit for every setting,
-and at the reset values (1,024 cycles) it outlasts several ack time-out resends of a lost tag.
+Each data message logs at most one pairing event, as requester code 5 with address 0. A stray
+logs sequence number 0. A data message that drops tags logs the sequence number of the first tag
+it drops, and the other tags it drops are not logged.
+
+Region 1 is therefore delivered in order except that a parked data message may be passed by the
+messages behind it. Tags and data messages stay in their order of pairing, so a slice sees every
+data message after its own tag and in the order of the tags.
+
+The pairing bound is four times the ack time-out ``TO_LINK``, saturated at 65,535, or half of
+``TO_LINK.STALL`` rounded up when that is shorter. It counts the cycles since the message was
+parked. A register at 0 leaves its term out, and with both at 0 a parked message waits for its
+tag or a later data message without bound. At the reset values (1,024 cycles) it outlasts several
+ack time-out resends of a lost tag. For a stall limit of 2 or more the bound is below the stall
+limit. A parked message does not hold region 1, and each dropped tag restarts the stall count of
+region 1 (see `Link layer`_), so only the wait of a second unpaired data message behind a parked
+one counts toward the stall limit. A stall limit of 1 gives a bound of 1.
 
 A tag waits on region 2 while the link holds 16 tags, or while the home's cast-out intake holds 4
 code-1 tags of that link for the tag's slice. A data message whose tag waits behind another data
@@ -1111,7 +1130,7 @@ pairing bound.
 
 A data tag that the requester discards on arrival, because it matches no outstanding request,
 keeps its place in the pairing, so its data message is dropped with it. Such a tag is logged on
-arrival and again if a later data message drops it.
+arrival. It is logged a second time only if it is the first tag dropped for a later data message.
 
 At the requester, a paired data message that arrives while its attempt (the sequence number in
 dref) still collects partial responses, and before the partial response of the die that sent it,

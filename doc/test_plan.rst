@@ -726,12 +726,14 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - the per-link multiplexer alone, with its tag order filled and a link down in mid-traffic,
        and two links with multiplexers joined through faulty wires against a scoreboard
      - passes
-   * - ``unit.link_tags``, ``unit.link_tags.stall``, ``pair_skip_dup_tag``,
-       ``pair_skip_lost_data``, ``pair_skip_castout_tag``
+   * - ``unit.link_tags`` and its variants, ``pair_skip_dup_tag``, ``pair_skip_lost_data``,
+       ``pair_skip_castout_tag``, ``dup_data_im_fill``
      - data tag pairing by dref: tags with no data message and second copies of tags dropped by
-       the next data message with one requester code 5, early data held for its tag, strays
-       dropped at the pairing bound below the stall limit, a full tag queue; at the top level the
-       IM fill, read or cast-out behind such a tag completes with its own data
+       the next data message with one requester code 5, early data parked for its tag while the
+       messages behind it go on, strays dropped when a later data message pairs or at the pairing
+       bound, copies of a parked message dropped at once, tag drops after a late tag below a small
+       stall limit, a full tag queue; at the top level the IM fill, read or cast-out behind such a
+       tag or copy completes with its own data
      - passes
    * - ``layout_fabric``
      - on the layout build with die 1 only: die 1's snoops in each answering state of the snooper
