@@ -255,14 +255,15 @@ module bl2_link #(
 
   // DOWN TIME
   // The slices' tag and code queues drop one entry a cycle while the link is down, and none holds
-  // more than ORDER_DEPTH, so init does not finish until the link has been down that long.
+  // more than ORDER_DEPTH, so init does not finish until the link has been down that long. Reset
+  // empties them at once.
   localparam [31:0] DRAIN_WORD = ORDER_DEPTH;
   localparam [TAG_PTR_W:0] DRAIN_TIME = DRAIN_WORD[TAG_PTR_W:0];
   reg [TAG_PTR_W:0] down_time_q;
   wire down_drained = (down_time_q == DRAIN_TIME);
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) down_time_q <= {(TAG_PTR_W + 1) {1'b0}};
+    if (!rst_n) down_time_q <= DRAIN_TIME;
     else if (link_up) down_time_q <= {(TAG_PTR_W + 1) {1'b0}};
     else if (!down_drained) down_time_q <= down_time_q + 1'b1;
   end

@@ -302,11 +302,11 @@ module bl2_link_chk #(
   else $error("bl2_link: a parked data message offered before both beats and its tag were in");
 
   // The slices drop one queued tag or code a cycle while the link is down, and hold at most
-  // TAG_DEPTH, so the link must stay down that long before it is up again.
+  // TAG_DEPTH, so the link must stay down that long before it is up again. Reset empties them.
   int down_cycles_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) down_cycles_q <= 0;
+    if (!rst_n) down_cycles_q <= TAG_DEPTH;
     else if (lnk_up) down_cycles_q <= 0;
     else if (down_cycles_q < TAG_DEPTH) down_cycles_q <= down_cycles_q + 1;
   end
