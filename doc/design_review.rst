@@ -700,7 +700,7 @@ covered" until a test exists.
        delivered when its tag comes, and dropped as a stray as soon as a later data message pairs
        (its tag was sent first and would have arrived), when a copy of it reaches the head, or at
        the pairing bound. The park costs two beat registers, its reference and a 16-bit timer
-       (46,452 cells for the link alone, ``make synth-unit UNIT=link``, clock met), and no cycle
+       (46,289 cells for the link alone, ``make synth-unit UNIT=link``, clock met), and no cycle
        on a normal pairing. A second unpaired data message while the park is taken waits at the
        head, at most the pairing bound (``weakness:pairing-skip-limits``).
      - ``dup_data_im_fill``, ``unit.link_tags.early``, ``unit.link_tags.copies``; pass
