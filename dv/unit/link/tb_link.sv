@@ -45,6 +45,7 @@ module tb_link #(
   int ack_loss = 1;  // one message whose acks are lost, so that it is resent on the ack timer
   int nak_window = 0;  // trials that bring a nak close to the end of the sender's ignore window
   int crossing = 0;  // trials that time each kind of message across a quiet link
+  int wire_delay = DELAY;  // every wire of the pair, at most DELAY
   bit faults_on;
   bit stall_trip;  // the stall outlasts TO_LINK.STALL
 
@@ -657,6 +658,7 @@ module tb_link #(
     void'($value$plusargs("ack_loss=%d", ack_loss));
     void'($value$plusargs("nak_window=%d", nak_window));
     void'($value$plusargs("crossing=%d", crossing));
+    void'($value$plusargs("wire_delay=%d", wire_delay));
     // The simulator's seed reaches the test through $urandom unless +seed is given.
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom() % 1000000);
     rng_state = 32'(seed) * 32'd2654435761 + 32'd7;
@@ -698,6 +700,10 @@ module tb_link #(
     end
     for (int index = 0; index < 4; index++) replays[index] = 0;
 
+    u_pair.g_die[0].u_wire_r1.delay = wire_delay;
+    u_pair.g_die[1].u_wire_r1.delay = wire_delay;
+    u_pair.g_die[0].u_wire_r2.delay = wire_delay;
+    u_pair.g_die[1].u_wire_r2.delay = wire_delay;
     u_pair.g_die[0].u_wire_r1.flip_ppm = flip_ppm;
     u_pair.g_die[1].u_wire_r1.flip_ppm = flip_ppm;
     u_pair.g_die[0].u_wire_r2.flip_ppm = flip_ppm;
@@ -717,6 +723,7 @@ module tb_link #(
     u_pair.g_die[0].u_wire_r2.dup_ppm = dup_ppm;
     u_pair.g_die[1].u_wire_r2.dup_ppm = dup_ppm;
 
+    $display("tb_link: wire delay %0d cycles", wire_delay);
     $display("tb_link: seed %0d, %0d cycles, load %0d%%, ready %0d%%, flips %0d ppm, double %0d ppm, drops %0d ppm, dups %0d ppm, flit dups %0d ppm, reset at %0d",
              seed, cycles, load, ready_pct, flip_ppm, double_ppm, drop_ppm, dup_ppm, dup_flit_ppm, reset_at);
 

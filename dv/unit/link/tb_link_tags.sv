@@ -727,6 +727,68 @@ module tb_link_tags;
     expect_up("two copies");
   endtask
 
+  // A stale tag waits, and two data messages come ahead of their tags. The first is parked and
+  // the second waits at the head. When the tags come, the parked one drops the stale tag and is
+  // delivered first, and the second pairs behind it. One event names the stale tag.
+  task automatic case_two_early();
+    logic [18:0] stale = ref_of(1, 44, 61, 0);
+    logic [18:0] first = ref_of(0, 45, 62, 0);
+    logic [18:0] second = ref_of(1, 46, 63, 1);
+    longint start;
+    int number[2];
+    clear_marks();
+    send_tag(stale);
+    quiet();
+    number[0] = send_message(first);
+    number[1] = send_message(second);
+    send_tag(first, 100);
+    send_tag(second, 100);
+    start = cycle;
+    while (!(u_link.park_valid_q && u_link.r1_data_first) && cycle - start < 400) @(posedge clk);
+    if (cycle - start >= 400) fail("two early: no data message waited behind a parked one");
+    quiet();
+    expect_taken("two early", 0, FRQ, '{number[0]});
+    expect_taken("two early", 1, SNP, '{number[1]});
+    expect_drops("two early", 1, FRQ, 1);
+    for (int s = 0; s < SLICES; s++)
+      for (int u = 0; u < 2; u++) expect_held("two early", s, u, 0);
+    expect_events("two early", '{61});
+    expect_up("two early");
+  endtask
+
+  // A data message is parked when the link goes down. It is discarded, and after link init a tag
+  // with the same reference pairs with the data message sent after it, not with the parked one.
+  task automatic case_parked_at_down();
+    logic [18:0] early = ref_of(0, 47, 64, 0);
+    longint start;
+    int number;
+    int none[$];
+    clear_marks();
+    void'(send_message(early));
+    start = cycle;
+    while (!u_link.park_valid_q && cycle - start < 400) @(posedge clk);
+    if (!u_link.park_valid_q) fail("parked at down: the data message was not parked");
+    link_en = 1'b0;
+    settle(40);
+    link_en = 1'b1;
+    start = cycle;
+    while (!(lnk_up && u_die.link_up()) && cycle - start < 3000) @(posedge clk);
+    if (!lnk_up) fail("parked at down: link not up 3000 cycles after the restart");
+    settle(50);
+    down_events = 0;
+    send_tag(early);
+    number = send_message(early);
+    quiet();
+    expect_taken("parked at down", 0, FRQ, '{number});
+    for (int s = 0; s < SLICES; s++)
+      for (int u = 0; u < 2; u++) begin
+        expect_drops("parked at down", s, u, 0);
+        expect_held("parked at down", s, u, 0);
+      end
+    expect_events("parked at down", none);
+    expect_up("parked at down");
+  endtask
+
   // SEQUENCE
   initial begin
     longint start;
@@ -759,6 +821,10 @@ module tb_link_tags;
       case_early_data_passed(bound);
     end else if ($test$plusargs("copies_only")) begin
       case_two_copies();
+    end else if ($test$plusargs("two_early_only")) begin
+      case_two_early();
+    end else if ($test$plusargs("park_down_only")) begin
+      case_parked_at_down();
     end else begin
       case_plain_run();
       case_duplicate_tag();

@@ -27,6 +27,7 @@ module tb_link_wire #(
   int dup_ppm = 0;
   int dup_flit_ppm = 0;
   bit blackout = 1'b0;  // every flit is lost
+  int delay = DELAY;  // cycles from send to the far end, changed only before traffic
   int drop_next = 0;  // the next numbered flits are lost, for directed cases
 
   // COUNTS
@@ -59,10 +60,10 @@ module tb_link_wire #(
   endfunction
 
   // The output register is the last cycle of the delay, so a flit sent in cycle t is valid at
-  // the far end in cycle t + DELAY.
+  // the far end in cycle t + delay.
   function automatic void enqueue(logic [FLIT_W-1:0] flit);
     wire_slot_t slot;
-    longint due = now + DELAY - 1;
+    longint due = now + delay - 1;
     if (due <= last_due) due = last_due + 1;
     last_due = due;
     slot.flit = flit;
