@@ -30,6 +30,7 @@ and a row without one stays open.
   fault of DR-59, a requester whose eligibility comes and goes in step with the grants of others.
 * DR-74 was found by a test that ran a documented wait longer than the answer checker allowed.
 * DR-75 and DR-76 come from a second review of the data tag pairing.
+* DR-77 comes from a review of the parked data message.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
@@ -725,3 +726,13 @@ covered" until a test exists.
      - Each dropped tag restarts the stall count of region 1. A wait for a tag is then bounded by
        the pairing bound, and ``a_pair_wait_bound`` allows that bound plus 4 cycles.
      - ``unit.link_tags.drops``; pass
+   * - DR-77
+     - low
+     - A region completed link init only in a cycle in which an INIT flit with the ack bit arrived
+       after its 16-cycle down wait, and the other end stops sending INIT flits once it is up. After
+       the other end's per-link reset, at the shortest wire of the link bench, the window was 2
+       cycles wide and rested on pipeline latency.
+     - The handshake keeps the ack it has seen in its second state until the down wait and the
+       queue clears are done, so the window no longer depends on wire or pipeline timing.
+     - ``unit.link.short_reset`` and ``unit.link.peer_reset`` pass before and after; no test
+       misses the old window, so the mend rests on reading the handshake

@@ -33,28 +33,40 @@ module bl2_link_init (
 
   reg [1:0] state_q;
   reg sent1_q;
+  reg acked_q;  // an INIT with the ack bit has arrived in ST_SEND1
 
   // The region comes up only once its queues have drained, because the drain and the handshake
-  // start together and a handshake over short wires can finish first.
+  // start together and a handshake over short wires can finish first. The other end stops sending
+  // INIT flits once it is up, so its ack is kept until the drain is done.
+  wire acked = acked_q | (init_seen & init_ack_in);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_OFF;
       sent1_q <= 1'b0;
+      acked_q <= 1'b0;
     end else if (!go) begin
       state_q <= ST_OFF;
       sent1_q <= 1'b0;
+      acked_q <= 1'b0;
     end else if (restart) begin
       state_q <= ST_SEND0;
       sent1_q <= 1'b0;
+      acked_q <= 1'b0;
     end else begin
       case (state_q)
         ST_OFF: state_q <= ST_SEND0;
         ST_SEND0: if (init_seen) state_q <= ST_SEND1;
         ST_SEND1: begin
           if (init1_sent) sent1_q <= 1'b1;
-          if (init_seen & init_ack_in & sent1_q & clear_done) state_q <= ST_UP;
+          acked_q <= acked;
+          if (acked & sent1_q & clear_done) state_q <= ST_UP;
         end
-        default: state_q <= ST_UP;
+        default: begin
+          state_q <= ST_UP;
+          sent1_q <= 1'b0;
+          acked_q <= 1'b0;
+        end
       endcase
     end
   end
