@@ -853,7 +853,7 @@ module bl2_link #(
       copy_q <= pair_wait & park_valid_q & (r1_dlv_ref == park_ref_q);
       search_q <= pair_wait & ~(park_valid_q & dtag_pop);
       skip_seen_q <= pair_wait & (skip_seen_q | drop_want);
-      drop_q <= drop_want | park_drop_want;
+      drop_q <= (drop_want | park_drop_want) & link_up;
     end
   end
 
@@ -1014,7 +1014,7 @@ module bl2_link #(
       wrong_die_q <= 2'd0;
     end else begin
       stray_q <= r1_stray_first | park_stray;
-      skip_q <= (drop_want & ~skip_seen_q) | (park_drop_want & ~park_skip_seen_q);
+      skip_q <= ((drop_want & ~skip_seen_q) | (park_drop_want & ~park_skip_seen_q)) & link_up;
       if (drop_want | park_drop_want) skip_seq_q <= dtag_head_ref[DREF_SEQ_LSB+:FB_SEQ_W];
       down_q <= (link_up & (~go | restart)) | hold_fail;
       down_cause_q <= hold_fail ? LK_DOWN_REINIT_FAIL : ~go ? LK_DOWN_CTRL : replay_over ? LK_DOWN_REPLAY :
