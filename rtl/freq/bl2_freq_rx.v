@@ -303,11 +303,36 @@ module bl2_freq_rx #(
   // moved on since its tag (a reject, or the tracker's next attempt), because region 1 may bring
   // the data after the final responses on region 2. Before the combine, the data of a link is
   // taken only after that link's IM Hit partial response, and waits for it while none has come.
+  //
+  // The decision is formed for every tracker from its own registers and the head's sequence
+  // number, and the queue head then selects one bit of it. No tracker field passes through a
+  // multiplexer on the head's tracker number, because the decision leads to the core XI ports.
+  reg [LW*NTRK-1:0] dq_at;  // one-hot tracker of each link's queue head
+  reg [LW*NTRK-1:0] trk_hold;
+  reg [LW*NTRK-1:0] trk_live;
   reg [LW-1:0] dat_live;
   reg [LW-1:0] dat_hold;
   reg [TRK_W-1:0] dq_trk;
-  reg dq_current;
-  reg [2:0] dq_pr;
+  reg trk_current;
+  reg [2:0] trk_pr;
+
+  always @* begin
+    for (l = 0; l < LW; l = l + 1) begin
+      dq_trk = dq_head[l*DQ_W+:TRK_W];
+      for (t = 0; t < NTRK; t = t + 1) begin
+        dq_at[l*NTRK+t] = (dq_trk == t[TRK_W-1:0]);
+        trk_pr = pr_code_q[t][l*3+:3];
+        trk_current = (seq_q[t] == dq_head[l*DQ_W+TRK_W+2+:FB_SEQ_W]) && !poison_fill_q[t];
+        trk_hold[l*NTRK+t] = trk_current && (state_q[t] == Q_PRESP) && !pr_valid_q[t][l];
+        trk_live[l*NTRK+t] = trk_current &&
+            (((state_q[t] == Q_PRESP) && pr_valid_q[t][l] &&
+              ((trk_pr == PR_IM_HIT_XI) || (trk_pr == PR_IM_HIT))) ||
+             ((state_q[t] == Q_OWNED) && data_wait_q[t]));
+      end
+      dat_hold[l] = dq_head[l*DQ_W+TRK_W+1] && |(dq_at[l*NTRK+:NTRK] & trk_hold[l*NTRK+:NTRK]);
+      dat_live[l] = dq_head[l*DQ_W+TRK_W+1] && |(dq_at[l*NTRK+:NTRK] & trk_live[l*NTRK+:NTRK]);
+    end
+  end
 
   always @* begin
     dat_sel = {LW{1'b0}};
@@ -315,15 +340,6 @@ module bl2_freq_rx #(
     dat_stray = {LW{1'b0}};
     dat_busy = 1'b0;
     for (l = 0; l < LW; l = l + 1) begin
-      dq_trk = dq_head[l*DQ_W+:TRK_W];
-      dq_pr = pr_code_q[dq_trk][l*3+:3];
-      dq_current = dq_head[l*DQ_W+TRK_W+1] && (seq_q[dq_trk] == dq_head[l*DQ_W+TRK_W+2+:FB_SEQ_W]) &&
-          !poison_fill_q[dq_trk];
-      dat_hold[l] = dq_current && (state_q[dq_trk] == Q_PRESP) && !pr_valid_q[dq_trk][l];
-      dat_live[l] = dq_current &&
-          (((state_q[dq_trk] == Q_PRESP) && pr_valid_q[dq_trk][l] &&
-            ((dq_pr == PR_IM_HIT_XI) || (dq_pr == PR_IM_HIT))) ||
-           ((state_q[dq_trk] == Q_OWNED) && data_wait_q[dq_trk]));
       if (mux_frq_r1_dlv_valid[l] && dq_empty[l]) begin
         dat_take[l] = 1'b1;
         dat_stray[l] = 1'b1;
@@ -348,28 +364,49 @@ module bl2_freq_rx #(
   // A combine that names the memory of a die with no live link gets a poisoned line instead, made
   // here two beats at a time in cycles the links leave the buffer port free. So does an IM source
   // whose data timed out. Beat 1 goes to the tracker that took beat 0.
+  localparam integer PZ_LEVELS = (NTRK > 1) ? $clog2(NTRK) : 1;
   reg [NTRK-1:0] want_poison;
+  reg [NTRK-1:0] pz_below;  // a lower tracker wants one
   reg [TRK_W-1:0] pz_first;
+  reg [TRK_W-1:0] pz_first_tag;
+  reg pz_first_io;
   reg pz_first_any;
   reg pz_beat_q;
   reg [TRK_W-1:0] pz_trk_q;
   reg [1:0] pz_link;
+  integer level;
 
+  // The lowest tracker that wants a poisoned line goes first. It is found by a prefix OR in
+  // log2(NTRK) levels, because a priority chain through every tracker would lead to the fill
+  // slot and the core XI ports.
   always @* begin
-    pz_first = {TRK_W{1'b0}};
-    pz_first_any = 1'b0;
-    for (t = NTRK - 1; t >= 0; t = t - 1) begin
+    for (t = 0; t < NTRK; t = t + 1) begin
       pz_link = link_of_die(cr_ddie_q[t], die_id);
       want_poison[t] = (state_q[t] == Q_OWNED) && data_wait_q[t] && (poison_fill_q[t] ||
           ((cr_dsrc_q[t] == DSRC_MEMORY) && ((pz_link >= LW[1:0]) || (!live[pz_link] && !credit_held[pz_link]))));
-      if (want_poison[t]) begin
-        pz_first = t[TRK_W-1:0];
-        pz_first_any = 1'b1;
+    end
+    pz_below = want_poison << 1;
+    for (level = 0; level < PZ_LEVELS; level = level + 1) begin
+      for (t = NTRK - 1; t >= 0; t = t - 1) begin
+        if (t >= (1 << level)) pz_below[t] = pz_below[t] | pz_below[t-(1<<level)];
       end
     end
+    pz_first = {TRK_W{1'b0}};
+    pz_first_tag = {TRK_W{1'b0}};
+    pz_first_io = 1'b0;
+    for (t = 0; t < NTRK; t = t + 1) begin
+      if (want_poison[t] && !pz_below[t]) begin
+        pz_first = pz_first | t[TRK_W-1:0];
+        pz_first_tag = pz_first_tag | tag_of_index(t[TRK_W-1:0]);
+        pz_first_io = pz_first_io || (t >= LFC_TRK);
+      end
+    end
+    pz_first_any = |want_poison;
   end
 
   wire [TRK_W-1:0] pz_pick = pz_beat_q ? pz_trk_q : pz_first;
+  wire [TRK_W-1:0] pz_tag = pz_beat_q ? tag_of_index(pz_trk_q) : pz_first_tag;
+  wire pz_io = pz_beat_q ? (pz_trk_q >= LFC_TRK[TRK_W-1:0]) : pz_first_io;
   wire pz_any = pz_beat_q ? want_poison[pz_trk_q] : pz_first_any;
   assign pz_fire = pz_any && !dat_busy && freq_dat_ready;
 
@@ -385,37 +422,56 @@ module bl2_freq_rx #(
     end
   end
 
+  // Each head's port fields are formed from its register, ahead of the select.
+  reg [LW*TRK_W-1:0] dq_tag;
+  reg [LW-1:0] dq_io;
+  reg [LW-1:0] dq_part;
+  reg [NTRK-1:0] trk_part;
+  reg [TRK_W-1:0] dat_tag;
+  reg dat_io;
+  reg dat_part;
+
   always @* begin
-    dat_trk = {TRK_W{1'b0}};
-    dat_beat = 1'b0;
-    dat_data = {BL2_BEAT_W{1'b0}};
-    dat_poison = 1'b0;
-    for (l = 0; l < LW; l = l + 1) begin
-      if (dat_sel[l]) begin
-        dat_trk = dq_head[l*DQ_W+:TRK_W];
-        dat_beat = mux_r1_dlv_beat[l];
-        dat_data = mux_r1_dlv_data[l*BL2_BEAT_W+:BL2_BEAT_W];
-        dat_poison = dq_head[l*DQ_W+TRK_W];
-      end
+    for (t = 0; t < NTRK; t = t + 1) begin
+      trk_part[t] = (state_q[t] == Q_OWNED) && (cr_dsrc_q[t] == DSRC_MEMORY);
     end
-    if (pz_fire) begin
-      dat_trk = pz_pick;
-      dat_beat = pz_beat_q;
-      dat_poison = 1'b1;
+    for (l = 0; l < LW; l = l + 1) begin
+      dq_tag[l*TRK_W+:TRK_W] = tag_of_index(dq_head[l*DQ_W+:TRK_W]);
+      dq_io[l] = (dq_head[l*DQ_W+:TRK_W] >= LFC_TRK[TRK_W-1:0]);
+      dq_part[l] = |(dq_at[l*NTRK+:NTRK] & trk_part);
     end
   end
 
-  wire dat_io = (dat_trk >= LFC_TRK[TRK_W-1:0]);
+  // DATA SELECT
+  // At most one of dat_sel and pz_fire is set, so the fields are ORed.
+  always @* begin
+    dat_trk = {TRK_W{pz_fire}} & pz_pick;
+    dat_tag = {TRK_W{pz_fire}} & pz_tag;
+    dat_io = pz_fire && pz_io;
+    dat_part = 1'b0;
+    dat_beat = pz_fire && pz_beat_q;
+    dat_data = {BL2_BEAT_W{1'b0}};
+    dat_poison = pz_fire;
+    for (l = 0; l < LW; l = l + 1) begin
+      dat_trk = dat_trk | ({TRK_W{dat_sel[l]}} & dq_head[l*DQ_W+:TRK_W]);
+      dat_tag = dat_tag | ({TRK_W{dat_sel[l]}} & dq_tag[l*TRK_W+:TRK_W]);
+      dat_io = dat_io || (dat_sel[l] && dq_io[l]);
+      dat_part = dat_part || (dat_sel[l] && dq_part[l]);
+      dat_beat = dat_beat || (dat_sel[l] && mux_r1_dlv_beat[l]);
+      dat_data = dat_data | ({BL2_BEAT_W{dat_sel[l]}} & mux_r1_dlv_data[l*BL2_BEAT_W+:BL2_BEAT_W]);
+      dat_poison = dat_poison || (dat_sel[l] && dq_head[l*DQ_W+TRK_W]);
+    end
+  end
+
   assign freq_dat_valid = (dat_busy || pz_fire) && !dat_io;
   assign freq_io_dat_valid = (dat_busy || pz_fire) && dat_io;
   assign freq_io_dat_trk = dat_trk[IO_W-1:0] - LFC_TRK[IO_W-1:0];
-  assign freq_dat_trk = tag_of_index(dat_trk);
+  assign freq_dat_trk = dat_tag;
   assign freq_dat_beat = dat_beat;
   assign freq_dat_data = dat_data;
   // Memory data that arrives while the die is partitioned is poisoned and not logged, because
   // the fatal link-down event already stands for it.
-  wire part_poison = ras_partition && dat_busy && (state_q[dat_trk] == Q_OWNED) &&
-      (cr_dsrc_q[dat_trk] == DSRC_MEMORY);
+  wire part_poison = ras_partition && dat_part;
 
   assign freq_dat_poison = dat_poison || part_poison;
 
