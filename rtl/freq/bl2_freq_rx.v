@@ -304,37 +304,33 @@ module bl2_freq_rx #(
   // the data after the final responses on region 2. Before the combine, the data of a link is
   // taken only after that link's IM Hit partial response, and waits for it while none has come.
   //
-  // The hold and take bits are formed for every tracker from its own registers, and the queue
-  // head's one-hot tracker then selects them and the sequence number to compare. No tracker
-  // field passes through a multiplexer on the head's binary tracker number, and no head bit
-  // drives a compare in every tracker, because the decision leads to the core XI ports.
+  // The decision is formed for every tracker from its own registers and the head's sequence
+  // number, and the queue head then selects one bit of it. No tracker field passes through a
+  // multiplexer on the head's tracker number, because the decision leads to the core XI ports.
   reg [LW*NTRK-1:0] dq_at;  // one-hot tracker of each link's queue head
   reg [LW*NTRK-1:0] trk_hold;
   reg [LW*NTRK-1:0] trk_live;
   reg [LW-1:0] dat_live;
   reg [LW-1:0] dat_hold;
   reg [TRK_W-1:0] dq_trk;
-  reg [FB_SEQ_W-1:0] dq_trk_seq;
-  reg dq_current;
+  reg trk_current;
   reg [2:0] trk_pr;
 
   always @* begin
     for (l = 0; l < LW; l = l + 1) begin
       dq_trk = dq_head[l*DQ_W+:TRK_W];
-      dq_trk_seq = {FB_SEQ_W{1'b0}};
       for (t = 0; t < NTRK; t = t + 1) begin
         dq_at[l*NTRK+t] = (dq_trk == t[TRK_W-1:0]);
         trk_pr = pr_code_q[t][l*3+:3];
-        trk_hold[l*NTRK+t] = !poison_fill_q[t] && (state_q[t] == Q_PRESP) && !pr_valid_q[t][l];
-        trk_live[l*NTRK+t] = !poison_fill_q[t] &&
+        trk_current = (seq_q[t] == dq_head[l*DQ_W+TRK_W+2+:FB_SEQ_W]) && !poison_fill_q[t];
+        trk_hold[l*NTRK+t] = trk_current && (state_q[t] == Q_PRESP) && !pr_valid_q[t][l];
+        trk_live[l*NTRK+t] = trk_current &&
             (((state_q[t] == Q_PRESP) && pr_valid_q[t][l] &&
               ((trk_pr == PR_IM_HIT_XI) || (trk_pr == PR_IM_HIT))) ||
              ((state_q[t] == Q_OWNED) && data_wait_q[t]));
-        dq_trk_seq = dq_trk_seq | ({FB_SEQ_W{dq_at[l*NTRK+t]}} & seq_q[t]);
       end
-      dq_current = dq_head[l*DQ_W+TRK_W+1] && (dq_trk_seq == dq_head[l*DQ_W+TRK_W+2+:FB_SEQ_W]);
-      dat_hold[l] = dq_current && |(dq_at[l*NTRK+:NTRK] & trk_hold[l*NTRK+:NTRK]);
-      dat_live[l] = dq_current && |(dq_at[l*NTRK+:NTRK] & trk_live[l*NTRK+:NTRK]);
+      dat_hold[l] = dq_head[l*DQ_W+TRK_W+1] && |(dq_at[l*NTRK+:NTRK] & trk_hold[l*NTRK+:NTRK]);
+      dat_live[l] = dq_head[l*DQ_W+TRK_W+1] && |(dq_at[l*NTRK+:NTRK] & trk_live[l*NTRK+:NTRK]);
     end
   end
 
@@ -369,12 +365,8 @@ module bl2_freq_rx #(
   // here two beats at a time in cycles the links leave the buffer port free. So does an IM source
   // whose data timed out. Beat 1 goes to the tracker that took beat 0.
   localparam integer PZ_LEVELS = (NTRK > 1) ? $clog2(NTRK) : 1;
-  localparam integer PZ_LEAVES = 1 << PZ_LEVELS;
-  localparam integer PZ_NODE_W = 2 + 2 * TRK_W;  // wanted, I/O, tag and tracker
   reg [NTRK-1:0] want_poison;
-  reg [PZ_LEAVES*PZ_NODE_W-1:0] pz_node;
-  reg [PZ_NODE_W-1:0] pz_low;
-  reg [PZ_NODE_W-1:0] pz_high;
+  reg [NTRK-1:0] pz_below;  // a lower tracker wants one
   reg [TRK_W-1:0] pz_first;
   reg [TRK_W-1:0] pz_first_tag;
   reg pz_first_io;
@@ -382,36 +374,34 @@ module bl2_freq_rx #(
   reg pz_beat_q;
   reg [TRK_W-1:0] pz_trk_q;
   reg [1:0] pz_link;
-  reg [(1<<BL2_DIE_W)-1:0] die_lost;  // no live link reaches the die's memory
-  integer die;
   integer level;
-  integer node;
 
-  // The lowest tracker that wants a poisoned line goes first. A tree of log2(NTRK) levels picks
-  // it, with its tag and I/O bit formed at the leaves, because a priority chain through every
-  // tracker would lead to the fill slot and the core XI ports.
+  // The lowest tracker that wants a poisoned line goes first. It is found by a prefix OR in
+  // log2(NTRK) levels, because a priority chain through every tracker would lead to the fill
+  // slot and the core XI ports.
   always @* begin
-    for (die = 0; die < (1 << BL2_DIE_W); die = die + 1) begin
-      pz_link = link_of_die(die[BL2_DIE_W-1:0], die_id);
-      die_lost[die] = (pz_link >= LW[1:0]) || (!live[pz_link] && !credit_held[pz_link]);
-    end
-    pz_node = {PZ_LEAVES * PZ_NODE_W{1'b0}};
     for (t = 0; t < NTRK; t = t + 1) begin
+      pz_link = link_of_die(cr_ddie_q[t], die_id);
       want_poison[t] = (state_q[t] == Q_OWNED) && data_wait_q[t] && (poison_fill_q[t] ||
-          ((cr_dsrc_q[t] == DSRC_MEMORY) && die_lost[cr_ddie_q[t]]));
-      pz_node[t*PZ_NODE_W+:PZ_NODE_W] = {
-        want_poison[t], (t >= LFC_TRK), tag_of_index(t[TRK_W-1:0]), t[TRK_W-1:0]
-      };
+          ((cr_dsrc_q[t] == DSRC_MEMORY) && ((pz_link >= LW[1:0]) || (!live[pz_link] && !credit_held[pz_link]))));
     end
+    pz_below = want_poison << 1;
     for (level = 0; level < PZ_LEVELS; level = level + 1) begin
-      for (node = 0; node < (PZ_LEAVES >> (level + 1)); node = node + 1) begin
-        pz_low = pz_node[(2*node)*PZ_NODE_W+:PZ_NODE_W];
-        pz_high = pz_node[(2*node+1)*PZ_NODE_W+:PZ_NODE_W];
-        if (pz_low[PZ_NODE_W-1]) pz_node[node*PZ_NODE_W+:PZ_NODE_W] = pz_low;
-        else pz_node[node*PZ_NODE_W+:PZ_NODE_W] = pz_high & {PZ_NODE_W{pz_high[PZ_NODE_W-1]}};
+      for (t = NTRK - 1; t >= 0; t = t - 1) begin
+        if (t >= (1 << level)) pz_below[t] = pz_below[t] | pz_below[t-(1<<level)];
       end
     end
-    {pz_first_any, pz_first_io, pz_first_tag, pz_first} = pz_node[PZ_NODE_W-1:0];
+    pz_first = {TRK_W{1'b0}};
+    pz_first_tag = {TRK_W{1'b0}};
+    pz_first_io = 1'b0;
+    for (t = 0; t < NTRK; t = t + 1) begin
+      if (want_poison[t] && !pz_below[t]) begin
+        pz_first = pz_first | t[TRK_W-1:0];
+        pz_first_tag = pz_first_tag | tag_of_index(t[TRK_W-1:0]);
+        pz_first_io = pz_first_io || (t >= LFC_TRK);
+      end
+    end
+    pz_first_any = |want_poison;
   end
 
   wire [TRK_W-1:0] pz_pick = pz_beat_q ? pz_trk_q : pz_first;
