@@ -183,7 +183,7 @@ the stream. The intervention figures use 24-cycle links.
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | met: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build; the fabric bench and `unit.pipe` are left out; `make coverage` still fails, because 42 of the 77 cover point bins were missed and seven groups of the test plan's cover points have no bin yet | `make coverage` |
-| full-size synthesis at 2.78 ns | no negative slack | missed: -1,157.7 ps worst setup slack, total -8,419,879 ps, 2,382,992 cells on commit f7060a6; the worst paths run from the head of the requester's data-tag queue to the core XI ports, as in the run before this round's mends, where they passed the fill slot, the XI engine's same-cycle offer and the XI bypass; -988.1 ps on commit c4d1fcb, before the data tag reference and the home's changes, and -909.8 ps before this round's mends; the best figure, -595.3 ps (total -2,822,666 ps, 2,382,218 cells), came before the entry pass, the XI engine's same-cycle offer and the shorter memory read | `make synth` |
+| full-size synthesis at 2.78 ns | no negative slack | missed: -1,075.3 ps worst setup slack, total -4,660,133 ps, 2,411,912 cells on commit a51f30e; the worst paths run from the head of the requester's data-tag queue through the data select, the LFC fill slot, the XI engine's same-cycle offer and the XI bypass to the core XI ports; -1,353.4 ps on commit 8f006fd (from the pipeline's P1 pass register into the LFC, RTL not kept) and -1,157.7 ps on commit f7060a6, before the requester's data decision was formed per tracker; -988.1 ps on commit c4d1fcb, before the data tag reference and the home's changes, and -909.8 ps before this round's mends; the best figure, -595.3 ps (total -2,822,666 ps, 2,382,218 cells), came before the entry pass, the XI engine's same-cycle offer and the shorter memory read | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | -184.5 ps worst setup slack, 42,340 cells, missed, with the data tag reference in the link (commit f7060a6), from the region-1 transmit sequence counter through the send window into the slots' resend counts; an earlier run, before that reference, gave 11 ps and 69,031 cells | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit f7060a6 (808,230 cells), and the known-output checker found no control output unknown from the second clock edge of reset on | `make pnr-netlist-test` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, and not rerun on the present RTL: on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros), detailed routing from the saved global route stopped at 2,258 router DRC violations, most of them spacing and shorts on M4, with one net open on M1 (the same count in two runs); parasitic extraction refuses the layout for its 334 connection faults, so the final report and the report reader fail; extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC (port paths) and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC; after global routing the worst setup slack was +166 ps and the worst hold slack -308.8 ps over both corners; no equivalence proof | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
@@ -212,7 +212,7 @@ A link replay whose own resend is dropped or spoiled is repaired only by the ack
 about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is built only for misses that need no broadcast and whose victim
 has no core copies, and for misses whose data an IM die sources. The
-full-size synthesis misses the clock by 910 ps (595 ps at best, before the last latency changes).
+full-size synthesis misses the clock by 1,075 ps (595 ps at best, before the last latency changes).
 `make formal` passes in CI but proves nothing about a remote transaction, and `make
 coverage` meets its line and branch figures but fails on the cover points. A remote cast-out that
 reaches the home after the reader has used the older line is not discarded, which only a sender
