@@ -70,10 +70,9 @@ test `layout_e2e` runs it end to end.
 
 `.ci/run` installs what it needs and runs `make lint`, `make test`, `make mutants-ci`, `make elab`
 and `make formal`, and prints the wall time of each. The test and mutant runners start one job per
-processor (`nproc`). The last run on a clean clone of commit f7060a6 took 20 minutes on 8 processors
-(lint 230 s, test 607 s with 4,560 s of simulator CPU time, mutants-ci 104 s, elab 8 s, formal
-258 s), with a synthesis run beside its last minutes; a run on two processors was not measured (in
-the known-issues list). The times of each target are in `dv/README.rst`.
+processor (`nproc`). On a clean clone of commit f7060a6 the whole run took 20 minutes on
+8 processors, and a run on two processors has not been measured (target:ci-two-processors in the
+known-issues list). The times of each target are in `dv/README.rst`.
 
 ## Features
 
@@ -182,11 +181,11 @@ the stream. The intervention figures use 24-cycle links.
 | link replay with flips and with drops and duplicates of every message, not only responses, each replay given on 24-cycle links | within 64 cycles | 58 cycles (the longer of two replays, two dies, 71 as run on wires of 30 and 31 cycles); 58 and 59 cycles on four dies (`f21` 59 of 10 replays, `f23` 59 of 8, `f41` 58 of 3, `f61` 58 of 9 on 24-cycle wires; up to 72 as run); every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21`, `f23`, `f41` and `f61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
-| line and branch coverage of the RTL | 90% each | met: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build; the fabric bench and `unit.pipe` are left out; `make coverage` still fails, because 42 of the 77 cover point bins were missed and seven groups of the test plan's cover points have no bin yet | `make coverage` |
-| full-size synthesis at 2.78 ns | no negative slack | missed: -1,075.3 ps worst setup slack, total -4,660,133 ps, 2,411,912 cells on commit a51f30e; the worst paths run from the head of the requester's data-tag queue through the data select, the LFC fill slot, the XI engine's same-cycle offer and the XI bypass to the core XI ports; -1,353.4 ps on commit 8f006fd (from the pipeline's P1 pass register into the LFC, RTL not kept) and -1,157.7 ps on commit f7060a6, before the requester's data decision was formed per tracker; -988.1 ps on commit c4d1fcb, before the data tag reference and the home's changes, and -909.8 ps before this round's mends; the best figure, -595.3 ps (total -2,822,666 ps, 2,382,218 cells), came before the entry pass, the XI engine's same-cycle offer and the shorter memory read | `make synth` |
-| the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | met: +138.1 ps worst setup slack, no failing endpoint, 44,234 cells on commit 2d3f5ab (with the region-2 data tag wait and the registered window count), on a path from the port `fab_r2_type` through the region-2 slice choice into the transmit tag order queue | `make synth-unit UNIT=link` |
+| line and branch coverage of the RTL | 90% each | met: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points (feature:coverage) | `make coverage` |
+| full-size synthesis at 2.78 ns | no negative slack | missed: -1,075.3 ps worst setup slack, total -4,660,133 ps, 2,411,912 cells on commit a51f30e, against -1,038.4 ps on commit 3cd1878 before the latest mends. The worst paths run from the head of the requester's data-tag queue through the data select, the LFC fill slot, the XI engine's same-cycle offer and the XI bypass to the core XI ports. Runs of nearly the same RTL differ by about 300 ps. The best figure is -595.3 ps, before the entry pass, the XI engine's same-cycle offer and the shorter memory read (target:full-size-clock) | `make synth` |
+| the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | met: +138.1 ps worst setup slack, no failing endpoint, 44,234 cells on commit 2d3f5ab, on a path from the port `fab_r2_type` through the region-2 slice choice into the transmit tag order queue; the link changes merged since have not been synthesized alone | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit f7060a6 (808,230 cells), and the known-output checker found no control output unknown from the second clock edge of reset on | `make pnr-netlist-test` |
-| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, and not rerun on the present RTL: on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros), detailed routing from the saved global route stopped at 2,258 router DRC violations, most of them spacing and shorts on M4, with one net open on M1 (the same count in two runs); parasitic extraction refuses the layout for its 334 connection faults, so the final report and the report reader fail; extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC (port paths) and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC; after global routing the worst setup slack was +166 ps and the worst hold slack -308.8 ps over both corners; no equivalence proof | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
+| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros), the only layout, and not rerun on later RTL: detailed routing stops at 2,258 router DRC violations with one net open on M1, and parasitic extraction refuses its 334 connection faults. Extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC. There is no equivalence proof (target:layout, target:layout-equivalence) | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
 
 `make pnr` lays out the reduced build (`PARAMS_pnr` in the Makefile: `bl2_mp_top` with two slices
 of 128 KB, four cores and one link). It routes the design, but the route does not close and its
@@ -212,7 +211,8 @@ A link replay whose own resend is dropped or spoiled is repaired only by the ack
 about 255 cycles after the nak (`unit.link.resend_lost`). The
 fill path of the architecture is built only for misses that need no broadcast and whose victim
 has no core copies, and for misses whose data an IM die sources. The
-full-size synthesis misses the clock by 1,075 ps (595 ps at best, before the last latency changes).
+full-size synthesis misses the clock by 1,075 ps (595 ps at best), and the reduced layout neither
+routes clean nor has an equivalence proof.
 `make formal` passes in CI but proves nothing about a remote transaction, and `make
 coverage` meets its line and branch figures but fails on the cover points. A remote cast-out that
 reaches the home after the reader has used the older line is not discarded, which only a sender
