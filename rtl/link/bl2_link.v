@@ -163,6 +163,7 @@ module bl2_link #(
   end
 
   wire r1_up;
+  wire r1_up_next;
   wire [1:0] r1_init_die;
   wire [1:0] r2_init_die;
   wire r1_init_credit;
@@ -177,6 +178,7 @@ module bl2_link #(
   wire r1_tx_clear;
   wire r1_rx_clear;
   wire r2_up;
+  wire r2_up_next;
   wire r2_init_send;
   wire r2_init_ack_out;
   wire r2_init_seen;
@@ -198,6 +200,15 @@ module bl2_link #(
   // An INIT with bit 2 clear while up means that the peer has restarted. The peer's last INIT
   // flits with bit 2 set still arrive after this end is up and are ignored.
   wire link_up = r1_up & r2_up;
+
+  // A copy of link_up of its own for the receive pairing, which lies on the delivery path, so
+  // that it does not wait for the buffering of link_up's wide fanout.
+  reg pair_up_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pair_up_q <= 1'b0;
+    else pair_up_q <= r1_up_next & r2_up_next;
+  end
   wire r1_init_plain = r1_init_ok & ~r1_init_ack_in & ~r1_init_credit;
   wire r2_init_plain = r2_init_ok & ~r2_init_ack_in & ~r2_init_credit;
   wire peer_restart_plain = (r1_init_plain & r1_up) | (r2_init_plain & r2_up);
@@ -278,6 +289,7 @@ module bl2_link #(
       .init_ack_in(r1_init_ack_in),
       .init1_sent(r1_init1_sent),
       .up(r1_up),
+      .up_next(r1_up_next),
       .init_send(r1_init_send),
       .init_ack_out(r1_init_ack_out)
   );
@@ -292,6 +304,7 @@ module bl2_link #(
       .init_ack_in(r2_init_ack_in),
       .init1_sent(r2_init1_sent),
       .up(r2_up),
+      .up_next(r2_up_next),
       .init_send(r2_init_send),
       .init_ack_out(r2_init_ack_out)
   );
@@ -820,26 +833,26 @@ module bl2_link #(
 
   // Head decisions
   wire pair_first = r1_data_first & head_named & ~drop_q & ~park_owned;
-  wire pair_miss = link_up & r1_data_first & ~head_named;
-  wire head_copy = link_up & r1_data_first & search_q & copy_q;
+  wire pair_miss = pair_up_q & r1_data_first & ~head_named;
+  wire head_copy = pair_up_q & r1_data_first & search_q & copy_q;
   wire drop_want = pair_miss & search_q & later_named_q & ~copy_q & ~park_valid_q & ~dtag_empty & ~drop_q;
   wire park_enter = pair_miss & search_q & ~later_named_q & ~copy_q & ~park_valid_q;
   wire park_load = park_fill_q & r1_data_second;
 
   // Parked message decisions
-  wire park_send = link_up & park_first_q & ~head_held_q;
+  wire park_send = pair_up_q & park_first_q & ~head_held_q;
   wire park_take = park_send & fab_r1_dlv_ready[dtag_head];
   wire park_drop_want = park_skip_q & ~drop_q;
-  wire park_pair_stray = park_valid_q & ~park_tagged_q & link_up & r1_data_first &
+  wire park_pair_stray = park_valid_q & ~park_tagged_q & pair_up_q & r1_data_first &
       (head_named | (search_q & later_named_q & ~copy_q));
-  wire park_over = link_up & park_valid_q & ~park_tagged_q & ~park_fill_q & (pair_bound_q != 16'd0) &
+  wire park_over = pair_up_q & park_valid_q & ~park_tagged_q & ~park_fill_q & (pair_bound_q != 16'd0) &
       (park_time_q >= pair_bound_q);
   wire park_stray = park_pair_stray | park_over;
   wire park_leave = park_stray | (park_take & park_beat_q);
 
   wire r1_stray_first = head_copy & ~park_stray & ~park_drop_want;
   wire r1_stray = r1_stray_first | (r1_data_second & stray_beat_q);
-  wire pair_wait = link_up & r1_data_first & ~r1_dlv_ready;
+  wire pair_wait = pair_up_q & r1_data_first & ~r1_dlv_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -853,7 +866,7 @@ module bl2_link #(
       copy_q <= pair_wait & park_valid_q & (r1_dlv_ref == park_ref_q);
       search_q <= pair_wait & ~(park_valid_q & dtag_pop);
       skip_seen_q <= pair_wait & (skip_seen_q | drop_want);
-      drop_q <= (drop_want | park_drop_want) & link_up;
+      drop_q <= (drop_want | park_drop_want) & pair_up_q;
     end
   end
 
@@ -861,7 +874,7 @@ module bl2_link #(
     if (!rst_n) begin
       stray_beat_q <= 1'b0;
       data_mid_q <= 1'b0;
-    end else if (!link_up) begin
+    end else if (!pair_up_q) begin
       stray_beat_q <= 1'b0;
       data_mid_q <= 1'b0;
     end else begin
@@ -889,7 +902,7 @@ module bl2_link #(
       park_beat_q <= 1'b0;
       park_skip_seen_q <= 1'b0;
       park_time_q <= 16'd0;
-    end else if (!link_up) begin
+    end else if (!pair_up_q) begin
       park_valid_q <= 1'b0;
       park_fill_q <= 1'b0;
       park_tagged_q <= 1'b0;
@@ -915,7 +928,7 @@ module bl2_link #(
   wire [TAG_PTR_W-1:0] tag_rd_next = tag_rd_q + 1'b1;
   wire park_cmp_live = drop_q ? tag_live_q[tag_rd_next] : ~dtag_empty;
   wire [FB_DREF_W-1:0] park_cmp_ref = drop_q ? tag_ref_q[tag_rd_next] : dtag_head_ref;
-  wire park_compare = link_up & park_owned & ~park_fill_q & ~park_leave & park_cmp_live;
+  wire park_compare = pair_up_q & park_owned & ~park_fill_q & ~park_leave & park_cmp_live;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -940,14 +953,14 @@ module bl2_link #(
       r1_stall_q <= 16'd0;
       r2_stall_q <= 16'd0;
     end else begin
-      if (!link_up || !(r1_dlv_valid || park_send) || r1_moved) r1_stall_q <= 16'd0;
+      if (!pair_up_q || !(r1_dlv_valid || park_send) || r1_moved) r1_stall_q <= 16'd0;
       else if (r1_stall_q != 16'hFFFF) r1_stall_q <= r1_stall_q + 16'd1;
-      if (!link_up || !r2_dlv_valid || r2_dlv_ready) r2_stall_q <= 16'd0;
+      if (!pair_up_q || !r2_dlv_valid || r2_dlv_ready) r2_stall_q <= 16'd0;
       else if (r2_stall_q != 16'hFFFF) r2_stall_q <= r2_stall_q + 16'd1;
     end
   end
 
-  assign stall_over = link_up & (stall_limit_q != 16'd0) &
+  assign stall_over = pair_up_q & (stall_limit_q != 16'd0) &
                       ((r1_stall_q >= stall_limit_q) | (r2_stall_q >= stall_limit_q));
 
   // RECEIVE DEMUX
@@ -969,7 +982,7 @@ module bl2_link #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) head_held_q <= 1'b0;
-    else head_held_q <= link_up & ~park_send & (|r1_head_valid) & ~head_take;
+    else head_held_q <= pair_up_q & ~park_send & (|r1_head_valid) & ~head_take;
   end
 
   assign r2_dlv_ready = |(lnk_r2_dlv_valid & fab_r2_dlv_ready);

@@ -6,6 +6,7 @@ module bl2_link_chk #(
     input wire rst_n,
     input wire go,
     input wire lnk_up,
+    input wire pair_up,  // the receive pairing's copy of lnk_up
     input wire lnk_tx_r1_valid,
     input wire lnk_tx_r2_valid,
     input wire [SLICES-1:0] fab_r1_valid,
@@ -378,6 +379,11 @@ module bl2_link_chk #(
     end
   endgenerate
 
+  // PAIRING COPY OF LINK UP
+  a_pair_up_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_up == lnk_up)
+  else $error("bl2_link: the pairing's copy of link up differs from link up");
+
 endmodule
 
 bind bl2_link bl2_link_chk #(
@@ -441,5 +447,6 @@ bind bl2_link bl2_link_chk #(
     .park_send(park_send),
     .park_leave(park_leave),
     .park_time(park_time_q),
-    .r2_tag_held(r2_tag_named & ~dtag_push)
+    .r2_tag_held(r2_tag_named & ~dtag_push),
+    .pair_up(pair_up_q)
 );

@@ -9,6 +9,7 @@ module bl2_link_init (
     init_ack_in,
     init1_sent,
     up,
+    up_next,
     init_send,
     init_ack_out
 );
@@ -22,6 +23,7 @@ module bl2_link_init (
   input wire init_ack_in;
   input wire init1_sent;
   output wire up;
+  output wire up_next;  // up in the next cycle
   output wire init_send;
   output wire init_ack_out;
 
@@ -40,38 +42,41 @@ module bl2_link_init (
   // INIT flits once it is up, so its ack is kept until the drain is done.
   wire acked = acked_q | (init_seen & init_ack_in);
 
+  reg [1:0] state_next;
+
+  always @* begin
+    state_next = state_q;
+    if (!go) state_next = ST_OFF;
+    else if (restart) state_next = ST_SEND0;
+    else begin
+      case (state_q)
+        ST_OFF: state_next = ST_SEND0;
+        ST_SEND0: if (init_seen) state_next = ST_SEND1;
+        ST_SEND1: if (acked & sent1_q & clear_done) state_next = ST_UP;
+        default: state_next = ST_UP;
+      endcase
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_OFF;
       sent1_q <= 1'b0;
       acked_q <= 1'b0;
-    end else if (!go) begin
-      state_q <= ST_OFF;
-      sent1_q <= 1'b0;
-      acked_q <= 1'b0;
-    end else if (restart) begin
-      state_q <= ST_SEND0;
-      sent1_q <= 1'b0;
-      acked_q <= 1'b0;
     end else begin
-      case (state_q)
-        ST_OFF: state_q <= ST_SEND0;
-        ST_SEND0: if (init_seen) state_q <= ST_SEND1;
-        ST_SEND1: begin
-          if (init1_sent) sent1_q <= 1'b1;
-          acked_q <= acked;
-          if (acked & sent1_q & clear_done) state_q <= ST_UP;
-        end
-        default: begin
-          state_q <= ST_UP;
-          sent1_q <= 1'b0;
-          acked_q <= 1'b0;
-        end
-      endcase
+      state_q <= state_next;
+      if (!go || restart || (state_q != ST_SEND1)) begin
+        sent1_q <= 1'b0;
+        acked_q <= 1'b0;
+      end else begin
+        if (init1_sent) sent1_q <= 1'b1;
+        acked_q <= acked;
+      end
     end
   end
 
   assign up = (state_q == ST_UP);
+  assign up_next = (state_next == ST_UP);
   assign init_send = (state_q == ST_SEND0) | (state_q == ST_SEND1);
   assign init_ack_out = (state_q == ST_SEND1);
 
