@@ -753,12 +753,9 @@ module bl2_link #(
   wire dtag_push;
   wire dtag_pop;
   wire dtag_full = tag_live_q[tag_wr_q];
-  reg head_live_q;
-  reg [SL_W-1:0] head_slice_q;
-  reg [FB_DREF_W-1:0] head_ref_q;
-  wire dtag_empty = ~head_live_q;
-  wire [SL_W-1:0] dtag_head = head_slice_q;
-  wire [FB_DREF_W-1:0] dtag_head_ref = head_ref_q;
+  wire dtag_empty = ~tag_live_q[tag_rd_q];
+  wire [SL_W-1:0] dtag_head = tag_slice_q[tag_rd_q];
+  wire [FB_DREF_W-1:0] dtag_head_ref = tag_ref_q[tag_rd_q];
 
   wire r2_is_tag = (lnk_r2_dlv_type == R2_DTAG);
   wire [SL_W-1:0] r2_slice = tag_slice(lnk_r2_dlv_data[B2_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
@@ -790,24 +787,6 @@ module bl2_link #(
         tag_live_q[tag_rd_q] <= 1'b0;
         tag_rd_q <= tag_rd_q + 1'b1;
       end
-    end
-  end
-
-  // HEAD OF THE TAG QUEUE
-  // The oldest entry is kept in registers, loaded from the entry the read pointer will name, so
-  // that the pairing compare on the delivery path does not wait for the pointer's select.
-  wire [TAG_PTR_W-1:0] head_rd_next = !link_up ? {TAG_PTR_W{1'b0}} : dtag_pop ? tag_rd_q + 1'b1 : tag_rd_q;
-  wire head_written = dtag_push & (tag_wr_q == head_rd_next);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_live_q <= 1'b0;
-      head_slice_q <= {SL_W{1'b0}};
-      head_ref_q <= {FB_DREF_W{1'b0}};
-    end else begin
-      head_live_q <= link_up & (head_written | tag_live_q[head_rd_next]);
-      head_slice_q <= head_written ? r2_slice : tag_slice_q[head_rd_next];
-      head_ref_q <= head_written ? data_ref(lnk_r2_dlv_data) : tag_ref_q[head_rd_next];
     end
   end
 

@@ -7,7 +7,6 @@ module bl2_link_chk #(
     input wire go,
     input wire lnk_up,
     input wire pair_up,  // the receive pairing's copy of lnk_up
-    input wire tag_head_ok,  // the registered head of the tag queue equals its entry
     input wire lnk_tx_r1_valid,
     input wire lnk_tx_r2_valid,
     input wire [SLICES-1:0] fab_r1_valid,
@@ -385,10 +384,6 @@ module bl2_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pair_up == lnk_up)
   else $error("bl2_link: the pairing's copy of link up differs from link up");
 
-  a_tag_head_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_head_ok)
-  else $error("bl2_link: the registered head of the receive tag queue differs from its entry");
-
 endmodule
 
 bind bl2_link bl2_link_chk #(
@@ -453,7 +448,5 @@ bind bl2_link bl2_link_chk #(
     .park_leave(park_leave),
     .park_time(park_time_q),
     .r2_tag_held(r2_tag_named & ~dtag_push),
-    .pair_up(pair_up_q),
-    .tag_head_ok((head_live_q == tag_live_q[tag_rd_q]) &&
-                 (!head_live_q || ((head_ref_q == tag_ref_q[tag_rd_q]) && (head_slice_q == tag_slice_q[tag_rd_q]))))
+    .pair_up(pair_up_q)
 );
