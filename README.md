@@ -70,7 +70,7 @@ test `layout_e2e` runs it end to end.
 
 `.ci/run` installs what it needs and runs `make lint`, `make test`, `make mutants-ci`, `make elab`
 and `make formal`, and prints the wall time of each. The test and mutant runners start one job per
-processor (`nproc`). On a clean clone of commit f7060a6 the whole run took 20 minutes on
+processor (`nproc`). On a clean clone of commit 9cd3533 the whole run took 21 minutes on
 8 processors, and a run on two processors has not been measured (target:ci-two-processors in the
 known-issues list). The times of each target are in `dv/README.rst`.
 
