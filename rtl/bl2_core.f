@@ -6,6 +6,7 @@ common/bl2_fifo.v
 common/bl2_ram_1r1w.v
 common/bl2_ram_sp.v
 common/bl2_rr_arb.v
+common/bl2_wait_batch.v
 common/bl2_rst_sync.v
 common/bl2_secded_dec.v
 common/bl2_secded_enc.v

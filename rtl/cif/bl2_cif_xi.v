@@ -86,35 +86,18 @@ module bl2_cif_xi #(
   // WAITING SLICES
   // A slice's offer comes and goes as its XI engine turns from job to job, so a round robin
   // alone can miss it on every turn. A slice that offers and is not taken while the port has
-  // room waits until it is taken. The slices waiting when the last batch empties form the next
-  // batch, and while a batch is open only its members are taken, each once. A slice is thus
-  // passed over at most 2 x (SLICES - 1) times. The mask is a flop, so the grant path gains
-  // only an AND input, and the port may idle for a cycle or two while no member offers.
-  reg [SLICES-1:0] wait_q;
-  reg [SLICES-1:0] batch_q;
-  reg [SLICES-1:0] allowed_q;
-  wire [SLICES-1:0] passed = offer & ~xi_take & {SLICES{room}};
-  wire [SLICES-1:0] wait_next = (wait_q | passed) & ~xi_take;
-  wire [SLICES-1:0] batch_left = batch_q & ~xi_take;
-  wire [SLICES-1:0] batch_next = (batch_left != {SLICES{1'b0}}) ? batch_left : wait_next;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_q <= {SLICES{1'b0}};
-      batch_q <= {SLICES{1'b0}};
-      allowed_q <= {SLICES{1'b1}};
-    end else if (fence) begin
-      wait_q <= {SLICES{1'b0}};
-      batch_q <= {SLICES{1'b0}};
-      allowed_q <= {SLICES{1'b1}};
-    end else begin
-      wait_q <= wait_next;
-      batch_q <= batch_next;
-      allowed_q <= (batch_next != {SLICES{1'b0}}) ? batch_next : {SLICES{1'b1}};
-    end
-  end
-
-  assign allowed = allowed_q;
+  // room waits until it is taken, and the port may idle for a cycle or two while no slice of the
+  // waiting batch offers.
+  bl2_wait_batch #(
+      .N(SLICES)
+  ) u_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(fence),
+      .passed(offer & ~xi_take & {SLICES{room}}),
+      .stay(~xi_take),
+      .allowed(allowed)
+  );
 
   reg [SLICE_W-1:0] take_slice;
   reg [BL2_XI_SLOT_W-1:0] take_slot;

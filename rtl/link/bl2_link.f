@@ -1,6 +1,7 @@
 +incdir+../include
 ../common/bl2_fifo.v
 ../common/bl2_rr_arb.v
+../common/bl2_wait_batch.v
 ../common/bl2_ram_1r1w.v
 ../common/bl2_secded_enc.v
 ../common/bl2_secded_dec.v

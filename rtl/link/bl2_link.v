@@ -449,36 +449,18 @@ module bl2_link #(
   // WAITING DATA TAGS
   // A freed entry of the tag order queue goes to the first tag that the round robin meets, so a
   // slice just above the one that refills it can lose every entry. A slice whose tag is offered
-  // and not taken waits until it is taken or stops offering. The slices waiting when the last
-  // batch empties form the next batch, and while a batch is open only its members send tags,
-  // one each. A tag is thus passed over by at most 2 x (SLICES - 1) other tags. The mask is a
-  // flop, so eligibility gains only an AND input.
-  reg [SLICES-1:0] tag_wait_q;
-  reg [SLICES-1:0] tag_batch_q;
-  reg [SLICES-1:0] tag_allowed_q;
-  wire [SLICES-1:0] tag_passed = fab_r2_valid & r2_tag & ~r2_grant & {SLICES{r2_offer_ok}};
-  wire [SLICES-1:0] tag_wait_next = (tag_wait_q | tag_passed) & fab_r2_valid & ~r2_grant;
-  wire [SLICES-1:0] tag_batch_left = tag_batch_q & fab_r2_valid & ~r2_grant;
-  wire [SLICES-1:0] tag_batch_next =
-      (tag_batch_left != {SLICES{1'b0}}) ? tag_batch_left : tag_wait_next;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_wait_q <= {SLICES{1'b0}};
-      tag_batch_q <= {SLICES{1'b0}};
-      tag_allowed_q <= {SLICES{1'b1}};
-    end else if (!link_up) begin
-      tag_wait_q <= {SLICES{1'b0}};
-      tag_batch_q <= {SLICES{1'b0}};
-      tag_allowed_q <= {SLICES{1'b1}};
-    end else begin
-      tag_wait_q <= tag_wait_next;
-      tag_batch_q <= tag_batch_next;
-      tag_allowed_q <= (tag_batch_next != {SLICES{1'b0}}) ? tag_batch_next : {SLICES{1'b1}};
-    end
-  end
-
-  assign tag_allowed = tag_allowed_q;
+  // and not taken waits until it is taken or stops offering, and only the waiting batch sends
+  // tags. Other messages go as before.
+  bl2_wait_batch #(
+      .N(SLICES)
+  ) u_tag_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(~link_up),
+      .passed(fab_r2_valid & r2_tag & ~r2_grant & {SLICES{r2_offer_ok}}),
+      .stay(fab_r2_valid & ~r2_grant),
+      .allowed(tag_allowed)
+  );
 
   wire [SL_W-1:0] r2_sel = onehot_index(r2_grant);
   wire [2:0] r2_sel_type = fab_r2_type[r2_sel*3+:3];

@@ -16,7 +16,7 @@ import run  # noqa: E402  (the table reader and fault applier of the mutant runn
 # Top module, the other RTL files it instantiates and, for a proof of one output alone, that output
 UNITS = {
     "4": ("bl2_home_pwb", ["rtl/common/bl2_fifo.v", "rtl/common/bl2_rr_arb.v"], "m_axi_awid"),
-    "20": ("bl2_cif_xi", ["rtl/common/bl2_rr_arb.v"], ""),
+    "20": ("bl2_cif_xi", ["rtl/common/bl2_rr_arb.v", "rtl/common/bl2_wait_batch.v"], ""),
 }
 
 SCRIPT = """\
