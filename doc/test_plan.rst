@@ -849,8 +849,9 @@ AXI and registers
      - reset values, patterns through every register, byte strobes, read-only and locked
        registers, undefined and byte offsets, and the register header against the register tables;
        ``RSV_WAYS`` written while enabled, its walk refusing a second write until ``RSV_BUSY``
-       falls, and ``DEL_CTRL`` START reading 0. Bits that a register table does not list are
-       compared at reset only, because the specification gives no value for them after a write
+       falls, and ``DEL_CTRL`` START reading 0. Every read is compared whole, so the bits that a
+       register table does not list must read 0 after writes of ones, in ``CTRL`` as well, and
+       every ``LOG_STATUS`` read of a test that checks the log must show them 0
      - passes
    * - ``counters``, ``ack_log``
      - first event kept, overflow and ``LOG_OVF_CNT``, per-unit counters, saturation, interrupt

@@ -175,10 +175,16 @@
       expect_reg($sformatf("UNIT_CNT[%0d] %s", u, when), unit_cnt_addr(u), 32'(counts[u]));
   endtask
 
-  // The first-error log against its expected unit, code and overflow bit.
+  // The first-error log against its expected unit, code and overflow bit. The bits that
+  // LOG_STATUS does not list must read 0.
   task automatic expect_log(string when, int unit, int code, bit overflow, int fatal = 0);
     logic [31:0] value;
+    logic [31:0] listed = (32'h1 << BL2_LOG_VALID_BIT) | (32'h1 << BL2_LOG_FATAL_BIT) |
+                          (32'h1 << BL2_LOG_OVERFLOW_BIT) | (32'hF << BL2_LOG_UNIT_LSB) |
+                          (32'hFF << BL2_LOG_CODE_LSB);
     u_apb.read(BL2_REG_LOG_STATUS, value);
+    if ((value & ~listed) != 0)
+      tb_fail("test", $sformatf("LOG_STATUS %s is 0x%08h, with bits that the register does not list set", when, value));
     if (!value[BL2_LOG_VALID_BIT] || value[BL2_LOG_FATAL_BIT] != 1'(fatal) ||
         value[BL2_LOG_OVERFLOW_BIT] != overflow || value[BL2_LOG_UNIT_LSB +: 4] != 4'(unit) ||
         (code >= 0 && value[BL2_LOG_CODE_LSB +: 8] != 8'(code)))
@@ -209,9 +215,10 @@
   // REGISTER MAP
   // The block is reset again without configuration, so that every register starts from
   // its reset value. Patterns are written to all registers first and read back after, so
-  // that a decode fault that aliases two offsets is seen. The specification gives no value
-  // for the bits a register table does not list, so after a write only the listed fields
-  // (and the bits said to read 0) are compared, while reset values are compared whole.
+  // that a decode fault that aliases two offsets is seen. The specification's register
+  // section says that bits not listed read 0 and ignore writes, so every read is compared
+  // whole: written fields take the pattern, every other bit keeps its reset value (0 where
+  // the table lists no field).
   task automatic test_regs_map();
     logic [11:0] undefined[$] = '{12'h038, 12'h03C, 12'h09C, 12'h0B0, 12'h0FC, 12'h140, 12'h144,
                                   12'h200, 12'h800, 12'hFFC};
@@ -237,8 +244,8 @@
       foreach (reg_table[i]) begin
         logic [31:0] expected = reg_table[i].fields == 0 ? reg_table[i].reset
                                                          : reg_expected(reg_table[i], reg_pattern(reg_table[i], p));
-        logic [31:0] mask = reg_table[i].fields == 0 ? 32'hFFFF_FFFF : reg_table[i].fields | reg_reads_zero(reg_table[i]);
-        expect_reg($sformatf("%s after pattern %0d", reg_table[i].name, p), reg_table[i].addr, expected, mask);
+        expect_reg($sformatf("%s after pattern %0d", reg_table[i].name, p), reg_table[i].addr,
+                   expected & ~reg_reads_zero(reg_table[i]));
       end
       expect_reg($sformatf("STATUS after pattern %0d", p), BL2_REG_STATUS, status_reset);
       expect_irq($sformatf("after pattern %0d with nothing logged", p), 1'b0, 1'b0);
@@ -292,9 +299,12 @@
     expect_access("write to INT_STATUS", 1'b1, BL2_REG_INT_STATUS, 32'h3, 1'b0);
     expect_access("write to INT_CLEAR", 1'b1, BL2_REG_INT_CLEAR, 32'h3, 1'b0);
 
-    // CTRL.PART_CLR reads 0
+    // CTRL.PART_CLR and the unlisted CTRL bits read 0
     u_apb.write(BL2_REG_CTRL, 32'h1 << BL2_CTRL_PART_CLR_BIT);
-    expect_reg("CTRL after PART_CLR", BL2_REG_CTRL, 32'h0, 32'h3);
+    expect_reg("CTRL after PART_CLR", BL2_REG_CTRL, 32'h0);
+    u_apb.write(BL2_REG_CTRL, ~((32'h1 << BL2_CTRL_ENABLE_BIT) | (32'h1 << BL2_CTRL_PART_CLR_BIT)));
+    expect_reg("CTRL after a write of its unlisted bits", BL2_REG_CTRL, 32'h0);
+    expect_reg("STATUS after a write of the unlisted CTRL bits", BL2_REG_STATUS, status_reset);
 
     // undefined addresses
     foreach (undefined[i]) begin
