@@ -160,28 +160,28 @@ The known-issues list names each gap.
 
 ## Measured results
 
-Figures from `make test` print beside their targets at the end of the run. The stream figures are
-for read misses to locally homed lines with a 120-cycle memory, measured over the middle half of
-the stream. The intervention figures use 24-cycle links.
+Figures from `make test` and `make test-long` print beside their targets at the end of the run.
+The stream figures are for read misses to locally homed lines with a 120-cycle memory, measured
+over the middle half of the stream. The intervention figures use 24-cycle links.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| local hit, first data beat after request valid | within 14 cycles | 10 cycles | `make test`, test `hit_latency` (reduced and full size) |
+| local hit, first data beat after request valid | within 14 cycles | 10 cycles | `make test`, tests `hit_latency` (64 sets per slice) and `hit_latency.full` (full size) |
 | streaming misses, one slice, clean victims that no core holds | 70% of 32 B per cycle | 68%, missed | `make test`, test `stream` |
 | streaming misses, one slice, changed victims | 70% of 32 B per cycle | 68%, missed | `make test-long`, test `stream.changed` |
 | streaming misses, four slices, clean victims that no core holds | 70% of 32 B per cycle | 100% of one 32-byte port for the four slices together, which is 25% of each slice's port (the die's memory port returns one 32-byte beat per cycle) | `make test`, test `stream` |
 | streaming misses, UP build, one slice, clean victims that no core holds and changed victims | 70% of 32 B per cycle | 68% and 68%, missed | `make test`, test `stream.up` (clean); `make test-long`, test `stream.up.changed` (changed) |
 | streaming misses, one slice, 512 lines, three remote dies on 24-cycle links answering Miss, clean victims that no core holds and changed victims | 70% of 32 B per cycle | 64% and 51%, missed | `make test`, test `stream_fabric` (clean); `make test-long`, test `stream_fabric.changed` (changed) |
-| link replay, detection to the good copy, full load with errors | within 64 cycles | 57 cycles | `make test`, unit test `unit.link` |
+| link replay, detection to the good copy, full load with errors | within 64 cycles | 58 cycles | `make test`, unit test `unit.link` |
 | link replay of a lone message whose first resend is lost too, each loss repaired in turn | within 64 cycles per loss | missed: delivered 285 cycles after the link took it, against 192, because the ack time-out repairs the lost resend 255 cycles after the nak | `make test`, unit test `unit.link.resend_lost` (in the known-issues list) |
-| link crossing, first data beat from the sending link to the far slice, quiet link | 29 cycles (budget) | 29 cycles | `make test`, test `unit.link.crossing` |
+| link crossing, first data beat from the sending link to the far slice, quiet link | none in the requirements (29 cycles in the architecture's budget) | 29 cycles | `make test`, unit test `unit.link.crossing` |
 | remote intervention, first beat, remote L2 holds the line | within 80 cycles | 80 cycles with remote-die BFMs, 78 between two real dies; the same 80 and 78 for a line homed on the requesting die | `make test`, tests `fab_intervention` and `sys_latency` |
-| remote intervention, first beat, remote core owns the line | within 80 cycles | 86 cycles with remote-die BFMs, 85 between two real dies, missed after five attempts | `make test`, tests `fab_intervention` and `sys_latency` |
+| remote intervention, first beat, remote core owns the line | within 80 cycles | missed: 86 cycles with remote-die BFMs, 85 between two real dies | `make test`, tests `fab_intervention` and `sys_latency` |
 | link replay under one flipped bit in 10,000 fabric flits and dropped and duplicated responses, four dies on 24-cycle links | within 64 cycles, every transaction completes | 57 cycles, the longer of two replays; every transaction completed | `make test`, test `sys_random.rate61` |
-| link replay with flips and with drops and duplicates of every message, not only responses, each replay given on 24-cycle links | within 64 cycles | 58 cycles (the longer of two replays, two dies, 71 as run on wires of 30 and 31 cycles); 58 and 59 cycles on four dies (`f21` 59 of 10 replays, `f23` 59 of 8, `f41` 58 of 3, `f61` 58 of 9 on 24-cycle wires; up to 72 as run); every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21`, `f23`, `f41` and `f61` |
-| rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 3 | `make test`, test `sys_contend` |
-| rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 18 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
-| line and branch coverage of the RTL | 90% each | met: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points (feature:coverage) | `make coverage` |
+| link replay with flips and with drops and duplicates of every message, not only responses, each replay given on 24-cycle links | within 64 cycles | 59 cycles (the one replay of the run, two dies, 72 as run on wires of 30 and 31 cycles); 58 and 59 cycles on four dies (`f21` 58 of 3 replays, `f23` 59 of 9, `f41` 58 of 8, `f61` 58 of 6 on 24-cycle wires; up to 72 as run); every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21`, `f23`, `f41` and `f61` |
+| rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 4 | `make test`, test `sys_contend` |
+| rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 20 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
+| line and branch coverage of the RTL | 90% each | met on commit 3be2edf, not measured on the present RTL: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points (feature:coverage) | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | missed: -1,129.0 ps worst setup slack, total -5,759,887 ps, 2,427,489 cells on commit fe8ac55; the worst paths run from the receiving link's tag queue read pointer through its pairing decision, the requester's data select, the LFC fill slot and the XI bypass to the core XI ports (target:full-size-clock) | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | missed by 5.2 ps: -5.2 ps worst setup slack, total -10.3 ps, 46,395 cells on commit fe8ac55 (the present RTL), on paths from the port `fab_r2_type` through the region-2 slice choice into the transmit tag order queue; +138.1 ps on commit 2d3f5ab, before the parked data message, and +164.3 ps on commit f0e59fa, whose registered tag queue head was taken out for its full-size figure (target:link-unit-clock) | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit 9cd3533 (819,997 cells, worst setup slack -525.0 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the second clock edge of reset on | `make pnr-netlist-test` |
