@@ -76,7 +76,7 @@ known-issues list). The times of each target are in `dv/README.rst`.
 
 ## Features
 
-Built and tested at the top level:
+Built and tested at the top level, except where a unit bench is named:
 
 - core ports with credits per slice and class, legality checks (a reused tag of an outstanding
   request included), exactly one answer to every request, response and XI egress
@@ -86,13 +86,14 @@ Built and tested at the top level:
   from the memory return straight to a fill slot of its egress, and the tracker freed at the
   grant of its bank write, when both beats are in the fill slot
 - for a miss whose combine names an IM die as the source, the new entry written by an entry pass
-  in the cycle after the go, and the fabric data sent from the receive path to the core's fill
-  slot, which holds it until that pass has written the entry
+  once the go and the victim's acknowledgments are in, and the fabric data sent from the receive
+  path to the core's fill slot, which holds it until that pass has written the entry
 - FETCH_RO, FETCH_EX, FETCH_CEX, PREFETCH, STORE with byte-mask merge, DEMOTE, UNTOUCH
 - XI invalidate and demote with acknowledgment collection, the early-response flag, and a
   time-out that fences every core that has not acknowledged
-- directory and data SECDED, poison from memory errors, memory writes refused twice kept on a
-  poison list that reads compare against
+- directory and data SECDED (array errors are made only in `unit.pipe`, since no port can make
+  one), poison from memory errors, memory writes refused twice kept on a poison list that reads
+  compare against
 - DMA reads and writes through the AXI slave, partial writes merged under I/O lock, 4 KB and
   WLAST checks (a burst is AWLEN+1 beats, held whole, and a wrong WLAST changes no line), range
   checks answered DECERR, same-AWID write order across slices, and the start hold: a DMA line
@@ -112,9 +113,9 @@ Built and tested at the top level:
   remote intervention with XIs at the snooper, exclusive upgrade (combined on its own entry and
   granted when no die is live), memory data from a local or
   remote home, the five conflict rules with FV priority, reject with backoff and a fresh pass,
-  the fairness interlock (FV token, FV table with its time-out, admission and start holds, NOTICE
-  copies, reserved FV snoop trackers, NOTICE copies of an FV request failed at the reject
-  limit), the reject limit, and remote cast-outs at both ends
+  the fairness interlock (FV token, FV table, admission and start holds, NOTICE copies, reserved
+  FV snoop trackers, NOTICE copies of an FV request failed at the reject limit, and the FV
+  entry's time-out in `unit.fabric.fair`), the reject limit, and remote cast-outs at both ends
 - a snoop of a line that a local miss chose as its victim answered from the directory until the
   miss has combined, and a fill that finds its victim taken by a snoop choosing another victim
 - remote cast-outs that survive link loss and resends: the home frees the buffers and data tags
@@ -130,33 +131,36 @@ Built and tested at the top level:
   inconsistent sets with the die that made them named, the final-response time-out, late,
   duplicate and stray responses, downed dies, the requester's answer to a query, the lost-credit
   check that takes the link through a marked re-init with broadcasts held on both dies and no
-  partition state, a cast-out sent again when its home does not answer
-  within TO_FRESP, and at the snooper the query, the give-up (which invalidates the cores still
-  holding the line and writes a poisoned copy of sent IM data to the line's home, over the fabric
-  as a write-back cast-out that the home never installs when the home is another die) and the
-  flush of a downed die's snoops
+  partition state (`unit.fabric.credits` and `unit.fabric.reinit`), a cast-out sent again when
+  its home does not answer within TO_FRESP, and at the snooper the query, the give-up (which
+  invalidates the cores still holding the line and writes a poisoned copy of sent IM data to the
+  line's home, over the fabric as a write-back cast-out that the home never installs when the
+  home is another die) and the flush of a downed die's queued snoops (`unit.fabric.csnp`)
 - the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
-  neighbour check at link init, a check that every delivered data message is whole, data
-  messages that name their data tag, with a stray one dropped and logged, a delivery
-  stall limit (`TO_LINK.STALL`) that takes a link with a stuck slice down once, and the fabric
-  partition state, in which fills and DMA reads from memory are answered POISON until software
-  clears it
-- line delete from the registers, which takes the DMA start hold on a busy line, poison write-back of an uncorrectable read, the patrol scrub,
-  and reserved ways skipped by victim choice and walked when the mask changes
+  neighbour check at link init (`unit.link.init_id`), a check that every delivered data message
+  is whole, data messages that name their data tag, with a stray one dropped and logged, a
+  delivery stall limit (`TO_LINK.STALL`) that takes a link with a stuck slice down once, and the
+  fabric partition state, in which fills and DMA reads from memory are answered POISON until
+  software clears it
+- line delete from the registers, which takes the DMA start hold on a busy line, poison
+  write-back of an uncorrectable read and the patrol scrub (the errors they act on made only in
+  `unit.pipe`), and reserved ways skipped by victim choice and walked when the mask changes
 - APB register block with error log, counters (fatal events counted in ERR_CNT, and events a
   unit could not offer to the log counted in ERR_CNT, UNIT_CNT and LOG_OVF_CNT) and interrupts
 
-Not built yet, among others:
+Not built yet, each a `feature:` entry of the known-issues list:
 
-- the fill path of the architecture (Fill without holding the tracker) for misses that
-  broadcast or whose victim has core copies: their new entry is still written by the fill pass
-  and the core's data, fabric data included, still goes through it; there is no separate pool of
-  fill entries and the bank write takes a pass slot
+- the rest of the fill path of the architecture (Fill without holding the tracker). A miss whose
+  combine names memory as the source, a miss that needs no broadcast but whose victim has core
+  copies, a PREFETCH whose data an IM die sources, and a line whose IM data arrives before its
+  combine still have their entry written by a fill pass that carries the data and answers the
+  core. There is no separate pool of fill entries, the bank write takes a pass slot, and a
+  changed victim is read by the lookup or the entry pass rather than by its cast-out tracker.
 - formal proofs beyond the CI tasks: the cover of two transactions on a line and the remote-die
   tasks run only in `make formal-long`, no remote transaction is shown inside a bound, and no
   property is proved without a bound
-
-The known-issues list names each gap.
+- cover points for seven groups of the test plan (local commands, fabric responses, conflict
+  rules, fairness, resources full, link and cast-out)
 
 ## Measured results
 
