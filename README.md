@@ -19,7 +19,8 @@ The RTL is Verilog-2005 for ASAP7 on one 360 MHz clock.
        |          | |          | |          | |          |   bl2_pipe P0..P6 with bl2_dir
        |          | |          | |          | |          |   and bl2_data, bl2_lfc (48),
        |          | |          | |          | |          |   bl2_xi, bl2_home (16 cast-out),
-       |          | |          | |          | |          |   bl2_io (8 DMA trackers)
+       |          | |          | |          | |          |   bl2_io (8 DMA trackers),
+       |          | |          | |          | |          |   bl2_freq, bl2_fsnp (16 snoop trackers)
        +--+----+--+ +--+----+--+ +--+----+--+ +--+----+--+
           |    |       |    |       |    |       |    |
    +------v----v-------v----v-------v----v-------v----v------+
@@ -33,10 +34,11 @@ The RTL is Verilog-2005 for ASAP7 on one 360 MHz clock.
 
 Two builds are shipped. `bl2_mp_top` has three fabric links and one DMA slave. `bl2_up_top`
 has no links and two DMA slaves. Both wrap the same die core, `bl2_die`. The reduced builds for
-the layout (two slices of 128 KB, four cores, one link) and for proofs (one set, two ways, two
-cores) are `bl2_mp_top` with smaller parameters, set in the Makefile (`PARAMS_pnr`,
-`PARAMS_formal`). The testbench builds the layout configuration as well (build `layout`), and
-test `layout_e2e` runs it end to end.
+the layout (two slices of 128 KB, four cores, one link) and for proofs (one slice of one set and
+two ways, two cores, the smallest tracker pools) are `bl2_mp_top` with smaller parameters. The
+layout's are `PARAMS_pnr` in the Makefile, and the proof harness in `dv/formal` has the values
+of `PARAMS_formal` as its defaults. The testbench builds the layout configuration as well (build
+`layout`), and test `layout_e2e` runs it end to end.
 
 ## Documents
 
@@ -56,20 +58,25 @@ test `layout_e2e` runs it end to end.
 | `make test-long` | the longer random seeds and long halves of CI tests in `dv/tests/tests_long.txt` (outside CI) |
 | `make mutants` | the mutant table of deliberate test bugs, each run on a copy (outside CI) |
 | `make mutants-ci` | every row of the mutant table, one job per processor (in CI) |
-| `make coverage` | line and branch coverage per unit in Verilator, over the unit benches and the top-level tests that run on the layout build, with constant functions excluded, and the test plan's cover points (outside CI; fails today on the cover points, see `dv/README.rst`) |
-| `make lint` | Verilator `-Wall` and slang on both shipped builds, waivers in `rtl/bl2_lint.vlt` |
+| `make coverage` | line and branch coverage per unit in Verilator, over the unit benches and the top-level tests that run on the layout build, with constant functions excluded, and the test plan's cover points (outside CI, see `dv/README.rst`) |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds, each read as simulated with its checkers and as synthesized, waivers in `rtl/bl2_lint.vlt` and `rtl/bl2_lint_chk.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
 | `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (in CI; 4 min 18 s on 8 processors in the last clean-clone run, see `dv/README.rst`) |
 | `make formal-long` | the link PDR proof, the cover of two transactions on a line, and the tasks with a model of a second die at the fabric multiplexer's ports (outside CI) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
-| `make pnr` | the reduced build through synthesis, the netlist test, place and route |
+| `make synth-unit UNIT=link` | one unit synthesized alone at the full-size clock, its ports timed like the block's |
+| `make pnr` | the reduced build through synthesis, the netlist test, place and route, and the report check |
+| `make pnr-synth` | synthesis and timing of the reduced build, whose netlist the layout takes |
+| `make pnr-flow` | place and route of the last reduced netlist |
 | `make pnr-route` | detailed routing and the final report again, on the saved global route (outside CI) |
-| `make pnr-report` | the layout figures from the sign-off report; fails on a missing section or an unparsed line |
+| `make pnr-report` | the layout figures from the sign-off report; fails on a missing section, an unparsed line, a router DRC violation, an unrouted net or a negative slack |
 | `make pnr-netlist-test` | `layout_e2e` on the reduced build's synthesized netlist, started from unknown values (outside CI) |
 
-`.ci/run` installs what it needs and runs `make lint`, `make test`, `make mutants-ci`, `make elab`
-and `make formal`, and prints the wall time of each. The test and mutant runners start one job per
+`.ci/run` installs make, Python, Verilator and Yosys from the distribution when they are missing,
+stops when another tool it needs is missing, runs `make lint`, `make test`, `make mutants-ci`,
+`make elab` and `make formal`, and prints the wall time of each. The test and mutant runners
+start one job per
 processor (`nproc`). On a clean clone of commit 9cd3533 the whole run took 21 minutes on
 8 processors, and a run on two processors has not been measured (target:ci-two-processors in the
 known-issues list). The times of each target are in `dv/README.rst`.
@@ -191,33 +198,27 @@ over the middle half of the stream. The intervention figures use 24-cycle links.
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit 9cd3533 (819,997 cells, worst setup slack -525.0 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the second clock edge of reset on | `make pnr-netlist-test` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros), the only layout, and not rerun on later RTL: detailed routing stops at 2,258 router DRC violations with one net open on M1, and parasitic extraction refuses its 334 connection faults. Extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC. There is no equivalence proof (target:layout, target:layout-equivalence) | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
 
-`make pnr` lays out the reduced build (`PARAMS_pnr` in the Makefile: `bl2_mp_top` with two slices
-of 128 KB, four cores and one link). It routes the design, but the route does not close and its
+`make pnr` lays out the reduced build described above.
+It routes the design, but the route does not close and its
 final report stops at parasitic extraction, so its routed timing figures come from a hand run.
-`make pnr-route` reruns detailed routing and the final report on the saved global route, and
-`make pnr-report` reads the sign-off report and fails on a missing section, a line it cannot
-parse, a DRC violation, an unrouted net or a negative slack. `tools/README.rst` gives the flow and
-the tool versions. The mutant table of deliberate test bugs
-(`dv/mutants`) and its outcome are described in `dv/mutants/README.rst`. CI runs every row of the
-table (`make mutants-ci`), with row 15 waived by reasoning, and `make mutants` runs them
-outside CI. The coverage
-runs, their exclusions, the per-unit figures and the cover points are described in `dv/README.rst`.
+`tools/README.rst` gives the flow and the tool versions.
+
+The mutant table of deliberate test bugs (`dv/mutants`) and its outcome are described in
+`dv/mutants/README.rst`. CI runs every row of the table (`make mutants-ci`), with row 15 waived
+by reasoning. The coverage runs, their exclusions, the per-unit figures and the cover points are
+described in `dv/README.rst`.
 
 ## Known issues
 
 The one known-issues list is `dv/known_issues.txt`. `make test` reads it, so a listed failing
 test is reported without failing the run. Missed targets, features not yet built and known
 weaknesses stand in the same list, one line and a reason each, and the end of every `make test`
-run prints them. The largest gaps:
-the remote intervention from a remote core owner misses its 80-cycle target and one slice
-streams at 68% against 70%.
-A link replay whose own resend is dropped or spoiled is repaired only by the ack time-out,
-about 255 cycles after the nak (`unit.link.resend_lost`). The
-fill path of the architecture is built only for misses that need no broadcast and whose victim
-has no core copies, and for misses whose data an IM die sources. The
+run prints them.
+
+The largest gaps are the missed targets of the results table (one slice's streaming rate, the
+remote intervention from a remote core owner, a replay whose resend is lost as well) and the
+features not built yet. The
 full-size synthesis misses the clock (see the results table), and the reduced layout neither
-routes clean nor has an equivalence proof.
-`make formal` passes in CI but proves nothing about a remote transaction, and `make
-coverage` meets its line and branch figures but fails on the cover points. A remote cast-out that
-reaches the home after the reader has used the older line is not discarded, which only a sender
-that breaks conflict rule 1 can cause.
+routes clean nor has an equivalence proof. A remote cast-out that reaches the home after the
+reader has used the older line is not discarded, and its data is lost. Only a sender that breaks
+conflict rule 1 can cause this.
