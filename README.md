@@ -46,6 +46,7 @@ of `PARAMS_formal` as its defaults. The testbench builds the layout configuratio
 - `doc/architecture.rst` describes the units, pipeline, trackers and budgets.
 - `doc/design_review.rst` holds the design review table and the test that covers each row.
 - `doc/test_plan.rst` lists the directed, random and measurement tests.
+- `dv/README.rst` describes the testbench, the coverage and proof runs and the time of each CI target.
 - `model/README.rst` describes the protocol models.
 - `include/bl2_regs.h` is the register header for software.
 - `tools/README.rst` names the tools behind each make target and their versions.
