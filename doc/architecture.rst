@@ -20,15 +20,17 @@ Units
       bl2_die
         bl2_cif            16 core ports, ingress queues, credits, legality, egress, XI mux
         bl2_slice x4
-          bl2_pipe         arbiter, P0..P6, tracker compare, holds
-            bl2_dir        directory, tag ECC, PLRU, init sweep, line delete
-            bl2_data       data banks, SECDED, merge, poison, scrub
+          bl2_pipe         arbiter, P0 to P8, tracker compare, holds, victim choice, scrub
+            bl2_dir        directory and PLRU arrays, tag ECC, init sweep
+            bl2_data       data banks, SECDED, merge, poison
+          bl2_pipe_mnt     line delete, reserved-way walk, poison write-back
           bl2_lfc          48 core-request trackers, linked lists
           bl2_xi           16 XI slots, ack collection
           bl2_home_slice   16 cast-out trackers, memory requests of the slice
           bl2_io_trk       8 I/O trackers
           bl2_freq         fabric requester (MP)
           bl2_fsnp         snoop queue and 16 snoop trackers (MP)
+          bl2_fab_mux x3   requester and snooper onto each link (MP)
         bl2_home_axi       AXI master, 48-line posted write buffer
         bl2_io_front       AXI slave, burst split (one per slave port)
         bl2_ras            APB registers, event log, counters, fence, link enables
@@ -54,14 +56,16 @@ Units
      - One pass per cycle. Arbitrates seven pass classes (new request, store, re-pass, snoop, I/O,
        cast-out install, maintenance), compares the pass's line and victim against every active
        tracker, reads and writes the directory and drives the data banks. Each pass owner gets a
-       result at P4.
+       result at P4. The victim choice (``bl2_pipe_plru``) skips ``DEL``, ``RSV``, ``IOLOCK`` and
+       pinned ways and the ways named in ``RSV_WAYS``. The arbiter also offers the patrol scrub.
    * - ``bl2_dir``
-     - Directory array, SECDED per way, state and vector encoding, PLRU and victim choice that
-       skips ``DEL``, ``RSV``, ``IOLOCK`` and pinned ways and the ways named in ``RSV_WAYS``, and the
-       init sweep.
+     - Directory and PLRU arrays, SECDED per way and the init sweep.
    * - ``bl2_data``
      - Eight banks by ``set[2:0]``, SECDED per 64 bits, merge within a pass, poison as a stored
-       check pattern, patrol scrub.
+       check pattern.
+   * - ``bl2_pipe_mnt``
+     - The maintenance sequencer of the slice: line deletes, reserved-way walks and poison
+       write-backs, offered to the pipeline's maintenance class.
    * - ``bl2_lfc``
      - Core-request trackers from admission to the core's last beat, per-address linked lists,
        LC promotion, fill and response sequencing. Holds the tracker data buffers.
@@ -82,6 +86,10 @@ Units
    * - ``bl2_link``
      - Framing, ECC and CRC, message numbers, selective repeat, link init, and the multiplexing of
        four slices onto one link.
+   * - ``bl2_fab_mux``
+     - One per slice and link. Joins the slice's requester and snooper onto the slice port of the
+       link, keeps the order of the data tags they send so that each data message follows from
+       the unit that owes it, and routes received messages to the unit they are for.
    * - ``bl2_ras``
      - Registers, event arbiter and first-event log, counters, interrupts, core fence and link
        control. Starts line deletes and reserved-way walks in the slices and collects their end.
@@ -111,14 +119,20 @@ Arrays and macros
      - 65,536 lines x 2 beats x 288 bits, 8 banks by set
      - single-port SRAM macros
    * - tracker buffers
-     - one line per LFC, snoop, cast-out and I/O tracker
+     - one line per LFC and cast-out tracker
      - 1R1W register-file macros
+   * - I/O tracker buffers
+     - one line per I/O tracker, one RAM per byte lane and beat
+     - flops behind the 1R1W wrapper
+   * - snoop read slots
+     - one line per slot, eight slots shared by the 16 snoop trackers
+     - flops
 
 All RAMs sit behind two wrappers (``bl2_ram_sp``, ``bl2_ram_1r1w``). An array over 4096 bits maps
-to the ASAP7 fakeram macros and a smaller one stays in flops. Read data is valid only in the cycle
-after the read, as it is on the macros, so each reader captures it. The macros have no write
-mask. The data array therefore merges by reading the beat in the pass and writing it back, and
-the directory writes whole sets.
+to the ASAP7 fakeram or fakeregfile macros and a smaller one stays in flops. Read data is valid
+only in the cycle after the read, as it is on the macros, so each reader captures it. The macros
+have no write mask. The data array therefore merges by reading the beat in the pass and writing
+it back, and the directory writes whole sets.
 
 A bank does one beat per cycle, and a line's two beats take two consecutive cycles of one bank.
 The data array is never read before it is written, so only the directory is swept after reset.
@@ -140,9 +154,9 @@ the data work runs on to P8 for passes that write the array after reading it.
    * - P1
      - directory and PLRU read, compare against every tracker's line, victim and pinned way
    * - P2
-     - SECDED check and correction of every way of the set
+     - SECDED check and correction of every way of the set, tag match and available ways
    * - P3
-     - tag match, state decode, victim choice, decision, response port check
+     - hit way and state, victim choice, decision, response port check
    * - P4
      - directory and PLRU write, result to the pass owner
    * - P5
@@ -311,7 +325,9 @@ Fill path
 
 A miss must not stretch its memory latency by its fill. The fill is therefore split into a
 directory step, a bank step and a response step, and the core-request tracker leaves before the
-bank step when it can.
+bank step when it can. The list below is the whole design of this path. Only part of it is
+built, as the paragraphs after the list say, and the known-issues list names the rest
+(``feature:fill-without-tracker``).
 
 * The victim's XI invalidates go out at the lookup pass. The victim stays in the directory,
   protected by the miss, until every acknowledgment is in, so the owner's stores to it still
@@ -321,15 +337,16 @@ bank step when it can.
   the victim has no core copies, this is the lookup pass itself. Otherwise it is one further pass
   after the non-reject combine or after the last acknowledgment, whichever comes later. A changed
   victim is handed to a cast-out tracker in that pass, and the cast-out tracker reads it by a
-  direct bank read into the posted write buffer.
-* From the directory pass to the bank write, a fill entry holds the line. The fill entries are a
-  pool per slice, apart from the core-request trackers and sized from the streaming budget (about
-  43 in the UP build). The P1 compare covers them, so every pass on the line waits for the bank
-  write, the new owner's stores included. The bank write waits only for the data and for the
-  victim read, never for a core, so no store can close a loop through it. Scrub and every direct
-  reader skip a way that a fill entry holds.
+  direct bank read into the posted write buffer. The further pass is built only where an IM die
+  is the source, and the cast-out tracker's own read is not built.
+* From the directory pass to the bank write, a fill entry holds the line (not built). The fill
+  entries are a pool per slice, apart from the core-request trackers and sized from the
+  streaming budget (about 43 in the UP build). The P1 compare covers them, so every pass on the
+  line waits for the bank write, the new owner's stores included. The bank write waits only for
+  the data and for the victim read, never for a core, so no store can close a loop through it.
+  Scrub and every direct reader skip a way that a fill entry holds.
 * The new line is written by a direct bank write with no directory pass, once its data is in and
-  the victim has been read.
+  the victim has been read (not built, the bank write is a re-pass).
 * The core's data goes from the receive path (memory return or fabric) straight to its response
   egress, in parallel with the bank write. It leaves only after the directory pass, so the
   directory names the line and the core's bit before the first beat is sent and inclusion holds
@@ -343,8 +360,9 @@ bank step when it can.
 * The memory read of a locally homed miss is issued in the cycle after its lookup result in the
   UP build, and with its broadcast in the MP build.
 
-A miss therefore costs its lookup pass, at most one directory pass and its direct bank accesses.
-In the UP build a streaming miss whose victim has no core copies makes its lookup pass only.
+Built in full, a miss would cost its lookup pass, at most one directory pass and its direct bank
+accesses, and a streaming miss of the UP build whose victim has no core copies its lookup pass
+only. As built, that miss also makes a bank write pass.
 
 As built, the path above serves a miss that needs no broadcast, that is every miss while no
 die is up for the fabric and every miss of the UP build, whose victim has no core copies:
@@ -354,8 +372,8 @@ die is up for the fabric and every miss of the UP build, whose victim has no cor
   (``pipe_co_take``). The lookup does so only while three trackers are free beyond the
   reservations (``home_co_spare``), because a fill or a delete granted in the two cycles before
   may not yet be counted, and only while the cast-out port is free at P6 and P7: the pass ahead
-  of it sends no victim and the pass behind it is no fill or delete. Otherwise the miss takes
-  the older path below.
+  of it sends no victim and the pass behind it is no fill or delete. Otherwise the miss fills by
+  one fill pass, as described below.
 * While no die is up, the arbiter grants lookups at least two cycles apart, so that two
   lookups with changed victims never meet on the cast-out port.
 * The core-request tracker stands in for the fill entry. It keeps the line, its way and the
@@ -407,17 +425,17 @@ it arrives:
   or credit) or its own memory read is outstanding.
 
 Not built yet: the directory pass after a combine with memory as the source or after the
-victim's acknowledgments, the separate pool of fill entries, a direct bank write outside the
-pass slots, and the cast-out tracker's own bank read. Every other miss that broadcasts, or whose
-victim has core copies, still fills by one fill pass once the data, the combine and the
-acknowledgments are all in. That pass writes the entry, reads a changed victim into a cast-out
-tracker reserved at P0, writes the new line and sends the core's data from the tracker buffer at
-P6 and P7, and its tracker holds the line until the core takes the last beat.
+victim's acknowledgments of a miss that needs no broadcast, the separate pool of fill entries, a
+direct bank write outside the pass slots, and the cast-out tracker's own bank read. Every other
+miss that broadcasts, or whose victim has core copies, fills by one fill pass once the data, the
+combine and the acknowledgments are all in. That pass writes the entry, reads a changed victim
+into a cast-out tracker reserved at P0, writes the new line and sends the core's data from the
+tracker buffer at P6 and P7, and its tracker holds the line until the core takes the last beat.
 
 A line homed here that comes over the fabric (an IM die sources it) fills without waiting for the
 memory read issued with the broadcast. That read's beats are dropped at the tracker buffer, and
 the tracker is not admitted again, nor makes a new lookup, until both have returned. This is the
-release rule for memory reads above, applied to the tracker as it is built today.
+release rule for memory reads above, applied to the core-request tracker as built.
 
 XI engine
 =========
@@ -659,23 +677,18 @@ As built, the two units carry the main path:
   trackers, and the requester poisons memory data that arrives over the fabric for a combine that
   named memory. Returns for snoop trackers are not changed.
 
-
-The Local IM Hit entry of a DMA write to an ``IM_MC_RO*`` line is not built yet. Such a write
-enters its broadcast as Miss, so the combine names memory and the home sends a line that the
-merge then ignores. The known-issues list names it.
-
 Cast-out path
 =============
 
-A CH victim is handed to a cast-out tracker by the directory pass of its miss, and the tracker
-reads it from the array by a direct bank read into its buffer. When the line is homed locally
-the tracker hands it to the die-level posted write buffer (48 lines) and frees. Memory reads
-compare against that buffer and take its data, so a read never overtakes a buffered write. A read
-of a line still in a cast-out tracker waits in the slice's read register until the buffer has
-it. When
-the home is another die the tracker sends a cast-out command and the data, protects the line
-until the home answers, and retries after a backoff when the home is busy. A clean victim leaves
-silently.
+A CH victim is handed to a cast-out tracker by the pass that writes its miss's entry (the lookup,
+the entry pass or the fill pass), and that pass reads the victim into the tracker's buffer at
+offsets 5 and 6. The cast-out tracker's own bank read is not built. When the line is homed
+locally the tracker hands it to the die-level posted write buffer (48 lines) and frees. Memory
+reads compare against that buffer and take its data, so a read never overtakes a buffered write.
+A read of a line still in a cast-out tracker waits in the slice's read register until the buffer
+has it. When the home is another die the tracker sends a cast-out command and the data, protects
+the line until the home answers, and retries after a backoff when the home is busy. A clean
+victim leaves silently.
 
 The AXI master arbitrates the slices' reads and the buffer's writes. Each read is one burst of two
 beats with an ID naming the slice and tracker, and responses return out of order across IDs.
@@ -759,11 +772,12 @@ measured with enough cores to fill 48 trackers.
 
 The direct path from the receive path to the egress is what lets both the streaming and the
 intervention budgets close. With fill data waiting for a full fill pass (P0 to P6 and egress),
-the core-owned intervention takes about 85 cycles and a streaming tracker about 139.
+the same count gives about 85 cycles for the core-owned intervention and about 139 for a
+streaming tracker.
 
 A slice whose neighbour on another die streams at the same rate must also snoop 0.35 lines per
-cycle. In the MP build a streaming miss costs two passes (the lookup and the directory pass after
-the combine) and a snoop one, which makes 1.05 passes per cycle. The streaming target therefore
+cycle. In the MP build a streaming miss costs two passes (the lookup and, as built, its fill
+pass) and a snoop one, which makes 1.05 passes per cycle. The streaming target therefore
 holds for a slice whose neighbours only answer, and two dies streaming on one slice settle near
 two thirds of the port each.
 
@@ -780,18 +794,20 @@ trackers at 70% allow 137 (test ``stream.up``, read from temporary prints in the
 * One cycle to the second beat and one more to the grant of the bank write, where the tracker
   is freed.
 
-One slice reaches 68% of its port with clean victims and 68% with changed ones (``make test``,
-tests ``stream`` and ``stream.up``). With the remote dies up, the misses take the older path
-(test ``stream_fabric``).
+One slice reaches 68% of its port with clean victims (``make test``, tests ``stream`` and
+``stream.up``) and 68% with changed ones (``make test-long``, tests ``stream.changed`` and
+``stream.up.changed``). With the remote dies up, every miss broadcasts, and with remote dies
+that answer Miss it fills by one fill pass, so one slice reaches 64% with clean victims
+(``make test``, test ``stream_fabric``).
 
 Reset
 =====
 
 There is one clock domain and one reset. ``rst_n`` is asserted asynchronously and released through
 a two-flop synchroniser, and every control flop is reset. After release the directory sweep
-writes each entry and the PLRU, one set per cycle, while the ports stay closed. A per-link
-reset restarts one link layer only. The register file is not swept and is usable during the
-sweep.
+writes one row of every directory bank and one set of the PLRU per cycle, so it takes ``SETS``
+cycles, while the ports stay closed. A per-link reset restarts one link layer only. The register
+file is not swept and is usable during the sweep.
 
 Builds
 ======
@@ -799,6 +815,8 @@ Builds
 The MP build has three links and one AXI slave. The UP build has no links, requester or snooper,
 has two AXI slaves, and serves all misses from its own memory. Both are wrappers with their own
 port lists around ``bl2_die``. The reduced builds are ``bl2_mp_top`` itself with smaller
-parameters, given by the Makefile to lint, elaboration and synthesis: the formal build uses one
-slice of one set, two ways, two cores and four trackers, and the layout build two slices of
-128 KB, four cores and one link.
+parameters, which the Makefile holds. The layout build has two slices of 128 KB, four cores and
+one link, and is what the reduced synthesis and layout take. The formal build has one slice of
+one set with two ways, two cores, one link, two core-request trackers, one I/O tracker, three
+cast-out trackers, two snoop trackers and a two-line write buffer, and the formal harness takes
+these as its defaults. ``make lint`` and ``make elab`` check the MP and UP builds only.
