@@ -85,8 +85,9 @@ mutants-ci:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_CI_JOBS) --work $(BUILD_DIR)/mutants-ci
 
 # COVERAGE
-# Line and branch coverage in Verilator of the unit benches and the MP tests, outside CI. Runs and
-# builds at once follow nproc. The summary per unit is written to $(BUILD_DIR)/coverage/summary.txt.
+# Line and branch coverage in Verilator of the unit benches and the MP tests, outside CI. Runs at
+# once follow nproc, one build at a time with up to three compile jobs. The summary per unit is
+# written to $(BUILD_DIR)/coverage/summary.txt.
 coverage:
 	$(PYTHON) dv/coverage/run.py --work $(BUILD_DIR)/coverage $(COVERAGE_ARGS)
 

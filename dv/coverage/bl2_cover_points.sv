@@ -54,6 +54,7 @@ module bl2_cover_log #(
         bins freq_9 = {12'h609};
         bins freq_10 = {12'h60a};
         bins freq_11 = {12'h60b};
+        bins freq_12 = {12'h60c};
         bins fsnp_1 = {12'h701};
         bins fsnp_2 = {12'h702};
         bins fsnp_3 = {12'h703};
@@ -68,6 +69,7 @@ module bl2_cover_log #(
         bins home_7 = {12'h807};
         bins home_8 = {12'h808};
         bins home_9 = {12'h809};
+        bins home_10 = {12'h80a};
         bins io_1 = {12'h901};
         bins io_2 = {12'h902};
         bins io_4 = {12'h904};
