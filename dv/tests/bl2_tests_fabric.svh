@@ -407,7 +407,8 @@
     expect_equal("STATUS.PARTITION after CTRL.PART_CLR", status[BL2_STATUS_PARTITION_BIT], 0);
 
     // The request goes out on the APB read that first shows link 0 up. An APB read takes two
-    // cycles, so it is presented at most two cycles after the design reports the link up.
+    // cycles, and one run with prints at the link saw the request three cycles after the link
+    // came up.
     u_apb.write(BL2_REG_LINK_CTRL, 32'h7);
     taken = cycle;
     status = '0;
