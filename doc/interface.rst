@@ -1745,7 +1745,7 @@ The terms come from the rules above:
   of its line, which ends at the latest with its send or expiry number ``LIMITS.REJECT`` + 1,
   each within ``TO_FRESP`` or a refusal and its backoff. This is the longest single wait that a
   core sees: a cast-out whose home link is held in reset with its enable set holds its line for
-  ``LIMITS.REJECT`` x ``TO_FRESP`` cycles (262,144 at the reset values).
+  (``LIMITS.REJECT`` + 1) x ``TO_FRESP`` cycles (266,240 at the reset values).
 * A request may wait for a tracker of its slice, and then on its line behind the core and DMA
   requests that hold it, each of which ends within its own request term. The bound allows one
   for every core-request and I/O tracker of the slice.
