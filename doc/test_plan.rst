@@ -21,13 +21,14 @@ copy beside an exclusive one, inclusion of every core copy, and a serial order o
 stores. Expected values come only from the reference model. Every test runs with the bound
 assertions on and ends with a cycle watchdog, so a hang fails the test.
 
-Tests run under ``make test`` on fixed seeds and are listed in ``dv/tests/tests.txt``. Test inputs
+Tests run under ``make test`` on fixed seeds and are listed in ``dv/tests/tests.txt``. The longer
+runs of ``make test-long`` are listed in ``dv/tests/tests_long.txt`` and are not in CI. Test inputs
 written by the project are in ``dv/tests/cases/``. The status column names the landed test that
-covers a row. "Passes" means the test passed in its last run. "Fails, in the known-issues list"
-means it fails for the reason given in ``dv/known_issues.txt``, where it stays until it passes.
-The containment tests compare ``LOG_SYND`` [15:0], the sequence numbers included. "Not yet
-written" means that nothing exists for the row. The
-core-port, AXI, register, reset and random rows carry the names of the tests that landed for them.
+covers a row. "Passes" means the test passed in its last run on the present RTL. "Fails, in the
+known-issues list" means it fails for the reason given in ``dv/known_issues.txt``, where it stays
+until it passes. The containment tests compare ``LOG_SYND`` [15:0], the sequence numbers
+included. "Not yet written" means that nothing exists for the row. The core-port, AXI, register,
+reset and random rows carry the names of the tests that landed for them.
 
 Directed tests
 ==============
@@ -35,7 +36,8 @@ Directed tests
 Review findings
 ---------------
 
-One test per row of the Benson-L2 design review.
+One row per finding of the Benson-L2 design review from DR-01 to DR-40. The design review names
+the tests of the later findings.
 
 .. list-table::
    :header-rows: 1
@@ -49,8 +51,10 @@ One test per row of the Benson-L2 design review.
      - ``test_upgrade_changed_im_mc``
      - exclusive upgrade of an ``IM_MC_RO_CH`` line with ``MC_RO`` copies on two other dies; data
        is the requester's changed data
-     - ``fab_upgrade`` (two copies) and ``sys_upgrade`` pass. ``unit.fabric`` upgrades with one
-       copy on the home die and passes
+     - ``fab_upgrade`` upgrades an ``IM_MC_RO_CH`` line with one ``MC_RO`` copy on die 1, and a
+       clean line with copies on two other dies, and passes. ``sys_upgrade`` passes.
+       ``unit.fabric`` upgrades with one copy on the home die and passes. The changed line with
+       copies on two other dies is not yet written
    * - DR-02
      - ``test_read_migration_race``
      - three dies, a read that moves the master overlapped by an exclusive request from a third die
@@ -80,8 +84,9 @@ One test per row of the Benson-L2 design review.
        ``unit.fabric.csnp`` hides it on a line homed on the snooper's die, and on a line homed on
        the requester, which drops the write-back because it is master, and passes.
        ``fab_giveup_remote_home`` drops it for a line homed on a third die, which takes the
-       write-back into memory poisoned, and passes. The delay past ``TO_SNP`` by replays and the
-       loss to a link reset are not yet written
+       write-back into memory poisoned, and passes. ``snoop_link_down`` and
+       ``unit.fabric.snoop_link_down`` take the link down while the snooper waits, and pass. The
+       delay past ``TO_SNP`` by replays is not yet written
    * - DR-07
      - ``test_late_fresp_tracker_reuse``
      - a final response delayed past its time-out while the tracker is reused on another line
@@ -97,28 +102,26 @@ One test per row of the Benson-L2 design review.
      - not yet written with changed lines on the lost die. ``fab_link_reset``, ``sys_link_reset``
        and ``sys_die_reset_busy`` take a link or a die down under traffic and pass, and fills
        from memory in the partition state are answered ``POISON`` (``fab_link_reset``)
-   * - DR-10
+   * - DR-10, DR-39
      - ``stream_fabric``
-     - streaming measurement in the MP build with three remote dies answering Miss (see
-       `Measurements`_)
-     - 64% with clean victims and 51% with changed ones (``make test``,
-       ``stream_fabric``), target missed; fails, in the known-issues list
+     - streaming measurement in the MP build with three remote dies answering Miss, with clean
+       victims and with changed ones (``stream_fabric.changed``)
+     - target missed (see `Measurements`_); both fail, in the known-issues list
    * - DR-11
      - ``test_perf_stream_changed``
      - streaming measurement with changed, locally homed victims
-     - 68% with changed victims (``make test-long``, ``stream.changed``), target missed; fails,
-       in the known-issues list
+     - ``stream.changed`` (``make test-long``), target missed (see `Measurements`_); fails, in the
+       known-issues list
    * - DR-12
      - ``test_perf_replay``
      - replay latency under full link load with the error injector
-     - 57 cycles (``make test``, ``unit.link``), passes
+     - ``unit.link`` passes (see `Measurements`_)
    * - DR-13
      - ``test_perf_intervention``
      - intervention latency for an IM line with no core owner and for a core-owned line, with
        ``FETCH_RO`` and ``FETCH_EX``
-     - 80 cycles, 86 with a core owner (``make test``, ``fab_intervention``), and 78 and 85
-       between two real dies (``make test``, ``sys_latency``), with 80 and 78 for a line homed
-       on the requesting die; both fail on the core-owner figure, in the known-issues list
+     - ``fab_intervention`` and ``sys_latency`` fail on the figure with a core owner (see
+       `Measurements`_), in the known-issues list
    * - DR-14
      - ``test_reissue_seq_wrap``
      - one request reissued more than eight times while late responses of old attempts arrive
@@ -203,7 +206,7 @@ One test per row of the Benson-L2 design review.
    * - DR-29, DR-30
      - ``test_perf_stream_up``
      - the one-slice streaming figure; open until it reaches the target
-     - 68% on one slice (``make test``, ``stream``), target missed; fails, in the known-issues
+     - ``stream``, target missed on one slice (see `Measurements`_); fails, in the known-issues
        list
    * - DR-31
      - ``test_perf_contention_64``
@@ -239,7 +242,10 @@ One test per row of the Benson-L2 design review.
    * - DR-36
      - ``fill_owner_store``
      - a new owner stores as soon as its exclusive grant arrives, while the changed victim's
-       acknowledgment is held for 100 to 280 cycles; the new line, the victims and memory read back
+       acknowledgment is held for 100 cycles, and again with changed victims that no core holds,
+       whose data reaches the new owner ahead of its bank write; the new line, the victims and
+       memory read back. Holds of 160 to 280 cycles and a second round with victims that no core
+       holds run in ``fill_owner_store.long`` (``make test-long``)
      - passes
    * - DR-37
      - ``fill_home_reuse``
@@ -341,7 +347,7 @@ Corner cases of the requirements
    * - ``dma_remote_multicopy``
      - a DMA partial write of a line held ``MC_RO`` here with a core copy while die 1 holds it
        ``IM_MC_RO``; ``FC_IO_WRITE``, other copies ``INV``, the line ``IM_EX_CH`` here
-     - fails, in the known-issues list
+     - passes
    * - ``sys_dma``
      - a DMA master on die 0 of the system harness reads a line owned changed by a core of die 1,
        then writes part of it while the cores of die 1 take it back and store to the other bytes
@@ -420,7 +426,7 @@ Core ports
      - an ``UNTOUCH`` sent against the core contract while the same core's ``FETCH_RO`` of the
        line waits, held in the response path, then another core's ``FETCH_EX`` and ``STORE`` and
        a read-back, data checked by the reference model
-     - passes; fails on the RTL before the rule
+     - passes
    * - ``layout_local``
      - on the four cores and two slices of the layout build: ``POISON`` for a memory read answered
        ``SLVERR``, ``DECERR`` or with poison and a DMA read of it, ``FETCH_CEX`` of a locally
@@ -699,8 +705,8 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - passes
    * - ``unit.link``, ``unit.link.idle_gap``
      - random single-bit flips on both regions with nak and selective resend, and lone messages
-       lost before idle flits; double-bit beats, duplicates and undefined types are in the bench
-       but in no line of the test list
+       lost before idle flits; double-bit beats and duplicates are in the bench but in no line of
+       the test list, and the bench makes no undefined types
      - passes
    * - ``unit.link.stall``
      - deliveries stalled past ``TO_LINK`` but below ``TO_LINK.STALL``, so the sender resends on
@@ -913,8 +919,8 @@ Every reset is tested alone, in mid-traffic, and with an access in the first cyc
        after it is correct
      - passes
    * - ``randinit`` runs
-     - the block started from random flop values, then reset and run (``backpressure``,
-       ``random.*``, ``reset_mid``, ``reset_open``)
+     - the block started from random flop values, then reset and run (``backpressure``, the
+       ``random`` runs but ``random.dmard12``, ``reset_mid``, ``reset_open``)
      - passes
    * - ``fab_link_reset``
      - link 0 reset with its enable set under misses: partition state, fatal event, ``POISON``
@@ -946,8 +952,8 @@ Every reset is tested alone, in mid-traffic, and with an access in the first cyc
 Random tests
 ============
 
-Each random test runs on fixed seeds given in ``dv/tests/tests.txt``, with random backpressure on
-the readies the testbench drives.
+Each random test runs on fixed seeds given in ``dv/tests/tests.txt`` or
+``dv/tests/tests_long.txt``, with random backpressure on the readies the testbench drives.
 
 .. list-table::
    :header-rows: 1
@@ -959,15 +965,14 @@ the readies the testbench drives.
    * - ``random.up21``, ``up_e2e``
      - UP build, 16 cores, DMA on both slave ports
      - passes
-   * - ``random.s11`` to ``random.s16``, ``random.dmard12``, ``backpressure``
+   * - ``random.s11``, ``s13``, ``s16``, ``random.dmard12``, ``backpressure``, and
+       ``random.s12``, ``s14``, ``s15`` (``make test-long``)
      - MP build with idle links, sixteen cores with evictions, DMA in most seeds
-     - passes
+     - pass
    * - ``sys_random.s21``, ``sys_random.s22``, ``sys_random.s41``
      - two and four dies, every home, skewed wires, no errors (``s41`` at 20 operations per core,
        and at 60 as ``sys_random.s41.long`` in ``make test-long``)
-     - pass. ``s21`` found an exclusive upgrade granted before the memory data it named had
-       arrived, since fixed, but the seed no longer reaches that schedule, so no test makes the
-       early grant (known-issues list, as a weakness)
+     - pass
    * - ``sys_random.rate61``
      - four dies on 24-cycle wires with a flipped bit in one flit in 10,000 and one response in
        1,000 dropped and one duplicated, after a warm-up on clean wires; every transaction
@@ -978,19 +983,21 @@ the readies the testbench drives.
      - four dies from random flop values, warmed up on clean wires, then skewed wires with
        backpressure, flips and dropped and duplicated messages of both regions (responses only in
        ``le63``)
-     - not in ``make test``. ``e62`` passes after the fix of the lost mark of conflict rule 3,
-       and ``le63`` has not been run
+     - pass, with longest replays of 57 cycles (``e62``) and 59 (``le63``) on 24-cycle links
+       (``make test-long``, figure ``replay_cycles``)
    * - ``sys_random.l31``, ``l32``, ``l51``, ``l52`` (``make test-long``)
      - longer runs of two and four dies, every home, skewed wires, no errors
-     - ``l31`` and ``l51`` fail, in the known-issues list (requests answered ``ERROR`` at the
-       reject limit, not traced one by one). No result of ``l32`` or ``l52`` is recorded
+     - ``l31``, ``l32`` and ``l52`` pass. ``l51`` fails: a line that no fault touched is
+       answered ``POISON`` to every fetch from the first error on. The cause is not traced, and
+       the test is not yet in the known-issues list
    * - ``sys_random.err23``, ``sys_random.lerr53`` (``make test-long``)
      - two and four dies with link faults from the first request
-     - ``err23`` passes. ``lerr53`` is not in ``make test`` and was not in the last run
+     - pass, with longest replays of 59 cycles (``err23``, ``make test``) and 60 (``lerr53``,
+       ``make test-long``) on 24-cycle links (figure ``replay_cycles``)
    * - ``random.hot31``, ``random.hot32``, ``random.hot46``
      - a small pool of lines (``+tags=4``) shared by every core of one die
-     - ``hot32`` and ``hot46`` pass. ``hot31`` and ``random.hot46.long`` (400 operations per core
-       against 150 in CI) are in ``make test-long`` only and were not in the last run
+     - pass. ``hot31`` and ``random.hot46.long`` (400 operations per core against 150 in CI) run
+       in ``make test-long``
    * - ``random.s13``, ``random.hot32``
      - illegal core commands and stray acknowledgments; random data, tag and memory errors are
        not yet in the mix
@@ -1019,25 +1026,28 @@ Each target is the requirement's figure and is measured by the test named here u
      - 120-cycle memory, locally homed lines; MP build with idle links, UP build, and MP build with
        three remote dies answering Miss; one slice, four slices (``stream`` and ``stream.up``),
        changed victims
-     - 68% one slice, 68% changed victims, 100% four slices (``make test``, ``stream``), 68% and
-       68% in the UP build (``stream.up``), 64% and 51% with remote dies answering Miss
-       (``stream_fabric``); all fail, in the known-issues list
+     - 68% on one slice and 100% on four (``make test``, ``stream``), 68% on one slice in the UP
+       build (``make test``, ``stream.up``) and 64% with remote dies answering Miss (``make
+       test``, ``stream_fabric``). With changed victims, 68% (``make test-long``,
+       ``stream.changed`` and ``stream.up.changed``) and 51% with remote dies (``make test-long``,
+       ``stream_fabric.changed``). All fail, in the known-issues list
    * - remote intervention, first beat within 80 cycles
      - ``fab_intervention``, ``sys_latency``
      - 24-cycle links, line IM on another die, with and without a core owner, and a line homed
        on the requesting die with no core owner
-     - 84 cycles for ``FETCH_RO``, 90 with a core owner (``make test``, ``fab_intervention``). 85
-       cycles from the remote L2 and 96 from a remote core owner between two real dies
-       (``make test``, ``sys_latency``). A line homed on the requesting die takes 84 and 85
-       cycles, where it took 144 while its fill waited for the home's own memory read. Both
-       fail, in the known-issues list. Between real dies
-       the figures were 91 and 100 before the IM die kept its snoop pass's data and started its
-       direct read at P4
+     - 80 cycles for ``FETCH_RO`` and ``FETCH_EX``, 86 with a core owner (``make test``,
+       ``fab_intervention``). 78 cycles from the remote L2 and 85 from a remote core owner between
+       two real dies (``make test``, ``sys_latency``). A line homed on the requesting die takes
+       80 cycles (``fab_intervention``) and 78 (``sys_latency``). Both fail on the figure with a
+       core owner, in the known-issues list
    * - each replay within 64 cycles
      - ``unit.link``
      - full link load, from the nak of the missing message to delivery of the good copy
-     - 57 cycles (``make test``, ``unit.link``, ``unit.link.idle_gap`` and
-       ``unit.link.init_id``), passes
+     - 58 cycles (``make test``, ``unit.link``) and 57 (``unit.link.idle_gap`` and
+       ``unit.link.init_id``), passes. A resend that is itself lost waits for the ack time-out,
+       and the worst of four such messages takes 285 cycles from the link's take to delivery
+       against 192 (``make test``, ``unit.link.resend_lost``), which fails, in the known-issues
+       list
    * - each replay within 64 cycles, under one flip in 10,000 flits with dropped and duplicated
        responses
      - ``sys_random.rate61``
@@ -1051,7 +1061,7 @@ Each target is the requirement's figure and is measured by the test named here u
        cores on each of four dies) taking the line exclusive and storing, both with
        ``LIMITS.BACKOFF`` at 200; a request's rejects are its die's broadcasts for it less one
      - 5 rejects with 64 requesters (``make test-long``, ``sys_contend64``, one seed at four
-       rounds per core, 18 of 256 fetches on the fabric), passes. 3 rejects with 16 requesters
+       rounds per core, 20 of 256 fetches on the fabric), passes. 4 rejects with 16 requesters
        (``make test``, ``sys_contend``), passes. The fabric bench's contention case measures 2
        (``make test``, ``unit.fabric.fair``)
 
@@ -1059,14 +1069,15 @@ Protocol model and formal
 =========================
 
 ``make model`` runs the Murphi models of the fabric protocol (two dies without a request limit,
-three dies with a limit) and of the slice pipeline, and checks that each rule put back as first
-written is caught. Each counterexample they found is a directed test above, named after its case
-file in ``dv/tests/cases/`` (``test_model_*``). ``make formal`` runs bounded searches on the
-formal build (one set of two ways, two cores, the links idle) and on a link pair, ``make
-formal-long`` adds the same build with link 0 joined to a model of a second die, and the same
-assertions are bound into every top-level simulation (``dv/formal/bl2_coh_mon.sv`` and
-``dv/formal/bl2_rsp_chk.sv``). The testbench notes describe the harness, what it leaves out and
-the depth of each task.
+three dies with a limit) and of the slice pipeline. ``make -C model original`` puts each rule back
+as first written and checks that its model then fails, and ``make model`` does not run it. Each
+counterexample they found is a directed test above, named after its case file in
+``dv/tests/cases/`` (``model_*``, with the prefix ``fab_`` for the fabric cases). ``make formal``
+runs bounded searches on the formal build (one set of two ways, two cores, the links idle) and
+on a link pair, ``make formal-long`` adds the same build with link 0 joined to a model of a
+second die, and the same assertions are bound into every top-level simulation
+(``dv/formal/bl2_coh_mon.sv`` and ``dv/formal/bl2_rsp_chk.sv``). The testbench notes describe
+the harness, what it leaves out and the depth of each task.
 
 .. list-table::
    :header-rows: 1
@@ -1080,7 +1091,7 @@ the depth of each task.
      - assertions ``a_single_master``, ``a_owner_in_dir``, ``a_dir_one_owner`` and
        ``a_dir_one_way`` bound into every top-level simulation, passing in the tests run; a
        bounded search from one state (``opening`` task of ``make formal``), which passes at
-       depth 16 since the ``DEMOTE`` fix of DR-52; no proof from reset
+       depth 16; no proof from reset
    * - inclusion
      - formal build and every simulation
      - assertion ``a_inclusion`` bound into every top-level simulation, passing in the tests
@@ -1103,10 +1114,10 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the
 test that the row names. The 30 rows are deliberate test bugs, drawn across the units with half
-in control logic. In the last run of each row, every row was killed, proved equivalent (4
-and 20) or waived by reasoning without a proof (15). Rows 5, 19, 25 and 26 are killed by
-cases added for them, and row 30 by the directed upgrade test upgrade_clean_master_evict. ``make mutants-ci`` runs every row in CI, and ``dv/mutants/README.rst``
-has the detail.
+in control logic. ``make mutants-ci`` runs every row but the waived one in CI. In the last CI
+run, 27 rows were killed, rows 4 and 20 were proved equivalent, and row 15 is waived by reasoning
+without a proof. Rows 5, 19, 25 and 26 are killed by cases added for them, and row 30 by the
+directed upgrade test ``upgrade_clean_master_evict``. ``dv/mutants/README.rst`` has the detail.
 
 Cover points
 ============
