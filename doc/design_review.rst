@@ -10,7 +10,7 @@ and a row without one stays open.
 
 * DR-01 to DR-16 come from the first review.
 * DR-17 to DR-22 come from a second pass over the fabric protocol. Their rules are in the
-  interface specification and their cases in the test plan. The fabric now carries its main
+  interface specification and their cases in the test plan. The fabric carries its main
   path, the requester's and the snooper's containment, the fairness interlock, DMA line
   operations and the lost-credit check.
 * DR-23 to DR-26 and DR-33 were found while the budgets were recomputed and the specification was
@@ -18,8 +18,9 @@ and a row without one stays open.
 * DR-27, DR-28, DR-31 and DR-32 come from the protocol models.
 * DR-29, DR-30 and DR-34 were found while the units were built and measured.
 * DR-35 to DR-40 come from the review of the fill change (Fill without holding the tracker, in
-  the architecture). The built design has that fill path only for misses that need no broadcast,
-  and the rows say how the built design meets each case.
+  the architecture). The built design has that fill path only for misses that need no broadcast
+  and whose victim has no core copies, and for misses whose combine names an IM die as the data
+  source, and the rows say how the built design meets each case.
 * DR-41 to DR-52 were found by the tests and proofs written for the fabric and DMA rules, or by
   reading them.
 * DR-53 to DR-65 were found at the ports by a later review of the built block. Each has a test
@@ -33,8 +34,9 @@ and a row without one stays open.
 * DR-77 comes from a review of the parked data message.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
-Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
-the protocol models, and a row names the model file where its run checks the case. A figure
+Tests run under ``make test`` unless the row names ``make test-long``, and a failing test is in
+the known-issues list. ``make model`` runs the protocol models, which pass, and a row names the
+model file where its run checks the case. A figure
 names the make target and the test that measured it. Otherwise the column reads "not yet
 covered" until a test exists.
 
@@ -56,7 +58,8 @@ covered" until a test exists.
      - The requester is the data source whenever its own entry is Local IM Hit, and keeps CH. The
        combined response names its source explicitly.
      - ``make model`` (``bl2_fabric.m``, one ``MC_RO`` copy); ``unit.fabric`` (one copy, passes);
-       ``fab_upgrade`` (two copies, passes); ``sys_upgrade`` (passes)
+       ``fab_upgrade`` (a changed line with one ``MC_RO`` copy, and a clean line with two,
+       passes); ``sys_upgrade`` (passes); a changed line with two copies not yet covered
    * - DR-02
      - high
      - Die B holds ``IM_RO_CH`` with a core copy. A reads the line, gets B's IM Hit, fills and
@@ -84,8 +87,8 @@ covered" until a test exists.
        V while core 2 holds it.
      - The miss protects its victim line from victim choice until the fill. Local requests wait
        and the owner's stores still merge. Snoops are handled by DR-21.
-     - ``make model`` (``bl2_pipe.m``, local requests); ``victim_hit`` (local half, passes); the
-       snoop half not yet covered
+     - ``make model`` (``bl2_pipe.m``, local requests); ``victim_hit`` (local half, passes);
+       ``fab_model_victim_swap`` (snoop half, as DR-21, passes)
    * - DR-05
      - high
      - A asks for X exclusive, held IM at home B. C's snoop reaches A before A combines, so A
@@ -107,7 +110,8 @@ covered" until a test exists.
      - ``unit.fabric.csnp`` (combined response hidden after IM data, on a line homed on the
        snooper's die and on one homed on the requester, passes); ``fab_cresp_missing`` and
        ``fab_giveup_remote_home`` (combined response dropped after IM data, homed here and on a
-       third die, pass); the delay by replays and the link loss not yet covered
+       third die, pass); ``snoop_link_down`` and ``unit.fabric.snoop_link_down`` (link lost
+       while the snooper waits, pass); the delay by replays not yet covered
    * - DR-07
      - high
      - A's final-response timer fires for tracker 5, which completes and is reused for ``FETCH_EX``
@@ -135,16 +139,16 @@ covered" until a test exists.
        fabric partition state, in which fills from memory are poisoned until software clears it,
        with a fatal interrupt.
      - ``fab_link_reset`` (fills from memory answered ``POISON`` in the partition state until
-       ``CTRL.PART_CLR``, passes); ``sys_link_off`` (planned removal of the links to a die that
-       holds no line, passes); a die lost with changed lines not yet covered, and a DMA read from
-       memory in the partition state is not poisoned (known-issues list)
+       ``CTRL.PART_CLR``, passes); ``dma_partition`` and ``partition_dma`` (DMA reads from memory
+       in the partition state answered poisoned, pass); ``sys_link_off`` (planned removal of the
+       links to a die that holds no line, passes); a die lost with changed lines not yet covered
    * - DR-10
      - high
      - Every miss needs a snoop credit at every die and the credit loop is about 62 cycles. Five
        credits give 0.08 lines per cycle (16% of the port), and sixteen give 52%.
      - A snoop queue with 24 credits per die and slice. Only snoops that must act take one of the
        16 snoop trackers, and a final partial response returns the credit.
-     - not yet covered
+     - ``stream_fabric``, whose figures DR-39 gives; fails, in the known-issues list
    * - DR-11
      - high
      - A cast-out tracker for a locally homed line held until the write response takes about 132
@@ -152,22 +156,23 @@ covered" until a test exists.
        passes per cycle.
      - A 48-line posted write buffer in front of the AXI master, and the victim read in the fill
        pass, so a miss costs two passes.
-     - ``make test``, ``stream``, figure ``stream_changed_victims`` (51%, below the target);
-       fails, in the known-issues list
+     - ``make test-long``, ``stream.changed`` and ``stream.up.changed``, figure
+       ``stream_changed_victims`` (68%, below the target); fail, in the known-issues list
    * - DR-12
      - high
      - Go-back-N resends every message after the bad one, so under load the last resent message
        lands up to 118 cycles after detection, and a lost nak falls back to the ack timer.
      - Selective repeat with a 64-entry receive window, the nak repeated in two later headers, and
        the bound measured from detection to the good copy.
-     - ``make test``, ``unit.link``, figure ``link_replay`` (57 cycles at full load with the
+     - ``make test``, ``unit.link``, figure ``link_replay`` (58 cycles at full load with the
        error injector); passes. ``make test``, ``sys_random.rate61`` (four real dies on 24-cycle
        links with flips and dropped and duplicated responses), figure ``replay_cycles`` 57 cycles;
        passes. With drops and duplicates of every message on skewed wires, each replay given on
-       24-cycle links, ``sys_random.err23`` measured 58 cycles and the ``make test-long`` seeds
-       ``sys_random.f21`` to ``f61`` up to 59; pass. A resend that is itself lost still falls back
-       to the ack timer, 255 cycles after the nak in ``unit.link.resend_lost``, which fails and
-       is in the known-issues list (weakness:replay-second-fault)
+       24-cycle links, ``sys_random.err23`` measured 59 cycles, and the ``make test-long`` seeds
+       ``sys_random.f21`` to ``f61``, ``lerr53``, ``e62`` and ``le63`` (``le63`` with faults on
+       responses only) up to 60; pass. A resend that is itself lost still falls back to the ack
+       timer, 255 cycles after the nak in ``unit.link.resend_lost``, which fails and is in the
+       known-issues list (weakness:replay-second-fault)
    * - DR-13
      - high
      - A remote line owned exclusive by a remote core needs an XI before the data: 82 cycles for
@@ -175,9 +180,9 @@ covered" until a test exists.
      - An exclusive grant waits only for dies that answered RO Hit and XI Sent, because a rank-1
        die sends data only after its acknowledgments. The data read after the acknowledgments goes
        straight to the bank.
-     - ``make test``, ``fab_intervention`` (84 cycles for ``FETCH_RO``, 90 with a core owner)
-       and ``sys_latency`` (85 cycles, 96 with a core owner, between two real dies); both fail,
-       in the known-issues list
+     - ``make test``, ``fab_intervention`` (80 cycles for ``FETCH_RO`` and ``FETCH_EX``, 86 with
+       a core owner) and ``sys_latency`` (78 cycles, 85 with a core owner, between two real
+       dies); both fail on the figure with a core owner, in the known-issues list
    * - DR-14
      - medium
      - A 3-bit attempt number wraps inside the reject limit of 64, so a response eight attempts old
@@ -198,7 +203,9 @@ covered" until a test exists.
        to clear, so neither moves.
      - A rejected request gives up its hold on the line while it waits, and is not active until it
        rebroadcasts.
-     - ``make model`` (``bl2_fabric.m``, deadlock check)
+     - ``make model`` (``bl2_fabric.m``, deadlock check); ``make test-long``, ``sys_contend64``
+       (64 requesters on one line, every fetch answered, passes), which was not traced for this
+       case
    * - DR-17
      - high
      - Shown by the fabric model at three dies. C combines H's IM Hit over A's IM Reject (conflict
@@ -260,10 +267,13 @@ covered" until a test exists.
      - Fill data sent to the core through the fill pass (P0 to P6 and egress) takes 6 cycles more
        than the 2 first budgeted. A core-owned remote intervention then takes 85 cycles against
        80, and a streaming tracker 139 cycles against 137.
-     - Fill data goes from the tracker buffer to the egress once the combine allows it, in parallel
-       with the fill pass. Not yet in the design, where the fill pass itself sends the data.
-     - not yet covered (``make test``, ``fab_intervention`` measures the intervention at 84
-       cycles and 90 with a core owner, and fails, in the known-issues list)
+     - Fill data goes to the core's egress once the combine allows it, in parallel with the
+       directory write. As built, a miss that needs no broadcast and whose victim has no core
+       copies, and one whose combine names an IM die, send the data to the core's fill slot from
+       the return bus or the receive path, and any other miss sends it from its fill pass
+       (``feature:fill-without-tracker``).
+     - the intervention and streaming figures of DR-13 and DR-29, which miss their targets;
+       ``fab_intervention`` and ``stream`` fail, in the known-issues list
    * - DR-24
      - medium
      - With the same slice streaming on two dies, each slice makes 0.7 passes per cycle for its own
@@ -312,18 +322,19 @@ covered" until a test exists.
        ``make test`` ran at 51%.
      - A fill books the victim read only when the victim is changed or owned by a core, and a fill
        that finds a changed victim without the read yields and passes again.
-     - ``make test``, ``stream``, figure ``stream_one_slice`` (64%, 51% before the change);
-       fails, in the known-issues list
+     - ``make test``, ``stream``, figure ``stream_one_slice`` (68%, below the target); fails, in
+       the known-issues list
    * - DR-30
      - medium
      - A streaming miss as built holds its tracker about 31 cycles beyond the memory latency
        (admission and first pass 10, miss to read 4, read data to buffer 3, fill pass 7, response
        and acceptance 5), against 17 in the budget, so one slice cannot reach 70% even with the
        DR-29 change.
-     - None yet. Closing it needs the memory read issued from the pipeline at P3 or P4, or more
-       trackers. Both change the architecture and need a review.
-     - ``make test``, ``stream`` (64% on one slice, below the target); fails, in the
-       known-issues list
+     - None that closes it yet. The fill change (Fill without holding the tracker, in the
+       architecture) frees the tracker at its bank write and is built for misses that need no
+       broadcast and whose victim has no core copies. What is left is on the lookup and memory
+       path (``target:stream-one-slice``).
+     - ``make test``, ``stream``, figure of DR-29; fails, in the known-issues list
    * - DR-31
      - medium
      - Shown by the fabric model as an unfair schedule. A rejected request comes back before the
@@ -332,8 +343,8 @@ covered" until a test exists.
        and the contention measurement sets it so.
      - ``make model`` (``bl2_fabric.m``, reject bound); ``make test-long``, ``sys_contend64``
        (64 requesters with ``LIMITS.BACKOFF`` at 200, at most 5 rejects on one seed in which
-       18 of 256 fetches reached the fabric, passes);
-       ``make test``, ``sys_contend`` (16 requesters, at most 3 rejects, passes)
+       20 of 256 fetches reached the fabric, passes); ``make test``, ``sys_contend`` (16
+       requesters, at most 4 rejects, passes)
    * - DR-32
      - medium
      - A core keeps storing to a line after it has accepted an XI for it. The acknowledgment waits
@@ -378,8 +389,8 @@ covered" until a test exists.
        behind the write. A lookup reads a changed victim before the data can reach the core. An
        entry pass reads it at offsets 5 and 6, a cycle or two after the core may have the line,
        but the core's stores wait for the bank write, which is granted after that read.
-     - ``fill_owner_store`` (rounds 4 and 5 store at once after data sent ahead of the bank
-       write); passes
+     - ``fill_owner_store`` (round 4, and round 5 in ``fill_owner_store.long`` under ``make
+       test-long``, store at once after data sent ahead of the bank write); passes
    * - DR-37
      - high
      - A miss homed here broadcasts and reads memory under its tracker's ID. Another die sources
@@ -407,10 +418,10 @@ covered" until a test exists.
      - A slice streaming while it serves a streaming neighbour's snoops needs 1.05 passes per
        cycle.
      - The budget note says the target holds for a slice whose neighbours only answer.
-     - ``stream_fabric``, the one-slice stream with three remote dies that answer Miss
-       (figures ``stream_fabric_one_slice`` and ``stream_fabric_changed_victims``); 64% and 51%
-       against 70%, because such misses still take the older fill pass; fails, in the known-issues
-       list
+     - the one-slice stream with three remote dies that answer Miss, ``make test``,
+       ``stream_fabric``, figure ``stream_fabric_one_slice`` (64%), and ``make test-long``,
+       ``stream_fabric.changed``, figure ``stream_fabric_changed_victims`` (51%), against 70%,
+       because such misses still take the older fill pass; both fail, in the known-issues list
    * - DR-40
      - medium
      - A patrol scrub reads a way that the directory names before the fill has written it, and
@@ -482,9 +493,8 @@ covered" until a test exists.
        ``DONE``. A line whose tracker was freed at its bank write while its grant waits in the
        core's fill slot is found there by the same compare. An ``UNTOUCH`` whose pass comes after
        the core has taken the grant still clears the bit; the specification states this window.
-     - ``untouch_own_fetch`` (fails on the earlier RTL, and on the fill path before the fill
-       slot joined the compare) and ``unit.pipe``; pass. The ``opening``
-       task of ``make formal`` keeps the contract, so it no longer sends such an ``UNTOUCH``
+     - ``untouch_own_fetch`` and ``unit.pipe``; pass. The ``opening`` task of ``make formal``
+       keeps the contract and sends no such ``UNTOUCH``
    * - DR-49
      - high
      - Found by reading. B sources IM data of a line homed on C to A, and A's combined response
@@ -522,13 +532,13 @@ covered" until a test exists.
        has taken its ``GRANT_EX`` and writes ``IM_RO``, so core 0 holds the line exclusive while
        the directory holds it read-only, and by the specification its next store would be
        answered ``ERROR``.
-     - The core contract now forbids a ``DEMOTE`` of a line while a fetch of it is outstanding,
+     - The core contract forbids a ``DEMOTE`` of a line while a fetch of it is outstanding,
        as it does the ``UNTOUCH`` of DR-48, and the proof harness keeps that contract. Because the
        slice must survive such input, a ``DEMOTE`` whose pass finds the same core's fetch tracker
        active on the line leaves the line unchanged and answers ``DONE``. A ``DEMOTE`` whose pass
        comes after that tracker has left still demotes the line, as the specification says.
      - ``demote_own_fetch`` and ``unit.pipe`` (a directed ``DEMOTE`` beside the core's own and
-       another core's tracker); ``make formal``, task ``opening``
+       another core's tracker); ``make formal``, task ``opening``; pass
    * - DR-53
      - high
      - A memory read that is never answered keeps its ID blocked. Its core-request tracker is
@@ -615,7 +625,7 @@ covered" until a test exists.
        ``FETCH_RO`` as making the core exclusive, and fired on legal input.
      - The checker follows the core contract: from its own ``FETCH_RO`` or ``DEMOTE`` on, a core
        holds the line read-only until granted a fetch sent after it.
-     - ``fetch_ex_then_ro`` (MP and UP); ``make formal``, task ``opening``
+     - ``fetch_ex_then_ro`` (MP and UP); ``make formal``, task ``opening``; pass
    * - DR-66
      - high
      - A misbehaving die sends one data tag twice under new link numbers. The copy stays at the
@@ -652,9 +662,9 @@ covered" until a test exists.
      - low
      - The specification let early data wait after its attempt had aborted, and did not require
        ``TO_PRESP`` below the stall limit, under which a late partial response takes the link down.
-     - The specification now drops such data without an event once its attempt has combined,
+     - The specification drops such data without an event once its attempt has combined,
        as the design does, and lists ``TO_PRESP`` < ``TO_LINK.STALL`` among the timer orders.
-     - ``pair_early_im_data`` (the early data case); the aborted attempt is not run
+     - ``pair_early_im_data`` (the early data case, passes); the aborted attempt is not run
    * - DR-70
      - medium
      - A core's XI port takes from the slices by round robin, but a slice offers a given core only
@@ -733,6 +743,6 @@ covered" until a test exists.
        the other end's per-link reset, at the shortest wire of the link bench, the window was 2
        cycles wide and rested on pipeline latency.
      - The handshake keeps the ack it has seen in its second state until the down wait and the
-       queue clears are done, so the window no longer depends on wire or pipeline timing.
-     - ``unit.link.short_reset`` and ``unit.link.peer_reset`` pass before and after; no test
-       misses the old window, so the mend rests on reading the handshake
+       queue clears are done, so the window does not depend on wire or pipeline timing.
+     - ``unit.link.short_reset`` and ``unit.link.peer_reset`` pass, but no test misses the old
+       window, so the mend rests on reading the handshake
