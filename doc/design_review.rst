@@ -223,8 +223,9 @@ covered" until a test exists.
        broadcast or a snoop of the line it answered is uncombined, and MM-rejects snoops of the
        line meanwhile. The sender keeps IM-rejecting until the home answers. ``FR_CO_REJECT`` is
        left for a home with no free snoop tracker.
-     - ``make model`` (``bl2_fabric.m``); ``fab_model_castout_install`` and ``fab_castout_race``
-       (pass); the refusal with no free snoop tracker not yet covered
+     - ``make model`` (``bl2_fabric.m``); ``fab_model_castout_install`` (pass) and
+       ``fab_castout_race`` (passes, but no hold on an uncombined snoop answer was seen in it, see
+       ``weakness:castout-snoop-hold``); the refusal with no free snoop tracker not yet covered
    * - DR-19
      - high
      - Shown by the fabric model at two and three dies. A snooper answers RO Hit and XI Sent (or RO
@@ -708,7 +709,7 @@ covered" until a test exists.
      - medium
      - The answer checker bound into every simulation counted a fixed 65,536 enabled cycles, but a
        read that waits behind a cast-out toward a link held in reset waits up to
-       ``LIMITS.REJECT`` x ``TO_FRESP`` (262,144 cycles at the reset values), so the checker
+       (``LIMITS.REJECT`` + 1) x ``TO_FRESP`` (266,240 cycles at the reset values), so the checker
        stopped a legal run.
      - The specification gives the answer bound as a function of the time-out registers,
        ``LIMITS`` and the tracker counts, and the checker takes its bound from the die's live
@@ -724,7 +725,7 @@ covered" until a test exists.
        delivered when its tag comes, and dropped as a stray as soon as a later data message pairs
        (its tag was sent first and would have arrived), when a copy of it reaches the head, or at
        the pairing bound. The park costs two beat registers, its reference and a 16-bit timer
-       (46,289 cells for the link alone, ``make synth-unit UNIT=link``, clock met), and no cycle
+       (the link alone meets the clock in ``make synth-unit UNIT=link``), and no cycle
        on a normal pairing. A second unpaired data message while the park is taken waits at the
        head, at most the pairing bound (``weakness:pairing-skip-limits``).
      - ``dup_data_im_fill``, ``unit.link_tags.early``, ``unit.link_tags.copies``; pass

@@ -143,9 +143,10 @@ the tests of the later findings.
    * - DR-18
      - ``fab_model_castout_install``, ``fab_castout_race``
      - the model's counterexample (case ``model_castout_install``): a cast-out reaches a home with
-       its own broadcast out (``fab_model_castout_install``), and one with an uncombined snoop
-       answer (``fab_castout_race``); the home holds it and MM-rejects. A home with no free snoop
-       tracker (``FR_CO_REJECT`` and retry) is not yet written
+       its own broadcast out (``fab_model_castout_install``), and one meant to meet an uncombined
+       snoop answer (``fab_castout_race``, where a run with prints saw no such hold, so that case is
+       not shown); the home holds it and MM-rejects. A home with no free snoop tracker
+       (``FR_CO_REJECT`` and retry) is not yet written
      - pass
    * - DR-19
      - ``fab_model_snoop_timeout``
