@@ -39,8 +39,9 @@ module bl2_known_checker #(
 
   import bl2_tb_pkg::*;
 
-  // The check starts at the second clock edge of the first reset, when the asynchronous reset
-  // has reached every control flop even from an unknown start state, and holds to the end.
+  // The check starts at the falling edge after the third rising edge of the first reset, by
+  // which the asynchronous reset has reached every control flop even from an unknown start
+  // state, and holds to the end.
   int reset_edges = 0;
   logic checking = 1'b0;
   int failures = 0;
