@@ -184,25 +184,27 @@
     bit ok;
     fabric_start(3'b111);
     delete_set(2, 50, ok);
-    if (!ok) return;
-    u_apb.write(BL2_REG_LIMITS, limits_with_reject(4));
-    owned_held_round("line homed on die 2, changed on die 1", fab_line(2, 50, 0, 2), '1);
-    u_apb.write(BL2_REG_LIMITS, BL2_LIMITS_RESET);
-    wait_all_idle();
-    fabric_report();
+    if (ok) begin
+      u_apb.write(BL2_REG_LIMITS, limits_with_reject(4));
+      owned_held_round("line homed on die 2, changed on die 1", fab_line(2, 50, 0, 2), '1);
+      u_apb.write(BL2_REG_LIMITS, BL2_LIMITS_RESET);
+      wait_all_idle();
+      fabric_report();
+    end
   endtask
 
   task automatic test_dma_owned_no_way_partial();
     bit ok;
     fabric_start(3'b111);
     delete_set(2, 50, ok);
-    if (!ok) return;
-    u_apb.write(BL2_REG_LIMITS, limits_with_reject(4));
-    owned_held_round("line homed on die 2, changed on die 1, half written", fab_line(2, 50, 0, 2),
-                     64'h0000_0000_ffff_ffff);
-    u_apb.write(BL2_REG_LIMITS, BL2_LIMITS_RESET);
-    wait_all_idle();
-    fabric_report();
+    if (ok) begin
+      u_apb.write(BL2_REG_LIMITS, limits_with_reject(4));
+      owned_held_round("line homed on die 2, changed on die 1, half written", fab_line(2, 50, 0, 2),
+                       64'h0000_0000_ffff_ffff);
+      u_apb.write(BL2_REG_LIMITS, BL2_LIMITS_RESET);
+      wait_all_idle();
+      fabric_report();
+    end
   endtask
 
   // DMA READ BESIDE THE HOME'S SNOOP TRACKER
