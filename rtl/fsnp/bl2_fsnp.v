@@ -5,7 +5,7 @@ module bl2_fsnp #(
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
     parameter integer SNP_TRK = 16,
-    parameter integer SNPQ_DEPTH = 24
+    parameter integer SNPQ_DEPTH = 24  // entries per link
 ) (
     clk,
     rst_n,

@@ -5,7 +5,7 @@ module bl2_fsnp_intake #(
     parameter integer LFC_TRK = 48,
     parameter integer IO_TRK = 8,
     parameter integer SNP_TRK = 16,
-    parameter integer SNPQ_DEPTH = 24
+    parameter integer SNPQ_DEPTH = 24  // entries per link
 ) (
     clk,
     rst_n,
@@ -75,9 +75,10 @@ module bl2_fsnp_intake #(
   wire [OUT_W-1:0] out_wdata[0:LW-1];
 
   // SNOOP QUEUE INTAKE
-  // One broadcast enters per cycle, round-robin over the links. Credits keep the queue from
-  // overflowing, so a full queue only delays a link that sends without a credit.
-  wire sq_full;
+  // One broadcast enters per cycle, round-robin over the links. Each link has SNPQ_DEPTH entries
+  // of its own, one per snoop credit that its die can hold toward this slice. A link's queue is
+  // full only when its sender broadcasts without a credit, and only that link then waits.
+  wire [LW-1:0] link_full;
   wire [LW-1:0] r1_grant;
 
   generate
@@ -89,10 +90,10 @@ module bl2_fsnp_intake #(
   bl2_rr_arb #(
       .N(LW)
   ) u_r1_arb (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .req(r1_bcast & {LW{!sq_full}}),
-      .adv(1'b1),
+      .req  (r1_bcast & ~link_full),
+      .adv  (1'b1),
       .grant(r1_grant)
   );
 
@@ -111,31 +112,73 @@ module bl2_fsnp_intake #(
   // Cast-out commands and their data go to the cast-out intake.
   assign snp_r1_dlv_ready = r1_grant | co_r1_ready;
 
+  // ARRIVAL ORDER
+  // The links' queues are served in arrival order, kept as one link number per queued broadcast.
+  // The order head is registered so that the head multiplexer starts from a flop.
+  wire [1:0] order_head;
+  wire order_empty;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(SNPQ_DEPTH+1)-1:0] sq_count;
+  wire order_full;
+  wire [$clog2(LW*SNPQ_DEPTH+1)-1:0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bl2_fifo #(
-      .DEPTH(SNPQ_DEPTH),
-      .WIDTH(SQ_W)
-  ) u_queue (
-      .clk(clk),
+      .DEPTH(LW * SNPQ_DEPTH),
+      .WIDTH(2),
+      .HEAD_REG(1)
+  ) u_order (
+      .clk  (clk),
       .rst_n(rst_n),
-      .push(sq_push),
-      .wdata({
-        r1_link,
-        r1_payload[B1_RTAG_LSB+:FB_RTAG_W],
-        r1_payload[B1_SEQ_LSB+:FB_SEQ_W],
-        r1_payload[B1_CMD_LSB+:3],
-        r1_payload[B1_FLAG_LSB+:4],
-        r1_payload[B1_LINE_LSB+:BL2_LINE_W]
-      }),
-      .pop(sq_pop),
-      .rdata(sq_head),
-      .full(sq_full),
-      .empty(sq_empty),
-      .count(sq_count)
+      .push (sq_push),
+      .wdata(r1_link),
+      .pop  (sq_pop),
+      .rdata(order_head),
+      .full (order_full),
+      .empty(order_empty),
+      .count(order_count)
   );
+
+  // LINK QUEUES
+  wire [LW*SQ_ENTRY_W-1:0] link_head;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LW-1:0] link_empty;
+  wire [LW*$clog2(SNPQ_DEPTH+1)-1:0] link_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_link_queue
+      localparam [1:0] LINK = gl;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [BL2_BEAT_W-1:0] payload = mux_r1_dlv_data[gl*BL2_BEAT_W+:BL2_BEAT_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      bl2_fifo #(
+          .DEPTH(SNPQ_DEPTH),
+          .WIDTH(SQ_ENTRY_W)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(r1_grant[gl]),
+          .wdata({
+            payload[B1_RTAG_LSB+:FB_RTAG_W],
+            payload[B1_SEQ_LSB+:FB_SEQ_W],
+            payload[B1_CMD_LSB+:3],
+            payload[B1_FLAG_LSB+:4],
+            payload[B1_LINE_LSB+:BL2_LINE_W]
+          }),
+          .pop(sq_pop && (order_head == LINK)),
+          .rdata(link_head[gl*SQ_ENTRY_W+:SQ_ENTRY_W]),
+          .full(link_full[gl]),
+          .empty(link_empty[gl]),
+          .count(link_count[gl*$clog2(SNPQ_DEPTH+1)+:$clog2(SNPQ_DEPTH+1)])
+      );
+    end
+  endgenerate
+
+  assign sq_empty = order_empty;
+  assign sq_head  = {order_head, link_head[order_head*SQ_ENTRY_W+:SQ_ENTRY_W]};
 
   // RESPONSE OUTPUT QUEUES
   // Each link has a queue of region-2 messages. A snoop-queue pass is issued only while every
@@ -150,13 +193,13 @@ module bl2_fsnp_intake #(
           .DEPTH(OUT_DEPTH),
           .WIDTH(OUT_W)
       ) u_out (
-          .clk(clk),
+          .clk  (clk),
           .rst_n(rst_n),
-          .push(out_push[gl]),
+          .push (out_push[gl]),
           .wdata(out_wdata[gl]),
-          .pop(!out_empty[gl] && (mux_snp_r2_ready[gl] || !lnk_up[gl])),
+          .pop  (!out_empty[gl] && (mux_snp_r2_ready[gl] || !lnk_up[gl])),
           .rdata(out_head[gl*OUT_W+:OUT_W]),
-          .full(out_full[gl]),
+          .full (out_full[gl]),
           .empty(out_empty[gl]),
           .count(out_count[gl*OUT_CNT_W+:OUT_CNT_W])
       );

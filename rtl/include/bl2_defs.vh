@@ -36,7 +36,7 @@ localparam integer BL2_LFC_TRK       = 48;
 localparam integer BL2_SNP_TRK       = 16;
 localparam integer BL2_CO_TRK        = 16;
 localparam integer BL2_IO_TRK        = 8;
-localparam integer BL2_SNPQ_DEPTH    = 24;              // one per snoop credit
+localparam integer BL2_SNPQ_DEPTH    = 24;              // snoop-queue entries per link, one per credit at the SNP_CRD maximum
 localparam integer BL2_TRK_ID_W      = 6;               // LFC 0..47, I/O 48..55 in fabric tags
 localparam integer BL2_IO_TRK_BASE   = 48;
 

@@ -11,8 +11,10 @@ localparam integer FL_W = 3;
 localparam integer OUT_DEPTH = 8;
 localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 localparam integer OUT_W = 3 + R2_PAY_W;
-// snoop queue entry: link, rtag, seq, cmd, flags, line
-localparam integer SQ_W = 2 + FB_RTAG_W + FB_SEQ_W + 3 + 4 + BL2_LINE_W;
+// snoop queue entry: link, rtag, seq, cmd, flags, line, of which a link's own queue keeps all
+// but the link
+localparam integer SQ_ENTRY_W = FB_RTAG_W + FB_SEQ_W + 3 + 4 + BL2_LINE_W;
+localparam integer SQ_W = 2 + SQ_ENTRY_W;
 localparam [5:0] QUEUE_TRK_BASE = 6'd32;
 localparam [31:0] ROOM_MAX_WORD = OUT_DEPTH - 2;
 localparam [7:0] ROOM_MAX = ROOM_MAX_WORD[7:0];

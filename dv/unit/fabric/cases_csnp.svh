@@ -391,7 +391,7 @@ if ($test$plusargs("csnp")) begin : csnp
       fetch(1, 1, CMD_FETCH_RO, lines[1], ST_POISON, 1'b0);
       begin
         waited = 0;
-        while (g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_queue.count < 2 && waited < 2000) begin
+        while (g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_order.count < 2 && waited < 2000) begin
           @(posedge clk);
           waited++;
         end
@@ -399,17 +399,17 @@ if ($test$plusargs("csnp")) begin : csnp
         if (waited >= 2000) begin
           failures++;
           $display("FAIL die 0 queued %0d snoops of die 1, expected 2",
-                   g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_queue.count);
+                   g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_order.count);
         end
         watch_all = 1'b1;
         presp_seen = 0;
         apb_write(0, BL2_REG_LINK_CTRL, (32'h1 << 0) | (32'h1 << 8));
         repeat (20) @(posedge clk);
         checks++;
-        if (g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_queue.count != 0) begin
+        if (g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_order.count != 0) begin
           failures++;
           $display("FAIL die 0 still holds %0d snoops of its downed neighbour",
-                   g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_queue.count);
+                   g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_intake.u_order.count);
         end
         release g_die[0].u_dut.u_die.g_slice[0].u_slice.g_fabric.u_fsnp.u_pass.all_room;
         apb_write(0, BL2_REG_LINK_CTRL, 32'h1 << 0);
