@@ -72,8 +72,8 @@ Units
      - Broadcast, partial-response check, combine, retry, fairness token, snoop credits and FV
        table for the LFC and I/O trackers of its slice.
    * - ``bl2_fsnp``
-     - Snoop queue (24), snoop trackers (16), conflict rules, data sourcing, combined-response
-       apply, IM and home protection, incoming cast-outs.
+     - Snoop queue (24 per link), snoop trackers (16), conflict rules, data sourcing,
+       combined-response apply, IM and home protection, incoming cast-outs.
    * - ``bl2_home_slice``, ``bl2_home_axi``
      - Cast-out trackers per slice, memory requests, the die's AXI master and posted write buffer.
    * - ``bl2_io_trk``, ``bl2_io_front``
@@ -444,8 +444,13 @@ credits owed. It checks the partial set for consistency, combines it, picks the 
 sends the combined response. It keeps the slice's fairness token, a queue of rejected requests in
 reject order and the FV table of the other dies. Snoop credits are counted per target die.
 
-The snooper (``bl2_fsnp``) takes broadcasts from the links into a 24-entry snoop queue, one entry
-per credit. A snoop makes one pipeline pass. If its answer needs no further action it leaves with a
+The snooper (``bl2_fsnp``) takes broadcasts from the links into its snoop queue, one broadcast a
+cycle. Each link has 24 entries of its own, one per credit that its die can hold toward the slice
+at the ``SNP_CRD`` maximum. A credit comes back only with the final response, so every broadcast
+that the credits of all dies allow must fit at once. The entries are served in arrival order, which a
+queue of link numbers keeps (24 entries per link, 2 bits each). Split by link, each flop array
+of 24 entries of 67 bits stays under the 4096 bits above which an array goes to the macros. A
+snoop makes one pipeline pass. If its answer needs no further action it leaves with a
 final partial response. Otherwise it takes a snoop tracker, which sends XIs through the XI
 engine, sources data by a direct bank read after the acknowledgments, waits for the combined
 response and applies it in a second pass. Three of the 16 trackers are reserved, one per other

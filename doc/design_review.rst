@@ -31,6 +31,7 @@ and a row without one stays open.
 * DR-74 was found by a test that ran a documented wait longer than the answer checker allowed.
 * DR-75 and DR-76 come from a second review of the data tag pairing.
 * DR-77 comes from a review of the parked data message.
+* DR-78 was found by reading the snoop credit rules against the snooper's queue.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test``, and a failing test is in the known-issues list. ``make model`` runs
@@ -736,3 +737,17 @@ covered" until a test exists.
        queue clears are done, so the window no longer depends on wire or pipeline timing.
      - ``unit.link.short_reset`` and ``unit.link.peer_reset`` pass before and after; no test
        misses the old window, so the mend rests on reading the handshake
+   * - DR-78
+     - high
+     - Each slice had one snoop queue of 24 entries for the broadcasts of all three links, while
+       each remote die may hold 24 credits toward that slice and gets a credit back only with the
+       final response. With the slice's passes held, eight broadcasts from each link filled the
+       queue, and the next broadcast held region 1 of its link with the cast-out commands and
+       data messages behind it.
+     - Each link has a queue of its own with 24 entries, one per credit at the ``SNP_CRD``
+       maximum, and a queue of link numbers keeps the arrival order across links. A link waits
+       only for the round robin or when its sender broadcasts without a credit.
+       ``bl2_fsnp_intake_chk`` checks the size against the credits, that a broadcast is refused
+       only for the round robin or a full queue of its own link, and that a link comes up with
+       its queue empty.
+     - ``unit.fsnp_intake`` failed before the fix and passes

@@ -72,7 +72,7 @@ Reduced builds (formal, layout) change only these.
      - lines of the posted write buffer in front of the AXI master, at least 2
 
 Each slice has ``LFC_TRK`` core-request trackers, ``SNP_TRK`` snoop trackers, ``CO_TRK``
-cast-out trackers, ``IO_TRK`` I/O trackers and a snoop queue of 24 entries.
+cast-out trackers, ``IO_TRK`` I/O trackers and a snoop queue of 24 entries per link.
 
 Vector ports carry one field per core, link or AXI slave port. Field ``i`` of a port of width
 ``W`` per instance is bits ``[i*W +: W]``. The credit returns are indexed by core and slice,

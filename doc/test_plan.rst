@@ -1135,8 +1135,9 @@ is missed or a point has none. "Partly counted" means that some points of the ro
      - FV token passed, FV entry time-out, admission held, reject limit reached
      - partly counted: the FV entry time-out and reject limit log codes
    * - resources full
-     - ingress queue, egress slots, XI slots, snoop queue (24), snoop trackers with the reserved
-       ones used, cast-out trackers, posted write buffer (48), DMA reads and writes in flight (8)
+     - ingress queue, egress slots, XI slots, snoop queue (24 per link), snoop trackers with the
+       reserved ones used, cast-out trackers, posted write buffer (48), DMA reads and writes in
+       flight (8)
      - partly counted: DMA reads and writes in flight
    * - link
      - each error kind, nak repeat used, ack time-out resend, 64 messages unacknowledged, link
