@@ -18,6 +18,7 @@ module bl2_fsnp_intake_chk #(
 );
 
   localparam integer CNT_W = $clog2(SNPQ_DEPTH + 1);
+  localparam integer ORDER_W = $clog2(LW * SNPQ_DEPTH + 1);
 
   // SIZE
   initial begin
@@ -43,11 +44,11 @@ module bl2_fsnp_intake_chk #(
   end
 
   // ARRIVAL ORDER
-  logic [$clog2(LW*SNPQ_DEPTH+1)-1:0] queued;
+  logic [ORDER_W-1:0] queued;
 
   always_comb begin
     queued = '0;
-    for (int l = 0; l < LW; l++) queued += link_count[l*CNT_W+:CNT_W];
+    for (int l = 0; l < LW; l++) queued += ORDER_W'(link_count[l*CNT_W+:CNT_W]);
   end
 
   a_order_count :
