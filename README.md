@@ -193,7 +193,7 @@ over the middle half of the stream. The intervention figures use 24-cycle links.
 | link replay with flips and with drops and duplicates of every message, not only responses, each replay given on 24-cycle links | within 64 cycles | 59 cycles (the one replay of the run, two dies, 72 as run on wires of 30 and 31 cycles); 58 and 59 cycles on four dies (`f21` 58 of 3 replays, `f23` 59 of 9, `f41` 58 of 8, `f61` 58 of 6 on 24-cycle wires; up to 72 as run); every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21`, `f23`, `f41` and `f61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 4 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 20 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
-| line and branch coverage of the RTL | 90% each | met on commit 3be2edf, not measured on the present RTL: 95.9% of lines and 93.2% of branches over 25 unit bench runs and 44 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points (feature:coverage) | `make coverage` |
+| line and branch coverage of the RTL | 90% each | met on commit 696903f (the RTL of 23acd92, before the per-link snoop queues): 95.8% of lines and 92.9% of branches over 37 unit bench runs and 46 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points, 41 of 79 bins hit (feature:coverage) | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | missed: -1,094.1 ps worst setup slack, total -5,690,564 ps, 2,425,027 cells on commit 23acd92; the worst paths run from the receiving link's region-1 receive pass register to the core XI ports, by reading the RTL through the link's pairing decision, the requester's data select, the LFC fill slot and the XI bypass (target:full-size-clock) | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | met: +22.5 ps worst setup slack, 46,402 cells on commit 23acd92, on paths from the port `fab_r2_type` into the region-2 transmit stage | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit 23acd92 (821,233 cells, worst setup slack -716.1 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the third clock edge of reset on | `make pnr-netlist-test` |
