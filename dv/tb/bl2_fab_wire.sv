@@ -54,6 +54,7 @@ module bl2_fab_wire #(
 
   // INJECTION KNOBS
   int          delay[2] = '{DELAY, DELAY};
+  int          region_lag[2][2];            // cycles added to one region's delay, 0 off
   int          flip_one_in[2][2];           // single-bit flip, one flit in N, 0 off
   int          drop_one_in[2][2];           // whole message dropped, one in N, 0 off
   int          dup_one_in[2][2];            // whole message sent twice, one in N, 0 off
@@ -143,6 +144,12 @@ module bl2_fab_wire #(
     end
     delay[dir_ba] = cycles;
   endtask
+
+  // The regions of a link are not ordered, so one region may lag the other. A change takes
+  // effect with the next flit and keeps the region's flits in order.
+  function automatic void set_region_lag(bit dir_ba, int region, int cycles);
+    region_lag[dir_ba][region-1] = cycles;
+  endfunction
 
   function automatic void set_flip_rate(bit dir_ba, int region, int one_in);
     flip_one_in[dir_ba][region-1] = one_in;
@@ -287,7 +294,7 @@ module bl2_fab_wire #(
   function automatic void enqueue(int d, int r, flit_t flit, bit bad = 0, bit message = 0, int mseq = 0);
     slot_t slot;
     slot.sent = cycle;
-    slot.due = cycle + longint'(delay[d]) - 1;
+    slot.due = cycle + longint'(delay[d] + region_lag[d][r]) - 1;
     if (slot.due <= last_due[d][r]) slot.due = last_due[d][r] + 1;
     slot.flit = flit;
     slot.bad = bad;
@@ -444,7 +451,7 @@ module bl2_fab_wire #(
     if (r == 0 && flit_type == 3'd3) beat1_alone[d] = lose_beat && !last;
 
     if ((dropping[d][r] || lose_beat) && message) begin
-      drop_due[d][r].push_back(cycle + longint'(delay[d]) - 1);
+      drop_due[d][r].push_back(cycle + longint'(delay[d] + region_lag[d][r]) - 1);
       drop_mseq[d][r].push_back(mseq);
       drop_sent[d][r].push_back(cycle);
     end

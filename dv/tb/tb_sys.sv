@@ -489,7 +489,10 @@ module tb_sys;
   int   wire_drop_one_in = 0;
   int   wire_dup_one_in = 0;
   bit   wire_responses_only = 0;         // drops and duplicates on region 2 only
+  int   wire_r1_lag_ab[DIES][LINKS];     // cycles by which region 1 lags region 2
+  int   wire_r1_lag_ba[DIES][LINKS];
   event wire_delays_set;
+  event wire_lags_set;
   event wire_rates_set;
   event wire_stats_take;
 
@@ -596,6 +599,11 @@ module tb_sys;
           u_wire.set_delay(1'b0, wire_delay_ab[d][l]);
           u_wire.set_delay(1'b1, wire_delay_ba[d][l]);
           -> wire_rates_set;
+        end
+
+        always @(wire_lags_set) begin
+          u_wire.set_region_lag(1'b0, 1, wire_r1_lag_ab[d][l]);
+          u_wire.set_region_lag(1'b1, 1, wire_r1_lag_ba[d][l]);
         end
 
         always @(wire_rates_set) begin

@@ -146,3 +146,86 @@
   endtask
 
   `BL2_SYS_TEST("sys_snoop_reads", test_sys_snoop_reads())
+
+  // SNOOP TAKEN AFTER ITS COMBINED RESPONSE
+  // Die 1 holds a line changed with no core copy. Die 0 reads it with TO_PRESP at 32 cycles
+  // while region 1 from die 0 to die 1 lags region 2 by 64 cycles, so the set combines as
+  // ABORT and the ABORT reaches die 1 ahead of the broadcast. Die 1 answers it as a combined
+  // response for a snoop it does not track, then takes the snoop, answers IM Hit with CH and
+  // sends its data, which die 0 drops. No combined response can follow, so die 1 gives the line
+  // up at TO_SNP and writes it back poisoned, and the read and every later fetch are answered
+  // POISON. The line is homed on die 0 in the first round (a write-back cast-out) and on die 1
+  // in the second (its own memory). TO_PRESP and the wire return to normal once the time-out
+  // is counted, and a backoff of 200 cycles leaves room for that before the reissue.
+  task automatic test_sys_snoop_after_abort();
+    logic [31:0] limits = (BL2_LIMITS_RESET & ~(32'hff << BL2_LIMITS_BACKOFF_LSB)) | (32'd200 << BL2_LIMITS_BACKOFF_LSB);
+    sys_start();
+    apb_write(0, BL2_REG_LIMITS, limits);
+    for (int round = 0; round < 2; round++) begin
+      line_t line = sys_line(round, 1, 30 + round, 5);
+      logic [31:0] freq_before;
+      logic [31:0] fsnp_before;
+      logic [31:0] count;
+      logic [31:0] status;
+      logic [31:0] addr_lo;
+      logic [31:0] addr_hi;
+      int ticket;
+      core_op_t result;
+      longint since;
+
+      core_expect(core_of(1, 0), CMD_FETCH_EX, line, ST_GRANT_EX);
+      core_store(core_of(1, 0), line);
+      core_expect(core_of(1, 0), CMD_UNTOUCH, line, ST_DONE);
+      wait_all_idle();
+
+      apb_read(0, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FREQ), freq_before);
+      apb_read(1, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FSNP), fsnp_before);
+      apb_write(1, BL2_REG_LOG_STATUS, 32'h1 << BL2_LOG_VALID_BIT);
+      apb_write(0, BL2_REG_TO_PRESP, 32'd32);
+      wire_r1_lag_ab[0][link_toward(0, 1)] = 64;
+      -> wire_lags_set;
+      ticket = core_post(core_of(0, 1), CMD_FETCH_RO, line);
+
+      // the partial response time-out, then die 1's answer to the ABORT
+      since = cycle;
+      do begin
+        apb_read(0, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FREQ), count);
+        if (cycle - since > 2000) tb_fail("test", $sformatf("round %0d: die 0 counted no partial response time-out", round));
+      end while (count == freq_before && cycle - since <= 2000);
+      apb_write(0, BL2_REG_TO_PRESP, BL2_TO_PRESP_RESET);
+      wire_r1_lag_ab[0][link_toward(0, 1)] = 0;
+      -> wire_lags_set;
+      since = cycle;
+      do begin
+        apb_read(1, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FSNP), count);
+        if (cycle - since > 2000) tb_fail("test", $sformatf("round %0d: die 1 logged nothing for the ABORT", round));
+      end while (count == fsnp_before && cycle - since <= 2000);
+      apb_read(1, BL2_REG_LOG_STATUS, status);
+      expect_equal($sformatf("round %0d: die 1 log unit after the ABORT", round), status[BL2_LOG_UNIT_LSB +: 4], BL2_UNIT_FSNP);
+      expect_equal($sformatf("round %0d: die 1 log code after the ABORT", round), status[BL2_LOG_CODE_LSB +: 8],
+                   BL2_FSNP_EVT_CRESP_STRAY);
+      apb_write(1, BL2_REG_LOG_STATUS, 32'h1 << BL2_LOG_VALID_BIT);
+
+      // the give-up at TO_SNP, and the read answered from the poisoned write-back
+      core_wait(ticket, result);
+      expect_equal($sformatf("round %0d: die 0 read of the given-up line answered POISON", round), result.status,
+                   ST_POISON);
+      apb_read(1, BL2_REG_LOG_STATUS, status);
+      apb_read(1, BL2_REG_LOG_ADDR_L, addr_lo);
+      apb_read(1, BL2_REG_LOG_ADDR_H, addr_hi);
+      apb_read(1, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FSNP), count);
+      expect_equal($sformatf("round %0d: die 1 log valid after the give-up", round), status[BL2_LOG_VALID_BIT], 1);
+      expect_equal($sformatf("round %0d: die 1 log unit after the give-up", round), status[BL2_LOG_UNIT_LSB +: 4], BL2_UNIT_FSNP);
+      expect_equal($sformatf("round %0d: die 1 log code after the give-up", round), status[BL2_LOG_CODE_LSB +: 8],
+                   BL2_FSNP_EVT_CRESP_POISON);
+      expect_equal($sformatf("round %0d: die 1 log address after the give-up", round), {addr_hi[15:0], addr_lo},
+                   {line, 6'b0});
+      expect_equal($sformatf("round %0d: die 1 snooper events", round), count - fsnp_before, 2);
+
+      core_expect(core_of(1, 2), CMD_FETCH_RO, line, ST_POISON);
+      core_expect(core_of(0, 3), CMD_FETCH_EX, line, ST_POISON);
+      wait_all_idle();
+    end
+  endtask
+
+  `BL2_SYS_TEST("sys_snoop_after_abort", test_sys_snoop_after_abort())
