@@ -267,6 +267,8 @@ module bl2_sys_checker #(
   localparam logic [2:0] R2_CRESP = 3'd2;
   localparam logic [2:0] R2_FRESP = 3'd3;
   localparam logic [2:0] R2_DTAG  = 3'd4;
+  localparam int          RF_CH        = 1;
+  localparam int          RF_WRITEBACK = 0;
 
   typedef struct {
     logic [3:0]  code;
@@ -367,6 +369,7 @@ module bl2_sys_checker #(
             tb_fail("sys_chk", $sformatf("die %0d casts out %s while %s still holds it in state %0d", d,
                                          bl2_ref_model::lname(line), bl2_sys_model::who(d * CORES + c),
                                          bl2_sys_model::hold_of(d * CORES + c, line)));
+        if (payload[21 + RF_WRITEBACK]) bl2_sys_model::giveup_written(d, line);
         castout_line[int'(key)] = line;
         castout_answer.delete(line);
         castout_sent[keyed(key, e)] = 1;
@@ -434,6 +437,10 @@ module bl2_sys_checker #(
                                        bl2_ref_model::lname(request_line[int'(key)]), adr));
         if (request_answered.exists(keyed(key, d)))
           tb_fail("sys_chk", $sformatf("die %0d answers broadcast %h of die %0d twice", d, key, e));
+        // A final response ahead of the partial response answered the combined response of a
+        // snoop not yet taken. An IM answer with CH then leaves the newest data at the snooper alone.
+        if (request_credited.exists(keyed(key, d)) && code inside {4'd0, 4'd1} && flags[RF_CH])
+          bl2_sys_model::snoop_after_combine(d, request_line[int'(key)]);
         request_answered[keyed(key, d)] = 1;
         last_presp[request_line[int'(key)]][d] = {code, flags};
         if (flags[3] && !request_credited.exists(keyed(key, d))) begin

@@ -248,6 +248,32 @@ package bl2_sys_model;
     writes_open[d].push_back(entry);
   endfunction
 
+  // SNOOPER GIVE-UPS
+  // A snooper that sends its partial response after its final response for the same broadcast
+  // took the snoop after the combined response had passed it. Its tracker then never gets a
+  // combined response, because the requester already has that die's final response and drops
+  // its queries. After an IM answer with CH it gives up at TO_SNP and writes the line back
+  // poisoned, so the line is poisoned from the first sign of that write-back: its cast-out
+  // command to a remote home, or the poisoned memory write at a home that is the snooper itself.
+  int          giveup_die[line_t];
+  int unsigned n_giveups;
+  int unsigned n_giveups_written;
+
+  function automatic void snoop_after_combine(int d, line_t line);
+    giveup_die[line] = d;
+    n_giveups++;
+    if (verbose) $display("sys: die %0d took a snoop of %s after its combined response, it must give the line up poisoned",
+                          d, bl2_ref_model::lname(line));
+  endfunction
+
+  function automatic void giveup_written(int d, line_t line);
+    if (!giveup_die.exists(line) || giveup_die[line] != d) return;
+    giveup_die.delete(line);
+    n_giveups_written++;
+    bl2_ref_model::mark_poison(line);
+    if (verbose) $display("sys: die %0d gives %s up poisoned", d, bl2_ref_model::lname(line));
+  endfunction
+
   // A line written to memory leaves a cache as a cast-out, so it must be one of the values
   // in its serial store order. Poisoned lines are written as poisoned and not compared.
   function automatic void mem_write_beat(int d, beat_t data, logic poison);
@@ -271,6 +297,7 @@ package bl2_sys_model;
     state.mem_writes[d]++;
     lines[entry.line] = state;
     mem_image[d][entry.line] = entry.data;
+    if (entry.poison) giveup_written(d, entry.line);
     if (!entry.poison && !bl2_ref_model::read_ok(entry.line, entry.data, 0))
       tb_fail("sys", $sformatf("die %0d wrote %s to memory with a value outside its store order\n  written %h\n  current %h",
                                d, bl2_ref_model::lname(entry.line), entry.data,
@@ -287,6 +314,7 @@ package bl2_sys_model;
 
   // A reset of one die drops what its cores had in flight, and their copies.
   function automatic void die_reset(int d);
+    line_t given_up[$];
     for (int g = d * cores_per_die; g < (d + 1) * cores_per_die; g++) begin
       for (int t = 0; t < TAGS; t++) requests[g][t].busy = 0;
       for (int i = 0; i < XI_IDS; i++) xis[g][i].busy = 0;
@@ -294,6 +322,8 @@ package bl2_sys_model;
     end
     writes_open[d].delete();
     attempts_open[d].delete();
+    foreach (giveup_die[line]) if (giveup_die[line] == d) given_up.push_back(line);
+    foreach (given_up[i]) giveup_die.delete(given_up[i]);
   endfunction
 
   // END OF TEST
@@ -323,8 +353,14 @@ package bl2_sys_model;
     for (int d = 0; d < dies; d++)
       if (writes_open[d].size() != 0)
         tb_fail("sys", $sformatf("die %0d has %0d memory writes without their data", d, writes_open[d].size()));
+    foreach (giveup_die[line])
+      tb_fail("sys", $sformatf("die %0d took a snoop of %s after its combined response and never wrote the line back poisoned",
+                               giveup_die[line], bl2_ref_model::lname(line)));
     $display("sys: %0d lines, %0d grants (%0d of remote-homed lines), %0d XIs, %0d acknowledgments, %0d memory reads, %0d memory writes, %0d checks",
              lines.size(), n_grants, n_grants_remote, n_xis, n_acks, n_mem_reads, n_mem_writes, n_checks);
+    if (n_giveups != 0)
+      $display("sys: snoops taken after their combined response %0d, lines they wrote back poisoned %0d",
+               n_giveups, n_giveups_written);
   endfunction
 
 endpackage
