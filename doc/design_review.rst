@@ -32,6 +32,7 @@ and a row without one stays open.
 * DR-74 was found by a test that ran a documented wait longer than the answer checker allowed.
 * DR-75 and DR-76 come from a second review of the data tag pairing.
 * DR-77 comes from a review of the parked data message.
+* DR-78 was found by a long random seed of the system harness.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test`` unless the row names ``make test-long``, and a failing test is in
@@ -746,3 +747,20 @@ covered" until a test exists.
        queue clears are done, so the window does not depend on wire or pipeline timing.
      - ``unit.link.short_reset`` and ``unit.link.peer_reset`` pass, but no test misses the old
        window, so the mend rests on reading the handshake
+   * - DR-78
+     - high
+     - Under load (``sys_random.l51``, four dies, no fault injected) a snoop waited 474 cycles at
+       die 3, longer than die 1's ``TO_PRESP``. Die 1 combined ``ABORT``, and the ``ABORT``
+       reached die 3 before its snoop pass, so die 3 answered it as a snoop it did not track.
+       Die 3 then took the snoop and sent IM data of a changed line, which die 1 dropped as late.
+       Die 1 already had die 3's final response and dropped its queries, so die 3 gave the line up
+       at ``TO_SNP`` with a poisoned write-back, and every later fetch was answered ``POISON``.
+       The system reference model knew no such cause and failed the run.
+     - The design follows the time-out rules of the specification, and each step is logged. The
+       system model now expects the give-up when a die sends its partial response after its own
+       final response for the same broadcast with an IM answer and CH, and marks the line
+       poisoned at its write-back. A changed line is still lost without any fault whenever its
+       snoop waits at the IM die until the requester's ``ABORT`` has arrived there, and this
+       stays open: the specification has no rule that drops a queued snoop whose combined
+       response has been answered.
+     - ``sys_snoop_after_abort``; ``sys_random.l51`` (``make test-long``); pass

@@ -464,6 +464,13 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        at once by the other, more than the holder has snoop trackers, so that each IM Hit sources
        the data its own snoop pass read
      - passes
+   * - ``sys_snoop_after_abort``
+     - a read whose ``ABORT`` after ``TO_PRESP`` reaches the die holding the line changed before
+       the broadcast does: that die answers the ``ABORT`` as a snoop it does not track, then takes
+       the snoop, sends IM data that no combined response follows and gives the line up at
+       ``TO_SNP`` with a poisoned write-back; later fetches are answered ``POISON``, with the line
+       homed on the requester and on the snooper
+     - passes
    * - ``unit.fabric``, ``unit.fabric.rounds`` (``make test-long``)
      - two dies on one link: every fetch command and both homes, interventions, upgrades, a
        same-cycle contention, random rounds on a small pool (12 in ``unit.fabric``, 60 in
