@@ -64,6 +64,7 @@ freq/bl2_freq_credit.v
 freq/bl2_freq_co_to.v
 fsnp/bl2_fsnp.v
 fsnp/bl2_fsnp_intake.v
+fsnp/bl2_fsnp_sq.v
 fsnp/bl2_fsnp_pass.v
 fsnp/bl2_fsnp_trk.v
 fsnp/bl2_fsnp_send.v

@@ -4,6 +4,7 @@
 ../common/bl2_rr_arb.v
 bl2_fsnp.v
 bl2_fsnp_intake.v
+bl2_fsnp_sq.v
 bl2_fsnp_pass.v
 bl2_fsnp_trk.v
 bl2_fsnp_send.v

@@ -265,6 +265,12 @@ module bl2_fsnp #(
   // BETWEEN THE PARTS
   wire sq_empty;
   wire [SQ_W-1:0] sq_head;
+  wire sq_head_aborted;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sq_drop;  // read only by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire stray_abort;
+  wire [FB_SEQ_W-1:0] stray_abort_seq;
   wire [LW-1:0] r1_bcast;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LW-1:0] out_full;  // read only by the bound checker
@@ -355,6 +361,10 @@ module bl2_fsnp #(
       .out_push(out_push),
       .out_wdata_all(out_wdata_all),
       .inflight_q(inflight_q),
+      .abort_valid(stray_abort),
+      .abort_link(fsnp_cr_link),
+      .abort_rtag(fsnp_cr_rtag),
+      .abort_seq(stray_abort_seq),
       .fsnp_fv_valid(fsnp_fv_valid),
       .fsnp_fv_link(fsnp_fv_link),
       .fsnp_fv_rtag(fsnp_fv_rtag),
@@ -365,6 +375,7 @@ module bl2_fsnp #(
       .snp_r1_dlv_ready(snp_r1_dlv_ready),
       .sq_empty(sq_empty),
       .sq_head(sq_head),
+      .sq_head_aborted(sq_head_aborted),
       .r1_bcast(r1_bcast),
       .out_full(out_full),
       .out_room(out_room)
@@ -396,6 +407,7 @@ module bl2_fsnp #(
       .lnk_up(lnk_up),
       .sq_empty(sq_empty),
       .sq_head(sq_head),
+      .sq_head_aborted(sq_head_aborted),
       .out_room(out_room),
       .trk_pass(trk_pass),
       .tp_idx(tp_idx),
@@ -412,6 +424,7 @@ module bl2_fsnp #(
       .fsnp_lost_valid(fsnp_lost_valid),
       .fsnp_lost_trk(fsnp_lost_trk),
       .sq_pop(sq_pop),
+      .sq_drop(sq_drop),
       .inflight_q(inflight_q),
       .trk_grant(trk_grant),
       .res_queue(res_queue),
@@ -529,6 +542,8 @@ module bl2_fsnp #(
       .fsnp_cr_link(fsnp_cr_link),
       .fsnp_cr_rtag(fsnp_cr_rtag),
       .fsnp_cr_reject(fsnp_cr_reject),
+      .stray_abort(stray_abort),
+      .stray_abort_seq(stray_abort_seq),
       .fsnp_rd_valid(fsnp_rd_valid),
       .fsnp_rd_slot(fsnp_rd_slot),
       .fsnp_rd_line(fsnp_rd_line),

@@ -19,6 +19,10 @@ module bl2_fsnp_intake #(
     out_push,
     out_wdata_all,
     inflight_q,
+    abort_valid,
+    abort_link,
+    abort_rtag,
+    abort_seq,
     fsnp_fv_valid,
     fsnp_fv_link,
     fsnp_fv_rtag,
@@ -29,6 +33,7 @@ module bl2_fsnp_intake #(
     snp_r1_dlv_ready,
     sq_empty,
     sq_head,
+    sq_head_aborted,
     r1_bcast,
     out_full,
     out_room
@@ -54,6 +59,10 @@ module bl2_fsnp_intake #(
   input wire [LW-1:0] out_push;
   input wire [LW*OUT_W-1:0] out_wdata_all;
   input wire [FL_W:0] inflight_q;
+  input wire abort_valid;  // ABORT answered for a broadcast that no tracker holds
+  input wire [1:0] abort_link;
+  input wire [FB_RTAG_W-1:0] abort_rtag;
+  input wire [FB_SEQ_W-1:0] abort_seq;
   output wire fsnp_fv_valid;  // FV broadcast taken into the snoop queue
   output wire [1:0] fsnp_fv_link;
   output wire [FB_RTAG_W-1:0] fsnp_fv_rtag;
@@ -64,6 +73,7 @@ module bl2_fsnp_intake #(
   output wire [LW-1:0] snp_r1_dlv_ready;
   output wire sq_empty;
   output wire [SQ_W-1:0] sq_head;
+  output wire sq_head_aborted;  // the head's ABORT was answered before it left the queue
   output wire [LW-1:0] r1_bcast;
   output wire [LW-1:0] out_full;  // the room count keeps every queue from filling
   output wire [LW-1:0] out_room;
@@ -141,6 +151,7 @@ module bl2_fsnp_intake #(
 
   // LINK QUEUES
   wire [LW*SQ_ENTRY_W-1:0] link_head;
+  wire [LW-1:0] link_aborted;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LW-1:0] link_empty;
@@ -154,12 +165,14 @@ module bl2_fsnp_intake #(
       wire [BL2_BEAT_W-1:0] payload = mux_r1_dlv_data[gl*BL2_BEAT_W+:BL2_BEAT_W];
       /* verilator lint_on UNUSEDSIGNAL */
 
-      bl2_fifo #(
-          .DEPTH(SNPQ_DEPTH),
-          .WIDTH(SQ_ENTRY_W)
+      bl2_fsnp_sq #(
+          .LFC_TRK(LFC_TRK),
+          .IO_TRK(IO_TRK),
+          .DEPTH (SNPQ_DEPTH)
       ) u_queue (
           .clk(clk),
           .rst_n(rst_n),
+          .link_up(lnk_up[gl]),
           .push(r1_grant[gl]),
           .wdata({
             payload[B1_RTAG_LSB+:FB_RTAG_W],
@@ -169,7 +182,11 @@ module bl2_fsnp_intake #(
             payload[B1_LINE_LSB+:BL2_LINE_W]
           }),
           .pop(sq_pop && (order_head == LINK)),
-          .rdata(link_head[gl*SQ_ENTRY_W+:SQ_ENTRY_W]),
+          .abort_valid(abort_valid && (abort_link == LINK)),
+          .abort_rtag(abort_rtag),
+          .abort_seq(abort_seq),
+          .head(link_head[gl*SQ_ENTRY_W+:SQ_ENTRY_W]),
+          .head_aborted(link_aborted[gl]),
           .full(link_full[gl]),
           .empty(link_empty[gl]),
           .count(link_count[gl*$clog2(SNPQ_DEPTH+1)+:$clog2(SNPQ_DEPTH+1)])
@@ -179,6 +196,7 @@ module bl2_fsnp_intake #(
 
   assign sq_empty = order_empty;
   assign sq_head  = {order_head, link_head[order_head*SQ_ENTRY_W+:SQ_ENTRY_W]};
+  assign sq_head_aborted = link_aborted[order_head];
 
   // RESPONSE OUTPUT QUEUES
   // Each link has a queue of region-2 messages. A snoop-queue pass is issued only while every

@@ -25,6 +25,7 @@ module bl2_fsnp_pass #(
     lnk_up,
     sq_empty,
     sq_head,
+    sq_head_aborted,
     out_room,
     trk_pass,
     tp_idx,
@@ -41,6 +42,7 @@ module bl2_fsnp_pass #(
     fsnp_lost_valid,
     fsnp_lost_trk,
     sq_pop,
+    sq_drop,
     inflight_q,
     trk_grant,
     res_queue,
@@ -87,6 +89,7 @@ module bl2_fsnp_pass #(
   input wire [LW-1:0] lnk_up;
   input wire sq_empty;
   input wire [SQ_W-1:0] sq_head;
+  input wire sq_head_aborted;
   input wire [LW-1:0] out_room;
   input wire trk_pass;
   input wire [ST_W-1:0] tp_idx;
@@ -103,6 +106,7 @@ module bl2_fsnp_pass #(
   output reg fsnp_lost_valid;
   output reg [BL2_TRK_ID_W-1:0] fsnp_lost_trk;
   output wire sq_pop;
+  output wire sq_drop;  // head dropped, its ABORT already answered
   output reg [FL_W:0] inflight_q;
   output wire trk_grant;
   output wire res_queue;
@@ -134,13 +138,16 @@ module bl2_fsnp_pass #(
   wire all_room = (out_room == {LW{1'b1}});
   // A downed die's queued snoops are dropped from the head, one a cycle.
   wire sq_head_down = !sq_empty && !link_live(lnk_up, sq_head[SQ_W-1-:2]);
-  wire queue_pass = !sq_empty && !sq_head_down && all_room && !trk_pass;
+  // A snoop whose ABORT was answered while it was queued has had its final response, so it is
+  // dropped without a pass, one a cycle.
+  assign sq_drop = !sq_empty && !sq_head_down && sq_head_aborted;
+  wire queue_pass = !sq_empty && !sq_head_down && !sq_head_aborted && all_room && !trk_pass;
   wire queue_grant = queue_pass && pipe_snp_ready;
   assign trk_grant = trk_pass && pipe_snp_ready;
   assign res_queue = pipe_res_valid && (pipe_res_class == PC_SNOOP) && pipe_res_trk[5];
   assign res_trk = pipe_res_valid && (pipe_res_class == PC_SNOOP) && !pipe_res_trk[5];
 
-  assign sq_pop = queue_grant || sq_head_down;
+  assign sq_pop = queue_grant || sq_head_down || sq_drop;
   assign fsnp_pass_valid = queue_pass || trk_pass;
   assign fsnp_pass_trk = trk_pass ? {{(BL2_TRK_ID_W - ST_W) {1'b0}}, tp_idx} :
       (QUEUE_TRK_BASE | {3'd0, flight_ptr_q});

@@ -98,6 +98,8 @@ module bl2_fsnp_trk #(
     fsnp_cr_link,
     fsnp_cr_rtag,
     fsnp_cr_reject,
+    stray_abort,
+    stray_abort_seq,
     fsnp_rd_valid,
     fsnp_rd_slot,
     fsnp_rd_line,
@@ -261,6 +263,8 @@ module bl2_fsnp_trk #(
   output wire [1:0] fsnp_cr_link;
   output wire [FB_RTAG_W-1:0] fsnp_cr_rtag;
   output wire fsnp_cr_reject;
+  output wire stray_abort;  // ABORT for a snoop not tracked, its link and rtag as fsnp_cr_*
+  output wire [FB_SEQ_W-1:0] stray_abort_seq;
   output wire fsnp_rd_valid;
   output wire [RS_W-1:0] fsnp_rd_slot;
   output wire [BL2_LINE_W-1:0] fsnp_rd_line;
@@ -463,6 +467,8 @@ module bl2_fsnp_trk #(
   wire cr_reject = (cr_code == CR_ABORT) || (cr_code == CR_IM_REJ) || (cr_code == CR_MM_REJ);
   // A NOTICE copy clears the FV entry whatever its code.
   assign fsnp_cr_reject = cr_reject && !cr_notice;
+  assign stray_abort = cr_stray && (cr_code == CR_ABORT);
+  assign stray_abort_seq = cr_msg[B2_SEQ_LSB+:FB_SEQ_W];
   wire cr_reads = (cr_dsrc == DSRC_MEMORY) && (cr_ddie == die_id) && t_home_q[cr_idx] && !cr_reject;
 
   // What the apply pass writes, from the combined response and the snooped command.

@@ -135,6 +135,10 @@ module tb_fsnp_intake;
       .out_push({LINKS{1'b0}}),
       .out_wdata_all({(LINKS * OUT_W) {1'b0}}),
       .inflight_q({(FL_W + 1) {1'b0}}),
+      .abort_valid(1'b0),
+      .abort_link(2'd0),
+      .abort_rtag({FB_RTAG_W{1'b0}}),
+      .abort_seq({FB_SEQ_W{1'b0}}),
       .fsnp_fv_valid(fsnp_fv_valid),
       .fsnp_fv_link(),
       .fsnp_fv_rtag(),
@@ -145,6 +149,7 @@ module tb_fsnp_intake;
       .snp_r1_dlv_ready(snp_r1_dlv_ready),
       .sq_empty(sq_empty),
       .sq_head(sq_head),
+      .sq_head_aborted(),
       .r1_bcast(r1_bcast),
       .out_full(),
       .out_room()
