@@ -21,7 +21,14 @@ module bl2_fsnp_chk #(
     input wire [5:0] fsnp_xi_trk,
     input wire fsnp_lost_valid,
     input wire [LW-1:0] out_push,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [LW*67-1:0] out_wdata_all,  // region-2 type over the payload
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [LW-1:0] out_full,
+    input wire sq_pop,
+    input wire sq_drop,
+    input wire [1:0] sq_head_link,
+    input wire [17:0] sq_head_key,  // rtag over seq
     input wire [3:0] inflight_q,
     input wire [SNP_TRK-1:0] fsnp_act_valid,
     input wire [SNP_TRK*LINE_W-1:0] fsnp_act_line,
@@ -74,6 +81,38 @@ module bl2_fsnp_chk #(
                    pipe_dat_beat)
   else $error("bl2_fsnp: a kept snoop-pass read did not deliver its two beats");
 
+  // DROPPED SNOOPS
+  // The last snoop dropped on each link is kept until a snoop of its rtag is next taken, and no
+  // partial response may name it meanwhile.
+  logic [LW-1:0] dropped_valid;
+  logic [17:0] dropped_key[LW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_valid <= '0;
+    end else begin
+      for (int l = 0; l < LW; l++) begin
+        if (sq_drop && (sq_head_link == 2'(l))) begin
+          dropped_valid[l] <= 1'b1;
+          dropped_key[l] <= sq_head_key;
+        end else if (sq_pop && (sq_head_link == 2'(l)) && (sq_head_key[17:8] == dropped_key[l][17:8])) begin
+          dropped_valid[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LW; l++) begin : g_dropped
+    wire [2:0] kind = out_wdata_all[l*67+64+:3];
+    wire [17:0] seq_rtag = out_wdata_all[l*67+:18];
+
+    a_dropped_no_presp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     out_push[l] && (kind == 3'd1) && dropped_valid[l] |->
+                     {seq_rtag[9:0], seq_rtag[17:10]} != dropped_key[l])
+    else $error("bl2_fsnp: partial response on link %0d for a snoop dropped after its ABORT", l);
+  end
+
   // RULE 1: ONE SNOOP TRACKER HOLDS A LINE
   logic dup_line;
   always_comb begin
@@ -115,7 +154,12 @@ bind bl2_fsnp bl2_fsnp_chk #(
     .fsnp_xi_trk(fsnp_xi_trk),
     .fsnp_lost_valid(fsnp_lost_valid),
     .out_push(out_push),
+    .out_wdata_all(out_wdata_all),
     .out_full(out_full),
+    .sq_pop(sq_pop),
+    .sq_drop(sq_drop),
+    .sq_head_link(sq_head[SQ_W-1-:2]),
+    .sq_head_key(sq_head[SQ_W-3-:18]),
     .inflight_q(inflight_q),
     .fsnp_act_valid(fsnp_act_valid),
     .fsnp_act_line(fsnp_act_line),

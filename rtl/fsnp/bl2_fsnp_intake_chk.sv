@@ -1,4 +1,4 @@
-// Assertions on the snoop-queue intake, bound to every bl2_fsnp_intake
+// Assertions on the snoop-queue intake, bound to every bl2_fsnp_intake, and its link queues
 module bl2_fsnp_intake_chk #(
     parameter integer LW = 3,
     parameter integer SNPQ_DEPTH = 24,
@@ -76,4 +76,20 @@ bind bl2_fsnp_intake bl2_fsnp_intake_chk #(
     .order_count(order_count),
     .order_empty(order_empty),
     .order_head(order_head)
+);
+
+bind bl2_fsnp_sq bl2_fifo_chk #(
+    .DEPTH(DEPTH),
+    .WIDTH(ENTRY_W),
+    .CNT_W(CNT_W)
+) u_bl2_fifo_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(push),
+    .wdata(wdata),
+    .pop(pop),
+    .rdata(head),
+    .full(full),
+    .empty(empty),
+    .count(count)
 );
