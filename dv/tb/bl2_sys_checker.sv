@@ -286,6 +286,7 @@ module bl2_sys_checker #(
   bit        request_sent[int];        // (key, target die)
   bit        request_answered[int];
   bit        request_credited[int];
+  bit        abort_ahead[int];           // (key, target die) answered by a final response first
   bit        castout_sent[int];
   bit        castout_credited[int];
   int        castout_answer[line_t];     // home's last answer to a cast-out of the line
@@ -355,6 +356,10 @@ module bl2_sys_checker #(
     case (kind)
       R1_BCAST: begin
         // a tracker's sequence number wraps, so a key may come back
+        if (abort_ahead.exists(keyed(key, e))) begin
+          abort_ahead.delete(keyed(key, e));
+          bl2_sys_model::abort_dropped(e, request_line[int'(key)]);
+        end
         request_line[int'(key)] = line;
         request_sent[keyed(key, e)] = 1;
         request_answered.delete(keyed(key, e));
@@ -437,10 +442,13 @@ module bl2_sys_checker #(
                                        bl2_ref_model::lname(request_line[int'(key)]), adr));
         if (request_answered.exists(keyed(key, d)))
           tb_fail("sys_chk", $sformatf("die %0d answers broadcast %h of die %0d twice", d, key, e));
-        // A final response ahead of the partial response answered the combined response of a
-        // snoop not yet taken. An IM answer with CH then leaves the newest data at the snooper alone.
-        if (request_credited.exists(keyed(key, d)) && code inside {4'd0, 4'd1} && flags[RF_CH])
-          bl2_sys_model::snoop_after_combine(d, request_line[int'(key)]);
+        // A final response ahead of the partial response answered the ABORT of a snoop not yet
+        // tracked, so the snoop should have been dropped unless its pass had started. An IM
+        // answer with CH then leaves the newest data at the snooper alone.
+        if (request_credited.exists(keyed(key, d))) begin
+          abort_ahead.delete(keyed(key, d));
+          bl2_sys_model::snoop_after_combine(d, request_line[int'(key)], code inside {4'd0, 4'd1} && flags[RF_CH]);
+        end
         request_answered[keyed(key, d)] = 1;
         last_presp[request_line[int'(key)]][d] = {code, flags};
         if (flags[3] && !request_credited.exists(keyed(key, d))) begin
@@ -468,6 +476,10 @@ module bl2_sys_checker #(
         end else if (!request_credited.exists(keyed(key, d))) begin
           request_credited[keyed(key, d)] = 1;
           return_credit(e, d, slice);
+          if (!request_answered.exists(keyed(key, d))) begin
+            abort_ahead[keyed(key, d)] = 1;
+            bl2_sys_model::abort_ahead(d, request_line[int'(key)]);
+          end
         end
       end
       R2_DTAG: begin
@@ -544,6 +556,8 @@ module bl2_sys_checker #(
           if (owed[d][e][s] != 0)
             tb_fail("sys_chk", $sformatf("die %0d still uses %0d snoop credits of die %0d slice %0d at the end",
                                          d, owed[d][e][s], e, s));
+    foreach (abort_ahead[k]) bl2_sys_model::abort_dropped(k % 4, request_line[k / 4]);
+    bl2_sys_model::abort_report();
     $display("sys_chk: %0d fabric messages, %0d data messages checked against the store order, %0d idle numbers checked (%0d wrong)",
              n_messages, n_data_checked, n_idle_checked, n_idle_wrong);
   endfunction

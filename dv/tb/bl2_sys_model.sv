@@ -248,18 +248,48 @@ package bl2_sys_model;
     writes_open[d].push_back(entry);
   endfunction
 
+  // SNOOPS AFTER THEIR ABORT
+  // A final response ahead of the partial response answers an ABORT for a snoop the die does
+  // not track yet. The die remembers the broadcast and drops the snoop when it leaves the queue,
+  // so it sends no partial response and keeps the line. A snoop whose pass had already started
+  // when the ABORT came is still answered, and the give-up below follows.
+  int unsigned n_aborts_ahead;
+  int unsigned n_aborts_dropped;
+  int unsigned n_aborts_served;
+
+  function automatic void abort_ahead(int d, line_t line);
+    n_aborts_ahead++;
+    if (verbose) $display("sys: die %0d answers the ABORT of %s ahead of its snoop", d, bl2_ref_model::lname(line));
+  endfunction
+
+  // The broadcast of that tag seen again on the link, or the end of the test, with no partial
+  // response in between.
+  function automatic void abort_dropped(int d, line_t line);
+    n_aborts_dropped++;
+    if (verbose) $display("sys: die %0d dropped the snoop of %s after its ABORT", d, bl2_ref_model::lname(line));
+  endfunction
+
+  function automatic void abort_report();
+    if (n_aborts_ahead != 0)
+      $display("sys: ABORTs answered ahead of their snoop %0d, snoops dropped after them %0d, answered after them %0d",
+               n_aborts_ahead, n_aborts_dropped, n_aborts_served);
+  endfunction
+
   // SNOOPER GIVE-UPS
   // A snooper that sends its partial response after its final response for the same broadcast
-  // took the snoop after the combined response had passed it. Its tracker then never gets a
-  // combined response, because the requester already has that die's final response and drops
-  // its queries. After an IM answer with CH it gives up at TO_SNP and writes the line back
-  // poisoned, so the line is poisoned from the first sign of that write-back: its cast-out
-  // command to a remote home, or the poisoned memory write at a home that is the snooper itself.
+  // took the snoop before the ABORT reached it, and the snoop had not taken a tracker yet. Its
+  // tracker then never gets a combined response, because the requester already has that die's
+  // final response and drops its queries. After an IM answer with CH it gives up at TO_SNP and
+  // writes the line back poisoned, so the line is poisoned from the first sign of that
+  // write-back: its cast-out command to a remote home, or the poisoned memory write at a home
+  // that is the snooper itself.
   int          giveup_die[line_t];
   int unsigned n_giveups;
   int unsigned n_giveups_written;
 
-  function automatic void snoop_after_combine(int d, line_t line);
+  function automatic void snoop_after_combine(int d, line_t line, bit im_ch);
+    n_aborts_served++;
+    if (!im_ch) return;
     giveup_die[line] = d;
     n_giveups++;
     if (verbose) $display("sys: die %0d took a snoop of %s after its combined response, it must give the line up poisoned",

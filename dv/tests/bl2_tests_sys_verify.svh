@@ -147,36 +147,39 @@
 
   `BL2_SYS_TEST("sys_snoop_reads", test_sys_snoop_reads())
 
-  // SNOOP TAKEN AFTER ITS COMBINED RESPONSE
+  // SNOOP TAKEN AFTER ITS ABORT
   // Die 1 holds a line changed with no core copy. Die 0 reads it with TO_PRESP at 32 cycles
   // while region 1 from die 0 to die 1 lags region 2 by 64 cycles, so the set combines as
   // ABORT and the ABORT reaches die 1 ahead of the broadcast. Die 1 answers it as a combined
-  // response for a snoop it does not track, then takes the snoop, answers IM Hit with CH and
-  // sends its data, which die 0 drops. No combined response can follow, so die 1 gives the line
-  // up at TO_SNP and writes it back poisoned, and the read and every later fetch are answered
-  // POISON. The line is homed on die 0 in the first round (a write-back cast-out) and on die 1
-  // in the second (its own memory). TO_PRESP and the wire return to normal once the time-out
-  // is counted, and a backoff of 200 cycles leaves room for that before the reissue.
+  // response for a snoop it does not track, logs it and remembers the broadcast, then drops the
+  // snoop when it comes out of the queue. The line stays at die 1, the reissue reads die 1's
+  // stores, and die 1 logs nothing more, give-up included, for a whole TO_SNP after that. The
+  // line is homed on die 0 in the first round and on die 1 in the second. TO_PRESP and the wire
+  // return to normal once the time-out is counted, and a backoff of 200 cycles leaves room for
+  // that before the reissue.
   task automatic test_sys_snoop_after_abort();
     logic [31:0] limits = (BL2_LIMITS_RESET & ~(32'hff << BL2_LIMITS_BACKOFF_LSB)) | (32'd200 << BL2_LIMITS_BACKOFF_LSB);
     sys_start();
     apb_write(0, BL2_REG_LIMITS, limits);
     for (int round = 0; round < 2; round++) begin
       line_t line = sys_line(round, 1, 30 + round, 5);
+      ldata_t stored;
       logic [31:0] freq_before;
       logic [31:0] fsnp_before;
+      logic [31:0] fsnp_after_abort;
       logic [31:0] count;
       logic [31:0] status;
-      logic [31:0] addr_lo;
-      logic [31:0] addr_hi;
       int ticket;
       core_op_t result;
       longint since;
+      int served_before = bl2_sys_model::n_aborts_served;
 
       core_expect(core_of(1, 0), CMD_FETCH_EX, line, ST_GRANT_EX);
       core_store(core_of(1, 0), line);
+      core_store(core_of(1, 0), line, 1'b1);
       core_expect(core_of(1, 0), CMD_UNTOUCH, line, ST_DONE);
       wait_all_idle();
+      stored = bl2_ref_model::value_of(line);
 
       apb_read(0, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FREQ), freq_before);
       apb_read(1, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FSNP), fsnp_before);
@@ -204,28 +207,104 @@
       expect_equal($sformatf("round %0d: die 1 log unit after the ABORT", round), status[BL2_LOG_UNIT_LSB +: 4], BL2_UNIT_FSNP);
       expect_equal($sformatf("round %0d: die 1 log code after the ABORT", round), status[BL2_LOG_CODE_LSB +: 8],
                    BL2_FSNP_EVT_CRESP_STRAY);
+      apb_read(1, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FSNP), fsnp_after_abort);
+      expect_equal($sformatf("round %0d: die 1 snooper events for the ABORT", round), fsnp_after_abort - fsnp_before, 1);
       apb_write(1, BL2_REG_LOG_STATUS, 32'h1 << BL2_LOG_VALID_BIT);
 
-      // the give-up at TO_SNP, and the read answered from the poisoned write-back
+      // the reissue reads die 1's stores
       core_wait(ticket, result);
-      expect_equal($sformatf("round %0d: die 0 read of the given-up line answered POISON", round), result.status,
-                   ST_POISON);
-      apb_read(1, BL2_REG_LOG_STATUS, status);
-      apb_read(1, BL2_REG_LOG_ADDR_L, addr_lo);
-      apb_read(1, BL2_REG_LOG_ADDR_H, addr_hi);
-      apb_read(1, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FSNP), count);
-      expect_equal($sformatf("round %0d: die 1 log valid after the give-up", round), status[BL2_LOG_VALID_BIT], 1);
-      expect_equal($sformatf("round %0d: die 1 log unit after the give-up", round), status[BL2_LOG_UNIT_LSB +: 4], BL2_UNIT_FSNP);
-      expect_equal($sformatf("round %0d: die 1 log code after the give-up", round), status[BL2_LOG_CODE_LSB +: 8],
-                   BL2_FSNP_EVT_CRESP_POISON);
-      expect_equal($sformatf("round %0d: die 1 log address after the give-up", round), {addr_hi[15:0], addr_lo},
-                   {line, 6'b0});
-      expect_equal($sformatf("round %0d: die 1 snooper events", round), count - fsnp_before, 2);
+      expect_equal($sformatf("round %0d: die 0 read status", round), result.status, ST_GRANT_RO);
+      expect_equal($sformatf("round %0d: die 0 read returns die 1's stores", round), result.rdata == stored, 1);
+      expect_equal($sformatf("round %0d: partial responses of die 1 after its ABORT answer", round),
+                   bl2_sys_model::n_aborts_served - served_before, 0);
 
-      core_expect(core_of(1, 2), CMD_FETCH_RO, line, ST_POISON);
-      core_expect(core_of(0, 3), CMD_FETCH_EX, line, ST_POISON);
+      // no give-up and no other snooper event at die 1 for a whole TO_SNP
+      repeat (2 * BL2_TO_SNP_RESET) @(posedge clk);
+      apb_read(1, BL2_REG_LOG_STATUS, status);
+      apb_read(1, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FSNP), count);
+      if (status[BL2_LOG_VALID_BIT] && status[BL2_LOG_UNIT_LSB +: 4] == BL2_UNIT_FSNP &&
+          status[BL2_LOG_CODE_LSB +: 8] == BL2_FSNP_EVT_CRESP_POISON)
+        tb_fail("test", $sformatf("round %0d: die 1 gave the line up after the dropped snoop", round));
+      expect_equal($sformatf("round %0d: die 1 log valid after the read", round), status[BL2_LOG_VALID_BIT], 0);
+      expect_equal($sformatf("round %0d: die 1 snooper events after the read", round), count - fsnp_after_abort, 0);
+
+      core_expect(core_of(1, 2), CMD_FETCH_RO, line, ST_GRANT_RO);
+      core_wait(core_post(core_of(0, 3), CMD_FETCH_EX, line), result);
+      expect_equal($sformatf("round %0d: die 0 exclusive fetch status", round), result.status, ST_GRANT_EX);
+      expect_equal($sformatf("round %0d: die 0 exclusive fetch returns die 1's stores", round), result.rdata == stored, 1);
       wait_all_idle();
     end
   endtask
 
   `BL2_SYS_TEST("sys_snoop_after_abort", test_sys_snoop_after_abort())
+
+  // SNOOPS OF TWO ATTEMPTS AFTER THEIR ABORTS
+  // As above, with region 1 toward die 1 lagging by 200 cycles and the default backoff, so that
+  // die 0 aborts two or more attempts of the read before the first snoop reaches die 1. Die 1
+  // remembers only the newest ABORT of the tag and must drop the older snoops as well. TO_PRESP
+  // and the wire return to normal after the second time-out, and a later attempt reads die 1's
+  // stores.
+  task automatic test_sys_snoop_after_two_aborts();
+    line_t line = sys_line(0, 1, 32, 5);
+    ldata_t stored;
+    logic [31:0] freq_before;
+    logic [31:0] fsnp_before;
+    logic [31:0] count;
+    logic [31:0] status;
+    int served_before;
+    int ticket;
+    core_op_t result;
+    longint since;
+    sys_start();
+
+    core_expect(core_of(1, 0), CMD_FETCH_EX, line, ST_GRANT_EX);
+    core_store(core_of(1, 0), line);
+    core_expect(core_of(1, 0), CMD_UNTOUCH, line, ST_DONE);
+    wait_all_idle();
+    stored = bl2_ref_model::value_of(line);
+    served_before = bl2_sys_model::n_aborts_served;
+
+    apb_read(0, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FREQ), freq_before);
+    apb_read(1, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FSNP), fsnp_before);
+    apb_write(1, BL2_REG_LOG_STATUS, 32'h1 << BL2_LOG_VALID_BIT);
+    apb_write(0, BL2_REG_TO_PRESP, 32'd32);
+    wire_r1_lag_ab[0][link_toward(0, 1)] = 200;
+    -> wire_lags_set;
+    ticket = core_post(core_of(0, 1), CMD_FETCH_RO, line);
+
+    // two partial response time-outs at die 0
+    since = cycle;
+    do begin
+      apb_read(0, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FREQ), count);
+      if (cycle - since > 2000) tb_fail("test", "die 0 counted fewer than two partial response time-outs");
+    end while (count - freq_before < 2 && cycle - since <= 2000);
+    apb_write(0, BL2_REG_TO_PRESP, BL2_TO_PRESP_RESET);
+    wire_r1_lag_ab[0][link_toward(0, 1)] = 0;
+    -> wire_lags_set;
+
+    // a later attempt reads die 1's stores
+    core_wait(ticket, result);
+    expect_equal("die 0 read status", result.status, ST_GRANT_RO);
+    expect_equal("die 0 read returns die 1's stores", result.rdata == stored, 1);
+    expect_equal("partial responses of die 1 after its ABORT answers", bl2_sys_model::n_aborts_served - served_before, 0);
+
+    // every ABORT logged as code 3, and no give-up for a whole TO_SNP
+    repeat (2 * BL2_TO_SNP_RESET) @(posedge clk);
+    apb_read(1, BL2_REG_LOG_STATUS, status);
+    apb_read(1, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FSNP), count);
+    expect_equal("die 1 log valid", status[BL2_LOG_VALID_BIT], 1);
+    expect_equal("die 1 log unit", status[BL2_LOG_UNIT_LSB +: 4], BL2_UNIT_FSNP);
+    expect_equal("die 1 first log code", status[BL2_LOG_CODE_LSB +: 8], BL2_FSNP_EVT_CRESP_STRAY);
+    if (count - fsnp_before < 2)
+      tb_fail("test", $sformatf("die 1 logged %0d snooper events, fewer than the two ABORTs", count - fsnp_before));
+    expect_equal("die 1 snooper events, one per ABORT answered ahead of its snoop", count - fsnp_before,
+                 bl2_sys_model::n_aborts_ahead);
+
+    core_expect(core_of(1, 2), CMD_FETCH_RO, line, ST_GRANT_RO);
+    core_wait(core_post(core_of(0, 3), CMD_FETCH_EX, line), result);
+    expect_equal("die 0 exclusive fetch status", result.status, ST_GRANT_EX);
+    expect_equal("die 0 exclusive fetch returns die 1's stores", result.rdata == stored, 1);
+    wait_all_idle();
+  endtask
+
+  `BL2_SYS_TEST("sys_snoop_after_two_aborts", test_sys_snoop_after_two_aborts())
