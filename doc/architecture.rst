@@ -475,6 +475,13 @@ response and applies it in a second pass. Three of the 16 trackers are reserved,
 die, for that die's FV request. Incoming cast-outs go to a separate intake at the home
 (``bl2_fsnp_co``) with four line buffers per slice.
 
+Beside each link's queue the snooper keeps one entry per requester tag of that link's die
+(56 entries of a valid bit, the die and slice fields and the sequence number). An ``ABORT`` that
+finds no tracker writes the entry of its tag. The queue keeps its head in a register and reads the
+entry for the next head a cycle early, with that cycle's writes passed through, so the pass issue
+sees a registered flag that drops the head without a pass. The head itself now comes from a flop
+and not through the queue's read multiplexer, so the pass issue gains only that flag.
+
 Both units are wrappers of parts split by function. The tracker and cast-out arrays pass between
 the parts as flat buses, and the sizes, states and shared functions of each unit are in
 ``bl2_freq.vh`` and ``bl2_fsnp.vh``.
@@ -502,6 +509,8 @@ the parts as flat buses, and the sizes, states and shared functions of each unit
      - The requester's events toward the log.
    * - ``bl2_fsnp_intake``
      - The snoop-queue intake and the region-2 output queues per link.
+   * - ``bl2_fsnp_sq``
+     - One link's snoop queue with its head register and the entries of its aborted broadcasts.
    * - ``bl2_fsnp_pass``
      - Snoop-queue passes, the conflict rules on their results and the partial responses.
    * - ``bl2_fsnp_trk``

@@ -771,12 +771,15 @@ covered" until a test exists.
        Die 3 then took the snoop and sent IM data of a changed line, which die 1 dropped as late.
        Die 1 already had die 3's final response and dropped its queries, so die 3 gave the line up
        at ``TO_SNP`` with a poisoned write-back, and every later fetch was answered ``POISON``.
-       The system reference model knew no such cause and failed the run.
-     - The design follows the time-out rules of the specification, and each step is logged. The
-       system model now expects the give-up when a die sends its partial response after its own
-       final response for the same broadcast with an IM answer and CH, and marks the line
-       poisoned at its write-back. A changed line is still lost without any fault whenever its
-       snoop waits at the IM die until the requester's ``ABORT`` has arrived there, and this
-       stays open: the specification has no rule that drops a queued snoop whose combined
-       response has been answered.
-     - ``sys_snoop_after_abort``; ``sys_random.l51`` (``make test-long``); pass
+     - A snooper that answers an ``ABORT`` for a snoop it does not track now remembers the
+       broadcast, one entry per link and requester tag, and drops the snoop without a pass or an
+       answer when it leaves the snoop queue. An older snoop of the same tag is dropped as well,
+       because a request can be aborted twice before its first snoop leaves the queue. The rule
+       is in the specification's time-out section, the snooper keeps the entries beside each
+       link's queue and reads the one for the next head a cycle early, and the system model
+       counts the snoops dropped and those still answered after such an ``ABORT`` answer. A
+       snoop whose pass has started when its ``ABORT`` arrives is still served and given up at
+       ``TO_SNP``, and this stays open.
+     - ``sys_snoop_after_abort`` and ``sys_snoop_after_two_aborts`` failed before the fix and
+       pass; ``sys_random.l51`` (``make test-long``) passes, but on the present RTL its run has
+       no ``ABORT`` answered ahead of a snoop, before the fix or after it

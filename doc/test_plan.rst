@@ -467,10 +467,15 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
      - passes
    * - ``sys_snoop_after_abort``
      - a read whose ``ABORT`` after ``TO_PRESP`` reaches the die holding the line changed before
-       the broadcast does: that die answers the ``ABORT`` as a snoop it does not track, then takes
-       the snoop, sends IM data that no combined response follows and gives the line up at
-       ``TO_SNP`` with a poisoned write-back; later fetches are answered ``POISON``, with the line
-       homed on the requester and on the snooper
+       the broadcast does: that die answers the ``ABORT`` as a snoop it does not track (snooper
+       code 3) and drops the snoop when it leaves the queue, with no partial response, no give-up
+       and no other event; the reissue and a later exclusive fetch return the holder's stores,
+       with the line homed on the requester and on the snooper
+     - passes
+   * - ``sys_snoop_after_two_aborts``
+     - two attempts of one read aborted before the first snoop reaches the holder, so that the
+       holder remembers only the newer ``ABORT``: both snoops are dropped and a later attempt
+       reads the holder's stores
      - passes
    * - ``unit.fabric``, ``unit.fabric.rounds`` (``make test-long``)
      - two dies on one link: every fetch command and both homes, interventions, upgrades, a
