@@ -222,6 +222,6 @@ features not built yet. The
 full-size synthesis misses the clock (see the results table), and the reduced layout neither
 routes clean nor has an equivalence proof. A remote cast-out that reaches the home after the
 reader has used the older line is not discarded, and its data is lost. Only a sender that breaks
-conflict rule 1 can cause this. Under load, with no fault, a changed line is lost to poison when
-its snoop waits at the die that holds it until the requester's `ABORT` after `TO_PRESP` has
-arrived there (weakness:snoop-after-abort); each step of it is logged.
+conflict rule 1 can cause this. Under load, with no fault, a changed line can still be lost to
+poison when the requester's `ABORT` after `TO_PRESP` reaches the die that holds it during the few
+cycles of the snoop's pass (weakness:snoop-after-abort-in-flight); each step of it is logged.
