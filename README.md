@@ -196,7 +196,7 @@ over the middle half of the stream. The intervention figures use 24-cycle links.
 | line and branch coverage of the RTL | 90% each | met on commit 696903f (the RTL of 23acd92, before the per-link snoop queues): 95.8% of lines and 92.9% of branches over 37 unit bench runs and 46 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points, 41 of 79 bins hit (feature:coverage) | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | missed: -1,159.3 ps worst setup slack, total -7,628,266 ps, 2,474,831 cells on commit 61dd409; the worst paths run from the receiving link's tag queue read pointer to the core XI ports, by reading the RTL through the link's pairing decision, the requester's data select, the LFC fill slot and the XI bypass (target:full-size-clock) | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | met: +22.5 ps worst setup slack, 46,402 cells on commit 23acd92 (the link's RTL is unchanged since), on paths from the port `fab_r2_type` into the region-2 transmit stage | `make synth-unit UNIT=link` |
-| synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit 61dd409 (814,698 cells, worst setup slack -735.4 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the third clock edge of reset on | `make pnr-netlist-test` |
+| synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit d8b0fe0 (822,246 cells, worst setup slack -778.1 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the third clock edge of reset on | `make pnr-netlist-test` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros), the only layout, and not rerun on later RTL: detailed routing stops at 2,258 router DRC violations with one net open on M1, and parasitic extraction refuses its 334 connection faults. Extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC. There is no equivalence proof (target:layout, target:layout-equivalence) | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
 
 `make pnr` lays out the reduced build described above.
