@@ -63,7 +63,7 @@ of `PARAMS_formal` as its defaults. The testbench builds the layout configuratio
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, each read as simulated with its checkers and as synthesized, waivers in `rtl/bl2_lint.vlt` and `rtl/bl2_lint_chk.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
-| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (in CI; 4 min 18 s on 8 processors in the last clean-clone run, see `dv/README.rst`) |
+| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (in CI; 6 min 35 s on 8 processors in the clean-clone run of commit d8b0fe0, see `dv/README.rst`) |
 | `make formal-long` | the link PDR proof, the cover of two transactions on a line, and the tasks with a model of a second die at the fabric multiplexer's ports (outside CI) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
 | `make synth-unit UNIT=link` | one unit synthesized alone at the full-size clock, its ports timed like the block's |
@@ -77,10 +77,10 @@ of `PARAMS_formal` as its defaults. The testbench builds the layout configuratio
 `.ci/run` installs make, Python, Verilator and Yosys from the distribution when they are missing,
 stops when another tool it needs is missing, runs `make lint`, `make test`, `make mutants-ci`,
 `make elab` and `make formal`, and prints the wall time of each. The test and mutant runners
-start one job per
-processor (`nproc`). On a clean clone of commit 9cd3533 the whole run took 21 minutes on
-8 processors, and a run on two processors has not been measured (target:ci-two-processors in the
-known-issues list). The times of each target are in `dv/README.rst`.
+start one job per processor (`nproc`). On a clean clone of commit d8b0fe0 with an empty HOME the
+whole run took 24 minutes on 8 processors, and on a clean clone of commit d93d8ea pinned to two
+processors it took 53 minutes (weakness:ci-two-processor-run). The times of each target are in
+`dv/README.rst`.
 
 ## Features
 
@@ -194,7 +194,7 @@ over the middle half of the stream. The intervention figures use 24-cycle links.
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 4 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 20 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | met on commit 696903f (the RTL of 23acd92, before the per-link snoop queues): 95.8% of lines and 92.9% of branches over 37 unit bench runs and 46 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points, 41 of 79 bins hit (feature:coverage) | `make coverage` |
-| full-size synthesis at 2.78 ns | no negative slack | missed: -1,159.3 ps worst setup slack, total -7,628,266 ps, 2,474,831 cells on commit 61dd409; the worst paths run from the receiving link's tag queue read pointer to the core XI ports, by reading the RTL through the link's pairing decision, the requester's data select, the LFC fill slot and the XI bypass (target:full-size-clock) | `make synth` |
+| full-size synthesis at 2.78 ns | no negative slack | missed: -1,089.9 ps worst setup slack, total -4,477,834 ps, 2,510,920 cells on commit d8b0fe0; the worst paths run from the receiving link's tag queue read pointer to the core XI ports, by reading the RTL through the link's pairing decision, the requester's data select, the LFC fill slot and the XI bypass (target:full-size-clock) | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | met: +22.5 ps worst setup slack, 46,402 cells on commit 23acd92 (the link's RTL is unchanged since), on paths from the port `fab_r2_type` into the region-2 transmit stage | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit d8b0fe0 (822,246 cells, worst setup slack -778.1 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the third clock edge of reset on | `make pnr-netlist-test` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros), the only layout, and not rerun on later RTL: detailed routing stops at 2,258 router DRC violations with one net open on M1, and parasitic extraction refuses its 334 connection faults. Extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC. There is no equivalence proof (target:layout, target:layout-equivalence) | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
