@@ -143,7 +143,9 @@ Built and tested at the top level, except where a unit bench is named:
   its home does not answer within TO_FRESP, and at the snooper the query, the give-up (which
   invalidates the cores still holding the line and writes a poisoned copy of sent IM data to the
   line's home, over the fabric as a write-back cast-out that the home never installs when the
-  home is another die) and the flush of a downed die's queued snoops (`unit.fabric.csnp`)
+  home is another die), the flush of a downed die's queued snoops (`unit.fabric.csnp`), and the
+  drop of a queued snoop whose `ABORT` was answered before it left the queue
+  (`sys_snoop_after_abort`, `sys_snoop_after_two_aborts`)
 - the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
   neighbour check at link init (`unit.link.init_id`), a check that every delivered data message
   is whole, data messages that name their data tag, with a stray one dropped and logged, a
