@@ -195,7 +195,7 @@ over the middle half of the stream. The intervention figures use 24-cycle links.
 | link replay with flips and with drops and duplicates of every message, not only responses, each replay given on 24-cycle links | within 64 cycles | 59 cycles (the one replay of the run, two dies, 72 as run on wires of 30 and 31 cycles); 58 and 59 cycles on four dies (`f21` 58 of 3 replays, `f23` 59 of 9, `f41` 58 of 8, `f61` 58 of 6 on 24-cycle wires; up to 72 as run); every transaction completed | `make test`, test `sys_random.err23`; `make test-long`, tests `sys_random.f21`, `f23`, `f41` and `f61` |
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 4 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 20 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
-| line and branch coverage of the RTL | 90% each | met on commit 696903f (the RTL of 23acd92, before the per-link snoop queues): 95.8% of lines and 92.9% of branches over 37 unit bench runs and 46 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points, 41 of 79 bins hit (feature:coverage) | `make coverage` |
+| line and branch coverage of the RTL | 90% each | met on commit 696903f (the RTL of 23acd92, before the snooper's per-link queues and aborted-snoop drop): 95.8% of lines and 92.9% of branches over 37 unit bench runs and 46 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points, 41 of 79 bins hit (feature:coverage) | `make coverage` |
 | full-size synthesis at 2.78 ns | no negative slack | missed: -1,089.9 ps worst setup slack, total -4,477,834 ps, 2,510,920 cells on commit d8b0fe0; the worst paths run from the receiving link's tag queue read pointer to the core XI ports, by reading the RTL through the link's pairing decision, the requester's data select, the LFC fill slot and the XI bypass (target:full-size-clock) | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | met: +22.5 ps worst setup slack, 46,402 cells on commit 23acd92 (the link's RTL is unchanged since), on paths from the port `fab_r2_type` into the region-2 transmit stage | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit d8b0fe0 (822,246 cells, worst setup slack -778.1 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the third clock edge of reset on | `make pnr-netlist-test` |
