@@ -49,6 +49,8 @@ module bl2_rdie_bfm #(
   int          co_first_delay = 0;     // sender: cycles the first copy of the next cast-out is held back
   int          co_data_hold = 0;       // sender: cycles the first data message trails its command and tag
   bit          co_writeback = 0;       // sender: the next cast-out goes as a snooper's poisoned write-back
+  int          abort_after = -1;       // requester: the next first attempt is aborted this many cycles after its broadcast
+  bit          keep_record = 0;        // requester: record every message that the far end sends to its requests
 
   // COUNTERS
   int unsigned n_sent[2];
@@ -445,6 +447,7 @@ module bl2_rdie_bfm #(
         msg.beat0 = two ? part_beat0 : data;
         msg.beat1 = two ? data : '0;
         msg.bad_ecc = 0;
+        msg.dref = two ? part_hdr[30:12] : '0;
         take_message(r, hdr, msg);
       end
     end
@@ -585,8 +588,33 @@ module bl2_rdie_bfm #(
   } data_t;
   data_t  req_data[$];
 
+  // MESSAGES TO THIS DIE'S REQUESTS, as delivered
+  seen_t seen_record[$];
+
+  function automatic void record(int r, msg_t msg);
+    seen_t entry = '{default: 0};
+    entry.at = cycle;
+    entry.region = r;
+    entry.kind = msg.kind;
+    if (r == 0) begin
+      if (msg.kind != T1_DATA) return;
+      entry.rtag = int'(msg.dref[9:0]);
+      entry.seq = int'(msg.dref[17:10]);
+      entry.code = int'(msg.dref[18]);
+    end else begin
+      r2_t m = unpack_r2(msg.kind, msg.beat0[63:0]);
+      entry.rtag = m.rtag;
+      entry.seq = m.seq;
+      entry.code = m.code;
+      entry.flags = m.flags;
+      entry.poison = m.poison;
+    end
+    if ((entry.rtag >> 8) == DIE) seen_record.push_back(entry);
+  endfunction
+
   function automatic void deliver(int r, msg_t msg);
     n_delivered[r]++;
+    if (keep_record) record(r, msg);
     if (r == 0) begin
       case (msg.kind)
         T1_BCAST: on_snoop(unpack_bcast(msg.beat0));
@@ -995,6 +1023,9 @@ module bl2_rdie_bfm #(
   // REQUESTER
   int     tracker_seq[48];
   bit     tracker_busy[48];
+  bit     fill_poisoned[line_t];    // the data tag of the last fill of the line had poison set
+  int     aborted_rtag = -1;        // the attempt aborted by abort_after
+  int     aborted_seq = -1;
   int     co_seq[16];
 
   typedef struct {
@@ -1019,13 +1050,15 @@ module bl2_rdie_bfm #(
     end
   endtask
 
-  task automatic wait_data(int rtag, int seq, int limit, output bit found, output ldata_t value);
+  task automatic wait_data(int rtag, int seq, int limit, output bit found, output ldata_t value, output bit poison);
     longint deadline = cycle + limit;
     found = 0;
+    poison = 0;
     while (!found && cycle < deadline) begin
       foreach (req_data[i])
         if (req_data[i].tag.rtag == rtag && req_data[i].tag.seq == seq) begin
           value = req_data[i].value;
+          poison = req_data[i].tag.poison;
           req_data.delete(i);
           found = 1;
           break;
@@ -1113,8 +1146,10 @@ module bl2_rdie_bfm #(
       int seq;
       int sib_after[4];
       ldata_t value;
+      bit poisoned = 0;
       bit have_value = 0;
       bit peer_final = 1;
+      bit aborting = 0;
 
       attempts++;
       tracker_seq[t] = (tracker_seq[t] + 1) & 255;
@@ -1175,7 +1210,17 @@ module bl2_rdie_bfm #(
           dies[d].cores[line] = xi_cores;
         end
 
-      if (peer_up) begin
+      // The requester's own ABORT at a chosen cycle, as when TO_PRESP expires early. A partial
+      // response for it that comes later is left unread.
+      if (peer_up && attempts == 1 && abort_after >= 0) begin
+        repeat (abort_after) @(posedge clk);
+        abort_after = -1;
+        aborted_rtag = rtag;
+        aborted_seq = seq;
+        found = 0;
+        peer_final = 0;
+        aborting = 1;
+      end else if (peer_up) begin
         wait_inbox(T2_PRESP, rtag, seq, to_presp, found, m);
         if (found) begin
           a.die = PEER;
@@ -1241,8 +1286,8 @@ module bl2_rdie_bfm #(
 
       if (!is_reject(code)) begin
         bit got = 1;
-        if (dsrc == DSRC_IM_DIE && ddie == PEER) wait_data(rtag, seq, to_fresp, got, value);
-        else if (dsrc == DSRC_MEMORY && ddie == PEER) wait_data(rtag, seq, to_fresp, got, value);
+        if (dsrc == DSRC_IM_DIE && ddie == PEER) wait_data(rtag, seq, to_fresp, got, value, poisoned);
+        else if (dsrc == DSRC_MEMORY && ddie == PEER) wait_data(rtag, seq, to_fresp, got, value, poisoned);
         else if (dsrc == DSRC_MEMORY && ddie == DIE) begin
           repeat (mem_latency) @(posedge clk);
           value = me.read_memory(line);
@@ -1255,6 +1300,7 @@ module bl2_rdie_bfm #(
           if (!found) tb_fail(who(), $sformatf("no final response for %s", bl2_ref_model::lname(line)));
         end
         if (got) install(cmd, line, code, flags, dsrc == DSRC_REQUESTER, value, lo_commit);
+        fill_poisoned[line] = poisoned;
         result = code;
         req_phase.delete(line);
         tracker_busy[t] = 0;
@@ -1265,6 +1311,9 @@ module bl2_rdie_bfm #(
       if (sent_cresp) begin
         wait_inbox(T2_FRESP, rtag, seq, to_fresp + cresp_hold, found, m);
         if (!found) tb_fail(who(), $sformatf("no final response to a rejected attempt on %s", bl2_ref_model::lname(line)));
+        // once the final response is in, a query for the aborted attempt names a request that
+        // has moved on
+        if (aborting) cresp_msg.delete(snoop_key(rtag, seq));
       end
       req_phase.delete(line);
       repeat (backoff) @(posedge clk);

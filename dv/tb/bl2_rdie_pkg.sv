@@ -291,6 +291,18 @@ package bl2_rdie_pkg;
     return m;
   endfunction
 
+  // A message that a requester took from the far end, with its cycle and region
+  typedef struct {
+    longint     at;
+    int         region;
+    logic [2:0] kind;
+    int         rtag;
+    int         seq;
+    int         code;
+    int         flags;
+    bit         poison;
+  } seen_t;
+
   // MISBEHAVIOUR OF ONE SNOOP ANSWER
   typedef struct {
     int     code;          // forced partial response, R_NONE to send none
