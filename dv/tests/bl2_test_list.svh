@@ -176,3 +176,4 @@
 `include "bl2_tests_remhome.svh"
 `include "bl2_tests_tagloss.svh"
 `include "bl2_tests_answer.svh"
+`include "bl2_tests_abort_pass.svh"
