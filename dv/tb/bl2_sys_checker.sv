@@ -267,8 +267,6 @@ module bl2_sys_checker #(
   localparam logic [2:0] R2_CRESP = 3'd2;
   localparam logic [2:0] R2_FRESP = 3'd3;
   localparam logic [2:0] R2_DTAG  = 3'd4;
-  localparam int          RF_CH        = 1;
-  localparam int          RF_WRITEBACK = 0;
 
   typedef struct {
     logic [3:0]  code;
@@ -287,6 +285,8 @@ module bl2_sys_checker #(
   bit        request_answered[int];
   bit        request_credited[int];
   bit        abort_ahead[int];           // (key, target die) answered by a final response first
+  bit        abort_sent[int];            // (key, target die) got a combined response ABORT
+  bit        abort_ended[int];           // (key, target die) answered that ABORT with a final response
   bit        castout_sent[int];
   bit        castout_credited[int];
   int        castout_answer[line_t];     // home's last answer to a cast-out of the line
@@ -364,6 +364,8 @@ module bl2_sys_checker #(
         request_sent[keyed(key, e)] = 1;
         request_answered.delete(keyed(key, e));
         request_credited.delete(keyed(key, e));
+        abort_sent.delete(keyed(key, e));
+        abort_ended.delete(keyed(key, e));
         take_credit(d, e, slice, "broadcast");
         note_attempt(d, key, line);
       end
@@ -374,7 +376,6 @@ module bl2_sys_checker #(
             tb_fail("sys_chk", $sformatf("die %0d casts out %s while %s still holds it in state %0d", d,
                                          bl2_ref_model::lname(line), bl2_sys_model::who(d * CORES + c),
                                          bl2_sys_model::hold_of(d * CORES + c, line)));
-        if (payload[21 + RF_WRITEBACK]) bl2_sys_model::giveup_written(d, line);
         castout_line[int'(key)] = line;
         castout_answer.delete(line);
         castout_sent[keyed(key, e)] = 1;
@@ -442,12 +443,11 @@ module bl2_sys_checker #(
                                        bl2_ref_model::lname(request_line[int'(key)]), adr));
         if (request_answered.exists(keyed(key, d)))
           tb_fail("sys_chk", $sformatf("die %0d answers broadcast %h of die %0d twice", d, key, e));
-        // A final response ahead of the partial response answered the ABORT of a snoop not yet
-        // tracked, so the snoop should have been dropped unless its pass had started. An IM
-        // answer with CH then leaves the newest data at the snooper alone.
-        if (request_credited.exists(keyed(key, d))) begin
+        // a final response ahead of the partial response answered the ABORT of a snoop not yet
+        // tracked, and ended that attempt at this die
+        if (request_credited.exists(keyed(key, d)) || abort_ended.exists(keyed(key, d))) begin
           abort_ahead.delete(keyed(key, d));
-          bl2_sys_model::snoop_after_combine(d, request_line[int'(key)], code inside {4'd0, 4'd1} && flags[RF_CH]);
+          bl2_sys_model::snoop_after_abort(d, e, request_line[int'(key)], "partial response");
         end
         request_answered[keyed(key, d)] = 1;
         last_presp[request_line[int'(key)]][d] = {code, flags};
@@ -459,6 +459,11 @@ module bl2_sys_checker #(
       R2_CRESP: begin
         if (owner != d || !request_sent.exists(keyed(key, e)))
           tb_fail("sys_chk", $sformatf("die %0d sends a combined response (tag %h) to die %0d for no broadcast of its own to that die", d, key, e));
+        else if (code == 4'd8) abort_sent[keyed(key, e)] = 1;
+      end
+      R2_QUERY: begin
+        if (owner == e && abort_ended.exists(keyed(key, d)) && request_line.exists(int'(key)))
+          bl2_sys_model::snoop_after_abort(d, e, request_line[int'(key)], "query");
       end
       R2_FRESP: begin
         if (owner != e) begin
@@ -474,6 +479,7 @@ module bl2_sys_checker #(
         end else if (!request_sent.exists(keyed(key, d))) begin
           tb_fail("sys_chk", $sformatf("die %0d sends a final response (tag %h) to die %0d for no broadcast it received", d, key, e));
         end else if (!request_credited.exists(keyed(key, d))) begin
+          if (abort_sent.exists(keyed(key, d))) abort_ended[keyed(key, d)] = 1;
           request_credited[keyed(key, d)] = 1;
           return_credit(e, d, slice);
           if (!request_answered.exists(keyed(key, d))) begin
@@ -484,6 +490,10 @@ module bl2_sys_checker #(
       end
       R2_DTAG: begin
         data_tag_t tag;
+        if (code == 4'd0 && owner == e && abort_ended.exists(keyed(key, d))) begin
+          abort_ahead.delete(keyed(key, d));
+          bl2_sys_model::snoop_after_abort(d, e, request_line[int'(key)], "data tag");
+        end
         tag.code = code;
         tag.key = key;
         tag.adr = adr;

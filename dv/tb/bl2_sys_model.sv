@@ -250,9 +250,9 @@ package bl2_sys_model;
 
   // SNOOPS AFTER THEIR ABORT
   // A final response ahead of the partial response answers an ABORT for a snoop the die does
-  // not track yet. The die remembers the broadcast and drops the snoop when it leaves the queue,
-  // so it sends no partial response and keeps the line. A snoop whose pass had already started
-  // when the ABORT came is still answered, and the give-up below follows.
+  // not track yet. The ABORT ends that attempt at the die whatever the cycle of the snoop, in
+  // the queue or in its pass, so after its final response to an ABORT the die sends no partial
+  // response, data tag or query for that broadcast, keeps the line and gives nothing up.
   int unsigned n_aborts_ahead;
   int unsigned n_aborts_dropped;
   int unsigned n_aborts_served;
@@ -269,39 +269,16 @@ package bl2_sys_model;
     if (verbose) $display("sys: die %0d dropped the snoop of %s after its ABORT", d, bl2_ref_model::lname(line));
   endfunction
 
+  function automatic void snoop_after_abort(int d, int e, line_t line, string what);
+    n_aborts_served++;
+    tb_fail("sys", $sformatf("die %0d sends a %s for %s to die %0d after its final response to that broadcast's ABORT",
+                             d, what, bl2_ref_model::lname(line), e));
+  endfunction
+
   function automatic void abort_report();
     if (n_aborts_ahead != 0)
       $display("sys: ABORTs answered ahead of their snoop %0d, snoops dropped after them %0d, answered after them %0d",
                n_aborts_ahead, n_aborts_dropped, n_aborts_served);
-  endfunction
-
-  // SNOOPER GIVE-UPS
-  // A snooper that sends its partial response after its final response for the same broadcast
-  // took the snoop before the ABORT reached it, and the snoop had not taken a tracker yet. Its
-  // tracker then never gets a combined response, because the requester already has that die's
-  // final response and drops its queries. After an IM answer with CH it gives up at TO_SNP and
-  // writes the line back poisoned, so the line is poisoned from the first sign of that
-  // write-back: its cast-out command to a remote home, or the poisoned memory write at a home
-  // that is the snooper itself.
-  int          giveup_die[line_t];
-  int unsigned n_giveups;
-  int unsigned n_giveups_written;
-
-  function automatic void snoop_after_combine(int d, line_t line, bit im_ch);
-    n_aborts_served++;
-    if (!im_ch) return;
-    giveup_die[line] = d;
-    n_giveups++;
-    if (verbose) $display("sys: die %0d took a snoop of %s after its combined response, it must give the line up poisoned",
-                          d, bl2_ref_model::lname(line));
-  endfunction
-
-  function automatic void giveup_written(int d, line_t line);
-    if (!giveup_die.exists(line) || giveup_die[line] != d) return;
-    giveup_die.delete(line);
-    n_giveups_written++;
-    bl2_ref_model::mark_poison(line);
-    if (verbose) $display("sys: die %0d gives %s up poisoned", d, bl2_ref_model::lname(line));
   endfunction
 
   // A line written to memory leaves a cache as a cast-out, so it must be one of the values
@@ -327,7 +304,6 @@ package bl2_sys_model;
     state.mem_writes[d]++;
     lines[entry.line] = state;
     mem_image[d][entry.line] = entry.data;
-    if (entry.poison) giveup_written(d, entry.line);
     if (!entry.poison && !bl2_ref_model::read_ok(entry.line, entry.data, 0))
       tb_fail("sys", $sformatf("die %0d wrote %s to memory with a value outside its store order\n  written %h\n  current %h",
                                d, bl2_ref_model::lname(entry.line), entry.data,
@@ -344,7 +320,6 @@ package bl2_sys_model;
 
   // A reset of one die drops what its cores had in flight, and their copies.
   function automatic void die_reset(int d);
-    line_t given_up[$];
     for (int g = d * cores_per_die; g < (d + 1) * cores_per_die; g++) begin
       for (int t = 0; t < TAGS; t++) requests[g][t].busy = 0;
       for (int i = 0; i < XI_IDS; i++) xis[g][i].busy = 0;
@@ -352,8 +327,6 @@ package bl2_sys_model;
     end
     writes_open[d].delete();
     attempts_open[d].delete();
-    foreach (giveup_die[line]) if (giveup_die[line] == d) given_up.push_back(line);
-    foreach (given_up[i]) giveup_die.delete(given_up[i]);
   endfunction
 
   // END OF TEST
@@ -383,14 +356,8 @@ package bl2_sys_model;
     for (int d = 0; d < dies; d++)
       if (writes_open[d].size() != 0)
         tb_fail("sys", $sformatf("die %0d has %0d memory writes without their data", d, writes_open[d].size()));
-    foreach (giveup_die[line])
-      tb_fail("sys", $sformatf("die %0d took a snoop of %s after its combined response and never wrote the line back poisoned",
-                               giveup_die[line], bl2_ref_model::lname(line)));
     $display("sys: %0d lines, %0d grants (%0d of remote-homed lines), %0d XIs, %0d acknowledgments, %0d memory reads, %0d memory writes, %0d checks",
              lines.size(), n_grants, n_grants_remote, n_xis, n_acks, n_mem_reads, n_mem_writes, n_checks);
-    if (n_giveups != 0)
-      $display("sys: snoops taken after their combined response %0d, lines they wrote back poisoned %0d",
-               n_giveups, n_giveups_written);
   endfunction
 
 endpackage

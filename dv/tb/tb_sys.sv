@@ -1079,8 +1079,6 @@ module tb_sys;
   task automatic finish_sys_test();
     wait_all_idle();
     for (int waited = 0; waited < 2000 && u_sys_checker.credits_in_use() != 0; waited++) @(posedge clk);
-    // a snooper that took a snoop after its combined response gives the line up at TO_SNP
-    for (int waited = 0; waited < 8192 && bl2_sys_model::giveup_die.size() != 0; waited++) @(posedge clk);
     for (int g = 0; g < SYS_CORES; g++) `BL2_SYS_CORE(g, check_copies())
     bl2_ref_model::final_report();
     bl2_sys_model::final_report();

@@ -308,3 +308,90 @@
   endtask
 
   `BL2_SYS_TEST("sys_snoop_after_two_aborts", test_sys_snoop_after_two_aborts())
+
+  // ABORT IN THE SNOOP'S PASS AT A REAL DIE
+  // Core 0 of die 1 holds a line changed and keeps it. Die 0 reads it exclusive over 8-cycle
+  // wires with TO_PRESP at 2, which puts its ABORT on the wire 6 cycles after the broadcast.
+  // Region 1 from die 0 to die 1 lags region 2 by +lag_first to +lag_last cycles, so the ABORT
+  // reaches die 1 from 6 cycles after the snoop to a few cycles ahead of it, meeting the snoop
+  // tracked, in every cycle of its pass and in the queue. TO_PRESP and the wire return to normal
+  // once die 0 has counted the time-out, and a backoff of 200 cycles leaves room for that before
+  // the reissue. The read must get die 1's stores, die 1 must log nothing but the ABORT of a
+  // snoop it did not track, and neither die may write the line to memory. The system checker
+  // fails a partial response, data tag or query sent after the final response to the ABORT.
+  task automatic test_sys_abort_in_pass();
+    logic [31:0] limits = (BL2_LIMITS_RESET & ~(32'hff << BL2_LIMITS_BACKOFF_LSB)) | (32'd200 << BL2_LIMITS_BACKOFF_LSB);
+    int first = 0;
+    int last = 8;
+    void'($value$plusargs("lag_first=%d", first));
+    void'($value$plusargs("lag_last=%d", last));
+    if (first < 0 || last < first || last - first > 31)
+      tb_fail("test", $sformatf("region 1 lag from %0d to %0d, at most 32 rounds from 0 up", first, last));
+    sys_start(8);
+    apb_write(0, BL2_REG_LIMITS, limits);
+    for (int lag = first; lag <= last && lag - first < 32; lag++) begin
+      string what = $sformatf("region 1 lag %0d", lag);
+      line_t line = sys_line(lag % 2, 1, 40 + lag - first, 6);
+      ldata_t stored;
+      logic [31:0] freq_before;
+      logic [31:0] count;
+      logic [31:0] events;
+      logic [31:0] status;
+      int writes_before;
+      int served_before = bl2_sys_model::n_aborts_served;
+      int ahead_before = bl2_sys_model::n_aborts_ahead;
+      int ticket;
+      core_op_t result;
+      longint since;
+
+      core_expect(core_of(1, 0), CMD_FETCH_EX, line, ST_GRANT_EX);
+      core_store(core_of(1, 0), line);
+      wait_all_idle();
+      stored = bl2_ref_model::value_of(line);
+      writes_before = bl2_sys_model::mem_writes_of(line, 0) + bl2_sys_model::mem_writes_of(line, 1);
+
+      apb_read(0, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FREQ), freq_before);
+      apb_write(1, BL2_REG_LOG_STATUS, 32'h1 << BL2_LOG_VALID_BIT);
+      apb_write(1, BL2_REG_ERR_CNT, 32'h0);
+      apb_write(0, BL2_REG_TO_PRESP, 32'd2);
+      wire_r1_lag_ab[0][link_toward(0, 1)] = lag;
+      -> wire_lags_set;
+      ticket = core_post(core_of(0, 1), CMD_FETCH_EX, line);
+
+      // die 0's time-out, then TO_PRESP and the wire back
+      since = cycle;
+      do begin
+        apb_read(0, BL2_REG_UNIT_CNT + 12'(4 * BL2_UNIT_FREQ), count);
+        if (cycle - since > 2000) tb_fail("test", $sformatf("%s: die 0 counted no partial response time-out", what));
+      end while (count == freq_before && cycle - since <= 2000);
+      apb_write(0, BL2_REG_TO_PRESP, BL2_TO_PRESP_RESET);
+      wire_r1_lag_ab[0][link_toward(0, 1)] = 0;
+      -> wire_lags_set;
+
+      // the read gets die 1's stores
+      core_wait(ticket, result);
+      expect_equal($sformatf("%s: die 0 exclusive read status", what), result.status, ST_GRANT_EX);
+      expect_equal($sformatf("%s: die 0 exclusive read returns die 1's stores", what), result.rdata == stored, 1);
+
+      // nothing given up at die 1 for a whole TO_SNP after it
+      repeat (2 * BL2_TO_SNP_RESET) @(posedge clk);
+      apb_read(1, BL2_REG_ERR_CNT, events);
+      apb_read(1, BL2_REG_LOG_STATUS, status);
+      $display("tb: %s: die 0 read answered after %0d cycles, ABORTs answered ahead of their snoop %0d, die 1 events %0d, LOG_STATUS 0x%08h",
+               what, result.t_done - result.t_sent, bl2_sys_model::n_aborts_ahead - ahead_before, events, status);
+      if (events > 1) tb_fail("test", $sformatf("%s: die 1 logged %0d events, at most the ABORT of a snoop it did not track", what, events));
+      if (status[BL2_LOG_VALID_BIT] && (status[BL2_LOG_UNIT_LSB +: 4] != BL2_UNIT_FSNP ||
+                                        status[BL2_LOG_CODE_LSB +: 8] != BL2_FSNP_EVT_CRESP_STRAY))
+        tb_fail("test", $sformatf("%s: die 1 log holds unit %0d code %0d, expected none or the stray combined response",
+                                  what, status[BL2_LOG_UNIT_LSB +: 4], status[BL2_LOG_CODE_LSB +: 8]));
+      expect_equal($sformatf("%s: partial responses and data tags of die 1 after its ABORT answer", what),
+                   bl2_sys_model::n_aborts_served - served_before, 0);
+      expect_equal($sformatf("%s: memory writes of the line", what),
+                   bl2_sys_model::mem_writes_of(line, 0) + bl2_sys_model::mem_writes_of(line, 1) - writes_before, 0);
+
+      core_expect(core_of(1, 2), CMD_FETCH_RO, line, ST_GRANT_RO);
+      wait_all_idle();
+    end
+  endtask
+
+  `BL2_SYS_TEST("sys_abort_in_pass", test_sys_abort_in_pass())
