@@ -26,6 +26,10 @@ module bl2_fsnp_pass #(
     sq_empty,
     sq_head,
     sq_head_aborted,
+    abort_valid,
+    abort_link,
+    abort_rtag,
+    abort_seq,
     out_room,
     trk_pass,
     tp_idx,
@@ -90,6 +94,10 @@ module bl2_fsnp_pass #(
   input wire sq_empty;
   input wire [SQ_W-1:0] sq_head;
   input wire sq_head_aborted;
+  input wire abort_valid;  // ABORT answered for a broadcast that no tracker holds
+  input wire [1:0] abort_link;
+  input wire [FB_RTAG_W-1:0] abort_rtag;
+  input wire [FB_SEQ_W-1:0] abort_seq;
   input wire [LW-1:0] out_room;
   input wire trk_pass;
   input wire [ST_W-1:0] tp_idx;
@@ -109,7 +117,7 @@ module bl2_fsnp_pass #(
   output wire sq_drop;  // head dropped, its ABORT already answered
   output reg [FL_W:0] inflight_q;
   output wire trk_grant;
-  output wire res_queue;
+  output wire res_queue;  // a snoop-queue pass result that is answered
   output wire res_trk;
   output wire [SNP_TRK-1:0] t_allowed;  // trackers this snoop may take
   output wire [BL2_LINE_W-1:0] res_line;
@@ -144,7 +152,7 @@ module bl2_fsnp_pass #(
   wire queue_pass = !sq_empty && !sq_head_down && !sq_head_aborted && all_room && !trk_pass;
   wire queue_grant = queue_pass && pipe_snp_ready;
   assign trk_grant = trk_pass && pipe_snp_ready;
-  assign res_queue = pipe_res_valid && (pipe_res_class == PC_SNOOP) && pipe_res_trk[5];
+  wire res_flight = pipe_res_valid && (pipe_res_class == PC_SNOOP) && pipe_res_trk[5];
   assign res_trk = pipe_res_valid && (pipe_res_class == PC_SNOOP) && !pipe_res_trk[5];
 
   assign sq_pop = queue_grant || sq_head_down || sq_drop;
@@ -159,7 +167,7 @@ module bl2_fsnp_pass #(
       inflight_q <= {(FL_W + 1) {1'b0}};
     end else begin
       if (queue_grant) flight_ptr_q <= flight_ptr_q + 1'b1;
-      inflight_q <= inflight_q + {{FL_W{1'b0}}, queue_grant} - {{FL_W{1'b0}}, res_queue};
+      inflight_q <= inflight_q + {{FL_W{1'b0}}, queue_grant} - {{FL_W{1'b0}}, res_flight};
     end
   end
 
@@ -167,9 +175,39 @@ module bl2_fsnp_pass #(
     if (queue_grant) flight_q[flight_ptr_q] <= sq_head;
   end
 
+  // ABORTED IN FLIGHT
+  // An ABORT answered while its snoop is between the queue and its result ends the snoop at the
+  // result, before the partial response, the tracker or the lost mark. The pass itself changes
+  // nothing, so there is nothing to undo. The ABORT of the grant cycle is compared with the
+  // head, since the head flag of the queue is a cycle old, and the ABORT of the result cycle
+  // is passed through.
+  localparam integer KEY_W = 2 + FB_RTAG_W + FB_SEQ_W;
+  wire [KEY_W-1:0] abort_key = {abort_link, abort_rtag, abort_seq};
+  wire [KEY_W-1:0] head_key = sq_head[SQ_W-1-:KEY_W];
+  reg [FLIGHT-1:0] flight_aborted_q;
+  reg [FLIGHT-1:0] abort_hit;
+
+  always @* begin
+    for (i = 0; i < FLIGHT; i = i + 1) abort_hit[i] = abort_valid && (flight_q[i][SQ_W-1-:KEY_W] == abort_key);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_aborted_q <= {FLIGHT{1'b0}};
+    end else begin
+      for (i = 0; i < FLIGHT; i = i + 1) begin
+        if (queue_grant && (flight_ptr_q == i[FL_W-1:0]))
+          flight_aborted_q[i] <= abort_valid && (head_key == abort_key);
+        else if (abort_hit[i]) flight_aborted_q[i] <= 1'b1;
+      end
+    end
+  end
+
   // PASS RESULT AND PARTIAL RESPONSE
   wire [FL_W-1:0] res_slot = pipe_res_trk[FL_W-1:0];
   wire [SQ_W-1:0] res_entry = flight_q[res_slot];
+  wire res_aborted = flight_aborted_q[res_slot] || abort_hit[res_slot];
+  assign res_queue = res_flight && !res_aborted;
   assign res_line = res_entry[BL2_LINE_W-1:0];
   wire [3:0] res_flags = res_entry[BL2_LINE_W+:4];
   assign res_cmd = res_entry[BL2_LINE_W+4+:3];
