@@ -36,7 +36,18 @@ module bl2_fsnp_chk #(
     input wire pipe_dat_valid,
     input wire [2:0] pipe_dat_class,
     input wire pipe_dat_queue,  // a snoop-queue pass, not a tracker's
-    input wire pipe_dat_beat
+    input wire pipe_dat_beat,
+    input wire queue_grant,
+    input wire stray_abort,
+    input wire [1:0] abort_link,
+    input wire [17:0] abort_key,  // rtag over seq
+    input wire take_trk,
+    input wire [1:0] res_link,
+    input wire [17:0] res_key,
+    input wire [SNP_TRK*4-1:0] tst_all,
+    input wire [SNP_TRK*2-1:0] t_link_all,
+    input wire [SNP_TRK*10-1:0] t_rtag_all,
+    input wire [SNP_TRK*8-1:0] t_seq_all
 );
 
   `include "bl2_pass.vh"
@@ -113,6 +124,79 @@ module bl2_fsnp_chk #(
     else $error("bl2_fsnp: partial response on link %0d for a snoop dropped after its ABORT", l);
   end
 
+  // ABORTS ANSWERED UNTRACKED
+  // An ABORT answered with a final response while no snoop tracker holds its snoop ends that
+  // snoop here, whether it is queued, in its pass or already answered final. Its partial
+  // response, data tag or tracker afterwards would follow the final response, so each link
+  // keeps its last KEEP such ABORTs until a newer broadcast of the rtag is taken for a pass.
+  localparam integer KEEP = 4;
+  logic abort_held;
+  logic [KEEP-1:0] kept_valid[LW];
+  logic [17:0] kept_key[LW][KEEP];
+  logic [$clog2(KEEP)-1:0] kept_next[LW];
+
+  always_comb begin
+    abort_held = 1'b0;
+    for (int i = 0; i < SNP_TRK; i++) begin
+      if ((tst_all[i*4+:4] != 4'd0) && (t_link_all[i*2+:2] == abort_link) &&
+          ({t_rtag_all[i*10+:10], t_seq_all[i*8+:8]} == abort_key))
+        abort_held = 1'b1;
+    end
+  end
+
+  wire abort_untracked = stray_abort && !abort_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LW; l++) begin
+        kept_valid[l] <= '0;
+        kept_next[l] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < LW; l++) begin
+        for (int k = 0; k < KEEP; k++) begin
+          if (!lnk_up[l]) kept_valid[l][k] <= 1'b0;
+          else if (queue_grant && (sq_head_link == 2'(l)) && (sq_head_key[17:8] == kept_key[l][k][17:8]) &&
+                   (sq_head_key[7:0] != kept_key[l][k][7:0]))
+            kept_valid[l][k] <= 1'b0;
+        end
+        if (abort_untracked && (abort_link == 2'(l)) && lnk_up[l]) begin
+          kept_valid[l][kept_next[l]] <= 1'b1;
+          kept_key[l][kept_next[l]] <= abort_key;
+          kept_next[l] <= kept_next[l] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LW; l++) begin : g_aborted
+    wire [2:0] kind = out_wdata_all[l*67+64+:3];
+    wire [17:0] push_key = {out_wdata_all[l*67+:10], out_wdata_all[l*67+10+:8]};
+    logic push_kept;
+    logic take_kept;
+
+    always_comb begin
+      push_kept = abort_untracked && (abort_link == 2'(l)) && (push_key == abort_key);
+      take_kept = abort_untracked && (abort_link == 2'(l)) && (res_key == abort_key);
+      for (int k = 0; k < KEEP; k++) begin
+        if (kept_valid[l][k] && (kept_key[l][k] == push_key)) push_kept = 1'b1;
+        if (kept_valid[l][k] && (kept_key[l][k] == res_key)) take_kept = 1'b1;
+      end
+    end
+
+    a_aborted_no_presp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     out_push[l] && ((kind == 3'd1) || (kind == 3'd4)) |-> !push_kept)
+    else $error("bl2_fsnp: %s on link %0d for rtag %h seq %0d after its ABORT was answered untracked",
+                (kind == 3'd1) ? "partial response" : "data tag", l, push_key[17:8], push_key[7:0]);
+
+    a_aborted_no_tracker :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     take_trk && (res_link == 2'(l)) |-> !take_kept)
+    else $error("bl2_fsnp: snoop tracker taken on link %0d for rtag %h seq %0d after its ABORT was answered untracked",
+                l, res_key[17:8], res_key[7:0]);
+  end
+
   // RULE 1: ONE SNOOP TRACKER HOLDS A LINE
   logic dup_line;
   always_comb begin
@@ -167,5 +251,16 @@ bind bl2_fsnp bl2_fsnp_chk #(
     .pipe_dat_valid(pipe_dat_valid),
     .pipe_dat_class(pipe_dat_class),
     .pipe_dat_queue(pipe_dat_trk[5]),
-    .pipe_dat_beat(pipe_dat_beat)
+    .pipe_dat_beat(pipe_dat_beat),
+    .queue_grant(fsnp_pass_valid && fsnp_pass_trk[5] && pipe_snp_ready),
+    .stray_abort(stray_abort),
+    .abort_link(fsnp_cr_link),
+    .abort_key({fsnp_cr_rtag, stray_abort_seq}),
+    .take_trk(take_trk),
+    .res_link(res_link),
+    .res_key({res_rtag, res_seq}),
+    .tst_all(tst_all),
+    .t_link_all(t_link_all),
+    .t_rtag_all(t_rtag_all),
+    .t_seq_all(t_seq_all)
 );
