@@ -634,6 +634,13 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        again after its first query; no message for it after the loss, the give-up by ``TO_SNP``
        with the poisoned write, the copy invalid
      - passes
+   * - ``unit.fabric.abort_in_pass``
+     - an exclusive fetch of a line held changed on the other die, aborted at once by the
+       requester, with the ``ABORT`` handed to the holder's snooper in each cycle from the one in
+       which the snoop enters the queue to ten cycles after it is taken: one final response for
+       the aborted attempt, no query, no give-up, no poisoned line, and the retry gets the stored
+       bytes
+     - passes
    * - ``test_partition_state``
      - unplanned link down; memory fills poisoned until ``CTRL.PART_CLR``
      - ``fab_link_reset`` (see `Reset tests`_), the downed-die case of ``unit.fabric.csnp``,

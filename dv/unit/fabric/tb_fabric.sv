@@ -693,6 +693,7 @@ module tb_fabric;
 `include "cases_linkrec.svh"
 `include "cases_castout_rules.svh"
 `include "cases_fsnp_rules.svh"
+`include "cases_abort_pass.svh"
 `include "cases_freq_rules.svh"
 `include "cases_cresp_xi.svh"
 `include "cases_freqco.svh"
