@@ -482,6 +482,14 @@ entry for the next head a cycle early, with that cycle's writes passed through, 
 sees a registered flag that drops the head without a pass. The head itself now comes from a flop
 and not through the queue's read multiplexer, so the pass issue gains only that flag.
 
+A snoop already taken for its pass is checked beside the eight flight slots that carry it from P0
+to its P4 result. Each slot keeps an aborted flag, set by an ``ABORT`` that finds no tracker and
+matches the slot's link, tag and sequence number. In the grant cycle the ``ABORT`` is compared
+with the queue head, and in the result cycle the match of the result's own slot is used at once.
+A flagged result sends no partial response, takes no tracker and marks no local request lost.
+That result-cycle match puts the combined-response decision (the compare with the 16 trackers
+that makes an ``ABORT`` untracked) in front of the tracker take.
+
 Both units are wrappers of parts split by function. The tracker and cast-out arrays pass between
 the parts as flat buses, and the sizes, states and shared functions of each unit are in
 ``bl2_freq.vh`` and ``bl2_fsnp.vh``.

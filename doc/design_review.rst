@@ -778,8 +778,11 @@ covered" until a test exists.
        is in the specification's time-out section, the snooper keeps the entries beside each
        link's queue and reads the one for the next head a cycle early, and the system model
        counts the snoops dropped and those still answered after such an ``ABORT`` answer. A
-       snoop whose pass has started when its ``ABORT`` arrives is still served and given up at
-       ``TO_SNP``, and this stays open.
+       snoop whose pass is under way when its ``ABORT`` is answered (from its take to its pass
+       result, both cycles included) is ended at the pass result in the same way, with no
+       partial response, no tracker and no lost mark, by a flag kept with each pass in flight.
      - ``sys_snoop_after_abort`` and ``sys_snoop_after_two_aborts`` failed before the fix and
-       pass; ``sys_random.l51`` (``make test-long``) passes, but on the present RTL its run has
-       no ``ABORT`` answered ahead of a snoop, before the fix or after it
+       pass; ``unit.fabric.abort_in_pass`` failed before the in-pass part of the fix (the
+       ``ABORT`` in the take cycle and up to four cycles after it) and passes;
+       ``sys_random.l51`` (``make test-long``) passes, but on the present RTL its run has no
+       ``ABORT`` answered ahead of a snoop, before the fix or after it

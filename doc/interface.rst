@@ -1651,8 +1651,8 @@ The requester handles its own waits as follows:
 * A set that is still missing answers when ``TO_PRESP`` expires combines as ``ABORT``. The dies
   that did not answer get the ``ABORT`` as well. A snooper that tracks the snoop applies it, and
   one that does not answers with a final response again, so the credit comes back either way.
-  A snooper that does not track the snoop also remembers the broadcast, and drops its snoop when
-  it later leaves the snoop queue (see `Aborted snoops`_).
+  A snooper that does not track the snoop also remembers the broadcast, and ends the snoop if it
+  is still queued or in its pass (see `Aborted snoops`_).
 * A target whose link goes down before it answers counts as missing at once, and the set
   combines as ``ABORT`` without waiting for ``TO_PRESP``. Later broadcasts go only to live dies.
   Combined responses owed to that die are dropped, a final response it owes is given up at the
@@ -1700,8 +1700,8 @@ it names has combined and still waits for that die's final response. The resend 
 that has not combined yet is dropped without a log, since its combined response is still to come.
 
 A snooper that gets a combined response for a snoop it no longer tracks answers with a final
-response again, without changing state, and remembers an ``ABORT`` so that the snoop is dropped if
-it is still to leave the snoop queue (see `Aborted snoops`_). A combined response that repeats one
+response again, without changing state. An ``ABORT`` answered this way also ends the snoop if it has
+not been answered yet (see `Aborted snoops`_). A combined response that repeats one
 a snoop tracker already holds, or whose tag and sequence number match a snoop tracker but whose
 line bits do not, is discarded without an answer, because that tracker sends its own final
 response. Each of these is logged. Any other query (its tracker has moved on, its sequence number
@@ -1760,10 +1760,29 @@ a core that holds ``core_rsp_ready`` low, and a timer at 0.
 Aborted snoops
 ~~~~~~~~~~~~~~
 
-A snooper that answers an ``ABORT`` for a snoop it does not track also remembers the broadcast by
-link, requester tag and sequence number. It keeps one entry per link and requester tag, and a
-later ``ABORT`` of that tag replaces the entry. When a snoop of that link and tag is taken from
-the snoop queue in a later cycle, the entry decides:
+A snooper that answers an ``ABORT`` for a snoop it does not track has sent the one final response
+of that broadcast, whatever the cycle in which it takes the ``ABORT``. The snoop then sends nothing
+more for the broadcast and takes no snoop tracker, and the line stays at this die as it was until
+the retry, which is answered from the line's state like any snoop. No other combined response can
+reach a snooper ahead of its partial response, because a set combines otherwise only once that
+response is in it. Where the snoop is in the cycle of the ``ABORT`` decides how:
+
+* A snoop still in the snoop queue is dropped when it reaches the head, by the entry below.
+* A snoop taken from the queue in the cycle of the ``ABORT`` or earlier, whose pass result comes
+  in the cycle of the ``ABORT`` or later, is ended at its pass result. It is matched by link,
+  requester tag and sequence number. It sends no partial response, sends no XI and marks no local
+  request lost under conflict rule 3. The pass only reads the directory, so nothing is undone.
+* A snoop answered with FINAL set in an earlier cycle needs nothing more.
+
+A snoop whose pass result took a snoop tracker in an earlier cycle is tracked, and its tracker
+applies the ``ABORT`` as a reject and sends the one final response. Its XIs may have been sent
+already, and the cores' copies then stay invalidated while the line and its data stay in this
+die's L2.
+
+For the queue, the snooper remembers the broadcast of such an ``ABORT`` by link, requester tag and
+sequence number. It keeps one entry per link and requester tag, and a later ``ABORT`` of that tag
+replaces the entry. When a snoop of that link and tag is taken from the snoop queue in a later
+cycle, the entry decides:
 
 * If the snoop's sequence number is the remembered one, the snoop is dropped and the entry is
   cleared.
@@ -1771,23 +1790,18 @@ the snoop queue in a later cycle, the entry decides:
   the entry is kept.
 * Otherwise the entry is cleared and the snoop is served as usual.
 
-A dropped snoop makes no pipeline pass, sends no partial response and logs nothing, because its
-final response has been sent already. The entries of a link are also cleared when the link goes
-down.
+A dropped snoop makes no pipeline pass and logs nothing. The entries of a link are also cleared
+when the link goes down.
 
 Each link's snoops leave its queue in arrival order, and a die sends its broadcasts on region 1 in
-order, so the aborted broadcast is either queued already or arrives ahead of every newer broadcast
-of its tag. It is therefore never missed, and a newer broadcast is never dropped. When a request is
-aborted twice before its first snoop leaves the queue here, the entry holds the second attempt, and
-the first is dropped because its sequence number is older, with the entry kept for the second. A
-snoop of a tag that this die has not answered and that is older than an aborted attempt was itself
-aborted, since its set could not combine without this die. No entry survives a later broadcast of
-its tag, so a match after the 8-bit sequence number wraps cannot occur.
-
-A snoop taken from the queue in the cycle of the ``ABORT`` or before it is not dropped. When its
-pass has not yet given it a snoop tracker, the ``ABORT`` is answered as for a snoop not tracked,
-and the snoop is then served. After an IM answer the snooper gives the line up at ``TO_SNP`` as
-above.
+order, so the aborted broadcast is either queued already, in its pass, or arrives ahead of every
+newer broadcast of its tag. It is therefore never missed, and a newer broadcast is never dropped.
+When a request is aborted twice before its first snoop leaves the queue here, the entry holds the
+second attempt, and the first is dropped because its sequence number is older, with the entry
+kept for the second. A snoop of a tag that this die has not answered and that is older than an
+aborted attempt was itself aborted, since its set could not combine without this die. No entry
+survives a later broadcast of its tag, so a match after the 8-bit sequence number wraps cannot
+occur.
 
 Protocol model results
 ----------------------

@@ -144,8 +144,8 @@ Built and tested at the top level, except where a unit bench is named:
   invalidates the cores still holding the line and writes a poisoned copy of sent IM data to the
   line's home, over the fabric as a write-back cast-out that the home never installs when the
   home is another die), the flush of a downed die's queued snoops (`unit.fabric.csnp`), and the
-  drop of a queued snoop whose `ABORT` was answered before it left the queue
-  (`sys_snoop_after_abort`, `sys_snoop_after_two_aborts`)
+  end of a snoop whose `ABORT` was answered before its pass result, in the queue or in its pass
+  (`sys_snoop_after_abort`, `sys_snoop_after_two_aborts`, `unit.fabric.abort_in_pass`)
 - the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
   neighbour check at link init (`unit.link.init_id`), a check that every delivered data message
   is whole, data messages that name their data tag, with a stray one dropped and logged, a
@@ -224,6 +224,4 @@ features not built yet. The
 full-size synthesis misses the clock (see the results table), and the reduced layout neither
 routes clean nor has an equivalence proof. A remote cast-out that reaches the home after the
 reader has used the older line is not discarded, and its data is lost. Only a sender that breaks
-conflict rule 1 can cause this. Under load, with no fault, a changed line can still be lost to
-poison when the requester's `ABORT` after `TO_PRESP` reaches the die that holds it during the few
-cycles of the snoop's pass (weakness:snoop-after-abort-in-flight); each step of it is logged.
+conflict rule 1 can cause this.
