@@ -725,7 +725,8 @@ module bl2_link #(
   // lost their data. Those are dropped one every other cycle, each with a notice to its slice.
   // A data message that names no tag is parked beside the queue so that region 1 keeps moving.
   // It is delivered when its own tag comes, and dropped as a stray when a later data message
-  // pairs first or at the pairing bound. A copy of the parked message is dropped at the head.
+  // pairs first, when its tracker sends again, or at the pairing bound. A copy of the parked
+  // message is dropped at the head.
   reg [FB_DREF_W-1:0] tag_ref_q[0:ORDER_DEPTH-1];
   reg [SL_W-1:0] tag_slice_q[0:ORDER_DEPTH-1];
   reg [ORDER_DEPTH-1:0] tag_live_q;
@@ -793,6 +794,7 @@ module bl2_link #(
   reg park_first_q;  // its tag is the oldest
   reg park_skip_q;  // an older tag is ahead of its own
   reg park_skip_seen_q;
+  reg park_stale_q;  // its tracker has sent again since it was parked
   reg [FB_DREF_W-1:0] park_ref_q;
   reg [BL2_BEAT_W-1:0] park_beat0_q;
   reg [BL2_BEAT_W-1:0] park_beat1_q;
@@ -829,7 +831,8 @@ module bl2_link #(
       (head_named | (search_q & later_named_q & ~copy_q));
   wire park_over = pair_up_q & park_valid_q & ~park_tagged_q & ~park_fill_q & (pair_bound_q != 16'd0) &
       (park_time_q >= pair_bound_q);
-  wire park_stray = park_pair_stray | park_over;
+  wire park_stale_stray = park_valid_q & park_stale_q & ~park_fill_q;
+  wire park_stray = park_pair_stray | park_over | park_stale_stray;
   wire park_leave = park_stray | (park_take & park_beat_q);
 
   wire r1_stray_first = head_copy & ~park_stray & ~park_drop_want;
@@ -867,6 +870,33 @@ module bl2_link #(
     end
   end
 
+  // LATER SENDS OF THE PARKED TRACKER
+  // A data message answers only a send made before it arrived, so the parked one is stale once its
+  // tracker sends again, and its reference can then come round only on a later tag. For code 0
+  // that is a broadcast of its rtag leaving on this link, and for code 1 a cast-out command of its
+  // rtag at the region 1 head, ahead of the new data on region 1. The broadcast is compared a cycle
+  // late, off the transmit path, because the other die cannot answer it that soon. A parked message
+  // already offered to a slice is held until taken, as any delivery is.
+  reg bcast_sent_q;
+  reg [FB_RTAG_W-1:0] bcast_rtag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcast_sent_q <= 1'b0;
+      bcast_rtag_q <= {FB_RTAG_W{1'b0}};
+    end else begin
+      bcast_sent_q <= r1_first_take & (r1_sel_type == R1_BCAST);
+      if (r1_first_take) bcast_rtag_q <= r1_sel_data[B1_RTAG_LSB+:FB_RTAG_W];
+    end
+  end
+
+  wire [FB_RTAG_W-1:0] park_rtag = park_ref_q[DREF_RTAG_LSB+:FB_RTAG_W];
+  wire park_later_bcast = bcast_sent_q & ~park_ref_q[DREF_CODE] & (bcast_rtag_q == park_rtag);
+  wire park_later_co = r1_dlv_valid & (r1_dlv_type == R1_CO) & park_ref_q[DREF_CODE] &
+      (r1_dlv_data[B1_RTAG_LSB+:FB_RTAG_W] == park_rtag);
+  wire park_stale_set = park_valid_q & ~park_send & ~park_beat_q & (park_later_bcast | park_later_co);
+  wire park_stale = park_stale_q | park_stale_set;
+
   // PARK
   always @(posedge clk) begin
     if (park_enter) begin
@@ -883,20 +913,24 @@ module bl2_link #(
       park_tagged_q <= 1'b0;
       park_beat_q <= 1'b0;
       park_skip_seen_q <= 1'b0;
+      park_stale_q <= 1'b0;
       park_time_q <= 16'd0;
     end else if (!pair_up_q) begin
       park_valid_q <= 1'b0;
       park_fill_q <= 1'b0;
       park_tagged_q <= 1'b0;
+      park_stale_q <= 1'b0;
     end else if (park_enter) begin
       park_valid_q <= 1'b1;
       park_fill_q <= 1'b1;
       park_tagged_q <= r2_tag_named;
       park_beat_q <= 1'b0;
       park_skip_seen_q <= 1'b0;
+      park_stale_q <= 1'b0;
       park_time_q <= 16'd0;
     end else begin
       if (park_leave) park_valid_q <= 1'b0;
+      park_stale_q <= park_valid_q & ~park_leave & park_stale;
       if (park_load) park_fill_q <= 1'b0;
       if (park_valid_q & r2_tag_parked) park_tagged_q <= 1'b1;
       if (park_take) park_beat_q <= ~park_beat_q;
@@ -910,7 +944,7 @@ module bl2_link #(
   wire [TAG_PTR_W-1:0] tag_rd_next = tag_rd_q + 1'b1;
   wire park_cmp_live = drop_q ? tag_live_q[tag_rd_next] : ~dtag_empty;
   wire [FB_DREF_W-1:0] park_cmp_ref = drop_q ? tag_ref_q[tag_rd_next] : dtag_head_ref;
-  wire park_compare = pair_up_q & park_owned & ~park_fill_q & ~park_leave & park_cmp_live;
+  wire park_compare = pair_up_q & park_owned & ~park_fill_q & ~park_leave & ~park_stale & park_cmp_live;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
