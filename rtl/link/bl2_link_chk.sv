@@ -11,6 +11,7 @@ module bl2_link_chk #(
     input wire lnk_tx_r2_valid,
     input wire [SLICES-1:0] fab_r1_valid,
     input wire [SLICES*3-1:0] fab_r1_type,
+    input wire [SLICES*256-1:0] fab_r1_data,
     input wire [SLICES-1:0] lnk_r1_ready,
     input wire [SLICES-1:0] fab_r2_valid,
     input wire [SLICES*3-1:0] fab_r2_type,
@@ -21,6 +22,7 @@ module bl2_link_chk #(
     input wire [255:0] lnk_r1_dlv_data,
     input wire [SLICES-1:0] fab_r1_dlv_ready,
     input wire [SLICES-1:0] lnk_r2_dlv_valid,
+    input wire [2:0] lnk_r2_dlv_type,
     input wire [63:0] lnk_r2_dlv_data,
     input wire [SLICES-1:0] fab_r2_dlv_ready,
     input wire [SLICES-1:0] lnk_tag_drop,
@@ -65,10 +67,14 @@ module bl2_link_chk #(
     input wire park_send,
     input wire park_leave,
     input wire [15:0] park_time,
+    input wire [18:0] park_ref,
+    input wire r2_head_valid,  // a region 2 message waits for delivery, offered or held
     input wire r2_tag_held
 );
 
   localparam [7:0] WINDOW = 8'd64;
+  localparam [2:0] TYPE_BCAST = 3'd1;
+  localparam [2:0] TYPE_CO = 3'd2;
   localparam [2:0] TYPE_DATA = 3'd3;
   localparam [2:0] TYPE_DTAG = 3'd4;
 
@@ -305,6 +311,39 @@ module bl2_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) park_send |-> park_valid && !park_fill && park_tagged)
   else $error("bl2_link: a parked data message offered before both beats and its tag were in");
 
+  // PARKED MESSAGE AND A LATER SEND
+  // Once the parked message's tracker has sent again with the parked reference (a broadcast taken
+  // for code 0, a cast-out command taken by a slice for code 1), a tag with that reference belongs
+  // to the later send. The parked message must be gone when such a tag reaches region 2, or it
+  // would be paired with it. A parked message already offered keeps the tag it was offered with.
+  wire [18:0] r2_head_ref = {lnk_r2_dlv_data[28], lnk_r2_dlv_data[17:0]};
+  wire r2_head_parked_tag = r2_head_valid && (lnk_r2_dlv_type == TYPE_DTAG) && (r2_head_ref == park_ref);
+  wire r1_co_taken = ((lnk_r1_dlv_valid & fab_r1_dlv_ready) != '0) && (lnk_r1_dlv_type == TYPE_CO) &&
+      (lnk_r1_dlv_data[17:0] == park_ref[17:0]);
+  logic bcast_taken;
+  logic park_later_q;
+
+  always_comb begin
+    bcast_taken = 1'b0;
+    for (int s = 0; s < SLICES; s++) begin
+      if (fab_r1_valid[s] && lnk_r1_ready[s] && (fab_r1_type[s*3+:3] == TYPE_BCAST) &&
+          (fab_r1_data[s*256+:18] == park_ref[17:0]))
+        bcast_taken = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) park_later_q <= 1'b0;
+    else if (!lnk_up || !park_valid || park_leave) park_later_q <= 1'b0;
+    else if (park_ref[18] ? r1_co_taken : bcast_taken) park_later_q <= 1'b1;
+  end
+
+  a_park_not_later :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(lnk_up && park_valid && !park_leave && !park_send && park_later_q && r2_head_parked_tag))
+  else $error("bl2_link: the tag of a later send with reference %05h came while a data message naming it was parked",
+              park_ref);
+
   // The slices drop one queued tag or code a cycle while the link is down, and hold at most
   // TAG_DEPTH, so the link must stay down that long before it is up again. Reset empties them.
   int down_cycles_q;
@@ -397,6 +436,7 @@ bind bl2_link bl2_link_chk #(
     .lnk_tx_r2_valid(lnk_tx_r2_valid),
     .fab_r1_valid(fab_r1_valid),
     .fab_r1_type(fab_r1_type),
+    .fab_r1_data(fab_r1_data),
     .lnk_r1_ready(lnk_r1_ready),
     .fab_r2_valid(fab_r2_valid),
     .fab_r2_type(fab_r2_type),
@@ -407,6 +447,7 @@ bind bl2_link bl2_link_chk #(
     .lnk_r1_dlv_data(lnk_r1_dlv_data),
     .fab_r1_dlv_ready(fab_r1_dlv_ready),
     .lnk_r2_dlv_valid(lnk_r2_dlv_valid),
+    .lnk_r2_dlv_type(lnk_r2_dlv_type),
     .lnk_r2_dlv_data(lnk_r2_dlv_data),
     .fab_r2_dlv_ready(fab_r2_dlv_ready),
     .lnk_tag_drop(lnk_tag_drop),
@@ -447,6 +488,8 @@ bind bl2_link bl2_link_chk #(
     .park_send(park_send),
     .park_leave(park_leave),
     .park_time(park_time_q),
+    .park_ref(park_ref_q),
+    .r2_head_valid(r2_dlv_valid),
     .r2_tag_held(r2_tag_named & ~dtag_push),
     .pair_up(pair_up_q)
 );
