@@ -189,8 +189,30 @@ module tb_link_tags;
   );
 
   // SLICE MULTIPLEXERS AND UNIT MODELS
-  // The units send nothing. Each takes region 2 at once, as the requester does, and region 1 at
-  // random, and keeps the references of its own data tags in the order it got them.
+  // The units send nothing but the requester's broadcasts that a case queues. Each takes region 2
+  // at once, as the requester does, and region 1 at random, and keeps the references of its own
+  // data tags in the order it got them.
+  bcast_t here_bcasts[SLICES][$];
+  logic [SLICES-1:0] here_r1_valid;
+  logic [BL2_BEAT_W-1:0] here_r1_data[SLICES];
+  wire [SLICES-1:0] here_r1_ready;
+  longint here_sent[SLICES][$];  // cycles at which the link took a broadcast of this die
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SLICES; s++) begin
+      if (!rst_n) begin
+        here_r1_valid[s] <= 1'b0;
+      end else begin
+        if (here_r1_valid[s] && here_r1_ready[s]) begin
+          here_sent[s].push_back(cycle);
+          void'(here_bcasts[s].pop_front());
+        end
+        here_r1_valid[s] <= here_bcasts[s].size() != 0;
+        if (here_bcasts[s].size() != 0) here_r1_data[s] <= pack_bcast(here_bcasts[s][0]);
+      end
+    end
+  end
+
   logic [SLICES-1:0][1:0] unit_r1_ready;
   wire [SLICES-1:0][1:0] unit_r1_dlv_valid;
   wire [SLICES-1:0][1:0] unit_r2_dlv_valid;
@@ -226,10 +248,10 @@ module tb_link_tags;
           .lnk_r2_dlv_data(lnk_r2_dlv_data),
           .fab_r2_dlv_ready(fab_r2_dlv_ready[gs]),
           .lnk_tag_drop(lnk_tag_drop[gs]),
-          .frq_r1_valid(1'b0),
-          .frq_r1_type(3'd0),
-          .frq_r1_data('0),
-          .mux_frq_r1_ready(),
+          .frq_r1_valid(here_r1_valid[gs]),
+          .frq_r1_type(R1_BCAST),
+          .frq_r1_data(here_r1_data[gs]),
+          .mux_frq_r1_ready(here_r1_ready[gs]),
           .frq_r2_valid(1'b0),
           .frq_r2_type(3'd0),
           .frq_r2_data('0),
@@ -309,6 +331,28 @@ module tb_link_tags;
     u_die.send(0, msg);
   endfunction
 
+  // Broadcast of this die's requester tracker, sent by the slice through the link.
+  function automatic void broadcast_here(int slice, int tracker, int seq);
+    bcast_t b = '{default: 0};
+    b.rtag = (slice << 6) | tracker;
+    b.seq = seq;
+    b.cmd = FC_READ_RO;
+    b.line = line_t'(tracker);
+    here_bcasts[slice].push_back(b);
+  endfunction
+
+  function automatic void send_castout_cmd(int slice, int tracker, int seq, int delay = 0);
+    msg_t msg = '{default: '0};
+    bcast_t b = '{default: 0};
+    b.rtag = (slice << 6) | tracker;
+    b.seq = seq;
+    b.cmd = FC_CASTOUT;
+    b.line = line_t'(tracker);
+    msg.kind = T1_CO;
+    msg.beat0 = pack_bcast(b);
+    u_die.send(0, msg, delay);
+  endfunction
+
   // Waits for a unit to take the data message numbered, and gives the cycle, or -1 past the limit.
   task automatic wait_taken(int s, int u, int number, int limit, output longint at);
     longint start = cycle;
@@ -331,6 +375,7 @@ module tb_link_tags;
   int mid_number[SLICES][2];
   int drops[SLICES][2];
   longint bcasts_taken[SLICES][$];  // cycles at which the snooper took a broadcast
+  longint cmds_taken[SLICES][$];  // cycles at which the snooper took a cast-out command
 
   typedef struct {
     longint at;
@@ -372,6 +417,8 @@ module tb_link_tags;
           if (unit_r1_dlv_valid[s][u] && unit_r1_ready[s][u]) begin
             if (mux_r1_dlv_type[s] == R1_BCAST && u == SNP) begin
               bcasts_taken[s].push_back(cycle);
+            end else if (mux_r1_dlv_type[s] == R1_CO && u == SNP) begin
+              cmds_taken[s].push_back(cycle);
             end else if (mux_r1_dlv_type[s] != R1_DATA) begin
               fail($sformatf("slice %0d unit %0d: region 1 type %0d delivered", s, u, mux_r1_dlv_type[s]));
             end else if (!mux_r1_dlv_beat[s]) begin
@@ -428,6 +475,8 @@ module tb_link_tags;
         taken[s][u].delete();
         drops[s][u] = 0;
         bcasts_taken[s].delete();
+        cmds_taken[s].delete();
+        here_sent[s].delete();
       end
     stray_events.delete();
   endfunction
@@ -789,6 +838,69 @@ module tb_link_tags;
     expect_up("parked at down");
   endtask
 
+  // A copy of a data message already taken is parked while this die's requester broadcasts with
+  // the same tracker 256 times, the sequence numbers coming round to the copy's. The copy is a
+  // stray at the first of those broadcasts, and the data message of the last one pairs with its
+  // own tag. The pairing bound is set far past the case, so only the broadcast ends the park.
+  task automatic case_copy_past_wrap();
+    logic [18:0] dref = ref_of(0, 40, 1, 0);
+    longint start;
+    int number[2];
+    clear_marks();
+    send_tag(dref);
+    number[0] = send_message(dref);
+    quiet();
+    void'(send_message(dref));
+    start = cycle;
+    while (!u_link.park_valid_q && cycle - start < 400) @(posedge clk);
+    if (!u_link.park_valid_q) fail("copy past the wrap: the copy was not parked");
+    for (int k = 2; k <= 257; k++) broadcast_here(0, 40, k % 256);
+    start = cycle;
+    while (here_bcasts[0].size() != 0 && cycle - start < 4000) @(posedge clk);
+    if (here_bcasts[0].size() != 0) fail($sformatf("copy past the wrap: %0d broadcasts not sent", here_bcasts[0].size()));
+    if (stray_events.size() == 0) fail("copy past the wrap: the copy was not dropped at the broadcasts");
+    else if (here_sent[0].size() == 0 || stray_events[0].at - here_sent[0][0] > 8)
+      fail($sformatf("copy past the wrap: the copy was dropped at cycle %0d, the first broadcast left at %0d",
+                     stray_events[0].at, (here_sent[0].size() != 0) ? here_sent[0][0] : -1));
+    quiet();
+    send_tag(dref);
+    number[1] = send_message(dref);
+    quiet();
+    expect_taken("copy past the wrap", 0, FRQ, '{number[0], number[1]});
+    expect_drops("copy past the wrap", 0, FRQ, 0);
+    expect_held("copy past the wrap", 0, FRQ, 0);
+    expect_events("copy past the wrap", '{0});
+    expect_up("copy past the wrap");
+  endtask
+
+  // The same for a cast-out: a copy of cast-out data already taken is parked, and its tracker's
+  // sequence number comes round on sends to other homes, which this link does not see. The
+  // command of the send that comes round arrives ahead of its tag and drops the copy as a stray,
+  // and the data message of that send pairs with its own tag.
+  task automatic case_castout_copy_past_wrap();
+    logic [18:0] dref = ref_of(1, 7, 1, 1);
+    longint start;
+    int number[2];
+    clear_marks();
+    send_tag(dref);
+    number[0] = send_message(dref);
+    quiet();
+    void'(send_message(dref));
+    start = cycle;
+    while (!u_link.park_valid_q && cycle - start < 400) @(posedge clk);
+    if (!u_link.park_valid_q) fail("cast-out copy past the wrap: the copy was not parked");
+    send_castout_cmd(1, 7, 1);
+    send_tag(dref, 40);
+    number[1] = send_message(dref, 40);
+    quiet();
+    if (cmds_taken[1].size() != 1) fail("cast-out copy past the wrap: the command was not delivered");
+    expect_taken("cast-out copy past the wrap", 1, SNP, '{number[0], number[1]});
+    expect_drops("cast-out copy past the wrap", 1, SNP, 0);
+    expect_held("cast-out copy past the wrap", 1, SNP, 0);
+    expect_events("cast-out copy past the wrap", '{0});
+    expect_up("cast-out copy past the wrap");
+  endtask
+
   // SEQUENCE
   initial begin
     longint start;
@@ -801,6 +913,7 @@ module tb_link_tags;
     void'($urandom(seed));
     u_die.to_link = to_link;
     bound = 4 * to_link;
+    if (bound > 65535) bound = 65535;
     if (stall_limit != 0 && (stall_limit + 1) / 2 < bound) bound = (stall_limit + 1) / 2;
     $display("tb_link_tags: seed %0d, TO_LINK %0d, TO_LINK.STALL %0d, pairing bound %0d", seed, to_link, stall_limit, bound);
 
@@ -825,6 +938,10 @@ module tb_link_tags;
       case_two_early();
     end else if ($test$plusargs("park_down_only")) begin
       case_parked_at_down();
+    end else if ($test$plusargs("wrap_only")) begin
+      case_copy_past_wrap();
+      case_castout_copy_past_wrap();
+      case_plain_run();
     end else begin
       case_plain_run();
       case_duplicate_tag();
