@@ -1096,11 +1096,16 @@ each data message with the oldest tag not yet paired, before either reaches a sl
   cast-out of a dropped tag is left to its time-outs.
 * A data message that names no waiting tag, and not the tag next in line, is parked beside the
   tag queue, both beats, and the region 1 messages behind it are delivered meanwhile. Its own tag
-  may still be on its way on region 2, after a resend for example. When that tag arrives, the
-  parked message is paired as above, and it is delivered ahead of every later data message.
+  may still be on its way on region 2, after a resend for example. When a tag with its reference
+  arrives before the parked message has become a stray (below), the parked message is paired as
+  above, and it is delivered ahead of every later data message.
 * A parked message is a stray once a later data message names a waiting tag, because its own tag
   was sent before that one and would have arrived. It is also a stray when it has been parked for
   the pairing bound without its tag. A stray is dropped, both beats.
+* A data message answers only a send made before it arrived, so a parked message is also a stray
+  once the tracker it names sends again. For code 0 that is a broadcast with its rtag sent by
+  this die on this link, and for code 1 an ``R1_CO`` with its rtag at the head of region 1. A
+  parked message whose delivery to a slice has begun is still delivered.
 * A data message that names the same tag as the parked one is a copy and is dropped at once.
 * Only one message is parked. A second data message that names no waiting tag while the park is
   taken waits at the head of region 1 until the parked one leaves, and is then parked in turn.
@@ -1110,6 +1115,17 @@ Each data message logs at most one pairing event, as requester code 5 with addre
 logs sequence number 0. A data message that drops tags logs the sequence number of the first tag
 it drops, and the other tags it drops are not logged.
 
+A sequence number comes round only after 256 sends of its tracker, and that tracker's next send
+after the park makes the parked message a stray. Every broadcast of a requester tracker goes on
+every live link, and the other die can answer it only after it has left, so a parked code-0
+message is never paired with the tag of a later broadcast. A cast-out command reaches its home
+ahead of its data message on region 1, but its data tag may arrive ahead of the command, because
+the regions are not ordered. A parked code-1 message can then be paired with the tag of a later
+cast-out of its tracker, after sends to other homes that this link does not see. The home takes
+cast-out data only into the buffer of a command it holds, so it drops that message. The data
+message of the later cast-out then finds no tag and is a stray, and the cast-out is sent again
+at ``TO_FRESP``.
+
 Region 1 is therefore delivered in order except that a parked data message may be passed by the
 messages behind it. Tags and data messages stay in their order of pairing, so a slice sees every
 data message after its own tag and in the order of the tags.
@@ -1117,7 +1133,7 @@ data message after its own tag and in the order of the tags.
 The pairing bound is four times the ack time-out ``TO_LINK``, saturated at 65,535, or half of
 ``TO_LINK.STALL`` rounded up when that is shorter. It counts the cycles since the message was
 parked. A register at 0 leaves its term out, and with both at 0 a parked message waits for its
-tag or a later data message without bound. At the reset values (1,024 cycles) it outlasts several
+tag, a later data message or its tracker's next send without bound. At the reset values (1,024 cycles) it outlasts several
 ack time-out resends of a lost tag. For a stall limit of 2 or more the bound is below the stall
 limit. A parked message does not hold region 1, and each dropped tag restarts the stall count of
 region 1 (see `Link layer`_), so only the wait of a second unpaired data message behind a parked
