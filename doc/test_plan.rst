@@ -756,10 +756,10 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        ``pair_skip_castout_tag``, ``dup_data_im_fill``
      - data tag pairing by dref: tags with no data message and second copies of tags dropped by
        the next data message with one requester code 5, early data parked for its tag while the
-       messages behind it go on, strays dropped when a later data message pairs or at the pairing
-       bound, copies of a parked message dropped at once, tag drops after a late tag below a small
-       stall limit, a full tag queue; at the top level the IM fill, read or cast-out behind such a
-       tag or copy completes with its own data
+       messages behind it go on, strays dropped when a later data message pairs, at the pairing
+       bound or at the next send of their tracker, copies of a parked message dropped at once, tag
+       drops after a late tag below a small stall limit, a full tag queue; at the top level the IM
+       fill, read or cast-out behind such a tag or copy completes with its own data
      - passes
    * - ``layout_fabric``
      - on the layout build with die 1 only: die 1's snoops in each answering state of the snooper
