@@ -644,6 +644,7 @@ module bl2_rdie_bfm #(
   snoop_t snoops[longint];
   bit     answered[longint];
   int     snoop_seqs[line_t][$];    // sequence number of every broadcast of a line, in arrival order
+  int     snoop_rtags[line_t][$];   // and its requester tag
   bit     muted[longint];
   bit     im_pending[line_t];
 
@@ -715,6 +716,7 @@ module bl2_rdie_bfm #(
 
     n_snoops++;
     snoop_seqs[line].push_back(b.seq);
+    snoop_rtags[line].push_back(b.rtag);
     if ((b.flags & FL_FV) != 0) n_fv_snoops++;
     if (forced_code.exists(line) && how.code < 0) how.code = forced_code[line];
 
@@ -1464,6 +1466,13 @@ module bl2_rdie_bfm #(
     if (index < 0) index += snoop_seqs[line].size();
     if (index < 0 || index >= snoop_seqs[line].size()) return -1;
     return snoop_seqs[line][index];
+  endfunction
+
+  function automatic int snoop_rtag(line_t line, int index);
+    if (!snoop_rtags.exists(line)) return -1;
+    if (index < 0) index += snoop_rtags[line].size();
+    if (index < 0 || index >= snoop_rtags[line].size()) return -1;
+    return snoop_rtags[line][index];
   endfunction
 
   function automatic int snoop_count(line_t line);
