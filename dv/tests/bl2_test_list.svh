@@ -138,6 +138,9 @@
   `BL2_TEST("pair_skip_dup_tag", test_pair_skip_dup_tag())
   `BL2_TEST("pair_skip_lost_data", test_pair_skip_lost_data())
   `BL2_TEST("pair_skip_castout_tag", test_pair_skip_castout_tag())
+  `BL2_TEST("pair_park_wrap", test_pair_park_wrap())
+  `BL2_TEST("pair_park_wrap_remote", test_pair_park_wrap_remote())
+  `BL2_TEST("pair_park_wrap_castout", test_pair_park_wrap_castout())
   `BL2_TEST("dma_remote_held", test_dma_remote_held())
   `BL2_TEST("dma_remote_partial", test_dma_remote_partial())
   `BL2_TEST("layout_e2e", test_layout_e2e())
@@ -169,6 +172,7 @@
 `include "bl2_tests_miscfix.svh"
 `include "bl2_tests_homefix.svh"
 `include "bl2_tests_pairing.svh"
+`include "bl2_tests_park.svh"
 `ifndef BL2_TB_UP
 `include "bl2_tests_layout.svh"
 `endif
