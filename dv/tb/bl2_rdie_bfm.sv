@@ -285,7 +285,7 @@ module bl2_rdie_bfm #(
     if (!have) begin
       if (!ack_due[r] && nakq[r].size() == 0) return out;
       out.valid = 1;
-      out.hdr = add_acks(r, header(r == 0 ? T1_IDLE : T2_IDLE, 0, 1'b1));
+      out.hdr = add_acks(r, header(r == 0 ? T1_IDLE : T2_IDLE, tx_next[r], 1'b1));
       out.hdr[46:31] = crc_of(r, out.hdr, '0, 0, '0, '0);
       return out;
     end
