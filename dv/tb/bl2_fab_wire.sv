@@ -316,7 +316,8 @@ module bl2_fab_wire #(
     return 0;
   endfunction
 
-  // Numbers restart at link init, and a number seen for the first time is a new message.
+  // Numbers restart at link init, and a number seen for the first time is a new message. An idle
+  // flit must name the next new number, since the receiver naks every number below it.
   function automatic void track_send(int d, int r, logic [2:0] flit_type, bit last, int mseq);
     if (flit_type == 3'd7) begin
       next_new[d][r] = 0;
@@ -329,7 +330,13 @@ module bl2_fab_wire #(
       drop_sent[d][r].delete();
       return;
     end
-    if (flit_type == 3'd0 || !last) return;
+    if (flit_type == 3'd0) begin
+      if (mseq != next_new[d][r])
+        tb_fail("wire", $sformatf("%0d %s r%0d: idle flit in cycle %0d names message %0d, next new is %0d",
+                                  SALT, direction(d), r + 1, cycle, mseq, next_new[d][r]));
+      return;
+    end
+    if (!last) return;
     if (mseq == next_new[d][r]) begin
       got_good[d][r][mseq] = 0;
       next_new[d][r] = (next_new[d][r] + 1) % 256;
