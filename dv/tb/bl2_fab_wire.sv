@@ -475,6 +475,13 @@ module bl2_fab_wire #(
     end
   endfunction
 
+  // A cut wire loses the flit, but the sender's numbering still advances, so that the idle flits
+  // after the cut are checked against the number the sender really reached.
+  function automatic void enter(int d, int r, flit_t flit);
+    if (cut[d]) track_send(d, r, flit[2:0], flit[11], int'(flit[10:3]));
+    else take(d, r, flit);
+  endfunction
+
   // WIRE
   flit_t out_flit[2][2];
   bit    out_valid[2][2];
@@ -488,10 +495,10 @@ module bl2_fab_wire #(
           undetected_sent[d][r].push_back(drop_sent[d][r].pop_front());
           undetected[d][r].push_back(drop_mseq[d][r].pop_front());
         end
-    if (a_tx_r1_valid && !cut[0]) take(0, 0, {a_tx_r1_ecc, a_tx_r1_data, a_tx_r1_hdr});
-    if (a_tx_r2_valid && !cut[0]) take(0, 1, flit_t'({a_tx_r2_data, a_tx_r2_hdr}));
-    if (b_tx_r1_valid && !cut[1]) take(1, 0, {b_tx_r1_ecc, b_tx_r1_data, b_tx_r1_hdr});
-    if (b_tx_r2_valid && !cut[1]) take(1, 1, flit_t'({b_tx_r2_data, b_tx_r2_hdr}));
+    if (a_tx_r1_valid) enter(0, 0, {a_tx_r1_ecc, a_tx_r1_data, a_tx_r1_hdr});
+    if (a_tx_r2_valid) enter(0, 1, flit_t'({a_tx_r2_data, a_tx_r2_hdr}));
+    if (b_tx_r1_valid) enter(1, 0, {b_tx_r1_ecc, b_tx_r1_data, b_tx_r1_hdr});
+    if (b_tx_r2_valid) enter(1, 1, flit_t'({b_tx_r2_data, b_tx_r2_hdr}));
     for (int d = 0; d < 2; d++)
       for (int r = 0; r < 2; r++) begin
         out_valid[d][r] <= 1'b0;
