@@ -316,7 +316,8 @@ module bl2_fab_wire #(
     return 0;
   endfunction
 
-  // Numbers restart at link init, and a number seen for the first time is a new message.
+  // Numbers restart at link init, and a number seen for the first time is a new message. An idle
+  // flit must name the next new number, since the receiver naks every number below it.
   function automatic void track_send(int d, int r, logic [2:0] flit_type, bit last, int mseq);
     if (flit_type == 3'd7) begin
       next_new[d][r] = 0;
@@ -329,7 +330,13 @@ module bl2_fab_wire #(
       drop_sent[d][r].delete();
       return;
     end
-    if (flit_type == 3'd0 || !last) return;
+    if (flit_type == 3'd0) begin
+      if (mseq != next_new[d][r])
+        tb_fail("wire", $sformatf("%0d %s r%0d: idle flit in cycle %0d names message %0d, next new is %0d",
+                                  SALT, direction(d), r + 1, cycle, mseq, next_new[d][r]));
+      return;
+    end
+    if (!last) return;
     if (mseq == next_new[d][r]) begin
       got_good[d][r][mseq] = 0;
       next_new[d][r] = (next_new[d][r] + 1) % 256;
@@ -468,6 +475,13 @@ module bl2_fab_wire #(
     end
   endfunction
 
+  // A cut wire loses the flit, but the sender's numbering still advances, so that the idle flits
+  // after the cut are checked against the number the sender really reached.
+  function automatic void enter(int d, int r, flit_t flit);
+    if (cut[d]) track_send(d, r, flit[2:0], flit[11], int'(flit[10:3]));
+    else take(d, r, flit);
+  endfunction
+
   // WIRE
   flit_t out_flit[2][2];
   bit    out_valid[2][2];
@@ -481,10 +495,10 @@ module bl2_fab_wire #(
           undetected_sent[d][r].push_back(drop_sent[d][r].pop_front());
           undetected[d][r].push_back(drop_mseq[d][r].pop_front());
         end
-    if (a_tx_r1_valid && !cut[0]) take(0, 0, {a_tx_r1_ecc, a_tx_r1_data, a_tx_r1_hdr});
-    if (a_tx_r2_valid && !cut[0]) take(0, 1, flit_t'({a_tx_r2_data, a_tx_r2_hdr}));
-    if (b_tx_r1_valid && !cut[1]) take(1, 0, {b_tx_r1_ecc, b_tx_r1_data, b_tx_r1_hdr});
-    if (b_tx_r2_valid && !cut[1]) take(1, 1, flit_t'({b_tx_r2_data, b_tx_r2_hdr}));
+    if (a_tx_r1_valid) enter(0, 0, {a_tx_r1_ecc, a_tx_r1_data, a_tx_r1_hdr});
+    if (a_tx_r2_valid) enter(0, 1, flit_t'({a_tx_r2_data, a_tx_r2_hdr}));
+    if (b_tx_r1_valid) enter(1, 0, {b_tx_r1_ecc, b_tx_r1_data, b_tx_r1_hdr});
+    if (b_tx_r2_valid) enter(1, 1, flit_t'({b_tx_r2_data, b_tx_r2_hdr}));
     for (int d = 0; d < 2; d++)
       for (int r = 0; r < 2; r++) begin
         out_valid[d][r] <= 1'b0;
