@@ -33,7 +33,10 @@ and a row without one stays open.
 * DR-75 and DR-76 come from a second review of the data tag pairing.
 * DR-77 comes from a review of the parked data message.
 * DR-78 was found by reading the snoop credit rules against the snooper's queue.
-* DR-79 was found by a long random seed of the system harness.
+* DR-79 was found by a long random seed of the system harness, and its in-pass part by a test
+  that swept the cycle of the ``ABORT``.
+* DR-80 was found by a test that sent one tracker round its sequence numbers behind a parked
+  copy.
 
 A row's last column names the test or run that shows the fix, and whether it passes or fails.
 Tests run under ``make test`` unless the row names ``make test-long``, and a failing test is in
@@ -783,6 +786,21 @@ covered" until a test exists.
        partial response, no tracker and no lost mark, by a flag kept with each pass in flight.
      - ``sys_snoop_after_abort`` and ``sys_snoop_after_two_aborts`` failed before the fix and
        pass; ``unit.fabric.abort_in_pass`` failed before the in-pass part of the fix (the
-       ``ABORT`` in the take cycle and up to four cycles after it) and passes;
-       ``sys_random.l51`` (``make test-long``) passes, but on the present RTL its run has no
+       ``ABORT`` in the take cycle and up to four cycles after it) and passes, and so do
+       ``abort_in_pass.d0_4``, ``abort_in_pass.d5_8``, ``abort_in_pass_clean``,
+       ``abort_in_pass_other_slice`` and ``sys_abort_in_pass``, which failed before it at
+       ``ABORT`` delays of 1 to 5 cycles; ``sys_random.l51`` (``make test-long``) passes, but on the present RTL its run has no
        ``ABORT`` answered ahead of a snoop, before the fix or after it
+   * - DR-80
+     - high
+     - A parked copy of a data message was paired with any later tag of its reference. After its
+       tracker had sent 256 times with no data message on that link, the tag of the new send
+       took the copy, and a read was granted the data of an older line with no event. The same
+       held for a copy of cast-out data at the home.
+     - A parked message is a stray once its tracker sends again: for a requester tag, a
+       broadcast of that tag leaving on the link; for a cast-out tag, an ``R1_CO`` of that tag at
+       the head of region 1. The interface specification's identity section states the rule,
+       and ``bl2_link_chk`` checks that no parked message is delivered after a later send of its
+       tag.
+     - ``pair_park_wrap.full`` and ``pair_park_wrap_castout`` failed before the fix and pass;
+       ``pair_park_wrap_remote`` and ``unit.link_tags.wrap`` pass

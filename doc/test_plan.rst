@@ -477,6 +477,15 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        holder remembers only the newer ``ABORT``: both snoops are dropped and a later attempt
        reads the holder's stores
      - passes
+   * - ``abort_in_pass.d0_4``, ``.d5_8``, ``.d9_12``, ``abort_in_pass_clean``,
+       ``abort_in_pass_other_slice``, ``sys_abort_in_pass``
+     - die 1 fetches exclusive a line held here by a core, changed or clean, on slice 1 or 2, and
+       sends its ``ABORT`` 0 to 12 cycles after the broadcast, so that it meets the snoop in the
+       queue, in every cycle of its pass and in its tracker; between two real dies the
+       requester's broadcasts are held back 0 to 8 cycles so that its ``ABORT`` lands the same
+       way: one final response for the aborted attempt and nothing after it on the wire, no
+       give-up, no poisoned line, and the retry gets IM Hit with the core's stores
+     - pass; ``abort_in_pass.sweep`` (0 to 40 cycles, ``make test-long``) not run
    * - ``unit.fabric``, ``unit.fabric.rounds`` (``make test-long``)
      - two dies on one link: every fetch command and both homes, interventions, upgrades, a
        same-cycle contention, random rounds on a small pool (12 in ``unit.fabric``, 60 in
@@ -768,6 +777,13 @@ answering. The ``sys_*`` tests join two or four real dies in the system harness.
        drops after a late tag below a small stall limit, a full tag queue; at the top level the IM
        fill, read or cast-out behind such a tag or copy completes with its own data
      - passes
+   * - ``pair_park_wrap.full``, ``pair_park_wrap_remote``, ``pair_park_wrap_castout``
+     - a second copy of die 1's data message parked, then the tracker it names sends until its
+       sequence number comes round (255 local reads on one requester tag, or 255 reads homed on
+       die 1 whose data crosses the link, or a cast-out tracker of die 1 set back one step), and a
+       later send with the copy's reference: the later read or cast-out gets its own data, and
+       the copy is logged once as a stray
+     - pass
    * - ``layout_fabric``
      - on the layout build with die 1 only: die 1's snoops in each answering state of the snooper
        table (Miss for a read and a prefetch, IM Hit with no core copy, IM Hit and XI Sent after a

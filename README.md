@@ -145,10 +145,12 @@ Built and tested at the top level, except where a unit bench is named:
   line's home, over the fabric as a write-back cast-out that the home never installs when the
   home is another die), the flush of a downed die's queued snoops (`unit.fabric.csnp`), and the
   end of a snoop whose `ABORT` was answered before its pass result, in the queue or in its pass
-  (`sys_snoop_after_abort`, `sys_snoop_after_two_aborts`, `unit.fabric.abort_in_pass`)
+  (`sys_snoop_after_abort`, `sys_snoop_after_two_aborts`, `abort_in_pass`, `sys_abort_in_pass`,
+  `unit.fabric.abort_in_pass`)
 - the fabric link layer with SECDED, CRC, selective repeat, gap detection at idle flits, a
   neighbour check at link init (`unit.link.init_id`), a check that every delivered data message
-  is whole, data messages that name their data tag, with a stray one dropped and logged, a
+  is whole, data messages that name their data tag, with a stray one dropped and logged (a parked
+  one also at its tracker's next send, `pair_park_wrap.full`, `pair_park_wrap_castout`), a
   delivery stall limit (`TO_LINK.STALL`) that takes a link with a stuck slice down once, and the
   fabric partition state, in which fills and DMA reads from memory are answered POISON until
   software clears it
