@@ -63,7 +63,7 @@ of `PARAMS_formal` as its defaults. The testbench builds the layout configuratio
 | `make lint` | Verilator `-Wall` and slang on both shipped builds, each read as simulated with its checkers and as synthesized, waivers in `rtl/bl2_lint.vlt` and `rtl/bl2_lint_chk.vlt` |
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make model` | the protocol models (outside CI) |
-| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (in CI; 6 min 35 s on 8 processors in the clean-clone run of commit d8b0fe0, see `dv/README.rst`) |
+| `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (in CI; 11 min 35 s on 8 processors, run alone on a clean clone of commit fa181d6, see `dv/README.rst`) |
 | `make formal-long` | the link PDR proof, the cover of two transactions on a line, and the tasks with a model of a second die at the fabric multiplexer's ports (outside CI) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
 | `make synth-unit UNIT=link` | one unit synthesized alone at the full-size clock, its ports timed like the block's |
@@ -77,10 +77,11 @@ of `PARAMS_formal` as its defaults. The testbench builds the layout configuratio
 `.ci/run` installs make, Python, Verilator and Yosys from the distribution when they are missing,
 stops when another tool it needs is missing, runs `make lint`, `make test`, `make mutants-ci`,
 `make elab` and `make formal`, and prints the wall time of each. The test and mutant runners
-start one job per processor (`nproc`). On a clean clone of commit d8b0fe0 with an empty HOME the
-whole run took 24 minutes on 8 processors, and on a clean clone of commit d93d8ea pinned to two
-processors it took 53 minutes (weakness:ci-two-processor-run). The times of each target are in
-`dv/README.rst`.
+start one job per processor (`nproc`). On clean clones with an empty HOME and 8 processors, the
+targets of the present RTL took about 32 minutes together (lint, test, mutants-ci and elab in
+one run of commit 4742d23, formal alone on commit fa181d6), and a run of the older commit d93d8ea
+pinned to two processors took 53 minutes (weakness:ci-two-processor-run). The times of each
+target are in `dv/README.rst`.
 
 ## Features
 
