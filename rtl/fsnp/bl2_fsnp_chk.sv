@@ -3,7 +3,8 @@ module bl2_fsnp_chk #(
     parameter integer LW = 3,
     parameter integer SNP_TRK = 16,
     parameter integer LINE_W = 42,
-    parameter integer OUT_DEPTH = 8
+    parameter integer OUT_DEPTH = 8,
+    parameter integer OUT_W = 67
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,7 +23,7 @@ module bl2_fsnp_chk #(
     input wire fsnp_lost_valid,
     input wire [LW-1:0] out_push,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [LW*67-1:0] out_wdata_all,  // region-2 type over the payload
+    input wire [LW*OUT_W-1:0] out_wdata_all,  // region-2 type over the payload
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [LW-1:0] out_full,
     input wire sq_pop,
@@ -51,6 +52,18 @@ module bl2_fsnp_chk #(
 );
 
   `include "bl2_pass.vh"
+  `include "bl2_fabric.vh"
+
+  // PUSHED REGION-2 MESSAGES
+  // Type and rtag over seq of the message each link's output queue takes, for the checks below
+  localparam integer KEY_W = FB_RTAG_W + FB_SEQ_W;
+  wire [2:0] push_kind[LW];
+  wire [KEY_W-1:0] push_key[LW];
+
+  for (genvar l = 0; l < LW; l++) begin : g_push
+    assign push_kind[l] = out_wdata_all[l*OUT_W+R2_PAY_W+:3];
+    assign push_key[l] = {out_wdata_all[l*OUT_W+B2_RTAG_LSB+:FB_RTAG_W], out_wdata_all[l*OUT_W+B2_SEQ_LSB+:FB_SEQ_W]};
+  end
 
   // DEFINED HANDSHAKES
   a_no_x :
@@ -114,13 +127,10 @@ module bl2_fsnp_chk #(
   end
 
   for (genvar l = 0; l < LW; l++) begin : g_dropped
-    wire [2:0] kind = out_wdata_all[l*67+64+:3];
-    wire [17:0] seq_rtag = out_wdata_all[l*67+:18];
-
     a_dropped_no_presp :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     out_push[l] && (kind == 3'd1) && dropped_valid[l] |->
-                     {seq_rtag[9:0], seq_rtag[17:10]} != dropped_key[l])
+                     out_push[l] && (push_kind[l] == R2_PRESP) && dropped_valid[l] |->
+                     push_key[l] != dropped_key[l])
     else $error("bl2_fsnp: partial response on link %0d for a snoop dropped after its ABORT", l);
   end
 
@@ -170,25 +180,24 @@ module bl2_fsnp_chk #(
   end
 
   for (genvar l = 0; l < LW; l++) begin : g_aborted
-    wire [2:0] kind = out_wdata_all[l*67+64+:3];
-    wire [17:0] push_key = {out_wdata_all[l*67+:10], out_wdata_all[l*67+10+:8]};
     logic push_kept;
     logic take_kept;
 
     always_comb begin
-      push_kept = abort_untracked && (abort_link == 2'(l)) && (push_key == abort_key);
+      push_kept = abort_untracked && (abort_link == 2'(l)) && (push_key[l] == abort_key);
       take_kept = abort_untracked && (abort_link == 2'(l)) && (res_key == abort_key);
       for (int k = 0; k < KEEP; k++) begin
-        if (kept_valid[l][k] && (kept_key[l][k] == push_key)) push_kept = 1'b1;
+        if (kept_valid[l][k] && (kept_key[l][k] == push_key[l])) push_kept = 1'b1;
         if (kept_valid[l][k] && (kept_key[l][k] == res_key)) take_kept = 1'b1;
       end
     end
 
     a_aborted_no_presp :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     out_push[l] && ((kind == 3'd1) || (kind == 3'd4)) |-> !push_kept)
+                     out_push[l] && ((push_kind[l] == R2_PRESP) || (push_kind[l] == R2_DTAG)) |-> !push_kept)
     else $error("bl2_fsnp: %s on link %0d for rtag %h seq %0d after its ABORT was answered untracked",
-                (kind == 3'd1) ? "partial response" : "data tag", l, push_key[17:8], push_key[7:0]);
+                (push_kind[l] == R2_PRESP) ? "partial response" : "data tag", l,
+                push_key[l][KEY_W-1-:FB_RTAG_W], push_key[l][FB_SEQ_W-1:0]);
 
     a_aborted_no_tracker :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -220,7 +229,8 @@ bind bl2_fsnp bl2_fsnp_chk #(
     .LW(LW),
     .SNP_TRK(SNP_TRK),
     .LINE_W(BL2_LINE_W),
-    .OUT_DEPTH(OUT_DEPTH)
+    .OUT_DEPTH(OUT_DEPTH),
+    .OUT_W(OUT_W)
 ) u_bl2_fsnp_chk (
     .clk(clk),
     .rst_n(rst_n),
