@@ -491,6 +491,8 @@ module bl2_link #(
   wire r1_dlv_beat;
   wire r1_dlv_last;
   wire [FB_DREF_W-1:0] r1_dlv_ref;
+  wire [FB_DREF_W-1:0] dtag_head_ref;
+  wire r1_ref_head;  // r1_dlv_ref names the oldest queued tag
   wire [BL2_BEAT_W-1:0] r1_dlv_data;
   wire r1_dlv_ready;
   wire r1_evt_valid;
@@ -586,6 +588,8 @@ module bl2_link #(
       .dlv_last(r1_dlv_last),
       .dlv_data(r1_dlv_data),
       .dlv_ref(r1_dlv_ref),
+      .dlv_cmp_ref(dtag_head_ref),
+      .dlv_ref_same(r1_ref_head),
       .dlv_ready(r1_dlv_ready),
       .evt_msg_valid(r1_evt_valid),
       .evt_msg_code(r1_evt_code),
@@ -619,6 +623,7 @@ module bl2_link #(
   wire r2_dlv_beat;
   wire r2_dlv_last;
   wire [FB_DREF_W-1:0] r2_dlv_ref;
+  wire r2_ref_same;
   wire r2_evt_corrected;
   wire r2_msg_second;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -711,6 +716,8 @@ module bl2_link #(
       .dlv_last(r2_dlv_last),
       .dlv_data(lnk_r2_dlv_data),
       .dlv_ref(r2_dlv_ref),
+      .dlv_cmp_ref({FB_DREF_W{1'b0}}),
+      .dlv_ref_same(r2_ref_same),
       .dlv_ready(r2_dlv_ready),
       .evt_msg_valid(r2_evt_valid),
       .evt_msg_code(r2_evt_code),
@@ -732,13 +739,28 @@ module bl2_link #(
   reg [ORDER_DEPTH-1:0] tag_live_q;
   reg [TAG_PTR_W-1:0] tag_wr_q;
   reg [TAG_PTR_W-1:0] tag_rd_q;
+  reg [ORDER_DEPTH-1:0] tag_rd_hot_q;  // tag_rd_q one-hot, for the head reads
 
   wire dtag_push;
   wire dtag_pop;
   wire dtag_full = tag_live_q[tag_wr_q];
-  wire dtag_empty = ~tag_live_q[tag_rd_q];
-  wire [SL_W-1:0] dtag_head = tag_slice_q[tag_rd_q];
-  wire [FB_DREF_W-1:0] dtag_head_ref = tag_ref_q[tag_rd_q];
+  wire dtag_empty = ~|(tag_live_q & tag_rd_hot_q);
+  reg [SL_W-1:0] dtag_head;
+  reg [FB_DREF_W-1:0] dtag_head_read;
+  integer head_index;
+
+  // The head is read by AND-OR on the one-hot pointer, because its reference is compared on the
+  // delivery path.
+  always @* begin
+    dtag_head = {SL_W{1'b0}};
+    dtag_head_read = {FB_DREF_W{1'b0}};
+    for (head_index = 0; head_index < ORDER_DEPTH; head_index = head_index + 1) begin
+      dtag_head = dtag_head | ({SL_W{tag_rd_hot_q[head_index]}} & tag_slice_q[head_index]);
+      dtag_head_read = dtag_head_read | ({FB_DREF_W{tag_rd_hot_q[head_index]}} & tag_ref_q[head_index]);
+    end
+  end
+
+  assign dtag_head_ref = dtag_head_read;
 
   wire r2_is_tag = (lnk_r2_dlv_type == R2_DTAG);
   wire [SL_W-1:0] r2_slice = tag_slice(lnk_r2_dlv_data[B2_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
@@ -757,10 +779,12 @@ module bl2_link #(
       tag_live_q <= {ORDER_DEPTH{1'b0}};
       tag_wr_q <= {TAG_PTR_W{1'b0}};
       tag_rd_q <= {TAG_PTR_W{1'b0}};
+      tag_rd_hot_q <= {{(ORDER_DEPTH - 1) {1'b0}}, 1'b1};
     end else if (!link_up) begin
       tag_live_q <= {ORDER_DEPTH{1'b0}};
       tag_wr_q <= {TAG_PTR_W{1'b0}};
       tag_rd_q <= {TAG_PTR_W{1'b0}};
+      tag_rd_hot_q <= {{(ORDER_DEPTH - 1) {1'b0}}, 1'b1};
     end else begin
       if (dtag_push) begin
         tag_live_q[tag_wr_q] <= 1'b1;
@@ -769,6 +793,7 @@ module bl2_link #(
       if (dtag_pop) begin
         tag_live_q[tag_rd_q] <= 1'b0;
         tag_rd_q <= tag_rd_q + 1'b1;
+        tag_rd_hot_q <= {tag_rd_hot_q[ORDER_DEPTH-2:0], tag_rd_hot_q[ORDER_DEPTH-1]};
       end
     end
   end
@@ -812,7 +837,7 @@ module bl2_link #(
   wire r2_tag_parked = r2_dlv_valid & r2_is_tag & (r2_ref == park_ref_q);
   wire r1_data_first = r1_dlv_valid & r1_is_data & ~r1_dlv_beat;
   wire r1_data_second = r1_dlv_valid & r1_is_data & r1_dlv_beat;
-  wire head_named = ~dtag_empty & (r1_dlv_ref == dtag_head_ref);
+  wire head_named = ~dtag_empty & r1_ref_head;
   wire park_owned = park_valid_q & park_tagged_q;
 
   // Head decisions

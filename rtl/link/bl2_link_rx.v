@@ -43,6 +43,8 @@ module bl2_link_rx #(
     dlv_last,
     dlv_data,
     dlv_ref,
+    dlv_cmp_ref,
+    dlv_ref_same,
     dlv_ready,
     evt_msg_valid,
     evt_msg_code,
@@ -92,6 +94,8 @@ module bl2_link_rx #(
   output wire dlv_last;
   output wire [PAY_W-1:0] dlv_data;
   output wire [FB_DREF_W-1:0] dlv_ref;  // beat 0 of a two-flit message: its tag reference
+  input wire [FB_DREF_W-1:0] dlv_cmp_ref;
+  output wire dlv_ref_same;  // dlv_ref equals dlv_cmp_ref
   input wire dlv_ready;
   output reg evt_msg_valid;
   output reg [7:0] evt_msg_code;
@@ -474,6 +478,7 @@ module bl2_link_rx #(
   assign dlv_data = ~pass_busy ? out_head[PAY_W-1:0] :
                     pass_head0 ? pass0_data_q[pass_rd_q] : pass1_data_q[pass_rd_q];
   wire [FB_DREF_W-1:0] pass_ref;
+  wire [1:0] pass_same;
 
   generate
     if (MULTI_EN != 0) begin : g_pass_ref
@@ -487,12 +492,18 @@ module bl2_link_rx #(
       end
 
       assign pass_ref = ref_q[pass_rd_q];
+      assign pass_same = {ref_q[1] == dlv_cmp_ref, ref_q[0] == dlv_cmp_ref};
     end else begin : g_no_pass_ref
       assign pass_ref = {FB_DREF_W{1'b0}};
+      assign pass_same = {2{dlv_cmp_ref == {FB_DREF_W{1'b0}}}};
     end
   endgenerate
 
   assign dlv_ref = pass_busy ? pass_ref : out_head[OUT_W-1-:FB_DREF_W];
+
+  // Each source is compared before the delivery mux, so that the read slot only selects a result.
+  wire out_same = (out_head[OUT_W-1-:FB_DREF_W] == dlv_cmp_ref);
+  assign dlv_ref_same = pass_busy ? pass_same[pass_rd_q] : out_same;
 
   assign ack_value = expect_q - 1'b1;
   assign ack_held = up & held_q[expect_slot];
