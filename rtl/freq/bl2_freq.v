@@ -56,6 +56,7 @@ module bl2_freq #(
     freq_dat_valid,
     freq_dat_ready,
     freq_dat_trk,
+    freq_dat_pick,
     freq_dat_beat,
     freq_dat_data,
     freq_dat_poison,
@@ -182,6 +183,7 @@ module bl2_freq #(
   output wire freq_dat_valid;
   input wire freq_dat_ready;
   output wire [TRK_W-1:0] freq_dat_trk;
+  output wire [LFC_TRK-1:0] freq_dat_pick;  // its LFC tracker one-hot
   output wire freq_dat_beat;
   output wire [BL2_BEAT_W-1:0] freq_dat_data;
   output wire freq_dat_poison;
@@ -686,6 +688,7 @@ module bl2_freq #(
       .co_link_all(co_link_all),
       .freq_dat_valid(freq_dat_valid),
       .freq_dat_trk(freq_dat_trk),
+      .freq_dat_pick(freq_dat_pick),
       .freq_dat_beat(freq_dat_beat),
       .freq_dat_data(freq_dat_data),
       .freq_dat_poison(freq_dat_poison),

@@ -39,6 +39,7 @@ module bl2_freq_rx #(
     co_link_all,
     freq_dat_valid,
     freq_dat_trk,
+    freq_dat_pick,
     freq_dat_beat,
     freq_dat_data,
     freq_dat_poison,
@@ -109,6 +110,7 @@ module bl2_freq_rx #(
   input wire [CO_TRK*2-1:0] co_link_all;
   output wire freq_dat_valid;
   output wire [TRK_W-1:0] freq_dat_trk;
+  output reg [LFC_TRK-1:0] freq_dat_pick;  // its LFC tracker one-hot
   output wire freq_dat_beat;
   output wire [BL2_BEAT_W-1:0] freq_dat_data;
   output wire freq_dat_poison;
@@ -445,7 +447,21 @@ module bl2_freq_rx #(
   end
 
   // DATA SELECT
-  // At most one of dat_sel and pz_fire is set, so the fields are ORed.
+  // At most one of dat_sel and pz_fire is set, so the fields are ORed. The LFC tracker goes out
+  // one-hot as well, from each head's decode and the poisoned fill's pick, so that the LFC's
+  // return select does not wait for a decode of the number.
+  reg [LFC_TRK-1:0] pz_hot;
+
+  always @* begin
+    for (t = 0; t < LFC_TRK; t = t + 1) begin
+      pz_hot[t] = pz_beat_q ? (pz_trk_q == t[TRK_W-1:0]) : (want_poison[t] && !pz_below[t]);
+    end
+    freq_dat_pick = {LFC_TRK{pz_fire}} & pz_hot;
+    for (l = 0; l < LW; l = l + 1) begin
+      freq_dat_pick = freq_dat_pick | ({LFC_TRK{dat_sel[l]}} & dq_at[l*NTRK+:LFC_TRK]);
+    end
+  end
+
   always @* begin
     dat_trk = {TRK_W{pz_fire}} & pz_pick;
     dat_tag = {TRK_W{pz_fire}} & pz_tag;

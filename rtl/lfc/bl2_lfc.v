@@ -104,6 +104,7 @@ module bl2_lfc #(
     home_rdat_data,
     home_rdat_poison,
     home_rdat_fab,
+    fab_rdat_pick,
     fsnp_co_arrive_valid,
     fsnp_co_arrive_line,
     lfc_act_valid,
@@ -255,6 +256,7 @@ module bl2_lfc #(
   input wire [BL2_BEAT_W-1:0] home_rdat_data;
   input wire home_rdat_poison;
   input wire home_rdat_fab;  // the return carries fabric data for the tracker
+  input wire [LFC_TRK-1:0] fab_rdat_pick;  // that tracker one-hot, zero with no fabric return
   input wire fsnp_co_arrive_valid;  // a remote cast-out of this line reached the home
   input wire [BL2_LINE_W-1:0] fsnp_co_arrive_line;
   output wire [LFC_TRK-1:0] lfc_act_valid;
@@ -806,33 +808,50 @@ module bl2_lfc #(
   reg [CORE_W-1:0] rdat_core;
   reg [BL2_TAG_W-1:0] rdat_tag;
   reg [BL2_LINE_W-1:0] rdat_line;
+  reg [BL2_STAT_W-1:0] rdat_status;
+  reg rdat_open;
+  reg [LFC_TRK-1:0] rdat_pick;
+  reg [LFC_TRK-1:0] byp_ok;  // a beat of this return may go to the core's fill slot
+  reg [LFC_TRK-1:0] slot_free;  // the fill slot of the tracker's core is free
+
+  // The return's tracker is one-hot, and a fabric return brings it so from the requester's data
+  // tag queue heads. Each tracker forms its bypass and fill slot state ahead of the return, so
+  // that the select lies in one AND-OR on the way to the core's fill slot.
+  always @(*) begin
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      rdat_pick[scan] = home_rdat_fab ? fab_rdat_pick[scan] : (rdat_mine && (rdat_trk == scan[TRK_W-1:0]));
+      byp_ok[scan] = home_rdat_fab ? byp_fab_ok[scan] : byp_mem_ok[scan];
+      slot_free[scan] = !fslot_busy_q[trk_core[scan*CORE_W+:CORE_W]];
+    end
+  end
 
   always @(*) begin
     rdat_core = {CORE_W{1'b0}};
     rdat_tag = {BL2_TAG_W{1'b0}};
     rdat_line = {BL2_LINE_W{1'b0}};
+    rdat_status = {BL2_STAT_W{1'b0}};
+    rdat_open = 1'b0;
     for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
-      if (rdat_trk == scan[TRK_W-1:0]) begin
-        rdat_core = trk_core[scan*CORE_W+:CORE_W];
-        rdat_tag = trk_tag[scan*BL2_TAG_W+:BL2_TAG_W];
-        rdat_line = trk_line[scan*BL2_LINE_W+:BL2_LINE_W];
-      end
+      rdat_core = rdat_core | ({CORE_W{rdat_pick[scan]}} & trk_core[scan*CORE_W+:CORE_W]);
+      rdat_tag = rdat_tag | ({BL2_TAG_W{rdat_pick[scan]}} & trk_tag[scan*BL2_TAG_W+:BL2_TAG_W]);
+      rdat_line = rdat_line | ({BL2_LINE_W{rdat_pick[scan]}} & trk_line[scan*BL2_LINE_W+:BL2_LINE_W]);
+      rdat_status = rdat_status | ({BL2_STAT_W{rdat_pick[scan]}} & byp_status[scan*BL2_STAT_W+:BL2_STAT_W]);
+      rdat_open = rdat_open || (rdat_pick[scan] && byp_open[scan]);
     end
   end
 
-  wire rdat_slot = rdat_mine && (home_rdat_fab ? byp_fab_ok[rdat_trk] : byp_mem_ok[rdat_trk]);
-  wire byp_first = rdat_slot && !home_rdat_beat && !fslot_busy_q[rdat_core];
-  wire byp_second = rdat_slot && home_rdat_beat && byp_sent[rdat_trk];
+  wire [LFC_TRK-1:0] first_pick = rdat_pick & byp_ok & slot_free & {LFC_TRK{!home_rdat_beat}};
+  wire byp_first = |first_pick;
+  wire byp_second = home_rdat_beat && |(rdat_pick & byp_ok & byp_sent);
 
   always @(*) begin
     lfc_frsp_valid = byp_first || byp_second;
     lfc_frsp_core = rdat_core;
     lfc_frsp_tag = rdat_tag;
     lfc_frsp_line = rdat_line;
-    lfc_frsp_status = byp_status[rdat_trk*BL2_STAT_W+:BL2_STAT_W];
-    lfc_frsp_open = byp_open[rdat_trk];
-    byp_take = {LFC_TRK{1'b0}};
-    byp_take[rdat_trk] = byp_first;
+    lfc_frsp_status = rdat_status;
+    lfc_frsp_open = rdat_open;
+    byp_take = first_pick;
   end
 
   // Only the tracker of a pass result opens or drops its line, so the result's core names the slot.
@@ -913,7 +932,7 @@ module bl2_lfc #(
           .xi_cpl((done_mine && (done_trk == TRK_ID)) || (early_mine && (early_trk == TRK_ID))),
           .rd_pick(rd_pick[gt]),
           .rd_bypass(rd_alt_pick),
-          .rdat_valid(rdat_mine && (rdat_trk == TRK_ID)),
+          .rdat_valid(rdat_pick[gt]),
           .rdat_beat(home_rdat_beat),
           .rdat_poison(home_rdat_poison),
           .rdat_fab(home_rdat_fab),

@@ -34,7 +34,8 @@ module bl2_lfc_chk #(
     input wire [TRK_W-1:0] rd_trk,
     input wire rdat_mine,
     input wire home_rdat_fab,
-    input wire [TRK_W-1:0] rdat_trk
+    input wire [TRK_W-1:0] rdat_trk,
+    input wire [LFC_TRK-1:0] fab_rdat_pick
 );
 
   `include "bl2_pass.vh"
@@ -152,6 +153,13 @@ module bl2_lfc_chk #(
       (rdat_mine && !home_rdat_fab) |-> (beats_owed[rdat_trk] != '0))
   else $error("bl2_lfc: memory beat for tracker %0d with no read outstanding", rdat_trk);
 
+  // FABRIC RETURN PICK
+  // The requester's one-hot tracker of a fabric return names the same tracker as its number.
+  a_fab_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      home_rdat_fab |-> (fab_rdat_pick == (rdat_mine ? ({{(LFC_TRK - 1) {1'b0}}, 1'b1} << rdat_trk) : '0)))
+  else $error("bl2_lfc: fabric return pick %h does not name tracker %0d", fab_rdat_pick, rdat_trk);
+
   a_core_cap :
   assert property (@(posedge clk) disable iff (!rst_n) admit |-> !lfc_fch_block[cif_fch_core])
   else $error("bl2_lfc: fetch admitted for core %0d at its cap", cif_fch_core);
@@ -193,5 +201,6 @@ bind bl2_lfc bl2_lfc_chk #(
     .rd_trk(rd_trk),
     .rdat_mine(rdat_mine),
     .home_rdat_fab(home_rdat_fab),
-    .rdat_trk(rdat_trk)
+    .rdat_trk(rdat_trk),
+    .fab_rdat_pick(fab_rdat_pick)
 );

@@ -530,6 +530,7 @@ module bl2_slice #(
   wire [1:0] freq_rej_kind;
   wire freq_dat_valid;
   wire [BL2_TRK_ID_W-1:0] freq_dat_trk;
+  wire [LFC_TRK-1:0] freq_dat_pick;
   wire freq_dat_beat;
   wire [BL2_BEAT_W-1:0] freq_dat_data;
   wire freq_dat_poison;
@@ -1008,6 +1009,7 @@ module bl2_slice #(
       .home_rdat_data(lfc_rdat_data),
       .home_rdat_poison(lfc_rdat_poison),
       .home_rdat_fab(!home_rdat_valid),
+      .fab_rdat_pick(freq_dat_pick),
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_act_core(lfc_act_core),
@@ -1478,6 +1480,7 @@ module bl2_slice #(
           .freq_dat_valid(freq_dat_valid),
           .freq_dat_ready(!home_rdat_valid),
           .freq_dat_trk(freq_dat_trk),
+          .freq_dat_pick(freq_dat_pick),
           .freq_dat_beat(freq_dat_beat),
           .freq_dat_data(freq_dat_data),
           .freq_dat_poison(freq_dat_poison),
@@ -1797,6 +1800,7 @@ module bl2_slice #(
       assign freq_rej_kind = FJ_RETRY;
       assign freq_dat_valid = 1'b0;
       assign freq_dat_trk = {BL2_TRK_ID_W{1'b0}};
+      assign freq_dat_pick = {LFC_TRK{1'b0}};
       assign freq_dat_beat = 1'b0;
       assign freq_dat_data = {BL2_BEAT_W{1'b0}};
       assign freq_dat_poison = 1'b0;

@@ -249,6 +249,7 @@ module tb_lfc;
       .home_rdat_data(home_rdat_data),
       .home_rdat_poison(home_rdat_poison),
       .home_rdat_fab(1'b0),
+      .fab_rdat_pick('0),
       .fsnp_co_arrive_valid(1'b0),
       .fsnp_co_arrive_line({BL2_LINE_W{1'b0}}),
       .lfc_act_valid(lfc_act_valid),
