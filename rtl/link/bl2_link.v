@@ -492,7 +492,11 @@ module bl2_link #(
   wire r1_dlv_last;
   wire [FB_DREF_W-1:0] r1_dlv_ref;
   wire [FB_DREF_W-1:0] dtag_head_ref;
-  wire r1_ref_head;  // r1_dlv_ref names the oldest queued tag
+  wire [ORDER_DEPTH*FB_DREF_W-1:0] tag_refs;
+  wire [ORDER_DEPTH-1:0] tag_write_hot;
+  wire [FB_DREF_W-1:0] tag_write_ref;
+  wire [ORDER_DEPTH-1:0] dtag_head_hot;  // the oldest queued tag one-hot, zero when none
+  wire r1_head_hit;  // r1_dlv_ref names the oldest queued tag
   wire [BL2_BEAT_W-1:0] r1_dlv_data;
   wire r1_dlv_ready;
   wire r1_evt_valid;
@@ -553,7 +557,8 @@ module bl2_link #(
       .MULTI_EN(1),
       .MULTI_TYPE(R1_DATA),
       .INIT_TYPE(R1_INIT),
-      .TYPES_OK(LK_R1_TYPES)
+      .TYPES_OK(LK_R1_TYPES),
+      .TAGS(ORDER_DEPTH)
   ) u_rx_r1 (
       .clk(clk),
       .rst_n(rst_n),
@@ -588,8 +593,11 @@ module bl2_link #(
       .dlv_last(r1_dlv_last),
       .dlv_data(r1_dlv_data),
       .dlv_ref(r1_dlv_ref),
-      .dlv_cmp_ref(dtag_head_ref),
-      .dlv_ref_same(r1_ref_head),
+      .tag_refs(tag_refs),
+      .tag_write_hot(tag_write_hot),
+      .tag_write_ref(tag_write_ref),
+      .tag_head(dtag_head_hot),
+      .dlv_head_hit(r1_head_hit),
       .dlv_ready(r1_dlv_ready),
       .evt_msg_valid(r1_evt_valid),
       .evt_msg_code(r1_evt_code),
@@ -623,7 +631,7 @@ module bl2_link #(
   wire r2_dlv_beat;
   wire r2_dlv_last;
   wire [FB_DREF_W-1:0] r2_dlv_ref;
-  wire r2_ref_same;
+  wire r2_head_hit;
   wire r2_evt_corrected;
   wire r2_msg_second;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -681,7 +689,8 @@ module bl2_link #(
       .MULTI_EN(0),
       .MULTI_TYPE(R2_IDLE),
       .INIT_TYPE(R2_INIT),
-      .TYPES_OK(LK_R2_TYPES)
+      .TYPES_OK(LK_R2_TYPES),
+      .TAGS(ORDER_DEPTH)
   ) u_rx_r2 (
       .clk(clk),
       .rst_n(rst_n),
@@ -716,8 +725,11 @@ module bl2_link #(
       .dlv_last(r2_dlv_last),
       .dlv_data(lnk_r2_dlv_data),
       .dlv_ref(r2_dlv_ref),
-      .dlv_cmp_ref({FB_DREF_W{1'b0}}),
-      .dlv_ref_same(r2_ref_same),
+      .tag_refs({(ORDER_DEPTH * FB_DREF_W) {1'b0}}),
+      .tag_write_hot({ORDER_DEPTH{1'b0}}),
+      .tag_write_ref({FB_DREF_W{1'b0}}),
+      .tag_head({ORDER_DEPTH{1'b0}}),
+      .dlv_head_hit(r2_head_hit),
       .dlv_ready(r2_dlv_ready),
       .evt_msg_valid(r2_evt_valid),
       .evt_msg_code(r2_evt_code),
@@ -744,13 +756,14 @@ module bl2_link #(
   wire dtag_push;
   wire dtag_pop;
   wire dtag_full = tag_live_q[tag_wr_q];
-  wire dtag_empty = ~|(tag_live_q & tag_rd_hot_q);
+  assign dtag_head_hot = tag_live_q & tag_rd_hot_q;
+  wire dtag_empty = ~|dtag_head_hot;
   reg [SL_W-1:0] dtag_head;
   reg [FB_DREF_W-1:0] dtag_head_read;
   integer head_index;
 
-  // The head is read by AND-OR on the one-hot pointer, because its reference is compared on the
-  // delivery path.
+  // The head is read by AND-OR on the one-hot pointer, which also marks the oldest tag for the
+  // region 1 receive side's tag hits.
   always @* begin
     dtag_head = {SL_W{1'b0}};
     dtag_head_read = {FB_DREF_W{1'b0}};
@@ -762,6 +775,16 @@ module bl2_link #(
 
   assign dtag_head_ref = dtag_head_read;
 
+  genvar tag_slot;
+  generate
+    for (tag_slot = 0; tag_slot < ORDER_DEPTH; tag_slot = tag_slot + 1) begin : g_tag_refs
+      assign tag_refs[tag_slot*FB_DREF_W+:FB_DREF_W] = tag_ref_q[tag_slot];
+      assign tag_write_hot[tag_slot] = dtag_push & (tag_wr_q == tag_slot[TAG_PTR_W-1:0]);
+    end
+  endgenerate
+
+  assign tag_write_ref = data_ref(lnk_r2_dlv_data);
+
   wire r2_is_tag = (lnk_r2_dlv_type == R2_DTAG);
   wire [SL_W-1:0] r2_slice = tag_slice(lnk_r2_dlv_data[B2_RTAG_LSB+RTAG_SLICE_LSB+:SL_W]);
   wire r1_is_data = (r1_dlv_type == R1_DATA);
@@ -769,7 +792,7 @@ module bl2_link #(
 
   always @(posedge clk) begin
     if (dtag_push) begin
-      tag_ref_q[tag_wr_q] <= data_ref(lnk_r2_dlv_data);
+      tag_ref_q[tag_wr_q] <= tag_write_ref;
       tag_slice_q[tag_wr_q] <= r2_slice;
     end
   end
@@ -837,7 +860,7 @@ module bl2_link #(
   wire r2_tag_parked = r2_dlv_valid & r2_is_tag & (r2_ref == park_ref_q);
   wire r1_data_first = r1_dlv_valid & r1_is_data & ~r1_dlv_beat;
   wire r1_data_second = r1_dlv_valid & r1_is_data & r1_dlv_beat;
-  wire head_named = ~dtag_empty & r1_ref_head;
+  wire head_named = r1_head_hit;
   wire park_owned = park_valid_q & park_tagged_q;
 
   // Head decisions

@@ -69,7 +69,10 @@ module bl2_link_chk #(
     input wire [15:0] park_time,
     input wire [18:0] park_ref,
     input wire r2_head_valid,  // a region 2 message waits for delivery, offered or held
-    input wire r2_tag_held
+    input wire r2_tag_held,
+    // oldest tag named by the region 1 delivery
+    input wire head_named,  // from the registered tag hits
+    input wire head_compare  // from the references themselves
 );
 
   localparam [7:0] WINDOW = 8'd64;
@@ -423,6 +426,11 @@ module bl2_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pair_up == lnk_up)
   else $error("bl2_link: the pairing's copy of link up differs from link up");
 
+  // TAG HITS
+  a_head_named :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_dlv_valid |-> (head_named == head_compare))
+  else $error("bl2_link: the tag hits say %0b for the oldest tag, the references %0b", head_named, head_compare);
+
 endmodule
 
 bind bl2_link bl2_link_chk #(
@@ -491,5 +499,7 @@ bind bl2_link bl2_link_chk #(
     .park_ref(park_ref_q),
     .r2_head_valid(r2_dlv_valid),
     .r2_tag_held(r2_tag_named & ~dtag_push),
+    .head_named(head_named),
+    .head_compare(~dtag_empty & (r1_dlv_ref == dtag_head_ref)),
     .pair_up(pair_up_q)
 );

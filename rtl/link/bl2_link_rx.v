@@ -8,7 +8,8 @@ module bl2_link_rx #(
     parameter [2:0] INIT_TYPE = 3'd7,
     parameter [7:0] TYPES_OK = 8'b1000_1111,
     parameter integer OUT_DEPTH = 4,
-    parameter integer NAK_DEPTH = 8
+    parameter integer NAK_DEPTH = 8,
+    parameter integer TAGS = 16
 ) (
     clk,
     rst_n,
@@ -43,8 +44,11 @@ module bl2_link_rx #(
     dlv_last,
     dlv_data,
     dlv_ref,
-    dlv_cmp_ref,
-    dlv_ref_same,
+    tag_refs,
+    tag_write_hot,
+    tag_write_ref,
+    tag_head,
+    dlv_head_hit,
     dlv_ready,
     evt_msg_valid,
     evt_msg_code,
@@ -94,8 +98,14 @@ module bl2_link_rx #(
   output wire dlv_last;
   output wire [PAY_W-1:0] dlv_data;
   output wire [FB_DREF_W-1:0] dlv_ref;  // beat 0 of a two-flit message: its tag reference
-  input wire [FB_DREF_W-1:0] dlv_cmp_ref;
-  output wire dlv_ref_same;  // dlv_ref equals dlv_cmp_ref
+  // Region 2 keeps no references, so the tag inputs go unread there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [TAGS*FB_DREF_W-1:0] tag_refs;  // the receive tag queue's entries
+  input wire [TAGS-1:0] tag_write_hot;  // entry written now, if any
+  input wire [FB_DREF_W-1:0] tag_write_ref;
+  input wire [TAGS-1:0] tag_head;  // the oldest live entry one-hot, zero when none
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire dlv_head_hit;  // dlv_ref equals the oldest live entry's reference
   input wire dlv_ready;
   output reg evt_msg_valid;
   output reg [7:0] evt_msg_code;
@@ -478,32 +488,87 @@ module bl2_link_rx #(
   assign dlv_data = ~pass_busy ? out_head[PAY_W-1:0] :
                     pass_head0 ? pass0_data_q[pass_rd_q] : pass1_data_q[pass_rd_q];
   wire [FB_DREF_W-1:0] pass_ref;
-  wire [1:0] pass_same;
 
+  // TAG HITS
+  // Each pass slot and each output queue entry keeps, beside its reference, one bit per entry of
+  // the link's tag queue that holds the same reference. The bits are formed when either side is
+  // written, so the delivery's compare with the oldest tag is an AND-OR of registers per source,
+  // and the read slot only selects a result.
   generate
     if (MULTI_EN != 0) begin : g_pass_ref
+      localparam integer OUT_PTR_W = (OUT_DEPTH > 1) ? $clog2(OUT_DEPTH) : 1;
+      localparam [31:0] OUT_LAST_WORD = OUT_DEPTH - 1;
+      localparam [OUT_PTR_W-1:0] OUT_LAST = OUT_LAST_WORD[OUT_PTR_W-1:0];
       reg [FB_DREF_W-1:0] ref_q[0:1];
+      reg [TAGS-1:0] pass_hit_q[0:1];
+      reg [TAGS-1:0] out_hit_q[0:OUT_DEPTH-1];
+      reg [FB_DREF_W-1:0] out_ref_q[0:OUT_DEPTH-1];  // the output queue's references
+      reg [OUT_PTR_W-1:0] out_wr_q;  // and its pointers, kept alike
+      reg [OUT_PTR_W-1:0] out_rd_q;
+      wire [FB_DREF_W-1:0] out_ref = buf_rdata[PAY_W+:FB_DREF_W];
+      wire out_do_pop = out_pop & ~out_empty;
+      wire out_do_push = rd_pending_q & up & (~out_full | out_do_pop);
+      reg [TAGS-1:0] w_hit;
+      reg [TAGS-1:0] out_in_hit;
+      reg [FB_DREF_W-1:0] tag_next;
       integer ref_slot;
+      integer tag;
+      integer out_slot;
 
-      always @(posedge clk) begin
-        for (ref_slot = 0; ref_slot < 2; ref_slot = ref_slot + 1) begin
-          if (pass_free[ref_slot]) ref_q[ref_slot] <= w_ref;
+      // Hits against the entries as they will stand after this cycle's write
+      always @* begin
+        for (tag = 0; tag < TAGS; tag = tag + 1) begin
+          tag_next = tag_write_hot[tag] ? tag_write_ref : tag_refs[tag*FB_DREF_W+:FB_DREF_W];
+          w_hit[tag] = (w_ref == tag_next);
+          out_in_hit[tag] = (out_ref == tag_next);
         end
       end
 
+      always @(posedge clk) begin
+        for (ref_slot = 0; ref_slot < 2; ref_slot = ref_slot + 1) begin
+          if (pass_free[ref_slot]) begin
+            ref_q[ref_slot] <= w_ref;
+            pass_hit_q[ref_slot] <= w_hit;
+          end else begin
+            for (tag = 0; tag < TAGS; tag = tag + 1) begin
+              if (tag_write_hot[tag]) pass_hit_q[ref_slot][tag] <= (ref_q[ref_slot] == tag_write_ref);
+            end
+          end
+        end
+        for (out_slot = 0; out_slot < OUT_DEPTH; out_slot = out_slot + 1) begin
+          if (out_do_push && (out_wr_q == out_slot[OUT_PTR_W-1:0])) begin
+            out_ref_q[out_slot] <= out_ref;
+            out_hit_q[out_slot] <= out_in_hit;
+          end else begin
+            for (tag = 0; tag < TAGS; tag = tag + 1) begin
+              if (tag_write_hot[tag]) out_hit_q[out_slot][tag] <= (out_ref_q[out_slot] == tag_write_ref);
+            end
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          out_wr_q <= {OUT_PTR_W{1'b0}};
+          out_rd_q <= {OUT_PTR_W{1'b0}};
+        end else begin
+          if (out_do_push) out_wr_q <= (out_wr_q == OUT_LAST) ? {OUT_PTR_W{1'b0}} : out_wr_q + 1'b1;
+          if (out_do_pop) out_rd_q <= (out_rd_q == OUT_LAST) ? {OUT_PTR_W{1'b0}} : out_rd_q + 1'b1;
+        end
+      end
+
+      wire [1:0] pass_head_hit = {|(pass_hit_q[1] & tag_head), |(pass_hit_q[0] & tag_head)};
+      wire out_head_hit = |(out_hit_q[out_rd_q] & tag_head);
+
       assign pass_ref = ref_q[pass_rd_q];
-      assign pass_same = {ref_q[1] == dlv_cmp_ref, ref_q[0] == dlv_cmp_ref};
+      assign dlv_head_hit = pass_busy ? pass_head_hit[pass_rd_q] : out_head_hit;
     end else begin : g_no_pass_ref
       assign pass_ref = {FB_DREF_W{1'b0}};
-      assign pass_same = {2{dlv_cmp_ref == {FB_DREF_W{1'b0}}}};
+      assign dlv_head_hit = 1'b0;
     end
   endgenerate
 
   assign dlv_ref = pass_busy ? pass_ref : out_head[OUT_W-1-:FB_DREF_W];
-
-  // Each source is compared before the delivery mux, so that the read slot only selects a result.
-  wire out_same = (out_head[OUT_W-1-:FB_DREF_W] == dlv_cmp_ref);
-  assign dlv_ref_same = pass_busy ? pass_same[pass_rd_q] : out_same;
 
   assign ack_value = expect_q - 1'b1;
   assign ack_held = up & held_q[expect_slot];
