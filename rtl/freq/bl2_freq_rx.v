@@ -362,6 +362,23 @@ module bl2_freq_rx #(
 
   assign frq_r1_dlv_ready = dat_take;
 
+  // The beat takes a select of its own, without the port's ready, which picks the same link
+  // whenever the data is used. The wide data mux then does not load dat_sel, which leads to the
+  // LFC's fill slot.
+  reg [LW-1:0] dat_data_sel;
+  reg dat_data_busy;
+
+  always @* begin
+    dat_data_sel = {LW{1'b0}};
+    dat_data_busy = 1'b0;
+    for (l = 0; l < LW; l = l + 1) begin
+      if (mux_frq_r1_dlv_valid[l] && !dq_empty[l] && !dat_hold[l] && dat_live[l] && !dat_data_busy) begin
+        dat_data_busy = 1'b1;
+        dat_data_sel[l] = 1'b1;
+      end
+    end
+  end
+
   reg [BL2_BEAT_W-1:0] dat_data;
 
   // UNREACHABLE HOME AND POISONED FILLS
@@ -476,7 +493,7 @@ module bl2_freq_rx #(
       dat_io = dat_io || (dat_sel[l] && dq_io[l]);
       dat_part = dat_part || (dat_sel[l] && dq_part[l]);
       dat_beat = dat_beat || (dat_sel[l] && mux_r1_dlv_beat[l]);
-      dat_data = dat_data | ({BL2_BEAT_W{dat_sel[l]}} & mux_r1_dlv_data[l*BL2_BEAT_W+:BL2_BEAT_W]);
+      dat_data = dat_data | ({BL2_BEAT_W{dat_data_sel[l]}} & mux_r1_dlv_data[l*BL2_BEAT_W+:BL2_BEAT_W]);
       dat_poison = dat_poison || (dat_sel[l] && dq_head[l*DQ_W+TRK_W]);
     end
   end
