@@ -72,7 +72,10 @@ module bl2_link_chk #(
     input wire r2_tag_held,
     // oldest tag named by the region 1 delivery
     input wire head_named,  // from the registered tag hits
-    input wire head_compare  // from the references themselves
+    input wire head_compare,  // from the references themselves
+    // region 1 beat mux select and the one the pass slots give
+    input wire [4:0] r1_data_src,
+    input wire [4:0] r1_data_src_slots
 );
 
   localparam [7:0] WINDOW = 8'd64;
@@ -431,6 +434,11 @@ module bl2_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) r1_dlv_valid |-> (head_named == head_compare))
   else $error("bl2_link: the tag hits say %0b for the oldest tag, the references %0b", head_named, head_compare);
 
+  // BEAT SELECT
+  a_data_src :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_data_src == r1_data_src_slots)
+  else $error("bl2_link: region 1 beat select %b, the pass slots give %b", r1_data_src, r1_data_src_slots);
+
 endmodule
 
 bind bl2_link bl2_link_chk #(
@@ -501,5 +509,10 @@ bind bl2_link bl2_link_chk #(
     .r2_tag_held(r2_tag_named & ~dtag_push),
     .head_named(head_named),
     .head_compare(~dtag_empty & (r1_dlv_ref == dtag_head_ref)),
+    .r1_data_src(u_rx_r1.data_src_q),
+    .r1_data_src_slots({u_rx_r1.pass_busy & u_rx_r1.pass_rd_q & ~u_rx_r1.pass_head0,
+                        u_rx_r1.pass_busy & u_rx_r1.pass_rd_q & u_rx_r1.pass_head0,
+                        u_rx_r1.pass_busy & ~u_rx_r1.pass_rd_q & ~u_rx_r1.pass_head0,
+                        u_rx_r1.pass_busy & ~u_rx_r1.pass_rd_q & u_rx_r1.pass_head0, ~u_rx_r1.pass_busy}),
     .pair_up(pair_up_q)
 );

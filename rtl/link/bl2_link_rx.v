@@ -449,6 +449,42 @@ module bl2_link_rx #(
     end
   end
 
+  // The beat mux has a one-hot select of its own, registered from the slots' next state, so that
+  // its width does not load the slot state that the delivery valid and the pairing use.
+  reg [1:0] pass0_next;
+  reg [1:0] pass1_next;
+  reg pass_rd_next;
+  reg [4:0] data_src_q;  // out queue, slot 0 beat 0, slot 0 beat 1, slot 1 beat 0, slot 1 beat 1
+  wire data_src_busy = pass0_next[pass_rd_next] | pass1_next[pass_rd_next];
+  wire data_src_head0 = pass0_next[pass_rd_next];
+
+  always @* begin
+    pass0_next = pass0_q;
+    pass1_next = pass1_q;
+    pass_rd_next = pass_rd_q;
+    if (pass_now) begin
+      pass0_next[pass_wr_q] = 1'b1;
+      pass1_next[pass_wr_q] = in_msg_q;
+    end
+    if (pass_take) begin
+      if (pass_head0) pass0_next[pass_rd_q] = 1'b0;
+      else pass1_next[pass_rd_q] = 1'b0;
+      if (~(pass_head0 & pass_head1)) pass_rd_next = ~pass_rd_q;
+    end
+    if (!up) begin
+      pass0_next = 2'b00;
+      pass1_next = 2'b00;
+      pass_rd_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) data_src_q <= 5'b00001;
+    else data_src_q <= {data_src_busy & pass_rd_next & ~data_src_head0, data_src_busy & pass_rd_next & data_src_head0,
+                        data_src_busy & ~pass_rd_next & ~data_src_head0, data_src_busy & ~pass_rd_next & data_src_head0,
+                        ~data_src_busy};
+  end
+
   integer pass_slot;
 
   always @(posedge clk) begin
@@ -485,8 +521,9 @@ module bl2_link_rx #(
   assign dlv_type = pass_busy ? pass_type_q[pass_rd_q] : out_head[PAY_W+2+:3];
   assign dlv_beat = pass_busy ? ~pass_head0 : out_head[PAY_W+1];
   assign dlv_last = pass_busy ? ~(pass_head0 & pass_head1) : out_head[PAY_W];
-  assign dlv_data = ~pass_busy ? out_head[PAY_W-1:0] :
-                    pass_head0 ? pass0_data_q[pass_rd_q] : pass1_data_q[pass_rd_q];
+  assign dlv_data = ({PAY_W{data_src_q[0]}} & out_head[PAY_W-1:0]) | ({PAY_W{data_src_q[1]}} & pass0_data_q[0]) |
+                    ({PAY_W{data_src_q[2]}} & pass1_data_q[0]) | ({PAY_W{data_src_q[3]}} & pass0_data_q[1]) |
+                    ({PAY_W{data_src_q[4]}} & pass1_data_q[1]);
   wire [FB_DREF_W-1:0] pass_ref;
 
   // TAG HITS
