@@ -533,7 +533,9 @@ Its broadcast and combine update the chosen tracker from the arbiter's one-hot g
 data-tag queues keep their head in a register. Every tracker decides its own combined response,
 data source and fill kind from its own registers in parallel with the combine arbiter, so the
 arbiter's grant only selects which tracker writes its decision. The event log takes the chosen
-tracker's decision through a one-hot selection.
+tracker's decision through a one-hot selection. The data select names the returning LFC tracker
+one-hot, from the decode of each data-tag queue head, and the LFC forms every tracker's fill slot
+state ahead of the return, so the fill response is one AND-OR of that tracker's fields.
 
 Every wait in the requester and snooper has a timer from the RAS registers. The timers are
 ordered so that a snooper gives up before the requester does.
@@ -735,6 +737,9 @@ on its way out, it goes to the slices from one of two pass slots in the cycle af
 checked, so the first beat of a data message reaches the far slice 29 cycles after the sending
 link takes it (transmit 2, wire 24, receive and CRC 3), as measured by ``unit.link.crossing``.
 Messages that arrive out of order, or behind others, take the window and its output queue.
+Each pass slot and output queue entry of region 1 keeps one bit for every entry of the receive
+tag queue that holds its data tag reference. The bits are set when either side is written, so
+the test that a data message names the oldest tag reads registers only.
 
 A slice that stops taking deliveries would otherwise hold the link up and stalled. Each region
 counts the cycles its delivery waits, and at ``TO_LINK.STALL`` the link goes down as an unplanned
