@@ -451,7 +451,10 @@ missing to the RAS unit, which fences them, and the job completes.
 A job that arrives while no other job is offered or waiting goes to the offer register in its
 intake cycle, a snoop or I/O job ahead of an LFC job that arrives with it. A job completes on the
 state its slot takes at the next edge, so the last acknowledgment is reported to the tracker in
-the cycle after it reaches the engine.
+the cycle after it reaches the engine. The completion and early-response choices read only the
+slots and the acknowledgment notices. A take moves a core of the offered job from pending to
+outstanding and so never completes a job, and the takes, which arrive late through the core
+interface, only trim the offer.
 
 Fabric requester and snooper
 ============================

@@ -201,19 +201,22 @@ module bl2_xi #(
   // The offer moves to another job every cycle when one is waiting, and a core that
   // is slow to take its XI does not hold up the XIs of other cores. The choice uses
   // registered state only, and this cycle's takes just trim the current job's
-  // vector when no other job waits.
+  // vector when no other job waits. The takes come late through the core interface,
+  // so they are applied after the current job's slot is selected.
   wire cur_valid = (off_vec_q != {CORES{1'b0}});
   reg [SLOTS-1:0] other_req;
-  reg [CORES-1:0] cur_vec;
+  reg [CORES-1:0] cur_pend;
 
   always @(*) begin
-    cur_vec = {CORES{1'b0}};
+    cur_pend = {CORES{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
       other_req[s] = busy_q[s] && ((pend_q[s] & ~fence_q) != {CORES{1'b0}}) &&
           !(cur_valid && (off_slot_q == s[SLOT_W-1:0]));
-      if (cur_valid && (off_slot_q == s[SLOT_W-1:0])) cur_vec = pend_next[s];
+      if (cur_valid && (off_slot_q == s[SLOT_W-1:0])) cur_pend = pend_q[s] & ~fence_q;
     end
   end
+
+  wire [CORES-1:0] cur_vec = cur_pend & ~take;
 
   wire [SLOTS-1:0] offer_grant;
   wire offer_adv = (other_req != {SLOTS{1'b0}});
@@ -276,13 +279,20 @@ module bl2_xi #(
 
   // COMPLETION
   // A job completes on the state it takes at the next edge, so the ack that arrives now is
-  // reported in the next cycle.
+  // reported in the next cycle. A take only moves a core of the offered job from pending to
+  // outstanding, so the decision leaves the takes out and sees the slots and the acks alone.
   reg [SLOTS-1:0] cpl;
   reg [SLOTS-1:0] elig;
+  reg [CORES-1:0] acked[0:SLOTS-1];
+  reg [CORES-1:0] left[0:SLOTS-1];
 
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      cpl[s] = busy_q[s] && (pend_next[s] == {CORES{1'b0}}) && (out_next[s] == {CORES{1'b0}});
+      for (c = 0; c < CORES; c = c + 1) begin
+        acked[s][c] = cif_xia_valid[c] && (cif_xia_slot[c*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]);
+      end
+      left[s] = (pend_q[s] | (out_q[s] & ~acked[s])) & ~fence_q;
+      cpl[s] = busy_q[s] && (left[s] == {CORES{1'b0}});
       elig[s] = busy_q[s] && !cpl[s] && !early_q[s] && (kind_q[s] == XI_INV) && ro_q[s] &&
           (undlv_q[s] == {CORES{1'b0}});
     end

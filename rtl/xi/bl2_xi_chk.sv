@@ -10,6 +10,9 @@ module bl2_xi_chk #(
     input wire [SLOTS-1:0] early_q,
     input wire [CORES-1:0] bad_ack,
     input wire [CORES-1:0] xi_out_valid,
+    input wire [CORES-1:0] off_vec_q,
+    input wire [CORES-1:0] off_pend_q,  // pending cores of the offered slot
+    input wire [CORES-1:0] off_out_q,  // outstanding cores of the offered slot
     input wire [CORES-1:0] cif_xi_take,
     input wire [CORES-1:0] cif_xi_dlv,
     input wire [CORES-1:0] hand0_valid_q,
@@ -34,6 +37,13 @@ module bl2_xi_chk #(
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n) (cif_xi_take & ~xi_out_valid) == '0)
   else $error("bl2_xi: take without an offer");
+
+  // The completion decision leaves the takes out, which holds only while every offered core is
+  // still pending in the offered slot and not outstanding there.
+  a_offer_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (off_vec_q & ~off_pend_q) == '0 && (off_vec_q & off_out_q) == '0)
+  else $error("bl2_xi: offered core not pending in the offered slot");
 
   a_no_offer_fenced :
   assert property (@(posedge clk) disable iff (!rst_n) (xi_out_valid & ras_core_fence) == '0)
@@ -94,6 +104,9 @@ bind bl2_xi bl2_xi_chk #(
     .early_q(early_q),
     .bad_ack(bad_ack),
     .xi_out_valid(xi_out_valid),
+    .off_vec_q(off_vec_q),
+    .off_pend_q(pend_q[off_slot_q]),
+    .off_out_q(out_q[off_slot_q]),
     .cif_xi_take(cif_xi_take),
     .cif_xi_dlv(cif_xi_dlv),
     .hand0_valid_q(hand0_valid_q),
