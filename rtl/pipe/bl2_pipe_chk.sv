@@ -23,6 +23,10 @@ module bl2_pipe_chk #(
     input wire rsp6,
     input wire rsp7,
     input wire rsp8,
+    input wire pipe_rsp_valid,
+    input wire [2:0] pipe_rsp_status,
+    input wire pipe_rsp_beat,
+    input wire pipe_rsp_last,
     input wire tb0,
     input wire tb1,
     input wire dat6,
@@ -35,6 +39,7 @@ module bl2_pipe_chk #(
     input wire [3:0] write_way_p3
 );
 
+  `include "bl2_cmd.vh"
   `include "bl2_pass.vh"
   `include "bl2_pipe_fields.vh"
 
@@ -141,6 +146,16 @@ module bl2_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(co6 && co7))
   else $error("bl2_pipe: two passes drive the cast-out port");
 
+  // GRANT ANSWERS
+  // A first beat that is not the last carries a grant, and every grant has two beats. The
+  // egress can then tell a grant from the last flag, which the data check does not reach.
+  a_rsp_grant_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pipe_rsp_valid && !pipe_rsp_beat) |->
+      (!pipe_rsp_last == ((pipe_rsp_status == ST_GRANT_RO) || (pipe_rsp_status == ST_GRANT_EX) ||
+                          (pipe_rsp_status == ST_POISON))))
+  else $error("bl2_pipe: first beat with status %0d and last flag %0b", pipe_rsp_status, pipe_rsp_last);
+
   // DIRECTORY CONTENT
   a_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid[3] |-> $onehot0(match_p3))
@@ -198,6 +213,10 @@ bind bl2_pipe bl2_pipe_chk #(
     .rsp6(rsp6),
     .rsp7(rsp7),
     .rsp8(rsp8),
+    .pipe_rsp_valid(pipe_rsp_valid),
+    .pipe_rsp_status(pipe_rsp_status),
+    .pipe_rsp_beat(pipe_rsp_beat),
+    .pipe_rsp_last(pipe_rsp_last),
     .tb0(tb0),
     .tb1(tb1),
     .dat6(dat6),
