@@ -181,3 +181,4 @@
 `include "bl2_tests_tagloss.svh"
 `include "bl2_tests_answer.svh"
 `include "bl2_tests_abort_pass.svh"
+`include "bl2_tests_cuts.svh"
