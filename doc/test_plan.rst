@@ -934,6 +934,64 @@ AXI and registers
        its victim ends only after the miss has answered its core, and flushes the line it installed
      - passes
 
+Timing sweeps
+-------------
+
+These tests move one request, release or link reset a cycle at a time across the window in
+which two events meet at the ports, so that a design change of one cycle in the XI egress, the
+snooper's view of the link, tracker admission or the fill path still lands on a case. Each
+checks at the ports that its offsets crossed the meeting, and fails if they did not. The quick
+forms in ``make test`` run the offsets around the meeting, and the ``.full`` forms of ``make
+test-long`` run every mode and offset.
+
+An XI watch in the testbench fails any XI for a line offered to a core whose fetch of that line,
+sent while it held no copy, has not yet had its last beat taken, because such an XI can only
+come from a later pass and so has overtaken the grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 54 16
+
+   * - test
+     - case
+     - status
+   * - ``xi_grant_sweep``, ``xi_grant_sweep.full``
+     - core A fetches a line and core B fetches it 0 to 23 cycles later: hit ``FETCH_EX`` after
+       ``FETCH_EX``, ``FETCH_EX`` after ``FETCH_RO`` (the early class), ``FETCH_RO`` after
+       ``FETCH_EX`` and a store (demote), a miss, and a hit and a miss with A's response port
+       held until 0 to 23 cycles after B; statuses, the holds that the order of the passes gives,
+       no XI ahead of A's grant, B's grant not before A took an invalidate of a read-only copy
+       and not before A acknowledged any other XI, copies and credits at each round's end
+     - passes (modes 1 and 5, offsets 5 to 9); every mode at every offset ran on an earlier
+       version of the test and met no overtaken grant, and the ``.full`` form was not run
+   * - ``admit_pair_sweep``, ``admit_pair_sweep.full``
+     - two cores transfer fetches of one line up to three cycles apart either way, hit and miss,
+       for ``FETCH_EX`` pairs and mixed pairs; one core's ``FETCH_RO`` and ``FETCH_EX`` of one
+       line 1 to 3 cycles apart, answered in request order; a fetch reusing the tag of the core's
+       outstanding miss 1 to 8 cycles after it, answered ``ERROR`` with one memory read and one
+       logged error; the transfer offsets seen at the ports must cover the sweep
+     - passes with the two pairs of ``FETCH_EX`` and mixed commands at offsets -2 to 2, the
+       fetches of one core and the reused tag; the quick form was cut to offsets -1 to 1 after
+       that run and not run again, and the ``.full`` form was not run
+   * - ``fill_xi_sweep``, ``fill_xi_sweep.full``
+     - with the links up, core A reads a line that die 1 sends as IM data, or whose poisoned
+       memory copy die 1 sends as home, while core B's ``FETCH_EX`` of another line sends A an XI
+       offered before and after the fill's first beat; then A takes a line exclusive from die 1
+       with its response port held and B's ``FETCH_EX`` of that line waits, with the release
+       swept over 0 to 11 cycles; data by the reference model, ``POISON`` for the poisoned fill,
+       the early class for B's grant, no XI ahead of A's grant, die 1's state afterwards. An XI
+       for another line and the fill's first beat never met in one cycle: the design offered the
+       XI 2 or more cycles ahead or 8 cycles after, and held the poisoned fill's XI 5 cycles
+     - passes with all three modes (offsets 1 to 11 and 0 to 11); the quick form was cut to the
+       IM and held modes after that run and not run again, and the ``.full`` form was not run
+   * - ``link_cut_sweep``, ``link_cut_sweep.full``
+     - die 1 sends four reads (two answered Miss at once, two taking a home snoop tracker) and
+       link 0 is reset with its enable set so that the first broadcast arrives 6 cycles before
+       to 6 cycles after the register write; after link init die 1 sends two more reads 0 to 3
+       cycles after its end is up; no message for a broadcast of the old link-up period reaches
+       die 1 after link init, every read ends Miss, and the lines read back from the cores
+     - not yet run to its end on the present version of the test
+
 Reset tests
 ===========
 
