@@ -990,7 +990,7 @@ come from a later pass and so has overtaken the grant.
        to 6 cycles after the register write; after link init die 1 sends two more reads 0 to 3
        cycles after its end is up; no message for a broadcast of the old link-up period reaches
        die 1 after link init, every read ends Miss, and the lines read back from the cores
-     - not yet run to its end on the present version of the test
+     - not yet run to its end (see the known-issues list); both forms are in ``make test-long``
 
 Reset tests
 ===========
