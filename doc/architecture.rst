@@ -48,10 +48,10 @@ Units
        cores. A fetch is not offered while an older store-class request of the same core to the
        same line is queued. On the way out it owns the response egress (two line slots per core and
        slice, and one fill slot per core and slice that the slice fills from its return bus) and
-       the XI output register per core. It will not take a slice's XI for a core while a
-       grant of that line to that core sits in the egress. An XI taken while that register is
-       empty is shown at the core port in the same cycle, and the register keeps it only if
-       the core does not accept it at once.
+       the XI output register per core, which drives the core's XI port. It will not take a
+       slice's XI for a core while a grant of that line to that core sits in the egress or
+       arrives from the pipeline. A fill of the line that takes its fill slot in the cycle of
+       the take keeps the XI in the register, not yet offered, until the fill has left.
    * - ``bl2_pipe``
      - One pass per cycle. Arbitrates seven pass classes (new request, store, re-pass, snoop, I/O,
        cast-out install, maintenance), compares the pass's line and victim against every active

@@ -231,6 +231,8 @@ module bl2_cif #(
       wire [SLICES-1:0] fill_drop;
       wire [SLICES-1:0] xi_valid;
       wire [SLICES-1:0] xi_hold;
+      wire [SLICES-1:0] xi_fill_hold;
+      wire [BL2_LINE_W-1:0] xi_port_line;
       wire [SLICES-1:0] xi_take;
       wire [SLICES-1:0] xi_dlv;
       wire [SLICES-1:0] xia_valid;
@@ -272,6 +274,7 @@ module bl2_cif #(
       end
 
       assign core_req_ready[c] = ready_q & ~req_hold;
+      assign core_xi_line[c*BL2_LINE_W+:BL2_LINE_W] = xi_port_line;
 
       bl2_cif_ingress #(
           .SLICES (SLICES),
@@ -362,7 +365,9 @@ module bl2_cif #(
           .rsp_free(rsp_free),
           .fill_free(fill_free),
           .xi_line(xi_out_line),
-          .xi_hold(xi_hold)
+          .xi_hold(xi_hold),
+          .xi_port_line(xi_port_line),
+          .xi_fill_hold(xi_fill_hold)
       );
 
       bl2_cif_xi #(
@@ -377,6 +382,7 @@ module bl2_cif #(
           .xi_kind(xi_out_kind),
           .xi_line(xi_out_line),
           .xi_hold(xi_hold),
+          .xi_fill_hold(xi_fill_hold),
           .xi_take(xi_take),
           .xi_dlv(xi_dlv),
           .xia_valid(xia_valid),
@@ -385,7 +391,7 @@ module bl2_cif #(
           .core_xi_ready(core_xi_ready[c]),
           .core_xi_id(core_xi_id[c*BL2_XI_ID_W+:BL2_XI_ID_W]),
           .core_xi_kind(core_xi_kind[c]),
-          .core_xi_line(core_xi_line[c*BL2_LINE_W+:BL2_LINE_W]),
+          .core_xi_line(xi_port_line),
           .core_xia_valid(core_xia_valid[c]),
           .core_xia_id(core_xia_id[c*BL2_XI_ID_W+:BL2_XI_ID_W]),
           .evt_valid(ack_evt_valid),

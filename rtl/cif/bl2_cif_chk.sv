@@ -30,8 +30,14 @@ module bl2_cif_chk #(
     input wire [SLICES*4-1:0] pipe_rsp_core,
     input wire [SLICES*3-1:0] pipe_rsp_status,
     input wire [SLICES-1:0] pipe_rsp_beat,
+    input wire [SLICES-1:0] pipe_rsp_last,
     input wire [SLICES*42-1:0] pipe_rsp_line,
     input wire [SLICES*CORES-1:0] cif_rsp_free,
+    input wire [SLICES-1:0] lfc_frsp_valid,
+    input wire [SLICES*4-1:0] lfc_frsp_core,
+    input wire [SLICES-1:0] lfc_frsp_beat,
+    input wire [SLICES*42-1:0] lfc_frsp_line,
+    input wire [SLICES*CORES-1:0] cif_frsp_free,
     input wire [SLICES*CORES-1:0] xi_out_valid,
     input wire [SLICES*42-1:0] xi_out_line,
     input wire [SLICES*CORES-1:0] cif_xi_take,
@@ -121,6 +127,38 @@ module bl2_cif_chk #(
     end
   end
 
+  // LINES IN EACH FILL SLOT
+  // A fill slot holds one line from its first beat until the free pulse after it left or was
+  // dropped.
+  bit fill_held[CORES][SLICES];
+  logic [41:0] fill_line[CORES][SLICES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CORES; c++) begin
+        for (int s = 0; s < SLICES; s++) fill_held[c][s] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < CORES; c++) begin
+        for (int s = 0; s < SLICES; s++) begin
+          if (cif_frsp_free[s*CORES+c]) fill_held[c][s] <= 1'b0;
+          if (lfc_frsp_valid[s] && !lfc_frsp_beat[s] && (int'(lfc_frsp_core[s*4+:4]) == c)) begin
+            fill_held[c][s] <= 1'b1;
+            fill_line[c][s] <= lfc_frsp_line[s*42+:42];
+          end
+        end
+      end
+    end
+  end
+
+  // An XI is newly offered when it was not shown and left untaken in the cycle before.
+  bit [CORES-1:0] xi_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) xi_kept <= '0;
+    else xi_kept <= core_xi_valid & ~core_xi_ready;
+  end
+
   // GRANTS WAITING IN EACH EGRESS
   // Lines of two-beat responses written by a slice and not yet freed back to it, per core.
   logic [41:0] grant_line[CORES][SLICES][$];
@@ -137,6 +175,25 @@ module bl2_cif_chk #(
     end else begin
       for (int c = 0; c < CORES; c++) begin
         for (int s = 0; s < SLICES; s++) begin
+          // A newly offered XI is checked against the grants and fill lines that arrived in
+          // earlier cycles and whose free pulse has not come, before this edge updates them.
+          if (core_xi_valid[c] && !xi_kept[c] && (int'(core_xi_id[c*6+4+:2]) == s)) begin
+            automatic logic [41:0] line = core_xi_line[c*42+:42];
+            automatic bit behind = 1'b0;
+            for (int k = cif_rsp_free[s*CORES+c] ? 1 : 0; k < grant_line[c][s].size(); k++) begin
+              if (grant_kept[c][s][k] && grant_line[c][s][k] == line) behind = 1'b1;
+            end
+            if (fill_held[c][s] && !cif_frsp_free[s*CORES+c] && fill_line[c][s] == line)
+              behind = 1'b1;
+            a_xi_offer_behind_grant :
+            assert (!behind)
+            else
+              $error(
+                  "bl2_cif: core %0d offered an XI from slice %0d for a line with a grant in its egress",
+                  c,
+                  s
+              );
+          end
           if (cif_rsp_free[s*CORES+c] && grant_line[c][s].size() > 0) begin
             void'(grant_line[c][s].pop_front());
             void'(grant_kept[c][s].pop_front());
@@ -163,6 +220,15 @@ module bl2_cif_chk #(
   genvar gc;
   genvar gs;
   generate
+    // The XI hold takes a response's two-beat flag for its grant status.
+    for (gs = 0; gs < SLICES; gs = gs + 1) begin : gen_grant_chk
+      a_grant_two_beats :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pipe_rsp_valid[gs] && !pipe_rsp_beat[gs] && is_line_status(pipe_rsp_status[gs*3+:3])
+          |-> !pipe_rsp_last[gs])
+      else $error("bl2_cif: slice %0d sent a grant as a one-beat response", gs);
+    end
+
     for (gc = 0; gc < CORES; gc = gc + 1) begin : gen_core_chk
       wire [SLICES-1:0] acks_routed;
 
@@ -369,8 +435,14 @@ bind bl2_cif bl2_cif_chk #(
     .pipe_rsp_core(pipe_rsp_core),
     .pipe_rsp_status(pipe_rsp_status),
     .pipe_rsp_beat(pipe_rsp_beat),
+    .pipe_rsp_last(pipe_rsp_last),
     .pipe_rsp_line(pipe_rsp_line),
     .cif_rsp_free(cif_rsp_free),
+    .lfc_frsp_valid(lfc_frsp_valid),
+    .lfc_frsp_core(lfc_frsp_core),
+    .lfc_frsp_beat(lfc_frsp_beat),
+    .lfc_frsp_line(lfc_frsp_line),
+    .cif_frsp_free(cif_frsp_free),
     .xi_out_valid(xi_out_valid),
     .xi_out_line(xi_out_line),
     .cif_xi_take(cif_xi_take),

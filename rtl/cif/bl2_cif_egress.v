@@ -39,7 +39,9 @@ module bl2_cif_egress #(
     rsp_free,
     fill_free,
     xi_line,
-    xi_hold
+    xi_hold,
+    xi_port_line,
+    xi_fill_hold
 );
 
   `include "bl2_defs.vh"
@@ -88,6 +90,8 @@ module bl2_cif_egress #(
   output wire [SLICES-1:0] fill_free;
   input wire [SLICES*BL2_LINE_W-1:0] xi_line;
   output wire [SLICES-1:0] xi_hold;
+  input wire [BL2_LINE_W-1:0] xi_port_line;  // line in the XI output register
+  output wire [SLICES-1:0] xi_fill_hold;
 
   // SOURCE HEADS
   wire [SRC-1:0] head_valid;
@@ -341,9 +345,16 @@ module bl2_cif_egress #(
       // not yet granted, so no later grant of it can be in those slots.
       assign fill_busy[s] = fill_used & (fill_opened | fill_release[s]);
 
+      // XI HOLD
+      // The take compares the offer with registered slot state and with a grant arriving from the
+      // pipeline, whose two-beat flag stands for its status because that status waits for the
+      // data check. Fill data arriving now comes too late in the cycle for the take, so a line
+      // that takes the fill slot in the cycle of the take holds the output register at its port
+      // instead.
       assign xi_hold[s] = (hold_match != {EGR_SLOTS{1'b0}}) |
-          (in_first & in_grant & (in_line == probe_line)) |
-          (fill_used & (fill_slot_line == probe_line)) | (fill_first & (fill_in_line == probe_line));
+          (in_first & ~rsp_last[s] & (in_line == probe_line)) |
+          (fill_used & (fill_slot_line == probe_line));
+      assign xi_fill_hold[s] = fill_used & (fill_slot_line == xi_port_line);
 
       assign head_valid[s] = used[rd_slot];
       assign head_pair[s] = pair[rd_slot];

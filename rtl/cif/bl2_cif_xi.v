@@ -11,6 +11,7 @@ module bl2_cif_xi #(
     xi_kind,
     xi_line,
     xi_hold,
+    xi_fill_hold,
     xi_take,
     xi_dlv,
     xia_valid,
@@ -42,6 +43,7 @@ module bl2_cif_xi #(
   input wire [SLICES-1:0] xi_kind;
   input wire [SLICES*BL2_LINE_W-1:0] xi_line;
   input wire [SLICES-1:0] xi_hold;
+  input wire [SLICES-1:0] xi_fill_hold;  // a fill slot holds the output register's line
   output wire [SLICES-1:0] xi_take;
   output wire [SLICES-1:0] xi_dlv;
   output wire [SLICES-1:0] xia_valid;
@@ -59,6 +61,7 @@ module bl2_cif_xi #(
 
   // OUTPUT REGISTER
   reg out_valid;
+  reg out_shown;  // offered at the port and not yet taken
   reg [SLICE_W-1:0] out_slice;
   reg [BL2_XI_SLOT_W-1:0] out_slot;
   reg out_kind;
@@ -66,7 +69,7 @@ module bl2_cif_xi #(
 
   wire deliver = core_xi_valid & core_xi_ready;
   wire take_any = (xi_take != {SLICES{1'b0}});
-  wire room = ~fence & (~out_valid | core_xi_ready);
+  wire room = ~fence & (~out_valid | deliver);
   wire [SLICES-1:0] offer = xi_valid & ~xi_hold;
   wire [SLICES-1:0] allowed;
   wire [SLICES-1:0] grant;
@@ -119,35 +122,44 @@ module bl2_cif_xi #(
     end
   end
 
-  // BYPASS
-  // An XI taken while the output register is empty is shown at the port in the same cycle. The
-  // register keeps it only when the core does not take it at once, so the port stays stable.
-  wire bypass = ~out_valid & take_any;
-  wire [SLICE_W-1:0] port_slice = out_valid ? out_slice : take_slice;
+  // PORT
+  // A fill of the same line that took its slot in the cycle of the take keeps the XI back until
+  // that line has left. Once offered, the XI stays at the port until the core takes it.
   wire [SLICE_FIELD_W-1:0] out_slice_field = {{(SLICE_FIELD_W - SLICE_W) {1'b0}}, out_slice};
-  wire [SLICE_FIELD_W-1:0] take_slice_field = {{(SLICE_FIELD_W - SLICE_W) {1'b0}}, take_slice};
-  assign core_xi_valid = (out_valid | bypass) & ~fence;
-  assign core_xi_id = out_valid ? {out_slice_field, out_slot} : {take_slice_field, take_slot};
-  assign core_xi_kind = out_valid ? out_kind : take_kind;
-  assign core_xi_line = out_valid ? out_line : take_line;
+  reg fill_ahead;
+  integer f;
+  always @(*) begin
+    fill_ahead = 1'b0;
+    for (f = 0; f < SLICES; f = f + 1) begin
+      if (out_slice == f[SLICE_W-1:0]) fill_ahead = xi_fill_hold[f];
+    end
+  end
+  assign core_xi_valid = out_valid & ~fence & (out_shown | ~fill_ahead);
+  assign core_xi_id = {out_slice_field, out_slot};
+  assign core_xi_kind = out_kind;
+  assign core_xi_line = out_line;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
+      out_shown <= 1'b0;
       out_slice <= {SLICE_W{1'b0}};
       out_slot  <= {BL2_XI_SLOT_W{1'b0}};
       out_kind  <= 1'b0;
       out_line  <= {BL2_LINE_W{1'b0}};
     end else if (fence) begin
       out_valid <= 1'b0;
-    end else if (take_any & ~(bypass & core_xi_ready)) begin
+      out_shown <= 1'b0;
+    end else if (take_any) begin
       out_valid <= 1'b1;
+      out_shown <= 1'b0;
       out_slice <= take_slice;
       out_slot  <= take_slot;
       out_kind  <= take_kind;
       out_line  <= take_line;
-    end else if (deliver) begin
-      out_valid <= 1'b0;
+    end else begin
+      if (deliver) out_valid <= 1'b0;
+      out_shown <= core_xi_valid & ~core_xi_ready;
     end
   end
 
@@ -179,7 +191,7 @@ module bl2_cif_xi #(
   integer j;
   always @(*) begin
     for (j = 0; j < SLICES; j = j + 1) begin
-      deliver_from[j] = deliver & (port_slice == j[SLICE_W-1:0]);
+      deliver_from[j] = deliver & (out_slice == j[SLICE_W-1:0]);
       ack_to[j] = ack_ok & (ack_slice == j[SLICE_FIELD_W-1:0]);
     end
   end

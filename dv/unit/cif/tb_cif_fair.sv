@@ -61,6 +61,7 @@ module tb_cif_fair;
       .xi_kind({XI_SLICES{1'b0}}),
       .xi_line({XI_SLICES{42'h123}}),
       .xi_hold({XI_SLICES{1'b0}}),
+      .xi_fill_hold({XI_SLICES{1'b0}}),
       .xi_take(xi_take),
       .xi_dlv(xi_dlv),
       .xia_valid(xia_valid),
@@ -168,6 +169,7 @@ module tb_cif_fair;
   wire [EGR_SLICES-1:0] rsp_free;
   wire [EGR_SLICES-1:0] fill_free;
   wire [EGR_SLICES-1:0] egr_xi_hold;
+  wire [EGR_SLICES-1:0] egr_xi_fill_hold;
 
   bl2_cif_egress #(
       .SLICES(EGR_SLICES),
@@ -209,7 +211,9 @@ module tb_cif_fair;
       .rsp_free(rsp_free),
       .fill_free(fill_free),
       .xi_line({EGR_SLICES{42'h3ff}}),
-      .xi_hold(egr_xi_hold)
+      .xi_hold(egr_xi_hold),
+      .xi_port_line(42'h3ff),
+      .xi_fill_hold(egr_xi_fill_hold)
   );
 
   // Slice 0 keeps its line slots full of two-beat grants. Slice 1 refills its fill slot as soon
