@@ -280,9 +280,8 @@ module bl2_cif_chk #(
       else $error("bl2_cif: core %0d ack routed to several slices", gc);
 
       a_ack_from_core :
-      assert property (@(posedge clk) disable iff (!rst_n) (acks_routed != '0) |-> $past(
-          core_xia_valid[gc]
-      ))
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (acks_routed != '0) |-> core_xia_valid[gc] && !ras_core_fence[gc])
       else $error("bl2_cif: core %0d ack routed without an ack at the port", gc);
 
       for (gs = 0; gs < SLICES; gs = gs + 1) begin : gen_slice_chk
@@ -332,9 +331,8 @@ module bl2_cif_chk #(
           );
 
         a_ack_slot :
-        assert property (@(posedge clk) disable iff (!rst_n) cif_xia_valid[gs*CORES+gc] |-> ($past(
-            core_xia_id[gc*6+:6]
-        ) == {gs[1:0], cif_xia_slot[(gs*CORES+gc)*4+:4]}))
+        assert property (@(posedge clk) disable iff (!rst_n) cif_xia_valid[gs*CORES+gc] |->
+            (core_xia_id[gc*6+:6] == {gs[1:0], cif_xia_slot[(gs*CORES+gc)*4+:4]}))
         else $error("bl2_cif: core %0d ack routed to slice %0d with another id", gc, gs);
 
         a_xi_take_fenced :

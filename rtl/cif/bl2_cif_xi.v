@@ -183,9 +183,9 @@ module bl2_cif_xi #(
   end
 
   // SLICE NOTICES
-  reg [SLICES-1:0] dlv_q;
-  reg [SLICES-1:0] routed_q;
-  reg [BL2_XI_SLOT_W-1:0] routed_slot_q;
+  // The delivery and the acknowledgment go to the slice in the cycle they happen at the port.
+  // This wins back the cycle that the output register adds to an XI's round trip, and makes
+  // these paths from the core's input ports into the XI engine.
   reg [SLICES-1:0] deliver_from;
   reg [SLICES-1:0] ack_to;
   integer j;
@@ -196,23 +196,9 @@ module bl2_cif_xi #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dlv_q <= {SLICES{1'b0}};
-      routed_q <= {SLICES{1'b0}};
-      routed_slot_q <= {BL2_XI_SLOT_W{1'b0}};
-    end else begin
-      dlv_q <= deliver_from;
-      routed_q <= ack_to;
-      if (ack_ok) routed_slot_q <= ack_slot;
-    end
-  end
-
-  assign xi_dlv = dlv_q;
-  // An ack taken in the cycle before a fence would reach the slice after its XI engine has
-  // already completed the fenced core, so it is dropped there.
-  assign xia_valid = routed_q & {SLICES{~fence}};
-  assign xia_slot = routed_slot_q;
+  assign xi_dlv = deliver_from;
+  assign xia_valid = ack_to;
+  assign xia_slot = ack_slot;
 
   // EVENT
   always @(posedge clk or negedge rst_n) begin

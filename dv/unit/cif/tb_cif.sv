@@ -662,45 +662,6 @@ module tb_cif;
       if (xi_offering[s] && xi_job[s][xi_offer_slot[s]].to_offer == '0) xi_offering[s] = 0;
     end
 
-    // XI delivery notices and routed acks
-    for (int s = 0; s < SLICES; s++) begin
-      for (int c = 0; c < CORES; c++) begin
-        if (cif_xi_dlv[s*CORES+c] != dlv_expect[s][c])
-          fail($sformatf(
-               "slice %0d core %0d delivery notice %0d, expected %0d",
-               s,
-               c,
-               cif_xi_dlv[s*CORES+c],
-               dlv_expect[s][c]
-               ));
-        dlv_expect[s][c] = 0;
-        if (fence[c]) ack_expect_valid[s][c] = 0;
-        if (cif_xia_valid[s*CORES+c] != ack_expect_valid[s][c]) begin
-          fail($sformatf(
-               "slice %0d core %0d routed ack %0d, expected %0d",
-               s,
-               c,
-               cif_xia_valid[s*CORES+c],
-               ack_expect_valid[s][c]
-               ));
-        end else if (ack_expect_valid[s][c]) begin
-          int slot = cif_xia_slot[(s*CORES+c)*4+:4];
-          if (slot != ack_expect_slot[s][c])
-            fail($sformatf(
-                 "core %0d ack routed with slot %0d, expected %0d", c, slot, ack_expect_slot[s][c]
-                 ));
-          else if (!xi_job[s][slot].to_ack[c])
-            fail($sformatf(
-                 "slice %0d slot %0d got an ack it did not wait for from core %0d", s, slot, c));
-          else begin
-            xi_job[s][slot].to_ack[c] = 0;
-            seen_ack_routed++;
-          end
-        end
-        ack_expect_valid[s][c] = 0;
-      end
-    end
-
     // acks sent by the cores in this cycle
     for (int c = 0; c < CORES; c++) begin
       if (core_xia_valid[c]) begin
@@ -743,6 +704,45 @@ module tb_cif;
           a.due = cycle + $urandom_range(1, 12);
           ack_due[c].push_back(a);
         end
+      end
+    end
+
+    // XI delivery notices and routed acks, in the cycle of the delivery and the ack
+    for (int s = 0; s < SLICES; s++) begin
+      for (int c = 0; c < CORES; c++) begin
+        if (cif_xi_dlv[s*CORES+c] != dlv_expect[s][c])
+          fail($sformatf(
+               "slice %0d core %0d delivery notice %0d, expected %0d",
+               s,
+               c,
+               cif_xi_dlv[s*CORES+c],
+               dlv_expect[s][c]
+               ));
+        dlv_expect[s][c] = 0;
+        if (fence[c]) ack_expect_valid[s][c] = 0;
+        if (cif_xia_valid[s*CORES+c] != ack_expect_valid[s][c]) begin
+          fail($sformatf(
+               "slice %0d core %0d routed ack %0d, expected %0d",
+               s,
+               c,
+               cif_xia_valid[s*CORES+c],
+               ack_expect_valid[s][c]
+               ));
+        end else if (ack_expect_valid[s][c]) begin
+          int slot = cif_xia_slot[(s*CORES+c)*4+:4];
+          if (slot != ack_expect_slot[s][c])
+            fail($sformatf(
+                 "core %0d ack routed with slot %0d, expected %0d", c, slot, ack_expect_slot[s][c]
+                 ));
+          else if (!xi_job[s][slot].to_ack[c])
+            fail($sformatf(
+                 "slice %0d slot %0d got an ack it did not wait for from core %0d", s, slot, c));
+          else begin
+            xi_job[s][slot].to_ack[c] = 0;
+            seen_ack_routed++;
+          end
+        end
+        ack_expect_valid[s][c] = 0;
       end
     end
 
