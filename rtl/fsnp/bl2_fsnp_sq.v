@@ -91,18 +91,13 @@ module bl2_fsnp_sq #(
   end
 
   // HEAD
-  // The head is kept in a register, and the head of the next cycle is also what the aborted
-  // flag below is computed from.
-  reg [ENTRY_W-1:0] head_next;
-
-  always @* begin
-    head_next = head_q;
-    if (do_pop) head_next = (do_push && (wr_ptr == rd_after)) ? wdata : entry[rd_after];
-    else if (do_push && (count_q == {CNT_W{1'b0}})) head_next = wdata;
-  end
+  // The head is kept in a register. Its next value with a pop and without one are formed apart
+  // from the pop, which comes late from the pipeline arbiter, and the pop picks one at the end.
+  wire [ENTRY_W-1:0] pop_head = (push && (wr_ptr == rd_after)) ? wdata : entry[rd_after];
+  wire [ENTRY_W-1:0] stay_head = (push && (count_q == {CNT_W{1'b0}})) ? wdata : head_q;
 
   always @(posedge clk) begin
-    head_q <= head_next;
+    head_q <= do_pop ? pop_head : stay_head;
   end
 
   assign head = head_q;
@@ -145,48 +140,66 @@ module bl2_fsnp_sq #(
   end
 
   // HEAD ABORTED FLAG
-  // The entry for the next head is read a cycle early, with this cycle's writes passed
-  // through, so that the pass issue only reads a flop.
-  wire [FB_RTAG_W-1:0] next_rtag = head_next[ENTRY_W-1-:FB_RTAG_W];
-  wire [TAG_W-1:0] next_tag = next_rtag[TAG_W-1:0];
-  wire [FB_SEQ_W-1:0] next_seq = head_next[ENTRY_W-FB_RTAG_W-1-:FB_SEQ_W];
-  reg next_valid;
-  reg [UPPER_W-1:0] next_upper;
-  reg [FB_SEQ_W-1:0] next_memo_seq;
+  // The entry for each candidate head is read a cycle early, with this cycle's writes passed
+  // through, so that the pass issue only reads a flop. Only the pop candidate can meet the clear
+  // of a taken head.
+  wire [ENTRY_W-1:0] cand_head[0:1];
+  wire [1:0] cand_clear = {link_up && !head_older, 1'b0};
+  wire [1:0] cand_aborted;
+  wire [1:0] cand_older;
 
-  always @* begin
-    next_valid = 1'b0;
-    next_upper = {UPPER_W{1'b0}};
-    next_memo_seq = {FB_SEQ_W{1'b0}};
-    for (i = 0; i < TAGS; i = i + 1) begin
-      if (next_tag == tag_of(i)) begin
-        next_valid = memo_valid_q[i];
-        next_upper = memo_upper_q[i];
-        next_memo_seq = memo_seq_q[i];
+  assign cand_head[0] = stay_head;
+  assign cand_head[1] = pop_head;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < 2; gc = gc + 1) begin : g_cand
+      wire [FB_RTAG_W-1:0] next_rtag = cand_head[gc][ENTRY_W-1-:FB_RTAG_W];
+      wire [TAG_W-1:0] next_tag = next_rtag[TAG_W-1:0];
+      wire [FB_SEQ_W-1:0] next_seq = cand_head[gc][ENTRY_W-FB_RTAG_W-1-:FB_SEQ_W];
+      reg next_valid;
+      reg [UPPER_W-1:0] next_upper;
+      reg [FB_SEQ_W-1:0] next_memo_seq;
+      integer k;
+
+      always @* begin
+        next_valid = 1'b0;
+        next_upper = {UPPER_W{1'b0}};
+        next_memo_seq = {FB_SEQ_W{1'b0}};
+        for (k = 0; k < TAGS; k = k + 1) begin
+          if (next_tag == tag_of(k)) begin
+            next_valid = memo_valid_q[k];
+            next_upper = memo_upper_q[k];
+            next_memo_seq = memo_seq_q[k];
+          end
+        end
+        if (abort_valid && (abort_tag == next_tag)) begin
+          next_valid = 1'b1;
+          next_upper = abort_rtag[FB_RTAG_W-1-:UPPER_W];
+          next_memo_seq = abort_seq;
+        end else if (cand_clear[gc] && (head_tag == next_tag)) begin
+          next_valid = 1'b0;
+        end
       end
-    end
-    if (abort_valid && (abort_tag == next_tag)) begin
-      next_valid = 1'b1;
-      next_upper = abort_rtag[FB_RTAG_W-1-:UPPER_W];
-      next_memo_seq = abort_seq;
-    end else if (take && (head_tag == next_tag)) begin
-      next_valid = 1'b0;
-    end
-  end
 
-  // A request aborted twice before its first snoop leaves the queue leaves the second attempt
-  // here, so the attempts up to 127 before it are dropped too.
-  wire [FB_SEQ_W-1:0] seq_behind = next_memo_seq - next_seq;
+      // A request aborted twice before its first snoop leaves the queue leaves the second
+      // attempt here, so the attempts up to 127 before it are dropped too.
+      wire [FB_SEQ_W-1:0] seq_behind = next_memo_seq - next_seq;
+      wire next_match = link_up && next_valid &&
+          (next_upper == next_rtag[FB_RTAG_W-1-:UPPER_W]);
 
-  wire next_match = link_up && next_valid && (next_upper == next_rtag[FB_RTAG_W-1-:UPPER_W]);
+      assign cand_aborted[gc] = next_match && !seq_behind[FB_SEQ_W-1];
+      assign cand_older[gc] = cand_aborted[gc] && (seq_behind != {FB_SEQ_W{1'b0}});
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_aborted <= 1'b0;
       head_older <= 1'b0;
     end else begin
-      head_aborted <= next_match && !seq_behind[FB_SEQ_W-1];
-      head_older <= next_match && !seq_behind[FB_SEQ_W-1] && (seq_behind != {FB_SEQ_W{1'b0}});
+      head_aborted <= do_pop ? cand_aborted[1] : cand_aborted[0];
+      head_older <= do_pop ? cand_older[1] : cand_older[0];
     end
   end
 
