@@ -301,7 +301,9 @@ module bl2_fsnp_co #(
   wire dat_write = (dat_match != {SLOTS{1'b0}});
 
   // REJECTED COMMANDS
-  // With every slot taken the cast-out is refused at once, and its answer waits here.
+  // With every slot taken the cast-out is refused at once, and its answer waits here. A command
+  // is only taken with room here, so the push is masked by the full flag to keep the queue's pop,
+  // which waits for the answer sender, off the write enables.
   wire [REJ_W-1:0] rej_head;
   wire rej_pop;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -314,7 +316,7 @@ module bl2_fsnp_co #(
   ) u_reject (
       .clk(clk),
       .rst_n(rst_n),
-      .push(in_reject),
+      .push(in_reject && !rej_full),
       .wdata({
         in_link,
         in_data[B1_LINE_LSB+:FB_LOW_ADR_W],
