@@ -42,6 +42,8 @@ local: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv f
 remote: read_slang -U SYNTHESIS -D FORMAL -F rtl/bl2_mp.f formal/bl2_coh_chk.sv formal/bl2_coh_mon.sv formal/bl2_rsp_chk.sv formal/bl2_formal_top.sv --top bl2_formal_top -G OPENING=40 -G REMOTE=1
 remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_up
 remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_up remote_up_q
+remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_up_next
+remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_up_next remote_up_next
 remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r1_ready
 remote: connect -set u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r1_ready remote_r1_ready
 remote: connect -unset u_dut.u_die.g_fabric.g_link[0].u_link.lnk_r2_ready

@@ -432,6 +432,7 @@ module bl2_formal_top #(
   wire remote_r1_ready = remote_up_q && (pend_count_q != PEND[3:0]) && (opening || any_remote_ready);
   wire [R2_PAY_W-1:0] remote_answer;
   wire remote_r2_ready = remote_up_q;
+  wire remote_up_next = remote_up_q || ((REMOTE != 0) && !apb_busy);  // for the snoopers' copies
   wire [2:0] remote_r2_dlv_type = R2_PRESP;
   wire [R2_PAY_W-1:0] remote_r2_dlv_data = pend_q[pend_head_q];
 

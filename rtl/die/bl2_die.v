@@ -311,6 +311,7 @@ module bl2_die #(
   wire [SLICES-1:0]             slc_rsv_done;
 
   wire [LINK_PORTS-1:0] lnk_up;
+  wire [LINK_PORTS-1:0] lnk_up_next;  // lnk_up of the next cycle, for the snoopers' copies
   wire [LINK_PORTS-1:0] lnk_credit_hold;  // re-init after lost credits, broadcasts held
   wire [LINK_PORTS-1:0] lnk_credit_fail;
 
@@ -842,6 +843,7 @@ module bl2_die #(
           .fab_r2_dlv_ready(sl_r2_dlv_ready[s*LINK_PORTS+:LINK_PORTS]),
           .lnk_tag_drop(sl_tag_drop[s*LINK_PORTS+:LINK_PORTS]),
           .lnk_up(lnk_up),
+          .lnk_up_next(lnk_up_next),
           .lnk_credit_hold(lnk_credit_hold),
           .slice_evt_valid(evt_valid[(EVT_SLICE_BASE+s*SLICE_EVTS)+:SLICE_EVTS]),
           .slice_evt_unit(evt_unit[(EVT_SLICE_BASE+s*SLICE_EVTS)*4+:SLICE_EVTS*4]),
@@ -1018,6 +1020,7 @@ module bl2_die #(
             .ras_replay_limit(ras_replay_limit),
             .ras_stall_limit(ras_link_stall),
             .lnk_up(lnk_up[l]),
+            .lnk_up_next(lnk_up_next[l]),
             .lnk_tx_r1_valid(lnk_tx_r1_valid[l]),
             .lnk_tx_r1_hdr(lnk_tx_r1_hdr[l*FH_W+:FH_W]),
             .lnk_tx_r1_data(lnk_tx_r1_data[l*BL2_BEAT_W+:BL2_BEAT_W]),
@@ -1069,6 +1072,7 @@ module bl2_die #(
                                lnk_co_loss};
       /* verilator lint_on UNUSEDSIGNAL */
       assign lnk_up = 1'b0;
+      assign lnk_up_next = 1'b0;
       assign lnk_credit_hold = 1'b0;
       assign lnk_credit_fail = 1'b0;
       assign lk_r1_ready = {SLICES{1'b0}};

@@ -99,7 +99,7 @@ module bl2_fsnp #(
     fsnp_evt_code,
     fsnp_evt_addr,
     fsnp_evt_syndrome,
-    lnk_up,
+    lnk_up_next,
     ras_to_cresp,
     ras_to_snp,
     ras_query_limit,
@@ -234,7 +234,7 @@ module bl2_fsnp #(
   output wire [7:0] fsnp_evt_code;
   output wire [BL2_PA_W-1:0] fsnp_evt_addr;
   output wire [15:0] fsnp_evt_syndrome;
-  input wire [LW-1:0] lnk_up;
+  input wire [LW-1:0] lnk_up_next;  // link up in the next cycle
   input wire [BL2_TO_W-1:0] ras_to_cresp;
   input wire [BL2_TO_W-1:0] ras_to_snp;
   input wire [BL2_LIMITS_FIELD_W-1:0] ras_query_limit;
@@ -341,6 +341,29 @@ module bl2_fsnp #(
   wire [LW-1:0] tx_last;
   wire [SNP_TRK-1:0] tx_owns;
 
+  // LINK UP COPIES
+  // Each part reads a copy of its own, loaded from the link's next state, so the copies equal
+  // the link's up state in every cycle without its wide fan-out over the die. They are marked
+  // keep because synthesis would otherwise join the equal copies of all slices into one.
+  (* keep *) reg [LW-1:0] intake_up_q;
+  (* keep *) reg [LW-1:0] pass_up_q;
+  (* keep *) reg [LW-1:0] trk_up_q;
+  (* keep *) reg [LW-1:0] send_up_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_up_q <= {LW{1'b0}};
+      pass_up_q <= {LW{1'b0}};
+      trk_up_q <= {LW{1'b0}};
+      send_up_q <= {LW{1'b0}};
+    end else begin
+      intake_up_q <= lnk_up_next;
+      pass_up_q <= lnk_up_next;
+      trk_up_q <= lnk_up_next;
+      send_up_q <= lnk_up_next;
+    end
+  end
+
   bl2_fsnp_intake #(
       .CORES(CORES),
       .LINKS(LINKS),
@@ -355,7 +378,7 @@ module bl2_fsnp #(
       .mux_r1_dlv_type(mux_r1_dlv_type),
       .mux_r1_dlv_data(mux_r1_dlv_data),
       .mux_snp_r1_dlv_valid(mux_snp_r1_dlv_valid),
-      .lnk_up(lnk_up),
+      .lnk_up(intake_up_q),
       .sq_pop(sq_pop),
       .co_r1_ready(co_r1_ready),
       .out_push(out_push),
@@ -404,7 +427,7 @@ module bl2_fsnp #(
       .freq_hold_open(freq_hold_open),
       .freq_hold_line(freq_hold_line),
       .freq_hold_fv(freq_hold_fv),
-      .lnk_up(lnk_up),
+      .lnk_up(pass_up_q),
       .sq_empty(sq_empty),
       .sq_head(sq_head),
       .sq_head_aborted(sq_head_aborted),
@@ -492,7 +515,7 @@ module bl2_fsnp #(
       .mux_r2_dlv_type(mux_r2_dlv_type),
       .mux_r2_dlv_data(mux_r2_dlv_data),
       .mux_snp_r2_dlv_valid(mux_snp_r2_dlv_valid),
-      .lnk_up(lnk_up),
+      .lnk_up(trk_up_q),
       .ras_to_cresp(ras_to_cresp),
       .ras_to_snp(ras_to_snp),
       .ras_query_limit(ras_query_limit),
@@ -622,7 +645,7 @@ module bl2_fsnp #(
       .home_rdat_beat(home_rdat_beat),
       .home_rdat_data(home_rdat_data),
       .mux_snp_r1_ready(mux_snp_r1_ready),
-      .lnk_up(lnk_up),
+      .lnk_up(send_up_q),
       .out_room(out_room),
       .res_queue(res_queue),
       .tst_all(tst_all),

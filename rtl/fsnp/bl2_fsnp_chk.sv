@@ -12,6 +12,7 @@ module bl2_fsnp_chk #(
     input wire [LW*256-1:0] snp_r1_data,
     input wire [LW-1:0] mux_snp_r1_ready,
     input wire [LW-1:0] lnk_up,
+    input wire [LW*3-1:0] lnk_up_copies,  // the other parts' copies of lnk_up
     input wire [LW-1:0] snp_r2_valid,
     input wire [LW-1:0] snp_r1_dlv_ready,
     input wire [LW-1:0] snp_r2_dlv_ready,
@@ -223,6 +224,11 @@ module bl2_fsnp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !dup_line)
   else $error("bl2_fsnp: two snoop trackers hold one line");
 
+  // LINK UP COPIES
+  a_up_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) lnk_up_copies == {3{lnk_up}})
+  else $error("bl2_fsnp: the parts' copies of link up differ");
+
 endmodule
 
 bind bl2_fsnp bl2_fsnp_chk #(
@@ -237,7 +243,8 @@ bind bl2_fsnp bl2_fsnp_chk #(
     .snp_r1_valid(snp_r1_valid),
     .snp_r1_data(snp_r1_data),
     .mux_snp_r1_ready(mux_snp_r1_ready),
-    .lnk_up(lnk_up),
+    .lnk_up(pass_up_q),
+    .lnk_up_copies({intake_up_q, trk_up_q, send_up_q}),
     .snp_r2_valid(snp_r2_valid),
     .snp_r1_dlv_ready(snp_r1_dlv_ready),
     .snp_r2_dlv_ready(snp_r2_dlv_ready),

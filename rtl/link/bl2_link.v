@@ -13,6 +13,7 @@ module bl2_link #(
     ras_replay_limit,
     ras_stall_limit,
     lnk_up,
+    lnk_up_next,
     lnk_tx_r1_valid,
     lnk_tx_r1_hdr,
     lnk_tx_r1_data,
@@ -78,6 +79,7 @@ module bl2_link #(
   input wire [7:0] ras_replay_limit;
   input wire [15:0] ras_stall_limit;
   output wire lnk_up;
+  output wire lnk_up_next;  // lnk_up of the next cycle
 
   output wire lnk_tx_r1_valid;
   output wire [FH_W-1:0] lnk_tx_r1_hdr;
@@ -230,6 +232,7 @@ module bl2_link #(
   end
 
   assign lnk_up = link_up;
+  assign lnk_up_next = r1_up_next & r2_up_next;
 
   // RE-INIT AFTER LOST CREDITS
   // Both ends mark their INIT flits until the link is up again, and the die holds its broadcasts

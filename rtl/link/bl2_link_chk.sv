@@ -6,6 +6,7 @@ module bl2_link_chk #(
     input wire rst_n,
     input wire go,
     input wire lnk_up,
+    input wire lnk_up_next,
     input wire pair_up,  // the receive pairing's copy of lnk_up
     input wire lnk_tx_r1_valid,
     input wire lnk_tx_r2_valid,
@@ -423,6 +424,11 @@ module bl2_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pair_up == lnk_up)
   else $error("bl2_link: the pairing's copy of link up differs from link up");
 
+  // The slices keep copies of link up loaded from lnk_up_next.
+  a_up_next :
+  assert property (@(posedge clk) disable iff (!rst_n) lnk_up == $past(lnk_up_next))
+  else $error("bl2_link: link up differs from the last cycle's lnk_up_next");
+
 endmodule
 
 bind bl2_link bl2_link_chk #(
@@ -432,6 +438,7 @@ bind bl2_link bl2_link_chk #(
     .rst_n(rst_n),
     .go(go),
     .lnk_up(lnk_up),
+    .lnk_up_next(lnk_up_next),
     .lnk_tx_r1_valid(lnk_tx_r1_valid),
     .lnk_tx_r2_valid(lnk_tx_r2_valid),
     .fab_r1_valid(fab_r1_valid),

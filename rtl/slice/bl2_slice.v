@@ -144,6 +144,7 @@ module bl2_slice #(
     fab_r2_dlv_ready,
     lnk_tag_drop,
     lnk_up,
+    lnk_up_next,
     lnk_credit_hold,
     slice_evt_valid,
     slice_evt_unit,
@@ -310,6 +311,7 @@ module bl2_slice #(
   output wire [LINKS_W-1:0] fab_r2_dlv_ready;
   input wire [LINKS_W-1:0] lnk_tag_drop;  // oldest data tag of the link dropped
   input wire [LINKS_W-1:0] lnk_up;
+  input wire [LINKS_W-1:0] lnk_up_next;  // lnk_up of the next cycle
   input wire [LINKS_W-1:0] lnk_credit_hold;  // re-init after lost credits, broadcasts held
   output wire [EVT_PORTS-1:0] slice_evt_valid;
   output wire [EVT_PORTS*4-1:0] slice_evt_unit;
@@ -1644,7 +1646,7 @@ module bl2_slice #(
           .fsnp_evt_code(fsnp_evt_code),
           .fsnp_evt_addr(fsnp_evt_addr),
           .fsnp_evt_syndrome(fsnp_evt_syndrome),
-          .lnk_up(lnk_up),
+          .lnk_up_next(lnk_up_next),
           .ras_to_cresp(ras_to_cresp),
           .ras_to_snp(ras_to_snp),
           .ras_query_limit(ras_query_limit),
@@ -1763,6 +1765,7 @@ module bl2_slice #(
         lnk_r2_dlv_data,
         lnk_tag_drop,
         lnk_up,
+        lnk_up_next,
         lnk_credit_hold,
         fsnp_wb_ready,
         home_cow_ready,
