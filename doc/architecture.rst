@@ -480,7 +480,9 @@ Beside each link's queue the snooper keeps one entry per requester tag of that l
 finds no tracker writes the entry of its tag. The queue keeps its head in a register and reads the
 entry for the next head a cycle early, with that cycle's writes passed through, so the pass issue
 sees a registered flag that drops the head without a pass. The head itself now comes from a flop
-and not through the queue's read multiplexer, so the pass issue gains only that flag.
+and not through the queue's read multiplexer, so the pass issue gains only that flag. The entry
+is read for both possible next heads, the one after a pop and the one without, and the pop,
+which comes late from the pipeline arbiter, only picks between the two flags.
 
 A snoop already taken for its pass is checked beside the eight flight slots that carry it from P0
 to its P4 result. Each slot keeps an aborted flag, set by an ``ABORT`` that finds no tracker and
