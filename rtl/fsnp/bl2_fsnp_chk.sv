@@ -13,6 +13,10 @@ module bl2_fsnp_chk #(
     input wire [LW-1:0] mux_snp_r1_ready,
     input wire [LW-1:0] lnk_up,
     input wire [LW*3-1:0] lnk_up_copies,  // the other parts' copies of lnk_up
+    input wire res_flight,  // a snoop-queue pass result
+    input wire [2:0] res_flight_slot,
+    input wire [2:0] res_slot_q,  // the oldest slot in flight
+    input wire res_entry_same,  // the early read of the result's entry matches its slot
     input wire [LW-1:0] snp_r2_valid,
     input wire [LW-1:0] snp_r1_dlv_ready,
     input wire [LW-1:0] snp_r2_dlv_ready,
@@ -224,6 +228,17 @@ module bl2_fsnp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !dup_line)
   else $error("bl2_fsnp: two snoop trackers hold one line");
 
+  // QUEUE RESULT ORDER
+  // The pass issue reads a queue result's entry a cycle early from the oldest slot in flight.
+  a_result_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) res_flight |-> res_flight_slot == res_slot_q)
+  else $error("bl2_fsnp: queue result for flight slot %0d, oldest in flight is %0d", res_flight_slot,
+              res_slot_q);
+
+  a_result_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) res_flight |-> res_entry_same)
+  else $error("bl2_fsnp: early read of flight slot %0d differs from the slot", res_flight_slot);
+
   // LINK UP COPIES
   a_up_copies :
   assert property (@(posedge clk) disable iff (!rst_n) lnk_up_copies == {3{lnk_up}})
@@ -245,6 +260,10 @@ bind bl2_fsnp bl2_fsnp_chk #(
     .mux_snp_r1_ready(mux_snp_r1_ready),
     .lnk_up(pass_up_q),
     .lnk_up_copies({intake_up_q, trk_up_q, send_up_q}),
+    .res_flight(pipe_res_valid && (pipe_res_class == PC_SNOOP) && pipe_res_trk[5]),
+    .res_flight_slot(pipe_res_trk[2:0]),
+    .res_slot_q(u_pass.res_slot_q),
+    .res_entry_same(u_pass.res_entry_q == u_pass.flight_q[pipe_res_trk[2:0]]),
     .snp_r2_valid(snp_r2_valid),
     .snp_r1_dlv_ready(snp_r1_dlv_ready),
     .snp_r2_dlv_ready(snp_r2_dlv_ready),

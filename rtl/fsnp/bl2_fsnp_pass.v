@@ -80,7 +80,7 @@ module bl2_fsnp_pass #(
   input wire pipe_res_valid;
   input wire [2:0] pipe_res_class;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [BL2_TRK_ID_W-1:0] pipe_res_trk;  // queue passes carry their flight slot only
+  input wire [BL2_TRK_ID_W-1:0] pipe_res_trk;  // queue results come in grant order
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [3:0] pipe_res_code;
   input wire [BL2_STATE_W-1:0] pipe_res_state;
@@ -204,9 +204,27 @@ module bl2_fsnp_pass #(
   end
 
   // PASS RESULT AND PARTIAL RESPONSE
-  wire [FL_W-1:0] res_slot = pipe_res_trk[FL_W-1:0];
-  wire [SQ_W-1:0] res_entry = flight_q[res_slot];
-  wire res_aborted = flight_aborted_q[res_slot] || abort_hit[res_slot];
+  // The pipeline returns every pass four cycles after its grant, so queue results come back in
+  // grant order. The oldest slot in flight is therefore the next result's, and its entry is
+  // read into a register ahead of the result, which keeps the slot decode and the flight
+  // multiplexer out of the conflict compares.
+  reg [FL_W-1:0] res_slot_q;
+  reg [SQ_W-1:0] res_entry_q;
+  wire [FL_W-1:0] res_slot_next = res_slot_q + {{(FL_W - 1) {1'b0}}, res_flight};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) res_slot_q <= {FL_W{1'b0}};
+    else res_slot_q <= res_slot_next;
+  end
+
+  always @(posedge clk) begin
+    res_entry_q <= (queue_grant && (flight_ptr_q == res_slot_next)) ? sq_head :
+        flight_q[res_slot_next];
+  end
+
+  wire [SQ_W-1:0] res_entry = res_entry_q;
+  wire res_aborted = flight_aborted_q[res_slot_q] ||
+      (abort_valid && (res_entry_q[SQ_W-1-:KEY_W] == abort_key));
   assign res_queue = res_flight && !res_aborted;
   assign res_line = res_entry[BL2_LINE_W-1:0];
   wire [3:0] res_flags = res_entry[BL2_LINE_W+:4];
