@@ -491,6 +491,8 @@ with the queue head, and in the result cycle the match of the result's own slot 
 A flagged result sends no partial response, takes no tracker and marks no local request lost.
 That result-cycle match puts the combined-response decision (the compare with the 16 trackers
 that makes an ``ABORT`` untracked) in front of the tracker take.
+Queue results come back in grant order, because every pass reaches P4 four cycles after its
+grant, so the entry of the oldest slot is read into a register a cycle ahead of its result.
 
 Both units are wrappers of parts split by function. The tracker and cast-out arrays pass between
 the parts as flat buses, and the sizes, states and shared functions of each unit are in
