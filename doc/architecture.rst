@@ -483,7 +483,9 @@ Beside each link's queue the snooper keeps one entry per requester tag of that l
 finds no tracker writes the entry of its tag. The queue keeps its head in a register and reads the
 entry for the next head a cycle early, with that cycle's writes passed through, so the pass issue
 sees a registered flag that drops the head without a pass. The head itself now comes from a flop
-and not through the queue's read multiplexer, so the pass issue gains only that flag.
+and not through the queue's read multiplexer, so the pass issue gains only that flag. The entry
+is read for both possible next heads, the one after a pop and the one without, and the pop,
+which comes late from the pipeline arbiter, only picks between the two flags.
 
 A snoop already taken for its pass is checked beside the eight flight slots that carry it from P0
 to its P4 result. Each slot keeps an aborted flag, set by an ``ABORT`` that finds no tracker and
@@ -492,6 +494,8 @@ with the queue head, and in the result cycle the match of the result's own slot 
 A flagged result sends no partial response, takes no tracker and marks no local request lost.
 That result-cycle match puts the combined-response decision (the compare with the 16 trackers
 that makes an ``ABORT`` untracked) in front of the tracker take.
+Queue results come back in grant order, because every pass reaches P4 four cycles after its
+grant, so the entry of the oldest slot is read into a register a cycle ahead of its result.
 
 Both units are wrappers of parts split by function. The tracker and cast-out arrays pass between
 the parts as flat buses, and the sizes, states and shared functions of each unit are in
