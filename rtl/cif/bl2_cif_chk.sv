@@ -245,6 +245,39 @@ module bl2_cif_chk #(
             !gen_core[gc].u_ingress.gen_slice[gs].st_used[gen_core[gc].u_ingress.gen_slice[gs].st_wr])
         else $error("bl2_cif: core %0d slice %0d store queue overflow", gc, gs);
 
+        // ingress heads, held in registers of their own
+        logic st_head_ok;
+        logic fch_head_ok;
+
+        always_comb begin
+          automatic logic st_used = gen_core[gc].u_ingress.gen_slice[gs].st_used[
+              gen_core[gc].u_ingress.gen_slice[gs].st_rd];
+          automatic logic fch_used = gen_core[gc].u_ingress.gen_slice[gs].fch_used[
+              gen_core[gc].u_ingress.gen_slice[gs].fch_rd];
+          automatic logic fch_free = gen_core[gc].u_ingress.gen_slice[gs].fch_after[
+              gen_core[gc].u_ingress.gen_slice[gs].fch_rd] == '0;
+          st_head_ok = (gen_core[gc].u_ingress.gen_slice[gs].st_head_valid_q == st_used) &&
+              (!st_used || (gen_core[gc].u_ingress.gen_slice[gs].st_head_q == {
+            gen_core[gc].u_ingress.gen_slice[gs].st_entry_ctl[
+                gen_core[gc].u_ingress.gen_slice[gs].st_rd],
+            gen_core[gc].u_ingress.gen_slice[gs].st_entry_line[
+                gen_core[gc].u_ingress.gen_slice[gs].st_rd]
+          }));
+          fch_head_ok = (gen_core[gc].u_ingress.gen_slice[gs].fch_head_valid_q ==
+                         (fch_used && fch_free)) && (!fch_used ||
+              (gen_core[gc].u_ingress.gen_slice[gs].fch_head_q ==
+               gen_core[gc].u_ingress.gen_slice[gs].fch_entry[
+                   gen_core[gc].u_ingress.gen_slice[gs].fch_rd]));
+        end
+
+        a_store_head :
+        assert property (@(posedge clk) disable iff (!rst_n) st_head_ok)
+        else $error("bl2_cif: core %0d slice %0d store head register differs from its queue", gc, gs);
+
+        a_fetch_head :
+        assert property (@(posedge clk) disable iff (!rst_n) fch_head_ok)
+        else $error("bl2_cif: core %0d slice %0d fetch head register differs from its queue", gc, gs);
+
         // egress slots
         a_slot_overflow :
         assert property (@(posedge clk) disable iff (!rst_n)

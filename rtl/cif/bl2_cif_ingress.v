@@ -59,7 +59,9 @@ module bl2_cif_ingress #(
   localparam integer ST_PTR_W = (ST_DEPTH > 1) ? $clog2(ST_DEPTH) : 1;
   localparam integer CRD_MAX = (FCH_DEPTH > ST_DEPTH) ? FCH_DEPTH : ST_DEPTH;
   localparam integer CRD_W = $clog2(CRD_MAX + 1);
-  localparam integer ST_ENTRY_W = BL2_CMD_W + BL2_TAG_W + 1 + BL2_BEAT_BYTES + BL2_BEAT_W;
+  localparam integer ST_ENTRY_W = BL2_BEAT_BYTES + BL2_BEAT_W;
+  localparam integer ST_CTL_W = BL2_CMD_W + BL2_TAG_W + 1;
+  localparam integer FCH_ENTRY_W = BL2_CMD_W + BL2_TAG_W + BL2_LINE_W;
   localparam integer TAGS = 1 << BL2_TAG_W;
 
   localparam integer ANSWER_DEPTH = SLICES * (FCH_DEPTH + ST_DEPTH);
@@ -275,6 +277,7 @@ module bl2_cif_ingress #(
       reg [ST_PTR_W-1:0] st_wr;
       reg [ST_PTR_W-1:0] st_rd;
       reg [ST_ENTRY_W-1:0] st_entry[0:ST_DEPTH-1];
+      reg [ST_CTL_W-1:0] st_entry_ctl[0:ST_DEPTH-1];
       reg [BL2_LINE_W-1:0] st_entry_line[0:ST_DEPTH-1];
       wire st_push = push_store & here;
       wire st_take = st_pop[s] & st_used[st_rd];
@@ -287,7 +290,8 @@ module bl2_cif_ingress #(
 
       always @(posedge clk) begin
         if (st_push) begin
-          st_entry[st_wr] <= {req_cmd, req_tag, req_addr[5], req_mask, req_data};
+          st_entry[st_wr] <= {req_mask, req_data};
+          st_entry_ctl[st_wr] <= {req_cmd, req_tag, req_addr[5]};
           st_entry_line[st_wr] <= req_line;
         end
       end
@@ -309,14 +313,41 @@ module bl2_cif_ingress #(
         end
       end
 
+      // store-class head
+      // The fields that the slice's pass arbiter decides on are held in registers that are
+      // loaded with the entry the read pointer names next cycle, because the select by the read
+      // pointer itself is too slow in front of that arbiter. Only the beat goes through it.
+      localparam integer ST_HEAD_W = ST_CTL_W + BL2_LINE_W;
+
+      wire [ST_PTR_W-1:0] st_rd_step = (st_rd == ST_PTR_LAST) ? {ST_PTR_W{1'b0}} : st_rd + 1'b1;
+      wire [ST_HEAD_W-1:0] st_in_head = {req_cmd, req_tag, req_addr[5], req_line};
+      wire st_stay_push = st_push & (st_wr == st_rd);
+      wire st_step_push = st_push & (st_wr == st_rd_step);
+      wire st_stay_valid = st_used[st_rd] | st_stay_push;
+      wire st_step_valid = (st_used[st_rd_step] & (st_rd_step != st_rd)) | st_step_push;
+      reg st_head_valid_q;
+      reg [ST_HEAD_W-1:0] st_head_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) st_head_valid_q <= 1'b0;
+        else st_head_valid_q <= st_take ? st_step_valid : st_stay_valid;
+      end
+
+      always @(posedge clk) begin
+        if (st_take) begin
+          st_head_q <= st_step_push ? st_in_head :
+              {st_entry_ctl[st_rd_step], st_entry_line[st_rd_step]};
+        end else begin
+          st_head_q <= st_stay_push ? st_in_head : {st_entry_ctl[st_rd], st_entry_line[st_rd]};
+        end
+      end
+
       wire [ST_ENTRY_W-1:0] st_head = st_entry[st_rd];
-      assign st_valid[s] = st_used[st_rd];
+      assign st_valid[s] = st_head_valid_q;
       assign st_data[s*BL2_BEAT_W+:BL2_BEAT_W] = st_head[BL2_BEAT_W-1:0];
       assign st_mask[s*BL2_BEAT_BYTES+:BL2_BEAT_BYTES] = st_head[BL2_BEAT_W+:BL2_BEAT_BYTES];
-      assign st_half[s] = st_head[BL2_BEAT_W+BL2_BEAT_BYTES];
-      assign st_line[s*BL2_LINE_W+:BL2_LINE_W] = st_entry_line[st_rd];
-      assign st_tag[s*BL2_TAG_W+:BL2_TAG_W] = st_head[ST_ENTRY_W-BL2_CMD_W-1-:BL2_TAG_W];
-      assign st_cmd[s*BL2_CMD_W+:BL2_CMD_W] = st_head[ST_ENTRY_W-1-:BL2_CMD_W];
+      assign {st_cmd[s*BL2_CMD_W+:BL2_CMD_W], st_tag[s*BL2_TAG_W+:BL2_TAG_W], st_half[s],
+              st_line[s*BL2_LINE_W+:BL2_LINE_W]} = st_head_q;
 
       // fetch-class queue
       // Each fetch remembers which queued store-class slots of the same line are older than
@@ -324,7 +355,7 @@ module bl2_cif_ingress #(
       reg [FCH_DEPTH-1:0] fch_used;
       reg [FCH_PTR_W-1:0] fch_wr;
       reg [FCH_PTR_W-1:0] fch_rd;
-      reg [BL2_CMD_W+BL2_TAG_W+BL2_LINE_W-1:0] fch_entry[0:FCH_DEPTH-1];
+      reg [FCH_ENTRY_W-1:0] fch_entry[0:FCH_DEPTH-1];
       reg [ST_DEPTH-1:0] fch_after[0:FCH_DEPTH-1];
       wire fch_push = push_fetch & here;
       wire fch_take = fch_pop[s] & fch_used[fch_rd];
@@ -359,11 +390,38 @@ module bl2_cif_ingress #(
         end
       end
 
-      wire [BL2_CMD_W+BL2_TAG_W+BL2_LINE_W-1:0] fch_head = fch_entry[fch_rd];
-      assign fch_valid[s] = fch_used[fch_rd] & (fch_after[fch_rd] == {ST_DEPTH{1'b0}});
-      assign fch_line[s*BL2_LINE_W+:BL2_LINE_W] = fch_head[BL2_LINE_W-1:0];
-      assign fch_tag[s*BL2_TAG_W+:BL2_TAG_W] = fch_head[BL2_LINE_W+:BL2_TAG_W];
-      assign fch_cmd[s*BL2_CMD_W+:BL2_CMD_W] = fch_head[BL2_LINE_W+BL2_TAG_W+:BL2_CMD_W];
+      // fetch-class head
+      // The head is held in registers in the same way, and its valid flag already leaves out
+      // the older stores that go this cycle.
+      wire [FCH_PTR_W-1:0] fch_rd_step = (fch_rd == FCH_PTR_LAST) ? {FCH_PTR_W{1'b0}} :
+          fch_rd + 1'b1;
+      wire [FCH_ENTRY_W-1:0] fch_in_entry = {req_cmd, req_tag, req_line};
+      wire fch_stay_push = fch_push & (fch_wr == fch_rd);
+      wire fch_step_push = fch_push & (fch_wr == fch_rd_step);
+      wire [ST_DEPTH-1:0] fch_stay_after = fch_stay_push ? same_line_older :
+          (fch_after[fch_rd] & ~st_freed);
+      wire [ST_DEPTH-1:0] fch_step_after = fch_step_push ? same_line_older :
+          (fch_after[fch_rd_step] & ~st_freed);
+      wire fch_stay_valid = (fch_used[fch_rd] | fch_stay_push) &
+          (fch_stay_after == {ST_DEPTH{1'b0}});
+      wire fch_step_valid = ((fch_used[fch_rd_step] & (fch_rd_step != fch_rd)) | fch_step_push) &
+          (fch_step_after == {ST_DEPTH{1'b0}});
+      reg fch_head_valid_q;
+      reg [FCH_ENTRY_W-1:0] fch_head_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) fch_head_valid_q <= 1'b0;
+        else fch_head_valid_q <= fch_take ? fch_step_valid : fch_stay_valid;
+      end
+
+      always @(posedge clk) begin
+        if (fch_take) fch_head_q <= fch_step_push ? fch_in_entry : fch_entry[fch_rd_step];
+        else fch_head_q <= fch_stay_push ? fch_in_entry : fch_entry[fch_rd];
+      end
+
+      assign fch_valid[s] = fch_head_valid_q;
+      assign {fch_cmd[s*BL2_CMD_W+:BL2_CMD_W], fch_tag[s*BL2_TAG_W+:BL2_TAG_W],
+              fch_line[s*BL2_LINE_W+:BL2_LINE_W]} = fch_head_q;
 
       // credit count and return pulses
       // Two credits of one kind can come back in one cycle, one by a slice pop and one by an
