@@ -297,6 +297,7 @@ module bl2_lfc #(
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
   wire [LFC_TRK-1:0] trk_head;
+  wire [LFC_TRK-1:0] retire;
   wire [LFC_TRK-1:0] rsp_emitted;
   wire [LFC_TRK-1:0] next_valid;
   wire [LFC_TRK*TRK_W-1:0] next_trk;
@@ -342,7 +343,7 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] byp_open;
   wire [LFC_TRK-1:0] slot_open;
   wire [LFC_TRK-1:0] slot_drop;
-  wire [LFC_TRK-1:0] retire;
+  wire [LFC_TRK-1:0] retire_rsp;
   wire [LFC_TRK-1:0] list_member;
   wire [LFC_TRK-1:0] list_done;
   wire [LFC_TRK-1:0] bank_go;
@@ -393,6 +394,7 @@ module bl2_lfc #(
   // lets the core interface take them from flops. The prefetch threshold uses the
   // free count of the previous cycle.
   wire [CORES-1:0] core_done;
+  wire leave_late;
   reg [CNT_W-1:0] core_cnt_q[0:CORES-1];
   reg [CNT_W-1:0] core_cnt_next[0:CORES-1];
   reg [CORES-1:0] block_q;
@@ -406,12 +408,12 @@ module bl2_lfc #(
       free_count = free_count + {{(CNT_W - 1) {1'b0}}, free_vec[scan]};
     end
     // Trackers of one core can end in one cycle, one by its pipeline answer and others by
-    // their fill slots.
+    // their fill slots. The tracker freed at the grant of its bank write is taken off last.
     for (core = 0; core < CORES; core = core + 1) begin
       core_cnt_next[core] = core_cnt_q[core] +
           {{(CNT_W - 1) {1'b0}}, admit && (cif_fch_core == core[CORE_W-1:0])};
       for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
-        if (retire[scan] && (trk_core[scan*CORE_W+:CORE_W] == core[CORE_W-1:0]))
+        if (retire_rsp[scan] && (trk_core[scan*CORE_W+:CORE_W] == core[CORE_W-1:0]))
           core_cnt_next[core] = core_cnt_next[core] - 1'b1;
       end
     end
@@ -425,8 +427,14 @@ module bl2_lfc #(
     end else begin
       free_cnt_q <= free_count;
       for (core = 0; core < CORES; core = core + 1) begin
-        core_cnt_q[core] <= core_cnt_next[core];
-        block_q[core] <= (ras_core_cap != {CNT_W{1'b0}}) && (core_cnt_next[core] >= ras_core_cap);
+        if (leave_late && (lfc_rep_core == core[CORE_W-1:0])) begin
+          core_cnt_q[core] <= core_cnt_next[core] - 1'b1;
+          block_q[core] <= (ras_core_cap != {CNT_W{1'b0}}) &&
+              ((core_cnt_next[core] - 1'b1) >= ras_core_cap);
+        end else begin
+          core_cnt_q[core] <= core_cnt_next[core];
+          block_q[core] <= (ras_core_cap != {CNT_W{1'b0}}) && (core_cnt_next[core] >= ras_core_cap);
+        end
       end
     end
   end
@@ -438,6 +446,7 @@ module bl2_lfc #(
   wire link_head;
   wire [LFC_TRK-1:0] promote;
   wire [LFC_TRK-1:0] trk_done;
+  wire [LFC_TRK-1:0] leave_mask;
 
   bl2_lfc_list #(
       .LFC_TRK(LFC_TRK)
@@ -447,6 +456,9 @@ module bl2_lfc #(
       .trk_valid(list_member),
       .trk_line(trk_line),
       .trk_done(trk_done),
+      .done_early(retire_rsp & list_member),
+      .done_late(leave_late),
+      .late_mask(leave_mask),
       .link(link_q),
       .link_trk(link_trk_q),
       .link_line(link_line_q),
@@ -699,8 +711,19 @@ module bl2_lfc #(
   assign {rd_trk, home_rd_line} = rd_out;
 
   // The bank write of an installed line is granted when the pipeline takes it from the port.
-  wire write_grant = pipe_rep_ready && lfc_rep_valid && (lfc_rep_type == PT_FILL) &&
-      (lfc_rep_status == FK_WRITE);
+  // A tracker whose line is already in the fill slot leaves at that grant, which comes late in
+  // the cycle, so its list and count updates are formed ahead and wait only on the grant.
+  wire write_offer = lfc_rep_valid && (lfc_rep_type == PT_FILL) && (lfc_rep_status == FK_WRITE);
+  wire write_grant = pipe_rep_ready && write_offer;
+  reg [LFC_TRK-1:0] write_onehot;
+
+  always @(*) begin
+    write_onehot = {LFC_TRK{1'b0}};
+    if (write_offer) write_onehot[rep_trk] = 1'b1;
+  end
+
+  assign leave_mask = write_onehot & fill_hold & byp_sent;
+  assign leave_late = pipe_rep_ready && (leave_mask != {LFC_TRK{1'b0}});
 
   assign lfc_new_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, new_trk};
   assign lfc_rep_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, rep_trk};
@@ -930,6 +953,7 @@ module bl2_lfc #(
           .byp_take(byp_take[gt]),
           .write_grant(write_grant && (rep_trk == TRK_ID)),
           .retire(retire[gt]),
+          .retire_rsp(retire_rsp[gt]),
           .list_member(list_member[gt]),
           .list_done(list_done[gt]),
           .bank_go(bank_go[gt]),

@@ -13,6 +13,11 @@ module bl2_lfc_chk #(
     input wire [LFC_TRK*LINE_W-1:0] trk_line,
     input wire [LFC_TRK-1:0] trk_done,  // leaves its list
     input wire [LFC_TRK-1:0] retire,  // frees
+    input wire [LFC_TRK-1:0] retire_rsp,
+    input wire [LFC_TRK-1:0] leave_mask,
+    input wire leave_late,
+    input wire [3:0] lfc_rep_core,
+    input wire [LFC_TRK*4-1:0] trk_core,
     input wire [LFC_TRK-1:0] list_member,
     input wire [LFC_TRK-1:0] write_flight_q,  // bank write granted, its result not yet back
     input wire [LFC_TRK-1:0] rsp_emitted,
@@ -110,6 +115,18 @@ module bl2_lfc_chk #(
       (trk_done != '0) |=> ((list_member & $past(trk_done)) == '0))
   else $error("bl2_lfc: a tracker stayed in the list it left");
 
+  // The list and the per-core counts take the leave at a bank write grant apart from the rest.
+  a_leave_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_done == ((retire_rsp & list_member) | (leave_mask & {LFC_TRK{leave_late}}))) &&
+      (retire == (retire_rsp | (leave_mask & {LFC_TRK{leave_late}}))))
+  else $error("bl2_lfc: leave at the bank write grant differs from the trackers' own");
+
+  a_leave_core :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leave_mask != '0) |-> (trk_core[$clog2(leave_mask)*4+:4] == lfc_rep_core))
+  else $error("bl2_lfc: the tracker in the re-pass port belongs to another core");
+
   a_left_inactive :
   assert property (@(posedge clk) disable iff (!rst_n) (trk_active & ~list_member) == '0)
   else $error("bl2_lfc: active tracker outside its list");
@@ -172,6 +189,11 @@ bind bl2_lfc bl2_lfc_chk #(
     .trk_line(trk_line),
     .trk_done(trk_done),
     .retire(retire),
+    .retire_rsp(retire_rsp),
+    .leave_mask(leave_mask),
+    .leave_late(leave_late),
+    .lfc_rep_core(lfc_rep_core),
+    .trk_core(trk_core),
     .list_member(list_member),
     .write_flight_q(write_flight_q),
     .rsp_emitted(rsp_emitted),

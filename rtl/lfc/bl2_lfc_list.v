@@ -7,6 +7,9 @@ module bl2_lfc_list #(
     trk_valid,
     trk_line,
     trk_done,
+    done_early,
+    done_late,
+    late_mask,
     link,
     link_trk,
     link_line,
@@ -25,6 +28,9 @@ module bl2_lfc_list #(
   input wire [LFC_TRK-1:0] trk_valid;
   input wire [LFC_TRK*BL2_LINE_W-1:0] trk_line;
   input wire [LFC_TRK-1:0] trk_done;  // completes this cycle
+  input wire [LFC_TRK-1:0] done_early;  // the part of trk_done known early in the cycle
+  input wire done_late;  // the rest of trk_done, which can only be the tracker in late_mask
+  input wire [LFC_TRK-1:0] late_mask;
   input wire link;
   input wire [TRK_W-1:0] link_trk;
   input wire [BL2_LINE_W-1:0] link_line;
@@ -39,31 +45,41 @@ module bl2_lfc_list #(
 
   // TAIL COMPARE
   // A tail that completes in the linking cycle is skipped, and the new tracker
-  // becomes head instead of waiting behind a tracker that is gone.
+  // becomes head instead of waiting behind a tracker that is gone. A tail that leaves at the
+  // grant of its bank write is known only late in the cycle, so it enters the head decision
+  // last, through the one tracker it can be.
   genvar index;
   generate
     for (index = 0; index < LFC_TRK; index = index + 1) begin : g_tail
       localparam [TRK_W-1:0] SELF = index;
-      assign link_tail[index] = link && trk_valid[index] && !trk_done[index] &&
+      assign link_tail[index] = link && trk_valid[index] && !done_early[index] &&
           !next_valid_q[index] && (link_trk != SELF) &&
           (trk_line[index*BL2_LINE_W+:BL2_LINE_W] == link_line);
     end
   endgenerate
 
-  assign link_head = (link_tail == {LFC_TRK{1'b0}});
+  wire other_tail = ((link_tail & ~late_mask) != {LFC_TRK{1'b0}});
+  wire late_tail = ((link_tail & late_mask) != {LFC_TRK{1'b0}});
+  assign link_head = !other_tail && (!late_tail || done_late);
 
   // SUCCESSION
+  // The successor of the late leaver is decoded ahead of its leave.
   reg [LFC_TRK-1:0] promote_c;
+  reg [LFC_TRK-1:0] late_next;
   integer from;
 
   always @(*) begin
     promote_c = {LFC_TRK{1'b0}};
     for (from = 0; from < LFC_TRK; from = from + 1) begin
-      if (trk_done[from] && next_valid_q[from]) promote_c[next_trk_q[from]] = 1'b1;
+      if (done_early[from] && next_valid_q[from]) promote_c[next_trk_q[from]] = 1'b1;
+    end
+    late_next = {LFC_TRK{1'b0}};
+    for (from = 0; from < LFC_TRK; from = from + 1) begin
+      if (late_mask[from] && next_valid_q[from]) late_next[next_trk_q[from]] = 1'b1;
     end
   end
 
-  assign promote = promote_c;
+  assign promote = promote_c | (late_next & {LFC_TRK{done_late}});
 
   // LINKS
   integer slot;

@@ -50,6 +50,7 @@ module bl2_lfc_trk #(
     byp_take,
     write_grant,
     retire,
+    retire_rsp,
     list_member,
     list_done,
     bank_go,
@@ -170,6 +171,7 @@ module bl2_lfc_trk #(
   input wire byp_take;  // the first data beat went to the core's fill slot
   input wire write_grant;  // the pipeline grants this tracker's bank write now
   output wire retire;
+  output wire retire_rsp;  // the part of retire that does not wait on a grant this cycle
   output wire list_member;  // still in its line's list
   output wire list_done;  // leaves its list this cycle, so its successor may start
   output wire bank_go;  // its bank write is granted now
@@ -810,7 +812,8 @@ module bl2_lfc_trk #(
   assign slot_open = entry_done && byp_q;
   assign slot_drop = entry_fail && byp_q;
   assign fill_hold = installed_q && !written_q;
-  assign retire = ((state_q == S_RSP) && complete) || leave_now;
+  assign retire_rsp = (state_q == S_RSP) && complete;
+  assign retire = retire_rsp || leave_now;
 
   assign wait_rsp = (state_q == S_RSP) && !emitted_q;
   assign rsp_emitted = ((state_q == S_RSP) && emitted_q) || (leave_now && byp_q);
