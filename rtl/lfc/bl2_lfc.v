@@ -522,7 +522,8 @@ module bl2_lfc #(
   // PASS, XI AND MEMORY PORTS
   // Each port holds one tracker's request in a register until it is taken. A head
   // found at linking goes straight to the new-pass port when no older head waits, and
-  // a miss result goes straight to the memory read port in the same way.
+  // a miss result goes straight to the memory read port in the same way. The new-pass and
+  // re-pass ports have a second slot, so that their picks do not wait on the arbiter's grant.
   localparam integer NEW_W = TRK_W + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W;
   localparam integer REP_W = TRK_W + 4 + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W + WAY_W +
       CORES + 4 + BL2_STAT_W;
@@ -616,10 +617,23 @@ module bl2_lfc #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire rep_alt_pick;
   wire rd_alt_pick;
+  wire new_spare_valid;
+  wire rep_spare_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the tracker number of a spare slot is read, and the XI and memory read ports have one
+  // slot.
+  wire [NEW_W-1:0] new_spare;
+  wire [REP_W-1:0] rep_spare;
+  wire xi_spare_valid;
+  wire rd_spare_valid;
+  wire [XI_W-1:0] xi_spare;
+  wire [RD_W-1:0] rd_spare;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bl2_lfc_pick #(
       .N(LFC_TRK),
-      .W(NEW_W)
+      .W(NEW_W),
+      .SLOTS(2)
   ) u_new_port (
       .clk(clk),
       .rst_n(rst_n),
@@ -631,12 +645,15 @@ module bl2_lfc #(
       .out_valid(lfc_new_valid),
       .out_fields(new_out),
       .pick(new_pick),
-      .alt_pick(new_bypass)
+      .alt_pick(new_bypass),
+      .spare_valid(new_spare_valid),
+      .spare_fields(new_spare)
   );
 
   bl2_lfc_pick #(
       .N(LFC_TRK),
-      .W(REP_W)
+      .W(REP_W),
+      .SLOTS(2)
   ) u_rep_port (
       .clk(clk),
       .rst_n(rst_n),
@@ -648,7 +665,9 @@ module bl2_lfc #(
       .out_valid(lfc_rep_valid),
       .out_fields(rep_out),
       .pick(rep_pick),
-      .alt_pick(rep_alt_pick)
+      .alt_pick(rep_alt_pick),
+      .spare_valid(rep_spare_valid),
+      .spare_fields(rep_spare)
   );
 
   bl2_lfc_pick #(
@@ -665,7 +684,9 @@ module bl2_lfc #(
       .out_valid(lfc_xi_valid),
       .out_fields(xi_out),
       .pick(xi_pick),
-      .alt_pick(xi_alt_pick)
+      .alt_pick(xi_alt_pick),
+      .spare_valid(xi_spare_valid),
+      .spare_fields(xi_spare)
   );
 
   bl2_lfc_pick #(
@@ -682,7 +703,9 @@ module bl2_lfc #(
       .out_valid(home_rd_valid),
       .out_fields(rd_out),
       .pick(rd_pick),
-      .alt_pick(rd_alt_pick)
+      .alt_pick(rd_alt_pick),
+      .spare_valid(rd_spare_valid),
+      .spare_fields(rd_spare)
   );
 
   // PORT FIELDS
@@ -1036,7 +1059,28 @@ module bl2_lfc #(
 
   // A request rejected on the fabric gives up its line and victim while it waits to retry, so
   // that the request that beat it is not refused in turn.
-  assign lfc_act_valid = trk_active & ~freq_released;
+  // A pass that waits in a port's spare slot would not yet have been picked with one slot, so a
+  // tracker that became active by that pick starts to protect its line only when the pass
+  // reaches the port's output register.
+  reg [LFC_TRK-1:0] spare_trk;
+  reg [LFC_TRK-1:0] picked;
+  reg [LFC_TRK-1:0] fresh_q;  // was not active when last picked
+
+  always @(*) begin
+    spare_trk = {LFC_TRK{1'b0}};
+    if (new_spare_valid) spare_trk[new_spare[NEW_W-1-:TRK_W]] = 1'b1;
+    if (rep_spare_valid) spare_trk[rep_spare[REP_W-1-:TRK_W]] = 1'b1;
+    picked = new_pick | rep_pick;
+    if (new_bypass) picked[link_trk_q] = 1'b1;
+    if (rep_alt_pick) picked[ready_trk] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fresh_q <= {LFC_TRK{1'b0}};
+    else fresh_q <= (fresh_q & ~picked) | (picked & ~trk_active);
+  end
+
+  assign lfc_act_valid = trk_active & ~(spare_trk & fresh_q) & ~freq_released;
   assign lfc_vic_valid = vic_held & ~freq_released;
   assign lfc_vic_lock = vic_locked & ~freq_released;
   assign lfc_act_line = trk_line;

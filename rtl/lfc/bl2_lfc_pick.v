@@ -1,7 +1,8 @@
 // Round-robin pick of one tracker's request into an output register held until taken
 module bl2_lfc_pick #(
     parameter integer N = 48,
-    parameter integer W = 8
+    parameter integer W = 8,
+    parameter integer SLOTS = 1
 ) (
     clk,
     rst_n,
@@ -13,7 +14,9 @@ module bl2_lfc_pick #(
     out_valid,
     out_fields,
     pick,
-    alt_pick
+    alt_pick,
+    spare_valid,
+    spare_fields
 );
 
   input wire clk;
@@ -27,6 +30,8 @@ module bl2_lfc_pick #(
   output wire [W-1:0] out_fields;
   output wire [N-1:0] pick;
   output wire alt_pick;
+  output wire spare_valid;  // a pick waits behind the output register
+  output wire [W-1:0] spare_fields;
 
   // GROUPS
   // The trackers are arbitrated in groups of up to eight, and a second round robin picks
@@ -39,8 +44,8 @@ module bl2_lfc_pick #(
 
   reg valid_q;
   reg [W-1:0] fields_q;
-
-  wire load = !valid_q || ready;
+  wire take = valid_q && ready;
+  wire load;
   wire any_req = (req != {N{1'b0}});
   wire adv = load && any_req;
   wire [GROUPS-1:0] group_req;
@@ -110,17 +115,49 @@ module bl2_lfc_pick #(
   end
 
   // OUTPUT REGISTER
+  // With two slots a pick is made whenever the spare slot is free, so neither the pick nor the
+  // trackers' own state waits on ready, which comes late from the pass arbiter. The spare slot
+  // moves up when the output register is taken, which keeps full throughput and the order.
   assign alt_pick = alt_valid && load && !any_req;
+
+  wire incoming = adv || alt_pick;
+  wire [W-1:0] in_fields = adv ? group_sel : alt_fields;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_q <= 1'b0;
-    else if (load) valid_q <= adv || alt_pick;
+    else if (!valid_q || take) valid_q <= spare_valid || incoming;
   end
 
   always @(posedge clk) begin
-    if (adv) fields_q <= group_sel;
-    else if (alt_pick) fields_q <= alt_fields;
+    if (!valid_q || take) begin
+      if (spare_valid) fields_q <= spare_fields;
+      else if (incoming) fields_q <= in_fields;
+    end
   end
+
+  generate
+    if (SLOTS > 1) begin : g_spare
+      reg spare_valid_q;
+      reg [W-1:0] spare_fields_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) spare_valid_q <= 1'b0;
+        else spare_valid_q <= valid_q && !take && (spare_valid_q || incoming);
+      end
+
+      always @(posedge clk) begin
+        if (incoming && valid_q && !take) spare_fields_q <= in_fields;
+      end
+
+      assign load = !spare_valid_q;
+      assign spare_valid = spare_valid_q;
+      assign spare_fields = spare_fields_q;
+    end else begin : g_single
+      assign load = !valid_q || ready;
+      assign spare_valid = 1'b0;
+      assign spare_fields = {W{1'b0}};
+    end
+  endgenerate
 
   assign out_valid  = valid_q;
   assign out_fields = fields_q;

@@ -1,6 +1,7 @@
 // Assertions on the tracker port pick, bound to every bl2_lfc_pick
 module bl2_lfc_pick_chk #(
-    parameter integer N = 48
+    parameter integer N = 48,
+    parameter integer SLOTS = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -8,6 +9,7 @@ module bl2_lfc_pick_chk #(
     input wire alt_valid,
     input wire ready,
     input wire out_valid,
+    input wire spare_valid,
     input wire [N-1:0] pick,
     input wire alt_pick
 );
@@ -16,7 +18,8 @@ module bl2_lfc_pick_chk #(
   localparam integer GROUPS = (N + 7) / 8;
   localparam integer BOUND = GROUPS * ((N + GROUPS - 1) / GROUPS);
 
-  wire load = !out_valid || ready;
+  // A second slot takes a pick while the output register waits.
+  wire load = (SLOTS > 1) ? !spare_valid : (!out_valid || ready);
 
   // PICK SHAPE
   a_pick_onehot :
@@ -42,6 +45,15 @@ module bl2_lfc_pick_chk #(
   a_alt_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (load && alt_valid && req == '0) |-> alt_pick)
   else $error("bl2_lfc_pick: free output register and an alternate but no pick");
+
+  a_spare_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> out_valid)
+  else $error("bl2_lfc_pick: spare slot full with the output register empty");
+
+  a_spare_moves_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (spare_valid && out_valid && ready) |=> out_valid)
+  else $error("bl2_lfc_pick: spare slot lost when the output register was taken");
 
   a_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) (pick != '0 || alt_pick) |=> out_valid)
@@ -77,7 +89,8 @@ module bl2_lfc_pick_chk #(
 endmodule
 
 bind bl2_lfc_pick bl2_lfc_pick_chk #(
-    .N(N)
+    .N(N),
+    .SLOTS(SLOTS)
 ) u_bl2_lfc_pick_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -85,6 +98,7 @@ bind bl2_lfc_pick bl2_lfc_pick_chk #(
     .alt_valid(alt_valid),
     .ready(ready),
     .out_valid(out_valid),
+    .spare_valid(spare_valid),
     .pick(pick),
     .alt_pick(alt_pick)
 );
