@@ -354,8 +354,32 @@ module bl2_lfc #(
   // the lists in the next cycle, when the entry is visible to every compare.
   // A tracker whose read ID is blocked behind a timed-out read is not taken, because its next
   // miss could not issue a read and would hold every later read of the slice behind it.
+  // The lowest free tracker is found by a prefix OR of the free bits below each position, in
+  // log2(LFC_TRK) levels, because the carry chain of x & -x is as slow as a 48-bit adder and
+  // feeds the load enable of every tracker.
+  localparam integer FREE_LEVELS = (LFC_TRK > 1) ? $clog2(LFC_TRK) : 1;
+
+  function automatic [LFC_TRK-1:0] lowest_free;
+    input [LFC_TRK-1:0] bits;
+    reg [LFC_TRK-1:0] below;
+    integer level;
+    integer bit_index;
+    begin
+      below = bits;
+      for (level = 0; level < FREE_LEVELS; level = level + 1) begin
+        for (bit_index = LFC_TRK - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+          if (bit_index >= (1 << level))
+            below[bit_index] = below[bit_index] | below[bit_index-(1<<level)];
+        end
+      end
+      lowest_free = bits;
+      for (bit_index = 1; bit_index < LFC_TRK; bit_index = bit_index + 1)
+        lowest_free[bit_index] = bits[bit_index] & !below[bit_index-1];
+    end
+  endfunction
+
   wire [LFC_TRK-1:0] free_vec = ~trk_valid & ~freq_busy & ~rd_held & ~home_mrd_blocked;
-  wire [LFC_TRK-1:0] alloc_onehot = free_vec & (~free_vec + 1'b1);
+  wire [LFC_TRK-1:0] alloc_onehot = lowest_free(free_vec);
   wire have_free = (free_vec != {LFC_TRK{1'b0}});
   wire admit = cif_fch_valid && have_free;
 
