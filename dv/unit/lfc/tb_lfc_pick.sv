@@ -3,6 +3,7 @@
 module pick_case #(
     parameter integer N = 48,
     parameter integer W = 12,
+    parameter integer SLOTS = 1,
     parameter integer CYCLES = 20000
 ) (
     input wire clk
@@ -22,11 +23,14 @@ module pick_case #(
   wire [W-1:0] out_fields;
   wire [N-1:0] pick;
   wire alt_pick;
+  wire spare_valid;
+  wire [W-1:0] spare_fields;
 
   integer errors = 0;
   integer picks = 0;
   integer alt_picks = 0;
   integer taken = 0;
+  integer spare_picks = 0;
   integer full_cycles = 0;
   integer full_picks = 0;
   integer longest_wait = 0;
@@ -34,7 +38,8 @@ module pick_case #(
 
   bl2_lfc_pick #(
       .N(N),
-      .W(W)
+      .W(W),
+      .SLOTS(SLOTS)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -46,24 +51,31 @@ module pick_case #(
       .out_valid(out_valid),
       .out_fields(out_fields),
       .pick(pick),
-      .alt_pick(alt_pick)
+      .alt_pick(alt_pick),
+      .spare_valid(spare_valid),
+      .spare_fields(spare_fields)
   );
 
   // MODEL
   // The output register holds one request until ready. While it is free, a requesting
-  // tracker is picked, and the alternate only when no tracker requests.
+  // tracker is picked, and the alternate only when no tracker requests. With two slots a pick
+  // is made while the spare slot is free, and the spare slot moves up when the output register
+  // is taken.
   bit m_valid;
   logic [W-1:0] m_fields;
+  bit s_valid;
+  logic [W-1:0] s_fields;
   int waited[N];
   int dropping;  // tracker picked at the last edge, which drops its request now
 
   task automatic fail(input string what);
     errors++;
-    $error("lfc_pick N=%0d: %s", N, what);
+    $error("lfc_pick N=%0d SLOTS=%0d: %s", N, SLOTS, what);
   endtask
 
   task automatic clear_model();
     m_valid  = 0;
+    s_valid  = 0;
     dropping = -1;
     for (int i = 0; i < N; i++) waited[i] = 0;
   endtask
@@ -73,6 +85,9 @@ module pick_case #(
   // has an idle tracker request with a chance of 30%.
   task automatic step(input int mode);
     bit load;
+    bit take;
+    bit incoming;
+    logic [W-1:0] in_fields;
     int picked;
     int count;
 
@@ -80,6 +95,10 @@ module pick_case #(
     if (out_valid !== m_valid) fail($sformatf("output valid %b, expected %b", out_valid, m_valid));
     else if (m_valid && out_fields !== m_fields)
       fail($sformatf("output fields %h, expected %h", out_fields, m_fields));
+    if (spare_valid !== s_valid)
+      fail($sformatf("spare valid %b, expected %b", spare_valid, s_valid));
+    else if (s_valid && spare_fields !== s_fields)
+      fail($sformatf("spare fields %h, expected %h", spare_fields, s_fields));
 
     // new inputs
     if (dropping >= 0) req[dropping] = 1'b0;
@@ -100,7 +119,7 @@ module pick_case #(
     #1;
 
     // pick against the model
-    load   = !m_valid || ready;
+    load   = (SLOTS > 1) ? !s_valid : (!m_valid || ready);
     picked = -1;
     count  = 0;
     for (int i = 0; i < N; i++) begin
@@ -132,23 +151,32 @@ module pick_case #(
     end
 
     // model update at the coming edge
-    if (m_valid && ready) taken++;
-    if (load) begin
-      if (count == 1) begin
-        m_valid  = 1;
-        m_fields = fields[picked*W+:W];
-        picks++;
-        waited[picked] = 0;
-        dropping = picked;
-      end else if (alt_pick) begin
-        m_valid  = 1;
-        m_fields = alt_fields;
-        alt_picks++;
-      end else begin
-        m_valid = 0;
-      end
+    take = m_valid && ready;
+    if (take) taken++;
+    incoming = load && (count == 1 || alt_pick);
+    if (count == 1) begin
+      in_fields = fields[picked*W+:W];
+      picks++;
+      waited[picked] = 0;
+      dropping = picked;
+    end else if (alt_pick) begin
+      in_fields = alt_fields;
+      alt_picks++;
     end
-    if (mode == 1) begin
+    if (!m_valid || take) begin
+      if (s_valid) begin
+        m_fields = s_fields;
+        s_valid  = 0;
+      end else begin
+        m_valid = incoming;
+        if (incoming) m_fields = in_fields;
+      end
+    end else if (incoming) begin
+      s_valid  = 1;
+      s_fields = in_fields;
+      spare_picks++;
+    end
+    if (mode == 1 && load) begin
       full_cycles++;
       if (count == 1) full_picks++;
     end
@@ -204,22 +232,34 @@ module tb_lfc_pick;
   ) u_n13 (
       .clk(clk)
   );
+  pick_case #(
+      .N(48),
+      .W(12),
+      .SLOTS(2)
+  ) u_two (
+      .clk(clk)
+  );
 
   initial begin
     int errors;
-    wait (u_n48.done && u_n4.done && u_n13.done);
-    errors = u_n48.errors + u_n4.errors + u_n13.errors;
+    wait (u_n48.done && u_n4.done && u_n13.done && u_two.done);
+    errors = u_n48.errors + u_n4.errors + u_n13.errors + u_two.errors;
     $display(
         "tb_lfc_pick: N=48 %0d picks, %0d alternates, longest wait %0d, %0d of %0d saturated cycles picked",
         u_n48.picks, u_n48.alt_picks, u_n48.longest_wait, u_n48.full_picks, u_n48.full_cycles);
     $display("tb_lfc_pick: N=4 %0d picks, longest wait %0d; N=13 %0d picks, longest wait %0d",
              u_n4.picks, u_n4.longest_wait, u_n13.picks, u_n13.longest_wait);
+    $display(
+        "tb_lfc_pick: N=48 with two slots %0d picks, %0d alternates, %0d taken, longest wait %0d",
+        u_two.picks, u_two.alt_picks, u_two.taken, u_two.longest_wait);
     if (u_n48.full_picks != u_n48.full_cycles || u_n4.full_picks != u_n4.full_cycles ||
-        u_n13.full_picks != u_n13.full_cycles) begin
+        u_n13.full_picks != u_n13.full_cycles || u_two.full_picks != u_two.full_cycles) begin
       errors++;
       $error("tb_lfc_pick: a saturated cycle without a pick");
     end
-    if (u_n48.picks == 0 || u_n48.alt_picks == 0 || u_n48.taken == 0 || u_n48.longest_wait < 40)
+    if (u_n48.picks == 0 || u_n48.alt_picks == 0 || u_n48.taken == 0 || u_n48.longest_wait < 40 ||
+        u_two.picks == 0 || u_two.alt_picks == 0 || u_two.taken == 0 || u_two.longest_wait < 40 ||
+        u_two.spare_picks == 0)
     begin
       errors++;
       $error("tb_lfc_pick: the stimulus did not reach picks, alternates or long waits");
