@@ -299,6 +299,7 @@ module bl2_lfc #(
   /* verilator lint_off UNUSEDSIGNAL */
   // Read only by the bound checker
   wire [LFC_TRK-1:0] trk_head;
+  wire [LFC_TRK-1:0] retire;
   wire [LFC_TRK-1:0] rsp_emitted;
   wire [LFC_TRK-1:0] next_valid;
   wire [LFC_TRK*TRK_W-1:0] next_trk;
@@ -344,7 +345,7 @@ module bl2_lfc #(
   wire [LFC_TRK-1:0] byp_open;
   wire [LFC_TRK-1:0] slot_open;
   wire [LFC_TRK-1:0] slot_drop;
-  wire [LFC_TRK-1:0] retire;
+  wire [LFC_TRK-1:0] retire_rsp;
   wire [LFC_TRK-1:0] list_member;
   wire [LFC_TRK-1:0] list_done;
   wire [LFC_TRK-1:0] bank_go;
@@ -355,8 +356,32 @@ module bl2_lfc #(
   // the lists in the next cycle, when the entry is visible to every compare.
   // A tracker whose read ID is blocked behind a timed-out read is not taken, because its next
   // miss could not issue a read and would hold every later read of the slice behind it.
+  // The lowest free tracker is found by a prefix OR of the free bits below each position, in
+  // log2(LFC_TRK) levels, because the carry chain of x & -x is as slow as a 48-bit adder and
+  // feeds the load enable of every tracker.
+  localparam integer FREE_LEVELS = (LFC_TRK > 1) ? $clog2(LFC_TRK) : 1;
+
+  function automatic [LFC_TRK-1:0] lowest_free;
+    input [LFC_TRK-1:0] bits;
+    reg [LFC_TRK-1:0] below;
+    integer level;
+    integer bit_index;
+    begin
+      below = bits;
+      for (level = 0; level < FREE_LEVELS; level = level + 1) begin
+        for (bit_index = LFC_TRK - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+          if (bit_index >= (1 << level))
+            below[bit_index] = below[bit_index] | below[bit_index-(1<<level)];
+        end
+      end
+      lowest_free = bits;
+      for (bit_index = 1; bit_index < LFC_TRK; bit_index = bit_index + 1)
+        lowest_free[bit_index] = bits[bit_index] & !below[bit_index-1];
+    end
+  endfunction
+
   wire [LFC_TRK-1:0] free_vec = ~trk_valid & ~freq_busy & ~rd_held & ~home_mrd_blocked;
-  wire [LFC_TRK-1:0] alloc_onehot = free_vec & (~free_vec + 1'b1);
+  wire [LFC_TRK-1:0] alloc_onehot = lowest_free(free_vec);
   wire have_free = (free_vec != {LFC_TRK{1'b0}});
   wire admit = cif_fch_valid && have_free;
 
@@ -395,6 +420,7 @@ module bl2_lfc #(
   // lets the core interface take them from flops. The prefetch threshold uses the
   // free count of the previous cycle.
   wire [CORES-1:0] core_done;
+  wire leave_late;
   reg [CNT_W-1:0] core_cnt_q[0:CORES-1];
   reg [CNT_W-1:0] core_cnt_next[0:CORES-1];
   reg [CORES-1:0] block_q;
@@ -408,12 +434,12 @@ module bl2_lfc #(
       free_count = free_count + {{(CNT_W - 1) {1'b0}}, free_vec[scan]};
     end
     // Trackers of one core can end in one cycle, one by its pipeline answer and others by
-    // their fill slots.
+    // their fill slots. The tracker freed at the grant of its bank write is taken off last.
     for (core = 0; core < CORES; core = core + 1) begin
       core_cnt_next[core] = core_cnt_q[core] +
           {{(CNT_W - 1) {1'b0}}, admit && (cif_fch_core == core[CORE_W-1:0])};
       for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
-        if (retire[scan] && (trk_core[scan*CORE_W+:CORE_W] == core[CORE_W-1:0]))
+        if (retire_rsp[scan] && (trk_core[scan*CORE_W+:CORE_W] == core[CORE_W-1:0]))
           core_cnt_next[core] = core_cnt_next[core] - 1'b1;
       end
     end
@@ -427,8 +453,14 @@ module bl2_lfc #(
     end else begin
       free_cnt_q <= free_count;
       for (core = 0; core < CORES; core = core + 1) begin
-        core_cnt_q[core] <= core_cnt_next[core];
-        block_q[core] <= (ras_core_cap != {CNT_W{1'b0}}) && (core_cnt_next[core] >= ras_core_cap);
+        if (leave_late && (lfc_rep_core == core[CORE_W-1:0])) begin
+          core_cnt_q[core] <= core_cnt_next[core] - 1'b1;
+          block_q[core] <= (ras_core_cap != {CNT_W{1'b0}}) &&
+              ((core_cnt_next[core] - 1'b1) >= ras_core_cap);
+        end else begin
+          core_cnt_q[core] <= core_cnt_next[core];
+          block_q[core] <= (ras_core_cap != {CNT_W{1'b0}}) && (core_cnt_next[core] >= ras_core_cap);
+        end
       end
     end
   end
@@ -440,6 +472,7 @@ module bl2_lfc #(
   wire link_head;
   wire [LFC_TRK-1:0] promote;
   wire [LFC_TRK-1:0] trk_done;
+  wire [LFC_TRK-1:0] leave_mask;
 
   bl2_lfc_list #(
       .LFC_TRK(LFC_TRK)
@@ -449,6 +482,9 @@ module bl2_lfc #(
       .trk_valid(list_member),
       .trk_line(trk_line),
       .trk_done(trk_done),
+      .done_early(retire_rsp & list_member),
+      .done_late(leave_late),
+      .late_mask(leave_mask),
       .link(link_q),
       .link_trk(link_trk_q),
       .link_line(link_line_q),
@@ -512,7 +548,8 @@ module bl2_lfc #(
   // PASS, XI AND MEMORY PORTS
   // Each port holds one tracker's request in a register until it is taken. A head
   // found at linking goes straight to the new-pass port when no older head waits, and
-  // a miss result goes straight to the memory read port in the same way.
+  // a miss result goes straight to the memory read port in the same way. The new-pass and
+  // re-pass ports have a second slot, so that their picks do not wait on the arbiter's grant.
   localparam integer NEW_W = TRK_W + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W;
   localparam integer REP_W = TRK_W + 4 + BL2_CMD_W + CORE_W + BL2_TAG_W + BL2_LINE_W + WAY_W +
       CORES + 4 + BL2_STAT_W;
@@ -606,10 +643,23 @@ module bl2_lfc #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire rep_alt_pick;
   wire rd_alt_pick;
+  wire new_spare_valid;
+  wire rep_spare_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the tracker number of a spare slot is read, and the XI and memory read ports have one
+  // slot.
+  wire [NEW_W-1:0] new_spare;
+  wire [REP_W-1:0] rep_spare;
+  wire xi_spare_valid;
+  wire rd_spare_valid;
+  wire [XI_W-1:0] xi_spare;
+  wire [RD_W-1:0] rd_spare;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bl2_lfc_pick #(
       .N(LFC_TRK),
-      .W(NEW_W)
+      .W(NEW_W),
+      .SLOTS(2)
   ) u_new_port (
       .clk(clk),
       .rst_n(rst_n),
@@ -621,12 +671,15 @@ module bl2_lfc #(
       .out_valid(lfc_new_valid),
       .out_fields(new_out),
       .pick(new_pick),
-      .alt_pick(new_bypass)
+      .alt_pick(new_bypass),
+      .spare_valid(new_spare_valid),
+      .spare_fields(new_spare)
   );
 
   bl2_lfc_pick #(
       .N(LFC_TRK),
-      .W(REP_W)
+      .W(REP_W),
+      .SLOTS(2)
   ) u_rep_port (
       .clk(clk),
       .rst_n(rst_n),
@@ -638,7 +691,9 @@ module bl2_lfc #(
       .out_valid(lfc_rep_valid),
       .out_fields(rep_out),
       .pick(rep_pick),
-      .alt_pick(rep_alt_pick)
+      .alt_pick(rep_alt_pick),
+      .spare_valid(rep_spare_valid),
+      .spare_fields(rep_spare)
   );
 
   bl2_lfc_pick #(
@@ -655,7 +710,9 @@ module bl2_lfc #(
       .out_valid(lfc_xi_valid),
       .out_fields(xi_out),
       .pick(xi_pick),
-      .alt_pick(xi_alt_pick)
+      .alt_pick(xi_alt_pick),
+      .spare_valid(xi_spare_valid),
+      .spare_fields(xi_spare)
   );
 
   bl2_lfc_pick #(
@@ -672,7 +729,9 @@ module bl2_lfc #(
       .out_valid(home_rd_valid),
       .out_fields(rd_out),
       .pick(rd_pick),
-      .alt_pick(rd_alt_pick)
+      .alt_pick(rd_alt_pick),
+      .spare_valid(rd_spare_valid),
+      .spare_fields(rd_spare)
   );
 
   // PORT FIELDS
@@ -701,8 +760,19 @@ module bl2_lfc #(
   assign {rd_trk, home_rd_line} = rd_out;
 
   // The bank write of an installed line is granted when the pipeline takes it from the port.
-  wire write_grant = pipe_rep_ready && lfc_rep_valid && (lfc_rep_type == PT_FILL) &&
-      (lfc_rep_status == FK_WRITE);
+  // A tracker whose line is already in the fill slot leaves at that grant, which comes late in
+  // the cycle, so its list and count updates are formed ahead and wait only on the grant.
+  wire write_offer = lfc_rep_valid && (lfc_rep_type == PT_FILL) && (lfc_rep_status == FK_WRITE);
+  wire write_grant = pipe_rep_ready && write_offer;
+  reg [LFC_TRK-1:0] write_onehot;
+
+  always @(*) begin
+    write_onehot = {LFC_TRK{1'b0}};
+    if (write_offer) write_onehot[rep_trk] = 1'b1;
+  end
+
+  assign leave_mask = write_onehot & fill_hold & byp_sent;
+  assign leave_late = pipe_rep_ready && (leave_mask != {LFC_TRK{1'b0}});
 
   assign lfc_new_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, new_trk};
   assign lfc_rep_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, rep_trk};
@@ -949,6 +1019,7 @@ module bl2_lfc #(
           .byp_take(byp_take[gt]),
           .write_grant(write_grant && (rep_trk == TRK_ID)),
           .retire(retire[gt]),
+          .retire_rsp(retire_rsp[gt]),
           .list_member(list_member[gt]),
           .list_done(list_done[gt]),
           .bank_go(bank_go[gt]),
@@ -1031,7 +1102,28 @@ module bl2_lfc #(
 
   // A request rejected on the fabric gives up its line and victim while it waits to retry, so
   // that the request that beat it is not refused in turn.
-  assign lfc_act_valid = trk_active & ~freq_released;
+  // A pass that waits in a port's spare slot would not yet have been picked with one slot, so a
+  // tracker that became active by that pick starts to protect its line only when the pass
+  // reaches the port's output register.
+  reg [LFC_TRK-1:0] spare_trk;
+  reg [LFC_TRK-1:0] picked;
+  reg [LFC_TRK-1:0] fresh_q;  // was not active when last picked
+
+  always @(*) begin
+    spare_trk = {LFC_TRK{1'b0}};
+    if (new_spare_valid) spare_trk[new_spare[NEW_W-1-:TRK_W]] = 1'b1;
+    if (rep_spare_valid) spare_trk[rep_spare[REP_W-1-:TRK_W]] = 1'b1;
+    picked = new_pick | rep_pick;
+    if (new_bypass) picked[link_trk_q] = 1'b1;
+    if (rep_alt_pick) picked[ready_trk] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fresh_q <= {LFC_TRK{1'b0}};
+    else fresh_q <= (fresh_q & ~picked) | (picked & ~trk_active);
+  end
+
+  assign lfc_act_valid = trk_active & ~(spare_trk & fresh_q) & ~freq_released;
   assign lfc_vic_valid = vic_held & ~freq_released;
   assign lfc_vic_lock = vic_locked & ~freq_released;
   assign lfc_act_line = trk_line;
