@@ -149,14 +149,17 @@ PNR_FLOW    = MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspat
 # The flow's own steps after detailed routing, run without checking the saved stages before them.
 PNR_FINISH_STEPS = do-5_3_fillcell do-5_route do-5_route.sdc do-finish
 
-.PHONY: pnr-synth pnr-netlist-test pnr-flow pnr-route pnr-report
+.PHONY: pnr-synth pnr-netlist-test pnr-flow pnr-route pnr-report pnr-equiv
 
-# A setup miss in synthesis or a failed netlist test still goes through the layout, so that the
-# routed figures are measured, and fails make pnr at the end.
+# A setup miss in synthesis, a failed netlist test or a layout that does not close still goes on
+# through the report and the equivalence check, so that every figure is measured, and fails make
+# pnr at the end.
 pnr:
 	status=0; $(MAKE) pnr-synth || status=$$?; \
 	$(MAKE) pnr-netlist-test || status=1; \
-	$(MAKE) pnr-flow; $(MAKE) pnr-report; exit $$status
+	$(MAKE) pnr-flow || status=1; \
+	$(MAKE) pnr-report || status=1; \
+	$(MAKE) pnr-equiv || status=1; exit $$status
 
 pnr-synth: SYNTH_THREADS = $(PNR_CORES)
 pnr-synth:
@@ -178,11 +181,16 @@ pnr-netlist-test:
 	$(PYTHON) dv/run_tests.py --tests dv/tests/tests_netlist.txt --work $(BUILD_DIR)/netlist \
 		--timeout $(NETLIST_TIMEOUT) --jobs 1
 
-pnr-flow:
-	$(PNR_FLOW) 2>&1 | tee $(PNR_DIR)/flow.log
-
 # A route that leaves a net open fails the routing step, but its design is saved and still goes
-# through the final report, so that its figures are measured.
+# through the final report, so that its figures are measured. The target fails all the same.
+pnr-flow:
+	mkdir -p $(PNR_DIR)
+	touch $(PNR_DIR)/flow.start
+	status=0; $(PNR_FLOW) 2>&1 | tee $(PNR_DIR)/flow.log || status=1; \
+	if [ $$status -ne 0 ] && [ $(PNR_RESULTS)/5_2_route.odb -nt $(PNR_DIR)/flow.start ]; then \
+		$(PNR_FLOW) $(PNR_FINISH_STEPS) 2>&1 | tee -a $(PNR_DIR)/flow.log || true; \
+	fi; exit $$status
+
 pnr-route:
 	status=0; $(PNR_FLOW) do-5_2_route 2>&1 | tee $(PNR_DIR)/route.log || status=1; \
 	if [ -f $(PNR_RESULTS)/5_2_route.odb ]; then \
@@ -191,6 +199,12 @@ pnr-route:
 
 pnr-report:
 	$(PYTHON) syn/pnr/check_metrics.py $(PNR_DIR)
+
+# The routed netlist against the RTL of the reduced build, with the synthesis stages as hints.
+pnr-equiv:
+	rm -rf $(PNR_DIR)/equiv
+	$(call equiv_run,$(TOP_pnr),$(LIST_pnr),$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_DIR)/equiv,$(PARAMS_pnr)) \
+		2>&1 | tee $(PNR_DIR)/equiv.log
 
 clean:
 	rm -rf $(BUILD_DIR)
