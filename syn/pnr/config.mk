@@ -10,9 +10,12 @@ export SDC_FILE        = $(BL2_ROOT)/syn/bl2.sdc
 # MEMORY MACROS
 export ADDITIONAL_LEFS  = $(ASAP7_MACRO_LEFS)
 export ADDITIONAL_LIBS  = $(ASAP7_MACRO_LIBS)
-# The halo leaves a channel of 4 um around every macro for the wires to its pins.
-export MACRO_PLACE_HALO = 4 4
-export GDS_ALLOW_EMPTY  = fake.*
+# Every macro has all its pins on one vertical edge, on M4. The wider halo at the sides keeps a
+# channel of 10 um at that edge, even where the macro faces the back of another, and the rows are
+# cut 6 um from the sides so that no cell stands among the pins.
+export MACRO_PLACE_HALO  = 10 4
+export MACRO_ROWS_HALO_X = 6
+export GDS_ALLOW_EMPTY   = fake.*
 
 # CORNERS
 export CORNER       = WC
@@ -21,14 +24,25 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# At 40% of the core and a density of 0.60, global routing left 2.8% of the die over capacity
-# on M2 to M7. The core is larger, the cells are spread thinner and M8 and M9 carry signals.
-export CORE_UTILIZATION = 35
-export PLACE_DENSITY    = 0.50
+# On a core at 35% the failing paths spent more time in wire and repeaters than in logic, so the
+# core is smaller and the cells are packed closer.
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY    = 0.55
 
 # ROUTING LAYERS
 export MIN_ROUTING_LAYER = M2
 export MAX_ROUTING_LAYER = M9
+
+# HOLD CELLS
+# The ports are timed against a port clock of 850 ps at both corners, while the tree reaches the
+# registers at 420 to 480 ps at BC, so a registered output needs up to 380 ps of padding there.
+# The platform's list bars every fractional-drive cell, and with them the hold buffers HB1xp67 to
+# HB4xp67, which give two to three times the delay of a BUFx2 in a cell of like size. The list
+# below is the platform's without the hold buffers. It must be an override, because the platform
+# sets its own after this file.
+override DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* F*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* \
+	M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
+export DONT_USE_CELLS
 
 # TIMING REPAIR
 # The reduced build misses the clock by about a nanosecond after global placement, so repair
