@@ -67,11 +67,12 @@ of `PARAMS_formal` as its defaults. The testbench builds the layout configuratio
 | `make formal-long` | the link PDR proof, the cover of two transactions on a line, and the tasks with a model of a second die at the fabric multiplexer's ports (outside CI) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
 | `make synth-unit UNIT=link` | one unit synthesized alone at the full-size clock, its ports timed like the block's |
-| `make pnr` | the reduced build through synthesis, the netlist test, place and route, and the report check |
+| `make pnr` | the reduced build through synthesis, the netlist test, place and route, the report check and the equivalence check |
 | `make pnr-synth` | synthesis and timing of the reduced build, whose netlist the layout takes |
 | `make pnr-flow` | place and route of the last reduced netlist |
 | `make pnr-route` | detailed routing and the final report again, on the saved global route (outside CI) |
 | `make pnr-report` | the layout figures from the sign-off report; fails on a missing section, an unparsed line, a router DRC violation, an unrouted net or a negative slack |
+| `make pnr-equiv` | the equivalence check of the routed netlist of the reduced build against its RTL |
 | `make pnr-netlist-test` | `layout_e2e` on the reduced build's synthesized netlist, started from unknown values (outside CI) |
 
 `.ci/run` installs make, Python, Verilator and Yosys from the distribution when they are missing,
@@ -202,12 +203,13 @@ over the middle half of the stream. The intervention figures use 24-cycle links.
 | full-size synthesis at 2.78 ns | no negative slack | missed: -1,101.7 ps worst setup slack, total -12,614,572 ps, 2,514,800 cells on commit b813db7; the worst paths run from the receiving link's region-1 receive pass register to the core XI ports, by reading the RTL through the link's pairing decision, the requester's data select, the LFC fill slot and the XI bypass (target:full-size-clock) | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | met: +54.5 ps worst setup slack, 46,480 cells on commit b813db7, on paths from the region-2 transmit stage's sequence base register to its type register | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit 926ad2b, whose RTL is that of b813db7 (827,489 cells, worst setup slack -406.0 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the third clock edge of reset on | `make pnr-netlist-test` |
-| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist synthesized from commit 7625653 (745,204 cells and 150 macros), the only layout, and not rerun on later RTL: detailed routing stops at 2,258 router DRC violations with one net open on M1, and parasitic extraction refuses its 334 connection faults. Extracted by hand with those faults kept, the worst setup slack is -303.2 ps at WC and +338.0 ps at BC, and the worst hold slack -325.6 ps at WC and -40.8 ps at BC. There is no equivalence proof (target:layout, target:layout-equivalence) | `make pnr` (routing and reports rerun by `make pnr-route` and `make pnr-report`) |
+| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist of `make pnr-synth` at commit 7f2f0ba (827,489 cells and 150 macros) with the present settings, run by `make pnr-flow` alone: every net is routed, but detailed routing stops at 1,725 router DRC violations, most at the pin edges of the register-file macros, and parasitic extraction refuses the layout for its 151 connection faults, so no routed timing exists. At the clock tree stage the worst setup slack is -1,291.5 ps at WC and hold is met at the estimate with 96,552 hold cells. There is no equivalence proof (target:layout, target:layout-equivalence) | `make pnr-flow` (`make pnr` not run whole on these settings) |
 
-`make pnr` lays out the reduced build described above.
-It routes the design, but the route does not close and its
-final report stops at parasitic extraction, so its routed timing figures come from a hand run.
-`tools/README.rst` gives the flow and the tool versions.
+`make pnr` lays out the reduced build described above. It routes every net, but the route does
+not close and its final report stops at parasitic extraction, so it has no routed timing
+figures. When a step of the layout fails, `make pnr` still runs the report check and the
+equivalence check, and fails at the end. `tools/README.rst` gives the flow, the tool versions
+and the notes from the layout runs.
 
 The mutant table of deliberate test bugs (`dv/mutants`) and its outcome are described in
 `dv/mutants/README.rst`. CI runs every row of the table (`make mutants-ci`), with row 15 waived
