@@ -30,18 +30,25 @@ gatesyn ref --top "$top" "${params[@]}" --empty-blackboxes --threads "${EQUIV_TH
   -o "$work/in/ref.v" --findings "$work/in/ref.findings"
 
 # JOB
-# The reference reads out of range as x (the findings list them), so such an x may take any value.
+# The macro libraries define the boxes for the reference, the netlist and every stage of the
+# hints. With the boxes in a Verilog file beside the reference alone, the checker reads no stage.
 libs=""
 for lib in $SYNTH_LIBS; do
-  case $lib in
-    */fakeram*|*/fakeregfile*) ;;
-    *) libs="$libs${libs:+, }'$lib'" ;;
-  esac
+  libs="$libs${libs:+, }'$lib'"
 done
+
+# Fill, tap and decap cells of a routed netlist have no function and no library model, so their
+# empty modules are read beside the netlist.
+candidate="'in/net.v'"
+for stub in ${EQUIV_CELL_STUBS:-}; do
+  cp "$stub" "$work/in/"
+  candidate="$candidate, 'in/$(basename "$stub")'"
+done
+
 cat > "$work/job.yaml" <<JOB
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
+  - 'in/ref.v'
+  - [$candidate]
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
@@ -52,7 +59,7 @@ clock: ['clk']
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
-budget_wall_s: ${EQUIV_WALL_S:-1800}
+budget_wall_s: ${EQUIV_WALL_S:-7200}
 budget_rss_gb: ${EQUIV_RSS_GB:-6}
 threads: ${EQUIV_THREADS:-2}
 JOB

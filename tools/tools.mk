@@ -52,5 +52,6 @@ PNR_ROUTE_ARGS ?= -droute_time_limit $(PNR_ROUTE_SECONDS) -verbose 1
 # EQUIVALENCE
 # $(call equiv_run,TOP,LIST,NETLIST,STAGES_DIR,WORK_DIR[,PARAMS]) proves NETLIST equal to the RTL,
 # with the stage folder that synthesis wrote as hints. Only a proof exits 0.
+# A routed netlist also gets the empty modules of the cells that have no function.
 EQUIV ?= tools/equiv.sh
-equiv_run = SYNTH_LIBS="$(SYNTH_LIBS)" $(EQUIV) $(1) $(2) $(3) $(4) $(5) $(6)
+equiv_run = SYNTH_LIBS="$(SYNTH_LIBS)" EQUIV_CELL_STUBS="$(EQUIV_CELL_STUBS)" $(EQUIV) $(1) $(2) $(3) $(4) $(5) $(6)
