@@ -149,14 +149,17 @@ PNR_FLOW    = MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspat
 # The flow's own steps after detailed routing, run without checking the saved stages before them.
 PNR_FINISH_STEPS = do-5_3_fillcell do-5_route do-5_route.sdc do-finish
 
-.PHONY: pnr-synth pnr-netlist-test pnr-flow pnr-route pnr-report
+.PHONY: pnr-synth pnr-netlist-test pnr-flow pnr-route pnr-report pnr-equiv
 
 # A setup miss in synthesis or a failed netlist test still goes through the layout, so that the
-# routed figures are measured, and fails make pnr at the end.
+# routed figures are measured, and fails make pnr at the end. So do a failed layout, report or
+# equivalence proof.
 pnr:
 	status=0; $(MAKE) pnr-synth || status=$$?; \
 	$(MAKE) pnr-netlist-test || status=1; \
-	$(MAKE) pnr-flow; $(MAKE) pnr-report; exit $$status
+	$(MAKE) pnr-flow || status=1; \
+	$(MAKE) pnr-report || status=1; \
+	$(MAKE) pnr-equiv || status=1; exit $$status
 
 pnr-synth: SYNTH_THREADS = $(PNR_CORES)
 pnr-synth:
@@ -191,6 +194,14 @@ pnr-route:
 
 pnr-report:
 	$(PYTHON) syn/pnr/check_metrics.py $(PNR_DIR)
+
+# The routed netlist against the RTL of the reduced build, with the synthesis stages as hints.
+# Anything but a proof fails, a missing netlist included.
+pnr-equiv: EQUIV_CELL_STUBS = $(ASAP7_PHYSICAL_CELLS)
+pnr-equiv:
+	test -f $(PNR_RESULTS)/6_final.v
+	$(call equiv_run,$(TOP_pnr),$(LIST_pnr),$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_DIR)/equiv,$(PARAMS_pnr)) \
+		2>&1 | tee $(PNR_DIR)/equiv.log
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -27,6 +27,9 @@ ASAP7_CELL_MODELS = $(addprefix $(ASAP7_DIR)/verilog/stdcell/, \
 	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
 	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 
+# Empty modules of the fill, tap and decap cells, which a routed netlist holds.
+ASAP7_PHYSICAL_CELLS = $(ASAP7_DIR)/verilog/stdcell/empty.v
+
 # CELLS
 ASAP7_DONT_USE    = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 ASAP7_TIE_HIGH    = TIEHIx1_ASAP7_75t_R H
