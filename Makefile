@@ -201,7 +201,10 @@ pnr-report:
 	$(PYTHON) syn/pnr/check_metrics.py $(PNR_DIR)
 
 # The routed netlist against the RTL of the reduced build, with the synthesis stages as hints.
+# Anything but a proof fails, a missing netlist included.
+pnr-equiv: EQUIV_CELL_STUBS = $(ASAP7_PHYSICAL_CELLS)
 pnr-equiv:
+	test -f $(PNR_RESULTS)/6_final.v
 	rm -rf $(PNR_DIR)/equiv
 	$(call equiv_run,$(TOP_pnr),$(LIST_pnr),$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_DIR)/equiv,$(PARAMS_pnr)) \
 		2>&1 | tee $(PNR_DIR)/equiv.log
