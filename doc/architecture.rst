@@ -746,7 +746,8 @@ link takes it (transmit 2, wire 24, receive and CRC 3), as measured by ``unit.li
 Messages that arrive out of order, or behind others, take the window and its output queue.
 Each pass slot and output queue entry of region 1 keeps one bit for every entry of the receive
 tag queue that holds its data tag reference. The bits are set when either side is written, so
-the test that a data message names the oldest tag reads registers only.
+the test that a data message names the oldest tag reads registers only. Region 1's output queue
+also keeps its head in a register and selects the tag bits by a one-hot read pointer.
 
 A slice that stops taking deliveries would otherwise hold the link up and stalled. Each region
 counts the cycles its delivery waits, and at ``TO_LINK.STALL`` the link goes down as an unplanned

@@ -499,12 +499,15 @@ module bl2_link_rx #(
 
   // OUTPUT QUEUE
   // The queue is emptied while the region is down, and the region does not come up before it is.
+  // Region 1 reads its head from a register, because the head's type and beat lead through the
+  // link's pairing to the LFC's fill slots.
   wire [OUT_W-1:0] out_head;
   wire out_pop = (dlv_valid & dlv_ready & ~pass_busy) | (~up & ~out_empty);
 
   bl2_fifo #(
       .DEPTH(OUT_DEPTH),
-      .WIDTH(OUT_W)
+      .WIDTH(OUT_W),
+      .HEAD_REG((MULTI_EN != 0) ? 1 : 0)
   ) u_out_q (
       .clk(clk),
       .rst_n(rst_n),
@@ -541,7 +544,7 @@ module bl2_link_rx #(
       reg [TAGS-1:0] out_hit_q[0:OUT_DEPTH-1];
       reg [FB_DREF_W-1:0] out_ref_q[0:OUT_DEPTH-1];  // the output queue's references
       reg [OUT_PTR_W-1:0] out_wr_q;  // and its pointers, kept alike
-      reg [OUT_PTR_W-1:0] out_rd_q;
+      reg [OUT_DEPTH-1:0] out_rd_hot_q;  // read pointer one-hot
       wire [FB_DREF_W-1:0] out_ref = buf_rdata[PAY_W+:FB_DREF_W];
       wire out_do_pop = out_pop & ~out_empty;
       wire out_do_push = rd_pending_q & up & (~out_full | out_do_pop);
@@ -551,6 +554,7 @@ module bl2_link_rx #(
       integer ref_slot;
       integer tag;
       integer out_slot;
+      integer hit_slot;
 
       // Hits against the entries as they will stand after this cycle's write
       always @* begin
@@ -587,15 +591,23 @@ module bl2_link_rx #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           out_wr_q <= {OUT_PTR_W{1'b0}};
-          out_rd_q <= {OUT_PTR_W{1'b0}};
+          out_rd_hot_q <= {{(OUT_DEPTH - 1) {1'b0}}, 1'b1};
         end else begin
           if (out_do_push) out_wr_q <= (out_wr_q == OUT_LAST) ? {OUT_PTR_W{1'b0}} : out_wr_q + 1'b1;
-          if (out_do_pop) out_rd_q <= (out_rd_q == OUT_LAST) ? {OUT_PTR_W{1'b0}} : out_rd_q + 1'b1;
+          if (out_do_pop) out_rd_hot_q <= {out_rd_hot_q[OUT_DEPTH-2:0], out_rd_hot_q[OUT_DEPTH-1]};
         end
       end
 
+      reg [TAGS-1:0] out_head_hits;
+
+      always @* begin
+        out_head_hits = {TAGS{1'b0}};
+        for (hit_slot = 0; hit_slot < OUT_DEPTH; hit_slot = hit_slot + 1)
+          out_head_hits = out_head_hits | ({TAGS{out_rd_hot_q[hit_slot]}} & out_hit_q[hit_slot]);
+      end
+
       wire [1:0] pass_head_hit = {|(pass_hit_q[1] & tag_head), |(pass_hit_q[0] & tag_head)};
-      wire out_head_hit = |(out_hit_q[out_rd_q] & tag_head);
+      wire out_head_hit = |(out_head_hits & tag_head);
 
       assign pass_ref = ref_q[pass_rd_q];
       assign dlv_head_hit = pass_busy ? pass_head_hit[pass_rd_q] : out_head_hit;
