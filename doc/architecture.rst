@@ -542,7 +542,9 @@ data source and fill kind from its own registers in parallel with the combine ar
 arbiter's grant only selects which tracker writes its decision. The event log takes the chosen
 tracker's decision through a one-hot selection. The data select names the returning LFC tracker
 one-hot, from the decode of each data-tag queue head, and the LFC forms every tracker's fill slot
-state ahead of the return, so the fill response is one AND-OR of that tracker's fields.
+state ahead of the return, so the fill response is one AND-OR of that tracker's fields. Each
+core's fill slot is taken by an AND-OR over the trackers of that core, and the re-pass port's
+bypass reads the ready tracker's fields by a one-hot select (the return's pick, or the go's decode).
 
 Every wait in the requester and snooper has a timer from the RAS registers. The timers are
 ordered so that a snooper gives up before the requester does.

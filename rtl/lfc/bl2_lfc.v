@@ -613,19 +613,27 @@ module bl2_lfc #(
 
   // A re-pass that becomes ready on its last data beat or on its combined response goes
   // straight to the re-pass port when no tracker waits there, which saves the port's pick cycle.
-  wire [TRK_W-1:0] ready_trk = rdat_mine ? rdat_trk : go_trk;
-  wire ready_alt = (rdat_mine || go_mine) && ready_now[ready_trk];
+  // The ready tracker is one-hot (the return's pick, else the go's decode), so that its fields
+  // are read by one AND-OR.
+  reg [LFC_TRK-1:0] rdat_pick;
+  reg [LFC_TRK-1:0] ready_hot;
   reg [REP_W-1:0] ready_fields;
+  reg [BL2_STAT_W-1:0] ready_hot_status;
 
   always @(*) begin
     ready_fields = {REP_W{1'b0}};
+    ready_hot_status = {BL2_STAT_W{1'b0}};
     for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
-      if (ready_trk == scan[TRK_W-1:0]) ready_fields = rep_fields[scan*REP_W+:REP_W];
+      ready_hot[scan] = rdat_mine ? rdat_pick[scan] : (go_trk == scan[TRK_W-1:0]);
+      ready_fields = ready_fields | ({REP_W{ready_hot[scan]}} & rep_fields[scan*REP_W+:REP_W]);
+      ready_hot_status = ready_hot_status | ({BL2_STAT_W{ready_hot[scan]}} & ready_status[scan*BL2_STAT_W+:BL2_STAT_W]);
     end
-    ready_fields[BL2_STAT_W+2] = ready_poison[ready_trk];
-    ready_fields[2+:BL2_STAT_W] = ready_status[ready_trk*BL2_STAT_W+:BL2_STAT_W];
-    ready_fields[0] = ready_entry[ready_trk];
+    ready_fields[BL2_STAT_W+2] = |(ready_hot & ready_poison);
+    ready_fields[2+:BL2_STAT_W] = ready_hot_status;
+    ready_fields[0] = |(ready_hot & ready_entry);
   end
+
+  wire ready_alt = (rdat_mine || go_mine) && |(ready_hot & ready_now);
 
   wire [NEW_W-1:0] new_out;
   wire [REP_W-1:0] rep_out;
@@ -880,7 +888,6 @@ module bl2_lfc #(
   reg [BL2_LINE_W-1:0] rdat_line;
   reg [BL2_STAT_W-1:0] rdat_status;
   reg rdat_open;
-  reg [LFC_TRK-1:0] rdat_pick;
   reg [LFC_TRK-1:0] byp_ok;  // a beat of this return may go to the core's fill slot
   reg [LFC_TRK-1:0] slot_free;  // the fill slot of the tracker's core is free
 
@@ -935,19 +942,34 @@ module bl2_lfc #(
   assign lfc_frsp_beat = home_rdat_beat;
   assign lfc_frsp_data = home_rdat_data;
 
+  // Each slot is taken through an AND-OR over the trackers of its own core, so that the picked
+  // core's number is not decoded on the way to the slot's enable.
+  reg [CORES-1:0] fslot_take;
+
+  always @(*) begin
+    fslot_take = {CORES{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      for (core = 0; core < CORES; core = core + 1) begin
+        if (first_pick[scan] && (trk_core[scan*CORE_W+:CORE_W] == core[CORE_W-1:0])) fslot_take[core] = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fslot_busy_q <= {CORES{1'b0}};
     end else begin
       for (core = 0; core < CORES; core = core + 1) begin
-        if (cif_frsp_free[core]) fslot_busy_q[core] <= 1'b0;
+        if (fslot_take[core]) fslot_busy_q[core] <= 1'b1;
+        else if (cif_frsp_free[core]) fslot_busy_q[core] <= 1'b0;
       end
-      if (byp_first) fslot_busy_q[rdat_core] <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (byp_first) fslot_line_q[rdat_core] <= rdat_line;
+    for (core = 0; core < CORES; core = core + 1) begin
+      if (fslot_take[core]) fslot_line_q[core] <= rdat_line;
+    end
   end
 
   // The tracker of a line in a fill slot is free, so the slot stands in for it in the compare
@@ -986,7 +1008,7 @@ module bl2_lfc #(
           .promote(promote[gt]),
           .new_pick(new_pick[gt]),
           .rep_pick(rep_pick[gt]),
-          .ready_pick(rep_alt_pick && (ready_trk == TRK_ID)),
+          .ready_pick(rep_alt_pick && ready_hot[gt]),
           .res_valid(res_mine && (res_trk == TRK_ID) && !write_res[gt]),
           .res_code(pipe_res_code),
           .res_way(pipe_res_way),
@@ -1115,7 +1137,7 @@ module bl2_lfc #(
     if (rep_spare_valid) spare_trk[rep_spare[REP_W-1-:TRK_W]] = 1'b1;
     picked = new_pick | rep_pick;
     if (new_bypass) picked[link_trk_q] = 1'b1;
-    if (rep_alt_pick) picked[ready_trk] = 1'b1;
+    if (rep_alt_pick) picked = picked | ready_hot;
   end
 
   always @(posedge clk or negedge rst_n) begin
