@@ -542,7 +542,9 @@ data source and fill kind from its own registers in parallel with the combine ar
 arbiter's grant only selects which tracker writes its decision. The event log takes the chosen
 tracker's decision through a one-hot selection. The data select names the returning LFC tracker
 one-hot, from the decode of each data-tag queue head, and the LFC forms every tracker's fill slot
-state ahead of the return, so the fill response is one AND-OR of that tracker's fields.
+state ahead of the return, so the fill response is one AND-OR of that tracker's fields. Each
+core's fill slot is taken by an AND-OR over the trackers of that core, and the re-pass port's
+bypass reads the ready tracker's fields by a one-hot select (the return's pick, or the go's decode).
 
 Every wait in the requester and snooper has a timer from the RAS registers. The timers are
 ordered so that a snooper gives up before the requester does.
@@ -746,7 +748,8 @@ link takes it (transmit 2, wire 24, receive and CRC 3), as measured by ``unit.li
 Messages that arrive out of order, or behind others, take the window and its output queue.
 Each pass slot and output queue entry of region 1 keeps one bit for every entry of the receive
 tag queue that holds its data tag reference. The bits are set when either side is written, so
-the test that a data message names the oldest tag reads registers only.
+the test that a data message names the oldest tag reads registers only. Region 1's output queue
+also keeps its head in a register and selects the tag bits by a one-hot read pointer.
 
 A slice that stops taking deliveries would otherwise hold the link up and stalled. Each region
 counts the cycles its delivery waits, and at ``TO_LINK.STALL`` the link goes down as an unplanned
