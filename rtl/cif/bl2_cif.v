@@ -211,6 +211,8 @@ module bl2_cif #(
   wire [CORES*SLICES-1:0] st_head_half;
   wire [CORES*SLICES*BL2_BEAT_BYTES-1:0] st_head_mask;
   wire [CORES*SLICES*BL2_BEAT_W-1:0] st_head_data;
+  wire [CORES*SLICES-1:0] st_next_stay;
+  wire [CORES*SLICES-1:0] st_next_take;
   wire [SLICES*CORES-1:0] fch_grant;
   wire [SLICES*CORES-1:0] st_grant;
 
@@ -306,6 +308,8 @@ module bl2_cif #(
           .st_half(st_head_half[c*SLICES+:SLICES]),
           .st_mask(st_head_mask[c*SLICES*BL2_BEAT_BYTES+:SLICES*BL2_BEAT_BYTES]),
           .st_data(st_head_data[c*SLICES*BL2_BEAT_W+:SLICES*BL2_BEAT_W]),
+          .st_next_stay(st_next_stay[c*SLICES+:SLICES]),
+          .st_next_take(st_next_take[c*SLICES+:SLICES]),
           .st_pop(st_pop),
           .crd_fetch(crd_fetch),
           .crd_store(crd_store),
@@ -416,17 +420,72 @@ module bl2_cif #(
     end
   endgenerate
 
+  // STORE ROUND ROBIN
+  // The same choice as the shared round-robin arbiter makes, written out here because the
+  // store offer keeps its pointer and its choice in registers of its own.
+  localparam integer RR_LEVELS = (CORES > 1) ? $clog2(CORES) : 1;
+
+  function automatic [CORES-1:0] lowest_core;
+    input [CORES-1:0] bits;
+    reg [CORES-1:0] below;
+    integer level;
+    integer i;
+    begin
+      below = bits;
+      for (level = 0; level < RR_LEVELS; level = level + 1) begin
+        for (i = CORES - 1; i >= 0; i = i - 1) begin
+          if (i >= (1 << level)) below[i] = below[i] | below[i-(1<<level)];
+        end
+      end
+      lowest_core = bits;
+      for (i = 1; i < CORES; i = i + 1) lowest_core[i] = bits[i] & !below[i-1];
+    end
+  endfunction
+
+  function automatic [CORES-1:0] at_or_below_core;
+    input [CORES-1:0] bits;
+    reg [CORES-1:0] above;
+    integer level;
+    integer i;
+    begin
+      above = bits;
+      for (level = 0; level < RR_LEVELS; level = level + 1) begin
+        for (i = 0; i < CORES; i = i + 1) begin
+          if (i + (1 << level) < CORES) above[i] = above[i] | above[i+(1<<level)];
+        end
+      end
+      at_or_below_core = above;
+    end
+  endfunction
+
+  function automatic [CORES-1:0] next_core;
+    input [CORES-1:0] req;
+    input [CORES-1:0] upper;
+    begin
+      next_core = ((req & upper) != {CORES{1'b0}}) ? lowest_core(req & upper) : lowest_core(req);
+    end
+  endfunction
+
   // SLICE OFFERS
+  // The store choice is registered. It is made a cycle ahead from the head valids the ingress
+  // queues will show, once without and once with a take of the chosen head, and the take picks
+  // between the two. The register so names the core that a round robin over this cycle's heads
+  // would name, and keeps that round robin out of the slice's pass arbiter.
   generate
     for (s = 0; s < SLICES; s = s + 1) begin : gen_offer
       wire [CORES-1:0] fch_req;
       wire [CORES-1:0] st_req;
       wire [CORES-1:0] fch_pick;
-      wire [CORES-1:0] st_pick;
+      wire [CORES-1:0] st_stay;
+      wire [CORES-1:0] st_taken;
+      reg [CORES-1:0] st_pick_q;
+      reg [CORES-1:0] st_upper_q;
 
       for (c = 0; c < CORES; c = c + 1) begin : gen_req
         assign fch_req[c] = fch_head_valid[c*SLICES+s] & ~lfc_fch_block[s*CORES+c];
         assign st_req[c]  = st_head_valid[c*SLICES+s];
+        assign st_stay[c] = st_next_stay[c*SLICES+s];
+        assign st_taken[c] = st_pick_q[c] ? st_next_take[c*SLICES+s] : st_next_stay[c*SLICES+s];
       end
 
       bl2_rr_arb #(
@@ -439,18 +498,24 @@ module bl2_cif #(
           .grant(fch_pick)
       );
 
-      bl2_rr_arb #(
-          .N(CORES)
-      ) u_st_arb (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .req  (st_req),
-          .adv  (pipe_st_pop[s]),
-          .grant(st_pick)
-      );
+      // store choice
+      wire st_adv = pipe_st_pop[s] && (st_pick_q != {CORES{1'b0}});
+      wire [CORES-1:0] st_upper_taken = ~at_or_below_core(st_pick_q);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          st_pick_q  <= {CORES{1'b0}};
+          st_upper_q <= {CORES{1'b1}};
+        end else if (st_adv) begin
+          st_pick_q  <= next_core(st_taken, st_upper_taken);
+          st_upper_q <= st_upper_taken;
+        end else begin
+          st_pick_q <= next_core(st_stay, st_upper_q);
+        end
+      end
 
       assign fch_grant[s*CORES+:CORES] = fch_pick;
-      assign st_grant[s*CORES+:CORES]  = st_pick;
+      assign st_grant[s*CORES+:CORES]  = st_pick_q;
 
       reg [CORE_W-1:0] fch_core;
       reg [BL2_CMD_W-1:0] fch_cmd;
@@ -483,7 +548,7 @@ module bl2_cif #(
             fch_tag  = fch_head_tag[(n*SLICES+s)*BL2_TAG_W+:BL2_TAG_W];
             fch_line = fch_head_line[(n*SLICES+s)*BL2_LINE_W+:BL2_LINE_W];
           end
-          if (st_pick[n]) begin
+          if (st_pick_q[n]) begin
             st_core = n[CORE_W-1:0];
             st_cmd  = st_head_cmd[(n*SLICES+s)*BL2_CMD_W+:BL2_CMD_W];
             st_tag  = st_head_tag[(n*SLICES+s)*BL2_TAG_W+:BL2_TAG_W];

@@ -227,6 +227,31 @@ module bl2_cif_chk #(
           pipe_rsp_valid[gs] && !pipe_rsp_beat[gs] && is_line_status(pipe_rsp_status[gs*3+:3])
           |-> !pipe_rsp_last[gs])
       else $error("bl2_cif: slice %0d sent a grant as a one-beat response", gs);
+
+      // store choice, made a cycle ahead, against a round robin over this cycle's heads
+      logic [CORES-1:0] store_pick;
+
+      always_comb begin
+        automatic logic found = 1'b0;
+        store_pick = '0;
+        for (int i = 0; i < CORES; i++) begin
+          if (!found && gen_offer[gs].st_req[i] && gen_offer[gs].st_upper_q[i]) begin
+            store_pick[i] = 1'b1;
+            found = 1'b1;
+          end
+        end
+        for (int i = 0; i < CORES; i++) begin
+          if (!found && gen_offer[gs].st_req[i]) begin
+            store_pick[i] = 1'b1;
+            found = 1'b1;
+          end
+        end
+      end
+
+      a_store_choice :
+      assert property (@(posedge clk) disable iff (!rst_n) gen_offer[gs].st_pick_q == store_pick)
+      else $error("bl2_cif: slice %0d store choice %h, a round robin gives %h", gs,
+                  $sampled(gen_offer[gs].st_pick_q), $sampled(store_pick));
     end
 
     for (gc = 0; gc < CORES; gc = gc + 1) begin : gen_core_chk

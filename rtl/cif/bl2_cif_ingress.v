@@ -29,6 +29,8 @@ module bl2_cif_ingress #(
     st_half,
     st_mask,
     st_data,
+    st_next_stay,
+    st_next_take,
     st_pop,
     crd_fetch,
     crd_store,
@@ -104,6 +106,8 @@ module bl2_cif_ingress #(
   output wire [SLICES-1:0] st_half;
   output wire [SLICES*BL2_BEAT_BYTES-1:0] st_mask;
   output wire [SLICES*BL2_BEAT_W-1:0] st_data;
+  output wire [SLICES-1:0] st_next_stay;  // head valid next cycle if the head stays
+  output wire [SLICES-1:0] st_next_take;  // head valid next cycle if the head is taken
   input wire [SLICES-1:0] st_pop;
   output wire [SLICES-1:0] crd_fetch;
   output wire [SLICES-1:0] crd_store;
@@ -332,6 +336,9 @@ module bl2_cif_ingress #(
         if (!rst_n) st_head_valid_q <= 1'b0;
         else st_head_valid_q <= st_take ? st_step_valid : st_stay_valid;
       end
+
+      assign st_next_stay[s] = st_stay_valid;
+      assign st_next_take[s] = st_used[st_rd] ? st_step_valid : st_stay_valid;
 
       always @(posedge clk) begin
         if (st_take) begin
