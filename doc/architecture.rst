@@ -411,8 +411,10 @@ it arrives:
   an egress slot, and answers ``RC_INSTALLED``. The requester's hold of the line ends at that
   result, as it ends at a fill pass.
 * Fabric beats that arrive from the go on take the core's fill slot while it is free. The slot
-  holds the line until the entry pass reports, and the egress may show it in the cycle of that
-  P4 result, so the core's first beat and the directory write share a cycle. If the pass fails
+  holds the line until the entry pass reports. The port's arbiter sees only registered heads,
+  but while no other response of that core waits it chooses a held line ahead of its report,
+  and the egress then shows it in the cycle of that P4 result, so the core's first beat and the
+  directory write share a cycle. Only the port's valid follows the report in that cycle. If the pass fails
   (no way, a new victim, a victim read not booked, a conflict), the slot drops the line, which
   the core never saw, and the attempt fills by one fill pass with its data as below. A held
   line does not hold the slice's line slots for that core back, because the entry pass may wait

@@ -95,6 +95,8 @@ module bl2_cif_egress #(
 
   // SOURCE HEADS
   wire [SRC-1:0] head_valid;
+  wire [SRC-1:0] head_ready;  // head_valid from registers alone
+  wire [SLICES-1:0] fill_waiting;  // both beats in, entry not yet written
   wire [SRC-1:0] head_pair;
   wire [SRC-1:0] head_second;
   wire [SRC*BL2_TAG_W-1:0] head_tag;
@@ -109,6 +111,7 @@ module bl2_cif_egress #(
   reg second_q;
   reg [SRC-1:0] held_src_q;
   wire [SRC-1:0] grant;
+  wire [SRC-1:0] rr_grant;
   wire [SRC-1:0] pick = held_q ? held_src_q : grant;
   wire first_hs;
   wire done_hs;
@@ -116,7 +119,7 @@ module bl2_cif_egress #(
   // A slice's line slots wait while its fill slot holds a line, so that a later grant of the
   // same line to this core never overtakes the one in the fill slot.
   wire [SLICES-1:0] fill_busy;
-  wire [SRC-1:0] arb_req = head_valid & ~{{(SRC - SLICES) {1'b0}}, fill_busy};
+  wire [SRC-1:0] arb_req = head_ready & ~{{(SRC - SLICES) {1'b0}}, fill_busy};
 
   // The round robin sees each slice's fill slot just ahead of that slice's line slots. The line
   // slots are held while the fill slot has a line, and this order puts them first in turn once
@@ -129,13 +132,32 @@ module bl2_cif_egress #(
     for (turn = 0; turn < SLICES; turn = turn + 1) begin : gen_turn
       assign turn_req[2*turn] = arb_req[FILL_SRC+turn];
       assign turn_req[2*turn+1] = arb_req[turn];
-      assign grant[FILL_SRC+turn] = turn_grant[2*turn];
-      assign grant[turn] = turn_grant[2*turn+1];
+      assign rr_grant[FILL_SRC+turn] = turn_grant[2*turn];
+      assign rr_grant[turn] = turn_grant[2*turn+1];
     end
   endgenerate
 
   assign turn_req[2*SLICES+:2] = arb_req[SLICES+:2];
-  assign grant[SLICES+:2] = turn_grant[2*SLICES+:2];
+  assign rr_grant[SLICES+:2] = turn_grant[2*SLICES+:2];
+
+  // The arbiter sees registered heads only, so that no pipeline result reaches the port's data.
+  // A fill slot whose entry pass may report in this cycle is chosen ahead of that report when no
+  // other source asks, and its valid then follows the report, so an unloaded fill still leaves
+  // in the cycle of its directory write.
+  reg [SLICES-1:0] wait_grant;
+  integer w;
+  always @(*) begin
+    wait_grant = {SLICES{1'b0}};
+    for (w = SLICES - 1; w >= 0; w = w - 1) begin
+      if (fill_waiting[w]) begin
+        wait_grant = {SLICES{1'b0}};
+        wait_grant[w] = 1'b1;
+      end
+    end
+  end
+
+  assign grant = (arb_req != {SRC{1'b0}}) ? rr_grant :
+      {wait_grant, {(SRC - SLICES) {1'b0}}};
 
   bl2_rr_arb #(
       .N(SRC)
@@ -197,6 +219,7 @@ module bl2_cif_egress #(
 
   // OWN ANSWERS
   assign head_valid[SLICES+:2] = {spare_valid, err_valid};
+  assign head_ready[SLICES+:2] = {spare_valid, err_valid};
   assign head_pair[SLICES+:2] = 2'b00;
   assign head_second[SLICES+:2] = 2'b00;
   assign head_tag[SLICES*BL2_TAG_W+:2*BL2_TAG_W] = {spare_tag, err_tag};
@@ -333,6 +356,8 @@ module bl2_cif_egress #(
       end
 
       assign head_valid[FILL_SRC+s] = fill_used & fill_has_second & (fill_opened | fill_release[s]);
+      assign head_ready[FILL_SRC+s] = fill_used & fill_has_second & fill_opened;
+      assign fill_waiting[s] = fill_used & fill_has_second & ~fill_opened;
       assign head_pair[FILL_SRC+s] = 1'b1;
       assign head_second[FILL_SRC+s] = fill_has_second;
       assign head_tag[(FILL_SRC+s)*BL2_TAG_W+:BL2_TAG_W] = fill_slot_tag;
@@ -342,8 +367,10 @@ module bl2_cif_egress #(
       assign fill_free[s] = fill_free_q;
       // A line held for its entry pass does not hold the line slots back. That pass may wait in
       // the slice behind a response pass that needs a line slot of this core, and the line is
-      // not yet granted, so no later grant of it can be in those slots.
-      assign fill_busy[s] = fill_used & (fill_opened | fill_release[s]);
+      // not yet granted, so no later grant of it can be in those slots. A grant that the slice
+      // writes in the cycle of the entry report is seen by the port a cycle later, when the
+      // registered open flag holds it.
+      assign fill_busy[s] = fill_used & fill_opened;
 
       // XI HOLD
       // The take compares the offer with registered slot state and with a grant arriving from the
@@ -357,6 +384,7 @@ module bl2_cif_egress #(
       assign xi_fill_hold[s] = fill_used & (fill_slot_line == xi_port_line);
 
       assign head_valid[s] = used[rd_slot];
+      assign head_ready[s] = used[rd_slot];
       assign head_pair[s] = pair[rd_slot];
       assign head_second[s] = second[rd_slot];
       assign head_tag[s*BL2_TAG_W+:BL2_TAG_W] = tag[rd_slot];
