@@ -2067,7 +2067,8 @@ held in slice ``n[1:0]``, set ``n[13:2]`` (at full size) and the ``n[17:14]``-th
 counted from way 0. Window accesses take no part in coherence. They are served from the array
 alone, never reach memory and never meet another tracker. A line of the window that has not
 been written since reset reads as undefined data and may be answered ``SLVERR``. ``RSV_BASE``
-and ``RSV_SIZE`` may change only while the block is disabled. ``RSV_WAYS`` may change under
+and ``RSV_SIZE`` may change only while the block is disabled. A burst accepted in the first two
+cycles after a write to one of them may still be placed by the earlier values. ``RSV_WAYS`` may change under
 traffic, and the slices then flush the ways it adds (see `Reserved ways`_). A window access whose
 entry is not ``RSV`` (deleted, or not yet reached by the walk) is not performed and is answered
 ``SLVERR``.

@@ -174,18 +174,28 @@ module bl2_io_front #(
   // only when all its lines lie in [ADDR_LO, ADDR_HI) and none in the window. Any other burst
   // is answered DECERR. A burst that passes the shape check stays inside one 4 KB page, so its
   // last line differs from the first only in the low six bits.
-  // The window end is registered, a cycle behind the registers. Software writes them only
-  // while the block is disabled and before it sends DMA to the window.
+  // The window is taken in two steps, a copy of the registers and then the base, end and enable
+  // together, two cycles behind the registers, so that the register block's wire and the add
+  // of the end lie in separate cycles. Software writes them only while the block is disabled.
+  reg [LINE_W-1:0] rsv_base_q;
+  reg [LINE_W:0] rsv_size_q;
+  reg [LINE_W-1:0] win_base_q;
   reg [LINE_W:0] win_end_q;
   reg win_on_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rsv_base_q <= {LINE_W{1'b0}};
+      rsv_size_q <= {(LINE_W + 1) {1'b0}};
+      win_base_q <= {LINE_W{1'b0}};
       win_end_q <= {(LINE_W + 1) {1'b0}};
       win_on_q <= 1'b0;
     end else begin
-      win_end_q <= {1'b0, ras_rsv_base} + ras_rsv_size;
-      win_on_q <= (ras_rsv_size != {(LINE_W + 1) {1'b0}});
+      rsv_base_q <= ras_rsv_base;
+      rsv_size_q <= ras_rsv_size;
+      win_base_q <= rsv_base_q;
+      win_end_q <= {1'b0, rsv_base_q} + rsv_size_q;
+      win_on_q <= (rsv_size_q != {(LINE_W + 1) {1'b0}});
     end
   end
 
@@ -213,9 +223,9 @@ module bl2_io_front #(
   wire [LINE_W-1:0] ar_first = s_axi_araddr[BL2_PA_W-1:BL2_LINE_OFF_W];
   wire [LINE_W-1:0] aw_first = s_axi_awaddr[BL2_PA_W-1:BL2_LINE_OFF_W];
   wire [1:0] ar_place = burst_place(ar_first, s_axi_arlen[6:1], ras_addr_lo, ras_addr_hi, win_on_q,
-                                     ras_rsv_base, win_end_q);
+                                     win_base_q, win_end_q);
   wire [1:0] aw_place = burst_place(aw_first, s_axi_awlen[6:1], ras_addr_lo, ras_addr_hi, win_on_q,
-                                     ras_rsv_base, win_end_q);
+                                     win_base_q, win_end_q);
   wire ar_win = ar_shape_ok && ar_place[1];
   wire aw_win = aw_shape_ok && aw_place[1];
   wire ar_decerr = ar_shape_ok && ar_place[0];
@@ -224,8 +234,8 @@ module bl2_io_front #(
   // Until the slices serve window jobs, a window burst is refused as a failed line.
   wire ar_win_refused = ar_win && (WINDOW_JOBS == 0);
   wire aw_win_refused = aw_win && (WINDOW_JOBS == 0);
-  wire [LINE_W-1:0] ar_line = ar_win ? ar_first - ras_rsv_base : ar_first;
-  wire [LINE_W-1:0] aw_line = aw_win ? aw_first - ras_rsv_base : aw_first;
+  wire [LINE_W-1:0] ar_line = ar_win ? ar_first - win_base_q : ar_first;
+  wire [LINE_W-1:0] aw_line = aw_win ? aw_first - win_base_q : aw_first;
 
   // PORT OPEN
   // The port opens in the cycle after the sweep reports its end, together with the core ports.
@@ -779,7 +789,7 @@ module bl2_io_front #(
     input [LINE_W-1:0] line;
     input win;
     begin
-      burst_addr = {win ? line + ras_rsv_base : line, {BL2_LINE_OFF_W{1'b0}}};
+      burst_addr = {win ? line + win_base_q : line, {BL2_LINE_OFF_W{1'b0}}};
     end
   endfunction
 
