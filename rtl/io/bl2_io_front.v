@@ -257,8 +257,8 @@ module bl2_io_front #(
   reg [7:0] ev_aw_code_q;
   reg [BL2_PA_W-1:0] ev_ar_addr_q;
   reg [BL2_PA_W-1:0] ev_aw_addr_q;
-  // A burst event keeps its line and window flag, and the window base is added on the way out,
-  // so that the burst queue read and the add are in separate cycles.
+  // A burst event keeps its line and window flag. The window base is added a cycle after the
+  // event is chosen, so that the burst queue read, the choice and the add are in separate cycles.
   reg [LINE_W-1:0] ev_wl_line_q;
   reg [LINE_W-1:0] ev_rf_line_q;
   reg [LINE_W-1:0] ev_bf_line_q;
@@ -270,6 +270,11 @@ module bl2_io_front #(
   reg [15:0] ev_wl_syn_q;
   reg [15:0] ev_rf_syn_q;
   reg [15:0] ev_bf_syn_q;
+  reg ev_out_q;  // chosen event, address not yet formed
+  reg [7:0] ev_out_code_q;
+  reg [BL2_PA_W-1:0] ev_out_addr_q;
+  reg ev_out_win_q;
+  reg [15:0] ev_out_syn_q;
 
   // READ BURSTS
   reg [BQ*ID_W-1:0] rb_id_q;
@@ -785,13 +790,6 @@ module bl2_io_front #(
 
   // EVENTS
   // Each source holds one event and stops its own channel until the event is out.
-  function [BL2_PA_W-1:0] burst_addr;
-    input [LINE_W-1:0] line;
-    input win;
-    begin
-      burst_addr = {win ? line + win_base_q : line, {BL2_LINE_OFF_W{1'b0}}};
-    end
-  endfunction
 
   wire [7:0] wd_awlen = wb_beats_q[wb_dp_q*9+:8] - 1'b1;
   wire [7:0] ro_arlen = rb_beats_q[rb_rp_q*9+:8] - 1'b1;
@@ -819,42 +817,62 @@ module bl2_io_front #(
       ev_wl_syn_q <= 16'd0;
       ev_rf_syn_q <= 16'd0;
       ev_bf_syn_q <= 16'd0;
+      ev_out_q <= 1'b0;
+      ev_out_code_q <= 8'd0;
+      ev_out_addr_q <= {BL2_PA_W{1'b0}};
+      ev_out_win_q <= 1'b0;
+      ev_out_syn_q <= 16'd0;
       io_evt_valid <= 1'b0;
       io_evt_code <= 8'd0;
       io_evt_addr <= {BL2_PA_W{1'b0}};
       io_evt_syndrome <= 16'd0;
     end else begin
-      io_evt_valid <= 1'b0;
+      // output and window base
+      io_evt_valid <= ev_out_q;
+      if (ev_out_q) begin
+        io_evt_code <= ev_out_code_q;
+        io_evt_addr <= ev_out_win_q ?
+            {ev_out_addr_q[BL2_PA_W-1:BL2_LINE_OFF_W] + win_base_q, {BL2_LINE_OFF_W{1'b0}}} :
+            ev_out_addr_q;
+        io_evt_syndrome <= ev_out_syn_q;
+      end
+
+      // choice
+      ev_out_q <= 1'b0;
+      ev_out_win_q <= 1'b0;
       if (ev_ar_q) begin
         ev_ar_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= ev_ar_code_q;
-        io_evt_addr <= ev_ar_addr_q;
-        io_evt_syndrome <= ev_ar_syn_q;
+        ev_out_q <= 1'b1;
+        ev_out_code_q <= ev_ar_code_q;
+        ev_out_addr_q <= ev_ar_addr_q;
+        ev_out_syn_q <= ev_ar_syn_q;
       end else if (ev_aw_q) begin
         ev_aw_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= ev_aw_code_q;
-        io_evt_addr <= ev_aw_addr_q;
-        io_evt_syndrome <= ev_aw_syn_q;
+        ev_out_q <= 1'b1;
+        ev_out_code_q <= ev_aw_code_q;
+        ev_out_addr_q <= ev_aw_addr_q;
+        ev_out_syn_q <= ev_aw_syn_q;
       end else if (ev_wl_q) begin
         ev_wl_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= BL2_IO_EVT_WR_SHAPE;
-        io_evt_addr <= burst_addr(ev_wl_line_q, ev_wl_win_q);
-        io_evt_syndrome <= ev_wl_syn_q;
+        ev_out_q <= 1'b1;
+        ev_out_code_q <= BL2_IO_EVT_WR_SHAPE;
+        ev_out_addr_q <= {ev_wl_line_q, {BL2_LINE_OFF_W{1'b0}}};
+        ev_out_win_q <= ev_wl_win_q;
+        ev_out_syn_q <= ev_wl_syn_q;
       end else if (ev_rf_q) begin
         ev_rf_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= BL2_IO_EVT_LINE_FAIL;
-        io_evt_addr <= burst_addr(ev_rf_line_q, ev_rf_win_q);
-        io_evt_syndrome <= ev_rf_syn_q;
+        ev_out_q <= 1'b1;
+        ev_out_code_q <= BL2_IO_EVT_LINE_FAIL;
+        ev_out_addr_q <= {ev_rf_line_q, {BL2_LINE_OFF_W{1'b0}}};
+        ev_out_win_q <= ev_rf_win_q;
+        ev_out_syn_q <= ev_rf_syn_q;
       end else if (ev_bf_q) begin
         ev_bf_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= BL2_IO_EVT_LINE_FAIL;
-        io_evt_addr <= burst_addr(ev_bf_line_q, ev_bf_win_q);
-        io_evt_syndrome <= ev_bf_syn_q;
+        ev_out_q <= 1'b1;
+        ev_out_code_q <= BL2_IO_EVT_LINE_FAIL;
+        ev_out_addr_q <= {ev_bf_line_q, {BL2_LINE_OFF_W{1'b0}}};
+        ev_out_win_q <= ev_bf_win_q;
+        ev_out_syn_q <= ev_bf_syn_q;
       end
 
       if (ar_fire && (!ar_shape_ok || ar_decerr)) begin
