@@ -174,18 +174,28 @@ module bl2_io_front #(
   // only when all its lines lie in [ADDR_LO, ADDR_HI) and none in the window. Any other burst
   // is answered DECERR. A burst that passes the shape check stays inside one 4 KB page, so its
   // last line differs from the first only in the low six bits.
-  // The window end is registered, a cycle behind the registers. Software writes them only
-  // while the block is disabled and before it sends DMA to the window.
+  // The window is taken in two steps, a copy of the registers and then the base, end and enable
+  // together, two cycles behind the registers, so that the register block's wire and the add
+  // of the end lie in separate cycles. Software writes them only while the block is disabled.
+  reg [LINE_W-1:0] rsv_base_q;
+  reg [LINE_W:0] rsv_size_q;
+  reg [LINE_W-1:0] win_base_q;
   reg [LINE_W:0] win_end_q;
   reg win_on_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rsv_base_q <= {LINE_W{1'b0}};
+      rsv_size_q <= {(LINE_W + 1) {1'b0}};
+      win_base_q <= {LINE_W{1'b0}};
       win_end_q <= {(LINE_W + 1) {1'b0}};
       win_on_q <= 1'b0;
     end else begin
-      win_end_q <= {1'b0, ras_rsv_base} + ras_rsv_size;
-      win_on_q <= (ras_rsv_size != {(LINE_W + 1) {1'b0}});
+      rsv_base_q <= ras_rsv_base;
+      rsv_size_q <= ras_rsv_size;
+      win_base_q <= rsv_base_q;
+      win_end_q <= {1'b0, rsv_base_q} + rsv_size_q;
+      win_on_q <= (rsv_size_q != {(LINE_W + 1) {1'b0}});
     end
   end
 
@@ -213,9 +223,9 @@ module bl2_io_front #(
   wire [LINE_W-1:0] ar_first = s_axi_araddr[BL2_PA_W-1:BL2_LINE_OFF_W];
   wire [LINE_W-1:0] aw_first = s_axi_awaddr[BL2_PA_W-1:BL2_LINE_OFF_W];
   wire [1:0] ar_place = burst_place(ar_first, s_axi_arlen[6:1], ras_addr_lo, ras_addr_hi, win_on_q,
-                                     ras_rsv_base, win_end_q);
+                                     win_base_q, win_end_q);
   wire [1:0] aw_place = burst_place(aw_first, s_axi_awlen[6:1], ras_addr_lo, ras_addr_hi, win_on_q,
-                                     ras_rsv_base, win_end_q);
+                                     win_base_q, win_end_q);
   wire ar_win = ar_shape_ok && ar_place[1];
   wire aw_win = aw_shape_ok && aw_place[1];
   wire ar_decerr = ar_shape_ok && ar_place[0];
@@ -224,8 +234,8 @@ module bl2_io_front #(
   // Until the slices serve window jobs, a window burst is refused as a failed line.
   wire ar_win_refused = ar_win && (WINDOW_JOBS == 0);
   wire aw_win_refused = aw_win && (WINDOW_JOBS == 0);
-  wire [LINE_W-1:0] ar_line = ar_win ? ar_first - ras_rsv_base : ar_first;
-  wire [LINE_W-1:0] aw_line = aw_win ? aw_first - ras_rsv_base : aw_first;
+  wire [LINE_W-1:0] ar_line = ar_win ? ar_first - win_base_q : ar_first;
+  wire [LINE_W-1:0] aw_line = aw_win ? aw_first - win_base_q : aw_first;
 
   // PORT OPEN
   // The port opens in the cycle after the sweep reports its end, together with the core ports.
@@ -247,8 +257,8 @@ module bl2_io_front #(
   reg [7:0] ev_aw_code_q;
   reg [BL2_PA_W-1:0] ev_ar_addr_q;
   reg [BL2_PA_W-1:0] ev_aw_addr_q;
-  // A burst event keeps its line and window flag, and the window base is added on the way out,
-  // so that the burst queue read and the add are in separate cycles.
+  // A burst event keeps its line and window flag. The window base is added a cycle after the
+  // event is chosen, so that the burst queue read, the choice and the add are in separate cycles.
   reg [LINE_W-1:0] ev_wl_line_q;
   reg [LINE_W-1:0] ev_rf_line_q;
   reg [LINE_W-1:0] ev_bf_line_q;
@@ -260,6 +270,11 @@ module bl2_io_front #(
   reg [15:0] ev_wl_syn_q;
   reg [15:0] ev_rf_syn_q;
   reg [15:0] ev_bf_syn_q;
+  reg ev_out_q;  // chosen event, address not yet formed
+  reg [7:0] ev_out_code_q;
+  reg [BL2_PA_W-1:0] ev_out_addr_q;
+  reg ev_out_win_q;
+  reg [15:0] ev_out_syn_q;
 
   // READ BURSTS
   reg [BQ*ID_W-1:0] rb_id_q;
@@ -775,13 +790,6 @@ module bl2_io_front #(
 
   // EVENTS
   // Each source holds one event and stops its own channel until the event is out.
-  function [BL2_PA_W-1:0] burst_addr;
-    input [LINE_W-1:0] line;
-    input win;
-    begin
-      burst_addr = {win ? line + ras_rsv_base : line, {BL2_LINE_OFF_W{1'b0}}};
-    end
-  endfunction
 
   wire [7:0] wd_awlen = wb_beats_q[wb_dp_q*9+:8] - 1'b1;
   wire [7:0] ro_arlen = rb_beats_q[rb_rp_q*9+:8] - 1'b1;
@@ -809,42 +817,62 @@ module bl2_io_front #(
       ev_wl_syn_q <= 16'd0;
       ev_rf_syn_q <= 16'd0;
       ev_bf_syn_q <= 16'd0;
+      ev_out_q <= 1'b0;
+      ev_out_code_q <= 8'd0;
+      ev_out_addr_q <= {BL2_PA_W{1'b0}};
+      ev_out_win_q <= 1'b0;
+      ev_out_syn_q <= 16'd0;
       io_evt_valid <= 1'b0;
       io_evt_code <= 8'd0;
       io_evt_addr <= {BL2_PA_W{1'b0}};
       io_evt_syndrome <= 16'd0;
     end else begin
-      io_evt_valid <= 1'b0;
+      // output and window base
+      io_evt_valid <= ev_out_q;
+      if (ev_out_q) begin
+        io_evt_code <= ev_out_code_q;
+        io_evt_addr <= ev_out_win_q ?
+            {ev_out_addr_q[BL2_PA_W-1:BL2_LINE_OFF_W] + win_base_q, {BL2_LINE_OFF_W{1'b0}}} :
+            ev_out_addr_q;
+        io_evt_syndrome <= ev_out_syn_q;
+      end
+
+      // choice
+      ev_out_q <= 1'b0;
+      ev_out_win_q <= 1'b0;
       if (ev_ar_q) begin
         ev_ar_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= ev_ar_code_q;
-        io_evt_addr <= ev_ar_addr_q;
-        io_evt_syndrome <= ev_ar_syn_q;
+        ev_out_q <= 1'b1;
+        ev_out_code_q <= ev_ar_code_q;
+        ev_out_addr_q <= ev_ar_addr_q;
+        ev_out_syn_q <= ev_ar_syn_q;
       end else if (ev_aw_q) begin
         ev_aw_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= ev_aw_code_q;
-        io_evt_addr <= ev_aw_addr_q;
-        io_evt_syndrome <= ev_aw_syn_q;
+        ev_out_q <= 1'b1;
+        ev_out_code_q <= ev_aw_code_q;
+        ev_out_addr_q <= ev_aw_addr_q;
+        ev_out_syn_q <= ev_aw_syn_q;
       end else if (ev_wl_q) begin
         ev_wl_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= BL2_IO_EVT_WR_SHAPE;
-        io_evt_addr <= burst_addr(ev_wl_line_q, ev_wl_win_q);
-        io_evt_syndrome <= ev_wl_syn_q;
+        ev_out_q <= 1'b1;
+        ev_out_code_q <= BL2_IO_EVT_WR_SHAPE;
+        ev_out_addr_q <= {ev_wl_line_q, {BL2_LINE_OFF_W{1'b0}}};
+        ev_out_win_q <= ev_wl_win_q;
+        ev_out_syn_q <= ev_wl_syn_q;
       end else if (ev_rf_q) begin
         ev_rf_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= BL2_IO_EVT_LINE_FAIL;
-        io_evt_addr <= burst_addr(ev_rf_line_q, ev_rf_win_q);
-        io_evt_syndrome <= ev_rf_syn_q;
+        ev_out_q <= 1'b1;
+        ev_out_code_q <= BL2_IO_EVT_LINE_FAIL;
+        ev_out_addr_q <= {ev_rf_line_q, {BL2_LINE_OFF_W{1'b0}}};
+        ev_out_win_q <= ev_rf_win_q;
+        ev_out_syn_q <= ev_rf_syn_q;
       end else if (ev_bf_q) begin
         ev_bf_q <= 1'b0;
-        io_evt_valid <= 1'b1;
-        io_evt_code <= BL2_IO_EVT_LINE_FAIL;
-        io_evt_addr <= burst_addr(ev_bf_line_q, ev_bf_win_q);
-        io_evt_syndrome <= ev_bf_syn_q;
+        ev_out_q <= 1'b1;
+        ev_out_code_q <= BL2_IO_EVT_LINE_FAIL;
+        ev_out_addr_q <= {ev_bf_line_q, {BL2_LINE_OFF_W{1'b0}}};
+        ev_out_win_q <= ev_bf_win_q;
+        ev_out_syn_q <= ev_bf_syn_q;
       end
 
       if (ar_fire && (!ar_shape_ok || ar_decerr)) begin
