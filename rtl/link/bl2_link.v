@@ -693,6 +693,7 @@ module bl2_link #(
       .MULTI_TYPE(R2_IDLE),
       .INIT_TYPE(R2_INIT),
       .TYPES_OK(LK_R2_TYPES),
+      .OUT_HEAD_REG(1),
       .TAGS(ORDER_DEPTH)
   ) u_rx_r2 (
       .clk(clk),

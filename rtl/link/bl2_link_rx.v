@@ -8,6 +8,7 @@ module bl2_link_rx #(
     parameter [2:0] INIT_TYPE = 3'd7,
     parameter [7:0] TYPES_OK = 8'b1000_1111,
     parameter integer OUT_DEPTH = 4,
+    parameter integer OUT_HEAD_REG = 0,  // output queue head from a register of its own
     parameter integer NAK_DEPTH = 8,
     parameter integer TAGS = 16
 ) (
@@ -504,7 +505,8 @@ module bl2_link_rx #(
 
   bl2_fifo #(
       .DEPTH(OUT_DEPTH),
-      .WIDTH(OUT_W)
+      .WIDTH(OUT_W),
+      .HEAD_REG(OUT_HEAD_REG)
   ) u_out_q (
       .clk(clk),
       .rst_n(rst_n),
