@@ -756,10 +756,11 @@ module bl2_link #(
   reg [TAG_PTR_W-1:0] tag_wr_q;
   reg [TAG_PTR_W-1:0] tag_rd_q;
   reg [ORDER_DEPTH-1:0] tag_rd_hot_q;  // tag_rd_q one-hot, for the head reads
+  reg dtag_full_q;  // every entry live, kept apart from the live bits for the delivery valid
 
   wire dtag_push;
   wire dtag_pop;
-  wire dtag_full = tag_live_q[tag_wr_q];
+  wire dtag_full = dtag_full_q;
   assign dtag_head_hot = tag_live_q & tag_rd_hot_q;
   wire dtag_empty = ~|dtag_head_hot;
   reg [SL_W-1:0] dtag_head;
@@ -807,12 +808,15 @@ module bl2_link #(
       tag_wr_q <= {TAG_PTR_W{1'b0}};
       tag_rd_q <= {TAG_PTR_W{1'b0}};
       tag_rd_hot_q <= {{(ORDER_DEPTH - 1) {1'b0}}, 1'b1};
+      dtag_full_q <= 1'b0;
     end else if (!link_up) begin
       tag_live_q <= {ORDER_DEPTH{1'b0}};
       tag_wr_q <= {TAG_PTR_W{1'b0}};
       tag_rd_q <= {TAG_PTR_W{1'b0}};
       tag_rd_hot_q <= {{(ORDER_DEPTH - 1) {1'b0}}, 1'b1};
+      dtag_full_q <= 1'b0;
     end else begin
+      dtag_full_q <= (dtag_full_q | (dtag_push & (tag_wr_q + 1'b1 == tag_rd_q))) & ~dtag_pop;
       if (dtag_push) begin
         tag_live_q[tag_wr_q] <= 1'b1;
         tag_wr_q <= tag_wr_q + 1'b1;

@@ -76,7 +76,10 @@ module bl2_link_chk #(
     input wire head_compare,  // from the references themselves
     // region 1 beat mux select and the one the pass slots give
     input wire [4:0] r1_data_src,
-    input wire [4:0] r1_data_src_slots
+    input wire [4:0] r1_data_src_slots,
+    // receive tag queue full, registered and read from the live bits
+    input wire tag_full,
+    input wire tag_full_slot
 );
 
   localparam [7:0] WINDOW = 8'd64;
@@ -440,6 +443,11 @@ module bl2_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) r1_data_src == r1_data_src_slots)
   else $error("bl2_link: region 1 beat select %b, the pass slots give %b", r1_data_src, r1_data_src_slots);
 
+  // TAG QUEUE FULL
+  a_tag_full :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_full == tag_full_slot)
+  else $error("bl2_link: tag queue full flag %b, the live bit at the write pointer %b", tag_full, tag_full_slot);
+
   // The slices keep copies of link up loaded from lnk_up_next.
   a_up_next :
   assert property (@(posedge clk) disable iff (!rst_n) lnk_up == $past(lnk_up_next))
@@ -521,5 +529,7 @@ bind bl2_link bl2_link_chk #(
                         u_rx_r1.pass_busy & u_rx_r1.pass_rd_q & u_rx_r1.pass_head0,
                         u_rx_r1.pass_busy & ~u_rx_r1.pass_rd_q & ~u_rx_r1.pass_head0,
                         u_rx_r1.pass_busy & ~u_rx_r1.pass_rd_q & u_rx_r1.pass_head0, ~u_rx_r1.pass_busy}),
+    .tag_full(dtag_full_q),
+    .tag_full_slot(tag_live_q[tag_wr_q]),
     .pair_up(pair_up_q)
 );
