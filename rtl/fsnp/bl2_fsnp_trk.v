@@ -326,6 +326,7 @@ module bl2_fsnp_trk #(
   integer l;
   genvar gl;
   genvar gf;
+  genvar gt;
 
   // ARRAYS FROM THE OTHER PARTS
   wire [ST_W-1:0] tx_trk_q[0:LW-1];
@@ -421,7 +422,6 @@ module bl2_fsnp_trk #(
   wire [1:0] cr_dsrc = cr_msg[B2_DSRC_LSB+:2];
   wire [1:0] cr_ddie = cr_msg[B2_DDIE_LSB+:2];
   wire cr_notice = cr_msg[B2_FLAG_LSB+3];
-  wire [FB_LOW_ADR_W-1:0] cr_adr = cr_msg[B2_ADR_LSB+:FB_LOW_ADR_W];
   reg [SNP_TRK-1:0] cr_tag_match;
 
   assign fsnp_cr_valid = cr_take;
@@ -432,18 +432,49 @@ module bl2_fsnp_trk #(
   reg [SNP_TRK-1:0] cr_repeat;
   reg [ST_W-1:0] cr_idx;
 
-  // A tracker that gave up or lost its link no longer matches, so a late combined response is
-  // answered as a stray.
+  // Every link's delivery is compared with the trackers beside the arbiter, and the grant picks
+  // one link's results. This keeps the payload multiplexer out of the compares and of the
+  // decision to answer an ABORT for a snoop no longer tracked, which the snoop queues and the
+  // pass result meet in the same cycle. A tracker that gave up or lost its link no longer
+  // matches, so a late combined response is answered as a stray.
+  wire [SNP_TRK-1:0] link_tag_match[0:LW-1];
+  wire [SNP_TRK-1:0] link_match[0:LW-1];
+  wire [SNP_TRK-1:0] link_repeat[0:LW-1];
+  wire [LW-1:0] link_stray_abort;
+
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_cr_cmp
+      localparam [1:0] LINK = gl;
+      wire [R2_PAY_W-1:0] msg = mux_r2_dlv_data[gl*R2_PAY_W+:R2_PAY_W];
+      wire notice = msg[B2_FLAG_LSB+3];
+      for (gt = 0; gt < SNP_TRK; gt = gt + 1) begin : g_trk
+        wire key_match = (tst_q[gt] != T_FREE) && !t_dead_q[gt] && (t_link_q[gt] == LINK) &&
+            (t_rtag_q[gt] == msg[B2_RTAG_LSB+:FB_RTAG_W]) && (t_seq_q[gt] == msg[B2_SEQ_LSB+:FB_SEQ_W]);
+        wire adr_match = (t_line_q[gt][FB_LOW_ADR_W-1:0] == msg[B2_ADR_LSB+:FB_LOW_ADR_W]);
+        assign link_tag_match[gl][gt] = key_match && !t_cr_q[gt] && !t_gu_q[gt];
+        assign link_match[gl][gt] = link_tag_match[gl][gt] && adr_match;
+        assign link_repeat[gl][gt] = key_match && t_cr_q[gt] && adr_match;
+      end
+
+      wire hit = (link_match[gl] != {SNP_TRK{1'b0}});
+      wire dup = !hit && (link_repeat[gl] != {SNP_TRK{1'b0}}) && !notice;
+      wire bad_adr = !hit && !dup && (link_tag_match[gl] != {SNP_TRK{1'b0}}) && !notice;
+      assign link_stray_abort[gl] = !hit && !dup && !bad_adr && !notice &&
+          (msg[B2_CODE_LSB+:4] == CR_ABORT);
+    end
+  endgenerate
+
   always @* begin
+    cr_tag_match = {SNP_TRK{1'b0}};
+    cr_match = {SNP_TRK{1'b0}};
+    cr_repeat = {SNP_TRK{1'b0}};
+    for (l = 0; l < LW; l = l + 1) begin
+      cr_tag_match = cr_tag_match | ({SNP_TRK{r2_grant[l]}} & link_tag_match[l]);
+      cr_match = cr_match | ({SNP_TRK{r2_grant[l]}} & link_match[l]);
+      cr_repeat = cr_repeat | ({SNP_TRK{r2_grant[l]}} & link_repeat[l]);
+    end
     cr_idx = {ST_W{1'b0}};
     for (i = 0; i < SNP_TRK; i = i + 1) begin
-      cr_tag_match[i] = cr_take && (tst_q[i] != T_FREE) && !t_cr_q[i] && !t_gu_q[i] && !t_dead_q[i] &&
-          (t_link_q[i] == cr_link) && (t_rtag_q[i] == cr_msg[B2_RTAG_LSB+:FB_RTAG_W]) &&
-          (t_seq_q[i] == cr_msg[B2_SEQ_LSB+:FB_SEQ_W]);
-      cr_match[i] = cr_tag_match[i] && (t_line_q[i][FB_LOW_ADR_W-1:0] == cr_adr);
-      cr_repeat[i] = cr_take && (tst_q[i] != T_FREE) && t_cr_q[i] && !t_dead_q[i] &&
-          (t_link_q[i] == cr_link) && (t_rtag_q[i] == cr_msg[B2_RTAG_LSB+:FB_RTAG_W]) &&
-          (t_seq_q[i] == cr_msg[B2_SEQ_LSB+:FB_SEQ_W]) && (t_line_q[i][FB_LOW_ADR_W-1:0] == cr_adr);
       if (cr_match[i]) cr_idx = i[ST_W-1:0];
     end
   end
@@ -467,7 +498,7 @@ module bl2_fsnp_trk #(
   wire cr_reject = (cr_code == CR_ABORT) || (cr_code == CR_IM_REJ) || (cr_code == CR_MM_REJ);
   // A NOTICE copy clears the FV entry whatever its code.
   assign fsnp_cr_reject = cr_reject && !cr_notice;
-  assign stray_abort = cr_stray && (cr_code == CR_ABORT);
+  assign stray_abort = (link_stray_abort & r2_grant) != {LW{1'b0}};
   assign stray_abort_seq = cr_msg[B2_SEQ_LSB+:FB_SEQ_W];
   wire cr_reads = (cr_dsrc == DSRC_MEMORY) && (cr_ddie == die_id) && t_home_q[cr_idx] && !cr_reject;
 
@@ -576,7 +607,6 @@ module bl2_fsnp_trk #(
   wire xi_fire = xi_any && xi_job_ready_snp;
 
   // TRACKER LINES FOR THE PIPELINE COMPARE
-  genvar gt;
   generate
     for (gt = 0; gt < SNP_TRK; gt = gt + 1) begin : g_act
       assign fsnp_act_valid[gt] = (tst_q[gt] != T_FREE) && (t_role_q[gt] != ROLE_HOME);
