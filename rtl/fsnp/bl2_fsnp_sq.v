@@ -156,40 +156,43 @@ module bl2_fsnp_sq #(
     for (gc = 0; gc < 2; gc = gc + 1) begin : g_cand
       wire [FB_RTAG_W-1:0] next_rtag = cand_head[gc][ENTRY_W-1-:FB_RTAG_W];
       wire [TAG_W-1:0] next_tag = next_rtag[TAG_W-1:0];
+      wire [UPPER_W-1:0] next_upper = next_rtag[FB_RTAG_W-1-:UPPER_W];
       wire [FB_SEQ_W-1:0] next_seq = cand_head[gc][ENTRY_W-FB_RTAG_W-1-:FB_SEQ_W];
-      reg next_valid;
-      reg [UPPER_W-1:0] next_upper;
-      reg [FB_SEQ_W-1:0] next_memo_seq;
+      reg memo_valid;
+      reg [UPPER_W-1:0] memo_upper;
+      reg [FB_SEQ_W-1:0] memo_seq;
       integer k;
 
       always @* begin
-        next_valid = 1'b0;
-        next_upper = {UPPER_W{1'b0}};
-        next_memo_seq = {FB_SEQ_W{1'b0}};
+        memo_valid = 1'b0;
+        memo_upper = {UPPER_W{1'b0}};
+        memo_seq = {FB_SEQ_W{1'b0}};
         for (k = 0; k < TAGS; k = k + 1) begin
           if (next_tag == tag_of(k)) begin
-            next_valid = memo_valid_q[k];
-            next_upper = memo_upper_q[k];
-            next_memo_seq = memo_seq_q[k];
+            memo_valid = memo_valid_q[k];
+            memo_upper = memo_upper_q[k];
+            memo_seq = memo_seq_q[k];
           end
-        end
-        if (abort_valid && (abort_tag == next_tag)) begin
-          next_valid = 1'b1;
-          next_upper = abort_rtag[FB_RTAG_W-1-:UPPER_W];
-          next_memo_seq = abort_seq;
-        end else if (cand_clear[gc] && (head_tag == next_tag)) begin
-          next_valid = 1'b0;
         end
       end
 
       // A request aborted twice before its first snoop leaves the queue leaves the second
-      // attempt here, so the attempts up to 127 before it are dropped too.
-      wire [FB_SEQ_W-1:0] seq_behind = next_memo_seq - next_seq;
-      wire next_match = link_up && next_valid &&
-          (next_upper == next_rtag[FB_RTAG_W-1-:UPPER_W]);
+      // attempt here, so the attempts up to 127 before it are dropped too. The ABORT of this
+      // cycle comes late from the tracker compare, so the remembered entry and the ABORT are
+      // each compared with the candidate apart, and the ABORT only picks one at the end.
+      wire memo_kept = memo_valid && !(cand_clear[gc] && (head_tag == next_tag));
+      wire [FB_SEQ_W-1:0] memo_behind = memo_seq - next_seq;
+      wire memo_match = link_up && memo_kept && (memo_upper == next_upper) && !memo_behind[FB_SEQ_W-1];
+      wire memo_older = memo_match && (memo_behind != {FB_SEQ_W{1'b0}});
 
-      assign cand_aborted[gc] = next_match && !seq_behind[FB_SEQ_W-1];
-      assign cand_older[gc] = cand_aborted[gc] && (seq_behind != {FB_SEQ_W{1'b0}});
+      wire abort_here = abort_valid && (abort_tag == next_tag);
+      wire [FB_SEQ_W-1:0] abort_behind = abort_seq - next_seq;
+      wire abort_match = link_up && (abort_rtag[FB_RTAG_W-1-:UPPER_W] == next_upper) &&
+          !abort_behind[FB_SEQ_W-1];
+      wire abort_older = abort_match && (abort_behind != {FB_SEQ_W{1'b0}});
+
+      assign cand_aborted[gc] = abort_here ? abort_match : memo_match;
+      assign cand_older[gc] = abort_here ? abort_older : memo_older;
     end
   endgenerate
 
