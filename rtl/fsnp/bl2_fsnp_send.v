@@ -159,78 +159,122 @@ module bl2_fsnp_send #(
     end
   end
 
-  reg msg_any;
-  reg [ST_W-1:0] query_idx;
-  reg query_any;
-  reg [SNP_TRK-1:0] msg_room;
-  reg [1:0] msg_link;
-  reg [2:0] msg_type;
-  reg [R2_PAY_W-1:0] msg_payload;
-  wire [LW-1:0] presp_push;
+  wire stray_up = link_live(lnk_up, stray_link_q);
+  wire [LW-1:0] presp_link;
 
   generate
     for (gl = 0; gl < LW; gl = gl + 1) begin : g_presp
-      assign presp_push[gl] = res_queue && (res_link == gl) && lnk_up[gl];
+      assign presp_link[gl] = (res_link == gl) && lnk_up[gl];
     end
   endgenerate
 
-  always @* begin
-    msg_idx = {ST_W{1'b0}};
-    msg_any = 1'b0;
-    query_idx = {ST_W{1'b0}};
-    query_any = 1'b0;
-    for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
-      msg_room[i] = dead_now[i] || (out_room[t_link_q[i]] && !presp_push[t_link_q[i]]);
-      if (((tst_q[i] == T_FRESP) || (tag_due[i] && (!data_owed[t_link_q[i]] || dead_now[i]))) &&
-          msg_room[i]) begin
-        msg_idx = i[ST_W-1:0];
-        msg_any = 1'b1;
+  // The pass result's aborted check comes late, from the combined-response compare. The
+  // message choice and the queue writes are therefore formed twice, once with the result's
+  // partial response pushed (g_choice[1]) and once without it (g_choice[0]), and res_queue
+  // picks one set at the end.
+  wire [ST_W-1:0] choice_idx[0:1];
+  wire [1:0] choice_query;
+  wire [1:0] choice_send;
+  wire [1:0] choice_stray;
+  wire [1:0] choice_co_ans;
+  wire [LW-1:0] choice_push[0:1];
+  wire [LW*OUT_W-1:0] choice_wdata[0:1];
+
+  genvar gh;
+  generate
+    for (gh = 0; gh < 2; gh = gh + 1) begin : g_choice
+      wire [LW-1:0] presp = (gh != 0) ? presp_link : {LW{1'b0}};
+      reg msg_any;
+      reg [ST_W-1:0] msg_pick;
+      reg msg_only_query;
+      reg [ST_W-1:0] query_idx;
+      reg query_any;
+      reg [SNP_TRK-1:0] msg_room;
+      reg [1:0] msg_link;
+      reg [2:0] msg_type;
+      reg [R2_PAY_W-1:0] msg_payload;
+      reg send;
+      reg stray;
+      reg co_ans;
+      reg [LW-1:0] push;
+      reg [LW*OUT_W-1:0] wdata;
+      integer t;
+      integer k;
+
+      always @* begin
+        msg_pick = {ST_W{1'b0}};
+        msg_any = 1'b0;
+        query_idx = {ST_W{1'b0}};
+        query_any = 1'b0;
+        for (t = SNP_TRK - 1; t >= 0; t = t - 1) begin
+          msg_room[t] = dead_now[t] || (out_room[t_link_q[t]] && !presp[t_link_q[t]]);
+          if (((tst_q[t] == T_FRESP) || (tag_due[t] && (!data_owed[t_link_q[t]] || dead_now[t]))) &&
+              msg_room[t]) begin
+            msg_pick = t[ST_W-1:0];
+            msg_any = 1'b1;
+          end
+          if (query_want[t] && msg_room[t]) begin
+            query_idx = t[ST_W-1:0];
+            query_any = 1'b1;
+          end
+        end
+        msg_only_query = !msg_any && query_any;
+        if (msg_only_query) msg_pick = query_idx;
+        msg_link = t_link_q[msg_pick];
+        msg_type = msg_only_query ? R2_QUERY : tag_due[msg_pick] ? R2_DTAG : R2_FRESP;
+        msg_payload = {R2_PAY_W{1'b0}};
+        msg_payload[B2_RTAG_LSB+:FB_RTAG_W] = t_rtag_q[msg_pick];
+        msg_payload[B2_SEQ_LSB+:FB_SEQ_W] = t_seq_q[msg_pick];
+        msg_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = t_line_q[msg_pick][FB_LOW_ADR_W-1:0];
+        msg_payload[B2_SRC_LSB+:2] = die_id;
+        msg_payload[B2_CODE_LSB+:4] = {2'b00, FR_DONE};
+        msg_payload[B2_POISON] = !msg_only_query && tag_due[msg_pick] &&
+            ((tst_q[msg_pick] == T_DTAG) ? slot_poison_q[t_slot_q[msg_pick]] : dat_last_poison);
+
+        send = msg_any || msg_only_query;
+        stray = stray_q && !send && (!stray_up || (out_room[stray_link_q] && !presp[stray_link_q]));
+        co_ans = co_ans_valid && !send && !stray && out_room[co_ans_link] && !presp[co_ans_link];
+
+        for (k = 0; k < LW; k = k + 1) begin
+          push[k] = 1'b0;
+          wdata[k*OUT_W+:OUT_W] = {R2_PRESP, presp_payload};
+          if (presp[k]) begin
+            push[k] = 1'b1;
+          end else if (send && !dead_now[msg_pick] && (msg_link == k[1:0])) begin
+            push[k] = 1'b1;
+            wdata[k*OUT_W+:OUT_W] = {msg_type, msg_payload};
+          end else if (stray && stray_up && (stray_link_q == k[1:0])) begin
+            push[k] = 1'b1;
+            wdata[k*OUT_W+:OUT_W] = {R2_FRESP, stray_q_payload};
+          end else if (co_ans && (co_ans_link == k[1:0])) begin
+            push[k] = 1'b1;
+            wdata[k*OUT_W+:OUT_W] = {R2_FRESP, co_ans_payload};
+          end
+        end
       end
-      if (query_want[i] && msg_room[i]) begin
-        query_idx = i[ST_W-1:0];
-        query_any = 1'b1;
-      end
+
+      assign choice_idx[gh] = msg_pick;
+      assign choice_query[gh] = msg_only_query;
+      assign choice_send[gh] = send;
+      assign choice_stray[gh] = stray;
+      assign choice_co_ans[gh] = co_ans;
+      assign choice_push[gh] = push;
+      assign choice_wdata[gh] = wdata;
     end
-    msg_query = !msg_any && query_any;
-    if (msg_query) msg_idx = query_idx;
-    msg_link = t_link_q[msg_idx];
-    msg_type = msg_query ? R2_QUERY : tag_due[msg_idx] ? R2_DTAG : R2_FRESP;
-    msg_payload = {R2_PAY_W{1'b0}};
-    msg_payload[B2_RTAG_LSB+:FB_RTAG_W] = t_rtag_q[msg_idx];
-    msg_payload[B2_SEQ_LSB+:FB_SEQ_W] = t_seq_q[msg_idx];
-    msg_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = t_line_q[msg_idx][FB_LOW_ADR_W-1:0];
-    msg_payload[B2_SRC_LSB+:2] = die_id;
-    msg_payload[B2_CODE_LSB+:4] = {2'b00, FR_DONE};
-    msg_payload[B2_POISON] = !msg_query && tag_due[msg_idx] &&
-        ((tst_q[msg_idx] == T_DTAG) ? slot_poison_q[t_slot_q[msg_idx]] : dat_last_poison);
+  endgenerate
+
+  wire choice = res_queue;
+
+  always @* begin
+    msg_idx = choice_idx[choice];
+    msg_query = choice_query[choice];
+    out_push = choice_push[choice];
+    for (l = 0; l < LW; l = l + 1) out_wdata[l] = choice_wdata[choice][l*OUT_W+:OUT_W];
   end
 
-  wire stray_up = link_live(lnk_up, stray_link_q);
-  assign msg_send = msg_any || msg_query;
-  wire msg_drop = dead_now[msg_idx];
-  assign stray_send = stray_q && !msg_send &&
-      (!stray_up || (out_room[stray_link_q] && !presp_push[stray_link_q]));
-  assign co_ans_send = co_ans_valid && !msg_send && !stray_send && out_room[co_ans_link] &&
-      !presp_push[co_ans_link];
-
-  always @* begin
-    for (l = 0; l < LW; l = l + 1) begin
-      out_push[l] = 1'b0;
-      out_wdata[l] = {R2_PRESP, presp_payload};
-      if (presp_push[l]) begin
-        out_push[l] = 1'b1;
-      end else if (msg_send && !msg_drop && (msg_link == l[1:0])) begin
-        out_push[l] = 1'b1;
-        out_wdata[l] = {msg_type, msg_payload};
-      end else if (stray_send && stray_up && (stray_link_q == l[1:0])) begin
-        out_push[l] = 1'b1;
-        out_wdata[l] = {R2_FRESP, stray_q_payload};
-      end else if (co_ans_send && (co_ans_link == l[1:0])) begin
-        out_push[l] = 1'b1;
-        out_wdata[l] = {R2_FRESP, co_ans_payload};
-      end
-    end
-  end
+  assign msg_send = choice_send[choice];
+  assign stray_send = choice_stray[choice];
+  assign co_ans_send = choice_co_ans[choice];
 
   // DATA SEND
   // A tracker holds its link's region 1 for both beats of its line.
