@@ -68,8 +68,11 @@ module bl2_fifo #(
       wire [PTR_W-1:0] rd_after = (rd_ptr == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
       reg [WIDTH-1:0] head_q;
 
-      always @(posedge clk) begin
-        if (do_pop) head_q <= (do_push && (wr_ptr == rd_after)) ? wdata : entry[rd_after];
+      // The head is reset although it holds data, because where a build makes its input constant
+      // an unreset head would rest on its power-up value.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) head_q <= {WIDTH{1'b0}};
+        else if (do_pop) head_q <= (do_push && (wr_ptr == rd_after)) ? wdata : entry[rd_after];
         else if (do_push && (count_q == {CNT_W{1'b0}})) head_q <= wdata;
       end
 
