@@ -435,6 +435,17 @@ Core ports
        and from other cores, ``STORE`` without ownership, and a line delete of every way while a
        miss to the set waits
      - passes
+   * - ``store_offer_fair``
+     - all 16 cores store ten times each to a line of their own in slice 0, with fetches of other
+       slice-0 lines and runs of three undefined commands between the stores, while every response
+       port takes three beats in ten, so that ``core_req_ready`` falls; every store is answered
+       ``DONE`` in its core's request order, a ``FETCH_EX`` of the stored line is answered after
+       the last store, every transfer gets exactly one answer, and every credit comes back. Seen
+       at the credit returns, no store waits behind more than 30 store passes of other cores and
+       no fetch behind more than 30 admissions, which is what a round robin over the 16 ingress
+       queues gives with two credits per class. The bound is the test's own: the specification
+       gives round robin for tracker admission and no bound for the store offer
+     - passes (worst waits of 30 stores and 21 fetches)
 
 Fabric
 ------
@@ -991,6 +1002,36 @@ come from a later pass and so has overtaken the grant.
        cycles after its end is up; no message for a broadcast of the old link-up period reaches
        die 1 after link init, every read ends Miss, and the lines read back from the cores
      - not yet run to its end (see the known-issues list); both forms are in ``make test-long``
+   * - ``rsp_arb_sweep``, ``rsp_arb_sweep.full``
+     - core A misses on a line of slice 1 while two stores to a line it owns, a hit and a
+       ``FETCH_EX`` of the stored line compete for its response port, and core C's ``FETCH_EX`` of
+       the missed line sends A an XI. The others are sent so that the first store's ``DONE`` lands
+       from 4 cycles before the fill's first beat to 4 after (6 in the ``.full`` form), and then
+       with A's port held until around the fill's arrival; the stores end in order, the
+       ``FETCH_EX`` is answered after both, each transfer gets one answer, no XI comes ahead of
+       A's grant, and every grant carries the reference model's data. The free sweep must put the
+       ``DONE`` both before and after the fill's first beat
+     - passes (quick and ``.full`` forms)
+   * - ``rsv_enable_sweep``
+     - each round writes ``RSV_BASE`` and ``RSV_SIZE`` (60 lines, the base moving between two
+       places) while disabled, reads them back and enables the block, with DMA posted from 3
+       cycles before the enable write to 5 after: a window write, a read of the window line
+       written in the round before under the other base, which must return that data because the
+       window line is placed by its number, a read and a partial write just outside each edge,
+       and a two-line read across the upper edge answered ``DECERR`` and logged as I/O code 4
+       with its address, ``AxLEN`` and ``AxID``, the only event of the round. No window line
+       reaches memory, the lines outside read back right from a core, and a core fetch in the
+       window is answered ``ERROR`` and counted by the core interface
+     - passes (window writes accepted from 4 cycles before the enable to 3 after)
+   * - ``abort_links``, ``abort_links.full``
+     - on each of the three links: the ``ABORT`` of ``abort_in_pass``, 3 to 8 cycles after the
+       broadcast (0 to 12 in the ``.full`` form), which must end some cases untracked (one final
+       response, snooper code 3) and some tracked (a partial response, then the final one), with
+       nothing sent after the final response and the retry served with the core's stores; then
+       two reads from the same die of lines held changed by cores here, the second sent so that
+       its partial response leaves from 3 cycles before the first's combined response arrives to
+       3 after (6 in the ``.full`` form), both served from this die's copy with nothing logged
+     - passes (quick and ``.full`` forms)
 
 Reset tests
 ===========

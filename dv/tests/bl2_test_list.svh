@@ -182,3 +182,4 @@
 `include "bl2_tests_answer.svh"
 `include "bl2_tests_abort_pass.svh"
 `include "bl2_tests_cuts.svh"
+`include "bl2_tests_ports.svh"
