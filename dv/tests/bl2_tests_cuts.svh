@@ -608,6 +608,13 @@
     end
   end
 
+`define BL2_WAIT_FLAG_CUT(FLAG, LIMIT, WHAT) \
+  begin \
+    longint flag_started = cycle; \
+    while (!(FLAG) && cycle - flag_started < (LIMIT)) @(posedge clk); \
+    if (!(FLAG)) tb_fail("test", $sformatf("%s not done after %0d cycles", WHAT, LIMIT)); \
+  end
+
   task automatic link_cut_round(int offset, int lead, int n, output longint rel, output longint rel_up,
                                 output longint bcast_time, output longint down_time);
     line_t lines[SD_LINES + 2];
@@ -674,7 +681,7 @@
       done[SD_LINES + 1] = 1;
     end
     for (int i = 0; i < SD_LINES + 2; i++)
-      `BL2_WAIT_FLAG(done[i], 4 * TO_FRESP_RESET, $sformatf("%s: die 1's read %0d", what, i))
+      `BL2_WAIT_FLAG_CUT(done[i], 4 * TO_FRESP_RESET, $sformatf("%s: die 1's read %0d", what, i))
     repeat (SD_TO_SNP + 400) @(posedge clk);
     sd_armed = 0;
     g_die[0].u_bfm.cresp_hold = 0;
@@ -770,4 +777,5 @@
   endtask
 
   `BL2_TEST("link_cut_sweep", test_link_cut_sweep())
+`undef BL2_WAIT_FLAG_CUT
 `endif
