@@ -937,9 +937,9 @@ module tb_link #(
             $display("tb_link: stall past the limit, down events %0d/%0d, stall causes %0d, fatal %0d",
                      events[0][BL2_LINK_EVT_DOWN], events[1][BL2_LINK_EVT_DOWN],
                      down_causes[1][BL2_LINK_DOWN_STALL], fatal_events);
-            link_en[1] = 1'b0;
+            link_en[1] <= 1'b0;
             repeat (10) @(posedge clk);
-            link_en[1] = 1'b1;
+            link_en[1] <= 1'b1;
             wait_up("the restart after a stall");
             reset_done_at = cycle;
           end
@@ -950,11 +950,11 @@ module tb_link #(
       repeat (reset_at) @(posedge clk);
       $display("tb_link: %s of die %0d at cycle %0d", reset_enable ? "link disable" : "per-link reset",
                reset_side, cycle);
-      if (reset_enable != 0) link_en[reset_side] = 1'b0;
-      else link_rst[reset_side] = 1'b1;
+      if (reset_enable != 0) link_en[reset_side] <= 1'b0;
+      else link_rst[reset_side] <= 1'b1;
       repeat (reset_len) @(posedge clk);
-      link_en[reset_side] = 1'b1;
-      link_rst[reset_side] = 1'b0;
+      link_en[reset_side] <= 1'b1;
+      link_rst[reset_side] <= 1'b0;
       wait_up("the per-link reset");
       reset_done_at = cycle;
       repeat (cycles - reset_at) @(posedge clk);
