@@ -119,9 +119,14 @@ model:
 	$(MAKE) -C model
 
 # FULL-SIZE SYNTHESIS
+# Both shipped builds, MP first. A miss in the MP build still lets the UP build run, and the
+# target fails at the end if either missed.
 synth:
 	mkdir -p $(BUILD_DIR)
-	$(call synth_run,$(TOP_mp),$(LIST_mp),$(BUILD_DIR)/synth,$(SDC_SYNTH)) 2>&1 | tee $(BUILD_DIR)/synth.log
+	status=0; \
+	$(call synth_run,$(TOP_mp),$(LIST_mp),$(BUILD_DIR)/synth,$(SDC_SYNTH)) 2>&1 | tee $(BUILD_DIR)/synth.log || status=1; \
+	$(call synth_run,$(TOP_up),$(LIST_up),$(BUILD_DIR)/synth_up,$(SDC_SYNTH)) 2>&1 | tee $(BUILD_DIR)/synth_up.log || status=1; \
+	exit $$status
 
 # ONE UNIT
 # A unit synthesized alone at the full-size clock, for example make synth-unit UNIT=link, which
