@@ -65,7 +65,7 @@ of `PARAMS_formal` as its defaults. The testbench builds the layout configuratio
 | `make model` | the protocol models (outside CI) |
 | `make formal` | bounded proofs of in-order, exactly-once delivery over a faulty link pair, and of single master and inclusion on the smallest die from an opening state, each task with a time limit (in CI; 11 min 35 s on 8 processors, run alone on a clean clone of commit fa181d6, see `dv/README.rst`) |
 | `make formal-long` | the link PDR proof, the cover of two transactions on a line, and the tasks with a model of a second die at the fabric multiplexer's ports (outside CI) |
-| `make synth` | full-size synthesis and timing of `bl2_mp_top` |
+| `make synth` | full-size synthesis and timing of `bl2_mp_top`, then of `bl2_up_top`; fails if either misses the clock |
 | `make synth-unit UNIT=link` | one unit synthesized alone at the full-size clock, its ports timed like the block's |
 | `make pnr` | the reduced build through synthesis, the netlist test, place and route, the report check and the equivalence proof; fails if any of them fails |
 | `make pnr-equiv` | proves the routed netlist of the reduced build equal to its RTL; anything but a proof fails |
@@ -73,7 +73,6 @@ of `PARAMS_formal` as its defaults. The testbench builds the layout configuratio
 | `make pnr-flow` | place and route of the last reduced netlist |
 | `make pnr-route` | detailed routing and the final report again, on the saved global route (outside CI) |
 | `make pnr-report` | the layout figures from the sign-off report; fails on a missing section, an unparsed line, a router DRC violation, an unrouted net or a negative slack |
-| `make pnr-equiv` | the equivalence check of the routed netlist of the reduced build against its RTL |
 | `make pnr-netlist-test` | `layout_e2e` on the reduced build's synthesized netlist, started from unknown values (outside CI) |
 
 `.ci/run` installs make, Python, Verilator and Yosys from the distribution when they are missing,
