@@ -61,6 +61,9 @@ export PRE_FLOORPLAN_TCL    = $(BL2_ROOT)/syn/pnr/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(BL2_ROOT)/syn/pnr/data_pins_only.tcl
 
 # ROUTING
+# A via onto an M4 pin of a regfile macro cannot clear the macro's own M4 straps, so V4 is blocked
+# over the pin strip and those pins are entered on M4.
+export PRE_DETAIL_ROUTE_TCL  = $(BL2_ROOT)/syn/pnr/macro_pin_vias.tcl
 export POST_DETAIL_ROUTE_TCL = $(BL2_ROOT)/syn/pnr/save_route.tcl
 
 # REPORTS
