@@ -1,6 +1,6 @@
 # Sections of 6_signoff.rpt, each opened by a line "== NAME", which check_metrics.py reads.
-set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
-set signoff [open $signoff_file w]
+set ::signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
+set signoff [open $::signoff_file w]
 
 proc signoff_section {name} {
   set handle [open $::signoff_file a]
@@ -49,7 +49,7 @@ close $signoff
 
 # AREA
 signoff_section area
-report_design_area >> $signoff_file
+report_design_area >> $::signoff_file
 
 # SLACK PER CORNER
 # The first timing update prints library warnings, so it runs here, before output goes to the file.
@@ -57,6 +57,6 @@ report_worst_slack -max
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     signoff_section "$check $corner"
-    report_checks -path_delay $delay -corner $corner -format slack_only >> $signoff_file
+    report_checks -path_delay $delay -corner $corner -format slack_only >> $::signoff_file
   }
 }
