@@ -62,6 +62,7 @@ module bl2_link_rx #(
   localparam integer SLOTS = 1 << LK_SLOT_W;
   localparam integer FLITS = (MULTI_EN != 0) ? 2 : 1;
   localparam integer BUF_AW = (MULTI_EN != 0) ? LK_SLOT_W + 1 : LK_SLOT_W;
+  localparam integer BUF_W = (MULTI_EN != 0) ? PAY_W + FB_DREF_W : PAY_W;
   localparam integer WORDS = PAY_W / 64;
   localparam integer OUT_W = FB_DREF_W + PAY_W + 3 + 2;
   localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
@@ -251,7 +252,9 @@ module bl2_link_rx #(
   reg w_valid_q;
   reg [FB_MSEQ_W-1:0] w_seq_q;
   reg [PAY_W-1:0] w_data_q;
-  wire [FB_DREF_W-1:0] w_ref;
+  wire [BUF_W-1:0] buf_wdata;
+  wire [BUF_W-1:0] buf_rdata;
+  wire [FB_DREF_W-1:0] buf_rref;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,7 +292,9 @@ module bl2_link_rx #(
     w_data_q <= fixed_data;
   end
 
-  // A region without data messages keeps no data tag reference, so no register holds a constant.
+  // A region without data messages keeps no data tag reference, in the write stage or in the
+  // receive buffer. An unread column of the buffer would be a macro that synthesis removes, and
+  // the equivalence check could not pair it.
   generate
     if (MULTI_EN != 0) begin : g_w_ref
       reg [FB_DREF_W-1:0] ref_q;
@@ -298,9 +303,11 @@ module bl2_link_rx #(
         ref_q <= in_hdr_q[FH_DREF_LSB+:FB_DREF_W];
       end
 
-      assign w_ref = ref_q;
+      assign buf_wdata = {ref_q, w_data_q};
+      assign buf_rref = buf_rdata[PAY_W+:FB_DREF_W];
     end else begin : g_w_no_ref
-      assign w_ref = {FB_DREF_W{1'b0}};
+      assign buf_wdata = w_data_q;
+      assign buf_rref = {FB_DREF_W{1'b0}};
     end
   endgenerate
 
@@ -345,7 +352,6 @@ module bl2_link_rx #(
   wire [BUF_AW-1:0] buf_waddr;
   wire [BUF_AW-1:0] buf_raddr;
   wire buf_re;
-  wire [PAY_W+FB_DREF_W-1:0] buf_rdata;
   reg rd_beat_q;
 
   generate
@@ -360,7 +366,7 @@ module bl2_link_rx #(
 
   bl2_ram_1r1w #(
       .DEPTH(SLOTS * FLITS),
-      .WIDTH(PAY_W + FB_DREF_W)
+      .WIDTH(BUF_W)
   ) u_recv_buf (
       .clk(clk),
       .re(buf_re),
@@ -368,7 +374,7 @@ module bl2_link_rx #(
       .rdata(buf_rdata),
       .we(w_write),
       .waddr(buf_waddr),
-      .wdata({w_ref, w_data_q})
+      .wdata(buf_wdata)
   );
 
   // DELIVERY READ
@@ -513,7 +519,7 @@ module bl2_link_rx #(
       .clk(clk),
       .rst_n(rst_n),
       .push(rd_pending_q & up),
-      .wdata({buf_rdata[PAY_W+:FB_DREF_W], rd_type_q, rd_beat_out_q, rd_last_q, buf_rdata[PAY_W-1:0]}),
+      .wdata({buf_rref, rd_type_q, rd_beat_out_q, rd_last_q, buf_rdata[PAY_W-1:0]}),
       .pop(out_pop),
       .rdata(out_head),
       .full(out_full),
@@ -546,7 +552,8 @@ module bl2_link_rx #(
       reg [FB_DREF_W-1:0] out_ref_q[0:OUT_DEPTH-1];  // the output queue's references
       reg [OUT_PTR_W-1:0] out_wr_q;  // and its pointers, kept alike
       reg [OUT_DEPTH-1:0] out_rd_hot_q;  // read pointer one-hot
-      wire [FB_DREF_W-1:0] out_ref = buf_rdata[PAY_W+:FB_DREF_W];
+      wire [FB_DREF_W-1:0] w_ref = buf_wdata[PAY_W+:FB_DREF_W];
+      wire [FB_DREF_W-1:0] out_ref = buf_rref;
       wire out_do_pop = out_pop & ~out_empty;
       wire out_do_push = rd_pending_q & up & (~out_full | out_do_pop);
       reg [TAGS-1:0] w_hit;

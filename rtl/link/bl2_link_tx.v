@@ -51,6 +51,7 @@ module bl2_link_tx #(
   localparam integer SLOTS = 1 << LK_SLOT_W;
   localparam integer FLITS = (MULTI_EN != 0) ? 2 : 1;
   localparam integer BUF_AW = (MULTI_EN != 0) ? LK_SLOT_W + 1 : LK_SLOT_W;
+  localparam integer BUF_W = (MULTI_EN != 0) ? PAY_W + FB_DREF_W : PAY_W;
   localparam integer WORDS = PAY_W / 64;
 
   input wire clk;
@@ -192,21 +193,30 @@ module bl2_link_tx #(
   wire [BUF_AW-1:0] buf_waddr;
   wire buf_re = issue_resend | (issue_second & second_resend_q);
   wire [BUF_AW-1:0] buf_raddr;
-  wire [PAY_W+FB_DREF_W-1:0] buf_rdata;
+  wire [BUF_W-1:0] buf_wdata;
+  wire [BUF_W-1:0] buf_rdata;
+  wire [FB_DREF_W-1:0] buf_rref;
 
+  // Only a region with data messages keeps their tag references in the buffer. An unread column
+  // of the buffer would be a macro that synthesis removes, and the equivalence check could not
+  // pair it.
   generate
     if (MULTI_EN != 0) begin : g_two_beats
       assign buf_waddr = {seq_next_q[LK_SLOT_W-1:0], issue_second};
       assign buf_raddr = issue_second ? {second_seq_q[LK_SLOT_W-1:0], 1'b1} : {resend_slot, 1'b0};
+      assign buf_wdata = {msg_ref, msg_data};
+      assign buf_rref = buf_rdata[PAY_W+:FB_DREF_W];
     end else begin : g_one_beat
       assign buf_waddr = seq_next_q[LK_SLOT_W-1:0];
       assign buf_raddr = resend_slot;
+      assign buf_wdata = msg_data;
+      assign buf_rref = {FB_DREF_W{1'b0}};
     end
   endgenerate
 
   bl2_ram_1r1w #(
       .DEPTH(SLOTS * FLITS),
-      .WIDTH(PAY_W + FB_DREF_W)
+      .WIDTH(BUF_W)
   ) u_resend_buf (
       .clk(clk),
       .re(buf_re),
@@ -214,7 +224,7 @@ module bl2_link_tx #(
       .rdata(buf_rdata),
       .we(buf_we),
       .waddr(buf_waddr),
-      .wdata({msg_ref, msg_data})
+      .wdata(buf_wdata)
   );
 
   // ISSUE REGISTERS
@@ -300,7 +310,7 @@ module bl2_link_tx #(
 
   wire [PAY_W-1:0] flit_payload = (t1_kind_q == KIND_RESEND) ? buf_rdata[PAY_W-1:0] :
                                   (t1_kind_q == KIND_INIT) ? init_payload : t1_data_q;
-  wire [FB_DREF_W-1:0] flit_ref = (t1_kind_q == KIND_RESEND) ? buf_rdata[PAY_W+:FB_DREF_W] : t1_ref_q;
+  wire [FB_DREF_W-1:0] flit_ref = (t1_kind_q == KIND_RESEND) ? buf_rref : t1_ref_q;
   wire ref_flit = (MULTI_EN != 0) && !t1_last_q && (t1_kind_q != KIND_INIT) && (t1_kind_q != KIND_IDLE);
 
   assign nak_taken = t1_carries_ack & nak_valid;
