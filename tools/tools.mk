@@ -55,3 +55,8 @@ PNR_ROUTE_ARGS ?= -droute_time_limit $(PNR_ROUTE_SECONDS) -verbose 1
 # A routed netlist also gets the empty modules of the cells that have no function.
 EQUIV ?= tools/equiv.sh
 equiv_run = SYNTH_LIBS="$(SYNTH_LIBS)" EQUIV_CELL_STUBS="$(EQUIV_CELL_STUBS)" $(EQUIV) $(1) $(2) $(3) $(4) $(5) $(6)
+
+# $(call equiv_netlists,TOP,GOLDEN,CANDIDATE,WORK_DIR) proves one netlist equal to another, such as
+# the routed netlist to the synthesized one. Only a proof exits 0.
+EQUIV_NETLISTS ?= tools/equiv_netlists.sh
+equiv_netlists = SYNTH_LIBS="$(SYNTH_LIBS)" EQUIV_CELL_STUBS="$(EQUIV_CELL_STUBS)" $(EQUIV_NETLISTS) $(1) $(2) $(3) $(4)
