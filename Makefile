@@ -149,13 +149,14 @@ PNR_FLOW    = MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspat
 # The flow's own steps after detailed routing, run without checking the saved stages before them.
 PNR_FINISH_STEPS = do-5_3_fillcell do-5_route do-5_route.sdc do-finish
 
-.PHONY: pnr-synth pnr-netlist-test pnr-flow pnr-route pnr-report pnr-equiv
+.PHONY: pnr-synth pnr-equiv-synth pnr-netlist-test pnr-flow pnr-route pnr-report pnr-equiv
 
 # A setup miss in synthesis, a failed netlist test or a layout that does not close still goes on
 # through the report and the equivalence check, so that every figure is measured, and fails make
 # pnr at the end.
 pnr:
 	status=0; $(MAKE) pnr-synth || status=$$?; \
+	$(MAKE) pnr-equiv-synth || status=1; \
 	$(MAKE) pnr-netlist-test || status=1; \
 	$(MAKE) pnr-flow || status=1; \
 	$(MAKE) pnr-report || status=1; \
@@ -200,13 +201,27 @@ pnr-route:
 pnr-report:
 	$(PYTHON) syn/pnr/check_metrics.py $(PNR_DIR)
 
-# The routed netlist against the RTL of the reduced build, with the synthesis stages as hints.
-# Anything but a proof fails, a missing netlist included.
+# The routed netlist is proved equal to the RTL in two steps: the layout's input netlist against
+# the RTL of the reduced build, with the synthesis stages as hints, and the routed netlist against
+# that input. The first step needs the most memory and runs before the layout, and only the second
+# is repeated for a new layout of the same netlist. The first step records the checksum of the
+# netlist it proved, and the second fails unless the layout's input still has it. Anything but a
+# proof fails, a missing netlist included.
+EQUIV_SYNTH_PROVED = $(PNR_DIR)/equiv_synth.proved
+
+pnr-equiv-synth:
+	test -f $(PNR_RESULTS)/1_2_yosys.v
+	rm -rf $(PNR_DIR)/equiv_synth $(EQUIV_SYNTH_PROVED)
+	$(call equiv_run,$(TOP_pnr),$(LIST_pnr),$(PNR_RESULTS)/1_2_yosys.v,$(PNR_DIR)/synth/stages,$(PNR_DIR)/equiv_synth,$(PARAMS_pnr)) \
+		2>&1 | tee $(PNR_DIR)/equiv_synth.log
+	sha256sum $(PNR_RESULTS)/1_2_yosys.v > $(EQUIV_SYNTH_PROVED)
+
 pnr-equiv: EQUIV_CELL_STUBS = $(ASAP7_PHYSICAL_CELLS)
 pnr-equiv:
+	sha256sum --check --strict $(EQUIV_SYNTH_PROVED)
 	test -f $(PNR_RESULTS)/6_final.v
 	rm -rf $(PNR_DIR)/equiv
-	$(call equiv_run,$(TOP_pnr),$(LIST_pnr),$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_DIR)/equiv,$(PARAMS_pnr)) \
+	$(call equiv_netlists,$(TOP_pnr),$(PNR_RESULTS)/1_2_yosys.v,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/equiv) \
 		2>&1 | tee $(PNR_DIR)/equiv.log
 
 clean:

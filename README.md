@@ -67,13 +67,13 @@ of `PARAMS_formal` as its defaults. The testbench builds the layout configuratio
 | `make formal-long` | the link PDR proof, the cover of two transactions on a line, and the tasks with a model of a second die at the fabric multiplexer's ports (outside CI) |
 | `make synth` | full-size synthesis and timing of `bl2_mp_top` |
 | `make synth-unit UNIT=link` | one unit synthesized alone at the full-size clock, its ports timed like the block's |
-| `make pnr` | the reduced build through synthesis, the netlist test, place and route, the report check and the equivalence proof; fails if any of them fails |
-| `make pnr-equiv` | proves the routed netlist of the reduced build equal to its RTL; anything but a proof fails |
+| `make pnr` | the reduced build through synthesis, the equivalence proof of its netlist, the netlist test, place and route, the report check and the equivalence proof of the routed netlist; fails if any of them fails |
+| `make pnr-equiv-synth` | proves the reduced build's synthesized netlist, which the layout takes, equal to its RTL; anything but a proof fails |
+| `make pnr-equiv` | proves the routed netlist of the reduced build equal to the netlist that `make pnr-equiv-synth` proved, and so to its RTL; anything but a proof fails, a netlist changed since that proof included |
 | `make pnr-synth` | synthesis and timing of the reduced build, whose netlist the layout takes |
 | `make pnr-flow` | place and route of the last reduced netlist |
 | `make pnr-route` | detailed routing and the final report again, on the saved global route (outside CI) |
 | `make pnr-report` | the layout figures from the sign-off report; fails on a missing section, an unparsed line, a router DRC violation, an unrouted net or a negative slack |
-| `make pnr-equiv` | the equivalence check of the routed netlist of the reduced build against its RTL |
 | `make pnr-netlist-test` | `layout_e2e` on the reduced build's synthesized netlist, started from unknown values (outside CI) |
 
 `.ci/run` installs make, Python, Verilator and Yosys from the distribution when they are missing,
