@@ -753,6 +753,12 @@ tag queue that holds its data tag reference. The bits are set when either side i
 the test that a data message names the oldest tag reads registers only. Region 1's output queue
 also keeps its head in a register and selects the tag bits by a one-hot read pointer.
 
+The link is up when both regions' init state machines are up. That state reaches most of the
+link and, through ``lnk_up``, much of the die, so the delivery valid of each region is gated by
+a register of its own instead, loaded from the next state (``lnk_up_next``) as the snooper's
+copies are. The copy equals link up in every cycle, and the delivery to the slices does not
+wait for the buffering of the wide net.
+
 A slice that stops taking deliveries would otherwise hold the link up and stalled. Each region
 counts the cycles its delivery waits, and at ``TO_LINK.STALL`` the link goes down as an unplanned
 loss. That end then waits for software to restart it, so the fault is logged once.

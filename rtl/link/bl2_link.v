@@ -211,6 +211,22 @@ module bl2_link #(
     if (!rst_n) pair_up_q <= 1'b0;
     else pair_up_q <= r1_up_next & r2_up_next;
   end
+
+  // Each region's delivery valid is gated by a copy of its own, because the valid leads through
+  // the slices' multiplexers into the snooper's combined-response take and the requester's
+  // pairing. The copies are kept apart so that synthesis does not join them with pair_up_q.
+  (* keep *) reg r1_dlv_up_q;
+  (* keep *) reg r2_dlv_up_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_dlv_up_q <= 1'b0;
+      r2_dlv_up_q <= 1'b0;
+    end else begin
+      r1_dlv_up_q <= r1_up_next & r2_up_next;
+      r2_dlv_up_q <= r1_up_next & r2_up_next;
+    end
+  end
   wire r1_init_plain = r1_init_ok & ~r1_init_ack_in & ~r1_init_credit;
   wire r2_init_plain = r2_init_ok & ~r2_init_ack_in & ~r2_init_credit;
   wire peer_restart_plain = (r1_init_plain & r1_up) | (r2_init_plain & r2_up);
@@ -568,7 +584,7 @@ module bl2_link #(
       .rst_n(rst_n),
       .listen(go),
       .up(r1_up),
-      .dlv_en(link_up),
+      .dlv_en(r1_dlv_up_q),
       .rx_valid(lnk_rx_r1_valid),
       .rx_hdr(lnk_rx_r1_hdr),
       .rx_data(lnk_rx_r1_data),
@@ -701,7 +717,7 @@ module bl2_link #(
       .rst_n(rst_n),
       .listen(go),
       .up(r2_up),
-      .dlv_en(link_up),
+      .dlv_en(r2_dlv_up_q),
       .rx_valid(lnk_rx_r2_valid),
       .rx_hdr(lnk_rx_r2_hdr),
       .rx_data(lnk_rx_r2_data),

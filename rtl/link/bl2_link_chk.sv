@@ -8,6 +8,7 @@ module bl2_link_chk #(
     input wire lnk_up,
     input wire lnk_up_next,
     input wire pair_up,  // the receive pairing's copy of lnk_up
+    input wire [1:0] dlv_up,  // the delivery valids' copies of lnk_up, region 2 high
     input wire lnk_tx_r1_valid,
     input wire lnk_tx_r2_valid,
     input wire [SLICES-1:0] fab_r1_valid,
@@ -433,6 +434,11 @@ module bl2_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pair_up == lnk_up)
   else $error("bl2_link: the pairing's copy of link up differs from link up");
 
+  // DELIVERY COPIES OF LINK UP
+  a_dlv_up_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) dlv_up == {2{lnk_up}})
+  else $error("bl2_link: the delivery copies of link up %b differ from link up %b", dlv_up, lnk_up);
+
   // TAG HITS
   a_head_named :
   assert property (@(posedge clk) disable iff (!rst_n) r1_dlv_valid |-> (head_named == head_compare))
@@ -531,5 +537,6 @@ bind bl2_link bl2_link_chk #(
                         u_rx_r1.pass_busy & ~u_rx_r1.pass_rd_q & u_rx_r1.pass_head0, ~u_rx_r1.pass_busy}),
     .tag_full(dtag_full_q),
     .tag_full_slot(tag_live_q[tag_wr_q]),
-    .pair_up(pair_up_q)
+    .pair_up(pair_up_q),
+    .dlv_up({r2_dlv_up_q, r1_dlv_up_q})
 );

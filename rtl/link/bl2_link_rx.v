@@ -70,7 +70,7 @@ module bl2_link_rx #(
   input wire rst_n;
   input wire listen;
   input wire up;
-  input wire dlv_en;
+  input wire dlv_en;  // deliveries allowed, only ever while up
   input wire rx_valid;
   input wire [FH_W-1:0] rx_hdr;
   input wire [PAY_W-1:0] rx_data;
@@ -521,7 +521,7 @@ module bl2_link_rx #(
       .count(out_count)
   );
 
-  assign dlv_valid = (pass_busy | ~out_empty) & up & dlv_en;
+  assign dlv_valid = (pass_busy | ~out_empty) & dlv_en;
   assign dlv_type = pass_busy ? pass_type_q[pass_rd_q] : out_head[PAY_W+2+:3];
   assign dlv_beat = pass_busy ? ~pass_head0 : out_head[PAY_W+1];
   assign dlv_last = pass_busy ? ~(pass_head0 & pass_head1) : out_head[PAY_W];
