@@ -754,10 +754,11 @@ the test that a data message names the oldest tag reads registers only. Region 1
 also keeps its head in a register and selects the tag bits by a one-hot read pointer.
 
 The link is up when both regions' init state machines are up. That state reaches most of the
-link and, through ``lnk_up``, much of the die, so the delivery valid of each region is gated by
-a register of its own instead, loaded from the next state (``lnk_up_next``) as the snooper's
-copies are. The copy equals link up in every cycle, and the delivery to the slices does not
-wait for the buffering of the wide net.
+link, so the ``lnk_up`` port and the delivery valid of each region are each driven from a
+register of their own, loaded from the next state (``lnk_up_next``) as the snooper's copies
+are. Every copy equals link up in every cycle. The die-wide net of the port is therefore kept
+apart from the link's own logic, and the delivery to the slices does not wait for the
+buffering of either net.
 
 A slice that stops taking deliveries would otherwise hold the link up and stalled. Each region
 counts the cycles its delivery waits, and at ``TO_LINK.STALL`` the link goes down as an unplanned

@@ -227,6 +227,19 @@ module bl2_link #(
       r2_dlv_up_q <= r1_up_next & r2_up_next;
     end
   end
+
+  // The lnk_up port is driven from a register of its own as well, because it fans out to every
+  // slice and to the register block. The link's own logic keeps link_up, so that the buffering
+  // of the die-wide net stays off the transmit arbiters and the windows. The attribute stands on
+  // the block, not on the register, because the register's net is the port itself.
+  reg up_port_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) up_port_q <= 1'b0;
+    else up_port_q <= r1_up_next & r2_up_next;
+  end
+
   wire r1_init_plain = r1_init_ok & ~r1_init_ack_in & ~r1_init_credit;
   wire r2_init_plain = r2_init_ok & ~r2_init_ack_in & ~r2_init_credit;
   wire peer_restart_plain = (r1_init_plain & r1_up) | (r2_init_plain & r2_up);
@@ -247,7 +260,7 @@ module bl2_link #(
     else if (stall_over) stall_hold_q <= 1'b1;
   end
 
-  assign lnk_up = link_up;
+  assign lnk_up = up_port_q;
   assign lnk_up_next = r1_up_next & r2_up_next;
 
   // RE-INIT AFTER LOST CREDITS

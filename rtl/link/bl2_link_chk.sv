@@ -454,6 +454,11 @@ module bl2_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tag_full == tag_full_slot)
   else $error("bl2_link: tag queue full flag %b, the live bit at the write pointer %b", tag_full, tag_full_slot);
 
+  // The port copy of link up
+  a_up_port :
+  assert property (@(posedge clk) disable iff (!rst_n) lnk_up == (r1_up && r2_up))
+  else $error("bl2_link: lnk_up %b, the init states give %b", lnk_up, r1_up && r2_up);
+
   // The slices keep copies of link up loaded from lnk_up_next.
   a_up_next :
   assert property (@(posedge clk) disable iff (!rst_n) lnk_up == $past(lnk_up_next))
