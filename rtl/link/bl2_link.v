@@ -211,6 +211,35 @@ module bl2_link #(
     if (!rst_n) pair_up_q <= 1'b0;
     else pair_up_q <= r1_up_next & r2_up_next;
   end
+
+  // Each region's delivery valid is gated by a copy of its own, because the valid leads through
+  // the slices' multiplexers into the snooper's combined-response take and the requester's
+  // pairing. The copies are kept apart so that synthesis does not join them with pair_up_q.
+  (* keep *) reg r1_dlv_up_q;
+  (* keep *) reg r2_dlv_up_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_dlv_up_q <= 1'b0;
+      r2_dlv_up_q <= 1'b0;
+    end else begin
+      r1_dlv_up_q <= r1_up_next & r2_up_next;
+      r2_dlv_up_q <= r1_up_next & r2_up_next;
+    end
+  end
+
+  // The lnk_up port is driven from a register of its own as well, because it fans out to every
+  // slice and to the register block. The link's own logic keeps link_up, so that the buffering
+  // of the die-wide net stays off the transmit arbiters and the windows. The attribute stands on
+  // the block, not on the register, because the register's net is the port itself.
+  reg up_port_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) up_port_q <= 1'b0;
+    else up_port_q <= r1_up_next & r2_up_next;
+  end
+
   wire r1_init_plain = r1_init_ok & ~r1_init_ack_in & ~r1_init_credit;
   wire r2_init_plain = r2_init_ok & ~r2_init_ack_in & ~r2_init_credit;
   wire peer_restart_plain = (r1_init_plain & r1_up) | (r2_init_plain & r2_up);
@@ -231,7 +260,7 @@ module bl2_link #(
     else if (stall_over) stall_hold_q <= 1'b1;
   end
 
-  assign lnk_up = link_up;
+  assign lnk_up = up_port_q;
   assign lnk_up_next = r1_up_next & r2_up_next;
 
   // RE-INIT AFTER LOST CREDITS
@@ -568,7 +597,7 @@ module bl2_link #(
       .rst_n(rst_n),
       .listen(go),
       .up(r1_up),
-      .dlv_en(link_up),
+      .dlv_en(r1_dlv_up_q),
       .rx_valid(lnk_rx_r1_valid),
       .rx_hdr(lnk_rx_r1_hdr),
       .rx_data(lnk_rx_r1_data),
@@ -701,7 +730,7 @@ module bl2_link #(
       .rst_n(rst_n),
       .listen(go),
       .up(r2_up),
-      .dlv_en(link_up),
+      .dlv_en(r2_dlv_up_q),
       .rx_valid(lnk_rx_r2_valid),
       .rx_hdr(lnk_rx_r2_hdr),
       .rx_data(lnk_rx_r2_data),
