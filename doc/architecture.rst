@@ -486,8 +486,10 @@ finds no tracker writes the entry of its tag. The queue keeps its head in a regi
 entry for the next head a cycle early, with that cycle's writes passed through, so the pass issue
 sees a registered flag that drops the head without a pass. The head itself now comes from a flop
 and not through the queue's read multiplexer, so the pass issue gains only that flag. The entry
-is read for both possible next heads, the one after a pop and the one without, and the pop,
-which comes late from the pipeline arbiter, only picks between the two flags.
+is read once a cycle, for the head that a pop would bring (or for the broadcast pushed into an
+empty queue). A head that stays keeps its flags, which change only with an ``ABORT`` of its own
+tag in that cycle or with the link going down, so it needs no read. The pop comes late from the
+pipeline arbiter and only picks between the two sets of flags.
 
 A snoop already taken for its pass is checked beside the eight flight slots that carry it from P0
 to its P4 result. Each slot keeps an aborted flag, set by an ``ABORT`` that finds no tracker and

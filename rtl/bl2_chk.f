@@ -21,6 +21,7 @@ io/bl2_io_fab_chk.sv
 freq/bl2_freq_chk.sv
 fsnp/bl2_fsnp_chk.sv
 fsnp/bl2_fsnp_intake_chk.sv
+fsnp/bl2_fsnp_sq_chk.sv
 fsnp/bl2_fsnp_co_chk.sv
 link/bl2_link_chk.sv
 link/bl2_fab_mux_chk.sv

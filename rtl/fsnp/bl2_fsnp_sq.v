@@ -140,69 +140,91 @@ module bl2_fsnp_sq #(
   end
 
   // HEAD ABORTED FLAG
-  // The entry for each candidate head is read a cycle early, with this cycle's writes passed
-  // through, so that the pass issue only reads a flop. Only the pop candidate can meet the clear
-  // of a taken head.
-  wire [ENTRY_W-1:0] cand_head[0:1];
-  wire [1:0] cand_clear = {link_up && !head_older, 1'b0};
-  wire [1:0] cand_aborted;
-  wire [1:0] cand_older;
-
-  assign cand_head[0] = stay_head;
-  assign cand_head[1] = pop_head;
-
-  genvar gc;
-  generate
-    for (gc = 0; gc < 2; gc = gc + 1) begin : g_cand
-      wire [FB_RTAG_W-1:0] next_rtag = cand_head[gc][ENTRY_W-1-:FB_RTAG_W];
-      wire [TAG_W-1:0] next_tag = next_rtag[TAG_W-1:0];
-      wire [UPPER_W-1:0] next_upper = next_rtag[FB_RTAG_W-1-:UPPER_W];
-      wire [FB_SEQ_W-1:0] next_seq = cand_head[gc][ENTRY_W-FB_RTAG_W-1-:FB_SEQ_W];
-      reg memo_valid;
-      reg [UPPER_W-1:0] memo_upper;
-      reg [FB_SEQ_W-1:0] memo_seq;
-      integer k;
-
-      always @* begin
-        memo_valid = 1'b0;
-        memo_upper = {UPPER_W{1'b0}};
-        memo_seq = {FB_SEQ_W{1'b0}};
-        for (k = 0; k < TAGS; k = k + 1) begin
-          if (next_tag == tag_of(k)) begin
-            memo_valid = memo_valid_q[k];
-            memo_upper = memo_upper_q[k];
-            memo_seq = memo_seq_q[k];
-          end
-        end
+  // The flags are registered with the head. A head that stays keeps its flags, changed only by an
+  // ABORT of its own tag this cycle or by the link going down. The memo is read once, for the
+  // entry a pop would bring to the head or for the entry pushed into an empty queue, so the pop,
+  // which comes late from the pipeline arbiter, only picks between the two results at the end.
+  // Only a pop can meet the clear of a taken head.
+  function tag_kept;
+    input [TAG_W-1:0] tag;
+    integer t;
+    begin
+      tag_kept = 1'b0;
+      for (t = 0; t < TAGS; t = t + 1) begin
+        if (tag == tag_of(t)) tag_kept = 1'b1;
       end
-
-      // A request aborted twice before its first snoop leaves the queue leaves the second
-      // attempt here, so the attempts up to 127 before it are dropped too. The ABORT of this
-      // cycle comes late from the tracker compare, so the remembered entry and the ABORT are
-      // each compared with the candidate apart, and the ABORT only picks one at the end.
-      wire memo_kept = memo_valid && !(cand_clear[gc] && (head_tag == next_tag));
-      wire [FB_SEQ_W-1:0] memo_behind = memo_seq - next_seq;
-      wire memo_match = link_up && memo_kept && (memo_upper == next_upper) && !memo_behind[FB_SEQ_W-1];
-      wire memo_older = memo_match && (memo_behind != {FB_SEQ_W{1'b0}});
-
-      wire abort_here = abort_valid && (abort_tag == next_tag);
-      wire [FB_SEQ_W-1:0] abort_behind = abort_seq - next_seq;
-      wire abort_match = link_up && (abort_rtag[FB_RTAG_W-1-:UPPER_W] == next_upper) &&
-          !abort_behind[FB_SEQ_W-1];
-      wire abort_older = abort_match && (abort_behind != {FB_SEQ_W{1'b0}});
-
-      assign cand_aborted[gc] = abort_here ? abort_match : memo_match;
-      assign cand_older[gc] = abort_here ? abort_older : memo_older;
     end
-  endgenerate
+  endfunction
+
+  // head that stays
+  wire [UPPER_W-1:0] head_upper = head_q[ENTRY_W-1-:UPPER_W];
+  wire [FB_SEQ_W-1:0] head_seq = head_q[ENTRY_W-FB_RTAG_W-1-:FB_SEQ_W];
+  wire head_abort_here = abort_valid && (abort_tag == head_tag);
+  wire [FB_SEQ_W-1:0] head_abort_behind = abort_seq - head_seq;
+  wire head_abort_match = link_up && (abort_rtag[FB_RTAG_W-1-:UPPER_W] == head_upper) &&
+      !head_abort_behind[FB_SEQ_W-1];
+  wire head_abort_older = head_abort_match && (head_abort_behind != {FB_SEQ_W{1'b0}});
+  wire head_memo = link_up && tag_kept(head_tag);
+  wire stay_aborted = head_abort_here ? head_abort_match : (head_memo && head_aborted);
+  wire stay_older = head_abort_here ? head_abort_older : (head_memo && head_older);
+
+  // head from the entries or the push
+  wire fresh = push && (count_q == {CNT_W{1'b0}});
+  localparam integer KEY_W = FB_RTAG_W + FB_SEQ_W;
+  wire [KEY_W-1:0] next_key = (push && ((count_q == {CNT_W{1'b0}}) || (wr_ptr == rd_after))) ?
+      wdata[ENTRY_W-1-:KEY_W] : entry[rd_after][ENTRY_W-1-:KEY_W];
+  wire [TAG_W-1:0] next_tag = next_key[FB_SEQ_W+:TAG_W];
+  wire [UPPER_W-1:0] next_upper = next_key[KEY_W-1-:UPPER_W];
+  wire [FB_SEQ_W-1:0] next_seq = next_key[FB_SEQ_W-1:0];
+  reg memo_valid;
+  reg [UPPER_W-1:0] memo_upper;
+  reg [FB_SEQ_W-1:0] memo_seq;
+  integer k;
+
+  always @* begin
+    memo_valid = 1'b0;
+    memo_upper = {UPPER_W{1'b0}};
+    memo_seq = {FB_SEQ_W{1'b0}};
+    for (k = 0; k < TAGS; k = k + 1) begin
+      if (next_tag == tag_of(k)) begin
+        memo_valid = memo_valid_q[k];
+        memo_upper = memo_upper_q[k];
+        memo_seq = memo_seq_q[k];
+      end
+    end
+  end
+
+  // A request aborted twice before its first snoop leaves the queue leaves the second
+  // attempt here, so the attempts up to 127 before it are dropped too. The ABORT of this
+  // cycle comes late from the tracker compare, so the remembered entry and the ABORT are
+  // each compared with the candidate apart, and the ABORT only picks one at the end.
+  wire [FB_SEQ_W-1:0] memo_behind = memo_seq - next_seq;
+  wire memo_match = link_up && memo_valid && (memo_upper == next_upper) && !memo_behind[FB_SEQ_W-1];
+  wire memo_older = memo_match && (memo_behind != {FB_SEQ_W{1'b0}});
+  wire memo_cleared = link_up && !head_older && (head_tag == next_tag);
+
+  wire abort_here = abort_valid && (abort_tag == next_tag);
+  wire [FB_SEQ_W-1:0] abort_behind = abort_seq - next_seq;
+  wire abort_match = link_up && (abort_rtag[FB_RTAG_W-1-:UPPER_W] == next_upper) &&
+      !abort_behind[FB_SEQ_W-1];
+  wire abort_older = abort_match && (abort_behind != {FB_SEQ_W{1'b0}});
+
+  wire fresh_aborted = abort_here ? abort_match : memo_match;
+  wire fresh_older = abort_here ? abort_older : memo_older;
+  wire pop_aborted = abort_here ? abort_match : (memo_match && !memo_cleared);
+  wire pop_older = abort_here ? abort_older : (memo_older && !memo_cleared);
+
+  // pick
+  wire hold_aborted = fresh ? fresh_aborted : stay_aborted;
+  wire hold_older = fresh ? fresh_older : stay_older;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_aborted <= 1'b0;
       head_older <= 1'b0;
     end else begin
-      head_aborted <= do_pop ? cand_aborted[1] : cand_aborted[0];
-      head_older <= do_pop ? cand_older[1] : cand_older[0];
+      head_aborted <= do_pop ? pop_aborted : hold_aborted;
+      head_older <= do_pop ? pop_older : hold_older;
     end
   end
 

@@ -20,6 +20,7 @@
 ../../../rtl/freq/bl2_freq_chk.sv
 ../../../rtl/fsnp/bl2_fsnp_chk.sv
 ../../../rtl/fsnp/bl2_fsnp_intake_chk.sv
+../../../rtl/fsnp/bl2_fsnp_sq_chk.sv
 ../../../rtl/link/bl2_link_chk.sv
 ../../../rtl/link/bl2_fab_mux_chk.sv
 ../../../rtl/ras/bl2_ras_chk.sv

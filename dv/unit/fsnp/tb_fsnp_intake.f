@@ -8,4 +8,5 @@
 ../../../rtl/common/bl2_rr_arb_chk.sv
 ../../../rtl/link/bl2_fab_mux_chk.sv
 ../../../rtl/fsnp/bl2_fsnp_intake_chk.sv
+../../../rtl/fsnp/bl2_fsnp_sq_chk.sv
 tb_fsnp_intake.sv
