@@ -437,15 +437,49 @@ module bl2_io_trk #(
       .grant(pass_grant)
   );
 
+  // The fields are taken by an AND-OR over the one-hot grant, because the line goes on to every
+  // hold compare of the pipeline arbiter. Tracker 0 is taken while none asks, as the encoded
+  // index gives.
+  wire [IO_TRK-1:0] pass_pick = pass_grant |
+      {{(IO_TRK - 1) {1'b0}}, (trk_want_pass == {IO_TRK{1'b0}})};
+  reg [3:0] pick_type;
+  reg [LINE_W-1:0] pick_line;
+  reg [CORES-1:0] pick_xi_vec;
+  reg [3:0] pick_way;
+  reg pick_merge;
+  reg pick_win;
+  reg pick_owned;
+
+  always @* begin
+    pick_type = 4'd0;
+    pick_line = {LINE_W{1'b0}};
+    pick_xi_vec = {CORES{1'b0}};
+    pick_way = 4'd0;
+    pick_merge = 1'b0;
+    pick_win = 1'b0;
+    pick_owned = 1'b0;
+    for (i = 0; i < IO_TRK; i = i + 1) begin
+      if (pass_pick[i]) begin
+        pick_type = pick_type | trk_ptype[i*4+:4];
+        pick_line = pick_line | trk_line[i*LINE_W+:LINE_W];
+        pick_xi_vec = pick_xi_vec | trk_xi_vec[i*CORES+:CORES];
+        pick_way = pick_way | trk_way[i*4+:4];
+        pick_merge = pick_merge | trk_pass_merge[i];
+        pick_win = pick_win | trk_win[i];
+        pick_owned = pick_owned | trk_owned[i];
+      end
+    end
+  end
+
   assign io_pass_valid = (trk_want_pass != {IO_TRK{1'b0}});
   assign io_pass_trk = pass_idx;
-  assign io_pass_type = trk_ptype[pass_idx*4+:4];
-  assign io_pass_line = trk_line[pass_idx*LINE_W+:LINE_W];
-  assign io_pass_xi_vec = trk_xi_vec[pass_idx*CORES+:CORES];
-  assign io_pass_way = trk_way[pass_idx*4+:4];
-  assign io_pass_merge = trk_pass_merge[pass_idx];
-  assign io_pass_win = trk_win[pass_idx];
-  assign io_pass_owned = trk_owned[pass_idx];
+  assign io_pass_type = pick_type;
+  assign io_pass_line = pick_line;
+  assign io_pass_xi_vec = pick_xi_vec;
+  assign io_pass_way = pick_way;
+  assign io_pass_merge = pick_merge;
+  assign io_pass_win = pick_win;
+  assign io_pass_owned = pick_owned;
 
   // FABRIC REQUESTS
   wire [IO_TRK-1:0] fab_grant;

@@ -1,7 +1,8 @@
 // Assertions on the slice I/O trackers, bound to every bl2_io_trk
 module bl2_io_trk_chk #(
     parameter integer IO_TRK = 8,
-    parameter integer AXIS_PORTS = 1
+    parameter integer AXIS_PORTS = 1,
+    parameter integer CORES = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,7 +23,21 @@ module bl2_io_trk_chk #(
     input wire [((IO_TRK > 1) ? $clog2(IO_TRK) : 1)-1:0] home_wr_trk,
     input wire [IO_TRK-1:0] io_claim_valid,
     input wire [IO_TRK-1:0] trk_win,
-    input wire [IO_TRK-1:0] trk_busy
+    input wire [IO_TRK-1:0] trk_busy,
+    input wire [((IO_TRK > 1) ? $clog2(IO_TRK) : 1)-1:0] io_pass_trk,
+    input wire [3:0] io_pass_type,
+    input wire [41:0] io_pass_line,
+    input wire [CORES-1:0] io_pass_xi_vec,
+    input wire [3:0] io_pass_way,
+    input wire io_pass_merge,
+    input wire io_pass_win,
+    input wire io_pass_owned,
+    input wire [IO_TRK*4-1:0] trk_ptype,
+    input wire [IO_TRK*42-1:0] trk_line,
+    input wire [IO_TRK*CORES-1:0] trk_xi_vec,
+    input wire [IO_TRK*4-1:0] trk_way,
+    input wire [IO_TRK-1:0] trk_pass_merge,
+    input wire [IO_TRK-1:0] trk_owned
 );
 
   localparam [3:0] T_PASS = 4'd2;
@@ -77,6 +92,15 @@ module bl2_io_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(iot_req_ready))
   else $error("bl2_io_trk: two ports accepted in one cycle");
 
+  // PASS FIELDS
+  // The one-hot pick of the pass fields gives those of the tracker that io_pass_trk names.
+  a_pass_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {io_pass_type, io_pass_line, io_pass_xi_vec, io_pass_way, io_pass_merge, io_pass_win, io_pass_owned} ==
+      {trk_ptype[io_pass_trk*4+:4], trk_line[io_pass_trk*42+:42], trk_xi_vec[io_pass_trk*CORES+:CORES],
+       trk_way[io_pass_trk*4+:4], trk_pass_merge[io_pass_trk], trk_win[io_pass_trk], trk_owned[io_pass_trk]})
+  else $error("bl2_io_trk: pass fields differ from those of tracker %0d", io_pass_trk);
+
   // MEMORY WRITES
   a_wr_pairs :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -88,7 +112,8 @@ endmodule
 
 bind bl2_io_trk bl2_io_trk_chk #(
     .IO_TRK(IO_TRK),
-    .AXIS_PORTS(AXIS_PORTS)
+    .AXIS_PORTS(AXIS_PORTS),
+    .CORES(CORES)
 ) u_bl2_io_trk_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -109,5 +134,19 @@ bind bl2_io_trk bl2_io_trk_chk #(
     .home_wr_trk(home_wr_trk),
     .io_claim_valid(io_claim_valid),
     .trk_win(trk_win),
-    .trk_busy(trk_busy)
+    .trk_busy(trk_busy),
+    .io_pass_trk(io_pass_trk),
+    .io_pass_type(io_pass_type),
+    .io_pass_line(io_pass_line),
+    .io_pass_xi_vec(io_pass_xi_vec),
+    .io_pass_way(io_pass_way),
+    .io_pass_merge(io_pass_merge),
+    .io_pass_win(io_pass_win),
+    .io_pass_owned(io_pass_owned),
+    .trk_ptype(trk_ptype),
+    .trk_line(trk_line),
+    .trk_xi_vec(trk_xi_vec),
+    .trk_way(trk_way),
+    .trk_pass_merge(trk_pass_merge),
+    .trk_owned(trk_owned)
 );
