@@ -391,6 +391,11 @@ die is up for the fabric and every miss of the UP build, whose victim has no cor
   line once both beats are in, so that the two leave back to back, and the slice's line slots
   wait behind it. A line whose first beat finds the slot taken is answered from the tracker
   buffer by a response pass after its bank write is granted.
+* The slot stores a beat's tag, line and data in the cycle after the beat, from a copy of the
+  slice's fill bus that the core interface keeps for all cores. The enables are the slot's own
+  flags of the cycle before, so the slice's late fill choice drives only the flags. The port
+  reads these fields from the cycle after the second beat on, when both beats are stored, and
+  in the cycle after the first beat the XI compares take the line from the copy.
 * The bank write needs both beats, so once it is granted the whole line is in the fill slot.
   The tracker is freed at that grant, and its successor in the list starts then. The egress
   holds XIs to the line while the fill slot holds it, so no XI reaches the core ahead of its

@@ -199,6 +199,20 @@ module bl2_cif #(
     else ready_q <= init_done;
   end
 
+  // FILL DATA COPY
+  // The fill slots store a beat's data, tag and line a cycle after the beat, from this copy, so
+  // that the slice's late fill choice drives only their flags. The port shows a fill only once
+  // its second beat is in, which is after those writes.
+  reg [SLICES*BL2_TAG_W-1:0] frsp_tag_q;
+  reg [SLICES*BL2_BEAT_W-1:0] frsp_data_q;
+  reg [SLICES*BL2_LINE_W-1:0] frsp_line_q;
+
+  always @(posedge clk) begin
+    frsp_tag_q <= lfc_frsp_tag;
+    frsp_data_q <= lfc_frsp_data;
+    frsp_line_q <= lfc_frsp_line;
+  end
+
   // PER-CORE HEADS
   wire [CORES*SLICES-1:0] fch_head_valid;
   wire [CORES*SLICES*BL2_CMD_W-1:0] fch_head_cmd;
@@ -343,11 +357,11 @@ module bl2_cif #(
           .rsp_data(pipe_rsp_data),
           .rsp_line(pipe_rsp_line),
           .fill_valid(fill_valid),
-          .fill_tag(lfc_frsp_tag),
           .fill_status(lfc_frsp_status),
           .fill_beat(lfc_frsp_beat),
-          .fill_data(lfc_frsp_data),
-          .fill_line(lfc_frsp_line),
+          .fill_tag_q(frsp_tag_q),
+          .fill_data_q(frsp_data_q),
+          .fill_line_q(frsp_line_q),
           .fill_open(lfc_frsp_open),
           .fill_release(fill_release),
           .fill_drop(fill_drop),

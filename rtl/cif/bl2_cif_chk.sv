@@ -36,6 +36,8 @@ module bl2_cif_chk #(
     input wire [SLICES-1:0] lfc_frsp_valid,
     input wire [SLICES*4-1:0] lfc_frsp_core,
     input wire [SLICES-1:0] lfc_frsp_beat,
+    input wire [SLICES*6-1:0] lfc_frsp_tag,
+    input wire [SLICES*256-1:0] lfc_frsp_data,
     input wire [SLICES*42-1:0] lfc_frsp_line,
     input wire [SLICES*CORES-1:0] cif_frsp_free,
     input wire [SLICES*CORES-1:0] xi_out_valid,
@@ -368,6 +370,46 @@ module bl2_cif_chk #(
         assert property (@(posedge clk) disable iff (!rst_n) fch_head_ok)
         else $error("bl2_cif: core %0d slice %0d fetch head register differs from its queue", gc, gs);
 
+        // fill slot fields, written a cycle after their beat, against a copy written with it
+        logic [5:0] fill_tag_ref;
+        logic [255:0] fill_data0_ref;
+        logic [255:0] fill_data1_ref;
+        wire fill_first = gen_core[gc].u_egress.gen_slice[gs].fill_first;
+        wire fill_second = gen_core[gc].u_egress.gen_slice[gs].fill_second;
+        wire fill_shown = gen_core[gc].u_egress.port_valid &&
+            gen_core[gc].u_egress.pick[SLICES+2+gs];
+
+        always_ff @(posedge clk) begin
+          if (fill_first) begin
+            fill_tag_ref <= lfc_frsp_tag[gs*6+:6];
+            fill_data0_ref <= lfc_frsp_data[gs*256+:256];
+          end
+          if (fill_second) fill_data1_ref <= lfc_frsp_data[gs*256+:256];
+        end
+
+        a_fill_take_empty :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fill_first |-> !gen_core[gc].u_egress.gen_slice[gs].fill_used)
+        else $error("bl2_cif: core %0d slice %0d fill slot taken while it holds a line", gc, gs);
+
+        a_fill_second_once :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fill_second |-> gen_core[gc].u_egress.gen_slice[gs].fill_used &&
+            !gen_core[gc].u_egress.gen_slice[gs].fill_has_second)
+        else $error("bl2_cif: core %0d slice %0d fill slot second beat without its first", gc, gs);
+
+        a_fill_line_copy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            gen_core[gc].u_egress.gen_slice[gs].fill_used |->
+            gen_core[gc].u_egress.gen_slice[gs].fill_held_line == fill_line[gc][gs])
+        else $error("bl2_cif: core %0d slice %0d fill slot compares another line", gc, gs);
+
+        a_fill_fields_copy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fill_shown |-> (core_rsp_tag[gc*6+:6] == fill_tag_ref) && (core_rsp_data[gc*256+:256] ==
+            (core_rsp_beat[gc] ? fill_data1_ref : fill_data0_ref)))
+        else $error("bl2_cif: core %0d slice %0d fill slot shows another tag or data", gc, gs);
+
         // egress slots
         a_slot_overflow :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -497,6 +539,8 @@ bind bl2_cif bl2_cif_chk #(
     .lfc_frsp_valid(lfc_frsp_valid),
     .lfc_frsp_core(lfc_frsp_core),
     .lfc_frsp_beat(lfc_frsp_beat),
+    .lfc_frsp_tag(lfc_frsp_tag),
+    .lfc_frsp_data(lfc_frsp_data),
     .lfc_frsp_line(lfc_frsp_line),
     .cif_frsp_free(cif_frsp_free),
     .xi_out_valid(xi_out_valid),

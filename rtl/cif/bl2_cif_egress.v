@@ -13,11 +13,11 @@ module bl2_cif_egress #(
     rsp_data,
     rsp_line,
     fill_valid,
-    fill_tag,
     fill_status,
     fill_beat,
-    fill_data,
-    fill_line,
+    fill_tag_q,
+    fill_data_q,
+    fill_line_q,
     fill_open,
     fill_release,
     fill_drop,
@@ -63,11 +63,11 @@ module bl2_cif_egress #(
   input wire [SLICES*BL2_BEAT_W-1:0] rsp_data;
   input wire [SLICES*BL2_LINE_W-1:0] rsp_line;
   input wire [SLICES-1:0] fill_valid;  // fill data straight from a slice's receive path
-  input wire [SLICES*BL2_TAG_W-1:0] fill_tag;
   input wire [SLICES*BL2_STAT_W-1:0] fill_status;
   input wire [SLICES-1:0] fill_beat;
-  input wire [SLICES*BL2_BEAT_W-1:0] fill_data;
-  input wire [SLICES*BL2_LINE_W-1:0] fill_line;
+  input wire [SLICES*BL2_TAG_W-1:0] fill_tag_q;  // the slice's fill tag, data and line of the cycle before
+  input wire [SLICES*BL2_BEAT_W-1:0] fill_data_q;
+  input wire [SLICES*BL2_LINE_W-1:0] fill_line_q;
   input wire [SLICES-1:0] fill_open;  // with a beat: the line's entry is written
   input wire [SLICES-1:0] fill_release;  // the entry of the held line is written now
   input wire [SLICES-1:0] fill_drop;  // the entry pass of the held line failed
@@ -312,28 +312,38 @@ module bl2_cif_egress #(
       // written. It is then held until the slice releases it, which may happen in the cycle the
       // entry pass writes the directory, so the core's first beat and that write share a cycle.
       // A held line that the slice drops was never shown, and frees the slot as if taken.
+      //
+      // The tag, line and data of a beat are written from the slice's copy in the cycle after
+      // the beat, by enables from the flags of the cycle before. The first beat's fields are
+      // written while the slot was empty a cycle earlier and the second beat's data while the
+      // slot had no second beat, so the last write is the beat's own. The port reads them from
+      // the cycle after the second beat on, and the XI compares in the cycle after the first
+      // beat take the copy's line.
       wire fill_first = fill_valid[s] & ~fill_beat[s];
       wire fill_second = fill_valid[s] & fill_beat[s];
-      wire [BL2_LINE_W-1:0] fill_in_line = fill_line[s*BL2_LINE_W+:BL2_LINE_W];
       wire fill_leave = done_src[FILL_SRC+s];
       reg fill_used;
       reg fill_has_second;
       reg fill_opened;
       reg fill_free_q;
+      reg fill_used_q;
+      reg fill_has_second_q;
       reg [BL2_TAG_W-1:0] fill_slot_tag;
       reg [BL2_STAT_W-1:0] fill_slot_status;
       reg [BL2_LINE_W-1:0] fill_slot_line;
       reg [BL2_BEAT_W-1:0] fill_data0;
       reg [BL2_BEAT_W-1:0] fill_data1;
+      wire [BL2_LINE_W-1:0] fill_held_line = fill_used_q ? fill_slot_line :
+          fill_line_q[s*BL2_LINE_W+:BL2_LINE_W];
 
       always @(posedge clk) begin
-        if (fill_first) begin
-          fill_slot_tag <= fill_tag[s*BL2_TAG_W+:BL2_TAG_W];
-          fill_slot_line <= fill_in_line;
-          fill_data0 <= fill_data[s*BL2_BEAT_W+:BL2_BEAT_W];
+        if (!fill_used_q) begin
+          fill_slot_tag <= fill_tag_q[s*BL2_TAG_W+:BL2_TAG_W];
+          fill_slot_line <= fill_line_q[s*BL2_LINE_W+:BL2_LINE_W];
+          fill_data0 <= fill_data_q[s*BL2_BEAT_W+:BL2_BEAT_W];
         end
         if (fill_valid[s]) fill_slot_status <= fill_status[s*BL2_STAT_W+:BL2_STAT_W];
-        if (fill_second) fill_data1 <= fill_data[s*BL2_BEAT_W+:BL2_BEAT_W];
+        if (!fill_has_second_q) fill_data1 <= fill_data_q[s*BL2_BEAT_W+:BL2_BEAT_W];
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -342,8 +352,12 @@ module bl2_cif_egress #(
           fill_has_second <= 1'b0;
           fill_opened <= 1'b0;
           fill_free_q <= 1'b0;
+          fill_used_q <= 1'b0;
+          fill_has_second_q <= 1'b0;
         end else begin
           fill_free_q <= fill_leave | fill_drop[s];
+          fill_used_q <= fill_used;
+          fill_has_second_q <= fill_has_second;
           if (fill_first) fill_used <= 1'b1;
           if (fill_second) fill_has_second <= 1'b1;
           if ((fill_valid[s] & fill_open[s]) | fill_release[s]) fill_opened <= 1'b1;
@@ -380,8 +394,8 @@ module bl2_cif_egress #(
       // instead.
       assign xi_hold[s] = (hold_match != {EGR_SLOTS{1'b0}}) |
           (in_first & ~rsp_last[s] & (in_line == probe_line)) |
-          (fill_used & (fill_slot_line == probe_line));
-      assign xi_fill_hold[s] = fill_used & (fill_slot_line == xi_port_line);
+          (fill_used & (fill_held_line == probe_line));
+      assign xi_fill_hold[s] = fill_used & (fill_held_line == xi_port_line);
 
       assign head_valid[s] = used[rd_slot];
       assign head_ready[s] = used[rd_slot];

@@ -157,6 +157,8 @@ module tb_cif_fair;
   logic [EGR_SLICES-1:0] fill_beat = '0;
   logic [EGR_SLICES*BL2_LINE_W-1:0] fill_line = '0;
   logic [EGR_SLICES-1:0] fill_open = '0;
+  logic [EGR_SLICES*BL2_TAG_W-1:0] fill_tag_q;
+  logic [EGR_SLICES*BL2_LINE_W-1:0] fill_line_q;
   wire err_pop;
   wire spare_pop;
   wire tag_done_valid;
@@ -170,6 +172,12 @@ module tb_cif_fair;
   wire [EGR_SLICES-1:0] fill_free;
   wire [EGR_SLICES-1:0] egr_xi_hold;
   wire [EGR_SLICES-1:0] egr_xi_fill_hold;
+
+  // the core interface's copy of the fill fields, a cycle after the beat
+  always_ff @(posedge clk) begin
+    fill_tag_q <= fill_tag;
+    fill_line_q <= fill_line;
+  end
 
   bl2_cif_egress #(
       .SLICES(EGR_SLICES),
@@ -185,11 +193,11 @@ module tb_cif_fair;
       .rsp_data({EGR_SLICES{256'h0}}),
       .rsp_line(rsp_line),
       .fill_valid(fill_valid),
-      .fill_tag(fill_tag),
       .fill_status(fill_status),
       .fill_beat(fill_beat),
-      .fill_data({EGR_SLICES{256'h0}}),
-      .fill_line(fill_line),
+      .fill_tag_q(fill_tag_q),
+      .fill_data_q({EGR_SLICES{256'h0}}),
+      .fill_line_q(fill_line_q),
       .fill_open(fill_open),
       .fill_release({EGR_SLICES{1'b0}}),
       .fill_drop({EGR_SLICES{1'b0}}),
