@@ -60,11 +60,10 @@ module bl2_cif #(
     pipe_rsp_data,
     pipe_rsp_line,
     cif_rsp_free,
-    lfc_frsp_valid,
-    lfc_frsp_core,
+    lfc_frsp_first,
+    lfc_frsp_second,
     lfc_frsp_tag,
     lfc_frsp_status,
-    lfc_frsp_beat,
     lfc_frsp_data,
     lfc_frsp_line,
     lfc_frsp_open,
@@ -159,11 +158,10 @@ module bl2_cif #(
   input wire [SLICES*BL2_BEAT_W-1:0] pipe_rsp_data;
   input wire [SLICES*BL2_LINE_W-1:0] pipe_rsp_line;
   output wire [SLICES*CORES-1:0] cif_rsp_free;
-  input wire [SLICES-1:0] lfc_frsp_valid;  // fill data from a slice's receive path
-  input wire [SLICES*CORE_W-1:0] lfc_frsp_core;
+  input wire [SLICES*CORES-1:0] lfc_frsp_first;  // fill beats from a slice's receive path, per core
+  input wire [SLICES*CORES-1:0] lfc_frsp_second;
   input wire [SLICES*BL2_TAG_W-1:0] lfc_frsp_tag;
   input wire [SLICES*BL2_STAT_W-1:0] lfc_frsp_status;
-  input wire [SLICES-1:0] lfc_frsp_beat;
   input wire [SLICES*BL2_BEAT_W-1:0] lfc_frsp_data;
   input wire [SLICES*BL2_LINE_W-1:0] lfc_frsp_line;
   input wire [SLICES-1:0] lfc_frsp_open;  // the line's entry is written
@@ -241,7 +239,8 @@ module bl2_cif #(
       wire [SLICES-1:0] crd_store;
       wire [SLICES-1:0] wr_valid;
       wire [SLICES-1:0] rsp_free;
-      wire [SLICES-1:0] fill_valid;
+      wire [SLICES-1:0] fill_first;
+      wire [SLICES-1:0] fill_second;
       wire [SLICES-1:0] fill_free;
       wire [SLICES-1:0] fill_release;
       wire [SLICES-1:0] fill_drop;
@@ -278,7 +277,8 @@ module bl2_cif #(
         assign core_crd_store[c*SLICES+s] = crd_store[s];
         assign wr_valid[s] = pipe_rsp_valid[s] & (pipe_rsp_core[s*CORE_W+:CORE_W] == CORE_NUM);
         assign cif_rsp_free[s*CORES+c] = rsp_free[s];
-        assign fill_valid[s] = lfc_frsp_valid[s] & (lfc_frsp_core[s*CORE_W+:CORE_W] == CORE_NUM);
+        assign fill_first[s] = lfc_frsp_first[s*CORES+c];
+        assign fill_second[s] = lfc_frsp_second[s*CORES+c];
         assign cif_frsp_free[s*CORES+c] = fill_free[s];
         assign fill_release[s] = lfc_fslot_open[s*CORES+c];
         assign fill_drop[s] = lfc_fslot_drop[s*CORES+c];
@@ -356,9 +356,9 @@ module bl2_cif #(
           .rsp_last(pipe_rsp_last),
           .rsp_data(pipe_rsp_data),
           .rsp_line(pipe_rsp_line),
-          .fill_valid(fill_valid),
+          .fill_first(fill_first),
+          .fill_second(fill_second),
           .fill_status(lfc_frsp_status),
-          .fill_beat(lfc_frsp_beat),
           .fill_tag_q(frsp_tag_q),
           .fill_data_q(frsp_data_q),
           .fill_line_q(frsp_line_q),

@@ -33,9 +33,8 @@ module bl2_cif_chk #(
     input wire [SLICES-1:0] pipe_rsp_last,
     input wire [SLICES*42-1:0] pipe_rsp_line,
     input wire [SLICES*CORES-1:0] cif_rsp_free,
-    input wire [SLICES-1:0] lfc_frsp_valid,
-    input wire [SLICES*4-1:0] lfc_frsp_core,
-    input wire [SLICES-1:0] lfc_frsp_beat,
+    input wire [SLICES*CORES-1:0] lfc_frsp_first,
+    input wire [SLICES*CORES-1:0] lfc_frsp_second,
     input wire [SLICES*6-1:0] lfc_frsp_tag,
     input wire [SLICES*256-1:0] lfc_frsp_data,
     input wire [SLICES*42-1:0] lfc_frsp_line,
@@ -144,7 +143,7 @@ module bl2_cif_chk #(
       for (int c = 0; c < CORES; c++) begin
         for (int s = 0; s < SLICES; s++) begin
           if (cif_frsp_free[s*CORES+c]) fill_held[c][s] <= 1'b0;
-          if (lfc_frsp_valid[s] && !lfc_frsp_beat[s] && (int'(lfc_frsp_core[s*4+:4]) == c)) begin
+          if (lfc_frsp_first[s*CORES+c]) begin
             fill_held[c][s] <= 1'b1;
             fill_line[c][s] <= lfc_frsp_line[s*42+:42];
           end
@@ -229,6 +228,11 @@ module bl2_cif_chk #(
           pipe_rsp_valid[gs] && !pipe_rsp_beat[gs] && is_line_status(pipe_rsp_status[gs*3+:3])
           |-> !pipe_rsp_last[gs])
       else $error("bl2_cif: slice %0d sent a grant as a one-beat response", gs);
+
+      a_fill_one_core :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $onehot0(lfc_frsp_first[gs*CORES+:CORES] | lfc_frsp_second[gs*CORES+:CORES]))
+      else $error("bl2_cif: slice %0d sent one fill beat to several cores", gs);
 
       // store choice, made a cycle ahead, against a round robin over this cycle's heads
       logic [CORES-1:0] store_pick;
@@ -374,8 +378,8 @@ module bl2_cif_chk #(
         logic [5:0] fill_tag_ref;
         logic [255:0] fill_data0_ref;
         logic [255:0] fill_data1_ref;
-        wire fill_first = gen_core[gc].u_egress.gen_slice[gs].fill_first;
-        wire fill_second = gen_core[gc].u_egress.gen_slice[gs].fill_second;
+        wire fill_first = lfc_frsp_first[gs*CORES+gc];
+        wire fill_second = lfc_frsp_second[gs*CORES+gc];
         wire fill_shown = gen_core[gc].u_egress.port_valid &&
             gen_core[gc].u_egress.pick[SLICES+2+gs];
 
@@ -536,9 +540,8 @@ bind bl2_cif bl2_cif_chk #(
     .pipe_rsp_last(pipe_rsp_last),
     .pipe_rsp_line(pipe_rsp_line),
     .cif_rsp_free(cif_rsp_free),
-    .lfc_frsp_valid(lfc_frsp_valid),
-    .lfc_frsp_core(lfc_frsp_core),
-    .lfc_frsp_beat(lfc_frsp_beat),
+    .lfc_frsp_first(lfc_frsp_first),
+    .lfc_frsp_second(lfc_frsp_second),
     .lfc_frsp_tag(lfc_frsp_tag),
     .lfc_frsp_data(lfc_frsp_data),
     .lfc_frsp_line(lfc_frsp_line),

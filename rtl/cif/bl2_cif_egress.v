@@ -12,9 +12,9 @@ module bl2_cif_egress #(
     rsp_last,
     rsp_data,
     rsp_line,
-    fill_valid,
+    fill_first,
+    fill_second,
     fill_status,
-    fill_beat,
     fill_tag_q,
     fill_data_q,
     fill_line_q,
@@ -62,9 +62,9 @@ module bl2_cif_egress #(
   input wire [SLICES-1:0] rsp_last;
   input wire [SLICES*BL2_BEAT_W-1:0] rsp_data;
   input wire [SLICES*BL2_LINE_W-1:0] rsp_line;
-  input wire [SLICES-1:0] fill_valid;  // fill data straight from a slice's receive path
+  input wire [SLICES-1:0] fill_first;  // fill beats straight from a slice's receive path
+  input wire [SLICES-1:0] fill_second;
   input wire [SLICES*BL2_STAT_W-1:0] fill_status;
-  input wire [SLICES-1:0] fill_beat;
   input wire [SLICES*BL2_TAG_W-1:0] fill_tag_q;  // the slice's fill tag, data and line of the cycle before
   input wire [SLICES*BL2_BEAT_W-1:0] fill_data_q;
   input wire [SLICES*BL2_LINE_W-1:0] fill_line_q;
@@ -319,8 +319,7 @@ module bl2_cif_egress #(
       // slot had no second beat, so the last write is the beat's own. The port reads them from
       // the cycle after the second beat on, and the XI compares in the cycle after the first
       // beat take the copy's line.
-      wire fill_first = fill_valid[s] & ~fill_beat[s];
-      wire fill_second = fill_valid[s] & fill_beat[s];
+      wire fill_beat = fill_first[s] | fill_second[s];
       wire fill_leave = done_src[FILL_SRC+s];
       reg fill_used;
       reg fill_has_second;
@@ -342,7 +341,7 @@ module bl2_cif_egress #(
           fill_slot_line <= fill_line_q[s*BL2_LINE_W+:BL2_LINE_W];
           fill_data0 <= fill_data_q[s*BL2_BEAT_W+:BL2_BEAT_W];
         end
-        if (fill_valid[s]) fill_slot_status <= fill_status[s*BL2_STAT_W+:BL2_STAT_W];
+        if (fill_beat) fill_slot_status <= fill_status[s*BL2_STAT_W+:BL2_STAT_W];
         if (!fill_has_second_q) fill_data1 <= fill_data_q[s*BL2_BEAT_W+:BL2_BEAT_W];
       end
 
@@ -358,9 +357,9 @@ module bl2_cif_egress #(
           fill_free_q <= fill_leave | fill_drop[s];
           fill_used_q <= fill_used;
           fill_has_second_q <= fill_has_second;
-          if (fill_first) fill_used <= 1'b1;
-          if (fill_second) fill_has_second <= 1'b1;
-          if ((fill_valid[s] & fill_open[s]) | fill_release[s]) fill_opened <= 1'b1;
+          if (fill_first[s]) fill_used <= 1'b1;
+          if (fill_second[s]) fill_has_second <= 1'b1;
+          if ((fill_beat & fill_open[s]) | fill_release[s]) fill_opened <= 1'b1;
           if (fill_leave | fill_drop[s]) begin
             fill_used <= 1'b0;
             fill_has_second <= 1'b0;

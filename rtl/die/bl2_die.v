@@ -453,11 +453,10 @@ module bl2_die #(
   wire [SLICES*BL2_BEAT_W-1:0]     pipe_rsp_data;
   wire [SLICES*BL2_LINE_W-1:0]     pipe_rsp_line;
   wire [SLICES*CORES-1:0]          cif_rsp_free;
-  wire [SLICES-1:0]                lfc_frsp_valid;
-  wire [SLICES*CORE_W-1:0]         lfc_frsp_core;
+  wire [SLICES*CORES-1:0]          lfc_frsp_first;
+  wire [SLICES*CORES-1:0]          lfc_frsp_second;
   wire [SLICES*BL2_TAG_W-1:0]      lfc_frsp_tag;
   wire [SLICES*BL2_STAT_W-1:0]     lfc_frsp_status;
-  wire [SLICES-1:0]                lfc_frsp_beat;
   wire [SLICES*BL2_BEAT_W-1:0]     lfc_frsp_data;
   wire [SLICES*BL2_LINE_W-1:0]     lfc_frsp_line;
   wire [SLICES-1:0]                lfc_frsp_open;
@@ -657,11 +656,10 @@ module bl2_die #(
       .pipe_rsp_data(pipe_rsp_data),
       .pipe_rsp_line(pipe_rsp_line),
       .cif_rsp_free(cif_rsp_free),
-      .lfc_frsp_valid(lfc_frsp_valid),
-      .lfc_frsp_core(lfc_frsp_core),
+      .lfc_frsp_first(lfc_frsp_first),
+      .lfc_frsp_second(lfc_frsp_second),
       .lfc_frsp_tag(lfc_frsp_tag),
       .lfc_frsp_status(lfc_frsp_status),
-      .lfc_frsp_beat(lfc_frsp_beat),
       .lfc_frsp_data(lfc_frsp_data),
       .lfc_frsp_line(lfc_frsp_line),
       .lfc_frsp_open(lfc_frsp_open),
@@ -770,11 +768,10 @@ module bl2_die #(
           .pipe_rsp_data(pipe_rsp_data[s*BL2_BEAT_W+:BL2_BEAT_W]),
           .pipe_rsp_line(pipe_rsp_line[s*BL2_LINE_W+:BL2_LINE_W]),
           .cif_rsp_free(cif_rsp_free[s*CORES+:CORES]),
-          .lfc_frsp_valid(lfc_frsp_valid[s]),
-          .lfc_frsp_core(lfc_frsp_core[s*CORE_W+:CORE_W]),
+          .lfc_frsp_first(lfc_frsp_first[s*CORES+:CORES]),
+          .lfc_frsp_second(lfc_frsp_second[s*CORES+:CORES]),
           .lfc_frsp_tag(lfc_frsp_tag[s*BL2_TAG_W+:BL2_TAG_W]),
           .lfc_frsp_status(lfc_frsp_status[s*BL2_STAT_W+:BL2_STAT_W]),
-          .lfc_frsp_beat(lfc_frsp_beat[s]),
           .lfc_frsp_data(lfc_frsp_data[s*BL2_BEAT_W+:BL2_BEAT_W]),
           .lfc_frsp_line(lfc_frsp_line[s*BL2_LINE_W+:BL2_LINE_W]),
           .lfc_frsp_open(lfc_frsp_open[s]),

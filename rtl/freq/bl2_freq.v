@@ -57,6 +57,9 @@ module bl2_freq #(
     freq_dat_ready,
     freq_dat_trk,
     freq_dat_pick,
+    freq_dat_src_pick,
+    freq_dat_src_sel,
+    freq_dat_src_beat,
     freq_dat_beat,
     freq_dat_data,
     freq_dat_poison,
@@ -184,6 +187,9 @@ module bl2_freq #(
   input wire freq_dat_ready;
   output wire [TRK_W-1:0] freq_dat_trk;
   output wire [LFC_TRK-1:0] freq_dat_pick;  // its LFC tracker one-hot
+  output wire [(LW+1)*LFC_TRK-1:0] freq_dat_src_pick;  // the same per source, links then poisoned fill
+  output wire [LW:0] freq_dat_src_sel;
+  output wire [LW:0] freq_dat_src_beat;
   output wire freq_dat_beat;
   output wire [BL2_BEAT_W-1:0] freq_dat_data;
   output wire freq_dat_poison;
@@ -689,6 +695,9 @@ module bl2_freq #(
       .freq_dat_valid(freq_dat_valid),
       .freq_dat_trk(freq_dat_trk),
       .freq_dat_pick(freq_dat_pick),
+      .freq_dat_src_pick(freq_dat_src_pick),
+      .freq_dat_src_sel(freq_dat_src_sel),
+      .freq_dat_src_beat(freq_dat_src_beat),
       .freq_dat_beat(freq_dat_beat),
       .freq_dat_data(freq_dat_data),
       .freq_dat_poison(freq_dat_poison),

@@ -40,6 +40,9 @@ module bl2_freq_rx #(
     freq_dat_valid,
     freq_dat_trk,
     freq_dat_pick,
+    freq_dat_src_pick,
+    freq_dat_src_sel,
+    freq_dat_src_beat,
     freq_dat_beat,
     freq_dat_data,
     freq_dat_poison,
@@ -111,6 +114,9 @@ module bl2_freq_rx #(
   output wire freq_dat_valid;
   output wire [TRK_W-1:0] freq_dat_trk;
   output reg [LFC_TRK-1:0] freq_dat_pick;  // its LFC tracker one-hot
+  output wire [(LW+1)*LFC_TRK-1:0] freq_dat_src_pick;  // the tracker of each source, links then poisoned fill
+  output wire [LW:0] freq_dat_src_sel;  // the source that sends now, at most one
+  output wire [LW:0] freq_dat_src_beat;
   output wire freq_dat_beat;
   output wire [BL2_BEAT_W-1:0] freq_dat_data;
   output wire freq_dat_poison;
@@ -478,6 +484,17 @@ module bl2_freq_rx #(
       freq_dat_pick = freq_dat_pick | ({LFC_TRK{dat_sel[l]}} & dq_at[l*NTRK+:LFC_TRK]);
     end
   end
+
+  // The same pick before its select, so that the LFC can form each source's fill slot takes
+  // from the heads while the select is still on its way.
+  generate
+    for (gl = 0; gl < LW; gl = gl + 1) begin : g_src_pick
+      assign freq_dat_src_pick[gl*LFC_TRK+:LFC_TRK] = dq_at[gl*NTRK+:LFC_TRK];
+    end
+  endgenerate
+  assign freq_dat_src_pick[LW*LFC_TRK+:LFC_TRK] = pz_hot;
+  assign freq_dat_src_sel = {pz_fire, dat_sel};
+  assign freq_dat_src_beat = {pz_beat_q, mux_r1_dlv_beat};
 
   always @* begin
     dat_trk = {TRK_W{pz_fire}} & pz_pick;

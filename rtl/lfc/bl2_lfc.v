@@ -4,7 +4,8 @@ module bl2_lfc #(
     parameter integer LFC_TRK = 48,
     parameter integer EGR_SLOTS = 2,
     parameter integer BACKOFF = 8,
-    parameter integer FABRIC = 0
+    parameter integer FABRIC = 0,
+    parameter integer FAB_SRC = 4
 ) (
     clk,
     rst_n,
@@ -58,11 +59,10 @@ module bl2_lfc #(
     pipe_rsp_tag,
     pipe_rsp_last,
     cif_rsp_free,
-    lfc_frsp_valid,
-    lfc_frsp_core,
+    lfc_frsp_first,
+    lfc_frsp_second,
     lfc_frsp_tag,
     lfc_frsp_status,
-    lfc_frsp_beat,
     lfc_frsp_data,
     lfc_frsp_line,
     lfc_frsp_open,
@@ -100,11 +100,15 @@ module bl2_lfc #(
     home_rdat_valid,
     home_rdat_class,
     home_rdat_trk,
+    home_mem_trk,
     home_rdat_beat,
     home_rdat_data,
     home_rdat_poison,
     home_rdat_fab,
     fab_rdat_pick,
+    fab_src_pick,
+    fab_src_sel,
+    fab_src_beat,
     fsnp_co_arrive_valid,
     fsnp_co_arrive_line,
     lfc_act_valid,
@@ -210,11 +214,10 @@ module bl2_lfc #(
   input wire [BL2_TAG_W-1:0] pipe_rsp_tag;
   input wire pipe_rsp_last;
   input wire [CORES-1:0] cif_rsp_free;
-  output reg lfc_frsp_valid;  // fill data straight from the return bus to a core's fill slot
-  output reg [CORE_W-1:0] lfc_frsp_core;
+  output reg [CORES-1:0] lfc_frsp_first;  // first beat from the return bus into that core's fill slot
+  output reg [CORES-1:0] lfc_frsp_second;  // second beat into that core's fill slot
   output reg [BL2_TAG_W-1:0] lfc_frsp_tag;
   output reg [BL2_STAT_W-1:0] lfc_frsp_status;
-  output wire lfc_frsp_beat;
   output wire [BL2_BEAT_W-1:0] lfc_frsp_data;
   output reg [BL2_LINE_W-1:0] lfc_frsp_line;
   output reg lfc_frsp_open;  // the line's entry is written, so it may leave once both beats are in
@@ -252,11 +255,15 @@ module bl2_lfc #(
   input wire home_rdat_valid;
   input wire [2:0] home_rdat_class;
   input wire [BL2_TRK_ID_W-1:0] home_rdat_trk;
+  input wire [BL2_TRK_ID_W-1:0] home_mem_trk;  // home_rdat_trk of a memory return, before the fabric's joins it
   input wire home_rdat_beat;
   input wire [BL2_BEAT_W-1:0] home_rdat_data;
   input wire home_rdat_poison;
   input wire home_rdat_fab;  // the return carries fabric data for the tracker
   input wire [LFC_TRK-1:0] fab_rdat_pick;  // that tracker one-hot, zero with no fabric return
+  input wire [FAB_SRC*LFC_TRK-1:0] fab_src_pick;  // each fabric source's tracker before the select
+  input wire [FAB_SRC-1:0] fab_src_sel;  // the source that is fab_rdat_pick now, at most one
+  input wire [FAB_SRC-1:0] fab_src_beat;
   input wire fsnp_co_arrive_valid;  // a remote cast-out of this line reached the home
   input wire [BL2_LINE_W-1:0] fsnp_co_arrive_line;
   output wire [LFC_TRK-1:0] lfc_act_valid;
@@ -511,6 +518,7 @@ module bl2_lfc #(
       ((home_rdat_trk >> TRK_W) == 0);
   wire [TRK_W-1:0] go_trk = freq_go_trk[TRK_W-1:0];
   wire [TRK_W-1:0] rdat_trk = home_rdat_trk[TRK_W-1:0];
+  wire mem_mine = !home_rdat_fab && (home_rdat_class == PC_REPASS) && ((home_mem_trk >> TRK_W) == 0);
   reg [BL2_LINE_W-1:0] res_line;
   reg [CORE_W-1:0] res_core;
   reg [BL2_TAG_W-1:0] res_tag;
@@ -883,47 +891,105 @@ module bl2_lfc #(
   // the line until that pass has written the entry, or drops it if the pass fails.
   reg [CORES-1:0] fslot_busy_q;
   reg [BL2_LINE_W-1:0] fslot_line_q[0:CORES-1];
-  reg [CORE_W-1:0] rdat_core;
   reg [BL2_TAG_W-1:0] rdat_tag;
   reg [BL2_LINE_W-1:0] rdat_line;
   reg [BL2_STAT_W-1:0] rdat_status;
   reg rdat_open;
+  reg [LFC_TRK-1:0] mem_pick;  // the tracker of a memory return
   reg [LFC_TRK-1:0] byp_ok;  // a beat of this return may go to the core's fill slot
   reg [LFC_TRK-1:0] slot_free;  // the fill slot of the tracker's core is free
 
   // The return's tracker is one-hot, and a fabric return brings it so from the requester's data
   // tag queue heads. Each tracker forms its bypass and fill slot state ahead of the return, so
-  // that the select lies in one AND-OR on the way to the core's fill slot.
+  // that the select lies in one AND-OR on the way to the core's fill slot. A memory return is
+  // decoded from the home's own number, because the requester's number joins the return bus
+  // late.
   always @(*) begin
     for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
-      rdat_pick[scan] = home_rdat_fab ? fab_rdat_pick[scan] : (rdat_mine && (rdat_trk == scan[TRK_W-1:0]));
+      mem_pick[scan] = mem_mine && (home_mem_trk[TRK_W-1:0] == scan[TRK_W-1:0]);
+      rdat_pick[scan] = home_rdat_fab ? fab_rdat_pick[scan] : mem_pick[scan];
       byp_ok[scan] = home_rdat_fab ? byp_fab_ok[scan] : byp_mem_ok[scan];
       slot_free[scan] = !fslot_busy_q[trk_core[scan*CORE_W+:CORE_W]];
     end
   end
 
   always @(*) begin
-    rdat_core = {CORE_W{1'b0}};
     rdat_tag = {BL2_TAG_W{1'b0}};
-    rdat_line = {BL2_LINE_W{1'b0}};
     rdat_status = {BL2_STAT_W{1'b0}};
-    rdat_open = 1'b0;
     for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
-      rdat_core = rdat_core | ({CORE_W{rdat_pick[scan]}} & trk_core[scan*CORE_W+:CORE_W]);
       rdat_tag = rdat_tag | ({BL2_TAG_W{rdat_pick[scan]}} & trk_tag[scan*BL2_TAG_W+:BL2_TAG_W]);
-      rdat_line = rdat_line | ({BL2_LINE_W{rdat_pick[scan]}} & trk_line[scan*BL2_LINE_W+:BL2_LINE_W]);
       rdat_status = rdat_status | ({BL2_STAT_W{rdat_pick[scan]}} & byp_status[scan*BL2_STAT_W+:BL2_STAT_W]);
-      rdat_open = rdat_open || (rdat_pick[scan] && byp_open[scan]);
     end
   end
 
   wire [LFC_TRK-1:0] first_pick = rdat_pick & byp_ok & slot_free & {LFC_TRK{!home_rdat_beat}};
-  wire byp_first = |first_pick;
-  wire byp_second = home_rdat_beat && |(rdat_pick & byp_ok & byp_sent);
+
+  // TAKES BY SOURCE
+  // A fabric return is one of the requester's sources (a link's data tag head or the poisoned
+  // fill), chosen late by fab_src_sel. Each source's slot takes, line and open flag are formed
+  // from its head ahead of that choice, so the choice passes one AND-OR on its way to the slots.
+  // A memory return is a source of its own.
+  reg [CORES-1:0] fslot_take;
+  reg [CORES-1:0] mem_first;
+  reg [CORES-1:0] mem_second;
+  reg [BL2_LINE_W-1:0] mem_line;
+  reg mem_open;
+  reg [FAB_SRC*CORES-1:0] src_first;
+  reg [FAB_SRC*CORES-1:0] src_second;
+  reg [FAB_SRC*BL2_LINE_W-1:0] src_line;
+  reg [FAB_SRC-1:0] src_open;
+  reg [FAB_SRC-1:0] src_go;
+  integer source;
 
   always @(*) begin
-    lfc_frsp_valid = byp_first || byp_second;
-    lfc_frsp_core = rdat_core;
+    mem_first = {CORES{1'b0}};
+    mem_second = {CORES{1'b0}};
+    mem_line = {BL2_LINE_W{1'b0}};
+    mem_open = 1'b0;
+    src_first = {(FAB_SRC * CORES) {1'b0}};
+    src_second = {(FAB_SRC * CORES) {1'b0}};
+    src_line = {(FAB_SRC * BL2_LINE_W) {1'b0}};
+    src_open = {FAB_SRC{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      for (core = 0; core < CORES; core = core + 1) begin
+        if (trk_core[scan*CORE_W+:CORE_W] == core[CORE_W-1:0]) begin
+          mem_first[core] = mem_first[core] || (mem_pick[scan] && byp_mem_ok[scan] && slot_free[scan]);
+          mem_second[core] = mem_second[core] || (mem_pick[scan] && byp_mem_ok[scan] && byp_sent[scan]);
+          for (source = 0; source < FAB_SRC; source = source + 1) begin
+            src_first[source*CORES+core] = src_first[source*CORES+core] ||
+                (fab_src_pick[source*LFC_TRK+scan] && byp_fab_ok[scan] && slot_free[scan]);
+            src_second[source*CORES+core] = src_second[source*CORES+core] ||
+                (fab_src_pick[source*LFC_TRK+scan] && byp_fab_ok[scan] && byp_sent[scan]);
+          end
+        end
+      end
+      mem_line = mem_line | ({BL2_LINE_W{mem_pick[scan]}} & trk_line[scan*BL2_LINE_W+:BL2_LINE_W]);
+      mem_open = mem_open || (mem_pick[scan] && byp_open[scan]);
+      for (source = 0; source < FAB_SRC; source = source + 1) begin
+        src_line[source*BL2_LINE_W+:BL2_LINE_W] = src_line[source*BL2_LINE_W+:BL2_LINE_W] |
+            ({BL2_LINE_W{fab_src_pick[source*LFC_TRK+scan]}} & trk_line[scan*BL2_LINE_W+:BL2_LINE_W]);
+        src_open[source] = src_open[source] || (fab_src_pick[source*LFC_TRK+scan] && byp_open[scan]);
+      end
+    end
+  end
+
+  always @(*) begin
+    src_go = {FAB_SRC{home_rdat_fab}} & fab_src_sel;
+    fslot_take = mem_first & {CORES{!home_rdat_beat}};
+    lfc_frsp_second = mem_second & {CORES{home_rdat_beat}};
+    rdat_line = mem_line;
+    rdat_open = mem_open;
+    for (source = 0; source < FAB_SRC; source = source + 1) begin
+      fslot_take = fslot_take | ({CORES{src_go[source] && !fab_src_beat[source]}} & src_first[source*CORES+:CORES]);
+      lfc_frsp_second = lfc_frsp_second |
+          ({CORES{src_go[source] && fab_src_beat[source]}} & src_second[source*CORES+:CORES]);
+      rdat_line = rdat_line | ({BL2_LINE_W{src_go[source]}} & src_line[source*BL2_LINE_W+:BL2_LINE_W]);
+      rdat_open = rdat_open || (src_go[source] && src_open[source]);
+    end
+  end
+
+  always @(*) begin
+    lfc_frsp_first = fslot_take;
     lfc_frsp_tag = rdat_tag;
     lfc_frsp_line = rdat_line;
     lfc_frsp_status = rdat_status;
@@ -939,21 +1005,7 @@ module bl2_lfc #(
     lfc_fslot_drop[res_core] = res_mine && slot_drop[res_trk];
   end
 
-  assign lfc_frsp_beat = home_rdat_beat;
   assign lfc_frsp_data = home_rdat_data;
-
-  // Each slot is taken through an AND-OR over the trackers of its own core, so that the picked
-  // core's number is not decoded on the way to the slot's enable.
-  reg [CORES-1:0] fslot_take;
-
-  always @(*) begin
-    fslot_take = {CORES{1'b0}};
-    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
-      for (core = 0; core < CORES; core = core + 1) begin
-        if (first_pick[scan] && (trk_core[scan*CORE_W+:CORE_W] == core[CORE_W-1:0])) fslot_take[core] = 1'b1;
-      end
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

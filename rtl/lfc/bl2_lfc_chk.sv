@@ -3,7 +3,8 @@ module bl2_lfc_chk #(
     parameter integer CORES   = 16,
     parameter integer LFC_TRK = 48,
     parameter integer TRK_W   = 6,
-    parameter integer LINE_W  = 42
+    parameter integer LINE_W  = 42,
+    parameter integer FAB_SRC = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -40,7 +41,22 @@ module bl2_lfc_chk #(
     input wire rdat_mine,
     input wire home_rdat_fab,
     input wire [TRK_W-1:0] rdat_trk,
-    input wire [LFC_TRK-1:0] fab_rdat_pick
+    input wire [5:0] home_rdat_trk,
+    input wire [5:0] home_mem_trk,
+    input wire [LFC_TRK-1:0] fab_rdat_pick,
+    input wire [FAB_SRC*LFC_TRK-1:0] fab_src_pick,
+    input wire [FAB_SRC-1:0] fab_src_sel,
+    input wire [FAB_SRC-1:0] fab_src_beat,
+    input wire home_rdat_beat,
+    input wire [LFC_TRK-1:0] rdat_pick,
+    input wire [LFC_TRK-1:0] first_pick,
+    input wire [LFC_TRK-1:0] byp_ok,
+    input wire [LFC_TRK-1:0] byp_sent,
+    input wire [LFC_TRK-1:0] byp_open,
+    input wire [CORES-1:0] lfc_frsp_first,
+    input wire [CORES-1:0] lfc_frsp_second,
+    input wire [LINE_W-1:0] lfc_frsp_line,
+    input wire lfc_frsp_open
 );
 
   `include "bl2_pass.vh"
@@ -177,6 +193,62 @@ module bl2_lfc_chk #(
       home_rdat_fab |-> (fab_rdat_pick == (rdat_mine ? ({{(LFC_TRK - 1) {1'b0}}, 1'b1} << rdat_trk) : '0)))
   else $error("bl2_lfc: fabric return pick %h does not name tracker %0d", fab_rdat_pick, rdat_trk);
 
+  // FILL SLOT TAKES BY SOURCE
+  // The fabric sources and their select give the requester's pick and beat, and the takes, line
+  // and open flag formed per source equal those of the return's one-hot pick.
+  logic [LFC_TRK-1:0] src_pick_sel;
+  logic src_beat_sel;
+  logic [CORES-1:0] pick_first;
+  logic [CORES-1:0] pick_second;
+  logic [LINE_W-1:0] pick_line;
+  logic pick_open;
+
+  always_comb begin
+    src_pick_sel = '0;
+    src_beat_sel = 1'b0;
+    for (int k = 0; k < FAB_SRC; k++) begin
+      if (fab_src_sel[k]) begin
+        src_pick_sel = src_pick_sel | fab_src_pick[k*LFC_TRK+:LFC_TRK];
+        src_beat_sel = src_beat_sel | fab_src_beat[k];
+      end
+    end
+    pick_first = '0;
+    pick_second = '0;
+    pick_line = '0;
+    pick_open = 1'b0;
+    for (int i = 0; i < LFC_TRK; i++) begin
+      if (first_pick[i]) pick_first[trk_core[i*4+:4]] = 1'b1;
+      if (home_rdat_beat && rdat_pick[i] && byp_ok[i] && byp_sent[i]) pick_second[trk_core[i*4+:4]] = 1'b1;
+      if (rdat_pick[i]) pick_line = pick_line | line_of(i);
+      if (rdat_pick[i] && byp_open[i]) pick_open = 1'b1;
+    end
+  end
+
+  a_mem_trk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !home_rdat_fab |-> (home_mem_trk == home_rdat_trk))
+  else $error("bl2_lfc: memory return number %0d differs from the return bus (%0d)",
+              $sampled(home_mem_trk), $sampled(home_rdat_trk));
+
+  a_fab_src_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(fab_src_sel) && (!home_rdat_fab || (fab_rdat_pick == src_pick_sel)))
+  else $error("bl2_lfc: fabric sources pick %h, the return names %h", $sampled(src_pick_sel),
+              $sampled(fab_rdat_pick));
+
+  a_fab_src_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (home_rdat_fab && (fab_src_sel != '0)) |-> (home_rdat_beat == src_beat_sel))
+  else $error("bl2_lfc: fabric source beat differs from the return's beat");
+
+  a_fill_takes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lfc_frsp_first == pick_first) && (lfc_frsp_second == pick_second) &&
+      (lfc_frsp_line == pick_line) && (lfc_frsp_open == pick_open))
+  else $error("bl2_lfc: fill slot takes %h %h differ from the return's pick (%h %h)",
+              $sampled(lfc_frsp_first), $sampled(lfc_frsp_second), $sampled(pick_first),
+              $sampled(pick_second));
+
   a_core_cap :
   assert property (@(posedge clk) disable iff (!rst_n) admit |-> !lfc_fch_block[cif_fch_core])
   else $error("bl2_lfc: fetch admitted for core %0d at its cap", cif_fch_core);
@@ -187,7 +259,8 @@ bind bl2_lfc bl2_lfc_chk #(
     .CORES  (CORES),
     .LFC_TRK(LFC_TRK),
     .TRK_W  (TRK_W),
-    .LINE_W (BL2_LINE_W)
+    .LINE_W (BL2_LINE_W),
+    .FAB_SRC(FAB_SRC)
 ) u_bl2_lfc_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -224,5 +297,20 @@ bind bl2_lfc bl2_lfc_chk #(
     .rdat_mine(rdat_mine),
     .home_rdat_fab(home_rdat_fab),
     .rdat_trk(rdat_trk),
-    .fab_rdat_pick(fab_rdat_pick)
+    .home_rdat_trk(home_rdat_trk),
+    .home_mem_trk(home_mem_trk),
+    .fab_rdat_pick(fab_rdat_pick),
+    .fab_src_pick(fab_src_pick),
+    .fab_src_sel(fab_src_sel),
+    .fab_src_beat(fab_src_beat),
+    .home_rdat_beat(home_rdat_beat),
+    .rdat_pick(rdat_pick),
+    .first_pick(first_pick),
+    .byp_ok(byp_ok),
+    .byp_sent(byp_sent),
+    .byp_open(byp_open),
+    .lfc_frsp_first(lfc_frsp_first),
+    .lfc_frsp_second(lfc_frsp_second),
+    .lfc_frsp_line(lfc_frsp_line),
+    .lfc_frsp_open(lfc_frsp_open)
 );

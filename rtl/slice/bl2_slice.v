@@ -71,11 +71,10 @@ module bl2_slice #(
     pipe_rsp_data,
     pipe_rsp_line,
     cif_rsp_free,
-    lfc_frsp_valid,
-    lfc_frsp_core,
+    lfc_frsp_first,
+    lfc_frsp_second,
     lfc_frsp_tag,
     lfc_frsp_status,
-    lfc_frsp_beat,
     lfc_frsp_data,
     lfc_frsp_line,
     lfc_frsp_open,
@@ -236,11 +235,10 @@ module bl2_slice #(
   output wire [BL2_BEAT_W-1:0] pipe_rsp_data;
   output wire [BL2_LINE_W-1:0] pipe_rsp_line;
   input wire [CORES-1:0] cif_rsp_free;
-  output wire lfc_frsp_valid;
-  output wire [3:0] lfc_frsp_core;
+  output wire [CORES-1:0] lfc_frsp_first;
+  output wire [CORES-1:0] lfc_frsp_second;
   output wire [BL2_TAG_W-1:0] lfc_frsp_tag;
   output wire [BL2_STAT_W-1:0] lfc_frsp_status;
-  output wire lfc_frsp_beat;
   output wire [BL2_BEAT_W-1:0] lfc_frsp_data;
   output wire [BL2_LINE_W-1:0] lfc_frsp_line;
   output wire lfc_frsp_open;
@@ -533,6 +531,9 @@ module bl2_slice #(
   wire freq_dat_valid;
   wire [BL2_TRK_ID_W-1:0] freq_dat_trk;
   wire [LFC_TRK-1:0] freq_dat_pick;
+  wire [(LINKS_W+1)*LFC_TRK-1:0] freq_dat_src_pick;
+  wire [LINKS_W:0] freq_dat_src_sel;
+  wire [LINKS_W:0] freq_dat_src_beat;
   wire freq_dat_beat;
   wire [BL2_BEAT_W-1:0] freq_dat_data;
   wire freq_dat_poison;
@@ -911,7 +912,8 @@ module bl2_slice #(
       .CORES(CORES),
       .LFC_TRK(LFC_TRK),
       .EGR_SLOTS(EGR_SLOTS),
-      .FABRIC(FABRIC)
+      .FABRIC(FABRIC),
+      .FAB_SRC(LINKS_W + 1)
   ) u_lfc (
       .clk(clk),
       .rst_n(rst_n),
@@ -965,11 +967,10 @@ module bl2_slice #(
       .pipe_rsp_tag(pipe_rsp_tag),
       .pipe_rsp_last(pipe_rsp_last),
       .cif_rsp_free(cif_rsp_free),
-      .lfc_frsp_valid(lfc_frsp_valid),
-      .lfc_frsp_core(lfc_frsp_core),
+      .lfc_frsp_first(lfc_frsp_first),
+      .lfc_frsp_second(lfc_frsp_second),
       .lfc_frsp_tag(lfc_frsp_tag),
       .lfc_frsp_status(lfc_frsp_status),
-      .lfc_frsp_beat(lfc_frsp_beat),
       .lfc_frsp_data(lfc_frsp_data),
       .lfc_frsp_line(lfc_frsp_line),
       .lfc_frsp_open(lfc_frsp_open),
@@ -1007,11 +1008,15 @@ module bl2_slice #(
       .home_rdat_valid(lfc_rdat_valid),
       .home_rdat_class(lfc_rdat_class),
       .home_rdat_trk(lfc_rdat_trk),
+      .home_mem_trk(home_rdat_trk),
       .home_rdat_beat(lfc_rdat_beat),
       .home_rdat_data(lfc_rdat_data),
       .home_rdat_poison(lfc_rdat_poison),
       .home_rdat_fab(!home_rdat_valid),
       .fab_rdat_pick(freq_dat_pick),
+      .fab_src_pick(freq_dat_src_pick),
+      .fab_src_sel(freq_dat_src_sel),
+      .fab_src_beat(freq_dat_src_beat),
       .lfc_act_valid(lfc_act_valid),
       .lfc_act_line(lfc_act_line),
       .lfc_act_core(lfc_act_core),
@@ -1483,6 +1488,9 @@ module bl2_slice #(
           .freq_dat_ready(!home_rdat_valid),
           .freq_dat_trk(freq_dat_trk),
           .freq_dat_pick(freq_dat_pick),
+          .freq_dat_src_pick(freq_dat_src_pick),
+          .freq_dat_src_sel(freq_dat_src_sel),
+          .freq_dat_src_beat(freq_dat_src_beat),
           .freq_dat_beat(freq_dat_beat),
           .freq_dat_data(freq_dat_data),
           .freq_dat_poison(freq_dat_poison),
@@ -1804,6 +1812,9 @@ module bl2_slice #(
       assign freq_dat_valid = 1'b0;
       assign freq_dat_trk = {BL2_TRK_ID_W{1'b0}};
       assign freq_dat_pick = {LFC_TRK{1'b0}};
+      assign freq_dat_src_pick = {((LINKS_W + 1) * LFC_TRK) {1'b0}};
+      assign freq_dat_src_sel = {(LINKS_W + 1) {1'b0}};
+      assign freq_dat_src_beat = {(LINKS_W + 1) {1'b0}};
       assign freq_dat_beat = 1'b0;
       assign freq_dat_data = {BL2_BEAT_W{1'b0}};
       assign freq_dat_poison = 1'b0;

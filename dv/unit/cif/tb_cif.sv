@@ -91,11 +91,10 @@ module tb_cif;
   logic [SLICES*42-1:0] pipe_rsp_line;
   wire [SLICES*CORES-1:0] cif_rsp_free;
   // Fill slots are driven by the slices' receive paths, which this bench does not model.
-  wire [SLICES-1:0] lfc_frsp_valid = '0;
-  wire [SLICES*4-1:0] lfc_frsp_core = '0;
+  wire [SLICES*CORES-1:0] lfc_frsp_first = '0;
+  wire [SLICES*CORES-1:0] lfc_frsp_second = '0;
   wire [SLICES*BL2_TAG_W-1:0] lfc_frsp_tag = '0;
   wire [SLICES*BL2_STAT_W-1:0] lfc_frsp_status = '0;
-  wire [SLICES-1:0] lfc_frsp_beat = '0;
   wire [SLICES*BL2_BEAT_W-1:0] lfc_frsp_data = '0;
   wire [SLICES*BL2_LINE_W-1:0] lfc_frsp_line = '0;
   wire [SLICES-1:0] lfc_frsp_open = '0;
@@ -178,11 +177,10 @@ module tb_cif;
       .pipe_rsp_data(pipe_rsp_data),
       .pipe_rsp_line(pipe_rsp_line),
       .cif_rsp_free(cif_rsp_free),
-      .lfc_frsp_valid(lfc_frsp_valid),
-      .lfc_frsp_core(lfc_frsp_core),
+      .lfc_frsp_first(lfc_frsp_first),
+      .lfc_frsp_second(lfc_frsp_second),
       .lfc_frsp_tag(lfc_frsp_tag),
       .lfc_frsp_status(lfc_frsp_status),
-      .lfc_frsp_beat(lfc_frsp_beat),
       .lfc_frsp_data(lfc_frsp_data),
       .lfc_frsp_line(lfc_frsp_line),
       .lfc_frsp_open(lfc_frsp_open),

@@ -87,11 +87,10 @@ module tb_lfc;
   logic [CORES-1:0] cif_rsp_free = '0;
   // The scripted pipeline never writes an entry at lookup, so no line reaches a fill slot.
   logic [CORES-1:0] cif_frsp_free = '0;
-  wire lfc_frsp_valid;
-  wire [3:0] lfc_frsp_core;
+  wire [CORES-1:0] lfc_frsp_first;
+  wire [CORES-1:0] lfc_frsp_second;
   wire [BL2_TAG_W-1:0] lfc_frsp_tag;
   wire [BL2_STAT_W-1:0] lfc_frsp_status;
-  wire lfc_frsp_beat;
   wire [BL2_BEAT_W-1:0] lfc_frsp_data;
   wire [BL2_LINE_W-1:0] lfc_frsp_line;
   wire [CORES-1:0] lfc_fslot_valid;
@@ -206,11 +205,10 @@ module tb_lfc;
       .pipe_rsp_tag(pipe_rsp_tag),
       .pipe_rsp_last(pipe_rsp_last),
       .cif_rsp_free(cif_rsp_free),
-      .lfc_frsp_valid(lfc_frsp_valid),
-      .lfc_frsp_core(lfc_frsp_core),
+      .lfc_frsp_first(lfc_frsp_first),
+      .lfc_frsp_second(lfc_frsp_second),
       .lfc_frsp_tag(lfc_frsp_tag),
       .lfc_frsp_status(lfc_frsp_status),
-      .lfc_frsp_beat(lfc_frsp_beat),
       .lfc_frsp_data(lfc_frsp_data),
       .lfc_frsp_line(lfc_frsp_line),
       .cif_frsp_free(cif_frsp_free),
@@ -245,11 +243,15 @@ module tb_lfc;
       .home_rdat_valid(home_rdat_valid),
       .home_rdat_class(home_rdat_class),
       .home_rdat_trk(home_rdat_trk),
+      .home_mem_trk(home_rdat_trk),
       .home_rdat_beat(home_rdat_beat),
       .home_rdat_data(home_rdat_data),
       .home_rdat_poison(home_rdat_poison),
       .home_rdat_fab(1'b0),
       .fab_rdat_pick('0),
+      .fab_src_pick('0),
+      .fab_src_sel('0),
+      .fab_src_beat('0),
       .fsnp_co_arrive_valid(1'b0),
       .fsnp_co_arrive_line({BL2_LINE_W{1'b0}}),
       .lfc_act_valid(lfc_act_valid),
