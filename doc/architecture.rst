@@ -553,11 +553,11 @@ state ahead of the return, so the fill response is one AND-OR of that tracker's 
 core's fill slot is taken by an AND-OR over the trackers of that core, and the re-pass port's
 bypass reads the ready tracker's fields by a one-hot select (the return's pick, or the go's decode).
 The requester also hands the LFC each source's tracker (every link's data-tag queue head and the
-poisoned fill) apart from the select that picks one source. The LFC forms every source's first
-and second beat takes per core, its line and its open flag from that head, so the select only
-chooses among them, and a memory return is decoded from the home's own number rather than from
-the return bus that the requester's number joins. The takes go to the core interface as one
-bit per core and beat.
+poisoned fill) apart from the select that picks one source. The LFC reads every source's core
+number, bypass state and open flag from that head, so the select only chooses among them, and
+only those few bits load the head's decode, which also leads to the select. A memory return is
+decoded from the home's own number rather than from the return bus that the requester's number
+joins. The takes go to the core interface as one bit per core and beat.
 
 Every wait in the requester and snooper has a timer from the RAS registers. The timers are
 ordered so that a snooper gives up before the requester does.

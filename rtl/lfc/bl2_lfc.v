@@ -926,65 +926,62 @@ module bl2_lfc #(
 
   // TAKES BY SOURCE
   // A fabric return is one of the requester's sources (a link's data tag head or the poisoned
-  // fill), chosen late by fab_src_sel. Each source's slot takes, line and open flag are formed
+  // fill), chosen late by fab_src_sel. Each source's core, slot bypass and open flag are read
   // from its head ahead of that choice, so the choice passes one AND-OR on its way to the slots.
-  // A memory return is a source of its own.
+  // Only those few bits load a head's pick, because the same pick leads to the requester's
+  // select. A memory return is a source of its own. The line follows the return's pick.
+  localparam integer SRC = FAB_SRC + 1;  // the fabric sources, then the memory return
+  reg [SRC*LFC_TRK-1:0] src_pick;
+  reg [SRC*CORE_W-1:0] src_core;
+  reg [SRC-1:0] src_first;  // the source's first beat may take its core's slot
+  reg [SRC-1:0] src_second;
+  reg [SRC-1:0] src_open;
+  reg [SRC-1:0] src_go;
+  reg [SRC-1:0] src_beat;
   reg [CORES-1:0] fslot_take;
-  reg [CORES-1:0] mem_first;
-  reg [CORES-1:0] mem_second;
-  reg [BL2_LINE_W-1:0] mem_line;
-  reg mem_open;
-  reg [FAB_SRC*CORES-1:0] src_first;
-  reg [FAB_SRC*CORES-1:0] src_second;
-  reg [FAB_SRC*BL2_LINE_W-1:0] src_line;
-  reg [FAB_SRC-1:0] src_open;
-  reg [FAB_SRC-1:0] src_go;
   integer source;
 
   always @(*) begin
-    mem_first = {CORES{1'b0}};
-    mem_second = {CORES{1'b0}};
-    mem_line = {BL2_LINE_W{1'b0}};
-    mem_open = 1'b0;
-    src_first = {(FAB_SRC * CORES) {1'b0}};
-    src_second = {(FAB_SRC * CORES) {1'b0}};
-    src_line = {(FAB_SRC * BL2_LINE_W) {1'b0}};
-    src_open = {FAB_SRC{1'b0}};
-    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
-      for (core = 0; core < CORES; core = core + 1) begin
-        if (trk_core[scan*CORE_W+:CORE_W] == core[CORE_W-1:0]) begin
-          mem_first[core] = mem_first[core] || (mem_pick[scan] && byp_mem_ok[scan] && slot_free[scan]);
-          mem_second[core] = mem_second[core] || (mem_pick[scan] && byp_mem_ok[scan] && byp_sent[scan]);
-          for (source = 0; source < FAB_SRC; source = source + 1) begin
-            src_first[source*CORES+core] = src_first[source*CORES+core] ||
-                (fab_src_pick[source*LFC_TRK+scan] && byp_fab_ok[scan] && slot_free[scan]);
-            src_second[source*CORES+core] = src_second[source*CORES+core] ||
-                (fab_src_pick[source*LFC_TRK+scan] && byp_fab_ok[scan] && byp_sent[scan]);
-          end
-        end
-      end
-      mem_line = mem_line | ({BL2_LINE_W{mem_pick[scan]}} & trk_line[scan*BL2_LINE_W+:BL2_LINE_W]);
-      mem_open = mem_open || (mem_pick[scan] && byp_open[scan]);
-      for (source = 0; source < FAB_SRC; source = source + 1) begin
-        src_line[source*BL2_LINE_W+:BL2_LINE_W] = src_line[source*BL2_LINE_W+:BL2_LINE_W] |
-            ({BL2_LINE_W{fab_src_pick[source*LFC_TRK+scan]}} & trk_line[scan*BL2_LINE_W+:BL2_LINE_W]);
-        src_open[source] = src_open[source] || (fab_src_pick[source*LFC_TRK+scan] && byp_open[scan]);
+    src_pick = {mem_pick, fab_src_pick};
+    src_core = {(SRC * CORE_W) {1'b0}};
+    src_first = {SRC{1'b0}};
+    src_second = {SRC{1'b0}};
+    src_open = {SRC{1'b0}};
+    for (source = 0; source < SRC; source = source + 1) begin
+      for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+        src_core[source*CORE_W+:CORE_W] = src_core[source*CORE_W+:CORE_W] |
+            ({CORE_W{src_pick[source*LFC_TRK+scan]}} & trk_core[scan*CORE_W+:CORE_W]);
+        src_first[source] = src_first[source] || (src_pick[source*LFC_TRK+scan] &&
+            ((source == FAB_SRC) ? byp_mem_ok[scan] : byp_fab_ok[scan]) && slot_free[scan]);
+        src_second[source] = src_second[source] || (src_pick[source*LFC_TRK+scan] &&
+            ((source == FAB_SRC) ? byp_mem_ok[scan] : byp_fab_ok[scan]) && byp_sent[scan]);
+        src_open[source] = src_open[source] || (src_pick[source*LFC_TRK+scan] && byp_open[scan]);
       end
     end
   end
 
   always @(*) begin
-    src_go = {FAB_SRC{home_rdat_fab}} & fab_src_sel;
-    fslot_take = mem_first & {CORES{!home_rdat_beat}};
-    lfc_frsp_second = mem_second & {CORES{home_rdat_beat}};
-    rdat_line = mem_line;
-    rdat_open = mem_open;
-    for (source = 0; source < FAB_SRC; source = source + 1) begin
-      fslot_take = fslot_take | ({CORES{src_go[source] && !fab_src_beat[source]}} & src_first[source*CORES+:CORES]);
-      lfc_frsp_second = lfc_frsp_second |
-          ({CORES{src_go[source] && fab_src_beat[source]}} & src_second[source*CORES+:CORES]);
-      rdat_line = rdat_line | ({BL2_LINE_W{src_go[source]}} & src_line[source*BL2_LINE_W+:BL2_LINE_W]);
+    src_go = {!home_rdat_fab, {FAB_SRC{home_rdat_fab}} & fab_src_sel};
+    src_beat = {home_rdat_beat, fab_src_beat};
+    fslot_take = {CORES{1'b0}};
+    lfc_frsp_second = {CORES{1'b0}};
+    rdat_open = 1'b0;
+    for (source = 0; source < SRC; source = source + 1) begin
+      for (core = 0; core < CORES; core = core + 1) begin
+        if (src_core[source*CORE_W+:CORE_W] == core[CORE_W-1:0]) begin
+          fslot_take[core] = fslot_take[core] || (src_go[source] && !src_beat[source] && src_first[source]);
+          lfc_frsp_second[core] = lfc_frsp_second[core] ||
+              (src_go[source] && src_beat[source] && src_second[source]);
+        end
+      end
       rdat_open = rdat_open || (src_go[source] && src_open[source]);
+    end
+  end
+
+  always @(*) begin
+    rdat_line = {BL2_LINE_W{1'b0}};
+    for (scan = 0; scan < LFC_TRK; scan = scan + 1) begin
+      rdat_line = rdat_line | ({BL2_LINE_W{rdat_pick[scan]}} & trk_line[scan*BL2_LINE_W+:BL2_LINE_W]);
     end
   end
 
