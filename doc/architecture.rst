@@ -391,6 +391,11 @@ die is up for the fabric and every miss of the UP build, whose victim has no cor
   line once both beats are in, so that the two leave back to back, and the slice's line slots
   wait behind it. A line whose first beat finds the slot taken is answered from the tracker
   buffer by a response pass after its bank write is granted.
+* The slot stores a beat's tag, line and data in the cycle after the beat, from a copy of the
+  slice's fill bus that the core interface keeps for all cores. The enables are the slot's own
+  flags of the cycle before, so the slice's late fill choice drives only the flags. The port
+  reads these fields from the cycle after the second beat on, when both beats are stored, and
+  in the cycle after the first beat the XI compares take the line from the copy.
 * The bank write needs both beats, so once it is granted the whole line is in the fill slot.
   The tracker is freed at that grant, and its successor in the list starts then. The egress
   holds XIs to the line while the fill slot holds it, so no XI reaches the core ahead of its
@@ -549,6 +554,12 @@ one-hot, from the decode of each data-tag queue head, and the LFC forms every tr
 state ahead of the return, so the fill response is one AND-OR of that tracker's fields. Each
 core's fill slot is taken by an AND-OR over the trackers of that core, and the re-pass port's
 bypass reads the ready tracker's fields by a one-hot select (the return's pick, or the go's decode).
+The requester also hands the LFC each source's tracker (every link's data-tag queue head and the
+poisoned fill) apart from the select that picks one source. The LFC reads every source's core
+number, bypass state and open flag from that head, so the select only chooses among them, and
+only those few bits load the head's decode, which also leads to the select. A memory return is
+decoded from the home's own number rather than from the return bus that the requester's number
+joins. The takes go to the core interface as one bit per core and beat.
 
 Every wait in the requester and snooper has a timer from the RAS registers. The timers are
 ordered so that a snooper gives up before the requester does.

@@ -33,9 +33,10 @@ module bl2_cif_chk #(
     input wire [SLICES-1:0] pipe_rsp_last,
     input wire [SLICES*42-1:0] pipe_rsp_line,
     input wire [SLICES*CORES-1:0] cif_rsp_free,
-    input wire [SLICES-1:0] lfc_frsp_valid,
-    input wire [SLICES*4-1:0] lfc_frsp_core,
-    input wire [SLICES-1:0] lfc_frsp_beat,
+    input wire [SLICES*CORES-1:0] lfc_frsp_first,
+    input wire [SLICES*CORES-1:0] lfc_frsp_second,
+    input wire [SLICES*6-1:0] lfc_frsp_tag,
+    input wire [SLICES*256-1:0] lfc_frsp_data,
     input wire [SLICES*42-1:0] lfc_frsp_line,
     input wire [SLICES*CORES-1:0] cif_frsp_free,
     input wire [SLICES*CORES-1:0] xi_out_valid,
@@ -142,7 +143,7 @@ module bl2_cif_chk #(
       for (int c = 0; c < CORES; c++) begin
         for (int s = 0; s < SLICES; s++) begin
           if (cif_frsp_free[s*CORES+c]) fill_held[c][s] <= 1'b0;
-          if (lfc_frsp_valid[s] && !lfc_frsp_beat[s] && (int'(lfc_frsp_core[s*4+:4]) == c)) begin
+          if (lfc_frsp_first[s*CORES+c]) begin
             fill_held[c][s] <= 1'b1;
             fill_line[c][s] <= lfc_frsp_line[s*42+:42];
           end
@@ -227,6 +228,11 @@ module bl2_cif_chk #(
           pipe_rsp_valid[gs] && !pipe_rsp_beat[gs] && is_line_status(pipe_rsp_status[gs*3+:3])
           |-> !pipe_rsp_last[gs])
       else $error("bl2_cif: slice %0d sent a grant as a one-beat response", gs);
+
+      a_fill_one_core :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $onehot0(lfc_frsp_first[gs*CORES+:CORES] | lfc_frsp_second[gs*CORES+:CORES]))
+      else $error("bl2_cif: slice %0d sent one fill beat to several cores", gs);
 
       // store choice, made a cycle ahead, against a round robin over this cycle's heads
       logic [CORES-1:0] store_pick;
@@ -368,6 +374,46 @@ module bl2_cif_chk #(
         assert property (@(posedge clk) disable iff (!rst_n) fch_head_ok)
         else $error("bl2_cif: core %0d slice %0d fetch head register differs from its queue", gc, gs);
 
+        // fill slot fields, written a cycle after their beat, against a copy written with it
+        logic [5:0] fill_tag_ref;
+        logic [255:0] fill_data0_ref;
+        logic [255:0] fill_data1_ref;
+        wire fill_first = lfc_frsp_first[gs*CORES+gc];
+        wire fill_second = lfc_frsp_second[gs*CORES+gc];
+        wire fill_shown = gen_core[gc].u_egress.port_valid &&
+            gen_core[gc].u_egress.pick[SLICES+2+gs];
+
+        always_ff @(posedge clk) begin
+          if (fill_first) begin
+            fill_tag_ref <= lfc_frsp_tag[gs*6+:6];
+            fill_data0_ref <= lfc_frsp_data[gs*256+:256];
+          end
+          if (fill_second) fill_data1_ref <= lfc_frsp_data[gs*256+:256];
+        end
+
+        a_fill_take_empty :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fill_first |-> !gen_core[gc].u_egress.gen_slice[gs].fill_used)
+        else $error("bl2_cif: core %0d slice %0d fill slot taken while it holds a line", gc, gs);
+
+        a_fill_second_once :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fill_second |-> gen_core[gc].u_egress.gen_slice[gs].fill_used &&
+            !gen_core[gc].u_egress.gen_slice[gs].fill_has_second)
+        else $error("bl2_cif: core %0d slice %0d fill slot second beat without its first", gc, gs);
+
+        a_fill_line_copy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            gen_core[gc].u_egress.gen_slice[gs].fill_used |->
+            gen_core[gc].u_egress.gen_slice[gs].fill_held_line == fill_line[gc][gs])
+        else $error("bl2_cif: core %0d slice %0d fill slot compares another line", gc, gs);
+
+        a_fill_fields_copy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fill_shown |-> (core_rsp_tag[gc*6+:6] == fill_tag_ref) && (core_rsp_data[gc*256+:256] ==
+            (core_rsp_beat[gc] ? fill_data1_ref : fill_data0_ref)))
+        else $error("bl2_cif: core %0d slice %0d fill slot shows another tag or data", gc, gs);
+
         // egress slots
         a_slot_overflow :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -494,9 +540,10 @@ bind bl2_cif bl2_cif_chk #(
     .pipe_rsp_last(pipe_rsp_last),
     .pipe_rsp_line(pipe_rsp_line),
     .cif_rsp_free(cif_rsp_free),
-    .lfc_frsp_valid(lfc_frsp_valid),
-    .lfc_frsp_core(lfc_frsp_core),
-    .lfc_frsp_beat(lfc_frsp_beat),
+    .lfc_frsp_first(lfc_frsp_first),
+    .lfc_frsp_second(lfc_frsp_second),
+    .lfc_frsp_tag(lfc_frsp_tag),
+    .lfc_frsp_data(lfc_frsp_data),
     .lfc_frsp_line(lfc_frsp_line),
     .cif_frsp_free(cif_frsp_free),
     .xi_out_valid(xi_out_valid),
