@@ -577,7 +577,9 @@ As built, the two units carry the main path:
   takes its turn at P0 and passes through P1 to P3 unused. The data tag is queued in the cycle
   the last beat arrives from the array, and the line follows it on region 1.
 * Conflict rules 1 to 5 are applied in the snoop pass, rule 3 by the FV flag of the local
-  request's open broadcast and then by die id. The snooper's lost mark is registered, so the
+  request's open broadcast and then by die id. Each requester entry is compared with the
+  result's line on its own, and where several open entries match, the highest numbered one is
+  picked one-hot for rule 3 and the lost mark. The snooper's lost mark is registered, so the
   requester stops showing a request as open from the cycle it may combine, and a combine also
   takes a lost mark that arrives in its own cycle. A rejected request releases its line while it
   waits, collects the finals of its attempt, backs off and makes a fresh directory pass. Late

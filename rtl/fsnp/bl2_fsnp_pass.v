@@ -249,7 +249,12 @@ module bl2_fsnp_pass #(
     end
   endgenerate
 
-  // Conflict rules 2 and 3 against this slice's own requests.
+  // Conflict rules 2 and 3 against this slice's own requests. Every entry is compared on its
+  // own, and of the open ones the highest numbered is picked one-hot, which keeps a priority
+  // chain over all the entries out of the rule 3 decision.
+  reg [NREQ-1:0] hold_hit;
+  reg [NREQ-1:0] hold_open_hit;
+  reg [NREQ-1:0] hold_pick;
   reg hold_owned;
   reg hold_open;
   reg hold_fv;
@@ -257,20 +262,19 @@ module bl2_fsnp_pass #(
   integer r;
 
   always @* begin
-    hold_owned = 1'b0;
-    hold_open = 1'b0;
-    hold_fv = 1'b0;
+    for (r = 0; r < NREQ; r = r + 1) begin
+      hold_hit[r] = freq_hold_valid[r] && (freq_hold_line[r*BL2_LINE_W+:BL2_LINE_W] == res_line);
+      hold_open_hit[r] = hold_hit[r] && freq_hold_open[r];
+    end
+    for (r = 0; r < NREQ; r = r + 1) begin
+      hold_pick[r] = hold_open_hit[r] && ((hold_open_hit >> (r + 1)) == {NREQ{1'b0}});
+    end
+    hold_owned = ((hold_hit & ~freq_hold_open) != {NREQ{1'b0}});
+    hold_open = (hold_open_hit != {NREQ{1'b0}});
+    hold_fv = ((hold_pick & freq_hold_fv) != {NREQ{1'b0}});
     hold_trk = {BL2_TRK_ID_W{1'b0}};
     for (r = 0; r < NREQ; r = r + 1) begin
-      if (freq_hold_valid[r] && (freq_hold_line[r*BL2_LINE_W+:BL2_LINE_W] == res_line)) begin
-        if (freq_hold_open[r]) begin
-          hold_open = 1'b1;
-          hold_fv = freq_hold_fv[r];
-          hold_trk = r[BL2_TRK_ID_W-1:0];
-        end else begin
-          hold_owned = 1'b1;
-        end
-      end
+      if (hold_pick[r]) hold_trk = hold_trk | r[BL2_TRK_ID_W-1:0];
     end
   end
 
