@@ -499,6 +499,15 @@ that makes an ``ABORT`` untracked) in front of the tracker take.
 Queue results come back in grant order, because every pass reaches P4 four cycles after its
 grant, so the entry of the oldest slot is read into a register a cycle ahead of its result.
 
+A snoop tracker is taken by a queue result that needs one. The fields it keeps (link, tag,
+sequence number, line, way, core vector, role, XI vector and kind, and the CH and LC flags)
+depend only on the result and what its pass found, never on the conflict rules, and every free
+tracker loads them from every result. The take itself, which waits for the conflict rules and
+the aborted check, only writes the state of the tracker it picks. That is the lowest free
+tracker the snoop may use whose read slot is free, or else the lowest free one, picked one-hot.
+A free tracker holds its give-up, dead, flush, memory and stale flags and its combined-response
+timers at zero, so it starts from zero when taken.
+
 Both units are wrappers of parts split by function. The tracker and cast-out arrays pass between
 the parts as flat buses, and the sizes, states and shared functions of each unit are in
 ``bl2_freq.vh`` and ``bl2_fsnp.vh``.

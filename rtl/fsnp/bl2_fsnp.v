@@ -290,7 +290,7 @@ module bl2_fsnp #(
   wire [1:0] role;
   wire [CORES-1:0] xi_vec;
   wire xi_kind;
-  wire [RF_W-1:0] answer_flags;
+  wire [RF_W-1:0] found_flags;
   wire take_trk;
   wire [R2_PAY_W-1:0] presp_payload;
   wire [LW-1:0] co_r1_ready;
@@ -465,7 +465,7 @@ module bl2_fsnp #(
       .role(role),
       .xi_vec(xi_vec),
       .xi_kind(xi_kind),
-      .answer_flags(answer_flags),
+      .found_flags(found_flags),
       .take_trk(take_trk),
       .presp_payload(presp_payload)
   );
@@ -541,7 +541,7 @@ module bl2_fsnp #(
       .role(role),
       .xi_vec(xi_vec),
       .xi_kind(xi_kind),
-      .answer_flags(answer_flags),
+      .found_flags(found_flags),
       .take_trk(take_trk),
       .msg_idx(msg_idx),
       .msg_query(msg_query),

@@ -53,7 +53,10 @@ module bl2_fsnp_chk #(
     input wire [SNP_TRK*4-1:0] tst_all,
     input wire [SNP_TRK*2-1:0] t_link_all,
     input wire [SNP_TRK*10-1:0] t_rtag_all,
-    input wire [SNP_TRK*8-1:0] t_seq_all
+    input wire [SNP_TRK*8-1:0] t_seq_all,
+    input wire [$clog2(SNP_TRK)-1:0] take_idx,
+    input wire take_found_same,  // the take's role, XIs and flags agree with the answer
+    input wire [SNP_TRK-1:0] trk_idle
 );
 
   `include "bl2_pass.vh"
@@ -239,6 +242,44 @@ module bl2_fsnp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) res_flight |-> res_entry_same)
   else $error("bl2_fsnp: early read of flight slot %0d differs from the slot", res_flight_slot);
 
+  // TRACKER TAKE
+  // The fields that a take loads are formed apart from the conflict rules, and every free tracker
+  // loads them. The tracker taken must be free, must agree with the partial response sent for
+  // it, and must hold the result's link, tag and sequence number after the take.
+  logic take_q;
+  logic [$clog2(SNP_TRK)-1:0] take_idx_q;
+  logic [1:0] take_link_q;
+  logic [17:0] take_key_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q <= 1'b0;
+      take_idx_q <= '0;
+      take_link_q <= '0;
+      take_key_q <= '0;
+    end else begin
+      take_q <= take_trk;
+      take_idx_q <= take_idx;
+      take_link_q <= res_link;
+      take_key_q <= res_key;
+    end
+  end
+
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) take_trk |-> trk_idle[take_idx])
+  else $error("bl2_fsnp: snoop tracker %0d taken while busy", take_idx);
+
+  a_take_found :
+  assert property (@(posedge clk) disable iff (!rst_n) take_trk |-> take_found_same)
+  else $error("bl2_fsnp: snoop tracker %0d taken with fields that differ from its answer", take_idx);
+
+  a_take_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_q |-> (tst_all[take_idx_q*4+:4] != 4'd0) &&
+                              (t_link_all[take_idx_q*2+:2] == take_link_q) &&
+                              ({t_rtag_all[take_idx_q*10+:10], t_seq_all[take_idx_q*8+:8]} == take_key_q))
+  else $error("bl2_fsnp: snoop tracker %0d does not hold the result it was taken for", take_idx_q);
+
   // LINK UP COPIES
   a_up_copies :
   assert property (@(posedge clk) disable iff (!rst_n) lnk_up_copies == {3{lnk_up}})
@@ -298,5 +339,12 @@ bind bl2_fsnp bl2_fsnp_chk #(
     .tst_all(tst_all),
     .t_link_all(t_link_all),
     .t_rtag_all(t_rtag_all),
-    .t_seq_all(t_seq_all)
+    .t_seq_all(t_seq_all),
+    .take_idx(u_trk.free_idx),
+    .take_found_same(((u_pass.xi_vec != {CORES{1'b0}}) ==
+                      ((u_pass.answer == PR_IM_HIT_XI) || (u_pass.answer == PR_RO_HIT_XI))) &&
+                     ((u_pass.role == ROLE_IM) ==
+                      ((u_pass.answer == PR_IM_HIT) || (u_pass.answer == PR_IM_HIT_XI))) &&
+                     (u_pass.found_flags == u_pass.presp_flags)),
+    .trk_idle(u_trk.trk_idle)
 );

@@ -60,7 +60,7 @@ module bl2_fsnp_pass #(
     role,
     xi_vec,
     xi_kind,
-    answer_flags,
+    found_flags,
     take_trk,
     presp_payload
 );
@@ -125,10 +125,10 @@ module bl2_fsnp_pass #(
   output wire [FB_SEQ_W-1:0] res_seq;
   output wire [FB_RTAG_W-1:0] res_rtag;
   output wire [1:0] res_link;
-  output reg [1:0] role;
+  output reg [1:0] role;  // role, XIs and flags that a take loads
   output reg [CORES-1:0] xi_vec;
   output reg xi_kind;
-  output reg [RF_W-1:0] answer_flags;
+  output reg [RF_W-1:0] found_flags;
   output wire take_trk;
   output reg [R2_PAY_W-1:0] presp_payload;
 
@@ -315,14 +315,45 @@ module bl2_fsnp_pass #(
   wire res_miss = (pipe_res_code == RC_MISS) ||
       ((pipe_res_code == RC_CONFLICT) && (pipe_res_state == DS_INV));
 
+  // What the pass found, which is what a tracker taken for it loads. None of it depends on the
+  // conflict rules, so the tracker fields are formed beside them and only the take waits.
+  always @* begin
+    role = ROLE_HOME;
+    xi_vec = {CORES{1'b0}};
+    xi_kind = XI_INV;
+    found_flags = {RF_W{1'b0}};
+    if (!res_miss && (pipe_res_state == DS_MC_RO)) begin
+      // An exclusive request takes every read-only copy away.
+      if (res_excl) begin
+        role = ROLE_RO;
+        xi_vec = pipe_res_vec;
+      end
+    end else if (!res_miss && res_im) begin
+      role = ROLE_IM;
+      // An owner may store until it acknowledges the XI, so an IM_CX answer carries CH.
+      found_flags[RF_CH] = res_ch || res_cx;
+      if (res_excl && res_any_vec) begin
+        xi_vec = pipe_res_vec;
+      end else if (res_cx && (res_cmd != FC_IO_READ)) begin
+        // A CEX on an LC owner takes the line away, any other core read demotes the owner.
+        // A DMA read allocates nothing, so it leaves the owner alone.
+        xi_vec = pipe_res_vec;
+        if ((res_cmd == FC_READ_CEX) && (pipe_res_state == DS_IM_CX_LC)) begin
+          found_flags[RF_LC] = 1'b1;
+        end else begin
+          xi_kind = XI_DEMOTE;
+        end
+      end
+    end
+  end
+
+  reg [RF_W-1:0] presp_flags;
+
   always @* begin
     answer = PR_IM_REJ;
     need_trk = 1'b0;
     mark_lost = 1'b0;
-    role = ROLE_HOME;
-    xi_vec = {CORES{1'b0}};
-    xi_kind = XI_INV;
-    answer_flags = {RF_W{1'b0}};
+    presp_flags = {RF_W{1'b0}};
     // A local requester in broadcast is active in the pipeline compare, so a conflict that comes
     // with an open hold on the line is taken to be that requester's, and rule 3 decides.
     if (line_held || hold_owned || (hold_open && mine_first) ||
@@ -332,6 +363,7 @@ module bl2_fsnp_pass #(
       answer = PR_MM_REJ;
     end else begin
       mark_lost = hold_open;
+      presp_flags = found_flags;
       if (res_miss) begin
         answer = PR_MISS;
         need_trk = pipe_res_home_local;
@@ -339,28 +371,10 @@ module bl2_fsnp_pass #(
         answer = PR_RO_HIT;
         need_trk = pipe_res_home_local;
       end else if (pipe_res_state == DS_MC_RO) begin
-        // An exclusive request takes every read-only copy away.
         answer = res_any_vec ? PR_RO_HIT_XI : PR_RO_HIT;
         need_trk = 1'b1;
-        role = ROLE_RO;
-        xi_vec = pipe_res_vec;
       end else if (res_im) begin
         need_trk = 1'b1;
-        role = ROLE_IM;
-        // An owner may store until it acknowledges the XI, so an IM_CX answer carries CH.
-        answer_flags[RF_CH] = res_ch || res_cx;
-        if (res_excl && res_any_vec) begin
-          xi_vec = pipe_res_vec;
-        end else if (res_cx && (res_cmd != FC_IO_READ)) begin
-          // A CEX on an LC owner takes the line away, any other core read demotes the owner.
-          // A DMA read allocates nothing, so it leaves the owner alone.
-          xi_vec = pipe_res_vec;
-          if ((res_cmd == FC_READ_CEX) && (pipe_res_state == DS_IM_CX_LC)) begin
-            answer_flags[RF_LC] = 1'b1;
-          end else begin
-            xi_kind = XI_DEMOTE;
-          end
-        end
         answer = (xi_vec != {CORES{1'b0}}) ? PR_IM_HIT_XI : PR_IM_HIT;
       end else begin
         // an I/O lock
@@ -382,7 +396,7 @@ module bl2_fsnp_pass #(
     presp_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = res_line[FB_LOW_ADR_W-1:0];
     presp_payload[B2_SRC_LSB+:2] = die_id;
     presp_payload[B2_CODE_LSB+:4] = {1'b0, answer};
-    presp_payload[B2_FLAG_LSB+:RF_W] = answer_flags;
+    presp_payload[B2_FLAG_LSB+:RF_W] = presp_flags;
     presp_payload[B2_FLAG_LSB+3] = !need_trk;
   end
 

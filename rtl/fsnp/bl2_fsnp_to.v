@@ -7,7 +7,7 @@ module bl2_fsnp_to #(
     ras_to_cresp,
     ras_to_snp,
     ras_query_limit,
-    trk_start,
+    trk_idle,
     trk_waiting,
     query_sent,
     expire_hold,
@@ -26,7 +26,7 @@ module bl2_fsnp_to #(
   input wire [BL2_TO_W-1:0] ras_to_cresp;
   input wire [BL2_TO_W-1:0] ras_to_snp;
   input wire [BL2_LIMITS_FIELD_W-1:0] ras_query_limit;
-  input wire [SNP_TRK-1:0] trk_start;  // tracker taken, its partial response queued
+  input wire [SNP_TRK-1:0] trk_idle;  // tracker free, so its timers are held at zero
   input wire [SNP_TRK-1:0] trk_waiting;  // live, no combined response, not given up
   input wire [SNP_TRK-1:0] query_sent;
   input wire expire_hold;  // the event port is taken this cycle
@@ -90,7 +90,8 @@ module bl2_fsnp_to #(
       pending_q <= {SNP_TRK{1'b0}};
     end else begin
       for (t = 0; t < SNP_TRK; t = t + 1) begin
-        if (trk_start[t]) begin
+        // A tracker is only taken while free, so its timers start from zero at the take.
+        if (trk_idle[t]) begin
           cresp_age_q[t] <= 3'd0;
           snp_age_q[t] <= 3'd0;
           queries_q[t] <= {BL2_LIMITS_FIELD_W{1'b0}};

@@ -70,7 +70,7 @@ module bl2_fsnp_trk #(
     role,
     xi_vec,
     xi_kind,
-    answer_flags,
+    found_flags,
     take_trk,
     msg_idx,
     msg_query,
@@ -235,7 +235,7 @@ module bl2_fsnp_trk #(
   input wire [1:0] role;
   input wire [CORES-1:0] xi_vec;
   input wire xi_kind;
-  input wire [RF_W-1:0] answer_flags;
+  input wire [RF_W-1:0] found_flags;
   input wire take_trk;
   input wire [ST_W-1:0] msg_idx;
   input wire msg_query;
@@ -360,26 +360,23 @@ module bl2_fsnp_trk #(
   end
 
   // A new tracker is taken where its read slot is also free if it can be, so that the data of
-  // its own pass can be kept.
-  reg [ST_W-1:0] free_idx;
-  reg [ST_W-1:0] free_read_idx;
-  reg free_read_any;
+  // its own pass can be kept. The lowest such tracker is picked one-hot.
+  reg [SNP_TRK-1:0] slot_busy_trk;
   reg [READS-1:0] slot_busy_q;
 
   always @* begin
-    free_idx = {ST_W{1'b0}};
-    free_read_idx = {ST_W{1'b0}};
-    free_read_any = 1'b0;
-    for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
       t_free[i] = (tst_q[i] == T_FREE) && !home_mrd_blocked[i%READS];
-      if (t_free[i] && t_allowed[i]) free_idx = i[ST_W-1:0];
-      if (t_free[i] && t_allowed[i] && !slot_busy_q[i%READS]) begin
-        free_read_idx = i[ST_W-1:0];
-        free_read_any = 1'b1;
-      end
+      slot_busy_trk[i] = slot_busy_q[i%READS];
     end
-    if (free_read_any) free_idx = free_read_idx;
   end
+
+  wire [SNP_TRK-1:0] free_fit = t_free & t_allowed;
+  wire [SNP_TRK-1:0] free_fit_read = free_fit & ~slot_busy_trk;
+  wire [SNP_TRK-1:0] free_pool = (free_fit_read != {SNP_TRK{1'b0}}) ? free_fit_read : free_fit;
+  wire [SNP_TRK-1:0] free_hot = trk_first(free_pool);
+  wire [ST_W-1:0] free_idx = trk_index(free_hot);
+  wire [SNP_TRK-1:0] take_hot = free_hot & {SNP_TRK{take_trk}};
   wire [LW-1:0] co_r2_ready;
 
   // COMBINED RESPONSES
@@ -647,8 +644,11 @@ module bl2_fsnp_trk #(
   wire [RS_W-1:0] take_slot = take_wide[RS_W-1:0];
   wire take_slot_free = !slot_busy_q[take_slot] && !(rd_fire && (free_slot == take_slot)) &&
       !(direct_grant && (tp_slot == take_slot));
-  wire take_read = take_trk && (role == ROLE_IM) && (xi_vec == {CORES{1'b0}}) &&
-      (pipe_res_code == RC_DONE) && take_slot_free;
+  wire take_read_ok = (role == ROLE_IM) && (xi_vec == {CORES{1'b0}}) && (pipe_res_code == RC_DONE) &&
+      take_slot_free;
+  wire take_read = take_trk && take_read_ok;
+  wire [3:0] take_state = (xi_vec != {CORES{1'b0}}) ? T_XI : take_read_ok ? T_MEM :
+      (role == ROLE_IM) ? T_DIRECT : T_WAIT;
   reg [2:0] pass_read_q;  // P5, P6 and P7
   reg [RS_W-1:0] pass_slot_q[0:2];
 
@@ -698,7 +698,7 @@ module bl2_fsnp_trk #(
   assign fsnp_wb_line = t_line_q[wb_idx];
 
   // COMBINED RESPONSE TIME-OUTS
-  reg [SNP_TRK-1:0] trk_start;
+  reg [SNP_TRK-1:0] trk_idle;
   reg [SNP_TRK-1:0] trk_waiting;
   reg [SNP_TRK-1:0] query_sent;
   wire to_expire;
@@ -707,7 +707,7 @@ module bl2_fsnp_trk #(
 
   always @* begin
     for (i = 0; i < SNP_TRK; i = i + 1) begin
-      trk_start[i] = take_trk && (free_idx == i[ST_W-1:0]);
+      trk_idle[i] = (tst_q[i] == T_FREE);
       trk_waiting[i] = (tst_q[i] != T_FREE) && !t_cr_q[i] && !t_gu_q[i] && !cr_match[i];
       query_sent[i] = msg_query && (msg_idx == i[ST_W-1:0]);
     end
@@ -721,7 +721,7 @@ module bl2_fsnp_trk #(
       .ras_to_cresp(ras_to_cresp),
       .ras_to_snp(ras_to_snp),
       .ras_query_limit(ras_query_limit),
-      .trk_start(trk_start),
+      .trk_idle(trk_idle),
       .trk_waiting(trk_waiting),
       .query_sent(query_sent),
       .expire_hold(evt_other || freq_qry_evt_valid),
@@ -796,26 +796,27 @@ module bl2_fsnp_trk #(
       t_mem_q <= {SNP_TRK{1'b0}};
       t_stale_q <= {SNP_TRK{1'b0}};
     end else begin
-      if (take_trk) begin
-        if (xi_vec != {CORES{1'b0}}) tst_q[free_idx] <= T_XI;
-        else if (take_read) tst_q[free_idx] <= T_MEM;
-        else if (role == ROLE_IM) tst_q[free_idx] <= T_DIRECT;
-        else tst_q[free_idx] <= T_WAIT;
-        t_link_q[free_idx] <= res_link;
-        t_rtag_q[free_idx] <= res_rtag;
-        t_seq_q[free_idx] <= res_seq;
-        t_line_q[free_idx] <= res_line;
-        t_home_q[free_idx] <= pipe_res_home_local;
-        t_role_q[free_idx] <= role;
-        t_cmd_q[free_idx] <= res_cmd;
-        t_way_q[free_idx] <= pipe_res_way;
-        t_xi_vec_q[free_idx] <= xi_vec;
-        t_xi_kind_q[free_idx] <= xi_kind;
-        t_lc_q[free_idx] <= answer_flags[RF_LC];
-        t_ch_q[free_idx] <= answer_flags[RF_CH];
-        t_cr_q[free_idx] <= 1'b0;
-        t_apply_q[free_idx] <= AK_KEEP;
-        t_vec_q[free_idx] <= pipe_res_vec;
+      // Every free tracker loads the pass result, so that its fields need not wait for the take.
+      // A free tracker's fields are read by nothing, and the one taken keeps what it loaded.
+      for (i = 0; i < SNP_TRK; i = i + 1) begin
+        if (tst_q[i] == T_FREE) begin
+          t_link_q[i] <= res_link;
+          t_rtag_q[i] <= res_rtag;
+          t_seq_q[i] <= res_seq;
+          t_line_q[i] <= res_line;
+          t_home_q[i] <= pipe_res_home_local;
+          t_role_q[i] <= role;
+          t_cmd_q[i] <= res_cmd;
+          t_way_q[i] <= pipe_res_way;
+          t_xi_vec_q[i] <= xi_vec;
+          t_xi_kind_q[i] <= xi_kind;
+          t_lc_q[i] <= found_flags[RF_LC];
+          t_ch_q[i] <= found_flags[RF_CH];
+          t_cr_q[i] <= 1'b0;
+          t_apply_q[i] <= AK_KEEP;
+          t_vec_q[i] <= pipe_res_vec;
+        end
+        if (take_hot[i]) tst_q[i] <= take_state;
       end
 
       // A combined response may come while the tracker still sends XIs or data. It is kept and
@@ -947,12 +948,14 @@ module bl2_fsnp_trk #(
         end
       end
       if (to_expire) t_gu_q[to_idx] <= 1'b1;
-      if (take_trk) begin
-        t_gu_q[free_idx] <= 1'b0;
-        t_dead_q[free_idx] <= 1'b0;
-        t_flush_q[free_idx] <= 1'b0;
-        t_mem_q[free_idx] <= 1'b0;
-        t_stale_q[free_idx] <= 1'b0;
+      for (i = 0; i < SNP_TRK; i = i + 1) begin
+        if (tst_q[i] == T_FREE) begin
+          t_gu_q[i] <= 1'b0;
+          t_dead_q[i] <= 1'b0;
+          t_flush_q[i] <= 1'b0;
+          t_mem_q[i] <= 1'b0;
+          t_stale_q[i] <= 1'b0;
+        end
       end
     end
   end

@@ -64,3 +64,22 @@ function link_live;
     end
   end
 endfunction
+
+// TRACKER SELECTS
+function [SNP_TRK-1:0] trk_first;
+  input [SNP_TRK-1:0] req;
+  begin
+    trk_first = req & (~req + 1'b1);
+  end
+endfunction
+
+function [ST_W-1:0] trk_index;
+  input [SNP_TRK-1:0] onehot;
+  integer k;
+  begin
+    trk_index = {ST_W{1'b0}};
+    for (k = 0; k < SNP_TRK; k = k + 1) begin
+      if (onehot[k]) trk_index = trk_index | k[ST_W-1:0];
+    end
+  end
+endfunction
