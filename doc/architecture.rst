@@ -498,6 +498,9 @@ That result-cycle match puts the combined-response decision (the compare with th
 that makes an ``ABORT`` untracked) in front of the tracker take.
 Queue results come back in grant order, because every pass reaches P4 four cycles after its
 grant, so the entry of the oldest slot is read into a register a cycle ahead of its result.
+The slot at the grant pointer takes the queue head and its aborted flag in every cycle, granted
+or not, and a grant only moves the pointer on. That slot is never in flight, because at most
+five passes are, so the late grant stays off the slots' write enables.
 
 A snoop tracker is taken by a queue result that needs one. The fields it keeps (link, tag,
 sequence number, line, way, core vector, role, XI vector and kind, and the CH and LC flags)

@@ -171,8 +171,11 @@ module bl2_fsnp_pass #(
     end
   end
 
+  // The slot at the pointer takes the head in every cycle, granted or not, which keeps the late
+  // grant off the slots' enables. That slot is never in flight, because at most five passes are
+  // (a_inflight), and the grant only moves the pointer past it.
   always @(posedge clk) begin
-    if (queue_grant) flight_q[flight_ptr_q] <= sq_head;
+    flight_q[flight_ptr_q] <= sq_head;
   end
 
   // ABORTED IN FLIGHT
@@ -196,8 +199,7 @@ module bl2_fsnp_pass #(
       flight_aborted_q <= {FLIGHT{1'b0}};
     end else begin
       for (i = 0; i < FLIGHT; i = i + 1) begin
-        if (queue_grant && (flight_ptr_q == i[FL_W-1:0]))
-          flight_aborted_q[i] <= abort_valid && (head_key == abort_key);
+        if (flight_ptr_q == i[FL_W-1:0]) flight_aborted_q[i] <= abort_valid && (head_key == abort_key);
         else if (abort_hit[i]) flight_aborted_q[i] <= 1'b1;
       end
     end
@@ -218,8 +220,7 @@ module bl2_fsnp_pass #(
   end
 
   always @(posedge clk) begin
-    res_entry_q <= (queue_grant && (flight_ptr_q == res_slot_next)) ? sq_head :
-        flight_q[res_slot_next];
+    res_entry_q <= (flight_ptr_q == res_slot_next) ? sq_head : flight_q[res_slot_next];
   end
 
   wire [SQ_W-1:0] res_entry = res_entry_q;
