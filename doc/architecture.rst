@@ -583,7 +583,9 @@ As built, the two units carry the main path:
   at P4 to P6. When the answer needs no XI and the new tracker's read slot is free, the tracker
   keeps those beats. Otherwise they are dropped, and the tracker reads the line by a direct read,
   as a tracker does after its acknowledgments, which it offers in the cycle its XI job reports
-  completion. A direct read skips P0 to P3 and enters at P4 in
+  completion. The tracker passes (apply passes and direct reads) are offered by the lowest
+  tracker that has one, picked one-hot, and its line, way, XIs and apply status reach the
+  pipeline arbiter through an AND-OR select. A direct read skips P0 to P3 and enters at P4 in
   the cycle after it is offered, when P3 is empty, its bank is free at P4 and P5 and the tracker
   data port is free at P6 and P7. No pass to its set is granted in that cycle. Otherwise it
   takes its turn at P0 and passes through P1 to P3 unused. The data tag is queued in the cycle

@@ -545,39 +545,62 @@ module bl2_fsnp_trk #(
   wire [ST_W-1:0] xi_done_idx = xi_done_trk[ST_W-1:0];
 
   // TRACKER PASSES
-  // A direct read takes its slot like a memory read, in a cycle with no memory read issued.
-  reg [ST_W-1:0] tp_pick;
-  reg tp_any;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SLOT_PICK_W-1:0] tp_wide = tp_pick;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RS_W-1:0] tp_slot = tp_wide[RS_W-1:0];
+  // A direct read takes its slot like a memory read, in a cycle with no memory read issued. The
+  // lowest tracker that asks is picked one-hot, and its fields go out through an AND-OR select.
+  // With no tracker pass the select shows tracker 0, as a select by number did.
+  reg [SNP_TRK-1:0] tp_req;
+  reg [SNP_TRK-1:0] tp_apply;
 
   // An IM tracker whose XI job completes now offers its direct read in the same cycle.
   reg [SNP_TRK-1:0] direct_now;
 
   always @* begin
-    tp_pick = {ST_W{1'b0}};
-    tp_any = 1'b0;
-    for (i = SNP_TRK - 1; i >= 0; i = i - 1) begin
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
       direct_now[i] = xi_done_mine && (xi_done_idx == i[ST_W-1:0]) && (tst_q[i] == T_XI_WAIT) &&
           !t_flush_q[i] && (t_role_q[i] == ROLE_IM);
-      if ((((tst_q[i] == T_DIRECT) || direct_now[i]) && !slot_busy_q[i%READS] && !rd_any) ||
-          (tst_q[i] == T_APPLY)) begin
-        tp_pick = i[ST_W-1:0];
-        tp_any = 1'b1;
-      end
+      tp_apply[i] = (tst_q[i] == T_APPLY);
+      tp_req[i] = (((tst_q[i] == T_DIRECT) || direct_now[i]) && !slot_busy_trk[i] && !rd_any) ||
+          tp_apply[i];
+    end
+  end
+
+  wire tp_any = (tp_req != {SNP_TRK{1'b0}});
+  wire [SNP_TRK-1:0] tp_hot = trk_first(tp_req);
+  wire [ST_W-1:0] tp_pick = trk_index(tp_hot);
+  wire [SNP_TRK-1:0] tp_sel = tp_hot | {{(SNP_TRK - 1) {1'b0}}, !tp_any};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOT_PICK_W-1:0] tp_wide = tp_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RS_W-1:0] tp_slot = tp_wide[RS_W-1:0];
+  reg [BL2_LINE_W-1:0] tp_line;
+  reg [3:0] tp_way;
+  reg [CORES-1:0] tp_xi_vec;
+  reg tp_xi_kind;
+  reg [2:0] tp_status;
+
+  always @* begin
+    tp_line = {BL2_LINE_W{1'b0}};
+    tp_way = 4'd0;
+    tp_xi_vec = {CORES{1'b0}};
+    tp_xi_kind = 1'b0;
+    tp_status = 3'd0;
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      tp_line = tp_line | ({BL2_LINE_W{tp_sel[i]}} & t_line_q[i]);
+      tp_way = tp_way | ({4{tp_sel[i]}} & t_way_q[i]);
+      tp_xi_vec = tp_xi_vec | ({CORES{tp_sel[i]}} & t_xi_vec_q[i]);
+      tp_xi_kind = tp_xi_kind | (tp_sel[i] & t_xi_kind_q[i]);
+      tp_status = tp_status | ({3{tp_sel[i]}} & t_apply_q[i]);
     end
   end
 
   assign trk_pass = tp_any;
   assign tp_idx = tp_pick;
-  assign tp_type = (tst_q[tp_pick] == T_APPLY) ? PT_SNP_APPLY : PT_DIRECT_RD;
-  assign fsnp_pass_line = trk_pass ? t_line_q[tp_pick] : sq_head[BL2_LINE_W-1:0];
-  assign fsnp_pass_way = t_way_q[tp_pick];
-  assign fsnp_pass_xi_vec = t_xi_vec_q[tp_pick];
-  assign fsnp_pass_xi_kind = t_xi_kind_q[tp_pick];
-  assign fsnp_pass_status = t_apply_q[tp_pick];
+  assign tp_type = ((tp_hot & tp_apply) != {SNP_TRK{1'b0}}) ? PT_SNP_APPLY : PT_DIRECT_RD;
+  assign fsnp_pass_line = trk_pass ? tp_line : sq_head[BL2_LINE_W-1:0];
+  assign fsnp_pass_way = tp_way;
+  assign fsnp_pass_xi_vec = tp_xi_vec;
+  assign fsnp_pass_xi_kind = tp_xi_kind;
+  assign fsnp_pass_status = tp_status;
   wire direct_grant = trk_grant && (tp_type == PT_DIRECT_RD);
   wire apply_grant = trk_grant && (tp_type == PT_SNP_APPLY);
 
