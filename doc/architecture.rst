@@ -506,8 +506,9 @@ A snoop tracker is taken by a queue result that needs one. The fields it keeps (
 sequence number, line, way, core vector, role, XI vector and kind, and the CH and LC flags)
 depend only on the result and what its pass found, never on the conflict rules, and every free
 tracker loads them from every result. The take itself, which waits for the conflict rules and
-the aborted check, only writes the state of the tracker it picks. That is the lowest free
-tracker the snoop may use whose read slot is free, or else the lowest free one, picked one-hot.
+the aborted check, only writes the state of the tracker it picks, and its read slot when it
+keeps the beats of its own pass. That is the lowest free tracker the snoop may use whose read
+slot is free, or else the lowest free one, picked one-hot.
 A free tracker holds its give-up, dead, flush, memory and stale flags and its combined-response
 timers at zero, so it starts from zero when taken.
 
