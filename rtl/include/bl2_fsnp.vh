@@ -66,10 +66,17 @@ function link_live;
 endfunction
 
 // TRACKER SELECTS
+// Each bit is decided by its own OR over the bits below it, which stays shallow where the
+// two's-complement form would build a carry chain.
 function [SNP_TRK-1:0] trk_first;
   input [SNP_TRK-1:0] req;
+  integer k;
+  reg [SNP_TRK-1:0] below;
   begin
-    trk_first = req & (~req + 1'b1);
+    for (k = 0; k < SNP_TRK; k = k + 1) begin
+      below = ~({SNP_TRK{1'b1}} << k);
+      trk_first[k] = req[k] && ((req & below) == {SNP_TRK{1'b0}});
+    end
   end
 endfunction
 
