@@ -73,6 +73,7 @@ function [SNP_TRK-1:0] trk_first;
   integer k;
   reg [SNP_TRK-1:0] below;
   begin
+    trk_first = {SNP_TRK{1'b0}};
     for (k = 0; k < SNP_TRK; k = k + 1) begin
       below = ~({SNP_TRK{1'b1}} << k);
       trk_first[k] = req[k] && ((req & below) == {SNP_TRK{1'b0}});
