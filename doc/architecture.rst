@@ -505,6 +505,19 @@ That result-cycle match puts the combined-response decision (the compare with th
 that makes an ``ABORT`` untracked) in front of the tracker take.
 Queue results come back in grant order, because every pass reaches P4 four cycles after its
 grant, so the entry of the oldest slot is read into a register a cycle ahead of its result.
+The slot at the grant pointer takes the queue head and its aborted flag in every cycle, granted
+or not, and a grant only moves the pointer on. That slot is never in flight, because at most
+five passes are, so the late grant stays off the slots' write enables.
+
+A snoop tracker is taken by a queue result that needs one. The fields it keeps (link, tag,
+sequence number, line, way, core vector, role, XI vector and kind, and the CH and LC flags)
+depend only on the result and what its pass found, never on the conflict rules, and every free
+tracker loads them from every result. The take itself, which waits for the conflict rules and
+the aborted check, only writes the state of the tracker it picks, and its read slot when it
+keeps the beats of its own pass. That is the lowest free tracker the snoop may use whose read
+slot is free, or else the lowest free one, picked one-hot.
+A free tracker holds its give-up, dead, flush, memory and stale flags and its combined-response
+timers at zero, so it starts from zero when taken.
 
 Both units are wrappers of parts split by function. The tracker and cast-out arrays pass between
 the parts as flat buses, and the sizes, states and shared functions of each unit are in
@@ -584,13 +597,17 @@ As built, the two units carry the main path:
   at P4 to P6. When the answer needs no XI and the new tracker's read slot is free, the tracker
   keeps those beats. Otherwise they are dropped, and the tracker reads the line by a direct read,
   as a tracker does after its acknowledgments, which it offers in the cycle its XI job reports
-  completion. A direct read skips P0 to P3 and enters at P4 in
+  completion. The tracker passes (apply passes and direct reads) are offered by the lowest
+  tracker that has one, picked one-hot, and its line, way, XIs and apply status reach the
+  pipeline arbiter through an AND-OR select. A direct read skips P0 to P3 and enters at P4 in
   the cycle after it is offered, when P3 is empty, its bank is free at P4 and P5 and the tracker
   data port is free at P6 and P7. No pass to its set is granted in that cycle. Otherwise it
   takes its turn at P0 and passes through P1 to P3 unused. The data tag is queued in the cycle
   the last beat arrives from the array, and the line follows it on region 1.
 * Conflict rules 1 to 5 are applied in the snoop pass, rule 3 by the FV flag of the local
-  request's open broadcast and then by die id. The snooper's lost mark is registered, so the
+  request's open broadcast and then by die id. Each requester entry is compared with the
+  result's line on its own, and where several open entries match, the highest numbered one is
+  picked one-hot for rule 3 and the lost mark. The snooper's lost mark is registered, so the
   requester stops showing a request as open from the cycle it may combine, and a combine also
   takes a lost mark that arrives in its own cycle. A rejected request releases its line while it
   waits, collects the finals of its attempt, backs off and makes a fresh directory pass. Late

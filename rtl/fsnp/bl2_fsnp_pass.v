@@ -60,7 +60,7 @@ module bl2_fsnp_pass #(
     role,
     xi_vec,
     xi_kind,
-    answer_flags,
+    found_flags,
     take_trk,
     presp_payload
 );
@@ -125,10 +125,10 @@ module bl2_fsnp_pass #(
   output wire [FB_SEQ_W-1:0] res_seq;
   output wire [FB_RTAG_W-1:0] res_rtag;
   output wire [1:0] res_link;
-  output reg [1:0] role;
+  output reg [1:0] role;  // role, XIs and flags that a take loads
   output reg [CORES-1:0] xi_vec;
   output reg xi_kind;
-  output reg [RF_W-1:0] answer_flags;
+  output reg [RF_W-1:0] found_flags;
   output wire take_trk;
   output reg [R2_PAY_W-1:0] presp_payload;
 
@@ -171,8 +171,11 @@ module bl2_fsnp_pass #(
     end
   end
 
+  // The slot at the pointer takes the head in every cycle, granted or not, which keeps the late
+  // grant off the slots' enables. That slot is never in flight, because at most five passes are
+  // (a_inflight), and the grant only moves the pointer past it.
   always @(posedge clk) begin
-    if (queue_grant) flight_q[flight_ptr_q] <= sq_head;
+    flight_q[flight_ptr_q] <= sq_head;
   end
 
   // ABORTED IN FLIGHT
@@ -196,8 +199,7 @@ module bl2_fsnp_pass #(
       flight_aborted_q <= {FLIGHT{1'b0}};
     end else begin
       for (i = 0; i < FLIGHT; i = i + 1) begin
-        if (queue_grant && (flight_ptr_q == i[FL_W-1:0]))
-          flight_aborted_q[i] <= abort_valid && (head_key == abort_key);
+        if (flight_ptr_q == i[FL_W-1:0]) flight_aborted_q[i] <= abort_valid && (head_key == abort_key);
         else if (abort_hit[i]) flight_aborted_q[i] <= 1'b1;
       end
     end
@@ -218,8 +220,7 @@ module bl2_fsnp_pass #(
   end
 
   always @(posedge clk) begin
-    res_entry_q <= (queue_grant && (flight_ptr_q == res_slot_next)) ? sq_head :
-        flight_q[res_slot_next];
+    res_entry_q <= (flight_ptr_q == res_slot_next) ? sq_head : flight_q[res_slot_next];
   end
 
   wire [SQ_W-1:0] res_entry = res_entry_q;
@@ -249,7 +250,12 @@ module bl2_fsnp_pass #(
     end
   endgenerate
 
-  // Conflict rules 2 and 3 against this slice's own requests.
+  // Conflict rules 2 and 3 against this slice's own requests. Every entry is compared on its
+  // own, and of the open ones the highest numbered is picked one-hot, which keeps a priority
+  // chain over all the entries out of the rule 3 decision.
+  reg [NREQ-1:0] hold_hit;
+  reg [NREQ-1:0] hold_open_hit;
+  reg [NREQ-1:0] hold_pick;
   reg hold_owned;
   reg hold_open;
   reg hold_fv;
@@ -257,20 +263,19 @@ module bl2_fsnp_pass #(
   integer r;
 
   always @* begin
-    hold_owned = 1'b0;
-    hold_open = 1'b0;
-    hold_fv = 1'b0;
+    for (r = 0; r < NREQ; r = r + 1) begin
+      hold_hit[r] = freq_hold_valid[r] && (freq_hold_line[r*BL2_LINE_W+:BL2_LINE_W] == res_line);
+      hold_open_hit[r] = hold_hit[r] && freq_hold_open[r];
+    end
+    for (r = 0; r < NREQ; r = r + 1) begin
+      hold_pick[r] = hold_open_hit[r] && ((hold_open_hit >> (r + 1)) == {NREQ{1'b0}});
+    end
+    hold_owned = ((hold_hit & ~freq_hold_open) != {NREQ{1'b0}});
+    hold_open = (hold_open_hit != {NREQ{1'b0}});
+    hold_fv = ((hold_pick & freq_hold_fv) != {NREQ{1'b0}});
     hold_trk = {BL2_TRK_ID_W{1'b0}};
     for (r = 0; r < NREQ; r = r + 1) begin
-      if (freq_hold_valid[r] && (freq_hold_line[r*BL2_LINE_W+:BL2_LINE_W] == res_line)) begin
-        if (freq_hold_open[r]) begin
-          hold_open = 1'b1;
-          hold_fv = freq_hold_fv[r];
-          hold_trk = r[BL2_TRK_ID_W-1:0];
-        end else begin
-          hold_owned = 1'b1;
-        end
-      end
+      if (hold_pick[r]) hold_trk = hold_trk | r[BL2_TRK_ID_W-1:0];
     end
   end
 
@@ -311,14 +316,45 @@ module bl2_fsnp_pass #(
   wire res_miss = (pipe_res_code == RC_MISS) ||
       ((pipe_res_code == RC_CONFLICT) && (pipe_res_state == DS_INV));
 
+  // What the pass found, which is what a tracker taken for it loads. None of it depends on the
+  // conflict rules, so the tracker fields are formed beside them and only the take waits.
+  always @* begin
+    role = ROLE_HOME;
+    xi_vec = {CORES{1'b0}};
+    xi_kind = XI_INV;
+    found_flags = {RF_W{1'b0}};
+    if (!res_miss && (pipe_res_state == DS_MC_RO)) begin
+      // An exclusive request takes every read-only copy away.
+      if (res_excl) begin
+        role = ROLE_RO;
+        xi_vec = pipe_res_vec;
+      end
+    end else if (!res_miss && res_im) begin
+      role = ROLE_IM;
+      // An owner may store until it acknowledges the XI, so an IM_CX answer carries CH.
+      found_flags[RF_CH] = res_ch || res_cx;
+      if (res_excl && res_any_vec) begin
+        xi_vec = pipe_res_vec;
+      end else if (res_cx && (res_cmd != FC_IO_READ)) begin
+        // A CEX on an LC owner takes the line away, any other core read demotes the owner.
+        // A DMA read allocates nothing, so it leaves the owner alone.
+        xi_vec = pipe_res_vec;
+        if ((res_cmd == FC_READ_CEX) && (pipe_res_state == DS_IM_CX_LC)) begin
+          found_flags[RF_LC] = 1'b1;
+        end else begin
+          xi_kind = XI_DEMOTE;
+        end
+      end
+    end
+  end
+
+  reg [RF_W-1:0] presp_flags;
+
   always @* begin
     answer = PR_IM_REJ;
     need_trk = 1'b0;
     mark_lost = 1'b0;
-    role = ROLE_HOME;
-    xi_vec = {CORES{1'b0}};
-    xi_kind = XI_INV;
-    answer_flags = {RF_W{1'b0}};
+    presp_flags = {RF_W{1'b0}};
     // A local requester in broadcast is active in the pipeline compare, so a conflict that comes
     // with an open hold on the line is taken to be that requester's, and rule 3 decides.
     if (line_held || hold_owned || (hold_open && mine_first) ||
@@ -328,6 +364,7 @@ module bl2_fsnp_pass #(
       answer = PR_MM_REJ;
     end else begin
       mark_lost = hold_open;
+      presp_flags = found_flags;
       if (res_miss) begin
         answer = PR_MISS;
         need_trk = pipe_res_home_local;
@@ -335,28 +372,10 @@ module bl2_fsnp_pass #(
         answer = PR_RO_HIT;
         need_trk = pipe_res_home_local;
       end else if (pipe_res_state == DS_MC_RO) begin
-        // An exclusive request takes every read-only copy away.
         answer = res_any_vec ? PR_RO_HIT_XI : PR_RO_HIT;
         need_trk = 1'b1;
-        role = ROLE_RO;
-        xi_vec = pipe_res_vec;
       end else if (res_im) begin
         need_trk = 1'b1;
-        role = ROLE_IM;
-        // An owner may store until it acknowledges the XI, so an IM_CX answer carries CH.
-        answer_flags[RF_CH] = res_ch || res_cx;
-        if (res_excl && res_any_vec) begin
-          xi_vec = pipe_res_vec;
-        end else if (res_cx && (res_cmd != FC_IO_READ)) begin
-          // A CEX on an LC owner takes the line away, any other core read demotes the owner.
-          // A DMA read allocates nothing, so it leaves the owner alone.
-          xi_vec = pipe_res_vec;
-          if ((res_cmd == FC_READ_CEX) && (pipe_res_state == DS_IM_CX_LC)) begin
-            answer_flags[RF_LC] = 1'b1;
-          end else begin
-            xi_kind = XI_DEMOTE;
-          end
-        end
         answer = (xi_vec != {CORES{1'b0}}) ? PR_IM_HIT_XI : PR_IM_HIT;
       end else begin
         // an I/O lock
@@ -378,7 +397,7 @@ module bl2_fsnp_pass #(
     presp_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = res_line[FB_LOW_ADR_W-1:0];
     presp_payload[B2_SRC_LSB+:2] = die_id;
     presp_payload[B2_CODE_LSB+:4] = {1'b0, answer};
-    presp_payload[B2_FLAG_LSB+:RF_W] = answer_flags;
+    presp_payload[B2_FLAG_LSB+:RF_W] = presp_flags;
     presp_payload[B2_FLAG_LSB+3] = !need_trk;
   end
 

@@ -64,3 +64,30 @@ function link_live;
     end
   end
 endfunction
+
+// TRACKER SELECTS
+// Each bit is decided by its own OR over the bits below it, which stays shallow where the
+// two's-complement form would build a carry chain.
+function [SNP_TRK-1:0] trk_first;
+  input [SNP_TRK-1:0] req;
+  integer k;
+  reg [SNP_TRK-1:0] below;
+  begin
+    trk_first = {SNP_TRK{1'b0}};
+    for (k = 0; k < SNP_TRK; k = k + 1) begin
+      below = ~({SNP_TRK{1'b1}} << k);
+      trk_first[k] = req[k] && ((req & below) == {SNP_TRK{1'b0}});
+    end
+  end
+endfunction
+
+function [ST_W-1:0] trk_index;
+  input [SNP_TRK-1:0] onehot;
+  integer k;
+  begin
+    trk_index = {ST_W{1'b0}};
+    for (k = 0; k < SNP_TRK; k = k + 1) begin
+      if (onehot[k]) trk_index = trk_index | k[ST_W-1:0];
+    end
+  end
+endfunction
