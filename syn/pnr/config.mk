@@ -24,14 +24,19 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# On a core at 35% the failing paths spent more time in wire and repeaters than in logic, so the
-# core is smaller and the cells are packed closer.
-export CORE_UTILIZATION = 45
-export PLACE_DENSITY    = 0.55
+# A core at 45% left global routing with over ten times the overflow of one at 35%, and its
+# detailed route with minimum steps and shorts on M8 where the tracks ran out.
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.50
 
 # ROUTING LAYERS
 export MIN_ROUTING_LAYER = M2
 export MAX_ROUTING_LAYER = M9
+
+# The clock trunk nets above the leaf buffers cross most of the die. On the lower layers their
+# resistance put about 450 ps more into the routed tree at WC than the tree builder planned,
+# which the port paths lose at both ends, so those nets are kept on M6 to M9.
+export PRE_GLOBAL_ROUTE_TCL = $(BL2_ROOT)/syn/pnr/clock_layers.tcl
 
 # HOLD CELLS
 # The ports are timed against a port clock of 850 ps at both corners, while the tree reaches the
