@@ -201,15 +201,17 @@ over the middle half of the stream. The intervention figures use 24-cycle links.
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 4 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 20 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | met on commit 696903f (the RTL of 23acd92, before the snooper's per-link queues and aborted-snoop drop): 95.8% of lines and 92.9% of branches over 37 unit bench runs and 46 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points, 41 of 79 bins hit (feature:coverage) | `make coverage` |
-| full-size synthesis at 2.78 ns | no negative slack | missed: -1,101.7 ps worst setup slack, total -12,614,572 ps, 2,514,800 cells on commit b813db7; the worst paths run from the receiving link's region-1 receive pass register to the core XI ports, by reading the RTL through the link's pairing decision, the requester's data select, the LFC fill slot and the XI bypass (target:full-size-clock) | `make synth` |
+| full-size synthesis at 2.78 ns, MP build | no negative slack | missed: -236.3 ps worst setup slack, total -320,754 ps, 2,575,134 cells on the RTL of commit 89ec7e5; the worst paths run from the snooper's tracker state through its pass request and the pipeline arbiter's grant back into the snooper's output queues, the LFC trackers and the snoop queues (target:full-size-clock) | `make synth` |
+| full-size synthesis at 2.78 ns, UP build | no negative slack | missed: -492.1 ps worst setup slack, total -815,306 ps, 1,522,826 cells on the RTL of commit 89ec7e5; the worst paths run from the pipeline's P1 pass register into the LFC's trackers, admission counts and ports and the core ingress heads (target:full-size-clock) | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | met: +54.5 ps worst setup slack, 46,480 cells on commit b813db7, on paths from the region-2 transmit stage's sequence base register to its type register | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit 926ad2b, whose RTL is that of b813db7 (827,489 cells, worst setup slack -406.0 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the third clock edge of reset on | `make pnr-netlist-test` |
-| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist of `make pnr-synth` at commit 7f2f0ba (827,489 cells and 150 macros) with the present settings, run by `make pnr-flow` alone: every net is routed, but detailed routing stops at 1,725 router DRC violations, most at the pin edges of the register-file macros, and parasitic extraction refuses the layout for its 151 connection faults, so no routed timing exists. At the clock tree stage the worst setup slack is -1,291.5 ps at WC and hold is met at the estimate with 96,552 hold cells. There is no equivalence proof (target:layout, target:layout-equivalence) | `make pnr-flow` (`make pnr` not run whole on these settings) |
+| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist of `make pnr-synth` at commit 89ec7e5 (844,223 cells, worst setup slack -205.1 ps in synthesis) with the present settings, run by `make pnr-flow` and `make pnr-report`: 1,116,891 cells and 152 macros, every net routed, 3 router DRC violations (minimum steps on M8 where the tracks ran out). Worst slack -531.9 ps setup and -132.2 ps hold at WC, +175.2 ps setup and -271.3 ps hold at BC. Register-to-register setup is met at both corners (+55.6 ps at WC); the setup misses are on paths to the output ports and the hold misses on input and output ports and at macro data pins. The proof of the input netlist against the RTL (`make pnr-equiv-synth`) ended without an answer at its wall budget (target:layout, target:layout-equivalence). The RTL has not changed since commit 89ec7e5, and the settings are those of commit 20f7cc2 | `make pnr-flow`, `make pnr-report` |
 
-`make pnr` lays out the reduced build described above. It routes every net, but the route does
-not close and its final report stops at parasitic extraction, so it has no routed timing
-figures. When a step of the layout fails, `make pnr` still runs the report check and the
-equivalence check, and fails at the end. `tools/README.rst` gives the flow, the tool versions
+`make pnr` lays out the reduced build described above: one layout of the whole reduced top,
+in which every unit is placed and routed, from `syn/pnr/config.mk` and `syn/bl2.sdc`. The
+route is complete but does not close, and the port paths miss setup and hold (see the results
+table). When a step of the layout fails, `make pnr` still runs the report check and the
+equivalence checks, and fails at the end. `tools/README.rst` gives the flow, the tool versions
 and the notes from the layout runs.
 
 The mutant table of deliberate test bugs (`dv/mutants`) and its outcome are described in
@@ -227,7 +229,7 @@ run prints them.
 The largest gaps are the missed targets of the results table (one slice's streaming rate, the
 remote intervention from a remote core owner, a replay whose resend is lost as well) and the
 features not built yet. The
-full-size synthesis misses the clock (see the results table), and the reduced layout neither
-routes clean nor has an equivalence proof. A remote cast-out that reaches the home after the
+full-size synthesis misses the clock (see the results table), and the reduced layout is routed
+but does not close. A remote cast-out that reaches the home after the
 reader has used the older line is not discarded, and its data is lost. Only a sender that breaks
 conflict rule 1 can cause this.
