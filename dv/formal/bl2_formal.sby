@@ -10,7 +10,7 @@ remote_safety die remote
 [options]
 link_reach: mode cover
 link_reach: depth 12
-link_reach: timeout 2400
+link_reach: timeout 3600
 link_order: mode bmc
 link_order: depth 12
 link_order: timeout 900
