@@ -41,7 +41,7 @@ SYNTH_TIE_HIGH    = $(ASAP7_TIE_HIGH)
 SYNTH_TIE_LOW     = $(ASAP7_TIE_LOW)
 SYNTH_PORT_BUFFER = $(ASAP7_PORT_BUFFER)
 
-.PHONY: all lint test test-long elab model mutants mutants-ci coverage formal formal-long synth synth-unit pnr clean
+.PHONY: all lint test test-long elab model mutants mutants-ci coverage formal formal-long synth synth-mp synth-up synth-unit pnr clean
 
 all: lint test elab
 
@@ -120,13 +120,20 @@ model:
 
 # FULL-SIZE SYNTHESIS
 # Both shipped builds, MP first. A miss in the MP build still lets the UP build run, and the
-# target fails at the end if either missed.
+# target fails at the end if either missed. synth-mp and synth-up run one build alone.
 synth:
-	mkdir -p $(BUILD_DIR)
 	status=0; \
-	$(call synth_run,$(TOP_mp),$(LIST_mp),$(BUILD_DIR)/synth,$(SDC_SYNTH)) 2>&1 | tee $(BUILD_DIR)/synth.log || status=1; \
-	$(call synth_run,$(TOP_up),$(LIST_up),$(BUILD_DIR)/synth_up,$(SDC_SYNTH)) 2>&1 | tee $(BUILD_DIR)/synth_up.log || status=1; \
+	$(MAKE) synth-mp || status=1; \
+	$(MAKE) synth-up || status=1; \
 	exit $$status
+
+synth-mp:
+	mkdir -p $(BUILD_DIR)
+	$(call synth_run,$(TOP_mp),$(LIST_mp),$(BUILD_DIR)/synth,$(SDC_SYNTH)) 2>&1 | tee $(BUILD_DIR)/synth.log
+
+synth-up:
+	mkdir -p $(BUILD_DIR)
+	$(call synth_run,$(TOP_up),$(LIST_up),$(BUILD_DIR)/synth_up,$(SDC_SYNTH)) 2>&1 | tee $(BUILD_DIR)/synth_up.log
 
 # ONE UNIT
 # A unit synthesized alone at the full-size clock, for example make synth-unit UNIT=link, which
