@@ -10,7 +10,7 @@ remote_safety die remote
 [options]
 link_reach: mode cover
 link_reach: depth 12
-link_reach: timeout 3600
+link_reach: timeout 900
 link_order: mode bmc
 link_order: depth 12
 link_order: timeout 900
@@ -31,7 +31,7 @@ remote_safety: timeout 3600
 multiclock off
 
 [engines]
-link_reach: smtbmc yices
+link_reach: btor btormc
 link_order: abc bmc3
 link_prove: abc pdr
 die: smtbmc bitwuzla
