@@ -57,6 +57,9 @@ foreach sdc $sdc_files {
 }
 
 # BUILD
+# A signal that four or more data pins of registers and macros read gets its buffer tree here,
+# not in the layout, so that the netlist is timed with it.
+set_layout_estimate -figures {pin_trees 4}
 synthesize -stages [file join $out_dir stages]
 write_netlist [file join $out_dir $top.v]
 
