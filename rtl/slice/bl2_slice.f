@@ -1,0 +1,2 @@
+-F ../bl2_core.f
++incdir+../include
