@@ -2,7 +2,9 @@
 module bl2_fifo #(
     parameter integer DEPTH = 4,
     parameter integer WIDTH = 8,
-    parameter integer HEAD_REG = 0  // read data from a register of its own
+    parameter integer HEAD_REG = 0,  // read data from a register of its own
+    parameter integer PUSH_ON_POP = 1,  // a push into a full FIFO is taken beside a pop
+    parameter integer TAIL_WRITE = 0  // the free tail entry takes wdata in every cycle
 ) (
     clk,
     rst_n,
@@ -40,10 +42,16 @@ module bl2_fifo #(
   reg [CNT_W-1:0] count_q;
 
   wire do_pop = pop & (count_q != {CNT_W{1'b0}});
-  wire do_push = push & ((count_q != CNT_FULL) | do_pop);
+  wire room = (count_q != CNT_FULL);
+  wire do_push = push & (room | ((PUSH_ON_POP != 0) & do_pop));
+
+  // Without PUSH_ON_POP the write enable does not wait for a late pop, and with TAIL_WRITE it
+  // does not wait for the push either. The tail entry is free whenever the FIFO has room, so
+  // writing it without a push changes nothing that can be read.
+  wire tail_we = (TAIL_WRITE != 0) ? room : do_push;
 
   always @(posedge clk) begin
-    if (do_push) entry[wr_ptr] <= wdata;
+    if (tail_we) entry[wr_ptr] <= wdata;
   end
 
   // POINTERS AND COUNT

@@ -2,7 +2,8 @@
 module bl2_fifo_chk #(
     parameter integer DEPTH = 4,
     parameter integer WIDTH = 8,
-    parameter integer CNT_W = 3
+    parameter integer CNT_W = 3,
+    parameter integer PUSH_ON_POP = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,6 +26,13 @@ module bl2_fifo_chk #(
   a_no_push_full :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !full || pop)
   else $error("bl2_fifo: push while full");
+
+  // A FIFO built without PUSH_ON_POP drops a push into a full FIFO even beside a pop.
+  if (PUSH_ON_POP == 0) begin : g_push_alone
+    a_no_push_full_alone :
+    assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
+    else $error("bl2_fifo: push while full, which this FIFO does not take beside a pop");
+  end
 
   a_no_pop_empty :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
@@ -76,7 +84,8 @@ endmodule
 bind bl2_fifo bl2_fifo_chk #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH),
-    .CNT_W(CNT_W)
+    .CNT_W(CNT_W),
+    .PUSH_ON_POP(PUSH_ON_POP)
 ) u_bl2_fifo_chk (
     .clk(clk),
     .rst_n(rst_n),
