@@ -133,10 +133,12 @@ module bl2_fsnp_intake #(
   wire [$clog2(LW*SNPQ_DEPTH+1)-1:0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The order never fills before the link queues do, so a push need not wait for the pop.
   bl2_fifo #(
       .DEPTH(LW * SNPQ_DEPTH),
       .WIDTH(2),
-      .HEAD_REG(1)
+      .HEAD_REG(1),
+      .PUSH_ON_POP(0)
   ) u_order (
       .clk  (clk),
       .rst_n(rst_n),
@@ -207,9 +209,13 @@ module bl2_fsnp_intake #(
 
   generate
     for (gl = 0; gl < LW; gl = gl + 1) begin : g_out
+      // The room count keeps the queue from filling, so the late push and pop stay off the
+      // entries' write enables.
       bl2_fifo #(
           .DEPTH(OUT_DEPTH),
-          .WIDTH(OUT_W)
+          .WIDTH(OUT_W),
+          .PUSH_ON_POP(0),
+          .TAIL_WRITE(1)
       ) u_out (
           .clk  (clk),
           .rst_n(rst_n),

@@ -81,7 +81,8 @@ bind bl2_fsnp_intake bl2_fsnp_intake_chk #(
 bind bl2_fsnp_sq bl2_fifo_chk #(
     .DEPTH(DEPTH),
     .WIDTH(ENTRY_W),
-    .CNT_W(CNT_W)
+    .CNT_W(CNT_W),
+    .PUSH_ON_POP(0)
 ) u_bl2_fifo_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -68,8 +68,10 @@ module bl2_fsnp_sq #(
   reg [PTR_W-1:0] rd_ptr;
   reg [CNT_W-1:0] count_q;
 
+  // The intake never pushes into a full queue, so the write enable does not wait for the pop,
+  // which comes late from the pipeline arbiter.
   wire do_pop = pop & (count_q != {CNT_W{1'b0}});
-  wire do_push = push & ((count_q != CNT_FULL) | do_pop);
+  wire do_push = push & (count_q != CNT_FULL);
   wire [PTR_W-1:0] rd_after = (rd_ptr == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
 
   always @(posedge clk) begin
