@@ -145,12 +145,6 @@ module bl2_fsnp_send #(
   // data sender serves trackers by number and data messages must follow their tags in order.
   // The tag of a line read from the array may go in the cycle its last beat arrives.
   reg [LW-1:0] data_owed;
-  reg [SNP_TRK-1:0] tag_due;
-
-  always @* begin
-    for (i = 0; i < SNP_TRK; i = i + 1)
-      tag_due[i] = (tst_q[i] == T_DTAG) || (dat_last && (dat_last_trk == i[ST_W-1:0]));
-  end
 
   always @* begin
     data_owed = {LW{1'b0}};
@@ -172,6 +166,10 @@ module bl2_fsnp_send #(
   // message choice and the queue writes are therefore formed twice, once with the result's
   // partial response pushed (g_choice[1]) and once without it (g_choice[0]), and res_queue
   // picks one set at the end.
+  // The last array beat of a line (dat_last) also comes late, from the pipeline's P6 and P7
+  // valid bits, and can make its tracker's data tag due. Each set is therefore formed from the
+  // registered states alone, and apart from it the tag of that tracker, which wins when no
+  // tracker below it has a message. The late beat only picks between the two at the end.
   wire [ST_W-1:0] choice_idx[0:1];
   wire [1:0] choice_query;
   wire [1:0] choice_send;
@@ -179,6 +177,53 @@ module bl2_fsnp_send #(
   wire [1:0] choice_co_ans;
   wire [LW-1:0] choice_push[0:1];
   wire [LW*OUT_W-1:0] choice_wdata[0:1];
+
+  // tracker states, with no late beat
+  reg [SNP_TRK-1:0] state_fresp;
+  reg [SNP_TRK-1:0] state_dtag;
+  reg [SNP_TRK-1:0] tag_ok;  // a due tag may go
+  reg [SNP_TRK-1:0] tag_poison;
+  reg [SNP_TRK-1:0] last_hot;
+
+  always @* begin
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      state_fresp[i] = (tst_q[i] == T_FRESP);
+      state_dtag[i] = (tst_q[i] == T_DTAG);
+      tag_ok[i] = !data_owed[t_link_q[i]] || dead_now[i];
+      tag_poison[i] = slot_poison_q[t_slot_q[i]];
+      last_hot[i] = (dat_last_trk == i[ST_W-1:0]);
+    end
+  end
+
+  // tag of the tracker whose last beat arrives
+  reg [1:0] last_link;
+  reg last_dead;
+  reg last_state_dtag;
+  reg last_tag_poison;
+  reg [R2_PAY_W-1:0] last_payload;
+
+  always @* begin
+    last_link = 2'd0;
+    last_dead = 1'b0;
+    last_state_dtag = 1'b0;
+    last_tag_poison = 1'b0;
+    last_payload = {R2_PAY_W{1'b0}};
+    for (i = 0; i < SNP_TRK; i = i + 1) begin
+      if (last_hot[i]) begin
+        last_link = last_link | t_link_q[i];
+        last_dead = last_dead | dead_now[i];
+        last_state_dtag = last_state_dtag | state_dtag[i];
+        last_tag_poison = last_tag_poison | tag_poison[i];
+        last_payload[B2_RTAG_LSB+:FB_RTAG_W] = last_payload[B2_RTAG_LSB+:FB_RTAG_W] | t_rtag_q[i];
+        last_payload[B2_SEQ_LSB+:FB_SEQ_W] = last_payload[B2_SEQ_LSB+:FB_SEQ_W] | t_seq_q[i];
+        last_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = last_payload[B2_ADR_LSB+:FB_LOW_ADR_W] |
+            t_line_q[i][FB_LOW_ADR_W-1:0];
+      end
+    end
+    last_payload[B2_SRC_LSB+:2] = die_id;
+    last_payload[B2_CODE_LSB+:4] = {2'b00, FR_DONE};
+    last_payload[B2_POISON] = last_state_dtag ? last_tag_poison : dat_last_poison;
+  end
 
   genvar gh;
   generate
@@ -190,6 +235,10 @@ module bl2_fsnp_send #(
       reg [ST_W-1:0] query_idx;
       reg query_any;
       reg [SNP_TRK-1:0] msg_room;
+      reg [SNP_TRK-1:0] msg_ready;
+      reg [SNP_TRK-1:0] last_wins;
+      reg last_take;
+      reg pick_last;
       reg [1:0] msg_link;
       reg [2:0] msg_type;
       reg [R2_PAY_W-1:0] msg_payload;
@@ -198,9 +247,12 @@ module bl2_fsnp_send #(
       reg co_ans;
       reg [LW-1:0] push;
       reg [LW*OUT_W-1:0] wdata;
+      reg [LW-1:0] last_push;
+      reg [LW*OUT_W-1:0] last_wdata;
       integer t;
       integer k;
 
+      // set from the registered states
       always @* begin
         msg_pick = {ST_W{1'b0}};
         msg_any = 1'b0;
@@ -208,8 +260,8 @@ module bl2_fsnp_send #(
         query_any = 1'b0;
         for (t = SNP_TRK - 1; t >= 0; t = t - 1) begin
           msg_room[t] = dead_now[t] || (out_room[t_link_q[t]] && !presp[t_link_q[t]]);
-          if (((tst_q[t] == T_FRESP) || (tag_due[t] && (!data_owed[t_link_q[t]] || dead_now[t]))) &&
-              msg_room[t]) begin
+          msg_ready[t] = (state_fresp[t] || (state_dtag[t] && tag_ok[t])) && msg_room[t];
+          if (msg_ready[t]) begin
             msg_pick = t[ST_W-1:0];
             msg_any = 1'b1;
           end
@@ -218,18 +270,22 @@ module bl2_fsnp_send #(
             query_any = 1'b1;
           end
         end
+        for (t = 0; t < SNP_TRK; t = t + 1)
+          last_wins[t] = tag_ok[t] && msg_room[t] &&
+              ((msg_ready & ~({SNP_TRK{1'b1}} << t)) == {SNP_TRK{1'b0}});
         msg_only_query = !msg_any && query_any;
         if (msg_only_query) msg_pick = query_idx;
+        pick_last = dat_last && (dat_last_trk == msg_pick);
         msg_link = t_link_q[msg_pick];
-        msg_type = msg_only_query ? R2_QUERY : tag_due[msg_pick] ? R2_DTAG : R2_FRESP;
+        msg_type = msg_only_query ? R2_QUERY : (state_dtag[msg_pick] || pick_last) ? R2_DTAG : R2_FRESP;
         msg_payload = {R2_PAY_W{1'b0}};
         msg_payload[B2_RTAG_LSB+:FB_RTAG_W] = t_rtag_q[msg_pick];
         msg_payload[B2_SEQ_LSB+:FB_SEQ_W] = t_seq_q[msg_pick];
         msg_payload[B2_ADR_LSB+:FB_LOW_ADR_W] = t_line_q[msg_pick][FB_LOW_ADR_W-1:0];
         msg_payload[B2_SRC_LSB+:2] = die_id;
         msg_payload[B2_CODE_LSB+:4] = {2'b00, FR_DONE};
-        msg_payload[B2_POISON] = !msg_only_query && tag_due[msg_pick] &&
-            ((tst_q[msg_pick] == T_DTAG) ? slot_poison_q[t_slot_q[msg_pick]] : dat_last_poison);
+        msg_payload[B2_POISON] = !msg_only_query &&
+            (state_dtag[msg_pick] ? tag_poison[msg_pick] : (pick_last && dat_last_poison));
 
         send = msg_any || msg_only_query;
         stray = stray_q && !send && (!stray_up || (out_room[stray_link_q] && !presp[stray_link_q]));
@@ -253,13 +309,22 @@ module bl2_fsnp_send #(
         end
       end
 
-      assign choice_idx[gh] = msg_pick;
-      assign choice_query[gh] = msg_only_query;
-      assign choice_send[gh] = send;
-      assign choice_stray[gh] = stray;
-      assign choice_co_ans[gh] = co_ans;
-      assign choice_push[gh] = push;
-      assign choice_wdata[gh] = wdata;
+      // set with the tag of the last beat's tracker
+      always @* begin
+        last_take = dat_last && ((last_hot & last_wins) != {SNP_TRK{1'b0}});
+        for (k = 0; k < LW; k = k + 1) begin
+          last_push[k] = presp[k] || (!last_dead && (last_link == k[1:0]));
+          last_wdata[k*OUT_W+:OUT_W] = presp[k] ? {R2_PRESP, presp_payload} : {R2_DTAG, last_payload};
+        end
+      end
+
+      assign choice_idx[gh] = last_take ? dat_last_trk : msg_pick;
+      assign choice_query[gh] = !last_take && msg_only_query;
+      assign choice_send[gh] = last_take || send;
+      assign choice_stray[gh] = !last_take && stray;
+      assign choice_co_ans[gh] = !last_take && co_ans;
+      assign choice_push[gh] = last_take ? last_push : push;
+      assign choice_wdata[gh] = last_take ? last_wdata : wdata;
     end
   endgenerate
 
