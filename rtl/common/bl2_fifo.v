@@ -4,7 +4,7 @@ module bl2_fifo #(
     parameter integer WIDTH = 8,
     parameter integer HEAD_REG = 0,  // read data from a register of its own
     parameter integer PUSH_ON_POP = 1,  // a push into a full FIFO is taken beside a pop
-    parameter integer TAIL_WRITE = 0  // the free tail entry takes wdata in every cycle
+    parameter integer TAIL_WRITE = 0  // the free tail entry takes wdata in every cycle, only without PUSH_ON_POP
 ) (
     clk,
     rst_n,

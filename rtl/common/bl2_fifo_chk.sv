@@ -3,7 +3,8 @@ module bl2_fifo_chk #(
     parameter integer DEPTH = 4,
     parameter integer WIDTH = 8,
     parameter integer CNT_W = 3,
-    parameter integer PUSH_ON_POP = 1
+    parameter integer PUSH_ON_POP = 1,
+    parameter integer TAIL_WRITE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -20,6 +21,8 @@ module bl2_fifo_chk #(
   initial begin
     if (DEPTH < 1) $error("bl2_fifo: DEPTH must be at least 1");
     if (DEPTH * WIDTH > 4096) $error("bl2_fifo: %0d bits exceed the 4096-bit limit for flop arrays", DEPTH * WIDTH);
+    if ((TAIL_WRITE != 0) && (PUSH_ON_POP != 0))
+      $error("bl2_fifo: TAIL_WRITE would lose a push into a full FIFO beside a pop");
   end
 
   // HANDSHAKE
@@ -85,7 +88,8 @@ bind bl2_fifo bl2_fifo_chk #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH),
     .CNT_W(CNT_W),
-    .PUSH_ON_POP(PUSH_ON_POP)
+    .PUSH_ON_POP(PUSH_ON_POP),
+    .TAIL_WRITE(TAIL_WRITE)
 ) u_bl2_fifo_chk (
     .clk(clk),
     .rst_n(rst_n),

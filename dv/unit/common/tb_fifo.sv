@@ -4,6 +4,8 @@ module fifo_case #(
     parameter integer DEPTH = 5,
     parameter integer WIDTH = 16,
     parameter integer HEAD_REG = 0,
+    parameter integer PUSH_ON_POP = 1,
+    parameter integer TAIL_WRITE = 0,
     parameter integer CYCLES = 20000
 ) (
     input wire clk
@@ -30,7 +32,9 @@ module fifo_case #(
   bl2_fifo #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH),
-      .HEAD_REG(HEAD_REG)
+      .HEAD_REG(HEAD_REG),
+      .PUSH_ON_POP(PUSH_ON_POP),
+      .TAIL_WRITE(TAIL_WRITE)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -48,7 +52,8 @@ module fifo_case #(
 
   task automatic fail(input string what);
     errors++;
-    $error("fifo DEPTH=%0d HEAD_REG=%0d: %s", DEPTH, HEAD_REG, what);
+    $error("fifo DEPTH=%0d HEAD_REG=%0d PUSH_ON_POP=%0d TAIL_WRITE=%0d: %s", DEPTH, HEAD_REG,
+           PUSH_ON_POP, TAIL_WRITE, what);
   endtask
 
   // Outputs are compared before the edge, against the queue as it stands.
@@ -94,9 +99,9 @@ module fifo_case #(
       end
 
       // STIMULUS
-      // A push while full is legal only with a pop in the same cycle.
+      // A push while full is legal only with a pop in the same cycle, and only with PUSH_ON_POP.
       pop = (model.size() != 0) && ($urandom_range(99) < pop_pct);
-      push = ($urandom_range(99) < push_pct) && (model.size() < DEPTH || pop);
+      push = ($urandom_range(99) < push_pct) && (model.size() < DEPTH || (pop && (PUSH_ON_POP != 0)));
       wdata = WIDTH'($urandom());
       if (push && model.size() == DEPTH) full_pushes++;
 
@@ -113,7 +118,8 @@ module fifo_case #(
     push = 1'b0;
     pop = 1'b0;
     compare();
-    if (full_pushes == 0) fail("no push met a full FIFO");
+    if ((PUSH_ON_POP != 0) && (full_pushes == 0)) fail("no push met a full FIFO");
+    if (pushes < CYCLES / 4) fail($sformatf("only %0d pushes", pushes));
     if (resets == 0) fail("no reset under traffic");
     done = 1;
   end
@@ -134,16 +140,27 @@ module tb_fifo;
   fifo_case #(.DEPTH(1), .WIDTH(8), .HEAD_REG(1)) u_h1 (.clk(clk));
   fifo_case #(.DEPTH(8), .WIDTH(33), .HEAD_REG(1)) u_h8 (.clk(clk));
 
+  // push without a pop beside it, and the tail written in every cycle with room
+  fifo_case #(.DEPTH(5), .WIDTH(16), .PUSH_ON_POP(0), .TAIL_WRITE(1)) u_t5 (.clk(clk));
+  fifo_case #(.DEPTH(1), .WIDTH(8), .PUSH_ON_POP(0), .TAIL_WRITE(1)) u_t1 (.clk(clk));
+  fifo_case #(.DEPTH(8), .WIDTH(33), .HEAD_REG(1), .PUSH_ON_POP(0)) u_p8 (.clk(clk));
+  fifo_case #(.DEPTH(5), .WIDTH(16), .HEAD_REG(1), .PUSH_ON_POP(0), .TAIL_WRITE(1)) u_q5 (.clk(clk));
+
   initial begin
     int errors;
     int checks;
-    wait (u_d5.done && u_d1.done && u_d8.done && u_h5.done && u_h1.done && u_h8.done);
-    errors = u_d5.errors + u_d1.errors + u_d8.errors + u_h5.errors + u_h1.errors + u_h8.errors;
-    checks = u_d5.checks + u_d1.checks + u_d8.checks + u_h5.checks + u_h1.checks + u_h8.checks;
+    wait (u_d5.done && u_d1.done && u_d8.done && u_h5.done && u_h1.done && u_h8.done && u_t5.done &&
+          u_t1.done && u_p8.done && u_q5.done);
+    errors = u_d5.errors + u_d1.errors + u_d8.errors + u_h5.errors + u_h1.errors + u_h8.errors +
+        u_t5.errors + u_t1.errors + u_p8.errors + u_q5.errors;
+    checks = u_d5.checks + u_d1.checks + u_d8.checks + u_h5.checks + u_h1.checks + u_h8.checks +
+        u_t5.checks + u_t1.checks + u_p8.checks + u_q5.checks;
     if (errors == 0) begin
       $display("tb_fifo: PASS, %0d cycles checked, %0d pushes, %0d resets", checks,
-               u_d5.pushes + u_d1.pushes + u_d8.pushes + u_h5.pushes + u_h1.pushes + u_h8.pushes,
-               u_d5.resets + u_d1.resets + u_d8.resets + u_h5.resets + u_h1.resets + u_h8.resets);
+               u_d5.pushes + u_d1.pushes + u_d8.pushes + u_h5.pushes + u_h1.pushes + u_h8.pushes +
+               u_t5.pushes + u_t1.pushes + u_p8.pushes + u_q5.pushes,
+               u_d5.resets + u_d1.resets + u_d8.resets + u_h5.resets + u_h1.resets + u_h8.resets +
+               u_t5.resets + u_t1.resets + u_p8.resets + u_q5.resets);
     end else begin
       $display("tb_fifo: FAIL, %0d errors in %0d cycles", errors, checks);
       $fatal(1, "tb_fifo failed");
