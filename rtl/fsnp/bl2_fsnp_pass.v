@@ -251,16 +251,43 @@ module bl2_fsnp_pass #(
   endgenerate
 
   // Conflict rules 2 and 3 against this slice's own requests. Every entry is compared on its
-  // own, and of the open ones the highest numbered is picked one-hot, which keeps a priority
-  // chain over all the entries out of the rule 3 decision.
+  // own, and of the open ones the highest numbered is picked one-hot for the lost mark. Rule 3
+  // takes the FV flag of that entry from a tree of pairs instead, in which the upper half wins
+  // where it has an open hit, so that no chain over all the entries reaches the answer.
+  localparam integer HOLD_LEVELS = (NREQ > 1) ? $clog2(NREQ) : 1;
+  localparam integer HOLD_LEAVES = 1 << HOLD_LEVELS;
   reg [NREQ-1:0] hold_hit;
   reg [NREQ-1:0] hold_open_hit;
   reg [NREQ-1:0] hold_pick;
   reg hold_owned;
-  reg hold_open;
-  reg hold_fv;
+  wire hold_open;
+  wire hold_fv;
   reg [BL2_TRK_ID_W-1:0] hold_trk;
   integer r;
+
+  // FV tree, node n over nodes 2n and 2n+1, leaves from HOLD_LEAVES on
+  wire [2*HOLD_LEAVES-1:1] fv_node_open;
+  wire [2*HOLD_LEAVES-1:1] fv_node_flag;
+  genvar gn;
+
+  generate
+    for (gn = 0; gn < HOLD_LEAVES; gn = gn + 1) begin : g_fv_leaf
+      if (gn < NREQ) begin : g_entry
+        assign fv_node_open[HOLD_LEAVES+gn] = hold_open_hit[gn];
+        assign fv_node_flag[HOLD_LEAVES+gn] = hold_open_hit[gn] && freq_hold_fv[gn];
+      end else begin : g_pad
+        assign fv_node_open[HOLD_LEAVES+gn] = 1'b0;
+        assign fv_node_flag[HOLD_LEAVES+gn] = 1'b0;
+      end
+    end
+    for (gn = 1; gn < HOLD_LEAVES; gn = gn + 1) begin : g_fv_node
+      assign fv_node_open[gn] = fv_node_open[2*gn] || fv_node_open[2*gn+1];
+      assign fv_node_flag[gn] = fv_node_open[2*gn+1] ? fv_node_flag[2*gn+1] : fv_node_flag[2*gn];
+    end
+  endgenerate
+
+  assign hold_open = fv_node_open[1];
+  assign hold_fv = fv_node_flag[1];
 
   always @* begin
     for (r = 0; r < NREQ; r = r + 1) begin
@@ -271,8 +298,6 @@ module bl2_fsnp_pass #(
       hold_pick[r] = hold_open_hit[r] && ((hold_open_hit >> (r + 1)) == {NREQ{1'b0}});
     end
     hold_owned = ((hold_hit & ~freq_hold_open) != {NREQ{1'b0}});
-    hold_open = (hold_open_hit != {NREQ{1'b0}});
-    hold_fv = ((hold_pick & freq_hold_fv) != {NREQ{1'b0}});
     hold_trk = {BL2_TRK_ID_W{1'b0}};
     for (r = 0; r < NREQ; r = r + 1) begin
       if (hold_pick[r]) hold_trk = hold_trk | r[BL2_TRK_ID_W-1:0];
