@@ -496,6 +496,16 @@ empty queue). A head that stays keeps its flags, which change only with an ``ABO
 tag in that cycle or with the link going down, so it needs no read. The pop comes late from the
 pipeline arbiter and only picks between the two sets of flags.
 
+A broadcast is taken only into a link queue with room, and the queue of link numbers cannot
+fill before the link queues do, so both write a broadcast without waiting for the pop. The
+region-2 output queues are kept from filling by the room count. Each writes its free tail entry
+in every cycle, so neither the late push nor the pop reaches the entries' write enables.
+
+The sends form their message choice from the registered tracker states alone. The data tag that
+the last array beat of a line makes due in the same cycle is formed apart, for the tracker that
+the beat names, and it wins when no tracker numbered below it has a message. The beat comes
+late from the pipeline's P6 and P7 valid bits and only picks between the two at the end.
+
 A snoop already taken for its pass is checked beside the eight flight slots that carry it from P0
 to its P4 result. Each slot keeps an aborted flag, set by an ``ABORT`` that finds no tracker and
 matches the slot's link, tag and sequence number. In the grant cycle the ``ABORT`` is compared
@@ -607,7 +617,9 @@ As built, the two units carry the main path:
 * Conflict rules 1 to 5 are applied in the snoop pass, rule 3 by the FV flag of the local
   request's open broadcast and then by die id. Each requester entry is compared with the
   result's line on its own, and where several open entries match, the highest numbered one is
-  picked one-hot for rule 3 and the lost mark. The snooper's lost mark is registered, so the
+  picked one-hot for the lost mark. Rule 3 takes the FV flag of that entry from a tree of pairs,
+  in which the upper half wins where it has an open match, to keep a chain over all the entries
+  out of the partial response. The snooper's lost mark is registered, so the
   requester stops showing a request as open from the cycle it may combine, and a combine also
   takes a lost mark that arrives in its own cycle. A rejected request releases its line while it
   waits, collects the finals of its attempt, backs off and makes a fresh directory pass. Late
