@@ -314,7 +314,8 @@ module bl2_fsnp_send #(
         last_take = dat_last && ((last_hot & last_wins) != {SNP_TRK{1'b0}});
         for (k = 0; k < LW; k = k + 1) begin
           last_push[k] = presp[k] || (!last_dead && (last_link == k[1:0]));
-          last_wdata[k*OUT_W+:OUT_W] = presp[k] ? {R2_PRESP, presp_payload} : {R2_DTAG, last_payload};
+          last_wdata[k*OUT_W+:OUT_W] = {R2_PRESP, presp_payload};
+          if (!presp[k] && last_push[k]) last_wdata[k*OUT_W+:OUT_W] = {R2_DTAG, last_payload};
         end
       end
 
