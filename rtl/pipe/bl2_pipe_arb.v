@@ -715,6 +715,8 @@ module bl2_pipe_arb #(
     wait_enter = wait_next & ~wait_q;
   end
 
+  wire rr_adv = (|eligible) && !(|wait_ready);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q  <= {CANDS{1'b0}};
@@ -740,11 +742,67 @@ module bl2_pipe_arb #(
       .clk  (clk),
       .rst_n(rst_n),
       .req  (eligible),
-      .adv  ((|eligible) && !(|wait_ready)),
+      .adv  (rr_adv),
       .grant(rr_grant)
   );
 
-  assign grant = (|wait_ready) ? wait_grant : rr_grant;
+  // The grant of the waiting order and the round robin above, read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CANDS-1:0] grant_ordered = (|wait_ready) ? wait_grant : rr_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // FLAT GRANT
+  // The same grant in one AND-OR after eligibility, because eligibility comes late and the
+  // grant leads to every pass source. A class is granted when it is eligible and no eligible
+  // class that it yields to requests. Whom it yields to follows from registers alone: a waiting
+  // class yields to the waiting classes ahead of it, and any other class yields to every waiting
+  // class and to those the round robin puts first. The round robin's priority mask is kept here
+  // too, updated as the round robin updates its own.
+  reg [CANDS-1:0] rr_upper_q;
+  reg [CANDS*CANDS-1:0] yield_to;  // bit x*CANDS+y: class x yields to class y
+  reg [CANDS-1:0] grant_flat;
+  integer yield_row;
+  integer yield_col;
+
+  always @* begin
+    for (yield_row = 0; yield_row < CANDS; yield_row = yield_row + 1) begin
+      for (yield_col = 0; yield_col < CANDS; yield_col = yield_col + 1) begin
+        if (yield_col == yield_row) yield_to[yield_row*CANDS+yield_col] = 1'b0;
+        else if (wait_q[yield_row])
+          yield_to[yield_row*CANDS+yield_col] = wait_q[yield_col] &&
+              ahead_q[yield_row*CANDS+yield_col];
+        else if (rr_upper_q[yield_row])
+          yield_to[yield_row*CANDS+yield_col] = wait_q[yield_col] ||
+              ((yield_col < yield_row) && rr_upper_q[yield_col]);
+        else
+          yield_to[yield_row*CANDS+yield_col] = wait_q[yield_col] || rr_upper_q[yield_col] ||
+              (yield_col < yield_row);
+      end
+      grant_flat[yield_row] = eligible[yield_row] &&
+          !(|(eligible & yield_to[yield_row*CANDS+:CANDS]));
+    end
+  end
+
+  // After a round-robin grant the classes above the granted one come first.
+  reg [CANDS-1:0] rr_upper_next;
+  integer upper_bit;
+  integer below_bit;
+
+  always @* begin
+    for (upper_bit = 0; upper_bit < CANDS; upper_bit = upper_bit + 1) begin
+      rr_upper_next[upper_bit] = 1'b0;
+      for (below_bit = 0; below_bit < upper_bit; below_bit = below_bit + 1) begin
+        rr_upper_next[upper_bit] = rr_upper_next[upper_bit] || grant_flat[below_bit];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rr_upper_q <= {CANDS{1'b1}};
+    else if (rr_adv) rr_upper_q <= rr_upper_next;
+  end
+
+  assign grant = grant_flat;
 
   integer pick;
 

@@ -15,6 +15,7 @@ module bl2_pipe_arb_chk #(
     input wire [CLASSES-1:0] class_req,
     input wire [CLASSES-1:0] eligible,
     input wire [CLASSES-1:0] grant,
+    input wire [CLASSES-1:0] grant_ordered,
     input wire [CLASSES-1:0] direct_served
 );
 
@@ -39,6 +40,14 @@ module bl2_pipe_arb_chk #(
       else $error("bl2_pipe_arb: core %0d slot returned beyond %0d", core, EGR_SLOTS);
     end
   endgenerate
+
+  // FLAT GRANT
+  // The grant is formed in one AND-OR from yield masks and must equal the waiting order and the
+  // round robin it stands for.
+  a_grant_flat :
+  assert property (@(posedge clk) disable iff (!rst_n) grant == grant_ordered)
+  else $error("bl2_pipe_arb: grant %b differs from the ordered grant %b", $sampled(grant),
+               $sampled(grant_ordered));
 
   // CLASS FAIRNESS
   // A class that is not held in a cycle but is not granted is passed over. Counted from its last
@@ -83,5 +92,6 @@ bind bl2_pipe_arb bl2_pipe_arb_chk #(
     .class_req(class_req),
     .eligible(eligible),
     .grant(grant),
+    .grant_ordered(grant_ordered),
     .direct_served(direct_served)
 );
