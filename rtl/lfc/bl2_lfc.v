@@ -477,7 +477,10 @@ module bl2_lfc #(
 
   // LISTS
   wire link_head;
-  wire [LFC_TRK-1:0] promote;
+  wire link_head_stay;
+  wire link_head_leave;
+  wire [LFC_TRK-1:0] promote_stay;
+  wire [LFC_TRK-1:0] promote_leave;
   wire [LFC_TRK-1:0] trk_done;
   wire [LFC_TRK-1:0] leave_mask;
 
@@ -496,7 +499,10 @@ module bl2_lfc #(
       .link_trk(link_trk_q),
       .link_line(link_line_q),
       .link_head(link_head),
-      .promote(promote),
+      .link_head_stay(link_head_stay),
+      .link_head_leave(link_head_leave),
+      .promote_stay(promote_stay),
+      .promote_leave(promote_leave),
       .next_valid(next_valid),
       .next_trk(next_trk)
   );
@@ -779,7 +785,6 @@ module bl2_lfc #(
   // A tracker whose line is already in the fill slot leaves at that grant, which comes late in
   // the cycle, so its list and count updates are formed ahead and wait only on the grant.
   wire write_offer = lfc_rep_valid && (lfc_rep_type == PT_FILL) && (lfc_rep_status == FK_WRITE);
-  wire write_grant = pipe_rep_ready && write_offer;
   reg [LFC_TRK-1:0] write_onehot;
 
   always @(*) begin
@@ -789,6 +794,12 @@ module bl2_lfc #(
 
   assign leave_mask = write_onehot & fill_hold & byp_sent;
   assign leave_late = pipe_rep_ready && (leave_mask != {LFC_TRK{1'b0}});
+
+  // The linking tracker's straight pick into the new-pass port, for both outcomes of the late
+  // leave, as the port makes it.
+  wire new_alt_open = !new_spare_valid && (want_new == {LFC_TRK{1'b0}});
+  wire link_pick_stay = link_q && link_head_stay && new_alt_open;
+  wire link_pick_leave = link_q && link_head_leave && new_alt_open;
 
   assign lfc_new_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, new_trk};
   assign lfc_rep_trk = {{(BL2_TRK_ID_W - TRK_W) {1'b0}}, rep_trk};
@@ -1052,9 +1063,12 @@ module bl2_lfc #(
           .alloc_tag(cif_fch_tag),
           .alloc_line(cif_fch_line),
           .link(link_q && (link_trk_q == TRK_ID)),
-          .link_head(link_head),
-          .link_pick(new_bypass),
-          .promote(promote[gt]),
+          .link_head_stay(link_head_stay),
+          .link_head_leave(link_head_leave),
+          .link_pick_stay(link_pick_stay),
+          .link_pick_leave(link_pick_leave),
+          .promote_stay(promote_stay[gt]),
+          .promote_leave(promote_leave[gt]),
           .new_pick(new_pick[gt]),
           .rep_pick(rep_pick[gt]),
           .ready_pick(rep_alt_pick && ready_hot[gt]),
@@ -1088,7 +1102,8 @@ module bl2_lfc #(
           .rsp_seen(rsp_match[gt]),
           .complete(done_c[gt]),
           .byp_take(byp_take[gt]),
-          .write_grant(write_grant && (rep_trk == TRK_ID)),
+          .write_sel(write_onehot[gt]),
+          .grant(pipe_rep_ready),
           .retire(retire[gt]),
           .retire_rsp(retire_rsp[gt]),
           .list_member(list_member[gt]),

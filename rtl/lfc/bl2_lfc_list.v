@@ -14,7 +14,10 @@ module bl2_lfc_list #(
     link_trk,
     link_line,
     link_head,
-    promote,
+    link_head_stay,
+    link_head_leave,
+    promote_stay,
+    promote_leave,
     next_valid,
     next_trk
 );
@@ -35,7 +38,10 @@ module bl2_lfc_list #(
   input wire [TRK_W-1:0] link_trk;
   input wire [BL2_LINE_W-1:0] link_line;
   output wire link_head;
-  output wire [LFC_TRK-1:0] promote;
+  output wire link_head_stay;  // head if the late leaver stays
+  output wire link_head_leave;  // head if it leaves
+  output wire [LFC_TRK-1:0] promote_stay;
+  output wire [LFC_TRK-1:0] promote_leave;
   output wire [LFC_TRK-1:0] next_valid;
   output wire [LFC_TRK*TRK_W-1:0] next_trk;
 
@@ -60,7 +66,9 @@ module bl2_lfc_list #(
 
   wire other_tail = ((link_tail & ~late_mask) != {LFC_TRK{1'b0}});
   wire late_tail = ((link_tail & late_mask) != {LFC_TRK{1'b0}});
-  assign link_head = !other_tail && (!late_tail || done_late);
+  assign link_head_stay = !other_tail && !late_tail;
+  assign link_head_leave = !other_tail;
+  assign link_head = done_late ? link_head_leave : link_head_stay;
 
   // SUCCESSION
   // The successor of the late leaver is decoded ahead of its leave.
@@ -79,9 +87,12 @@ module bl2_lfc_list #(
     end
   end
 
-  assign promote = promote_c | (late_next & {LFC_TRK{done_late}});
+  assign promote_stay = promote_c;
+  assign promote_leave = promote_c | late_next;
 
   // LINKS
+  // A link is written whether or not its tail leaves late in the same cycle, because it is read
+  // only while the valid bit stands, and so the late leave reaches the valid bit alone.
   integer slot;
 
   always @(posedge clk or negedge rst_n) begin
@@ -90,12 +101,9 @@ module bl2_lfc_list #(
       for (slot = 0; slot < LFC_TRK; slot = slot + 1) next_trk_q[slot] <= {TRK_W{1'b0}};
     end else begin
       for (slot = 0; slot < LFC_TRK; slot = slot + 1) begin
-        if (trk_done[slot]) begin
-          next_valid_q[slot] <= 1'b0;
-        end else if (link_tail[slot]) begin
-          next_valid_q[slot] <= 1'b1;
-          next_trk_q[slot] <= link_trk;
-        end
+        if (trk_done[slot]) next_valid_q[slot] <= 1'b0;
+        else if (link_tail[slot]) next_valid_q[slot] <= 1'b1;
+        if (link_tail[slot]) next_trk_q[slot] <= link_trk;
       end
     end
   end

@@ -128,11 +128,11 @@ module bl2_lfc_pick #(
     else if (!valid_q || take) valid_q <= spare_valid || incoming;
   end
 
+  // The fields are loaded whenever the register may take a pass, also when none comes, because
+  // they are read only with the valid flag. The late pick of the second source then reaches
+  // the valid flag alone.
   always @(posedge clk) begin
-    if (!valid_q || take) begin
-      if (spare_valid) fields_q <= spare_fields;
-      else if (incoming) fields_q <= in_fields;
-    end
+    if (!valid_q || take) fields_q <= spare_valid ? spare_fields : in_fields;
   end
 
   generate
@@ -146,7 +146,7 @@ module bl2_lfc_pick #(
       end
 
       always @(posedge clk) begin
-        if (incoming && valid_q && !take) spare_fields_q <= in_fields;
+        if (!spare_valid_q) spare_fields_q <= in_fields;
       end
 
       assign load = !spare_valid_q;

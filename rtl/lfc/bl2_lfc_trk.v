@@ -12,9 +12,12 @@ module bl2_lfc_trk #(
     alloc_tag,
     alloc_line,
     link,
-    link_head,
-    link_pick,
-    promote,
+    link_head_stay,
+    link_head_leave,
+    link_pick_stay,
+    link_pick_leave,
+    promote_stay,
+    promote_leave,
     new_pick,
     rep_pick,
     ready_pick,
@@ -48,7 +51,8 @@ module bl2_lfc_trk #(
     rsp_seen,
     complete,
     byp_take,
-    write_grant,
+    write_sel,
+    grant,
     retire,
     retire_rsp,
     list_member,
@@ -133,9 +137,13 @@ module bl2_lfc_trk #(
   input wire [BL2_TAG_W-1:0] alloc_tag;
   input wire [BL2_LINE_W-1:0] alloc_line;
   input wire link;
-  input wire link_head;
-  input wire link_pick;
-  input wire promote;
+  // The lists' answers for the two outcomes of a tracker that may leave at the re-pass grant
+  input wire link_head_stay;
+  input wire link_head_leave;
+  input wire link_pick_stay;
+  input wire link_pick_leave;
+  input wire promote_stay;
+  input wire promote_leave;
   input wire new_pick;
   input wire rep_pick;
   input wire ready_pick;  // the re-pass is taken by the port in the cycle it becomes ready
@@ -169,7 +177,8 @@ module bl2_lfc_trk #(
   input wire rsp_seen;
   input wire complete;
   input wire byp_take;  // the first data beat went to the core's fill slot
-  input wire write_grant;  // the pipeline grants this tracker's bank write now
+  input wire write_sel;  // the re-pass port holds this tracker's bank write
+  input wire grant;  // the pipeline takes the re-pass port's pass now
   output wire retire;
   output wire retire_rsp;  // the part of retire that does not wait on a grant this cycle
   output wire list_member;  // still in its line's list
@@ -276,8 +285,28 @@ module bl2_lfc_trk #(
   reg entry_off_q;  // this attempt fills by one pass with its data
 
   // BANK WRITE GRANT
-  wire write_go = installed_q && !written_q && write_grant;
+  wire write_hit = installed_q && !written_q && write_sel;
+  wire write_go = write_hit && grant;
   wire leave_now = write_go && byp_q;
+
+  // LINKING
+  // Head, state and activity after the cycle in which the tracker is compared against the lists.
+  function automatic [5:0] link_step;
+    input head_now;
+    input [3:0] state_now;
+    input active_now;
+    input linked;
+    input at_head;
+    input to_pass;  // the new-pass port takes it at once
+    begin
+      link_step = {head_now, state_now, active_now};
+      if (linked && at_head) begin
+        link_step = {1'b1, to_pass ? S_PASS : S_NEW, to_pass};
+      end else if (linked) begin
+        link_step = {head_now, S_QUEUED, active_now};
+      end
+    end
+  endfunction
 
   // RESULT DECODE
   wire res_rsp = (res_code == RC_GRANT) || (res_code == RC_DONE) || (res_code == RC_POISON) ||
@@ -340,6 +369,472 @@ module bl2_lfc_trk #(
   wire stale_back = (stale_q || stale_mark) && ((!rd_out_q && !rd_pick) || ((beats_q | beats_in) == 2'b11));
   wire reread = (state_q == S_MISS) && stale_back && !fab_wait_q && !src_fab_q && !rej_q && !fab_rej;
 
+  // NEXT STATE
+  // Formed as if the pass arbiter grants nothing this cycle. What its late grant changes is
+  // formed beside it under LATE GRANT, and the grant picks between the two at the register.
+  reg [3:0] state_d;
+  reg head_d;
+  reg active_d;
+  reg [3:0] type_d;
+  reg [BO_W-1:0] backoff_d;
+  reg [WAY_W-1:0] way_d;
+  reg way_valid_d;
+  reg [CORES-1:0] xi_vec_d;
+  reg xi_kind_d;
+  reg xi_ro_d;
+  reg xi_need_d;
+  reg xi_wait_d;
+  reg vic_valid_d;
+  reg [BL2_LINE_W-1:0] vic_line_d;
+  reg vic_rd_d;
+  reg rd_need_d;
+  reg [1:0] beats_d;
+  reg poison_d;
+  reg [BL2_STAT_W-1:0] status_d;
+  reg emitted_d;
+  reg rd_out_d;
+  reg fab_used_d;
+  reg fab_wait_d;
+  reg fab_first_d;
+  reg rej_d;
+  reg [1:0] rej_kind_d;
+  reg [1:0] fbeats_d;
+  reg src_fab_d;
+  reg stale_d;
+  reg installed_d;
+  reg written_d;
+  reg byp_d;
+  reg left_d;
+  reg entry_d;
+  reg entry_off_d;
+  reg cex_ex_d;
+
+  always @(*) begin
+    state_d = state_q;
+    head_d = head_q;
+    active_d = active_q;
+    type_d = type_q;
+    backoff_d = backoff_q;
+    way_d = way_q;
+    way_valid_d = way_valid_q;
+    xi_vec_d = xi_vec_q;
+    xi_kind_d = xi_kind_q;
+    xi_ro_d = xi_ro_q;
+    xi_need_d = xi_need_q;
+    xi_wait_d = xi_wait_q;
+    vic_valid_d = vic_valid_q;
+    vic_line_d = vic_line_q;
+    vic_rd_d = vic_rd_q;
+    rd_need_d = rd_need_q;
+    beats_d = beats_q;
+    poison_d = poison_q;
+    status_d = status_q;
+    emitted_d = emitted_q;
+    rd_out_d = rd_out_q;
+    fab_used_d = fab_used_q;
+    fab_wait_d = fab_wait_q;
+    fab_first_d = fab_first_q;
+    rej_d = rej_q;
+    rej_kind_d = rej_kind_q;
+    fbeats_d = fbeats_q;
+    src_fab_d = src_fab_q;
+    stale_d = stale_q;
+    installed_d = installed_q;
+    written_d = written_q;
+    byp_d = byp_q;
+    left_d = left_q;
+    entry_d = entry_q;
+    entry_off_d = entry_off_q;
+    cex_ex_d = cex_ex_q;
+
+    if (stale_mark) stale_d = 1'b1;
+    if ((state_q == S_MISS) && stale_q && src_fab_q && !fab_wait_q) stale_d = 1'b0;
+    // Memory beats are counted in every state, because a read can outlast the fill.
+    if (rdat_valid && !rdat_fab) beats_d = beats_q | beats_in;
+
+    // Fabric beats keep coming while the entry pass waits for its result.
+    if (entry_q) begin
+      if (rdat_valid && rdat_fab) begin
+        fbeats_d = fbeats_q | fbeats_in;
+        poison_d = (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
+      end
+      if (byp_take) byp_d = 1'b1;
+    end
+
+    case (state_q)
+
+      // ADMISSION AND LIST
+      S_IDLE: begin
+        if (alloc) begin
+          state_d = S_LINK;
+          head_d = 1'b0;
+          active_d = 1'b0;
+          type_d = PT_FETCH;
+          status_d = FK_ALONE;
+          way_valid_d = 1'b0;
+          vic_valid_d = 1'b0;
+          xi_need_d = 1'b0;
+          xi_wait_d = 1'b0;
+          rd_need_d = 1'b0;
+          rd_out_d = 1'b0;
+          beats_d = 2'b00;
+          poison_d = 1'b0;
+          emitted_d = 1'b0;
+          fab_used_d = 1'b0;
+          fab_wait_d = 1'b0;
+          fab_first_d = 1'b1;
+          rej_d = 1'b0;
+          stale_d = 1'b0;
+          installed_d = 1'b0;
+          written_d = 1'b0;
+          byp_d = 1'b0;
+          left_d = 1'b0;
+          entry_d = 1'b0;
+          entry_off_d = 1'b0;
+          cex_ex_d = 1'b0;
+        end
+      end
+      S_LINK: begin
+        {head_d, state_d, active_d} = link_step(head_q, state_q, active_q, link, link_head_stay,
+                                                link_pick_stay);
+      end
+      S_QUEUED: begin
+        if (promote_stay) begin
+          head_d = 1'b1;
+          state_d = S_NEW;
+        end
+      end
+      S_NEW: begin
+        if (new_pick) begin
+          state_d = S_PASS;
+          active_d = 1'b1;
+        end
+      end
+      S_REP: begin
+        if (rep_pick) begin
+          state_d = S_PASS;
+          active_d = 1'b1;
+        end
+      end
+      S_BACKOFF: begin
+        if (backoff_q != {BO_W{1'b0}}) backoff_d = backoff_q - 1'b1;
+        else if ((type_q != PT_FETCH) || mem_done) state_d = S_REP;
+      end
+
+      // PASS RESULT
+      S_PASS: begin
+        if (res_valid && entry_q) begin
+          // An entry pass that fails gives the line in the fill slot up, and the attempt
+          // fills by one pass with its data as before.
+          entry_d = 1'b0;
+          state_d = S_MISS;
+          if (res_install) begin
+            status_d = FK_WRITE;
+            installed_d = 1'b1;
+          end else begin
+            entry_off_d = 1'b1;
+            byp_d = 1'b0;
+            if (res_code == RC_HOLD) vic_rd_d = 1'b1;
+            if (res_code == RC_NEW_VICTIM) begin
+              way_d = res_vic_valid ? res_vic_way : res_way;
+              vic_valid_d = res_vic_valid;
+              vic_line_d = res_vic_line;
+              vic_rd_d = res_vic_valid && vic_changed;
+              xi_vec_d = res_vic_vec;
+              xi_kind_d = XI_INV;
+              xi_ro_d = !vic_owned;
+              xi_need_d = vic_xi;
+            end
+          end
+        end else if (res_valid) begin
+          // A filled victim stays protected until completion, because the cast-out
+          // tracker covers it only from its first beat, a few cycles after the result.
+          if (res_rsp) begin
+            state_d = S_RSP;
+            emitted_d = 1'b0;
+            // A granted line stays pinned until its last beat is taken, which
+            // keeps a miss in the same set from choosing it as victim meanwhile.
+            if ((res_code == RC_GRANT) || (res_code == RC_POISON)) begin
+              way_d = res_way;
+              way_valid_d = 1'b1;
+            end
+          end else if (res_code == RC_XI) begin
+            way_d = res_way;
+            way_valid_d = 1'b1;
+            xi_vec_d = res_xi_vec;
+            xi_kind_d = res_xi_kind;
+            xi_ro_d = (res_xi_kind == XI_INV) && !line_owned;
+            type_d = PT_FINISH;
+            if (xi_empty) begin
+              state_d = S_REP;
+            end else begin
+              state_d = S_XI;
+              xi_need_d = 1'b1;
+            end
+          end else if (res_code == RC_NEW_VICTIM) begin
+            // A snoop took the victim before the combine, so the fill chose another. The
+            // line and its data stay, and the fill waits for the new victim's XIs.
+            state_d = S_MISS;
+            way_d = res_vic_valid ? res_vic_way : res_way;
+            vic_valid_d = res_vic_valid;
+            vic_line_d = res_vic_line;
+            vic_rd_d = res_vic_valid && vic_changed;
+            xi_vec_d = res_vic_vec;
+            xi_kind_d = XI_INV;
+            xi_ro_d = !vic_owned;
+            xi_need_d = vic_xi;
+          end else if (res_install) begin
+            // The lookup wrote the entry over a victim that leaves silently. The line waits
+            // only for its memory read and then its bank write.
+            state_d = S_MISS;
+            type_d = PT_FILL;
+            way_d = res_way;
+            way_valid_d = 1'b1;
+            vic_valid_d = res_vic_valid;
+            vic_line_d = res_vic_line;
+            vic_rd_d = 1'b0;
+            xi_need_d = 1'b0;
+            rd_need_d = !rd_bypass && !home_gone;
+            rd_out_d = rd_bypass;
+            beats_d = home_gone ? 2'b11 : 2'b00;
+            fbeats_d = 2'b00;
+            src_fab_d = 1'b0;
+            poison_d = home_gone;
+            status_d = FK_WRITE;
+            fab_used_d = 1'b0;
+            fab_wait_d = 1'b0;
+            rej_d = 1'b0;
+            installed_d = 1'b1;
+          end else if (res_code == RC_MISS) begin
+            state_d = S_MISS;
+            type_d = PT_FILL;
+            way_d = res_vic_valid ? res_vic_way : res_way;
+            way_valid_d = 1'b1;
+            vic_valid_d = res_vic_valid;
+            vic_line_d = res_vic_line;
+            // Only a victim that is changed, or that its owner can still change by a store,
+            // needs its read booked.
+            vic_rd_d = res_vic_valid && vic_changed;
+            xi_vec_d = res_vic_vec;
+            xi_kind_d = XI_INV;
+            xi_ro_d = !vic_owned;
+            xi_need_d = vic_xi;
+            // Only a line homed here is read from local memory, and its read starts with the
+            // broadcast. Fabric data for a remote home arrives on the same return bus.
+            rd_need_d = !rd_bypass && res_home_local;
+            rd_out_d = rd_bypass;
+            beats_d = home_gone ? 2'b11 : 2'b00;
+            fbeats_d = 2'b00;
+            src_fab_d = fab_on && !res_home_local;
+            poison_d = home_gone;
+            status_d = FK_ALONE;
+            fab_used_d = fab_on;
+            fab_wait_d = fab_on;
+            rej_d = 1'b0;
+            entry_off_d = 1'b0;
+            if (fab_on) fab_first_d = 1'b0;
+          end else if (res_retry) begin
+            state_d = S_BACKOFF;
+            backoff_d = BO_START;
+            // Only a lookup gives up its claim on the line, so that a tracker of
+            // another class that holds the line is not refused in turn.
+            if ((res_code == RC_CONFLICT) && (type_q == PT_FETCH)) active_d = 1'b0;
+            if ((type_q == PT_FILL) && (res_code == RC_HOLD)) vic_rd_d = 1'b1;
+
+            // A victim way that was deleted or locked before the fill is given up,
+            // and a new lookup chooses another victim and reads memory again.
+            if ((type_q == PT_FILL) && ((res_code == RC_NO_WAY) || (res_code == RC_TAG_ERROR))) begin
+              type_d = PT_FETCH;
+              vic_valid_d = 1'b0;
+              way_valid_d = 1'b0;
+            end
+          end else if (fab_on) begin
+            // An exclusive request on a multicopy line keeps its line and way and waits for
+            // the combine, then looks up again with the upgrade allowed. No data is needed.
+            state_d = S_MISS;
+            type_d = PT_FETCH;
+            way_d = res_way;
+            way_valid_d = 1'b1;
+            vic_valid_d = 1'b0;
+            xi_need_d = 1'b0;
+            rd_need_d = 1'b0;
+            rd_out_d = 1'b0;
+            beats_d = 2'b11;
+            fbeats_d = 2'b00;
+            src_fab_d = 1'b0;
+            poison_d = 1'b0;
+            status_d = FK_ALONE;
+            fab_used_d = 1'b1;
+            fab_wait_d = 1'b1;
+            rej_d = 1'b0;
+            fab_first_d = 1'b0;
+          end else if (FABRIC != 0) begin
+            // With no live die the upgrade combines on its own entry at once, so the line and
+            // its data stay and the next lookup grants it exclusive.
+            state_d = S_REP;
+            type_d = PT_FETCH;
+            way_d = res_way;
+            way_valid_d = 1'b1;
+            status_d = FK_UPGRADE;
+          end else begin
+            // A build without the fabric answers a fabric result ERROR, or DROPPED for a
+            // prefetch.
+            state_d = S_REP;
+            type_d = PT_RESPOND;
+            status_d = (cmd_q == CMD_PREFETCH) ? ST_DROPPED : ST_ERROR;
+          end
+        end
+      end
+
+      // CROSS-INTERROGATE
+      S_XI: begin
+        if (xi_pick) begin
+          xi_need_d = 1'b0;
+          xi_wait_d = 1'b1;
+        end
+        if (xi_cpl) begin
+          xi_wait_d = 1'b0;
+          state_d = S_REP;
+        end
+      end
+
+      // MISS
+      S_MISS: begin
+        if (rd_pick) begin
+          rd_need_d = 1'b0;
+          rd_out_d  = 1'b1;
+        end
+        if (fab_go) begin
+          fab_wait_d = 1'b0;
+          status_d = fab_go_fill;
+          src_fab_d = fab_go_data;
+        end
+        if (fab_rej) begin
+          rej_d = 1'b1;
+          rej_kind_d = fab_rej_kind;
+          if (!rd_pick) rd_need_d = 1'b0;
+        end
+        if (xi_pick) begin
+          xi_need_d = 1'b0;
+          xi_wait_d = 1'b1;
+        end
+        if (xi_cpl) xi_wait_d = 1'b0;
+        if (byp_take) byp_d = 1'b1;
+        if (rdat_valid && !rdat_fab && rdat_poison && !src_fab_q && (fbeats_q == 2'b00)) poison_d = 1'b1;
+        if (rdat_valid && rdat_fab && (type_q == PT_FILL)) begin
+          fbeats_d = fbeats_q | fbeats_in;
+          src_fab_d = 1'b1;
+          // the first fabric beat replaces anything memory wrote
+          poison_d = (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
+        end
+        if (fill_ready) state_d = ready_pick ? S_PASS : S_REP;
+        if (entry_ready) begin
+          state_d = ready_pick ? S_PASS : S_REP;
+          entry_d = 1'b1;
+          cex_ex_d = (cmd_q == CMD_FETCH_CEX) && (go_kind == FK_CEX_LC);
+        end
+
+        if (reread) begin
+          stale_d = 1'b0;
+          beats_d = 2'b00;
+          poison_d = 1'b0;
+          rd_need_d = 1'b1;
+          rd_out_d = 1'b0;
+        end
+
+        // After a reject the tracker gives up its line and victim. A retry makes a fresh
+        // lookup, and an attempt past the reject limit or a prefetch is answered at once.
+        if (rej_ready) begin
+          state_d = S_REP;
+          rej_d = 1'b0;
+          stale_d = 1'b0;
+          active_d = 1'b0;
+          vic_valid_d = 1'b0;
+          way_valid_d = 1'b0;
+          rd_out_d = 1'b0;
+          if (rej_kind_q == FJ_RETRY) begin
+            type_d = PT_FETCH;
+            status_d = FK_ALONE;
+          end else begin
+            type_d = PT_RESPOND;
+            status_d = (rej_kind_q == FJ_DROP) ? ST_DROPPED : ST_ERROR;
+          end
+        end
+      end
+
+      // RESPONSE
+      S_RSP: begin
+        if (rsp_seen) emitted_d = 1'b1;
+        if (retire_rsp) begin
+          state_d = S_IDLE;
+          head_d = 1'b0;
+          active_d = 1'b0;
+          way_valid_d = 1'b0;
+          vic_valid_d = 1'b0;
+        end
+      end
+
+      default: state_d = S_IDLE;
+    endcase
+  end
+
+  // LATE GRANT
+  // The grant of the re-pass port starts the bank write of the tracker whose pass the port holds,
+  // and a tracker that leaves at that grant lets the tracker linking behind it, or queued behind
+  // it, start at once.
+  reg [3:0] state_g;
+  reg head_g;
+  reg active_g;
+  reg [3:0] type_g;
+  reg [BL2_STAT_W-1:0] status_g;
+  reg written_g;
+  reg left_g;
+  reg way_valid_g;
+  reg vic_valid_g;
+
+  always @(*) begin
+    state_g = state_d;
+    head_g = head_d;
+    active_g = active_d;
+    type_g = type_d;
+    status_g = status_d;
+    written_g = written_d;
+    left_g = left_d;
+    way_valid_g = way_valid_d;
+    vic_valid_g = vic_valid_d;
+    if (state_q == S_LINK) begin
+      {head_g, state_g, active_g} = link_step(head_q, state_q, active_q, link, link_head_leave,
+                                              link_pick_leave);
+    end
+    if ((state_q == S_QUEUED) && promote_leave) begin
+      head_g = 1'b1;
+      state_g = S_NEW;
+    end
+
+    // BANK WRITE GRANTED
+    // The pipeline keeps every later pass on the line behind the write, so the store hold ends
+    // here. A line whose two beats are in the fill slot needs nothing more from its tracker,
+    // which is freed, because the egress holds XIs to the line until the core has taken it. The
+    // unit drops the write's result. Data that missed the fill slot is answered from the buffer
+    // by a response pass, and its tracker keeps the line until the core takes the last beat,
+    // because no XI for the line may reach the core ahead of its grant.
+    if (write_hit) begin
+      written_g = 1'b1;
+      if (!byp_q) begin
+        state_g = S_REP;
+        type_g = PT_RESPOND;
+        status_g = poison_q ? ST_POISON : grant_status;
+      end else begin
+        state_g = S_IDLE;
+        left_g = 1'b1;
+        head_g = 1'b0;
+        active_g = 1'b0;
+        way_valid_g = 1'b0;
+        vic_valid_g = 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
@@ -379,364 +874,42 @@ module bl2_lfc_trk #(
       entry_off_q <= 1'b0;
       cex_ex_q <= 1'b0;
     end else begin
-      if (stale_mark) stale_q <= 1'b1;
-      if ((state_q == S_MISS) && stale_q && src_fab_q && !fab_wait_q) stale_q <= 1'b0;
-      // Memory beats are counted in every state, because a read can outlast the fill.
-      if (rdat_valid && !rdat_fab) beats_q <= beats_q | beats_in;
-
-      // Fabric beats keep coming while the entry pass waits for its result.
-      if (entry_q) begin
-        if (rdat_valid && rdat_fab) begin
-          fbeats_q <= fbeats_q | fbeats_in;
-          poison_q <= (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
-        end
-        if (byp_take) byp_q <= 1'b1;
-      end
-
-      case (state_q)
-
-        // ADMISSION AND LIST
-        S_IDLE: begin
-          if (alloc) begin
-            state_q <= S_LINK;
-            head_q <= 1'b0;
-            active_q <= 1'b0;
-            type_q <= PT_FETCH;
-            status_q <= FK_ALONE;
-            way_valid_q <= 1'b0;
-            vic_valid_q <= 1'b0;
-            xi_need_q <= 1'b0;
-            xi_wait_q <= 1'b0;
-            rd_need_q <= 1'b0;
-            rd_out_q <= 1'b0;
-            beats_q <= 2'b00;
-            poison_q <= 1'b0;
-            emitted_q <= 1'b0;
-            fab_used_q <= 1'b0;
-            fab_wait_q <= 1'b0;
-            fab_first_q <= 1'b1;
-            rej_q <= 1'b0;
-            stale_q <= 1'b0;
-            installed_q <= 1'b0;
-            written_q <= 1'b0;
-            byp_q <= 1'b0;
-            left_q <= 1'b0;
-            entry_q <= 1'b0;
-            entry_off_q <= 1'b0;
-            cex_ex_q <= 1'b0;
-          end
-        end
-        S_LINK: begin
-          if (link && link_head) begin
-            head_q <= 1'b1;
-            state_q <= link_pick ? S_PASS : S_NEW;
-            active_q <= link_pick;
-          end else if (link) begin
-            state_q <= S_QUEUED;
-          end
-        end
-        S_QUEUED: begin
-          if (promote) begin
-            head_q <= 1'b1;
-            state_q <= S_NEW;
-          end
-        end
-        S_NEW: begin
-          if (new_pick) begin
-            state_q <= S_PASS;
-            active_q <= 1'b1;
-          end
-        end
-        S_REP: begin
-          if (rep_pick) begin
-            state_q <= S_PASS;
-            active_q <= 1'b1;
-          end
-        end
-        S_BACKOFF: begin
-          if (backoff_q != {BO_W{1'b0}}) backoff_q <= backoff_q - 1'b1;
-          else if ((type_q != PT_FETCH) || mem_done) state_q <= S_REP;
-        end
-
-        // PASS RESULT
-        S_PASS: begin
-          if (res_valid && entry_q) begin
-            // An entry pass that fails gives the line in the fill slot up, and the attempt
-            // fills by one pass with its data as before.
-            entry_q <= 1'b0;
-            state_q <= S_MISS;
-            if (res_install) begin
-              status_q <= FK_WRITE;
-              installed_q <= 1'b1;
-            end else begin
-              entry_off_q <= 1'b1;
-              byp_q <= 1'b0;
-              if (res_code == RC_HOLD) vic_rd_q <= 1'b1;
-              if (res_code == RC_NEW_VICTIM) begin
-                way_q <= res_vic_valid ? res_vic_way : res_way;
-                vic_valid_q <= res_vic_valid;
-                vic_line_q <= res_vic_line;
-                vic_rd_q <= res_vic_valid && vic_changed;
-                xi_vec_q <= res_vic_vec;
-                xi_kind_q <= XI_INV;
-                xi_ro_q <= !vic_owned;
-                xi_need_q <= vic_xi;
-              end
-            end
-          end else if (res_valid) begin
-            // A filled victim stays protected until completion, because the cast-out
-            // tracker covers it only from its first beat, a few cycles after the result.
-            if (res_rsp) begin
-              state_q <= S_RSP;
-              emitted_q <= 1'b0;
-              // A granted line stays pinned until its last beat is taken, which
-              // keeps a miss in the same set from choosing it as victim meanwhile.
-              if ((res_code == RC_GRANT) || (res_code == RC_POISON)) begin
-                way_q <= res_way;
-                way_valid_q <= 1'b1;
-              end
-            end else if (res_code == RC_XI) begin
-              way_q <= res_way;
-              way_valid_q <= 1'b1;
-              xi_vec_q <= res_xi_vec;
-              xi_kind_q <= res_xi_kind;
-              xi_ro_q <= (res_xi_kind == XI_INV) && !line_owned;
-              type_q <= PT_FINISH;
-              if (xi_empty) begin
-                state_q <= S_REP;
-              end else begin
-                state_q <= S_XI;
-                xi_need_q <= 1'b1;
-              end
-            end else if (res_code == RC_NEW_VICTIM) begin
-              // A snoop took the victim before the combine, so the fill chose another. The
-              // line and its data stay, and the fill waits for the new victim's XIs.
-              state_q <= S_MISS;
-              way_q <= res_vic_valid ? res_vic_way : res_way;
-              vic_valid_q <= res_vic_valid;
-              vic_line_q <= res_vic_line;
-              vic_rd_q <= res_vic_valid && vic_changed;
-              xi_vec_q <= res_vic_vec;
-              xi_kind_q <= XI_INV;
-              xi_ro_q <= !vic_owned;
-              xi_need_q <= vic_xi;
-            end else if (res_install) begin
-              // The lookup wrote the entry over a victim that leaves silently. The line waits
-              // only for its memory read and then its bank write.
-              state_q <= S_MISS;
-              type_q <= PT_FILL;
-              way_q <= res_way;
-              way_valid_q <= 1'b1;
-              vic_valid_q <= res_vic_valid;
-              vic_line_q <= res_vic_line;
-              vic_rd_q <= 1'b0;
-              xi_need_q <= 1'b0;
-              rd_need_q <= !rd_bypass && !home_gone;
-              rd_out_q <= rd_bypass;
-              beats_q <= home_gone ? 2'b11 : 2'b00;
-              fbeats_q <= 2'b00;
-              src_fab_q <= 1'b0;
-              poison_q <= home_gone;
-              status_q <= FK_WRITE;
-              fab_used_q <= 1'b0;
-              fab_wait_q <= 1'b0;
-              rej_q <= 1'b0;
-              installed_q <= 1'b1;
-            end else if (res_code == RC_MISS) begin
-              state_q <= S_MISS;
-              type_q <= PT_FILL;
-              way_q <= res_vic_valid ? res_vic_way : res_way;
-              way_valid_q <= 1'b1;
-              vic_valid_q <= res_vic_valid;
-              vic_line_q <= res_vic_line;
-              // Only a victim that is changed, or that its owner can still change by a store,
-              // needs its read booked.
-              vic_rd_q <= res_vic_valid && vic_changed;
-              xi_vec_q <= res_vic_vec;
-              xi_kind_q <= XI_INV;
-              xi_ro_q <= !vic_owned;
-              xi_need_q <= vic_xi;
-              // Only a line homed here is read from local memory, and its read starts with the
-              // broadcast. Fabric data for a remote home arrives on the same return bus.
-              rd_need_q <= !rd_bypass && res_home_local;
-              rd_out_q <= rd_bypass;
-              beats_q <= home_gone ? 2'b11 : 2'b00;
-              fbeats_q <= 2'b00;
-              src_fab_q <= fab_on && !res_home_local;
-              poison_q <= home_gone;
-              status_q <= FK_ALONE;
-              fab_used_q <= fab_on;
-              fab_wait_q <= fab_on;
-              rej_q <= 1'b0;
-              entry_off_q <= 1'b0;
-              if (fab_on) fab_first_q <= 1'b0;
-            end else if (res_retry) begin
-              state_q <= S_BACKOFF;
-              backoff_q <= BO_START;
-              // Only a lookup gives up its claim on the line, so that a tracker of
-              // another class that holds the line is not refused in turn.
-              if ((res_code == RC_CONFLICT) && (type_q == PT_FETCH)) active_q <= 1'b0;
-              if ((type_q == PT_FILL) && (res_code == RC_HOLD)) vic_rd_q <= 1'b1;
-
-              // A victim way that was deleted or locked before the fill is given up,
-              // and a new lookup chooses another victim and reads memory again.
-              if ((type_q == PT_FILL) && ((res_code == RC_NO_WAY) || (res_code == RC_TAG_ERROR))) begin
-                type_q <= PT_FETCH;
-                vic_valid_q <= 1'b0;
-                way_valid_q <= 1'b0;
-              end
-            end else if (fab_on) begin
-              // An exclusive request on a multicopy line keeps its line and way and waits for
-              // the combine, then looks up again with the upgrade allowed. No data is needed.
-              state_q <= S_MISS;
-              type_q <= PT_FETCH;
-              way_q <= res_way;
-              way_valid_q <= 1'b1;
-              vic_valid_q <= 1'b0;
-              xi_need_q <= 1'b0;
-              rd_need_q <= 1'b0;
-              rd_out_q <= 1'b0;
-              beats_q <= 2'b11;
-              fbeats_q <= 2'b00;
-              src_fab_q <= 1'b0;
-              poison_q <= 1'b0;
-              status_q <= FK_ALONE;
-              fab_used_q <= 1'b1;
-              fab_wait_q <= 1'b1;
-              rej_q <= 1'b0;
-              fab_first_q <= 1'b0;
-            end else if (FABRIC != 0) begin
-              // With no live die the upgrade combines on its own entry at once, so the line and
-              // its data stay and the next lookup grants it exclusive.
-              state_q <= S_REP;
-              type_q <= PT_FETCH;
-              way_q <= res_way;
-              way_valid_q <= 1'b1;
-              status_q <= FK_UPGRADE;
-            end else begin
-              // A build without the fabric answers a fabric result ERROR, or DROPPED for a
-              // prefetch.
-              state_q <= S_REP;
-              type_q <= PT_RESPOND;
-              status_q <= (cmd_q == CMD_PREFETCH) ? ST_DROPPED : ST_ERROR;
-            end
-          end
-        end
-
-        // CROSS-INTERROGATE
-        S_XI: begin
-          if (xi_pick) begin
-            xi_need_q <= 1'b0;
-            xi_wait_q <= 1'b1;
-          end
-          if (xi_cpl) begin
-            xi_wait_q <= 1'b0;
-            state_q <= S_REP;
-          end
-        end
-
-        // MISS
-        S_MISS: begin
-          if (rd_pick) begin
-            rd_need_q <= 1'b0;
-            rd_out_q  <= 1'b1;
-          end
-          if (fab_go) begin
-            fab_wait_q <= 1'b0;
-            status_q <= fab_go_fill;
-            src_fab_q <= fab_go_data;
-          end
-          if (fab_rej) begin
-            rej_q <= 1'b1;
-            rej_kind_q <= fab_rej_kind;
-            if (!rd_pick) rd_need_q <= 1'b0;
-          end
-          if (xi_pick) begin
-            xi_need_q <= 1'b0;
-            xi_wait_q <= 1'b1;
-          end
-          if (xi_cpl) xi_wait_q <= 1'b0;
-          if (byp_take) byp_q <= 1'b1;
-          if (rdat_valid && !rdat_fab && rdat_poison && !src_fab_q && (fbeats_q == 2'b00)) poison_q <= 1'b1;
-          if (rdat_valid && rdat_fab && (type_q == PT_FILL)) begin
-            fbeats_q <= fbeats_q | fbeats_in;
-            src_fab_q <= 1'b1;
-            // the first fabric beat replaces anything memory wrote
-            poison_q <= (fbeats_q == 2'b00) ? rdat_poison : (poison_q || rdat_poison);
-          end
-          if (fill_ready) state_q <= ready_pick ? S_PASS : S_REP;
-          if (entry_ready) begin
-            state_q <= ready_pick ? S_PASS : S_REP;
-            entry_q <= 1'b1;
-            cex_ex_q <= (cmd_q == CMD_FETCH_CEX) && (go_kind == FK_CEX_LC);
-          end
-
-          if (reread) begin
-            stale_q <= 1'b0;
-            beats_q <= 2'b00;
-            poison_q <= 1'b0;
-            rd_need_q <= 1'b1;
-            rd_out_q <= 1'b0;
-          end
-
-          // After a reject the tracker gives up its line and victim. A retry makes a fresh
-          // lookup, and an attempt past the reject limit or a prefetch is answered at once.
-          if (rej_ready) begin
-            state_q <= S_REP;
-            rej_q <= 1'b0;
-            stale_q <= 1'b0;
-            active_q <= 1'b0;
-            vic_valid_q <= 1'b0;
-            way_valid_q <= 1'b0;
-            rd_out_q <= 1'b0;
-            if (rej_kind_q == FJ_RETRY) begin
-              type_q <= PT_FETCH;
-              status_q <= FK_ALONE;
-            end else begin
-              type_q <= PT_RESPOND;
-              status_q <= (rej_kind_q == FJ_DROP) ? ST_DROPPED : ST_ERROR;
-            end
-          end
-        end
-
-        // RESPONSE
-        S_RSP: begin
-          if (rsp_seen) emitted_q <= 1'b1;
-          if (retire) begin
-            state_q <= S_IDLE;
-            head_q <= 1'b0;
-            active_q <= 1'b0;
-            way_valid_q <= 1'b0;
-            vic_valid_q <= 1'b0;
-          end
-        end
-
-        default: state_q <= S_IDLE;
-      endcase
-
-      // BANK WRITE GRANTED
-      // The pipeline keeps every later pass on the line behind the write, so the store hold
-      // ends here. A line whose two beats are in the fill slot needs nothing more from its
-      // tracker, which is freed, because the egress holds XIs to the line until the core has
-      // taken it. The unit drops the write's result. Data that missed the fill slot is answered
-      // from the buffer by a response pass, and its tracker keeps the line until the core takes
-      // the last beat, because no XI for the line may reach the core ahead of its grant.
-      if (bank_go) begin
-        written_q <= 1'b1;
-        if (!byp_q) begin
-          state_q <= S_REP;
-          type_q <= PT_RESPOND;
-          status_q <= poison_q ? ST_POISON : grant_status;
-        end
-      end
-      if (leave_now) begin
-        state_q <= S_IDLE;
-        left_q <= 1'b1;
-        head_q <= 1'b0;
-        active_q <= 1'b0;
-        way_valid_q <= 1'b0;
-        vic_valid_q <= 1'b0;
-      end
+      state_q <= grant ? state_g : state_d;
+      head_q <= grant ? head_g : head_d;
+      active_q <= grant ? active_g : active_d;
+      type_q <= grant ? type_g : type_d;
+      backoff_q <= backoff_d;
+      way_q <= way_d;
+      way_valid_q <= grant ? way_valid_g : way_valid_d;
+      xi_vec_q <= xi_vec_d;
+      xi_kind_q <= xi_kind_d;
+      xi_ro_q <= xi_ro_d;
+      xi_need_q <= xi_need_d;
+      xi_wait_q <= xi_wait_d;
+      vic_valid_q <= grant ? vic_valid_g : vic_valid_d;
+      vic_line_q <= vic_line_d;
+      vic_rd_q <= vic_rd_d;
+      rd_need_q <= rd_need_d;
+      beats_q <= beats_d;
+      poison_q <= poison_d;
+      status_q <= grant ? status_g : status_d;
+      emitted_q <= emitted_d;
+      rd_out_q <= rd_out_d;
+      fab_used_q <= fab_used_d;
+      fab_wait_q <= fab_wait_d;
+      fab_first_q <= fab_first_d;
+      rej_q <= rej_d;
+      rej_kind_q <= rej_kind_d;
+      fbeats_q <= fbeats_d;
+      src_fab_q <= src_fab_d;
+      stale_q <= stale_d;
+      installed_q <= installed_d;
+      written_q <= grant ? written_g : written_d;
+      byp_q <= byp_d;
+      left_q <= grant ? left_g : left_d;
+      entry_q <= entry_d;
+      entry_off_q <= entry_off_d;
+      cex_ex_q <= cex_ex_d;
     end
   end
 
