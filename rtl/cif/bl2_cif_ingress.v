@@ -447,6 +447,15 @@ module bl2_cif_ingress #(
       wire fch_spend = uses_credit & here & ~class_store;
       wire st_spend = uses_credit & here & class_store;
 
+      // The store take comes late from the slice's pass arbiter, so the store counts are formed
+      // for both outcomes and the take picks one.
+      wire st_pulse_kept = (st_pend != {CRD_W{1'b0}}) | st_own;
+      wire [CRD_W-1:0] st_crd_spent = st_crd - {{(CRD_W - 1) {1'b0}}, st_spend};
+      wire [CRD_W-1:0] st_crd_kept = st_crd_spent + {{(CRD_W - 1) {1'b0}}, st_pulse_kept};
+      wire [CRD_W-1:0] st_crd_taken = st_crd_spent + {{(CRD_W - 1) {1'b0}}, 1'b1};
+      wire [CRD_W-1:0] st_pend_owned = st_pend + {{(CRD_W - 1) {1'b0}}, st_own};
+      wire [CRD_W-1:0] st_pend_kept = st_pend_owned - {{(CRD_W - 1) {1'b0}}, st_pulse_kept};
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fch_crd <= FCH_CRD_INIT;
@@ -458,12 +467,11 @@ module bl2_cif_ingress #(
         end else begin
           fch_crd <= fch_crd - {{(CRD_W - 1) {1'b0}}, fch_spend} +
               {{(CRD_W - 1) {1'b0}}, fch_pulse};
-          st_crd <= st_crd - {{(CRD_W - 1) {1'b0}}, st_spend} + {{(CRD_W - 1) {1'b0}}, st_pulse};
+          st_crd <= st_take ? st_crd_taken : st_crd_kept;
           fch_pend <= fch_pend + {{(CRD_W - 1) {1'b0}}, fch_take} +
               {{(CRD_W - 1) {1'b0}}, fch_own} -
               {{(CRD_W - 1) {1'b0}}, fch_pulse};
-          st_pend <= st_pend + {{(CRD_W - 1) {1'b0}}, st_take} + {{(CRD_W - 1) {1'b0}}, st_own} -
-              {{(CRD_W - 1) {1'b0}}, st_pulse};
+          st_pend <= st_take ? st_pend_owned : st_pend_kept;
           fch_pulse_q <= fch_pulse;
           st_pulse_q <= st_pulse;
         end
