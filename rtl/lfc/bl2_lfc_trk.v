@@ -835,6 +835,9 @@ module bl2_lfc_trk #(
     end
   end
 
+  // The grant reaches only a tracker that it can change, so that it drives few selects.
+  wire grant_here = grant && (write_hit || (state_q == S_LINK) || (state_q == S_QUEUED));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
@@ -874,25 +877,25 @@ module bl2_lfc_trk #(
       entry_off_q <= 1'b0;
       cex_ex_q <= 1'b0;
     end else begin
-      state_q <= grant ? state_g : state_d;
-      head_q <= grant ? head_g : head_d;
-      active_q <= grant ? active_g : active_d;
-      type_q <= grant ? type_g : type_d;
+      state_q <= grant_here ? state_g : state_d;
+      head_q <= grant_here ? head_g : head_d;
+      active_q <= grant_here ? active_g : active_d;
+      type_q <= grant_here ? type_g : type_d;
       backoff_q <= backoff_d;
       way_q <= way_d;
-      way_valid_q <= grant ? way_valid_g : way_valid_d;
+      way_valid_q <= grant_here ? way_valid_g : way_valid_d;
       xi_vec_q <= xi_vec_d;
       xi_kind_q <= xi_kind_d;
       xi_ro_q <= xi_ro_d;
       xi_need_q <= xi_need_d;
       xi_wait_q <= xi_wait_d;
-      vic_valid_q <= grant ? vic_valid_g : vic_valid_d;
+      vic_valid_q <= grant_here ? vic_valid_g : vic_valid_d;
       vic_line_q <= vic_line_d;
       vic_rd_q <= vic_rd_d;
       rd_need_q <= rd_need_d;
       beats_q <= beats_d;
       poison_q <= poison_d;
-      status_q <= grant ? status_g : status_d;
+      status_q <= grant_here ? status_g : status_d;
       emitted_q <= emitted_d;
       rd_out_q <= rd_out_d;
       fab_used_q <= fab_used_d;
@@ -904,9 +907,9 @@ module bl2_lfc_trk #(
       src_fab_q <= src_fab_d;
       stale_q <= stale_d;
       installed_q <= installed_d;
-      written_q <= grant ? written_g : written_d;
+      written_q <= grant_here ? written_g : written_d;
       byp_q <= byp_d;
-      left_q <= grant ? left_g : left_d;
+      left_q <= grant_here ? left_g : left_d;
       entry_q <= entry_d;
       entry_off_q <= entry_off_d;
       cex_ex_q <= cex_ex_d;
