@@ -53,7 +53,9 @@ export DONT_USE_CELLS
 # The reduced build misses the clock by about a nanosecond after global placement, so repair
 # works on the worst 10% of the failing endpoints and stops without the last-gasp pass, to keep
 # the run near an hour on four threads. Repair after global route is left out, because the
-# detailed router has been seen to stop after it on a clock missed by far.
+# detailed router has been seen to stop after it on a clock missed by far, and because on the
+# netlist with buffer trees its hold repair pushed the worst setup slack at WC from -624.6 ps to
+# -1,222.1 ps.
 export TNS_END_PERCENT         = 10
 export SKIP_LAST_GASP          = 1
 export SKIP_INCREMENTAL_REPAIR = 1
