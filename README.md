@@ -204,13 +204,13 @@ over the middle half of the stream. The intervention figures use 24-cycle links.
 | full-size synthesis at 2.78 ns, MP build | no negative slack | missed: -236.3 ps worst setup slack, total -320,754 ps, 2,575,134 cells on the RTL of commit 89ec7e5; the worst paths run from the snooper's tracker state through its pass request and the pipeline arbiter's grant back into the snooper's output queues, the LFC trackers and the snoop queues (target:full-size-clock) | `make synth` |
 | full-size synthesis at 2.78 ns, UP build | no negative slack | missed: -492.1 ps worst setup slack, total -815,306 ps, 1,522,826 cells on the RTL of commit 89ec7e5; the worst paths run from the pipeline's P1 pass register into the LFC's trackers, admission counts and ports and the core ingress heads (target:full-size-clock) | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | met: +54.5 ps worst setup slack, 46,480 cells on commit b813db7, on paths from the region-2 transmit stage's sequence base register to its type register | `make synth-unit UNIT=link` |
-| synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles on the netlist synthesized from commit 926ad2b, whose RTL is that of b813db7 (827,489 cells, worst setup slack -406.0 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the third clock edge of reset on | `make pnr-netlist-test` |
-| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist of `make pnr-synth` at commit 89ec7e5 (844,223 cells, worst setup slack -205.1 ps in synthesis) with the present settings, run by `make pnr-flow` and `make pnr-report`: 1,116,891 cells and 152 macros, every net routed, 3 router DRC violations (minimum steps on M8 where the tracks ran out). Worst slack -531.9 ps setup and -132.2 ps hold at WC, +175.2 ps setup and -271.3 ps hold at BC. Register-to-register setup is met at both corners (+55.6 ps at WC); the setup misses are on paths to the output ports and the hold misses on input and output ports and at macro data pins. The proof of the input netlist against the RTL (`make pnr-equiv-synth`) ended without an answer at its wall budget (target:layout, target:layout-equivalence). The RTL has not changed since commit 89ec7e5, and the settings are those of commit 20f7cc2 | `make pnr-flow`, `make pnr-report` |
+| synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles (45 s) on the netlist synthesized from commit 9f1b86e, whose RTL is that of 89ec7e5 (846,222 cells, worst setup slack -345.7 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the third clock edge of reset on; the netlist of the RTL after the snooper, arbiter, LFC and ingress repairs has not been run | `make pnr-netlist-test` |
+| reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist of `make pnr-synth` at commit 9f1b86e (the RTL of 89ec7e5 synthesized with the slew limit and buffer trees, 846,222 cells, worst setup slack -345.7 ps in synthesis) with the present settings, run by `make pnr-flow` and `make pnr-report`: 1,154,656 cells and 152 macros, every net routed, 0 router DRC violations. Worst slack -624.6 ps setup (output port `core_rsp_valid` from the pipeline's P4 result; -298.8 ps register to register) and -298.3 ps hold (inputs, whose clock tree arrives at up to 1,225 ps against the port clock's 850 ps) at WC, +257.6 ps setup and -62.0 ps hold at BC. The proof of the input netlist against the RTL (`make pnr-equiv-synth`) has not finished (target:layout, target:layout-equivalence). The layout was not run again after the snooper, arbiter, LFC and ingress repairs | `make pnr-flow`, `make pnr-report` |
 
 `make pnr` lays out the reduced build described above: one layout of the whole reduced top,
 in which every unit is placed and routed, from `syn/pnr/config.mk` and `syn/bl2.sdc`. The
-route is complete but does not close, and the port paths miss setup and hold (see the results
-table). When a step of the layout fails, `make pnr` still runs the report check and the
+route is complete with no router DRC violation, but timing does not close: the port paths miss
+setup and hold, and some register-to-register paths miss setup at WC (see the results table). When a step of the layout fails, `make pnr` still runs the report check and the
 equivalence checks, and fails at the end. `tools/README.rst` gives the flow, the tool versions
 and the notes from the layout runs.
 
