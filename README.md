@@ -201,8 +201,8 @@ over the middle half of the stream. The intervention figures use 24-cycle links.
 | rejects per request, 16 requesters (four cores on each of four dies) on one line | at most 8 | 4 | `make test`, test `sys_contend` |
 | rejects per request, 64 requesters (sixteen cores on each of four dies) on one line | at most 8 | 5, from one seed at four rounds per core, in which 20 of 256 fetches reached the fabric | `make test-long`, test `sys_contend64` |
 | line and branch coverage of the RTL | 90% each | met on commit 696903f (the RTL of 23acd92, before the snooper's per-link queues and aborted-snoop drop): 95.8% of lines and 92.9% of branches over 37 unit bench runs and 46 top-level runs of the layout build, without the fabric bench and `unit.pipe`; the target itself fails on the test plan's cover points, 41 of 79 bins hit (feature:coverage) | `make coverage` |
-| full-size synthesis at 2.78 ns, MP build | no negative slack | missed: -236.3 ps worst setup slack, total -320,754 ps, 2,575,134 cells on the RTL of commit 89ec7e5; the worst paths run from the snooper's tracker state through its pass request and the pipeline arbiter's grant back into the snooper's output queues, the LFC trackers and the snoop queues (target:full-size-clock) | `make synth` |
-| full-size synthesis at 2.78 ns, UP build | no negative slack | missed: -492.1 ps worst setup slack, total -815,306 ps, 1,522,826 cells on the RTL of commit 89ec7e5; the worst paths run from the pipeline's P1 pass register into the LFC's trackers, admission counts and ports and the core ingress heads (target:full-size-clock) | `make synth` |
+| full-size synthesis at 2.78 ns, MP build | no negative slack | missed: -219.5 ps worst setup slack, total -123,575 ps, 2,587,510 cells on the RTL of commit fe5a7c3; the worst paths run from the link's region-2 receive pass register and the snooper's tracker state through the pipeline arbiter's grant into the snooper's tracker state, the LFC trackers and the core ingress heads (target:full-size-clock) | `make synth` |
+| full-size synthesis at 2.78 ns, UP build | no negative slack | missed: -129.4 ps worst setup slack, total -669.8 ps, 1,524,474 cells on the RTL of commit fe5a7c3; every failing path is in the DMA front end, from its registers and from `s_axi_awaddr` into its event and window registers (target:full-size-clock) | `make synth` |
 | the link unit alone (`bl2_link`) at 2.78 ns, ports timed like the block's | no negative slack | met: +54.5 ps worst setup slack, 46,480 cells on commit b813db7, on paths from the region-2 transmit stage's sequence base register to its type register | `make synth-unit UNIT=link` |
 | synthesized netlist of the reduced build, started from unknown values | passes one top-level test, every control output known from reset on | `layout_e2e` passes in 1,509 cycles (45 s) on the netlist synthesized from commit 9f1b86e, whose RTL is that of 89ec7e5 (846,222 cells, worst setup slack -345.7 ps, `make pnr-synth`), and the known-output checker found no control output unknown from the third clock edge of reset on; the netlist of the RTL after the snooper, arbiter, LFC and ingress repairs has not been run | `make pnr-netlist-test` |
 | reduced layout at 2.78 ns | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | missed, on the netlist of `make pnr-synth` at commit 9f1b86e (the RTL of 89ec7e5 synthesized with the slew limit and buffer trees, 846,222 cells, worst setup slack -345.7 ps in synthesis) with the present settings, run by `make pnr-flow` and `make pnr-report`: 1,154,656 cells and 152 macros, every net routed, 0 router DRC violations. Worst slack -624.6 ps setup (output port `core_rsp_valid` from the pipeline's P4 result; -298.8 ps register to register) and -298.3 ps hold (inputs, whose clock tree arrives at up to 1,225 ps against the port clock's 850 ps) at WC, +257.6 ps setup and -62.0 ps hold at BC. The proof of the input netlist against the RTL (`make pnr-equiv-synth`) has not finished (target:layout, target:layout-equivalence). The layout was not run again after the snooper, arbiter, LFC and ingress repairs | `make pnr-flow`, `make pnr-report` |
